@@ -1,0 +1,998 @@
+// Markab-NTB top level
+
+`include "mkb_defs.vh"
+
+module mkb_top (
+    input wire clk,
+    input wire rst_n,
+    // Side A receive stream
+    input wire [`MKB_DATA_W-1:0] s_rx_a_data,
+    input wire s_rx_a_valid,
+    output wire s_rx_a_ready,
+    input wire [1:0] s_rx_a_sop,
+    input wire [1:0] s_rx_a_eop,
+    input wire [2*`MKB_LASTDW_W-1:0] s_rx_a_last_dw,
+    input wire [1:0] s_rx_a_nullify,
+    // Side A transmit stream
+    output wire [`MKB_DATA_W-1:0] m_tx_a_data,
+    output wire m_tx_a_valid,
+    input wire m_tx_a_ready,
+    output wire [1:0] m_tx_a_sop,
+    output wire [1:0] m_tx_a_eop,
+    output wire [2*`MKB_LASTDW_W-1:0] m_tx_a_last_dw,
+    output wire [1:0] m_tx_a_nullify,
+    // Side A transmit credit limits
+    input wire [`MKB_FC_HDR_W-1:0] s_fc_a_ph,
+    input wire [`MKB_FC_DATA_W-1:0] s_fc_a_pd,
+    input wire [`MKB_FC_HDR_W-1:0] s_fc_a_nph,
+    input wire [`MKB_FC_DATA_W-1:0] s_fc_a_npd,
+    input wire [`MKB_FC_HDR_W-1:0] s_fc_a_cplh,
+    input wire [`MKB_FC_DATA_W-1:0] s_fc_a_cpld,
+    input wire [5:0] s_fc_a_inf,
+    // Side A receive credit returns and initial advertisement
+    output wire [`MKB_FC_HRET_W-1:0] m_rxfc_a_ph_ret,
+    output wire [`MKB_FC_DRET_W-1:0] m_rxfc_a_pd_ret,
+    output wire [`MKB_FC_HRET_W-1:0] m_rxfc_a_nph_ret,
+    output wire [`MKB_FC_DRET_W-1:0] m_rxfc_a_npd_ret,
+    output wire [`MKB_FC_HDR_W-1:0] m_rxfc_a_init_ph,
+    output wire [`MKB_FC_DATA_W-1:0] m_rxfc_a_init_pd,
+    output wire [`MKB_FC_HDR_W-1:0] m_rxfc_a_init_nph,
+    output wire [`MKB_FC_DATA_W-1:0] m_rxfc_a_init_npd,
+    output wire [`MKB_FC_HDR_W-1:0] m_rxfc_a_init_cplh,
+    output wire [`MKB_FC_DATA_W-1:0] m_rxfc_a_init_cpld,
+    output wire m_rxfc_a_init_valid,
+    // Side A link events
+    input wire link_up_a,
+    input wire hot_reset_a,
+    // Side A management APB
+    input wire [15:0] s_apb_a_paddr,
+    input wire s_apb_a_psel,
+    input wire s_apb_a_penable,
+    input wire s_apb_a_pwrite,
+    input wire [31:0] s_apb_a_pwdata,
+    input wire [3:0] s_apb_a_pstrb,
+    input wire [2:0] s_apb_a_pprot,
+    output wire s_apb_a_pready,
+    output wire [31:0] s_apb_a_prdata,
+    output wire s_apb_a_pslverr,
+    // Side B receive stream
+    input wire [`MKB_DATA_W-1:0] s_rx_b_data,
+    input wire s_rx_b_valid,
+    output wire s_rx_b_ready,
+    input wire [1:0] s_rx_b_sop,
+    input wire [1:0] s_rx_b_eop,
+    input wire [2*`MKB_LASTDW_W-1:0] s_rx_b_last_dw,
+    input wire [1:0] s_rx_b_nullify,
+    // Side B transmit stream
+    output wire [`MKB_DATA_W-1:0] m_tx_b_data,
+    output wire m_tx_b_valid,
+    input wire m_tx_b_ready,
+    output wire [1:0] m_tx_b_sop,
+    output wire [1:0] m_tx_b_eop,
+    output wire [2*`MKB_LASTDW_W-1:0] m_tx_b_last_dw,
+    output wire [1:0] m_tx_b_nullify,
+    // Side B transmit credit limits
+    input wire [`MKB_FC_HDR_W-1:0] s_fc_b_ph,
+    input wire [`MKB_FC_DATA_W-1:0] s_fc_b_pd,
+    input wire [`MKB_FC_HDR_W-1:0] s_fc_b_nph,
+    input wire [`MKB_FC_DATA_W-1:0] s_fc_b_npd,
+    input wire [`MKB_FC_HDR_W-1:0] s_fc_b_cplh,
+    input wire [`MKB_FC_DATA_W-1:0] s_fc_b_cpld,
+    input wire [5:0] s_fc_b_inf,
+    // Side B receive credit returns and initial advertisement
+    output wire [`MKB_FC_HRET_W-1:0] m_rxfc_b_ph_ret,
+    output wire [`MKB_FC_DRET_W-1:0] m_rxfc_b_pd_ret,
+    output wire [`MKB_FC_HRET_W-1:0] m_rxfc_b_nph_ret,
+    output wire [`MKB_FC_DRET_W-1:0] m_rxfc_b_npd_ret,
+    output wire [`MKB_FC_HDR_W-1:0] m_rxfc_b_init_ph,
+    output wire [`MKB_FC_DATA_W-1:0] m_rxfc_b_init_pd,
+    output wire [`MKB_FC_HDR_W-1:0] m_rxfc_b_init_nph,
+    output wire [`MKB_FC_DATA_W-1:0] m_rxfc_b_init_npd,
+    output wire [`MKB_FC_HDR_W-1:0] m_rxfc_b_init_cplh,
+    output wire [`MKB_FC_DATA_W-1:0] m_rxfc_b_init_cpld,
+    output wire m_rxfc_b_init_valid,
+    // Side B link events
+    input wire link_up_b,
+    input wire hot_reset_b,
+    // Side B management APB
+    input wire [15:0] s_apb_b_paddr,
+    input wire s_apb_b_psel,
+    input wire s_apb_b_penable,
+    input wire s_apb_b_pwrite,
+    input wire [31:0] s_apb_b_pwdata,
+    input wire [3:0] s_apb_b_pstrb,
+    input wire [2:0] s_apb_b_pprot,
+    output wire s_apb_b_pready,
+    output wire [31:0] s_apb_b_prdata,
+    output wire s_apb_b_pslverr
+);
+
+  // Side A and direction A2B nets
+  wire [`MKB_FCFG_W-1:0] fcfg_a;
+  wire down_a;
+  wire usable_a;
+  wire [`MKB_FENCE_W-1:0] posted_cnt_a;
+  wire [`MKB_FENCE_W-1:0] retired_cnt_a;
+
+  wire req_a_valid;
+  wire req_a_ready;
+  wire [`MKB_REQ_W-1:0] req_a_rec;
+
+  wire pw_a2b_valid;
+  wire [`MKB_PB_DWP_W-1:0] pw_a2b_ptr;
+  wire [5:0] pw_a2b_count;
+  wire [`MKB_DATA_W-1:0] pw_a2b_data;
+  wire [1:0] pa_a2b_valid;
+  wire [2*`MKB_PB_SLOT_W-1:0] pa_a2b_slot;
+  wire [2*`MKB_PB_UNIT_W-1:0] pa_a2b_unit;
+  wire [2*`MKB_PB_UNITS_W-1:0] pa_a2b_units;
+  wire [1:0] pe_a2b_valid;
+  wire [2*`MKB_PB_SLOT_W-1:0] pe_a2b_slot;
+  wire [2*`MKB_END_W-1:0] pe_a2b_status;
+  wire [`MKB_PB_SLOT_W:0] pfree_a2b_slots;
+  wire [`MKB_PB_UNIT_W:0] pfree_a2b_units;
+
+  wire [1:0] cpl_a_valid;
+  wire [2*`MKB_HDR_W-1:0] cpl_a_hdr;
+  wire [2*`MKB_HPAR_W-1:0] cpl_a_hpar;
+  wire [2*`MKB_FENCE_W-1:0] cpl_a_fence;
+  wire [1:0] cpl_a_fdone;
+  wire [1:0] cpl_a_ok;
+
+  wire pd_a2b_valid;
+  wire [`MKB_PB_SLOT_W-1:0] pd_a2b_slot;
+  wire [`MKB_PD_W-1:0] pd_a2b_desc;
+
+  wire lr_a_valid;
+  wire lr_a_ready;
+  wire [`MKB_LR_W-1:0] lr_a_rec;
+
+  wire reg_a_valid;
+  wire reg_a_ready;
+  wire reg_a_write;
+  wire reg_a_space;
+  wire [`MKB_REG_ADDR_W-1:0] reg_a_addr;
+  wire [7:0] reg_a_be;
+  wire reg_a_qw;
+  wire [63:0] reg_a_wdata;
+  wire [12:0] reg_a_cfg_id;
+  wire reg_a_rsp_valid;
+  wire [`MKB_RSP_W-1:0] reg_a_rsp_status;
+  wire [63:0] reg_a_rsp_data;
+
+  wire tbl_a_valid;
+  wire tbl_a_ready;
+  wire tbl_a_write;
+  wire [`MKB_TBL_ADDR_W-1:0] tbl_a_addr;
+  wire [63:0] tbl_a_wdata;
+  wire tbl_a_rvalid;
+  wire [63:0] tbl_a_rdata;
+
+  wire spl_a_valid;
+  wire [9:0] spl_a_value;
+
+  wire [`MKB_FC_HRET_W-1:0] pfc_a2b_ph_ret;
+  wire [`MKB_FC_DRET_W-1:0] pfc_a2b_pd_ret;
+  wire [`MKB_FC_HDR_W-1:0] pfc_a2b_init_ph;
+  wire [`MKB_FC_DATA_W-1:0] pfc_a2b_init_pd;
+  wire pfc_a2b_init_valid;
+
+  wire slot_a2b_valid;
+  wire [`MKB_PB_SLOT_W-1:0] slot_a2b_idx;
+  wire [`MKB_PD_W-1:0] slot_a2b_desc;
+  wire [`MKB_PB_UNIT_W-1:0] slot_a2b_unit;
+  wire [`MKB_END_W-1:0] slot_a2b_end;
+  wire slot_a2b_pop;
+  wire disc_a2b_valid;
+  wire [`MKB_PB_SLOT_W-1:0] disc_a2b_slot;
+  wire odisc_a2b_valid;
+  wire [`MKB_PB_SLOT_W-1:0] odisc_a2b_slot;
+
+  wire pi_a2b_valid;
+  wire pi_a2b_ready;
+  wire [`MKB_PI_W-1:0] pi_a2b_rec;
+
+  wire prd_a2b_valid;
+  wire prd_a2b_ready;
+  wire [`MKB_PB_LINE_W-1:0] prd_a2b_line;
+  wire [4:0] prd_a2b_last_dw;
+  wire [`MKB_PB_SLOT_W-1:0] prd_a2b_slot;
+  wire prd_a2b_hold;
+  wire prs_a2b_valid;
+  wire [`MKB_DATA_W-1:0] prs_a2b_data;
+  wire [15:0] prs_a2b_uncor;
+  wire prs_a2b_bad;
+  wire rel_a2b_valid;
+  wire [`MKB_PB_SLOT_W-1:0] rel_a2b_slot;
+
+  wire pq_b_valid;
+  wire pq_b_ready;
+  wire [`MKB_Q_W-1:0] pq_b_rec;
+  wire lq_b_valid;
+  wire lq_b_ready;
+  wire [`MKB_Q_W-1:0] lq_b_rec;
+  wire txq_b_valid;
+  wire txq_b_ready;
+  wire [`MKB_Q_W-1:0] txq_b_rec;
+  wire unc_b_valid;
+  wire [1:0] unc_b_cls;
+  wire [`MKB_FC_HDR_W-1:0] unc_b_hdr;
+  wire [`MKB_FC_DATA_W-1:0] unc_b_data;
+  wire lcpl_done_b;
+
+  wire [`MKB_EVT_N-1:0] evt_rx_a;
+  wire [`MKB_EVT_N-1:0] evt_xlat_a;
+  wire [`MKB_EVT_N-1:0] evt_pbuf_a2b;
+  wire [`MKB_EVT_N-1:0] evt_split_a2b;
+  wire [`MKB_EVT_N-1:0] evt_edit_b;
+  wire [`MKB_EVT_N-1:0] evt_order_b;
+  wire [`MKB_EVT_N-1:0] evt_tx_b;
+  wire log_rx_a_valid;
+  wire [`MKB_LOG_CODE_W-1:0] log_rx_a_code;
+  wire [`MKB_HDR_W-1:0] log_rx_a_hdr;
+  wire log_xlat_a_valid;
+  wire [`MKB_LOG_CODE_W-1:0] log_xlat_a_code;
+  wire [`MKB_HDR_W-1:0] log_xlat_a_hdr;
+  wire log_split_a2b_valid;
+  wire [`MKB_LOG_CODE_W-1:0] log_split_a2b_code;
+  wire [`MKB_HDR_W-1:0] log_split_a2b_hdr;
+
+  // Side B and direction B2A nets
+  wire [`MKB_FCFG_W-1:0] fcfg_b;
+  wire down_b;
+  wire usable_b;
+  wire [`MKB_FENCE_W-1:0] posted_cnt_b;
+  wire [`MKB_FENCE_W-1:0] retired_cnt_b;
+
+  wire req_b_valid;
+  wire req_b_ready;
+  wire [`MKB_REQ_W-1:0] req_b_rec;
+
+  wire pw_b2a_valid;
+  wire [`MKB_PB_DWP_W-1:0] pw_b2a_ptr;
+  wire [5:0] pw_b2a_count;
+  wire [`MKB_DATA_W-1:0] pw_b2a_data;
+  wire [1:0] pa_b2a_valid;
+  wire [2*`MKB_PB_SLOT_W-1:0] pa_b2a_slot;
+  wire [2*`MKB_PB_UNIT_W-1:0] pa_b2a_unit;
+  wire [2*`MKB_PB_UNITS_W-1:0] pa_b2a_units;
+  wire [1:0] pe_b2a_valid;
+  wire [2*`MKB_PB_SLOT_W-1:0] pe_b2a_slot;
+  wire [2*`MKB_END_W-1:0] pe_b2a_status;
+  wire [`MKB_PB_SLOT_W:0] pfree_b2a_slots;
+  wire [`MKB_PB_UNIT_W:0] pfree_b2a_units;
+
+  wire [1:0] cpl_b_valid;
+  wire [2*`MKB_HDR_W-1:0] cpl_b_hdr;
+  wire [2*`MKB_HPAR_W-1:0] cpl_b_hpar;
+  wire [2*`MKB_FENCE_W-1:0] cpl_b_fence;
+  wire [1:0] cpl_b_fdone;
+  wire [1:0] cpl_b_ok;
+
+  wire pd_b2a_valid;
+  wire [`MKB_PB_SLOT_W-1:0] pd_b2a_slot;
+  wire [`MKB_PD_W-1:0] pd_b2a_desc;
+
+  wire lr_b_valid;
+  wire lr_b_ready;
+  wire [`MKB_LR_W-1:0] lr_b_rec;
+
+  wire reg_b_valid;
+  wire reg_b_ready;
+  wire reg_b_write;
+  wire reg_b_space;
+  wire [`MKB_REG_ADDR_W-1:0] reg_b_addr;
+  wire [7:0] reg_b_be;
+  wire reg_b_qw;
+  wire [63:0] reg_b_wdata;
+  wire [12:0] reg_b_cfg_id;
+  wire reg_b_rsp_valid;
+  wire [`MKB_RSP_W-1:0] reg_b_rsp_status;
+  wire [63:0] reg_b_rsp_data;
+
+  wire tbl_b_valid;
+  wire tbl_b_ready;
+  wire tbl_b_write;
+  wire [`MKB_TBL_ADDR_W-1:0] tbl_b_addr;
+  wire [63:0] tbl_b_wdata;
+  wire tbl_b_rvalid;
+  wire [63:0] tbl_b_rdata;
+
+  wire spl_b_valid;
+  wire [9:0] spl_b_value;
+
+  wire [`MKB_FC_HRET_W-1:0] pfc_b2a_ph_ret;
+  wire [`MKB_FC_DRET_W-1:0] pfc_b2a_pd_ret;
+  wire [`MKB_FC_HDR_W-1:0] pfc_b2a_init_ph;
+  wire [`MKB_FC_DATA_W-1:0] pfc_b2a_init_pd;
+  wire pfc_b2a_init_valid;
+
+  wire slot_b2a_valid;
+  wire [`MKB_PB_SLOT_W-1:0] slot_b2a_idx;
+  wire [`MKB_PD_W-1:0] slot_b2a_desc;
+  wire [`MKB_PB_UNIT_W-1:0] slot_b2a_unit;
+  wire [`MKB_END_W-1:0] slot_b2a_end;
+  wire slot_b2a_pop;
+  wire disc_b2a_valid;
+  wire [`MKB_PB_SLOT_W-1:0] disc_b2a_slot;
+  wire odisc_b2a_valid;
+  wire [`MKB_PB_SLOT_W-1:0] odisc_b2a_slot;
+
+  wire pi_b2a_valid;
+  wire pi_b2a_ready;
+  wire [`MKB_PI_W-1:0] pi_b2a_rec;
+
+  wire prd_b2a_valid;
+  wire prd_b2a_ready;
+  wire [`MKB_PB_LINE_W-1:0] prd_b2a_line;
+  wire [4:0] prd_b2a_last_dw;
+  wire [`MKB_PB_SLOT_W-1:0] prd_b2a_slot;
+  wire prd_b2a_hold;
+  wire prs_b2a_valid;
+  wire [`MKB_DATA_W-1:0] prs_b2a_data;
+  wire [15:0] prs_b2a_uncor;
+  wire prs_b2a_bad;
+  wire rel_b2a_valid;
+  wire [`MKB_PB_SLOT_W-1:0] rel_b2a_slot;
+
+  wire pq_a_valid;
+  wire pq_a_ready;
+  wire [`MKB_Q_W-1:0] pq_a_rec;
+  wire lq_a_valid;
+  wire lq_a_ready;
+  wire [`MKB_Q_W-1:0] lq_a_rec;
+  wire txq_a_valid;
+  wire txq_a_ready;
+  wire [`MKB_Q_W-1:0] txq_a_rec;
+  wire unc_a_valid;
+  wire [1:0] unc_a_cls;
+  wire [`MKB_FC_HDR_W-1:0] unc_a_hdr;
+  wire [`MKB_FC_DATA_W-1:0] unc_a_data;
+  wire lcpl_done_a;
+
+  wire [`MKB_EVT_N-1:0] evt_rx_b;
+  wire [`MKB_EVT_N-1:0] evt_xlat_b;
+  wire [`MKB_EVT_N-1:0] evt_pbuf_b2a;
+  wire [`MKB_EVT_N-1:0] evt_split_b2a;
+  wire [`MKB_EVT_N-1:0] evt_edit_a;
+  wire [`MKB_EVT_N-1:0] evt_order_a;
+  wire [`MKB_EVT_N-1:0] evt_tx_a;
+  wire log_rx_b_valid;
+  wire [`MKB_LOG_CODE_W-1:0] log_rx_b_code;
+  wire [`MKB_HDR_W-1:0] log_rx_b_hdr;
+  wire log_xlat_b_valid;
+  wire [`MKB_LOG_CODE_W-1:0] log_xlat_b_code;
+  wire [`MKB_HDR_W-1:0] log_xlat_b_hdr;
+  wire log_split_b2a_valid;
+  wire [`MKB_LOG_CODE_W-1:0] log_split_b2a_code;
+  wire [`MKB_HDR_W-1:0] log_split_b2a_hdr;
+
+  // Side A ingress
+  mkb_rx u_rx_a (
+      .clk(clk),
+      .rst_n(rst_n),
+      .down(down_a),
+      .fcfg(fcfg_a),
+      .retired_cnt(retired_cnt_a),
+      .posted_cnt(posted_cnt_a),
+      .s_rx_data(s_rx_a_data),
+      .s_rx_valid(s_rx_a_valid),
+      .s_rx_ready(s_rx_a_ready),
+      .s_rx_sop(s_rx_a_sop),
+      .s_rx_eop(s_rx_a_eop),
+      .s_rx_last_dw(s_rx_a_last_dw),
+      .s_rx_nullify(s_rx_a_nullify),
+      .m_req_valid(req_a_valid),
+      .m_req_ready(req_a_ready),
+      .m_req_rec(req_a_rec),
+      .m_pw_valid(pw_a2b_valid),
+      .m_pw_ptr(pw_a2b_ptr),
+      .m_pw_count(pw_a2b_count),
+      .m_pw_data(pw_a2b_data),
+      .m_pa_valid(pa_a2b_valid),
+      .m_pa_slot(pa_a2b_slot),
+      .m_pa_unit(pa_a2b_unit),
+      .m_pa_units(pa_a2b_units),
+      .m_pe_valid(pe_a2b_valid),
+      .m_pe_slot(pe_a2b_slot),
+      .m_pe_status(pe_a2b_status),
+      .pfree_slots(pfree_a2b_slots),
+      .pfree_units(pfree_a2b_units),
+      .m_cpl_valid(cpl_a_valid),
+      .m_cpl_hdr(cpl_a_hdr),
+      .m_cpl_hpar(cpl_a_hpar),
+      .m_cpl_fence(cpl_a_fence),
+      .m_cpl_fdone(cpl_a_fdone),
+      .m_cpl_ok(cpl_a_ok),
+      .m_evt(evt_rx_a),
+      .m_log_valid(log_rx_a_valid),
+      .m_log_code(log_rx_a_code),
+      .m_log_hdr(log_rx_a_hdr)
+  );
+
+  mkb_xlat u_xlat_a (
+      .clk(clk),
+      .rst_n(rst_n),
+      .down(down_a),
+      .peer_usable(usable_b),
+      .fcfg(fcfg_a),
+      .peer_posted_cnt(posted_cnt_b),
+      .s_req_valid(req_a_valid),
+      .s_req_ready(req_a_ready),
+      .s_req_rec(req_a_rec),
+      .m_pd_valid(pd_a2b_valid),
+      .m_pd_slot(pd_a2b_slot),
+      .m_pd_desc(pd_a2b_desc),
+      .m_lr_valid(lr_a_valid),
+      .m_lr_ready(lr_a_ready),
+      .m_lr_rec(lr_a_rec),
+      .m_reg_valid(reg_a_valid),
+      .m_reg_ready(reg_a_ready),
+      .m_reg_write(reg_a_write),
+      .m_reg_space(reg_a_space),
+      .m_reg_addr(reg_a_addr),
+      .m_reg_be(reg_a_be),
+      .m_reg_qw(reg_a_qw),
+      .m_reg_wdata(reg_a_wdata),
+      .m_reg_cfg_id(reg_a_cfg_id),
+      .s_rsp_valid(reg_a_rsp_valid),
+      .s_rsp_status(reg_a_rsp_status),
+      .s_rsp_data(reg_a_rsp_data),
+      .s_tbl_valid(tbl_a_valid),
+      .s_tbl_ready(tbl_a_ready),
+      .s_tbl_write(tbl_a_write),
+      .s_tbl_addr(tbl_a_addr),
+      .s_tbl_wdata(tbl_a_wdata),
+      .m_tbl_rvalid(tbl_a_rvalid),
+      .m_tbl_rdata(tbl_a_rdata),
+      .m_spl_valid(spl_a_valid),
+      .m_spl_value(spl_a_value),
+      .lcpl_done(lcpl_done_a),
+      .pfc_ph_ret(pfc_a2b_ph_ret),
+      .pfc_pd_ret(pfc_a2b_pd_ret),
+      .pfc_init_ph(pfc_a2b_init_ph),
+      .pfc_init_pd(pfc_a2b_init_pd),
+      .pfc_init_valid(pfc_a2b_init_valid),
+      .m_rxfc_ph_ret(m_rxfc_a_ph_ret),
+      .m_rxfc_pd_ret(m_rxfc_a_pd_ret),
+      .m_rxfc_nph_ret(m_rxfc_a_nph_ret),
+      .m_rxfc_npd_ret(m_rxfc_a_npd_ret),
+      .m_rxfc_init_ph(m_rxfc_a_init_ph),
+      .m_rxfc_init_pd(m_rxfc_a_init_pd),
+      .m_rxfc_init_nph(m_rxfc_a_init_nph),
+      .m_rxfc_init_npd(m_rxfc_a_init_npd),
+      .m_rxfc_init_cplh(m_rxfc_a_init_cplh),
+      .m_rxfc_init_cpld(m_rxfc_a_init_cpld),
+      .m_rxfc_init_valid(m_rxfc_a_init_valid),
+      .m_evt(evt_xlat_a),
+      .m_log_valid(log_xlat_a_valid),
+      .m_log_code(log_xlat_a_code),
+      .m_log_hdr(log_xlat_a_hdr)
+  );
+
+  // Direction A2B posted buffer and splitter
+  mkb_pbuf u_pbuf_a2b (
+      .clk(clk),
+      .rst_n(rst_n),
+      .down(down_a),
+      .s_pw_valid(pw_a2b_valid),
+      .s_pw_ptr(pw_a2b_ptr),
+      .s_pw_count(pw_a2b_count),
+      .s_pw_data(pw_a2b_data),
+      .s_pa_valid(pa_a2b_valid),
+      .s_pa_slot(pa_a2b_slot),
+      .s_pa_unit(pa_a2b_unit),
+      .s_pa_units(pa_a2b_units),
+      .s_pe_valid(pe_a2b_valid),
+      .s_pe_slot(pe_a2b_slot),
+      .s_pe_status(pe_a2b_status),
+      .free_slots(pfree_a2b_slots),
+      .free_units(pfree_a2b_units),
+      .s_pd_valid(pd_a2b_valid),
+      .s_pd_slot(pd_a2b_slot),
+      .s_pd_desc(pd_a2b_desc),
+      .m_slot_valid(slot_a2b_valid),
+      .m_slot_idx(slot_a2b_idx),
+      .m_slot_desc(slot_a2b_desc),
+      .m_slot_unit(slot_a2b_unit),
+      .m_slot_end(slot_a2b_end),
+      .m_slot_pop(slot_a2b_pop),
+      .s_disc_valid(disc_a2b_valid),
+      .s_disc_slot(disc_a2b_slot),
+      .s_odisc_valid(odisc_a2b_valid),
+      .s_odisc_slot(odisc_a2b_slot),
+      .s_rd_valid(prd_a2b_valid),
+      .s_rd_ready(prd_a2b_ready),
+      .s_rd_line(prd_a2b_line),
+      .s_rd_last_dw(prd_a2b_last_dw),
+      .s_rd_slot(prd_a2b_slot),
+      .s_rd_hold(prd_a2b_hold),
+      .m_rd_valid(prs_a2b_valid),
+      .m_rd_data(prs_a2b_data),
+      .m_rd_uncor(prs_a2b_uncor),
+      .m_rd_bad(prs_a2b_bad),
+      .s_rel_valid(rel_a2b_valid),
+      .s_rel_slot(rel_a2b_slot),
+      .m_fc_ph_ret(pfc_a2b_ph_ret),
+      .m_fc_pd_ret(pfc_a2b_pd_ret),
+      .m_fc_init_ph(pfc_a2b_init_ph),
+      .m_fc_init_pd(pfc_a2b_init_pd),
+      .m_fc_init_valid(pfc_a2b_init_valid),
+      .m_evt(evt_pbuf_a2b)
+  );
+
+  mkb_split u_split_a2b (
+      .clk(clk),
+      .rst_n(rst_n),
+      .peer_usable(usable_b),
+      .egress_fcfg(fcfg_b),
+      .s_slot_valid(slot_a2b_valid),
+      .s_slot_idx(slot_a2b_idx),
+      .s_slot_desc(slot_a2b_desc),
+      .s_slot_unit(slot_a2b_unit),
+      .s_slot_end(slot_a2b_end),
+      .s_slot_pop(slot_a2b_pop),
+      .m_disc_valid(disc_a2b_valid),
+      .m_disc_slot(disc_a2b_slot),
+      .m_pi_valid(pi_a2b_valid),
+      .m_pi_ready(pi_a2b_ready),
+      .m_pi_rec(pi_a2b_rec),
+      .m_evt(evt_split_a2b),
+      .m_log_valid(log_split_a2b_valid),
+      .m_log_code(log_split_a2b_code),
+      .m_log_hdr(log_split_a2b_hdr)
+  );
+
+  // Side B ingress
+  mkb_rx u_rx_b (
+      .clk(clk),
+      .rst_n(rst_n),
+      .down(down_b),
+      .fcfg(fcfg_b),
+      .retired_cnt(retired_cnt_b),
+      .posted_cnt(posted_cnt_b),
+      .s_rx_data(s_rx_b_data),
+      .s_rx_valid(s_rx_b_valid),
+      .s_rx_ready(s_rx_b_ready),
+      .s_rx_sop(s_rx_b_sop),
+      .s_rx_eop(s_rx_b_eop),
+      .s_rx_last_dw(s_rx_b_last_dw),
+      .s_rx_nullify(s_rx_b_nullify),
+      .m_req_valid(req_b_valid),
+      .m_req_ready(req_b_ready),
+      .m_req_rec(req_b_rec),
+      .m_pw_valid(pw_b2a_valid),
+      .m_pw_ptr(pw_b2a_ptr),
+      .m_pw_count(pw_b2a_count),
+      .m_pw_data(pw_b2a_data),
+      .m_pa_valid(pa_b2a_valid),
+      .m_pa_slot(pa_b2a_slot),
+      .m_pa_unit(pa_b2a_unit),
+      .m_pa_units(pa_b2a_units),
+      .m_pe_valid(pe_b2a_valid),
+      .m_pe_slot(pe_b2a_slot),
+      .m_pe_status(pe_b2a_status),
+      .pfree_slots(pfree_b2a_slots),
+      .pfree_units(pfree_b2a_units),
+      .m_cpl_valid(cpl_b_valid),
+      .m_cpl_hdr(cpl_b_hdr),
+      .m_cpl_hpar(cpl_b_hpar),
+      .m_cpl_fence(cpl_b_fence),
+      .m_cpl_fdone(cpl_b_fdone),
+      .m_cpl_ok(cpl_b_ok),
+      .m_evt(evt_rx_b),
+      .m_log_valid(log_rx_b_valid),
+      .m_log_code(log_rx_b_code),
+      .m_log_hdr(log_rx_b_hdr)
+  );
+
+  mkb_xlat u_xlat_b (
+      .clk(clk),
+      .rst_n(rst_n),
+      .down(down_b),
+      .peer_usable(usable_a),
+      .fcfg(fcfg_b),
+      .peer_posted_cnt(posted_cnt_a),
+      .s_req_valid(req_b_valid),
+      .s_req_ready(req_b_ready),
+      .s_req_rec(req_b_rec),
+      .m_pd_valid(pd_b2a_valid),
+      .m_pd_slot(pd_b2a_slot),
+      .m_pd_desc(pd_b2a_desc),
+      .m_lr_valid(lr_b_valid),
+      .m_lr_ready(lr_b_ready),
+      .m_lr_rec(lr_b_rec),
+      .m_reg_valid(reg_b_valid),
+      .m_reg_ready(reg_b_ready),
+      .m_reg_write(reg_b_write),
+      .m_reg_space(reg_b_space),
+      .m_reg_addr(reg_b_addr),
+      .m_reg_be(reg_b_be),
+      .m_reg_qw(reg_b_qw),
+      .m_reg_wdata(reg_b_wdata),
+      .m_reg_cfg_id(reg_b_cfg_id),
+      .s_rsp_valid(reg_b_rsp_valid),
+      .s_rsp_status(reg_b_rsp_status),
+      .s_rsp_data(reg_b_rsp_data),
+      .s_tbl_valid(tbl_b_valid),
+      .s_tbl_ready(tbl_b_ready),
+      .s_tbl_write(tbl_b_write),
+      .s_tbl_addr(tbl_b_addr),
+      .s_tbl_wdata(tbl_b_wdata),
+      .m_tbl_rvalid(tbl_b_rvalid),
+      .m_tbl_rdata(tbl_b_rdata),
+      .m_spl_valid(spl_b_valid),
+      .m_spl_value(spl_b_value),
+      .lcpl_done(lcpl_done_b),
+      .pfc_ph_ret(pfc_b2a_ph_ret),
+      .pfc_pd_ret(pfc_b2a_pd_ret),
+      .pfc_init_ph(pfc_b2a_init_ph),
+      .pfc_init_pd(pfc_b2a_init_pd),
+      .pfc_init_valid(pfc_b2a_init_valid),
+      .m_rxfc_ph_ret(m_rxfc_b_ph_ret),
+      .m_rxfc_pd_ret(m_rxfc_b_pd_ret),
+      .m_rxfc_nph_ret(m_rxfc_b_nph_ret),
+      .m_rxfc_npd_ret(m_rxfc_b_npd_ret),
+      .m_rxfc_init_ph(m_rxfc_b_init_ph),
+      .m_rxfc_init_pd(m_rxfc_b_init_pd),
+      .m_rxfc_init_nph(m_rxfc_b_init_nph),
+      .m_rxfc_init_npd(m_rxfc_b_init_npd),
+      .m_rxfc_init_cplh(m_rxfc_b_init_cplh),
+      .m_rxfc_init_cpld(m_rxfc_b_init_cpld),
+      .m_rxfc_init_valid(m_rxfc_b_init_valid),
+      .m_evt(evt_xlat_b),
+      .m_log_valid(log_xlat_b_valid),
+      .m_log_code(log_xlat_b_code),
+      .m_log_hdr(log_xlat_b_hdr)
+  );
+
+  // Direction B2A posted buffer and splitter
+  mkb_pbuf u_pbuf_b2a (
+      .clk(clk),
+      .rst_n(rst_n),
+      .down(down_b),
+      .s_pw_valid(pw_b2a_valid),
+      .s_pw_ptr(pw_b2a_ptr),
+      .s_pw_count(pw_b2a_count),
+      .s_pw_data(pw_b2a_data),
+      .s_pa_valid(pa_b2a_valid),
+      .s_pa_slot(pa_b2a_slot),
+      .s_pa_unit(pa_b2a_unit),
+      .s_pa_units(pa_b2a_units),
+      .s_pe_valid(pe_b2a_valid),
+      .s_pe_slot(pe_b2a_slot),
+      .s_pe_status(pe_b2a_status),
+      .free_slots(pfree_b2a_slots),
+      .free_units(pfree_b2a_units),
+      .s_pd_valid(pd_b2a_valid),
+      .s_pd_slot(pd_b2a_slot),
+      .s_pd_desc(pd_b2a_desc),
+      .m_slot_valid(slot_b2a_valid),
+      .m_slot_idx(slot_b2a_idx),
+      .m_slot_desc(slot_b2a_desc),
+      .m_slot_unit(slot_b2a_unit),
+      .m_slot_end(slot_b2a_end),
+      .m_slot_pop(slot_b2a_pop),
+      .s_disc_valid(disc_b2a_valid),
+      .s_disc_slot(disc_b2a_slot),
+      .s_odisc_valid(odisc_b2a_valid),
+      .s_odisc_slot(odisc_b2a_slot),
+      .s_rd_valid(prd_b2a_valid),
+      .s_rd_ready(prd_b2a_ready),
+      .s_rd_line(prd_b2a_line),
+      .s_rd_last_dw(prd_b2a_last_dw),
+      .s_rd_slot(prd_b2a_slot),
+      .s_rd_hold(prd_b2a_hold),
+      .m_rd_valid(prs_b2a_valid),
+      .m_rd_data(prs_b2a_data),
+      .m_rd_uncor(prs_b2a_uncor),
+      .m_rd_bad(prs_b2a_bad),
+      .s_rel_valid(rel_b2a_valid),
+      .s_rel_slot(rel_b2a_slot),
+      .m_fc_ph_ret(pfc_b2a_ph_ret),
+      .m_fc_pd_ret(pfc_b2a_pd_ret),
+      .m_fc_init_ph(pfc_b2a_init_ph),
+      .m_fc_init_pd(pfc_b2a_init_pd),
+      .m_fc_init_valid(pfc_b2a_init_valid),
+      .m_evt(evt_pbuf_b2a)
+  );
+
+  mkb_split u_split_b2a (
+      .clk(clk),
+      .rst_n(rst_n),
+      .peer_usable(usable_a),
+      .egress_fcfg(fcfg_a),
+      .s_slot_valid(slot_b2a_valid),
+      .s_slot_idx(slot_b2a_idx),
+      .s_slot_desc(slot_b2a_desc),
+      .s_slot_unit(slot_b2a_unit),
+      .s_slot_end(slot_b2a_end),
+      .s_slot_pop(slot_b2a_pop),
+      .m_disc_valid(disc_b2a_valid),
+      .m_disc_slot(disc_b2a_slot),
+      .m_pi_valid(pi_b2a_valid),
+      .m_pi_ready(pi_b2a_ready),
+      .m_pi_rec(pi_b2a_rec),
+      .m_evt(evt_split_b2a),
+      .m_log_valid(log_split_b2a_valid),
+      .m_log_code(log_split_b2a_code),
+      .m_log_hdr(log_split_b2a_hdr)
+  );
+
+  // Side A egress
+  mkb_edit u_edit_a (
+      .clk(clk),
+      .rst_n(rst_n),
+      .down(down_a),
+      .fcfg(fcfg_a),
+      .s_pi_valid(pi_b2a_valid),
+      .s_pi_ready(pi_b2a_ready),
+      .s_pi_rec(pi_b2a_rec),
+      .s_lr_valid(lr_a_valid),
+      .s_lr_ready(lr_a_ready),
+      .s_lr_rec(lr_a_rec),
+      .m_pq_valid(pq_a_valid),
+      .m_pq_ready(pq_a_ready),
+      .m_pq_rec(pq_a_rec),
+      .m_lq_valid(lq_a_valid),
+      .m_lq_ready(lq_a_ready),
+      .m_lq_rec(lq_a_rec),
+      .m_evt(evt_edit_a)
+  );
+
+  mkb_order u_order_a (
+      .clk(clk),
+      .rst_n(rst_n),
+      .down(down_a),
+      .usable(usable_a),
+      .s_fc_ph(s_fc_a_ph),
+      .s_fc_pd(s_fc_a_pd),
+      .s_fc_nph(s_fc_a_nph),
+      .s_fc_npd(s_fc_a_npd),
+      .s_fc_cplh(s_fc_a_cplh),
+      .s_fc_cpld(s_fc_a_cpld),
+      .s_fc_inf(s_fc_a_inf),
+      .s_pq_valid(pq_a_valid),
+      .s_pq_ready(pq_a_ready),
+      .s_pq_rec(pq_a_rec),
+      .s_lq_valid(lq_a_valid),
+      .s_lq_ready(lq_a_ready),
+      .s_lq_rec(lq_a_rec),
+      .m_tx_valid(txq_a_valid),
+      .m_tx_ready(txq_a_ready),
+      .m_tx_rec(txq_a_rec),
+      .s_unc_valid(unc_a_valid),
+      .s_unc_cls(unc_a_cls),
+      .s_unc_hdr(unc_a_hdr),
+      .s_unc_data(unc_a_data),
+      .m_odisc_valid(odisc_b2a_valid),
+      .m_odisc_slot(odisc_b2a_slot),
+      .retired_cnt(retired_cnt_b),
+      .lcpl_done(lcpl_done_a),
+      .m_evt(evt_order_a)
+  );
+
+  mkb_tx u_tx_a (
+      .clk(clk),
+      .rst_n(rst_n),
+      .down(down_a),
+      .s_tx_valid(txq_a_valid),
+      .s_tx_ready(txq_a_ready),
+      .s_tx_rec(txq_a_rec),
+      .m_rd_valid(prd_b2a_valid),
+      .m_rd_ready(prd_b2a_ready),
+      .m_rd_line(prd_b2a_line),
+      .m_rd_last_dw(prd_b2a_last_dw),
+      .m_rd_slot(prd_b2a_slot),
+      .m_rd_hold(prd_b2a_hold),
+      .s_rd_valid(prs_b2a_valid),
+      .s_rd_data(prs_b2a_data),
+      .s_rd_uncor(prs_b2a_uncor),
+      .s_rd_bad(prs_b2a_bad),
+      .m_rel_valid(rel_b2a_valid),
+      .m_rel_slot(rel_b2a_slot),
+      .m_unc_valid(unc_a_valid),
+      .m_unc_cls(unc_a_cls),
+      .m_unc_hdr(unc_a_hdr),
+      .m_unc_data(unc_a_data),
+      .m_tx_data(m_tx_a_data),
+      .m_tx_valid(m_tx_a_valid),
+      .m_tx_ready(m_tx_a_ready),
+      .m_tx_sop(m_tx_a_sop),
+      .m_tx_eop(m_tx_a_eop),
+      .m_tx_last_dw(m_tx_a_last_dw),
+      .m_tx_nullify(m_tx_a_nullify),
+      .m_evt(evt_tx_a)
+  );
+
+  // Side B egress
+  mkb_edit u_edit_b (
+      .clk(clk),
+      .rst_n(rst_n),
+      .down(down_b),
+      .fcfg(fcfg_b),
+      .s_pi_valid(pi_a2b_valid),
+      .s_pi_ready(pi_a2b_ready),
+      .s_pi_rec(pi_a2b_rec),
+      .s_lr_valid(lr_b_valid),
+      .s_lr_ready(lr_b_ready),
+      .s_lr_rec(lr_b_rec),
+      .m_pq_valid(pq_b_valid),
+      .m_pq_ready(pq_b_ready),
+      .m_pq_rec(pq_b_rec),
+      .m_lq_valid(lq_b_valid),
+      .m_lq_ready(lq_b_ready),
+      .m_lq_rec(lq_b_rec),
+      .m_evt(evt_edit_b)
+  );
+
+  mkb_order u_order_b (
+      .clk(clk),
+      .rst_n(rst_n),
+      .down(down_b),
+      .usable(usable_b),
+      .s_fc_ph(s_fc_b_ph),
+      .s_fc_pd(s_fc_b_pd),
+      .s_fc_nph(s_fc_b_nph),
+      .s_fc_npd(s_fc_b_npd),
+      .s_fc_cplh(s_fc_b_cplh),
+      .s_fc_cpld(s_fc_b_cpld),
+      .s_fc_inf(s_fc_b_inf),
+      .s_pq_valid(pq_b_valid),
+      .s_pq_ready(pq_b_ready),
+      .s_pq_rec(pq_b_rec),
+      .s_lq_valid(lq_b_valid),
+      .s_lq_ready(lq_b_ready),
+      .s_lq_rec(lq_b_rec),
+      .m_tx_valid(txq_b_valid),
+      .m_tx_ready(txq_b_ready),
+      .m_tx_rec(txq_b_rec),
+      .s_unc_valid(unc_b_valid),
+      .s_unc_cls(unc_b_cls),
+      .s_unc_hdr(unc_b_hdr),
+      .s_unc_data(unc_b_data),
+      .m_odisc_valid(odisc_a2b_valid),
+      .m_odisc_slot(odisc_a2b_slot),
+      .retired_cnt(retired_cnt_a),
+      .lcpl_done(lcpl_done_b),
+      .m_evt(evt_order_b)
+  );
+
+  mkb_tx u_tx_b (
+      .clk(clk),
+      .rst_n(rst_n),
+      .down(down_b),
+      .s_tx_valid(txq_b_valid),
+      .s_tx_ready(txq_b_ready),
+      .s_tx_rec(txq_b_rec),
+      .m_rd_valid(prd_a2b_valid),
+      .m_rd_ready(prd_a2b_ready),
+      .m_rd_line(prd_a2b_line),
+      .m_rd_last_dw(prd_a2b_last_dw),
+      .m_rd_slot(prd_a2b_slot),
+      .m_rd_hold(prd_a2b_hold),
+      .s_rd_valid(prs_a2b_valid),
+      .s_rd_data(prs_a2b_data),
+      .s_rd_uncor(prs_a2b_uncor),
+      .s_rd_bad(prs_a2b_bad),
+      .m_rel_valid(rel_a2b_valid),
+      .m_rel_slot(rel_a2b_slot),
+      .m_unc_valid(unc_b_valid),
+      .m_unc_cls(unc_b_cls),
+      .m_unc_hdr(unc_b_hdr),
+      .m_unc_data(unc_b_data),
+      .m_tx_data(m_tx_b_data),
+      .m_tx_valid(m_tx_b_valid),
+      .m_tx_ready(m_tx_b_ready),
+      .m_tx_sop(m_tx_b_sop),
+      .m_tx_eop(m_tx_b_eop),
+      .m_tx_last_dw(m_tx_b_last_dw),
+      .m_tx_nullify(m_tx_b_nullify),
+      .m_evt(evt_tx_b)
+  );
+
+  // Configuration, registers and counters
+  mkb_cfg u_cfg (
+      .clk(clk),
+      .rst_n(rst_n),
+      .link_up_a(link_up_a),
+      .hot_reset_a(hot_reset_a),
+      .link_up_b(link_up_b),
+      .hot_reset_b(hot_reset_b),
+      .s_apb_a_paddr(s_apb_a_paddr),
+      .s_apb_a_psel(s_apb_a_psel),
+      .s_apb_a_penable(s_apb_a_penable),
+      .s_apb_a_pwrite(s_apb_a_pwrite),
+      .s_apb_a_pwdata(s_apb_a_pwdata),
+      .s_apb_a_pstrb(s_apb_a_pstrb),
+      .s_apb_a_pprot(s_apb_a_pprot),
+      .s_apb_a_pready(s_apb_a_pready),
+      .s_apb_a_prdata(s_apb_a_prdata),
+      .s_apb_a_pslverr(s_apb_a_pslverr),
+      .s_apb_b_paddr(s_apb_b_paddr),
+      .s_apb_b_psel(s_apb_b_psel),
+      .s_apb_b_penable(s_apb_b_penable),
+      .s_apb_b_pwrite(s_apb_b_pwrite),
+      .s_apb_b_pwdata(s_apb_b_pwdata),
+      .s_apb_b_pstrb(s_apb_b_pstrb),
+      .s_apb_b_pprot(s_apb_b_pprot),
+      .s_apb_b_pready(s_apb_b_pready),
+      .s_apb_b_prdata(s_apb_b_prdata),
+      .s_apb_b_pslverr(s_apb_b_pslverr),
+      .s_reg_a_valid(reg_a_valid),
+      .s_reg_a_ready(reg_a_ready),
+      .s_reg_a_write(reg_a_write),
+      .s_reg_a_space(reg_a_space),
+      .s_reg_a_addr(reg_a_addr),
+      .s_reg_a_be(reg_a_be),
+      .s_reg_a_qw(reg_a_qw),
+      .s_reg_a_wdata(reg_a_wdata),
+      .s_reg_a_cfg_id(reg_a_cfg_id),
+      .s_reg_a_rsp_valid(reg_a_rsp_valid),
+      .s_reg_a_rsp_status(reg_a_rsp_status),
+      .s_reg_a_rsp_data(reg_a_rsp_data),
+      .m_tbl_a_valid(tbl_a_valid),
+      .m_tbl_a_ready(tbl_a_ready),
+      .m_tbl_a_write(tbl_a_write),
+      .m_tbl_a_addr(tbl_a_addr),
+      .m_tbl_a_wdata(tbl_a_wdata),
+      .m_tbl_a_rvalid(tbl_a_rvalid),
+      .m_tbl_a_rdata(tbl_a_rdata),
+      .s_spl_a_valid(spl_a_valid),
+      .s_spl_a_value(spl_a_value),
+      .fcfg_a(fcfg_a),
+      .down_a(down_a),
+      .usable_a(usable_a),
+      .s_reg_b_valid(reg_b_valid),
+      .s_reg_b_ready(reg_b_ready),
+      .s_reg_b_write(reg_b_write),
+      .s_reg_b_space(reg_b_space),
+      .s_reg_b_addr(reg_b_addr),
+      .s_reg_b_be(reg_b_be),
+      .s_reg_b_qw(reg_b_qw),
+      .s_reg_b_wdata(reg_b_wdata),
+      .s_reg_b_cfg_id(reg_b_cfg_id),
+      .s_reg_b_rsp_valid(reg_b_rsp_valid),
+      .s_reg_b_rsp_status(reg_b_rsp_status),
+      .s_reg_b_rsp_data(reg_b_rsp_data),
+      .m_tbl_b_valid(tbl_b_valid),
+      .m_tbl_b_ready(tbl_b_ready),
+      .m_tbl_b_write(tbl_b_write),
+      .m_tbl_b_addr(tbl_b_addr),
+      .m_tbl_b_wdata(tbl_b_wdata),
+      .m_tbl_b_rvalid(tbl_b_rvalid),
+      .m_tbl_b_rdata(tbl_b_rdata),
+      .s_spl_b_valid(spl_b_valid),
+      .s_spl_b_value(spl_b_value),
+      .fcfg_b(fcfg_b),
+      .down_b(down_b),
+      .usable_b(usable_b),
+      .s_evt_a({
+        `MKB_EVT_N'd0,
+        evt_tx_b,
+        evt_order_b,
+        evt_edit_b,
+        evt_split_a2b,
+        evt_pbuf_a2b,
+        evt_xlat_a,
+        evt_rx_a
+      }),
+      .s_log_a_valid({1'b0, log_split_a2b_valid, log_xlat_a_valid, log_rx_a_valid}),
+      .s_log_a_code({`MKB_LOG_CODE_W'd0, log_split_a2b_code, log_xlat_a_code, log_rx_a_code}),
+      .s_log_a_hdr({`MKB_HDR_W'd0, log_split_a2b_hdr, log_xlat_a_hdr, log_rx_a_hdr}),
+      .s_evt_b({
+        `MKB_EVT_N'd0,
+        evt_tx_a,
+        evt_order_a,
+        evt_edit_a,
+        evt_split_b2a,
+        evt_pbuf_b2a,
+        evt_xlat_b,
+        evt_rx_b
+      }),
+      .s_log_b_valid({1'b0, log_split_b2a_valid, log_xlat_b_valid, log_rx_b_valid}),
+      .s_log_b_code({`MKB_LOG_CODE_W'd0, log_split_b2a_code, log_xlat_b_code, log_rx_b_code}),
+      .s_log_b_hdr({`MKB_HDR_W'd0, log_split_b2a_hdr, log_xlat_b_hdr, log_rx_b_hdr})
+  );
+
+endmodule

@@ -1,0 +1,1014 @@
+// Configuration unit testbench
+
+`timescale 1ns / 10ps
+`include "mkb_defs.vh"
+
+module tb_mkb_cfg;
+  import mkb_cfg_model_pkg::*;
+
+  localparam longint WATCHDOG_CYCLES = 400000;
+
+  logic clk = 1'b0;
+  always #1.25 clk = ~clk;
+
+  logic rst_n;
+  logic link_up[2];
+  logic hot_reset[2];
+
+  // APB ports
+  logic [15:0] paddr[2];
+  logic psel[2];
+  logic penable[2];
+  logic pwrite[2];
+  logic [31:0] pwdata[2];
+  logic [3:0] pstrb[2];
+  logic [2:0] pprot[2];
+  logic pready[2];
+  logic [31:0] prdata[2];
+  logic pslverr[2];
+
+  // Register and table ports
+  logic reg_valid[2];
+  logic reg_ready[2];
+  logic reg_write[2];
+  logic reg_space[2];
+  logic [`MKB_REG_ADDR_W-1:0] reg_addr[2];
+  logic [7:0] reg_be[2];
+  logic reg_qw[2];
+  logic [63:0] reg_wdata[2];
+  logic [12:0] reg_cfg_id[2];
+  logic rsp_valid[2];
+  logic [`MKB_RSP_W-1:0] rsp_status[2];
+  logic [63:0] rsp_data[2];
+  logic tbl_valid[2];
+  logic tbl_ready[2];
+  logic tbl_write[2];
+  logic [`MKB_TBL_ADDR_W-1:0] tbl_addr[2];
+  logic [63:0] tbl_wdata[2];
+  logic tbl_rvalid[2];
+  logic [63:0] tbl_rdata[2];
+  logic spl_valid[2];
+  logic [9:0] spl_value[2];
+  logic [`MKB_FCFG_W-1:0] fcfg[2];
+  logic down[2];
+  logic usable[2];
+
+  // Events and logs
+  logic [`MKB_EVT_SRC*`MKB_EVT_N-1:0] evt[2];
+  logic [`MKB_LOG_SRC-1:0] log_valid[2];
+  logic [`MKB_LOG_SRC*`MKB_LOG_CODE_W-1:0] log_code[2];
+  logic [`MKB_LOG_SRC*`MKB_HDR_W-1:0] log_hdr[2];
+
+  mkb_cfg dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .link_up_a(link_up[0]),
+      .hot_reset_a(hot_reset[0]),
+      .link_up_b(link_up[1]),
+      .hot_reset_b(hot_reset[1]),
+      .s_apb_a_paddr(paddr[0]),
+      .s_apb_a_psel(psel[0]),
+      .s_apb_a_penable(penable[0]),
+      .s_apb_a_pwrite(pwrite[0]),
+      .s_apb_a_pwdata(pwdata[0]),
+      .s_apb_a_pstrb(pstrb[0]),
+      .s_apb_a_pprot(pprot[0]),
+      .s_apb_a_pready(pready[0]),
+      .s_apb_a_prdata(prdata[0]),
+      .s_apb_a_pslverr(pslverr[0]),
+      .s_apb_b_paddr(paddr[1]),
+      .s_apb_b_psel(psel[1]),
+      .s_apb_b_penable(penable[1]),
+      .s_apb_b_pwrite(pwrite[1]),
+      .s_apb_b_pwdata(pwdata[1]),
+      .s_apb_b_pstrb(pstrb[1]),
+      .s_apb_b_pprot(pprot[1]),
+      .s_apb_b_pready(pready[1]),
+      .s_apb_b_prdata(prdata[1]),
+      .s_apb_b_pslverr(pslverr[1]),
+      .s_reg_a_valid(reg_valid[0]),
+      .s_reg_a_ready(reg_ready[0]),
+      .s_reg_a_write(reg_write[0]),
+      .s_reg_a_space(reg_space[0]),
+      .s_reg_a_addr(reg_addr[0]),
+      .s_reg_a_be(reg_be[0]),
+      .s_reg_a_qw(reg_qw[0]),
+      .s_reg_a_wdata(reg_wdata[0]),
+      .s_reg_a_cfg_id(reg_cfg_id[0]),
+      .s_reg_a_rsp_valid(rsp_valid[0]),
+      .s_reg_a_rsp_status(rsp_status[0]),
+      .s_reg_a_rsp_data(rsp_data[0]),
+      .m_tbl_a_valid(tbl_valid[0]),
+      .m_tbl_a_ready(tbl_ready[0]),
+      .m_tbl_a_write(tbl_write[0]),
+      .m_tbl_a_addr(tbl_addr[0]),
+      .m_tbl_a_wdata(tbl_wdata[0]),
+      .m_tbl_a_rvalid(tbl_rvalid[0]),
+      .m_tbl_a_rdata(tbl_rdata[0]),
+      .s_spl_a_valid(spl_valid[0]),
+      .s_spl_a_value(spl_value[0]),
+      .fcfg_a(fcfg[0]),
+      .down_a(down[0]),
+      .usable_a(usable[0]),
+      .s_reg_b_valid(reg_valid[1]),
+      .s_reg_b_ready(reg_ready[1]),
+      .s_reg_b_write(reg_write[1]),
+      .s_reg_b_space(reg_space[1]),
+      .s_reg_b_addr(reg_addr[1]),
+      .s_reg_b_be(reg_be[1]),
+      .s_reg_b_qw(reg_qw[1]),
+      .s_reg_b_wdata(reg_wdata[1]),
+      .s_reg_b_cfg_id(reg_cfg_id[1]),
+      .s_reg_b_rsp_valid(rsp_valid[1]),
+      .s_reg_b_rsp_status(rsp_status[1]),
+      .s_reg_b_rsp_data(rsp_data[1]),
+      .m_tbl_b_valid(tbl_valid[1]),
+      .m_tbl_b_ready(tbl_ready[1]),
+      .m_tbl_b_write(tbl_write[1]),
+      .m_tbl_b_addr(tbl_addr[1]),
+      .m_tbl_b_wdata(tbl_wdata[1]),
+      .m_tbl_b_rvalid(tbl_rvalid[1]),
+      .m_tbl_b_rdata(tbl_rdata[1]),
+      .s_spl_b_valid(spl_valid[1]),
+      .s_spl_b_value(spl_value[1]),
+      .fcfg_b(fcfg[1]),
+      .down_b(down[1]),
+      .usable_b(usable[1]),
+      .s_evt_a(evt[0]),
+      .s_log_a_valid(log_valid[0]),
+      .s_log_a_code(log_code[0]),
+      .s_log_a_hdr(log_hdr[0]),
+      .s_evt_b(evt[1]),
+      .s_log_b_valid(log_valid[1]),
+      .s_log_b_code(log_code[1]),
+      .s_log_b_hdr(log_hdr[1])
+  );
+
+  cfg_model model;
+  int passed = 0;
+  int failed = 0;
+  longint cycle = 0;
+  int seed = 1;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WATCHDOG_CYCLES) $fatal(1, "tb_mkb_cfg: watchdog expired at cycle %0d", cycle);
+  end
+
+  function automatic void check(bit condition, string what);
+    if (condition) begin
+      passed++;
+    end else begin
+      failed++;
+      $display("FAIL cycle %0d: %s", cycle, what);
+    end
+  endfunction
+
+  task automatic tick();
+    @(posedge clk);
+    #0.1;
+  endtask
+
+  task automatic ticks(int count);
+    repeat (count) tick();
+  endtask
+
+  // APB transfer on port p, returns in the cycle after PREADY
+  task automatic apb_access(int p, bit write, bit [15:0] address, bit [31:0] wdata, bit [3:0] strb,
+                            output bit [31:0] rdata, output bit error, output longint done_cycle);
+    psel[p] = 1'b1;
+    penable[p] = 1'b0;
+    pwrite[p] = write;
+    paddr[p] = address;
+    pwdata[p] = wdata;
+    pstrb[p] = write ? strb : 4'd0;
+    pprot[p] = 3'($urandom);
+    @(negedge clk);
+    check(!pready[p], "PREADY in the setup phase");
+    tick();
+    penable[p] = 1'b1;
+    forever begin
+      @(negedge clk);
+      if (pready[p]) break;
+      tick();
+    end
+    rdata = prdata[p];
+    error = pslverr[p];
+    done_cycle = cycle;
+    tick();
+    psel[p] = 1'b0;
+    penable[p] = 1'b0;
+    paddr[p] = 16'($urandom);
+    pwdata[p] = $urandom;
+  endtask
+
+  // Register port access from xlat of side s
+  task automatic xlat_access(int s, bit write, bit space, bit [11:0] address, bit [7:0] be, bit qw,
+                             bit [63:0] wdata, bit [12:0] cfg_id, output bit [63:0] rdata,
+                             output bit [1:0] status, output longint done_cycle);
+    reg_valid[s] = 1'b1;
+    reg_write[s] = write;
+    reg_space[s] = space;
+    reg_addr[s] = address;
+    reg_be[s] = be;
+    reg_qw[s] = qw;
+    reg_wdata[s] = wdata;
+    reg_cfg_id[s] = cfg_id;
+    forever begin
+      @(negedge clk);
+      if (reg_ready[s]) break;
+      tick();
+    end
+    tick();
+    reg_valid[s] = 1'b0;
+    reg_addr[s]  = 12'($urandom);
+    reg_wdata[s] = {$urandom, $urandom};
+    forever begin
+      @(negedge clk);
+      if (rsp_valid[s]) break;
+      tick();
+    end
+    rdata = rsp_data[s];
+    status = rsp_status[s];
+    done_cycle = cycle;
+    tick();
+  endtask
+
+  // Short forms
+  bit [12:0] cfg_id[2] = '{13'h0a3, 13'h151};
+
+  task automatic cfg_read(int f, int offset, output bit [31:0] data);
+    bit [63:0] rdata;
+    bit [1:0] status;
+    longint done_cycle;
+    xlat_access(f, 1'b0, 1'b1, 12'(offset / 4), 8'h0f, 1'b0, 64'd0, cfg_id[f], rdata, status,
+                done_cycle);
+    check(status == `MKB_RSP_OK, $sformatf("config read status f%0d 0x%0h", f, offset));
+    data = rdata[31:0];
+  endtask
+
+  task automatic cfg_check(int f, int offset);
+    bit [31:0] data;
+    cfg_read(f, offset, data);
+    check(
+        data == model.cfg_read(f, offset), $sformatf(
+        "config f%0d 0x%03h read 0x%08h expected 0x%08h", f, offset, data, model.cfg_read(f, offset)
+        ));
+  endtask
+
+  task automatic cfg_write(int f, int offset, bit [3:0] be, bit [31:0] data);
+    bit [63:0] rdata;
+    bit [1:0] status;
+    longint done_cycle;
+    xlat_access(f, 1'b1, 1'b1, 12'(offset / 4), {4'd0, be}, 1'b0, {32'd0, data}, cfg_id[f], rdata,
+                status, done_cycle);
+    check(status == `MKB_RSP_OK, $sformatf("config write status f%0d 0x%0h", f, offset));
+    model.cfg_write(f, offset, be, data, cfg_id[f]);
+  endtask
+
+  task automatic apb_check_read(int p, bit [15:0] address);
+    bit [31:0] data;
+    bit error;
+    bit expected_error;
+    bit [31:0] expected;
+    longint done_cycle;
+    apb_access(p, 1'b0, address, 32'd0, 4'd0, data, error, done_cycle);
+    expected = model.apb_read(address, expected_error);
+    check(error == expected_error && data == expected, $sformatf(
+          "APB%0d read 0x%04h got 0x%08h/%0d expected 0x%08h/%0d",
+          p,
+          address,
+          data,
+          error,
+          expected,
+          expected_error
+          ));
+  endtask
+
+  task automatic apb_write(int p, bit [15:0] address, bit [3:0] strb, bit [31:0] data);
+    bit [31:0] rdata;
+    bit error;
+    bit expected_error;
+    longint done_cycle;
+    void'(model.apb_read(address, expected_error));
+    apb_access(p, 1'b1, address, data, strb, rdata, error, done_cycle);
+    check(error == expected_error, $sformatf("APB%0d write 0x%04h error %0d", p, address, error));
+    model.apb_write(address, strb, data);
+  endtask
+
+  // BAR0 access through xlat, DW or aligned QW
+  task automatic bar0_xlat(int f, bit write, int dw, bit qw, bit [7:0] be, bit [63:0] data);
+    bit [63:0] rdata;
+    bit [63:0] expected;
+    bit [1:0] status;
+    longint done_cycle;
+    expected = qw ?
+        {model.bar0_read(f, dw + 1), model.bar0_read(f, dw)} : {32'd0, model.bar0_read(f, dw)};
+    xlat_access(f, write, 1'b0, 12'(dw), be, qw, data, cfg_id[f], rdata, status, done_cycle);
+    check(status == `MKB_RSP_OK, "BAR0 status");
+    if (write) begin
+      model.bar0_write(f, dw, be[3:0], data[31:0]);
+      if (qw) model.bar0_write(f, dw + 1, be[7:4], data[63:32]);
+    end else begin
+      check(rdata == expected, $sformatf(
+            "BAR0 f%0d dw 0x%03h qw %0d read 0x%016h expected 0x%016h", f, dw, qw, rdata, expected
+            ));
+    end
+  endtask
+
+  // Table storage behind each xlat
+  bit [63:0] table_mem[2][512];
+  bit read_owed[2];
+  int read_delay[2];
+  bit [8:0] read_address[2];
+
+  for (genvar s = 0; s < 2; s++) begin : g_table
+    always @(negedge clk) begin
+      if (tbl_valid[s] && tbl_ready[s]) begin
+        if (tbl_write[s]) begin
+          table_mem[s][tbl_addr[s]] = tbl_wdata[s];
+        end else begin
+          read_owed[s] = 1'b1;
+          read_delay[s] = $urandom_range(1, 3);
+          read_address[s] = tbl_addr[s];
+        end
+      end
+    end
+
+    initial begin
+      tbl_ready[s]  = 1'b0;
+      tbl_rvalid[s] = 1'b0;
+      tbl_rdata[s]  = '0;
+      forever begin
+        tick();
+        tbl_ready[s]  = ($urandom_range(0, 3) != 0);
+        tbl_rvalid[s] = 1'b0;
+        tbl_rdata[s]  = {$urandom, $urandom};
+        if (read_owed[s]) begin
+          read_delay[s]--;
+          if (read_delay[s] == 0) begin
+            tbl_rvalid[s] = 1'b1;
+            tbl_rdata[s]  = table_mem[s][read_address[s]];
+            read_owed[s]  = 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  // Event and log stimulus
+  int event_mode = 0;
+  int pattern_event = 0;
+  int log_density = 20;
+
+  initial begin
+    for (int s = 0; s < 2; s++) begin
+      evt[s] = '0;
+      log_valid[s] = '0;
+      log_code[s] = '0;
+      log_hdr[s] = '0;
+    end
+    forever begin
+      tick();
+      for (int s = 0; s < 2; s++) begin
+        evt[s] = '0;
+        log_valid[s] = '0;
+        if (event_mode == 1) begin
+          for (int i = 0; i < `MKB_EVT_SRC * `MKB_EVT_N; i++)
+          evt[s][i] = ($urandom_range(0, 7) == 0);
+          for (int i = 0; i < `MKB_LOG_SRC; i++) begin
+            log_valid[s][i] = ($urandom_range(0, log_density) == 0);
+            log_code[s][4*i+:4] = 4'($urandom);
+            for (int w = 0; w < 4; w++) log_hdr[s][128*i+32*w+:32] = $urandom;
+          end
+        end else if (event_mode == 2) begin
+          for (int source = 0; source < 3; source++) evt[s][16*source+pattern_event] = 1'b1;
+          log_valid[s][2] = 1'b1;
+          log_code[s][11:8] = 4'($urandom);
+          log_hdr[s][256+:128] = {$urandom, $urandom, $urandom, $urandom};
+        end
+      end
+    end
+  end
+
+  // Model each cycle of events, with counter and log clears from an APB setup phase
+  always @(negedge clk) begin
+    if (rst_n) begin
+      for (int s = 0; s < 2; s++) begin
+        bit clear_counter;
+        int clear_index;
+        bit clear_log;
+        int offset;
+        clear_counter = 0;
+        clear_index = 0;
+        clear_log = 0;
+        for (int p = 0; p < 2; p++) begin
+          if (psel[p] && !penable[p] && pwrite[p]) begin
+            offset = int'(paddr[p]) - 'h200 - 'h100 * s;
+            if (offset >= 'h80 && offset < 'hc0) begin
+              clear_counter = 1;
+              clear_index   = (offset - 'h80) / 4;
+            end
+            if (offset == 0 && pstrb[p][3] && pwdata[p][31]) clear_log = 1;
+          end
+        end
+        model.event_cycle(s, evt[s], log_valid[s], log_code[s], log_hdr[s], clear_counter,
+                          clear_index, clear_log);
+      end
+    end
+  end
+
+  // Expected function vector
+  function automatic bit [`MKB_FCFG_W-1:0] expected_fcfg(int f);
+    bit [`MKB_FCFG_W-1:0] v = '0;
+    bit [63:0] bar2 = {model.bar_read(f, 3), model.bar_read(f, 2)};
+    bit [63:0] bar4 = {model.bar_read(f, 5), model.bar_read(f, 4)};
+    v[`MKB_FC_BUS] = model.bus[f];
+    v[`MKB_FC_DEV] = model.device[f];
+    v[`MKB_FC_BUS_VALID] = model.bus_valid[f];
+    v[`MKB_FC_MSE] = model.command[f][1];
+    v[`MKB_FC_BME] = model.command[f][2];
+    v[`MKB_FC_MPS] = (model.dev_ctl[f][7:5] > 2) ? 3'd2 : model.dev_ctl[f][7:5];
+    v[`MKB_FC_MRRS] = model.dev_ctl[f][14:12];
+    v[`MKB_FC_RCB] = model.link_ctl[f][3];
+    v[`MKB_FC_RO_EN] = model.dev_ctl[f][4];
+    v[`MKB_FC_NS_EN] = model.dev_ctl[f][11];
+    v[`MKB_FC_IDO_REQ_EN] = model.dev_ctl2[f][8];
+    v[`MKB_FC_IDO_CPL_EN] = model.dev_ctl2[f][9];
+    v[`MKB_FC_EXT_TAG_EN] = model.dev_ctl[f][8];
+    v[`MKB_FC_TAG10_EN] = model.dev_ctl2[f][12];
+    v[`MKB_FC_WIN1_EN] = model.window_ctrl[f][0];
+    v[`MKB_FC_WIN2_EN] = model.window_ctrl[f][1];
+    v[`MKB_FC_WIN4_EN] = model.window_ctrl[f][2];
+    v[`MKB_FC_BAR0] = model.bar_read(f, 0);
+    v[`MKB_FC_BAR1] = model.bar_read(f, 1) & ~32'hf;
+    v[`MKB_FC_BAR2] = bar2 & ~64'hf;
+    v[`MKB_FC_BAR4] = bar4 & ~64'hf;
+    v[`MKB_FC_XLAT2] = model.xlat2[f];
+    v[`MKB_FC_XLAT4] = model.xlat4[f];
+    v[`MKB_FC_SZ0] = 6'd14;
+    v[`MKB_FC_SZ1] = model.size1[f];
+    v[`MKB_FC_SZ2] = model.size2[f];
+    v[`MKB_FC_SZ4] = model.size4[f];
+    v[`MKB_FC_D3HOT] = (model.power_state[f] == 2'b11);
+    return v;
+  endfunction
+
+  task automatic check_outputs(string when);
+    ticks(2);
+    for (int f = 0; f < 2; f++) begin
+      check(fcfg[f] == expected_fcfg(f), $sformatf(
+            "%s: fcfg f%0d 0x%0h expected 0x%0h", when, f, fcfg[f], expected_fcfg(f)));
+      check(usable[f] == model.usable(f), $sformatf("%s: usable f%0d", when, f));
+      check(down[f] == !model.link_up[f], $sformatf("%s: down f%0d", when, f));
+    end
+  endtask
+
+  // Offsets read back in a full configuration dump
+  int config_offsets[$] = '{
+      'h000,
+      'h004,
+      'h008,
+      'h00c,
+      'h010,
+      'h014,
+      'h018,
+      'h01c,
+      'h020,
+      'h024,
+      'h028,
+      'h02c,
+      'h030,
+      'h034,
+      'h038,
+      'h03c,
+      'h040,
+      'h044,
+      'h048,
+      'h050,
+      'h054,
+      'h058,
+      'h05c,
+      'h060,
+      'h064,
+      'h068,
+      'h06c,
+      'h070,
+      'h074,
+      'h084,
+      'h088,
+      'h08c,
+      'h090,
+      'h0fc,
+      'h100,
+      'h104,
+      'h108,
+      'h10c,
+      'h110,
+      'h114,
+      'h118,
+      'h11c,
+      'h120,
+      'h124,
+      'h128,
+      'h12c,
+      'h200,
+      'hffc
+  };
+
+  task automatic config_dump(int f);
+    foreach (config_offsets[i]) cfg_check(f, config_offsets[i]);
+  endtask
+
+  task automatic table_compare(string when);
+    int mismatches = 0;
+    for (int f = 0; f < 2; f++) begin
+      for (int e = 0; e < 256; e++) begin
+        if (table_mem[f][e] != model.table_mem[f][e]) mismatches++;
+      end
+      for (int e = 'h100; e < 'h160; e++) begin
+        if (table_mem[f][e] != model.table_mem[f][e]) mismatches++;
+      end
+    end
+    check(mismatches == 0, $sformatf("%s: %0d table entries differ", when, mismatches));
+  endtask
+
+
+  // Reset, then accesses in the first cycle after it
+  task automatic test_reset();
+    $display("tb_mkb_cfg: reset and first-cycle accesses");
+    rst_n = 1'b0;
+    for (int s = 0; s < 2; s++) begin
+      link_up[s] = 1'b1;
+      hot_reset[s] = 1'b0;
+      psel[s] = 1'b0;
+      penable[s] = 1'b0;
+      pwrite[s] = 1'b0;
+      paddr[s] = '0;
+      pwdata[s] = '0;
+      pstrb[s] = '0;
+      pprot[s] = '0;
+      reg_valid[s] = 1'b0;
+      reg_write[s] = 1'b0;
+      reg_space[s] = 1'b0;
+      reg_addr[s] = '0;
+      reg_be[s] = '0;
+      reg_qw[s] = 1'b0;
+      reg_wdata[s] = '0;
+      reg_cfg_id[s] = '0;
+      spl_valid[s] = 1'b0;
+      spl_value[s] = '0;
+    end
+    ticks(3);
+    for (int s = 0; s < 2; s++) psel[s] = 1'b1;
+    ticks(3);
+    @(negedge clk);
+    check(!pready[0] && !pready[1], "PREADY low in reset");
+    check(down[0] && down[1] && !usable[0] && !usable[1], "down in reset");
+    tick();
+    psel[0] = 1'b0;
+    psel[1] = 1'b0;
+    model.reset_all();
+    model.link_up[0] = 1;
+    model.link_up[1] = 1;
+    rst_n = 1'b1;
+    fork
+      apb_write(0, 16'h0010, 4'hf, 32'h1234_abcd);
+      apb_write(1, 16'h0054, 4'hf, 32'h5678_0123);
+      cfg_write(0, 'h00c, 4'h1, 32'h0000_0040);
+      cfg_write(1, 'h03c, 4'h1, 32'h0000_005a);
+    join
+    apb_check_read(0, 16'h0000);
+    apb_check_read(1, 16'h0010);
+    apb_check_read(0, 16'h0050);
+    cfg_check(0, 'h00c);
+    cfg_check(1, 'h03c);
+    cfg_check(0, 'h000);
+    check_outputs("after reset");
+  endtask
+
+  // Bridge-wide APB registers at random
+  task automatic test_apb_random(int count);
+    bit [15:0] addresses[$];
+    $display("tb_mkb_cfg: %0d random APB accesses", count);
+    addresses = '{
+        16'h0000,
+        16'h0004,
+        16'h000c,
+        16'h002c,
+        16'h0040,
+        16'h0100,
+        16'h0104,
+        16'h0108,
+        16'h010c,
+        16'h0200,
+        16'h0204,
+        16'h0210,
+        16'h0214,
+        16'h0224,
+        16'h0228,
+        16'h0280,
+        16'h02bc,
+        16'h02c0,
+        16'h0300,
+        16'h0314,
+        16'h0380,
+        16'h03bc,
+        16'h03fc,
+        16'h0400,
+        16'h1000,
+        16'h3ffc,
+        16'hc000,
+        16'hfffc
+    };
+    for (int side = 0; side < 2; side++) begin
+      for (int r = 'h10; r <= 'h28; r += 4) addresses.push_back(16'(r + 'h40 * side));
+    end
+    repeat (count) begin
+      int p = $urandom_range(0, 1);
+      bit [15:0] address = addresses[$urandom_range(0, addresses.size()-1)];
+      bit [31:0] data = $urandom;
+      if ($urandom_range(0, 3) == 0) data = $urandom_range(0, 70);
+      if ($urandom_range(0, 1)) apb_write(p, address, 4'($urandom), data);
+      else apb_check_read(p, address);
+    end
+  endtask
+
+  // Enumerate a function as a root complex would
+  task automatic test_enumerate(int f);
+    bit [31:0] data;
+    int pointer;
+    int expected_ids[3] = '{'h01, 'h11, 'h10};
+    int found = 0;
+    $display("tb_mkb_cfg: enumerate function %0d", f);
+    apb_write(f, 16'(16'h0010 + 'h40 * f), 4'hf, $urandom);
+    apb_write(f, 16'(16'h0014 + 'h40 * f), 4'hf, $urandom);
+    apb_write(f, 16'(16'h0018 + 'h40 * f), 4'hf, $urandom);
+    apb_write(f, 16'(16'h001c + 'h40 * f), 4'hf, $urandom_range(20, 31));
+    apb_write(f, 16'(16'h0020 + 'h40 * f), 4'hf, $urandom_range(12, 63));
+    apb_write(f, 16'(16'h0024 + 'h40 * f), 4'hf, (f == 0) ? 0 : $urandom_range(12, 40));
+    apb_write(f, 16'(16'h0028 + 'h40 * f), 4'hf, 32'h0000_0085);
+    cfg_check(f, 'h000);
+    cfg_check(f, 'h008);
+    cfg_check(f, 'h00c);
+    cfg_check(f, 'h02c);
+
+    // Walk the capability list
+    cfg_read(f, 'h034, data);
+    pointer = data[7:0];
+    while (pointer != 0 && found < 4) begin
+      cfg_read(f, pointer, data);
+      check(found < 3 && data[7:0] == expected_ids[found], $sformatf(
+            "capability %0d at 0x%0h has ID 0x%0h", found, pointer, data[7:0]));
+      cfg_check(f, pointer);
+      pointer = data[15:8];
+      found++;
+    end
+    check(found == 3, "three capabilities");
+    cfg_read(f, 'h100, data);
+    check(data[15:0] == 16'h0001 && data[19:16] == 2 && data[31:20] == 0, "AER header");
+
+    // Size every BAR, then place it
+    for (int i = 0; i < 6; i++) begin
+      cfg_write(f, 'h010 + 4 * i, 4'hf, 32'hffff_ffff);
+      cfg_check(f, 'h010 + 4 * i);
+    end
+    for (int i = 0; i < 6; i++) begin
+      cfg_write(f, 'h010 + 4 * i, 4'hf, $urandom);
+      cfg_check(f, 'h010 + 4 * i);
+    end
+    foreach (config_offsets[i]) cfg_check(f, config_offsets[i]);
+    cfg_write(f, 'h004, 4'h3, 32'h0000_0006);
+    check_outputs("after enumeration");
+  endtask
+
+  // Configuration space at random
+  task automatic test_config_random(int count);
+    $display("tb_mkb_cfg: %0d random configuration accesses", count);
+    repeat (count) begin
+      int f = $urandom_range(0, 1);
+      int offset = config_offsets[$urandom_range(0, config_offsets.size()-1)];
+      if ($urandom_range(0, 1)) begin
+        bit [31:0] data = $urandom;
+        if (offset == 'h044) data[1:0] = 2'($urandom);
+        cfg_write(f, offset, 4'($urandom), data);
+      end else begin
+        cfg_check(f, offset);
+      end
+    end
+    for (int f = 0; f < 2; f++) begin
+      cfg_write(f, 'h004, 4'h3, 32'h0000_0006);
+      config_dump(f);
+    end
+    check_outputs("after random configuration");
+  endtask
+
+  // Pick a BAR0 DW offset, mostly where registers are
+  function automatic int pick_bar0_dw();
+    case ($urandom_range(
+        0, 9
+    ))
+      0: return $urandom_range(0, 7);
+      1: return 'h40 + $urandom_range(0, 5);
+      2: return 'h60 + $urandom_range(30, 33);
+      3: return 'h80 + $urandom_range(0, 3);
+      4, 5: return 'h200 + $urandom_range(0, 11);
+      6: return 'h3fe + $urandom_range(0, 1);
+      7: return $urandom_range(4, 7);
+      8:
+      return $urandom_range(0, 1) ? ('h100 + $urandom_range(0, 2)) : ('h800 + $urandom_range(0, 3));
+      default: return $urandom_range(0, 4095);
+    endcase
+  endfunction
+
+  // BAR0 through both xlat ports and both APB mirrors
+  task automatic test_bar0_random(int count);
+    $display("tb_mkb_cfg: %0d random BAR0 accesses", count);
+    repeat (count) begin
+      int f = $urandom_range(0, 1);
+      int dw = pick_bar0_dw();
+      bit write = $urandom_range(0, 1);
+      bit [63:0] data = {$urandom, $urandom};
+      bit [7:0] be = ($urandom_range(0, 2) == 0) ? 8'($urandom) : 8'hff;
+      case ($urandom_range(
+          0, 3
+      ))
+        0: bar0_xlat(f, write, dw, 1'b0, {4'd0, be[3:0]}, {32'd0, data[31:0]});
+        1: bar0_xlat(f, write, dw & ~1, 1'b1, be, data);
+        default: begin
+          bit [15:0] address = 16'(16'h4000 * (f + 1) + 4 * dw);
+          int p = $urandom_range(0, 1);
+          if (write) apb_write(p, address, be[3:0], data[31:0]);
+          else apb_check_read(p, address);
+        end
+      endcase
+    end
+    table_compare("after random BAR0");
+    check_outputs("after random BAR0");
+  endtask
+
+  // Several ports on one register in one cycle, served in round-robin order
+  task automatic test_same_cycle(int rounds);
+    int registers[4] = '{1, 5, 'h43, 'h20b};
+    int last_source;
+    bit [63:0] rdata;
+    bit [1:0] status;
+    longint done_cycle;
+    $display("tb_mkb_cfg: %0d rounds of same-cycle accesses", rounds);
+
+    // A lone access from xlat A sets the round-robin position
+    xlat_access(0, 1'b0, 1'b0, 12'd1, 8'h0f, 1'b0, 64'd0, cfg_id[0], rdata, status, done_cycle);
+    last_source = 2;
+    repeat (rounds) begin
+      int f = $urandom_range(0, 1);
+      int dw = registers[$urandom_range(0, 3)];
+      bit active[4];
+      bit write[4];
+      bit [31:0] data[4];
+      bit [31:0] result[4];
+      longint done[4];
+      int order[$];
+      int expected[$];
+      int source[4];
+      int count = 0;
+      bit [15:0] address = 16'(16'h4000 * (f + 1) + 4 * dw);
+
+      // Ports 2 and 3 are xlat of function f and of the other one
+      source[0] = 0;
+      source[1] = 1;
+      source[2] = 2 + f;
+      source[3] = 3 - f;
+      while (count < 2) begin
+        count = 0;
+        for (int p = 0; p < 4; p++) begin
+          active[p] = ($urandom_range(0, 2) != 0);
+          count += active[p];
+        end
+      end
+      for (int p = 0; p < 4; p++) begin
+        write[p] = $urandom_range(0, 1);
+        data[p]  = $urandom;
+        done[p]  = 0;
+      end
+      fork
+        if (active[0]) begin
+          bit error;
+          apb_access(0, write[0], address, data[0], 4'hf, result[0], error, done[0]);
+        end
+        if (active[1]) begin
+          bit error;
+          apb_access(1, write[1], address, data[1], 4'hf, result[1], error, done[1]);
+        end
+        if (active[2]) begin
+          bit [63:0] read_data;
+          bit [ 1:0] read_status;
+          xlat_access(f, write[2], 1'b0, 12'(dw), 8'h0f, 1'b0, {32'd0, data[2]}, cfg_id[f],
+                      read_data, read_status, done[2]);
+          result[2] = read_data[31:0];
+        end
+        if (active[3]) begin
+          bit [63:0] read_data;
+          bit [ 1:0] read_status;
+          xlat_access(1 - f, write[3], 1'b0, 12'(dw), 8'h0f, 1'b0, {32'd0, data[3]}, cfg_id[1-f],
+                      read_data, read_status, done[3]);
+          result[3] = read_data[31:0];
+        end
+      join
+
+      // Expected order starts after the last source served
+      for (int step = 1; step <= 4; step++) begin
+        for (int p = 0; p < 4; p++) begin
+          if (active[p] && source[p] == (last_source + step) % 4) expected.push_back(p);
+        end
+      end
+      for (int p = 0; p < 4; p++) if (active[p]) order.push_back(p);
+      order.sort() with (done[item]);
+      check(order == expected, $sformatf(
+            "service order %p expected %p after source %0d", order, expected, last_source));
+      for (int k = 0; k + 1 < order.size(); k++) begin
+        check(done[order[k]] < done[order[k+1]], "one access served per cycle");
+        if (dw == 1 || dw == 5)
+          check(done[order[k+1]] == done[order[k]] + 1, "back-to-back service");
+      end
+      last_source = source[order[order.size()-1]];
+
+      // Replay in service order against the model
+      foreach (order[k]) begin
+        int p = order[k];
+        int target = (p == 3) ? 1 - f : f;
+        if (write[p]) model.bar0_write(target, dw, 4'hf, data[p]);
+        else
+          check(result[p] == model.bar0_read(target, dw), $sformatf(
+                "same-cycle read port %0d got 0x%08h expected 0x%08h",
+                p,
+                result[p],
+                model.bar0_read(
+                    target, dw
+                )
+                ));
+      end
+    end
+    for (int f = 0; f < 2; f++) begin
+      bar0_xlat(f, 1'b0, 1, 1'b0, 8'h0f, 64'd0);
+      bar0_xlat(f, 1'b0, 4, 1'b1, 8'hff, 64'd0);
+      bar0_xlat(f, 1'b0, 'h42, 1'b1, 8'hff, 64'd0);
+      bar0_xlat(f, 1'b0, 'h20a, 1'b1, 8'hff, 64'd0);
+    end
+    table_compare("after same-cycle rounds");
+    check_outputs("after same-cycle rounds");
+  endtask
+
+  task automatic check_logs_and_counters(string when);
+    for (int s = 0; s < 2; s++) begin
+      for (int e = 0; e < 16; e++)
+      apb_check_read($urandom_range(0, 1), 16'('h280 + 'h100 * s + 4 * e));
+      for (int r = 0; r <= 'h24; r += 4)
+      apb_check_read($urandom_range(0, 1), 16'('h200 + 'h100 * s + r));
+      foreach (config_offsets[i]) begin
+        if (config_offsets[i] >= 'h100 || config_offsets[i] == 'h004 || config_offsets[i] == 'h068)
+          cfg_check(s, config_offsets[i]);
+      end
+    end
+  endtask
+
+  // Counters, logs and AER from random events
+  task automatic test_events();
+    $display("tb_mkb_cfg: random events, counters and logs");
+    event_mode = 1;
+    ticks(3000);
+    event_mode = 0;
+    ticks(4);
+    check_logs_and_counters("random events");
+
+    // Clear AER status and let new errors log a header
+    for (int f = 0; f < 2; f++) begin
+      cfg_write(f, 'h104, 4'hf, 32'hffff_ffff);
+      cfg_write(f, 'h110, 4'hf, 32'hffff_ffff);
+      cfg_write(f, 'h004, 4'hc, 32'hffff_0000);
+      cfg_write(f, 'h068, 4'hc, 32'hffff_0000);
+      cfg_write(f, 'h108, 4'hf, $urandom & 32'h00ff_ffff);
+    end
+    log_density = 3;
+    event_mode  = 1;
+    ticks(40);
+    event_mode  = 0;
+    log_density = 20;
+    ticks(4);
+    check_logs_and_counters("events after clear");
+
+    // A clear and increments in the same cycles
+    for (int s = 0; s < 2; s++) begin
+      pattern_event = $urandom_range(0, 15);
+      event_mode = 2;
+      ticks(5);
+      apb_write(s, 16'('h280 + 'h100 * s + 4 * pattern_event), 4'h0, 32'd0);
+      ticks($urandom_range(0, 5));
+      apb_write(1 - s, 16'('h200 + 'h100 * s), 4'h8, 32'h8000_0000);
+      ticks(3);
+      event_mode = 0;
+      ticks(4);
+      apb_check_read(s, 16'('h280 + 'h100 * s + 4 * pattern_event));
+      apb_check_read(s, 16'('h200 + 'h100 * s));
+      apb_check_read(s, 16'('h214 + 'h100 * s));
+      apb_write(s, 16'('h200 + 'h100 * s), 4'h8, 32'h8000_0000);
+      apb_check_read(s, 16'('h200 + 'h100 * s));
+      apb_check_read(s, 16'('h214 + 'h100 * s));
+    end
+
+    // Slot power limit and link status
+    for (int f = 0; f < 2; f++) begin
+      bit [9:0] value = 10'($urandom);
+      spl_valid[f] = 1'b1;
+      spl_value[f] = value;
+      tick();
+      spl_valid[f] = 1'b0;
+      spl_value[f] = 10'($urandom);
+      model.power_limit[f] = value;
+      cfg_check(f, 'h064);
+      apb_write(f, 16'('h028 + 'h40 * f), 4'h3, $urandom);
+      cfg_check(f, 'h070);
+    end
+  endtask
+
+  // Link down and hot reset reset the function but keep sticky and APB state
+  task automatic test_function_reset();
+    $display("tb_mkb_cfg: link down and hot reset");
+    for (int f = 0; f < 2; f++) begin
+      cfg_write(f, 'h004, 4'h3, 32'h0000_0006);
+      bar0_xlat(f, 1'b1, 1, 1'b0, 8'h0f, 64'h7);
+      bar0_xlat(f, 1'b1, 4, 1'b1, 8'hff, {$urandom, $urandom});
+    end
+    check_outputs("before link down");
+
+    // Link of side A drops
+    link_up[0] = 1'b0;
+    model.link_up[0] = 0;
+    @(negedge clk);
+    check(!down[0] && usable[0], "down follows link one cycle later");
+    tick();
+    @(negedge clk);
+    check(down[0] && !usable[0], "down and not usable after link down");
+    model.function_reset(0);
+    ticks(4);
+    check_outputs("while A is down");
+    apb_check_read(1, 16'h4004);
+    apb_check_read(1, 16'h8000);
+    apb_check_read(0, 16'h0010);
+    apb_write(1, 16'h4004, 4'hf, 32'h7);
+    apb_check_read(1, 16'h4004);
+
+    // Access in the first cycle after down ends
+    link_up[0] = 1'b1;
+    model.link_up[0] = 1;
+    tick();
+    fork
+      begin
+        @(negedge clk);
+        check(!down[0], "down ends one cycle after link up");
+      end
+      cfg_write(0, 'h004, 4'h3, 32'h0000_0006);
+    join
+    config_dump(0);
+    check_outputs("after A comes back");
+
+    // Hot reset pulse on side B
+    hot_reset[1] = 1'b1;
+    @(negedge clk);
+    check(!down[1], "hot reset seen a cycle later");
+    tick();
+    hot_reset[1] = 1'b0;
+    @(negedge clk);
+    check(down[1] && !usable[1], "down for the hot reset cycle");
+    model.function_reset(1);
+    tick();
+    @(negedge clk);
+    check(!down[1], "hot reset is one cycle of down");
+    config_dump(1);
+    apb_check_read(0, 16'h0050);
+    apb_check_read(0, 16'h0380);
+    bar0_xlat(1, 1'b0, 1, 1'b0, 8'h0f, 64'd0);
+    bar0_xlat(1, 1'b0, 4, 1'b1, 8'hff, 64'd0);
+    check_outputs("after hot reset");
+  endtask
+
+  initial begin
+    if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
+    $display("tb_mkb_cfg: seed %0d", seed);
+    model = new();
+    test_reset();
+    test_apb_random(300);
+    test_enumerate(0);
+    test_enumerate(1);
+    test_config_random(400);
+    test_bar0_random(600);
+    test_same_cycle(40);
+    test_events();
+    test_function_reset();
+    test_bar0_random(200);
+    ticks(5);
+    $display("tb_mkb_cfg: %0d passed, %0d failed", passed, failed);
+    if (failed > 0) $fatal(1, "tb_mkb_cfg: failures");
+    $finish;
+  end
+
+endmodule

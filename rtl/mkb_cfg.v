@@ -1,0 +1,651 @@
+// Configuration and register file
+
+`include "mkb_defs.vh"
+
+module mkb_cfg (
+    input  wire                                    clk,
+    input  wire                                    rst_n,
+    input  wire                                    link_up_a,
+    input  wire                                    hot_reset_a,
+    input  wire                                    link_up_b,
+    input  wire                                    hot_reset_b,
+    input  wire [                            15:0] s_apb_a_paddr,
+    input  wire                                    s_apb_a_psel,
+    input  wire                                    s_apb_a_penable,
+    input  wire                                    s_apb_a_pwrite,
+    input  wire [                            31:0] s_apb_a_pwdata,
+    input  wire [                             3:0] s_apb_a_pstrb,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Protection attributes carry no meaning for this register file
+    input  wire [                             2:0] s_apb_a_pprot,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output wire                                    s_apb_a_pready,
+    output wire [                            31:0] s_apb_a_prdata,
+    output wire                                    s_apb_a_pslverr,
+    input  wire [                            15:0] s_apb_b_paddr,
+    input  wire                                    s_apb_b_psel,
+    input  wire                                    s_apb_b_penable,
+    input  wire                                    s_apb_b_pwrite,
+    input  wire [                            31:0] s_apb_b_pwdata,
+    input  wire [                             3:0] s_apb_b_pstrb,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Protection attributes carry no meaning for this register file
+    input  wire [                             2:0] s_apb_b_pprot,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output wire                                    s_apb_b_pready,
+    output wire [                            31:0] s_apb_b_prdata,
+    output wire                                    s_apb_b_pslverr,
+    input  wire                                    s_reg_a_valid,
+    output wire                                    s_reg_a_ready,
+    input  wire                                    s_reg_a_write,
+    input  wire                                    s_reg_a_space,
+    input  wire [             `MKB_REG_ADDR_W-1:0] s_reg_a_addr,
+    input  wire [                             7:0] s_reg_a_be,
+    input  wire                                    s_reg_a_qw,
+    input  wire [                            63:0] s_reg_a_wdata,
+    input  wire [                            12:0] s_reg_a_cfg_id,
+    output wire                                    s_reg_a_rsp_valid,
+    output wire [                  `MKB_RSP_W-1:0] s_reg_a_rsp_status,
+    output wire [                            63:0] s_reg_a_rsp_data,
+    output wire                                    m_tbl_a_valid,
+    input  wire                                    m_tbl_a_ready,
+    output wire                                    m_tbl_a_write,
+    output wire [             `MKB_TBL_ADDR_W-1:0] m_tbl_a_addr,
+    output wire [                            63:0] m_tbl_a_wdata,
+    input  wire                                    m_tbl_a_rvalid,
+    input  wire [                            63:0] m_tbl_a_rdata,
+    input  wire                                    s_spl_a_valid,
+    input  wire [                             9:0] s_spl_a_value,
+    output wire [                 `MKB_FCFG_W-1:0] fcfg_a,
+    output wire                                    down_a,
+    output wire                                    usable_a,
+    input  wire                                    s_reg_b_valid,
+    output wire                                    s_reg_b_ready,
+    input  wire                                    s_reg_b_write,
+    input  wire                                    s_reg_b_space,
+    input  wire [             `MKB_REG_ADDR_W-1:0] s_reg_b_addr,
+    input  wire [                             7:0] s_reg_b_be,
+    input  wire                                    s_reg_b_qw,
+    input  wire [                            63:0] s_reg_b_wdata,
+    input  wire [                            12:0] s_reg_b_cfg_id,
+    output wire                                    s_reg_b_rsp_valid,
+    output wire [                  `MKB_RSP_W-1:0] s_reg_b_rsp_status,
+    output wire [                            63:0] s_reg_b_rsp_data,
+    output wire                                    m_tbl_b_valid,
+    input  wire                                    m_tbl_b_ready,
+    output wire                                    m_tbl_b_write,
+    output wire [             `MKB_TBL_ADDR_W-1:0] m_tbl_b_addr,
+    output wire [                            63:0] m_tbl_b_wdata,
+    input  wire                                    m_tbl_b_rvalid,
+    input  wire [                            63:0] m_tbl_b_rdata,
+    input  wire                                    s_spl_b_valid,
+    input  wire [                             9:0] s_spl_b_value,
+    output wire [                 `MKB_FCFG_W-1:0] fcfg_b,
+    output wire                                    down_b,
+    output wire                                    usable_b,
+    input  wire [     `MKB_EVT_SRC*`MKB_EVT_N-1:0] s_evt_a,
+    input  wire [                `MKB_LOG_SRC-1:0] s_log_a_valid,
+    input  wire [`MKB_LOG_SRC*`MKB_LOG_CODE_W-1:0] s_log_a_code,
+    input  wire [     `MKB_LOG_SRC*`MKB_HDR_W-1:0] s_log_a_hdr,
+    input  wire [     `MKB_EVT_SRC*`MKB_EVT_N-1:0] s_evt_b,
+    input  wire [                `MKB_LOG_SRC-1:0] s_log_b_valid,
+    input  wire [`MKB_LOG_SRC*`MKB_LOG_CODE_W-1:0] s_log_b_code,
+    input  wire [     `MKB_LOG_SRC*`MKB_HDR_W-1:0] s_log_b_hdr
+);
+
+  // Access sources in round-robin order
+  localparam [1:0] SOURCE_APB_A = 2'd0;
+  localparam [1:0] SOURCE_APB_B = 2'd1;
+  localparam [1:0] SOURCE_XLAT_A = 2'd2;
+  localparam [1:0] SOURCE_XLAT_B = 2'd3;
+
+  // Access targets
+  localparam [2:0] TARGET_CFG = 3'd0;
+  localparam [2:0] TARGET_BAR0 = 3'd1;
+  localparam [2:0] TARGET_GLOB = 3'd2;
+  localparam [2:0] TARGET_COUNT_A = 3'd3;
+  localparam [2:0] TARGET_COUNT_B = 3'd4;
+  localparam [2:0] TARGET_NONE = 3'd5;
+
+  // Decode an APB DW address into target, function and offset
+  function [15:0] apb_decode;
+    input [13:0] address;
+    begin
+      case (address[13:12])
+        2'b01: apb_decode = {TARGET_BAR0, 1'b0, address[11:0]};
+        2'b10: apb_decode = {TARGET_BAR0, 1'b1, address[11:0]};
+        2'b11: apb_decode = {TARGET_NONE, 1'b0, 12'd0};
+        default: begin
+          if (address[11:8] != 4'd0) begin
+            apb_decode = {TARGET_NONE, 1'b0, 12'd0};
+          end else if (address[7:6] == 2'b10) begin
+            apb_decode = {TARGET_COUNT_A, 1'b0, 6'd0, address[5:0]};
+          end else if (address[7:6] == 2'b11) begin
+            apb_decode = {TARGET_COUNT_B, 1'b1, 6'd0, address[5:0]};
+          end else begin
+            apb_decode = {TARGET_GLOB, 1'b0, 5'd0, address[6:0]};
+          end
+        end
+      endcase
+    end
+  endfunction
+
+  // APB ports
+  wire        apb_a_req_valid;
+  wire        apb_a_req_write;
+  wire [13:0] apb_a_req_addr;
+  wire [ 3:0] apb_a_req_be;
+  wire [31:0] apb_a_req_wdata;
+  wire        apb_b_req_valid;
+  wire        apb_b_req_write;
+  wire [13:0] apb_b_req_addr;
+  wire [ 3:0] apb_b_req_be;
+  wire [31:0] apb_b_req_wdata;
+  wire [ 3:0] grant;
+  reg  [ 3:0] rsp_valid_reg;
+  reg  [63:0] rsp_data_reg;
+  reg         rsp_error_reg;
+
+  mkb_cfg_apb u_apb_a (
+      .clk(clk),
+      .rst_n(rst_n),
+      .s_apb_paddr(s_apb_a_paddr),
+      .s_apb_psel(s_apb_a_psel),
+      .s_apb_penable(s_apb_a_penable),
+      .s_apb_pwrite(s_apb_a_pwrite),
+      .s_apb_pwdata(s_apb_a_pwdata),
+      .s_apb_pstrb(s_apb_a_pstrb),
+      .s_apb_pready(s_apb_a_pready),
+      .s_apb_prdata(s_apb_a_prdata),
+      .s_apb_pslverr(s_apb_a_pslverr),
+      .m_req_valid(apb_a_req_valid),
+      .m_req_ready(grant[SOURCE_APB_A]),
+      .m_req_write(apb_a_req_write),
+      .m_req_addr(apb_a_req_addr),
+      .m_req_be(apb_a_req_be),
+      .m_req_wdata(apb_a_req_wdata),
+      .s_rsp_valid(rsp_valid_reg[SOURCE_APB_A]),
+      .s_rsp_error(rsp_error_reg),
+      .s_rsp_data(rsp_data_reg[31:0])
+  );
+
+  mkb_cfg_apb u_apb_b (
+      .clk(clk),
+      .rst_n(rst_n),
+      .s_apb_paddr(s_apb_b_paddr),
+      .s_apb_psel(s_apb_b_psel),
+      .s_apb_penable(s_apb_b_penable),
+      .s_apb_pwrite(s_apb_b_pwrite),
+      .s_apb_pwdata(s_apb_b_pwdata),
+      .s_apb_pstrb(s_apb_b_pstrb),
+      .s_apb_pready(s_apb_b_pready),
+      .s_apb_prdata(s_apb_b_prdata),
+      .s_apb_pslverr(s_apb_b_pslverr),
+      .m_req_valid(apb_b_req_valid),
+      .m_req_ready(grant[SOURCE_APB_B]),
+      .m_req_write(apb_b_req_write),
+      .m_req_addr(apb_b_req_addr),
+      .m_req_be(apb_b_req_be),
+      .m_req_wdata(apb_b_req_wdata),
+      .s_rsp_valid(rsp_valid_reg[SOURCE_APB_B]),
+      .s_rsp_error(rsp_error_reg),
+      .s_rsp_data(rsp_data_reg[31:0])
+  );
+
+  // Keep one access in flight per xlat port
+  reg  [1:0] outstanding_reg;
+  wire       xlat_a_request = s_reg_a_valid && !outstanding_reg[0];
+  wire       xlat_b_request = s_reg_b_valid && !outstanding_reg[1];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      outstanding_reg <= 2'b00;
+    end else begin
+      if (grant[SOURCE_XLAT_A]) begin
+        outstanding_reg[0] <= 1'b1;
+      end else if (rsp_valid_reg[SOURCE_XLAT_A]) begin
+        outstanding_reg[0] <= 1'b0;
+      end
+      if (grant[SOURCE_XLAT_B]) begin
+        outstanding_reg[1] <= 1'b1;
+      end else if (rsp_valid_reg[SOURCE_XLAT_B]) begin
+        outstanding_reg[1] <= 1'b0;
+      end
+    end
+  end
+
+  // Arbitration, held while a table access runs
+  wire bar0_a_busy;
+  wire bar0_b_busy;
+  wire bar0_a_deferred;
+  wire bar0_b_deferred;
+  wire bar0_a_done;
+  wire bar0_b_done;
+  reg exec_valid_reg;
+  reg [2:0] exec_target_reg;
+  reg exec_func_reg;
+  wire exec_deferred = exec_valid_reg && (exec_target_reg == TARGET_BAR0) &&
+      (exec_func_reg ? bar0_b_deferred : bar0_a_deferred);
+  wire arbiter_hold = !rst_n || exec_deferred || bar0_a_busy || bar0_b_busy;
+
+  mkb_cfg_arb u_arb (
+      .clk(clk),
+      .rst_n(rst_n),
+      .s_request({xlat_b_request, xlat_a_request, apb_b_req_valid, apb_a_req_valid}),
+      .hold(arbiter_hold),
+      .m_grant(grant)
+  );
+
+  assign s_reg_a_ready = grant[SOURCE_XLAT_A];
+  assign s_reg_b_ready = grant[SOURCE_XLAT_B];
+
+  // Normalize the granted access
+  wire [15:0] apb_a_decoded = apb_decode(apb_a_req_addr);
+  wire [15:0] apb_b_decoded = apb_decode(apb_b_req_addr);
+  reg  [ 1:0] exec_source_reg;
+  reg         exec_write_reg;
+  reg  [11:0] exec_addr_reg;
+  reg  [ 7:0] exec_be_reg;
+  reg         exec_qw_reg;
+  reg  [63:0] exec_wdata_reg;
+  reg  [12:0] exec_cfg_id_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      exec_valid_reg <= 1'b0;
+    end else begin
+      exec_valid_reg <= |grant;
+    end
+    exec_qw_reg <= 1'b0;
+    exec_cfg_id_reg <= 13'd0;
+    case (1'b1)
+      grant[SOURCE_APB_B]: begin
+        exec_source_reg <= SOURCE_APB_B;
+        exec_write_reg <= apb_b_req_write;
+        exec_target_reg <= apb_b_decoded[15:13];
+        exec_func_reg <= apb_b_decoded[12];
+        exec_addr_reg <= apb_b_decoded[11:0];
+        exec_be_reg <= {4'd0, apb_b_req_be};
+        exec_wdata_reg <= {32'd0, apb_b_req_wdata};
+      end
+      grant[SOURCE_XLAT_A]: begin
+        exec_source_reg <= SOURCE_XLAT_A;
+        exec_write_reg <= s_reg_a_write;
+        exec_target_reg <= s_reg_a_space ? TARGET_CFG : TARGET_BAR0;
+        exec_func_reg <= 1'b0;
+        exec_addr_reg <= s_reg_a_addr;
+        exec_be_reg <= s_reg_a_be;
+        exec_qw_reg <= s_reg_a_qw;
+        exec_wdata_reg <= s_reg_a_wdata;
+        exec_cfg_id_reg <= s_reg_a_cfg_id;
+      end
+      grant[SOURCE_XLAT_B]: begin
+        exec_source_reg <= SOURCE_XLAT_B;
+        exec_write_reg <= s_reg_b_write;
+        exec_target_reg <= s_reg_b_space ? TARGET_CFG : TARGET_BAR0;
+        exec_func_reg <= 1'b1;
+        exec_addr_reg <= s_reg_b_addr;
+        exec_be_reg <= s_reg_b_be;
+        exec_qw_reg <= s_reg_b_qw;
+        exec_wdata_reg <= s_reg_b_wdata;
+        exec_cfg_id_reg <= s_reg_b_cfg_id;
+      end
+      default: begin
+        exec_source_reg <= SOURCE_APB_A;
+        exec_write_reg <= apb_a_req_write;
+        exec_target_reg <= apb_a_decoded[15:13];
+        exec_func_reg <= apb_a_decoded[12];
+        exec_addr_reg <= apb_a_decoded[11:0];
+        exec_be_reg <= {4'd0, apb_a_req_be};
+        exec_wdata_reg <= {32'd0, apb_a_req_wdata};
+      end
+    endcase
+  end
+
+  wire exec_cfg_a = exec_valid_reg && (exec_target_reg == TARGET_CFG) && !exec_func_reg;
+  wire exec_cfg_b = exec_valid_reg && (exec_target_reg == TARGET_CFG) && exec_func_reg;
+  wire exec_bar0_a = exec_valid_reg && (exec_target_reg == TARGET_BAR0) && !exec_func_reg;
+  wire exec_bar0_b = exec_valid_reg && (exec_target_reg == TARGET_BAR0) && exec_func_reg;
+  wire exec_glob = exec_valid_reg && (exec_target_reg == TARGET_GLOB);
+  wire exec_count_a = exec_valid_reg && (exec_target_reg == TARGET_COUNT_A);
+  wire exec_count_b = exec_valid_reg && (exec_target_reg == TARGET_COUNT_B);
+
+  // Down and usable per side
+  reg down_a_reg;
+  reg down_b_reg;
+  reg usable_a_reg;
+  reg usable_b_reg;
+  wire [`MKB_FCFG_W-1:0] func_a_fcfg;
+  wire [`MKB_FCFG_W-1:0] func_b_fcfg;
+  wire down_a_next = !link_up_a || hot_reset_a;
+  wire down_b_next = !link_up_b || hot_reset_b;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      down_a_reg   <= 1'b1;
+      down_b_reg   <= 1'b1;
+      usable_a_reg <= 1'b0;
+      usable_b_reg <= 1'b0;
+    end else begin
+      down_a_reg   <= down_a_next;
+      down_b_reg   <= down_b_next;
+      usable_a_reg <= !down_a_next && func_a_fcfg[`MKB_FC_BME] && func_a_fcfg[`MKB_FC_BUS_VALID];
+      usable_b_reg <= !down_b_next && func_b_fcfg[`MKB_FC_BME] && func_b_fcfg[`MKB_FC_BUS_VALID];
+    end
+  end
+
+  assign down_a   = down_a_reg;
+  assign down_b   = down_b_reg;
+  assign usable_a = usable_a_reg;
+  assign usable_b = usable_b_reg;
+
+  // APB register file
+  wire [31:0] glob_rd_data;
+  wire        glob_rd_error;
+  wire [31:0] vendor_device_a;
+  wire [31:0] subsystem_a;
+  wire [31:0] class_revision_a;
+  wire [ 5:0] bar1_size_a;
+  wire [ 5:0] bar2_size_a;
+  wire [ 5:0] bar4_size_a;
+  wire [ 9:0] link_status_a;
+  wire [31:0] vendor_device_b;
+  wire [31:0] subsystem_b;
+  wire [31:0] class_revision_b;
+  wire [ 5:0] bar1_size_b;
+  wire [ 5:0] bar2_size_b;
+  wire [ 5:0] bar4_size_b;
+  wire [ 9:0] link_status_b;
+
+  mkb_cfg_glob u_glob (
+      .clk(clk),
+      .rst_n(rst_n),
+      .s_acc_valid(exec_glob),
+      .s_acc_write(exec_write_reg),
+      .s_acc_addr(exec_addr_reg[6:0]),
+      .s_acc_be(exec_be_reg[3:0]),
+      .s_acc_wdata(exec_wdata_reg[31:0]),
+      .m_rd_data(glob_rd_data),
+      .m_rd_error(glob_rd_error),
+      .vendor_device_a(vendor_device_a),
+      .subsystem_a(subsystem_a),
+      .class_revision_a(class_revision_a),
+      .bar1_size_a(bar1_size_a),
+      .bar2_size_a(bar2_size_a),
+      .bar4_size_a(bar4_size_a),
+      .link_status_a(link_status_a),
+      .vendor_device_b(vendor_device_b),
+      .subsystem_b(subsystem_b),
+      .class_revision_b(class_revision_b),
+      .bar1_size_b(bar1_size_b),
+      .bar2_size_b(bar2_size_b),
+      .bar4_size_b(bar4_size_b),
+      .link_status_b(link_status_b)
+  );
+
+  // Counters and error logs
+  wire [               31:0] count_a_rd_data;
+  wire                       count_a_rd_error;
+  wire [     `MKB_EVT_N-1:0] evt_any_a;
+  wire                       log_a_valid;
+  wire [`MKB_LOG_CODE_W-1:0] log_a_code;
+  wire [     `MKB_HDR_W-1:0] log_a_hdr;
+  wire [               31:0] count_b_rd_data;
+  wire                       count_b_rd_error;
+  wire [     `MKB_EVT_N-1:0] evt_any_b;
+  wire                       log_b_valid;
+  wire [`MKB_LOG_CODE_W-1:0] log_b_code;
+  wire [     `MKB_HDR_W-1:0] log_b_hdr;
+  wire                       exec_bit31 = exec_be_reg[3] && exec_wdata_reg[31];
+
+  mkb_cfg_count u_count_a (
+      .clk(clk),
+      .rst_n(rst_n),
+      .s_evt(s_evt_a),
+      .s_log_valid(s_log_a_valid),
+      .s_log_code(s_log_a_code),
+      .s_log_hdr(s_log_a_hdr),
+      .s_acc_valid(exec_count_a),
+      .s_acc_write(exec_write_reg),
+      .s_acc_addr(exec_addr_reg[5:0]),
+      .s_acc_bit31(exec_bit31),
+      .m_rd_data(count_a_rd_data),
+      .m_rd_error(count_a_rd_error),
+      .m_evt_any(evt_any_a),
+      .m_log_valid(log_a_valid),
+      .m_log_code(log_a_code),
+      .m_log_hdr(log_a_hdr)
+  );
+
+  mkb_cfg_count u_count_b (
+      .clk(clk),
+      .rst_n(rst_n),
+      .s_evt(s_evt_b),
+      .s_log_valid(s_log_b_valid),
+      .s_log_code(s_log_b_code),
+      .s_log_hdr(s_log_b_hdr),
+      .s_acc_valid(exec_count_b),
+      .s_acc_write(exec_write_reg),
+      .s_acc_addr(exec_addr_reg[5:0]),
+      .s_acc_bit31(exec_bit31),
+      .m_rd_data(count_b_rd_data),
+      .m_rd_error(count_b_rd_error),
+      .m_evt_any(evt_any_b),
+      .m_log_valid(log_b_valid),
+      .m_log_code(log_b_code),
+      .m_log_hdr(log_b_hdr)
+  );
+
+  // Configuration spaces
+  wire [31:0] func_a_rd_data;
+  wire [31:0] func_b_rd_data;
+
+  mkb_cfg_func u_func_a (
+      .clk(clk),
+      .rst_n(rst_n),
+      .down(down_a_reg),
+      .s_acc_valid(exec_cfg_a),
+      .s_acc_write(exec_write_reg),
+      .s_acc_addr(exec_addr_reg),
+      .s_acc_be(exec_be_reg[3:0]),
+      .s_acc_wdata(exec_wdata_reg[31:0]),
+      .s_acc_cfg_id(exec_cfg_id_reg),
+      .m_rd_data(func_a_rd_data),
+      .vendor_device(vendor_device_a),
+      .subsystem(subsystem_a),
+      .class_revision(class_revision_a),
+      .bar1_size(bar1_size_a),
+      .bar2_size(bar2_size_a),
+      .bar4_size(bar4_size_a),
+      .link_status(link_status_a),
+      .s_evt_any(evt_any_a),
+      .s_log_valid(log_a_valid),
+      .s_log_code(log_a_code),
+      .s_log_hdr(log_a_hdr),
+      .s_spl_valid(s_spl_a_valid),
+      .s_spl_value(s_spl_a_value),
+      .m_fcfg(func_a_fcfg)
+  );
+
+  mkb_cfg_func u_func_b (
+      .clk(clk),
+      .rst_n(rst_n),
+      .down(down_b_reg),
+      .s_acc_valid(exec_cfg_b),
+      .s_acc_write(exec_write_reg),
+      .s_acc_addr(exec_addr_reg),
+      .s_acc_be(exec_be_reg[3:0]),
+      .s_acc_wdata(exec_wdata_reg[31:0]),
+      .s_acc_cfg_id(exec_cfg_id_reg),
+      .m_rd_data(func_b_rd_data),
+      .vendor_device(vendor_device_b),
+      .subsystem(subsystem_b),
+      .class_revision(class_revision_b),
+      .bar1_size(bar1_size_b),
+      .bar2_size(bar2_size_b),
+      .bar4_size(bar4_size_b),
+      .link_status(link_status_b),
+      .s_evt_any(evt_any_b),
+      .s_log_valid(log_b_valid),
+      .s_log_code(log_b_code),
+      .s_log_hdr(log_b_hdr),
+      .s_spl_valid(s_spl_b_valid),
+      .s_spl_value(s_spl_b_value),
+      .m_fcfg(func_b_fcfg)
+  );
+
+  // BAR0 register spaces
+  wire [           63:0] bar0_a_rd_data;
+  wire [           63:0] bar0_b_rd_data;
+  wire [`MKB_FCFG_W-1:0] bar0_a_fcfg;
+  wire [`MKB_FCFG_W-1:0] bar0_b_fcfg;
+
+  mkb_cfg_bar0 #(
+      .SIDE(0)
+  ) u_bar0_a (
+      .clk(clk),
+      .rst_n(rst_n),
+      .down(down_a_reg),
+      .peer_usable(usable_b_reg),
+      .peer_link_up(link_up_b),
+      .s_acc_valid(exec_bar0_a),
+      .s_acc_write(exec_write_reg),
+      .s_acc_addr(exec_addr_reg),
+      .s_acc_be(exec_be_reg),
+      .s_acc_qw(exec_qw_reg),
+      .s_acc_wdata(exec_wdata_reg),
+      .m_deferred(bar0_a_deferred),
+      .m_busy(bar0_a_busy),
+      .m_done(bar0_a_done),
+      .m_rd_data(bar0_a_rd_data),
+      .m_tbl_valid(m_tbl_a_valid),
+      .m_tbl_ready(m_tbl_a_ready),
+      .m_tbl_write(m_tbl_a_write),
+      .m_tbl_addr(m_tbl_a_addr),
+      .m_tbl_wdata(m_tbl_a_wdata),
+      .m_tbl_rvalid(m_tbl_a_rvalid),
+      .m_tbl_rdata(m_tbl_a_rdata),
+      .m_fcfg(bar0_a_fcfg)
+  );
+
+  mkb_cfg_bar0 #(
+      .SIDE(1)
+  ) u_bar0_b (
+      .clk(clk),
+      .rst_n(rst_n),
+      .down(down_b_reg),
+      .peer_usable(usable_a_reg),
+      .peer_link_up(link_up_a),
+      .s_acc_valid(exec_bar0_b),
+      .s_acc_write(exec_write_reg),
+      .s_acc_addr(exec_addr_reg),
+      .s_acc_be(exec_be_reg),
+      .s_acc_qw(exec_qw_reg),
+      .s_acc_wdata(exec_wdata_reg),
+      .m_deferred(bar0_b_deferred),
+      .m_busy(bar0_b_busy),
+      .m_done(bar0_b_done),
+      .m_rd_data(bar0_b_rd_data),
+      .m_tbl_valid(m_tbl_b_valid),
+      .m_tbl_ready(m_tbl_b_ready),
+      .m_tbl_write(m_tbl_b_write),
+      .m_tbl_addr(m_tbl_b_addr),
+      .m_tbl_wdata(m_tbl_b_wdata),
+      .m_tbl_rvalid(m_tbl_b_rvalid),
+      .m_tbl_rdata(m_tbl_b_rdata),
+      .m_fcfg(bar0_b_fcfg)
+  );
+
+  // Function vectors
+  reg [`MKB_FCFG_W-1:0] fcfg_a_reg;
+  reg [`MKB_FCFG_W-1:0] fcfg_b_reg;
+
+  always @(posedge clk) begin
+    fcfg_a_reg <= func_a_fcfg | bar0_a_fcfg;
+    fcfg_b_reg <= func_b_fcfg | bar0_b_fcfg;
+  end
+
+  assign fcfg_a = fcfg_a_reg;
+  assign fcfg_b = fcfg_b_reg;
+
+  // Remember where a table access goes
+  reg [1:0] pending_source_reg;
+  reg       pending_func_reg;
+
+  always @(posedge clk) begin
+    if (exec_deferred) begin
+      pending_source_reg <= exec_source_reg;
+      pending_func_reg   <= exec_func_reg;
+    end
+  end
+
+  // Read data select stage
+  reg        select_valid_reg;
+  reg  [1:0] select_source_reg;
+  reg  [2:0] select_target_reg;
+  reg        select_func_reg;
+  wire       table_done = bar0_a_done || bar0_b_done;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      select_valid_reg <= 1'b0;
+    end else begin
+      select_valid_reg <= (exec_valid_reg && !exec_deferred) || table_done;
+    end
+    if (table_done) begin
+      select_source_reg <= pending_source_reg;
+      select_target_reg <= TARGET_BAR0;
+      select_func_reg   <= pending_func_reg;
+    end else begin
+      select_source_reg <= exec_source_reg;
+      select_target_reg <= exec_target_reg;
+      select_func_reg   <= exec_func_reg;
+    end
+  end
+
+  // Response registers
+  reg [63:0] select_data;
+  reg        select_error;
+
+  always @(*) begin
+    select_error = 1'b0;
+    case (select_target_reg)
+      TARGET_CFG:  select_data = {32'd0, select_func_reg ? func_b_rd_data : func_a_rd_data};
+      TARGET_BAR0: select_data = select_func_reg ? bar0_b_rd_data : bar0_a_rd_data;
+      TARGET_GLOB: begin
+        select_data  = {32'd0, glob_rd_data};
+        select_error = glob_rd_error;
+      end
+      TARGET_COUNT_A: begin
+        select_data  = {32'd0, count_a_rd_data};
+        select_error = count_a_rd_error;
+      end
+      TARGET_COUNT_B: begin
+        select_data  = {32'd0, count_b_rd_data};
+        select_error = count_b_rd_error;
+      end
+      default: begin
+        select_data  = 64'd0;
+        select_error = 1'b1;
+      end
+    endcase
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rsp_valid_reg <= 4'd0;
+    end else begin
+      rsp_valid_reg <= select_valid_reg ? (4'd1 << select_source_reg) : 4'd0;
+    end
+    rsp_data_reg  <= select_error ? 64'd0 : select_data;
+    rsp_error_reg <= select_error;
+  end
+
+  assign s_reg_a_rsp_valid  = rsp_valid_reg[SOURCE_XLAT_A];
+  assign s_reg_a_rsp_status = rsp_error_reg ? `MKB_RSP_UR : `MKB_RSP_OK;
+  assign s_reg_a_rsp_data   = rsp_data_reg;
+  assign s_reg_b_rsp_valid  = rsp_valid_reg[SOURCE_XLAT_B];
+  assign s_reg_b_rsp_status = rsp_error_reg ? `MKB_RSP_UR : `MKB_RSP_OK;
+  assign s_reg_b_rsp_data   = rsp_data_reg;
+
+endmodule

@@ -1,0 +1,330 @@
+// Function BAR0 registers
+
+`include "mkb_defs.vh"
+
+module mkb_cfg_bar0 #(
+    parameter SIDE = 0
+) (
+    input  wire                       clk,
+    input  wire                       rst_n,
+    input  wire                       down,
+    input  wire                       peer_usable,
+    input  wire                       peer_link_up,
+    input  wire                       s_acc_valid,
+    input  wire                       s_acc_write,
+    input  wire [               11:0] s_acc_addr,
+    input  wire [                7:0] s_acc_be,
+    input  wire                       s_acc_qw,
+    input  wire [               63:0] s_acc_wdata,
+    output wire                       m_deferred,
+    output wire                       m_busy,
+    output wire                       m_done,
+    output wire [               63:0] m_rd_data,
+    output wire                       m_tbl_valid,
+    input  wire                       m_tbl_ready,
+    output wire                       m_tbl_write,
+    output wire [`MKB_TBL_ADDR_W-1:0] m_tbl_addr,
+    output wire [               63:0] m_tbl_wdata,
+    input  wire                       m_tbl_rvalid,
+    input  wire [               63:0] m_tbl_rdata,
+    output wire [    `MKB_FCFG_W-1:0] m_fcfg
+);
+
+  // Register DW pairs
+  localparam [10:0] PAIR_STATUS = 11'h000;
+  localparam [10:0] PAIR_XLAT2 = 11'h002;
+  localparam [10:0] PAIR_XLAT4 = 11'h003;
+
+  // Allow lists sit at DW 0x40 to 0x9f, table entries 0x100 up
+  localparam [11:0] ALLOW_FIRST = 12'h040;
+  localparam [11:0] ALLOW_END = 12'h0a0;
+  localparam [8:0] ALLOW_TO_TABLE = 9'h0c0;
+  localparam [31:0] ALLOW_MASK = 32'h8000_ffff;
+  localparam [63:0] LUT_MASK = 64'hffff_ffff_ffff_f001;
+
+  // Table engine states
+  localparam [1:0] STATE_IDLE = 2'd0;
+  localparam [1:0] STATE_READ = 2'd1;
+  localparam [1:0] STATE_WAIT = 2'd2;
+  localparam [1:0] STATE_WRITE = 2'd3;
+
+  function [31:0] merge;
+    input [31:0] old_value;
+    input [31:0] new_value;
+    input [3:0] be;
+    integer byte_index;
+    begin
+      merge = old_value;
+      for (byte_index = 0; byte_index < 4; byte_index = byte_index + 1) begin
+        merge[8*byte_index+:8] = be[byte_index] ? new_value[8*byte_index+:8] :
+            old_value[8*byte_index+:8];
+      end
+    end
+  endfunction
+
+  // Split the access into its two DW lanes
+  wire [10:0] pair = s_acc_addr[11:1];
+  wire [ 1:0] lane_active = {s_acc_qw || s_acc_addr[0], s_acc_qw || !s_acc_addr[0]};
+  wire [ 3:0] lane0_be = s_acc_be[3:0];
+  wire [ 3:0] lane1_be = s_acc_qw ? s_acc_be[7:4] : s_acc_be[3:0];
+  wire [31:0] lane0_data = s_acc_wdata[31:0];
+  wire [31:0] lane1_data = s_acc_qw ? s_acc_wdata[63:32] : s_acc_wdata[31:0];
+  wire        write = s_acc_valid && s_acc_write;
+
+  wire        in_allow = (s_acc_addr >= ALLOW_FIRST) && (s_acc_addr < ALLOW_END);
+  wire        in_lut = (s_acc_addr[11:9] == 3'b001);
+  wire        lut_commit = in_lut && lane_active[1];
+
+  assign m_deferred = s_acc_valid && (in_allow || (in_lut && (!s_acc_write || lut_commit)));
+
+  reg [2:0] window_ctrl_reg;
+  reg [63:0] xlat2_reg;
+  reg [63:0] xlat4_reg;
+  reg [63:0] xlat2_shadow_reg;
+  reg [63:0] xlat4_shadow_reg;
+  reg [63:0] lut_shadow_reg;
+
+  // Shadow values after this write
+  wire [31:0] xlat2_low = (lane_active[0]) ? merge(
+      xlat2_shadow_reg[31:0], lane0_data, lane0_be
+  ) : xlat2_shadow_reg[31:0];
+  wire [31:0] xlat2_high = merge(xlat2_shadow_reg[63:32], lane1_data, lane1_be);
+  wire [31:0] xlat4_low = (lane_active[0]) ? merge(
+      xlat4_shadow_reg[31:0], lane0_data, lane0_be
+  ) : xlat4_shadow_reg[31:0];
+  wire [31:0] xlat4_high = merge(xlat4_shadow_reg[63:32], lane1_data, lane1_be);
+  wire [31:0] lut_low = (lane_active[0]) ? merge(
+      lut_shadow_reg[31:0], lane0_data, lane0_be
+  ) : lut_shadow_reg[31:0];
+  wire [31:0] lut_high = merge(lut_shadow_reg[63:32], lane1_data, lane1_be);
+
+  // Direct registers
+  always @(posedge clk) begin
+    if (!rst_n || down) begin
+      window_ctrl_reg <= 3'd0;
+      xlat2_reg <= 64'd0;
+      xlat4_reg <= 64'd0;
+      xlat2_shadow_reg <= 64'd0;
+      xlat4_shadow_reg <= 64'd0;
+      lut_shadow_reg <= 64'd0;
+    end else if (write) begin
+      if (pair == PAIR_STATUS && lane_active[1] && lane1_be[0]) begin
+        window_ctrl_reg <= lane1_data[2:0];
+      end
+
+      // Translation bases change whole on the HI write
+      if (pair == PAIR_XLAT2) begin
+        if (lane_active[0]) begin
+          xlat2_shadow_reg[31:0] <= xlat2_low;
+        end
+        if (lane_active[1]) begin
+          xlat2_shadow_reg[63:32] <= xlat2_high;
+          xlat2_reg <= {xlat2_high, xlat2_low};
+        end
+      end
+      if (pair == PAIR_XLAT4) begin
+        if (lane_active[0]) begin
+          xlat4_shadow_reg[31:0] <= xlat4_low;
+        end
+        if (lane_active[1]) begin
+          xlat4_shadow_reg[63:32] <= xlat4_high;
+          xlat4_reg <= {xlat4_high, xlat4_low};
+        end
+      end
+
+      if (in_lut) begin
+        if (lane_active[0]) begin
+          lut_shadow_reg[31:0] <= lut_low;
+        end
+        if (lane_active[1]) begin
+          lut_shadow_reg[63:32] <= lut_high;
+        end
+      end
+    end
+  end
+
+  // Direct read per lane
+  function [31:0] lane_read;
+    input [10:0] pair_index;
+    input lane;
+    begin
+      case ({
+        pair_index, lane
+      })
+        {PAIR_STATUS, 1'b0} : lane_read = {29'd0, peer_link_up, peer_usable, SIDE[0]};
+        {PAIR_STATUS, 1'b1} : lane_read = {29'd0, window_ctrl_reg};
+        {PAIR_XLAT2, 1'b0} : lane_read = xlat2_reg[31:0];
+        {PAIR_XLAT2, 1'b1} : lane_read = xlat2_reg[63:32];
+        {PAIR_XLAT4, 1'b0} : lane_read = xlat4_reg[31:0];
+        {PAIR_XLAT4, 1'b1} : lane_read = xlat4_reg[63:32];
+        default: lane_read = 32'd0;
+      endcase
+    end
+  endfunction
+
+  wire [31:0] read0 = lane_read(pair, 1'b0);
+  wire [31:0] read1 = lane_read(pair, 1'b1);
+  wire [63:0] direct_read = s_acc_qw ? {read1, read0} : {32'd0, s_acc_addr[0] ? read1 : read0};
+
+  // Table engine
+  reg [1:0] state_reg;
+  reg job_lut_reg;
+  reg job_write_reg;
+  reg job_two_lanes_reg;
+  reg [7:0] job_be_reg;
+  reg [63:0] job_data_reg;
+  reg [8:0] job_entry_reg;
+  reg job_qw_reg;
+  reg job_odd_reg;
+  reg lane_reg;
+  reg [31:0] write_value_reg;
+  reg [63:0] result_reg;
+  reg done_reg;
+  reg [63:0] rd_data_reg;
+
+  wire [3:0] current_be = lane_reg ? job_be_reg[7:4] : job_be_reg[3:0];
+  wire [31:0] current_data = lane_reg ? job_data_reg[63:32] : job_data_reg[31:0];
+  wire [31:0] allow_read = m_tbl_rdata[31:0] & ALLOW_MASK;
+  wire [63:0] lut_read = m_tbl_rdata & LUT_MASK;
+  wire start = m_deferred && (state_reg == STATE_IDLE);
+  wire first_lane = !lane_active[0];
+  wire [3:0] first_be = first_lane ? lane1_be : lane0_be;
+  wire [31:0] first_data = first_lane ? lane1_data : lane0_data;
+  wire handshake = m_tbl_valid && m_tbl_ready;
+  wire more_lanes = !job_lut_reg && !lane_reg && job_two_lanes_reg;
+  wire        finish = ((state_reg == STATE_WRITE) && handshake && !more_lanes) ||
+      ((state_reg == STATE_WAIT) && m_tbl_rvalid && (job_lut_reg || !job_write_reg) && !more_lanes);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      state_reg <= STATE_IDLE;
+      done_reg  <= 1'b0;
+      lane_reg  <= 1'b0;
+    end else begin
+      done_reg <= finish;
+      case (state_reg)
+        STATE_IDLE: begin
+          if (start) begin
+            lane_reg <= first_lane;
+            if (in_lut) begin
+              state_reg <= s_acc_write ? STATE_WRITE : STATE_READ;
+            end else if (s_acc_write && (first_be == 4'hf)) begin
+              state_reg <= STATE_WRITE;
+            end else begin
+              state_reg <= STATE_READ;
+            end
+          end
+        end
+        STATE_READ: begin
+          if (handshake) begin
+            state_reg <= STATE_WAIT;
+          end
+        end
+        STATE_WAIT: begin
+          if (m_tbl_rvalid) begin
+            if (!job_lut_reg && job_write_reg) begin
+              state_reg <= STATE_WRITE;
+            end else if (more_lanes) begin
+              lane_reg  <= 1'b1;
+              state_reg <= (job_write_reg && job_be_reg[7:4] == 4'hf) ? STATE_WRITE : STATE_READ;
+            end else begin
+              state_reg <= STATE_IDLE;
+            end
+          end
+        end
+        default: begin
+          if (handshake) begin
+            if (more_lanes) begin
+              lane_reg  <= 1'b1;
+              state_reg <= (job_write_reg && job_be_reg[7:4] == 4'hf) ? STATE_WRITE : STATE_READ;
+            end else begin
+              state_reg <= STATE_IDLE;
+            end
+          end
+        end
+      endcase
+    end
+  end
+
+  // Job details and collected read data
+  always @(posedge clk) begin
+    if (start) begin
+      job_lut_reg <= in_lut;
+      job_write_reg <= s_acc_write;
+      job_two_lanes_reg <= lane_active[1] && lane_active[0];
+      job_be_reg <= {lane1_be, lane0_be};
+      job_qw_reg <= s_acc_qw;
+      job_odd_reg <= s_acc_addr[0];
+      result_reg <= 64'd0;
+      write_value_reg <= first_data;
+      if (in_lut) begin
+        job_entry_reg <= {1'b0, s_acc_addr[8:1]};
+        job_data_reg  <= {lut_high, lut_low} & LUT_MASK;
+      end else begin
+        job_entry_reg <= {s_acc_addr[8:1], 1'b0} + ALLOW_TO_TABLE;
+        job_data_reg  <= {lane1_data, lane0_data};
+      end
+    end else if (state_reg == STATE_WAIT && m_tbl_rvalid) begin
+      if (job_lut_reg) begin
+        if (job_qw_reg) begin
+          result_reg <= lut_read;
+        end else begin
+          result_reg <= {32'd0, job_odd_reg ? lut_read[63:32] : lut_read[31:0]};
+        end
+      end else if (job_write_reg) begin
+        write_value_reg <= merge(m_tbl_rdata[31:0], current_data, current_be);
+      end else if (job_qw_reg && lane_reg) begin
+        result_reg[63:32] <= allow_read;
+      end else begin
+        result_reg[31:0] <= allow_read;
+      end
+    end
+    if (more_lanes && ((state_reg == STATE_WRITE && handshake) ||
+        (state_reg == STATE_WAIT && m_tbl_rvalid && !job_write_reg))) begin
+      write_value_reg <= job_data_reg[63:32];
+    end
+  end
+
+  // Response data, direct in the next cycle or from the engine
+  wire [63:0] result_next = job_lut_reg ?
+      (job_qw_reg ? lut_read : {32'd0, job_odd_reg ? lut_read[63:32] : lut_read[31:0]}) :
+      ((job_qw_reg && lane_reg) ? {allow_read, result_reg[31:0]} : {result_reg[63:32], allow_read});
+
+  always @(posedge clk) begin
+    if (finish) begin
+      rd_data_reg <= (state_reg == STATE_WAIT) ? result_next : result_reg;
+    end else if (s_acc_valid && !m_deferred) begin
+      rd_data_reg <= direct_read;
+    end
+  end
+
+  assign m_busy = (state_reg != STATE_IDLE);
+  assign m_done = done_reg;
+  assign m_rd_data = rd_data_reg;
+
+  // Table requests
+  wire [8:0] allow_entry = job_entry_reg + {8'd0, lane_reg};
+
+  assign m_tbl_valid = (state_reg == STATE_READ) || (state_reg == STATE_WRITE);
+  assign m_tbl_write = (state_reg == STATE_WRITE);
+  assign m_tbl_addr = job_lut_reg ? job_entry_reg : allow_entry;
+  assign m_tbl_wdata = job_lut_reg ? job_data_reg : {32'd0, write_value_reg & ALLOW_MASK};
+
+  // Window part of the function vector
+  assign m_fcfg[`MKB_FC_WIN1_EN] = window_ctrl_reg[0];
+  assign m_fcfg[`MKB_FC_WIN2_EN] = window_ctrl_reg[1];
+  assign m_fcfg[`MKB_FC_WIN4_EN] = window_ctrl_reg[2];
+  assign m_fcfg[`MKB_FC_XLAT2] = xlat2_reg;
+  assign m_fcfg[`MKB_FC_XLAT4] = xlat4_reg;
+  assign m_fcfg[`MKB_FC_TAG10_EN:0] = 29'd0;
+  assign m_fcfg[`MKB_FC_BAR0] = 32'd0;
+  assign m_fcfg[`MKB_FC_BAR1] = 32'd0;
+  assign m_fcfg[`MKB_FC_BAR2] = 64'd0;
+  assign m_fcfg[`MKB_FC_BAR4] = 64'd0;
+  assign m_fcfg[`MKB_FC_SZ0] = 6'd0;
+  assign m_fcfg[`MKB_FC_SZ1] = 6'd0;
+  assign m_fcfg[`MKB_FC_SZ2] = 6'd0;
+  assign m_fcfg[`MKB_FC_SZ4] = 6'd0;
+  assign m_fcfg[`MKB_FC_D3HOT] = 1'b0;
+
+endmodule

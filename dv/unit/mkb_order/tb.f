@@ -1,0 +1,5 @@
+rtl/mkb_order_credit.v
+rtl/mkb_order_arb.v
+rtl/mkb_order.v
+rtl/sva/mkb_order_sva.sv
+dv/unit/mkb_order/tb_mkb_order.sv

@@ -1,0 +1,3 @@
+rtl/mkb_edit.v
+rtl/sva/mkb_edit_sva.sv
+dv/unit/mkb_edit/tb_mkb_edit.sv

@@ -1,0 +1,320 @@
+// mkb_edit unit testbench
+
+`include "mkb_defs.vh"
+
+module tb_mkb_edit;
+
+  localparam int WATCHDOG = 200000;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  logic down = 1'b0;
+  logic [`MKB_FCFG_W-1:0] fcfg = '0;
+  logic s_pi_valid = 1'b0;
+  logic s_pi_ready;
+  logic [`MKB_PI_W-1:0] s_pi_rec = '0;
+  logic s_lr_valid = 1'b0;
+  logic s_lr_ready;
+  logic [`MKB_LR_W-1:0] s_lr_rec = '0;
+  logic m_pq_valid;
+  logic m_pq_ready = 1'b0;
+  logic [`MKB_Q_W-1:0] m_pq_rec;
+  logic m_lq_valid;
+  logic m_lq_ready = 1'b0;
+  logic [`MKB_Q_W-1:0] m_lq_rec;
+  logic [`MKB_EVT_N-1:0] m_evt;
+
+  mkb_edit dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .down(down),
+      .fcfg(fcfg),
+      .s_pi_valid(s_pi_valid),
+      .s_pi_ready(s_pi_ready),
+      .s_pi_rec(s_pi_rec),
+      .s_lr_valid(s_lr_valid),
+      .s_lr_ready(s_lr_ready),
+      .s_lr_rec(s_lr_rec),
+      .m_pq_valid(m_pq_valid),
+      .m_pq_ready(m_pq_ready),
+      .m_pq_rec(m_pq_rec),
+      .m_lq_valid(m_lq_valid),
+      .m_lq_ready(m_lq_ready),
+      .m_lq_rec(m_lq_rec),
+      .m_evt(m_evt)
+  );
+
+  always #1 clk = ~clk;
+
+  bit [`MKB_Q_W-1:0] pq_exp[$];
+  bit [`MKB_Q_W-1:0] msg_exp[$];
+  bit [`MKB_Q_W-1:0] lq_exp[$];
+  bit [`MKB_PI_W-1:0] pi_q[$];
+  bit [`MKB_LR_W-1:0] lr_q[$];
+  longint cycle = 0;
+  int passed = 0;
+  int failed = 0;
+  int seed = 1;
+  int parity_exp = 0;
+  int parity_seen = 0;
+  int pi_pct = 70;
+  int lr_pct = 50;
+  int pq_pct = 80;
+  int lq_pct = 80;
+  int bad_pct = 5;
+  int split_since_msg = 0;
+  longint pi_fire_cycle = -10;
+  bit check_latency = 1'b0;
+
+  task automatic check(input bit ok, input string what);
+    if (ok) passed++;
+    else begin
+      failed++;
+      if (failed < 20) $display("[%0d] FAIL %s", cycle, what);
+    end
+  endtask
+
+  function automatic bit [3:0] dw_parity(input bit [127:0] hdr);
+    for (int k = 0; k < 4; k++) dw_parity[k] = ^hdr[32*k+:32];
+  endfunction
+
+  // Reference header rules
+  function automatic bit [`MKB_Q_W-1:0] expect_item(input bit [`MKB_PI_W-1:0] item);
+    bit [`MKB_Q_W-1:0] q;
+    bit [127:0] orig;
+    bit [63:0] addr;
+    bit [31:0] dw[4];
+    bit bad;
+    q = '0;
+    orig = item[`MKB_PI_HDR];
+    q[`MKB_Q_RCNT] = item[`MKB_PI_RCNT];
+    q[`MKB_Q_FDONE] = 1'b1;
+    if (item[`MKB_PI_KIND] == `MKB_KIND_RETIRE) begin
+      q[`MKB_Q_KIND] = `MKB_KIND_RETIRE;
+      return q;
+    end
+    addr = {item[`MKB_PI_EADDR], 2'b00};
+    bad  = (^orig[31:0]) != item[128];
+    bad |= (^addr[31:2]) != item[212];
+    bad |= (^addr[63:32]) != item[213];
+    bad |= (^item[211:194]) != item[214];
+    dw[0] = 32'd0;
+    dw[0][31:29] = (addr[63:32] != 0) ? 3'b011 : 3'b010;
+    dw[0][22:20] = orig[22:20];
+    dw[0][18] = orig[18] && fcfg[`MKB_FC_IDO_REQ_EN];
+    dw[0][14] = orig[14];
+    dw[0][13] = orig[13] && fcfg[`MKB_FC_RO_EN];
+    dw[0][12] = orig[12] && fcfg[`MKB_FC_NS_EN];
+    dw[0][9:0] = item[`MKB_PI_ELEN];
+    dw[1] = {fcfg[7:0], fcfg[12:8], 3'b000, 8'h00, item[`MKB_PI_ELBE], item[`MKB_PI_EFBE]};
+    if (addr[63:32] != 0) begin
+      dw[2] = addr[63:32];
+      dw[3] = addr[31:0];
+    end else begin
+      dw[2] = addr[31:0];
+      dw[3] = 32'd0;
+    end
+    q[`MKB_Q_HDR]  = {dw[3], dw[2], dw[1], dw[0]};
+    q[`MKB_Q_HPAR] = dw_parity(q[`MKB_Q_HDR]) ^ {3'b000, bad};
+    q[`MKB_Q_KIND] = `MKB_KIND_TLP;
+    q[`MKB_Q_SRC]  = `MKB_SRC_PBUF;
+    q[`MKB_Q_SLOT] = item[`MKB_PI_SLOT];
+    q[`MKB_Q_LAST] = item[`MKB_PI_LAST];
+    q[`MKB_Q_CUT]  = item[`MKB_PI_CUT];
+    q[`MKB_Q_RDW]  = item[`MKB_PI_RDW];
+    return q;
+  endfunction
+
+  function automatic bit [`MKB_Q_W-1:0] expect_local(input bit [`MKB_LR_W-1:0] r);
+    bit [`MKB_Q_W-1:0] q;
+    bit [31:0] dw[4];
+    bit [15:0] own;
+    q   = '0;
+    own = {fcfg[7:0], fcfg[12:8], 3'b000};
+    dw  = '{default: 32'd0};
+    if (r[`MKB_LR_KIND] == `MKB_LK_PME_TO_ACK) begin
+      dw[0] = {3'b001, 5'b10101, 24'd0};
+      dw[1] = {own, 8'h00, 8'h1B};
+      q[`MKB_Q_SRC] = `MKB_SRC_NONE;
+      q[`MKB_Q_FDONE] = 1'b1;
+    end else begin
+      bit data;
+      data = r[`MKB_LR_KIND] == `MKB_LK_CPLD;
+      dw[0][31:29] = data ? 3'b010 : 3'b000;
+      dw[0][28:24] = 5'b01010;
+      dw[0][23] = r[30];
+      dw[0][22:20] = r[`MKB_LR_TC];
+      dw[0][19] = r[29];
+      dw[0][18] = r[36] && fcfg[`MKB_FC_IDO_CPL_EN];
+      dw[0][13] = r[35];
+      dw[0][12] = r[34];
+      dw[0][9:0] = data ? r[`MKB_LR_LEN] : 10'd0;
+      dw[1] = {own, r[`MKB_LR_STATUS], 1'b0, r[`MKB_LR_BCNT]};
+      dw[2] = {r[`MKB_LR_RID], r[28:21], 1'b0, r[`MKB_LR_LADDR]};
+      q[`MKB_Q_DATA] = r[`MKB_LR_DATA];
+      q[`MKB_Q_SRC] = data ? `MKB_SRC_INLINE : `MKB_SRC_NONE;
+      q[`MKB_Q_FENCE] = r[`MKB_LR_FENCE];
+      q[`MKB_Q_FDONE] = r[`MKB_LR_FDONE];
+    end
+    q[`MKB_Q_HDR]  = {dw[3], dw[2], dw[1], dw[0]};
+    q[`MKB_Q_HPAR] = dw_parity(q[`MKB_Q_HDR]);
+    q[`MKB_Q_KIND] = `MKB_KIND_TLP;
+    return q;
+  endfunction
+
+  // Random stimulus
+  function automatic bit [`MKB_PI_W-1:0] make_item();
+    bit [`MKB_PI_W-1:0] it;
+    bit [63:0] addr;
+    for (int k = 0; k < `MKB_PI_W; k += 32) it[k+:32] = $urandom;
+    it   = it & {`MKB_PI_W{1'b1}};
+    addr = {$urandom, $urandom};
+    if ($urandom_range(1)) addr[63:32] = 32'd0;
+    it[`MKB_PI_EADDR] = addr[63:2];
+    it[`MKB_PI_KIND] = ($urandom_range(5) == 0) ? `MKB_KIND_RETIRE : `MKB_KIND_TLP;
+    it[128] = ^it[31:0];
+    it[212] = ^addr[31:2];
+    it[213] = ^addr[63:32];
+    it[214] = ^it[211:194];
+    if ($urandom_range(99) < bad_pct) it[128] = ~it[128];
+    if ($urandom_range(99) < bad_pct) it[212+$urandom_range(2)] ^= 1'b1;
+    return it;
+  endfunction
+
+  function automatic bit [`MKB_LR_W-1:0] make_local();
+    bit [`MKB_LR_W-1:0] r;
+    for (int k = 0; k < `MKB_LR_W; k += 32) r[k+:32] = $urandom;
+    r[`MKB_LR_KIND] = 2'($urandom_range(2));
+    r[`MKB_LR_PAR]  = 1'b0;
+    r[`MKB_LR_PAR]  = ^r;
+    if ($urandom_range(99) < bad_pct) r[$urandom_range(`MKB_LR_W-1)] ^= 1'b1;
+    return r;
+  endfunction
+
+  // Drive inputs
+  always @(posedge clk) begin
+    if (rst_n) begin
+      bit busy;
+      busy = s_pi_valid;
+      if (s_pi_valid && s_pi_ready) begin
+        pq_exp.push_back(expect_item(pi_q.pop_front()));
+        pi_fire_cycle = cycle;
+        busy = 1'b0;
+      end
+      if (!busy) begin
+        if (pi_q.size() > 0 && $urandom_range(99) < pi_pct) begin
+          s_pi_valid <= 1'b1;
+          s_pi_rec   <= pi_q[0];
+        end else s_pi_valid <= 1'b0;
+      end
+
+      busy = s_lr_valid;
+      if (s_lr_valid && s_lr_ready) begin
+        bit [`MKB_LR_W-1:0] r;
+        r = lr_q.pop_front();
+        if (^r) parity_exp++;
+        else if (r[`MKB_LR_KIND] == `MKB_LK_PME_TO_ACK) msg_exp.push_back(expect_local(r));
+        else lq_exp.push_back(expect_local(r));
+        busy = 1'b0;
+      end
+      if (!busy) begin
+        if (lr_q.size() > 0 && $urandom_range(99) < lr_pct) begin
+          s_lr_valid <= 1'b1;
+          s_lr_rec   <= lr_q[0];
+        end else s_lr_valid <= 1'b0;
+      end
+
+      m_pq_ready <= ($urandom_range(99) < pq_pct);
+      m_lq_ready <= ($urandom_range(99) < lq_pct);
+    end
+  end
+
+  // Check outputs
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (check_latency && pi_fire_cycle == cycle - 1)
+        check(m_pq_valid, "split item not out next cycle");
+      if (m_pq_valid && m_pq_ready) begin
+        bit is_msg;
+        is_msg = m_pq_rec[`MKB_Q_KIND] == `MKB_KIND_TLP && m_pq_rec[`MKB_Q_SRC] == `MKB_SRC_NONE;
+        if (is_msg) begin
+          if (msg_exp.size() == 0) check(0, "unexpected message");
+          else check(m_pq_rec == msg_exp.pop_front(), "message entry");
+          split_since_msg = 0;
+        end else begin
+          if (pq_exp.size() == 0) check(0, "unexpected posted entry");
+          else begin
+            bit [`MKB_Q_W-1:0] e;
+            e = pq_exp.pop_front();
+            check(m_pq_rec == e, $sformatf("posted entry got %h exp %h", m_pq_rec[131:0], e[131:0]
+                  ));
+          end
+          if (msg_exp.size() > 0) begin
+            split_since_msg++;
+            check(split_since_msg <= 2, "message starved");
+          end
+        end
+      end
+      if (m_lq_valid && m_lq_ready) begin
+        if (lq_exp.size() == 0) check(0, "unexpected completion");
+        else check(m_lq_rec == lq_exp.pop_front(), "completion entry");
+      end
+      if (m_evt[`MKB_EVT_HDR_PARITY]) parity_seen++;
+      check((m_evt & ~(`MKB_EVT_N'(1) << `MKB_EVT_HDR_PARITY)) == '0, "unexpected event");
+      cycle <= cycle + 1;
+      if (cycle > WATCHDOG) $fatal(1, "tb_mkb_edit: watchdog");
+    end
+  end
+
+  task automatic run_round(input int items, input int locals);
+    int n;
+    for (int k = 0; k < items; k++) pi_q.push_back(make_item());
+    for (int k = 0; k < locals; k++) lr_q.push_back(make_local());
+    n = 0;
+    while ((pi_q.size() > 0 || lr_q.size() > 0 || pq_exp.size() > 0 || lq_exp.size() > 0 ||
+            msg_exp.size() > 0 || s_pi_valid || s_lr_valid) && n < 20000) begin
+      @(posedge clk);
+      n++;
+    end
+    check(n < 20000, "drain timeout");
+    repeat (5) @(posedge clk);
+    check(parity_seen == parity_exp, $sformatf(
+          "HDR_PARITY %0d expected %0d", parity_seen, parity_exp));
+  endtask
+
+  initial begin
+    if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
+    $display("tb_mkb_edit: seed %0d", seed);
+    rst_n = 1'b0;
+    repeat (4) @(posedge clk);
+    rst_n <= 1'b1;
+    repeat (2) @(posedge clk);
+
+    // Latency with free outputs and no messages
+    $display("tb_mkb_edit: latency");
+    pq_pct = 100;
+    lq_pct = 100;
+    pi_pct = 100;
+    check_latency = 1'b1;
+    run_round(50, 0);
+    check_latency = 1'b0;
+
+    // Random rounds over function settings
+    for (int round = 0; round < 12; round++) begin
+      for (int k = 0; k < `MKB_FCFG_W; k += 32) fcfg[k+:32] = $urandom;
+      pi_pct = 30 + $urandom_range(70);
+      lr_pct = 30 + $urandom_range(70);
+      pq_pct = (round % 3 == 0) ? 100 : 20 + $urandom_range(80);
+      lq_pct = (round % 2 == 0) ? 100 : 20 + $urandom_range(80);
+      $display("tb_mkb_edit: round %0d, RO %0d NS %0d IDO %0d/%0d, ready %0d%%/%0d%%", round,
+               fcfg[`MKB_FC_RO_EN], fcfg[`MKB_FC_NS_EN], fcfg[`MKB_FC_IDO_REQ_EN],
+               fcfg[`MKB_FC_IDO_CPL_EN], pq_pct, lq_pct);
+      run_round(300, 200);
+    end
+
+    $display("tb_mkb_edit: %0d passed, %0d failed", passed, failed);
+    if (failed > 0) $fatal(1, "tb_mkb_edit: failures");
+    $finish;
+  end
+
+endmodule

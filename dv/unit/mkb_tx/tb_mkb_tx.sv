@@ -1,0 +1,664 @@
+// mkb_tx unit testbench
+
+`include "mkb_defs.vh"
+
+module tb_mkb_tx;
+
+  localparam int WATCHDOG = 400000;
+
+  typedef struct {
+    bit [127:0] hdr;
+    bit [3:0] hpar;
+    bit [63:0] data;
+    bit retire;
+    bit [1:0] src;
+    bit [5:0] slot;
+    bit last;
+    bit cut;
+    bit [11:0] rdw;
+    int len;
+    int hlen;
+    bit bad_par;
+    longint accept_cycle;
+    bit maybe_lost;
+    bit bad_seen;
+    longint err_first;
+    longint err_last;
+    longint final_resp;
+  } rec_t;
+
+  typedef struct {
+    int id;
+    int line;
+    int last_dw;
+    int slot;
+    bit hold;
+    bit [15:0] used;
+  } rd_t;
+
+  typedef struct {
+    bit valid;
+    int id;
+    bit [1023:0] data;
+    bit [15:0] uncor;
+    bit bad;
+  } resp_t;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  logic down = 1'b0;
+  logic s_tx_valid = 1'b0;
+  logic s_tx_ready;
+  logic [`MKB_Q_W-1:0] s_tx_rec = '0;
+  logic m_rd_valid;
+  logic m_rd_ready = 1'b0;
+  logic [`MKB_PB_LINE_W-1:0] m_rd_line;
+  logic [4:0] m_rd_last_dw;
+  logic [`MKB_PB_SLOT_W-1:0] m_rd_slot;
+  logic m_rd_hold;
+  logic s_rd_valid = 1'b0;
+  logic [`MKB_DATA_W-1:0] s_rd_data = '0;
+  logic [15:0] s_rd_uncor = '0;
+  logic s_rd_bad = 1'b0;
+  logic m_rel_valid;
+  logic [`MKB_PB_SLOT_W-1:0] m_rel_slot;
+  logic m_unc_valid;
+  logic [1:0] m_unc_cls;
+  logic [`MKB_FC_HDR_W-1:0] m_unc_hdr;
+  logic [`MKB_FC_DATA_W-1:0] m_unc_data;
+  logic [`MKB_DATA_W-1:0] m_tx_data;
+  logic m_tx_valid;
+  logic m_tx_ready = 1'b0;
+  logic [1:0] m_tx_sop;
+  logic [1:0] m_tx_eop;
+  logic [2*`MKB_LASTDW_W-1:0] m_tx_last_dw;
+  logic [1:0] m_tx_nullify;
+  logic [`MKB_EVT_N-1:0] m_evt;
+
+  mkb_tx dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .down(down),
+      .s_tx_valid(s_tx_valid),
+      .s_tx_ready(s_tx_ready),
+      .s_tx_rec(s_tx_rec),
+      .m_rd_valid(m_rd_valid),
+      .m_rd_ready(m_rd_ready),
+      .m_rd_line(m_rd_line),
+      .m_rd_last_dw(m_rd_last_dw),
+      .m_rd_slot(m_rd_slot),
+      .m_rd_hold(m_rd_hold),
+      .s_rd_valid(s_rd_valid),
+      .s_rd_data(s_rd_data),
+      .s_rd_uncor(s_rd_uncor),
+      .s_rd_bad(s_rd_bad),
+      .m_rel_valid(m_rel_valid),
+      .m_rel_slot(m_rel_slot),
+      .m_unc_valid(m_unc_valid),
+      .m_unc_cls(m_unc_cls),
+      .m_unc_hdr(m_unc_hdr),
+      .m_unc_data(m_unc_data),
+      .m_tx_data(m_tx_data),
+      .m_tx_valid(m_tx_valid),
+      .m_tx_ready(m_tx_ready),
+      .m_tx_sop(m_tx_sop),
+      .m_tx_eop(m_tx_eop),
+      .m_tx_last_dw(m_tx_last_dw),
+      .m_tx_nullify(m_tx_nullify),
+      .m_evt(m_evt)
+  );
+
+  always #1 clk = ~clk;
+
+  // Scoreboard state
+  bit [31:0] ring[4096];
+  rec_t recs[$];
+  int send_q[$];
+  int tlp_q[$];
+  rd_t rd_q[$];
+  int rel_q[$];
+  int unc_exp[$];
+  int unc_seen[$];
+  resp_t pipe1;
+  resp_t pipe0;
+  longint cycle = 0;
+  int passed = 0;
+  int failed = 0;
+  int seed = 1;
+  int parity_evts = 0;
+  int null_evts = 0;
+  int parity_exp = 0;
+  int null_exp = 0;
+  int grant_pct = 70;
+  int ready_pct = 80;
+  int uncor_pct = 5;
+  int bad_pct = 20;
+  bit quiet_errors = 1'b0;
+  longint last_nogrant = -100;
+  longint first_beat_cycle = -1;
+  longint last_beat_cycle = -1;
+  int beats_seen = 0;
+  int tlps_seen = 0;
+  int poisoned_seen = 0;
+  int nullified_seen = 0;
+  bit in_tlp = 1'b0;
+  bit [31:0] cur_dw[$];
+  longint cur_hdr_cycle;
+  bit cur_null;
+
+  task automatic check(input bit ok, input string what);
+    if (ok) passed++;
+    else begin
+      failed++;
+      if (failed < 20) $display("[%0d] FAIL %s", cycle, what);
+    end
+  endtask
+
+  function automatic bit [3:0] hpar_of(input bit [127:0] hdr);
+    for (int k = 0; k < 4; k++) hpar_of[k] = ^hdr[32*k+:32];
+  endfunction
+
+  // Build a random record
+  function automatic rec_t make_rec(input int src, input int len, input int rdw, input bit wide);
+    rec_t r;
+    bit [31:0] dw0;
+    r = '{default: 0};
+    r.hdr = {$urandom, $urandom, $urandom, $urandom};
+    dw0 = r.hdr[31:0];
+    dw0[14] = 1'b0;
+    r.src = src[1:0];
+    r.len = len;
+    case (src)
+      `MKB_SRC_PBUF: begin
+        dw0[31:24] = {wide ? `MKB_FMT_4DW_D : `MKB_FMT_3DW_D, `MKB_TYPE_MEM};
+      end
+      `MKB_SRC_INLINE: begin
+        if ($urandom_range(1)) dw0[31:24] = {`MKB_FMT_3DW_D, `MKB_TYPE_CPL};
+        else dw0[31:24] = {wide ? `MKB_FMT_4DW_D : `MKB_FMT_3DW_D, `MKB_TYPE_MEM};
+      end
+      default: begin
+        case ($urandom_range(
+            2
+        ))
+          0: dw0[31:24] = {`MKB_FMT_3DW, `MKB_TYPE_CPL};
+          1: dw0[31:24] = {wide ? `MKB_FMT_4DW : `MKB_FMT_3DW, `MKB_TYPE_MEM};
+          default: dw0[31:24] = {`MKB_FMT_4DW, `MKB_TYPE_MSG_GATH};
+        endcase
+        r.len = 0;
+      end
+    endcase
+    dw0[9:0] = (src == `MKB_SRC_NONE) ? 10'($urandom) : 10'(len);
+    r.hdr[31:0] = dw0;
+    r.hlen = dw0[29] ? 4 : 3;
+    if (r.hlen == 3) r.hdr[127:96] = 32'd0;
+    r.hpar = hpar_of(r.hdr);
+    r.data = {$urandom, $urandom};
+    r.slot = 6'($urandom);
+    r.last = (src == `MKB_SRC_PBUF) ? ($urandom_range(3) != 0) : 1'b0;
+    r.cut = (src == `MKB_SRC_PBUF) && ($urandom_range(3) == 0);
+    r.rdw = (src == `MKB_SRC_PBUF) ? 12'(rdw) : 12'd0;
+    r.err_first = -1;
+    r.err_last = -1;
+    r.final_resp = -1;
+    return r;
+  endfunction
+
+  function automatic bit [`MKB_Q_W-1:0] pack_rec(input rec_t r);
+    bit [`MKB_Q_W-1:0] q;
+    q = '0;
+    q[`MKB_Q_HDR] = r.hdr;
+    q[`MKB_Q_HPAR] = r.hpar;
+    q[`MKB_Q_DATA] = r.data;
+    q[`MKB_Q_KIND] = r.retire;
+    q[`MKB_Q_SRC] = r.src;
+    q[`MKB_Q_SLOT] = r.slot;
+    q[`MKB_Q_LAST] = r.last;
+    q[`MKB_Q_CUT] = r.cut;
+    q[`MKB_Q_RDW] = r.rdw;
+    q[`MKB_Q_RCNT] = 7'($urandom);
+    q[`MKB_Q_FENCE] = 16'($urandom);
+    return q;
+  endfunction
+
+  // Queue a record for the driver
+  task automatic add_rec(input rec_t r);
+    recs.push_back(r);
+    send_q.push_back(recs.size() - 1);
+  endtask
+
+  function automatic int ucls_of(input rec_t r);
+    bit [4:0] t;
+    t = r.hdr[28:24];
+    if (t[4:3] == 2'b10) return 0;
+    if (t == `MKB_TYPE_CPL || t == `MKB_TYPE_CPLLK) return 2;
+    if (t == `MKB_TYPE_MEM && r.hdr[30]) return 0;
+    return 1;
+  endfunction
+
+  function automatic int udata_of(input rec_t r);
+    int l;
+    if (!r.hdr[30]) return 0;
+    l = (r.hdr[9:0] == 0) ? 1024 : int'(r.hdr[9:0]);
+    return (l + 3) / 4;
+  endfunction
+
+  // Expect the reads and outputs of an accepted record
+  task automatic on_accept(input int id);
+    rec_t r;
+    r = recs[id];
+    recs[id].accept_cycle = cycle;
+    if (r.retire) return;
+    if (down) begin
+      return;
+    end
+    if (r.bad_par) begin
+      unc_exp.push_back(id);
+      parity_exp++;
+      return;
+    end
+    tlp_q.push_back(id);
+    if (r.src == `MKB_SRC_PBUF) begin
+      int first;
+      int lastdw;
+      first  = r.rdw;
+      lastdw = r.rdw + r.len - 1;
+      for (int ln = first / 32; ln <= lastdw / 32; ln++) begin
+        rd_t rd;
+        int  fl;
+        int  ll;
+        fl = (ln == first / 32) ? first % 32 : 0;
+        ll = (ln == lastdw / 32) ? lastdw % 32 : 31;
+        rd.id = id;
+        rd.line = ln % 128;
+        rd.last_dw = ll;
+        rd.slot = r.slot;
+        rd.hold = r.cut && (ln == lastdw / 32);
+        rd.used = '0;
+        for (int w = fl / 2; w <= ll / 2; w++) rd.used[w] = 1'b1;
+        rd_q.push_back(rd);
+      end
+    end
+  endtask
+
+  // Drive records
+  task automatic drive_step();
+    begin
+      bit busy;
+      busy = s_tx_valid;
+      if (s_tx_valid && s_tx_ready) begin
+        int id;
+        id = send_q.pop_front();
+        on_accept(id);
+        if (recs[id].src == `MKB_SRC_PBUF && recs[id].last && !recs[id].retire) rel_q.push_back(id);
+        busy = 1'b0;
+      end
+      if (!busy) begin
+        if (send_q.size() > 0 && $urandom_range(99) < ready_pct + 15) begin
+          s_tx_valid <= 1'b1;
+          s_tx_rec   <= pack_rec(recs[send_q[0]]);
+        end else begin
+          s_tx_valid <= 1'b0;
+        end
+      end
+    end
+  endtask
+
+  // Behave as the posted buffer
+  always @(posedge clk) begin
+    resp_t nr;
+    if (rst_n) drive_step();
+    nr = '{default: 0};
+    if (!rst_n) begin
+      pipe0 <= nr;
+      pipe1 <= nr;
+      m_rd_ready <= 1'b0;
+    end else begin
+      if (m_rd_valid && !m_rd_ready) last_nogrant = cycle;
+      if (down) rd_q.delete();
+      if (m_rd_valid && m_rd_ready) begin
+        rd_t rd;
+        if (rd_q.size() == 0) check(0, "unexpected read");
+        else begin
+          rd = rd_q.pop_front();
+          check(
+              m_rd_line == rd.line[6:0] && m_rd_last_dw == rd.last_dw[4:0] &&
+                m_rd_slot == rd.slot[5:0] && m_rd_hold == rd.hold,
+              $sformatf(
+              "read line %0d/%0d last %0d/%0d hold %0d/%0d",
+              m_rd_line,
+              rd.line,
+              m_rd_last_dw,
+              rd.last_dw,
+              m_rd_hold,
+              rd.hold
+              ));
+          nr.valid = 1'b1;
+          nr.id = rd.id;
+          for (int k = 0; k < 32; k++) nr.data[32*k+:32] = ring[m_rd_line*32+k];
+          if (!quiet_errors && $urandom_range(99) < uncor_pct) nr.uncor[$urandom_range(15)] = 1'b1;
+          nr.bad = rd.hold && !quiet_errors && ($urandom_range(99) < bad_pct);
+          if (nr.bad || |(nr.uncor & rd.used)) begin
+            if (nr.bad) recs[rd.id].bad_seen = 1'b1;
+            else begin
+              if (recs[rd.id].err_first < 0) recs[rd.id].err_first = cycle + 2;
+              recs[rd.id].err_last = cycle + 2;
+            end
+          end
+          if (rd_q.size() == 0 || rd_q[0].id != rd.id) recs[rd.id].final_resp = cycle + 2;
+        end
+      end
+      pipe0 <= nr;
+      pipe1 <= pipe0;
+      m_rd_ready <= ($urandom_range(99) < grant_pct);
+      if (m_rd_valid && m_rd_hold && !(m_rd_valid && m_rd_ready) && $urandom_range(1))
+        m_rd_ready <= 1'b0;
+    end
+  end
+
+  always @(*) begin
+    s_rd_valid = pipe1.valid;
+    s_rd_data  = pipe1.valid ? pipe1.data : {32{32'hdeadbeef}};
+    s_rd_uncor = pipe1.valid ? pipe1.uncor : 16'hffff;
+    s_rd_bad   = pipe1.valid ? pipe1.bad : 1'b1;
+  end
+
+  // Sink the stream
+  always @(posedge clk) begin
+    if (rst_n) m_tx_ready <= ($urandom_range(99) < ready_pct);
+  end
+
+  task automatic finish_tlp();
+    int   id;
+    rec_t r;
+    bit   lost_ok;
+    tlps_seen++;
+    forever begin
+      if (tlp_q.size() == 0) begin
+        check(0, "TLP with no expected record");
+        return;
+      end
+      id = tlp_q.pop_front();
+      r = recs[id];
+      lost_ok = r.maybe_lost;
+      if (cur_dw.size() >= 3 && cur_dw[0][31:15] == r.hdr[31:15] && cur_dw[0][13:0] == r.hdr[13:0] &&
+          cur_dw[1] == r.hdr[63:32] && cur_dw[2] == r.hdr[95:64])
+        break;
+      if (!lost_ok) begin
+        check(0, $sformatf("header mismatch id %0d got %h exp %h", id, cur_dw[0], r.hdr[31:0]));
+        return;
+      end
+    end
+    if (r.maybe_lost && cur_null) begin
+      passed++;
+      return;
+    end
+    begin
+      bit exp_null;
+      bit may_null;
+      bit exp_ep;
+      exp_null = r.bad_seen || (r.err_last >= 0 && cur_hdr_cycle < r.err_last);
+      may_null = exp_null || (r.err_last >= 0 && cur_hdr_cycle <= r.err_last + 2);
+      exp_ep   = (r.err_first >= 0) && !exp_null;
+      if (cur_null) nullified_seen++;
+      else if (cur_dw[0][14]) poisoned_seen++;
+      if (cur_null) begin
+        check(may_null, $sformatf(
+              "unexpected nullify id %0d size %0d acc %0d hdr %0d err %0d bad %0d",
+              id,
+              cur_dw.size(),
+              r.accept_cycle,
+              cur_hdr_cycle,
+              r.err_first,
+              r.bad_seen
+              ));
+        unc_exp.push_back(id);
+        null_exp++;
+      end else begin
+        check(!exp_null, $sformatf("missing nullify id %0d", id));
+        check(cur_dw[0][14] == exp_ep, $sformatf(
+              "EP %0d expected %0d id %0d", cur_dw[0][14], exp_ep, id));
+        check(cur_dw.size() == r.hlen + r.len, $sformatf(
+              "length %0d expected %0d id %0d", cur_dw.size(), r.hlen + r.len, id));
+        if (r.hlen == 4) check(cur_dw[3] == r.hdr[127:96], "header DW3");
+        if (cur_dw.size() == r.hlen + r.len) begin
+          bit ok;
+          ok = 1'b1;
+          for (int k = 0; k < r.len; k++) begin
+            bit [31:0] exp;
+            if (r.src == `MKB_SRC_PBUF) exp = ring[(r.rdw+k)%4096];
+            else exp = r.data[32*k+:32];
+            if (cur_dw[r.hlen+k] != exp) ok = 1'b0;
+          end
+          check(ok, $sformatf("payload id %0d len %0d rdw %0d", id, r.len, r.rdw));
+        end
+      end
+    end
+  endtask
+
+  // A beat counts as sent from the first cycle it is presented, because it may not change after
+  longint shown_since = 0;
+  bit shown_reg = 1'b0;
+  always @(posedge clk) begin
+    if (m_tx_valid && !shown_reg) shown_since = cycle;
+    shown_reg = m_tx_valid && !m_tx_ready;
+    if (rst_n && m_tx_valid && m_tx_ready) begin
+      if (first_beat_cycle < 0) first_beat_cycle = cycle;
+      last_beat_cycle = cycle;
+      beats_seen++;
+      for (int h = 0; h < 2; h++) begin
+        int lim;
+        if (m_tx_sop[h]) begin
+          check(!in_tlp, "sop inside a TLP");
+          in_tlp = 1'b1;
+          cur_dw.delete();
+          cur_hdr_cycle = shown_since;
+        end
+        if (in_tlp) begin
+          lim = m_tx_eop[h] ? m_tx_last_dw[4*h+:4] : 15;
+          for (int k = 0; k <= lim; k++) cur_dw.push_back(m_tx_data[512*h+32*k+:32]);
+        end
+        check(!m_tx_nullify[h] || m_tx_eop[h], "nullify without eop");
+        if (m_tx_eop[h]) begin
+          check(in_tlp, "eop outside a TLP");
+          cur_null = m_tx_nullify[h];
+          if (in_tlp) finish_tlp();
+          in_tlp = 1'b0;
+        end
+      end
+    end
+  end
+
+  // Check releases, take-backs and events
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (m_rel_valid) begin
+        if (rel_q.size() == 0) check(0, "unexpected release");
+        else begin
+          int id;
+          id = rel_q.pop_front();
+          check(m_rel_slot == recs[id].slot, "release slot");
+          check(recs[id].final_resp < 0 || recs[id].final_resp <= cycle,
+                "release before last line");
+        end
+      end
+      if (m_unc_valid) begin
+        unc_seen.push_back(int'(m_unc_cls) * 4096 + int'(m_unc_data));
+        check(m_unc_hdr == 8'd1, "take-back header credits");
+      end
+      if (m_evt[`MKB_EVT_HDR_PARITY]) parity_evts++;
+      if (m_evt[`MKB_EVT_TX_NULLIFIED]) null_evts++;
+      cycle <= cycle + 1;
+      if (cycle > WATCHDOG) begin
+        $display("tb_mkb_tx: watchdog at cycle %0d", cycle);
+        $fatal(1, "tb_mkb_tx: watchdog");
+      end
+    end
+  end
+
+  function automatic int live_tlps();
+    int n;
+    n = 0;
+    foreach (tlp_q[k]) if (!recs[tlp_q[k]].maybe_lost) n++;
+    return n;
+  endfunction
+
+  task automatic wait_drain(input int limit);
+    int n;
+    n = 0;
+    while ((send_q.size() > 0 || live_tlps() > 0 || rel_q.size() > 0 || s_tx_valid) && n < limit) begin
+      @(posedge clk);
+      n++;
+    end
+    tlp_q = tlp_q.find(x) with (!recs[x].maybe_lost);
+    check(n < limit, $sformatf("drain timeout, %0d TLPs left", tlp_q.size()));
+    repeat (20) @(posedge clk);
+  endtask
+
+  task automatic check_takebacks(input string phase, input bit exact);
+    if (exact) begin
+      unc_exp.sort();
+      foreach (unc_exp[k])
+      unc_exp[k] = ucls_of(recs[unc_exp[k]]) * 4096 + udata_of(recs[unc_exp[k]]);
+      check(unc_seen.size() == unc_exp.size(), $sformatf(
+            "%s take-back count %0d expected %0d", phase, unc_seen.size(), unc_exp.size()));
+      for (int k = 0; k < unc_seen.size() && k < unc_exp.size(); k++)
+      check(unc_seen[k] == unc_exp[k], $sformatf("%s take-back %0d", phase, k));
+      check(parity_evts == parity_exp, $sformatf(
+            "%s HDR_PARITY %0d expected %0d", phase, parity_evts, parity_exp));
+      check(null_evts == null_exp, $sformatf(
+            "%s TX_NULLIFIED %0d expected %0d", phase, null_evts, null_exp));
+    end
+    unc_seen.delete();
+    unc_exp.delete();
+    parity_evts = 0;
+    parity_exp = 0;
+    null_evts = 0;
+    null_exp = 0;
+  endtask
+
+  // Random record mix with the ring written sequentially
+  int ring_ptr = 0;
+  task automatic random_recs(input int n);
+    for (int k = 0; k < n; k++) begin
+      rec_t r;
+      int   kind;
+      int   len;
+      kind = $urandom_range(9);
+      if (kind < 6) begin
+        len = ($urandom_range(3) == 0) ? $urandom_range(128, 1) : $urandom_range(20, 1);
+        if ($urandom_range(4) == 0) ring_ptr = ring_ptr + $urandom_range(40);
+        r = make_rec(`MKB_SRC_PBUF, len, ring_ptr % 4096, $urandom_range(1));
+        ring_ptr = ring_ptr + len;
+      end else if (kind < 8) begin
+        r = make_rec(`MKB_SRC_INLINE, $urandom_range(2, 1), 0, $urandom_range(1));
+      end else begin
+        r = make_rec(`MKB_SRC_NONE, 0, 0, $urandom_range(1));
+      end
+      if ($urandom_range(99) < 3) begin
+        int b;
+        b = $urandom_range(r.hlen - 1);
+        r.hpar[b] = ~r.hpar[b];
+        r.bad_par = 1'b1;
+      end
+      add_rec(r);
+    end
+  endtask
+
+  initial begin
+    int tlps_before;
+    longint t0;
+    longint t_accept;
+    if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
+    $display("tb_mkb_tx: seed %0d", seed);
+    for (int k = 0; k < 4096; k++) ring[k] = $urandom;
+
+    // Reset
+    rst_n = 1'b0;
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+    repeat (3) @(posedge clk);
+
+    // Latency of a 64-byte write on an idle unit
+    $display("tb_mkb_tx: latency");
+    grant_pct = 100;
+    ready_pct = 100;
+    quiet_errors = 1'b1;
+    for (int w = 0; w < 2; w++) begin
+      rec_t r;
+      r = make_rec(`MKB_SRC_PBUF, 16, 512 + 64 * w, w[0]);
+      r.cut = 1'b0;
+      add_rec(r);
+      @(posedge clk iff (s_tx_valid && s_tx_ready));
+      t_accept = cycle;
+      @(posedge clk iff m_tx_valid);
+      $display("tb_mkb_tx: %0d-DW header, %0d cycles from accept to first beat", r.hlen,
+               cycle - t_accept);
+      check(cycle - t_accept <= 5, "64-byte write latency over budget");
+      wait_drain(200);
+    end
+
+    // Throughput of back-to-back 256-byte writes
+    for (int off = 0; off < 2; off++) begin
+      $display("tb_mkb_tx: throughput, payload offset %0d DW", off * 4);
+      first_beat_cycle = -1;
+      beats_seen = 0;
+      tlps_before = tlps_seen;
+      for (int k = 0; k < 200; k++) begin
+        rec_t r;
+        r = make_rec(`MKB_SRC_PBUF, 64, (off * 4 + 64 * k) % 4096, k[0]);
+        r.cut = 1'b0;
+        add_rec(r);
+      end
+      wait_drain(5000);
+      $display("tb_mkb_tx: %0d TLPs in %0d cycles, %0.2f beats per TLP", tlps_seen - tlps_before,
+               last_beat_cycle - first_beat_cycle + 1,
+               real'(last_beat_cycle - first_beat_cycle + 1) / real'(tlps_seen - tlps_before));
+      if (off == 0)
+        check(
+            real'(last_beat_cycle - first_beat_cycle + 1) / real'(tlps_seen - tlps_before) <= 2.55,
+            "aligned 256-byte throughput");
+      else
+        check(
+            real'(last_beat_cycle - first_beat_cycle + 1) / real'(tlps_seen - tlps_before) <= 3.05,
+            "unaligned 256-byte throughput");
+    end
+    check_takebacks("throughput", 1'b1);
+
+    // Random traffic with errors and backpressure
+    quiet_errors = 1'b0;
+    for (int round = 0; round < 6; round++) begin
+      grant_pct = (round % 3 == 0) ? 100 : 40 + $urandom_range(50);
+      ready_pct = (round % 2 == 0) ? 100 : 30 + $urandom_range(60);
+      $display("tb_mkb_tx: random round %0d, grant %0d%%, ready %0d%%", round, grant_pct,
+               ready_pct);
+      random_recs(300);
+      wait_drain(60000);
+      check_takebacks("random", 1'b1);
+    end
+
+    // Link down in mid-traffic
+    for (int round = 0; round < 4; round++) begin
+      $display("tb_mkb_tx: link down round %0d", round);
+      grant_pct = 60 + $urandom_range(40);
+      ready_pct = 50 + $urandom_range(50);
+      random_recs(150);
+      repeat ($urandom_range(200, 20)) @(posedge clk);
+      down <= 1'b1;
+      $display("tb_mkb_tx: down at cycle %0d", cycle);
+      @(posedge clk);
+      foreach (tlp_q[k]) recs[tlp_q[k]].maybe_lost = 1'b1;
+      repeat ($urandom_range(3)) @(posedge clk);
+      down <= 1'b0;
+      wait_drain(60000);
+      check_takebacks("down", 1'b0);
+      check(!in_tlp, "TLP left open after link down");
+    end
+
+    $display("tb_mkb_tx: %0d TLPs, %0d poisoned, %0d nullified", tlps_seen, poisoned_seen,
+             nullified_seen);
+    $display("tb_mkb_tx: %0d passed, %0d failed", passed, failed);
+    if (failed > 0) $fatal(1, "tb_mkb_tx: failures");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,84 @@
+// Header editor checker
+
+`include "mkb_defs.vh"
+
+// The checker reads only a few fields of each record.
+/* verilator lint_off UNUSEDSIGNAL */
+module mkb_edit_sva (
+    input logic                 clk,
+    input logic                 rst_n,
+    input logic                 s_pi_valid,
+    input logic                 s_pi_ready,
+    input logic [`MKB_PI_W-1:0] s_pi_rec,
+    input logic                 s_lr_valid,
+    input logic                 s_lr_ready,
+    input logic [`MKB_LR_W-1:0] s_lr_rec,
+    input logic                 m_pq_valid,
+    input logic                 m_pq_ready,
+    input logic [ `MKB_Q_W-1:0] m_pq_rec,
+    input logic                 m_lq_valid,
+    input logic                 m_lq_ready,
+    input logic [ `MKB_Q_W-1:0] m_lq_rec,
+    input logic                 pi_bad,
+    input logic                 pi_retire,
+    input logic                 take_pi
+);
+
+  function automatic logic parity_ok(input logic [`MKB_Q_W-1:0] rec);
+    logic [127:0] hdr;
+    logic [  3:0] hpar;
+    hdr  = rec[`MKB_Q_HDR];
+    hpar = rec[`MKB_Q_HPAR];
+    return !(^{hdr[31:0], hpar[0]}) && !(^{hdr[63:32], hpar[1]}) &&
+           !(^{hdr[95:64], hpar[2]}) && !(^{hdr[127:96], hpar[3]});
+  endfunction
+
+  // Output header parity
+  a_lq_parity :
+  assert property (@(posedge clk) disable iff (!rst_n) m_lq_valid |-> parity_ok(m_lq_rec));
+  a_pq_message_parity :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_pq_valid && (m_pq_rec[`MKB_Q_KIND] == `MKB_KIND_TLP) &&
+      (m_pq_rec[`MKB_Q_SRC] == `MKB_SRC_NONE) |-> parity_ok(
+      m_pq_rec
+  ));
+  a_pq_item_parity :
+  assert property (@(posedge clk) disable iff (!rst_n) take_pi && !pi_retire |=> parity_ok(
+      m_pq_rec
+  ) == !$past(
+      pi_bad
+  ));
+  a_pq_item_next_cycle :
+  assert property (@(posedge clk) disable iff (!rst_n) s_pi_valid && s_pi_ready |=> m_pq_valid);
+
+  // Handshake stability
+  a_pq_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_pq_valid && !m_pq_ready |=> m_pq_valid && $stable(
+      m_pq_rec
+  ));
+  a_lq_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_lq_valid && !m_lq_ready |=> m_lq_valid && $stable(
+      m_lq_rec
+  ));
+  a_pi_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_pi_valid && !s_pi_ready |=> s_pi_valid && $stable(
+      s_pi_rec
+  ));
+  a_lr_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_lr_valid && !s_lr_ready |=> s_lr_valid && $stable(
+      s_lr_rec
+  ));
+
+  // Local record kinds
+  a_lr_kind :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_lr_valid && !(^s_lr_rec) |-> s_lr_rec[`MKB_LR_KIND] != 2'd3);
+
+endmodule
+/* verilator lint_on UNUSEDSIGNAL */
+
+bind mkb_edit mkb_edit_sva u_mkb_edit_sva (.*);

@@ -1,0 +1,1432 @@
+// Receive parser unit testbench
+
+`include "mkb_defs.vh"
+
+module tb_mkb_rx;
+
+  // Random source
+  int unsigned rng_state;
+  function automatic int unsigned rnd32();
+    rng_state ^= rng_state << 13;
+    rng_state ^= rng_state >> 17;
+    rng_state ^= rng_state << 5;
+    return rng_state;
+  endfunction
+  function automatic int rnd(int n);
+    return (n <= 1) ? 0 : int'(rnd32() % n);
+  endfunction
+  function automatic bit chance(int percent);
+    return rnd(100) < percent;
+  endfunction
+
+  // Scoreboard
+  int passed = 0;
+  int failed = 0;
+  task automatic check(bit ok, string what);
+    if (ok) passed++;
+    else begin
+      failed++;
+      if (failed <= 40) $display("FAIL %0t %s", $time, what);
+    end
+  endtask
+
+  // DUT
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  logic down = 1'b0;
+  logic [`MKB_FCFG_W-1:0] fcfg = '0;
+  logic [`MKB_FENCE_W-1:0] retired_cnt = '0;
+  wire [`MKB_FENCE_W-1:0] posted_cnt;
+  logic [`MKB_DATA_W-1:0] s_rx_data = '0;
+  logic s_rx_valid = 1'b0;
+  wire s_rx_ready;
+  logic [1:0] s_rx_sop = '0;
+  logic [1:0] s_rx_eop = '0;
+  logic [7:0] s_rx_last_dw = '0;
+  logic [1:0] s_rx_nullify = '0;
+  wire m_req_valid;
+  logic m_req_ready = 1'b0;
+  wire [`MKB_REQ_W-1:0] m_req_rec;
+  wire m_pw_valid;
+  wire [`MKB_PB_DWP_W-1:0] m_pw_ptr;
+  wire [5:0] m_pw_count;
+  wire [`MKB_DATA_W-1:0] m_pw_data;
+  wire [1:0] m_pa_valid;
+  wire [11:0] m_pa_slot;
+  wire [19:0] m_pa_unit;
+  wire [11:0] m_pa_units;
+  wire [1:0] m_pe_valid;
+  wire [11:0] m_pe_slot;
+  wire [3:0] m_pe_status;
+  logic [6:0] pfree_slots = 7'd64;
+  logic [10:0] pfree_units = 11'd1024;
+  wire [1:0] m_cpl_valid;
+  wire [255:0] m_cpl_hdr;
+  wire [7:0] m_cpl_hpar;
+  wire [31:0] m_cpl_fence;
+  wire [1:0] m_cpl_fdone;
+  wire [1:0] m_cpl_ok;
+  wire [`MKB_EVT_N-1:0] m_evt;
+  wire m_log_valid;
+  wire [3:0] m_log_code;
+  wire [127:0] m_log_hdr;
+
+  always #1 clk = ~clk;
+
+  mkb_rx dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .down(down),
+      .fcfg(fcfg),
+      .retired_cnt(retired_cnt),
+      .posted_cnt(posted_cnt),
+      .s_rx_data(s_rx_data),
+      .s_rx_valid(s_rx_valid),
+      .s_rx_ready(s_rx_ready),
+      .s_rx_sop(s_rx_sop),
+      .s_rx_eop(s_rx_eop),
+      .s_rx_last_dw(s_rx_last_dw),
+      .s_rx_nullify(s_rx_nullify),
+      .m_req_valid(m_req_valid),
+      .m_req_ready(m_req_ready),
+      .m_req_rec(m_req_rec),
+      .m_pw_valid(m_pw_valid),
+      .m_pw_ptr(m_pw_ptr),
+      .m_pw_count(m_pw_count),
+      .m_pw_data(m_pw_data),
+      .m_pa_valid(m_pa_valid),
+      .m_pa_slot(m_pa_slot),
+      .m_pa_unit(m_pa_unit),
+      .m_pa_units(m_pa_units),
+      .m_pe_valid(m_pe_valid),
+      .m_pe_slot(m_pe_slot),
+      .m_pe_status(m_pe_status),
+      .pfree_slots(pfree_slots),
+      .pfree_units(pfree_units),
+      .m_cpl_valid(m_cpl_valid),
+      .m_cpl_hdr(m_cpl_hdr),
+      .m_cpl_hpar(m_cpl_hpar),
+      .m_cpl_fence(m_cpl_fence),
+      .m_cpl_fdone(m_cpl_fdone),
+      .m_cpl_ok(m_cpl_ok),
+      .m_evt(m_evt),
+      .m_log_valid(m_log_valid),
+      .m_log_code(m_log_code),
+      .m_log_hdr(m_log_hdr)
+  );
+
+  // TLP as sent on the link
+  class Tlp;
+    int id;
+    string kind;
+    bit expect_malformed;
+    logic [31:0] hdr[4];
+    int hlen;
+    bit td;
+    bit nullify;
+    bit abort;
+    logic [31:0] pay[$];
+    int hdr_beat;
+    int hdr_half;
+    bit end_in_hdr_beat;
+    function int total();
+      return hlen + pay.size() + (td ? 1 : 0);
+    endfunction
+    function logic [31:0] word(int i);
+      if (i < hlen) return hdr[i];
+      if (i < hlen + pay.size()) return pay[i-hlen];
+      return 32'hd1e57000 ^ id;
+    endfunction
+  endclass
+
+  class Beat;
+    bit marker_down;
+    int down_cycles;
+    logic [31:0] dw[32];
+    bit [1:0] sop, eop, nul;
+    bit [7:0] last;
+    Tlp starts[$];
+  endclass
+
+  // Header fields
+
+  function automatic logic [2:0] fmt_of(Tlp t);
+    return t.hdr[0][31:29];
+  endfunction
+  function automatic logic [4:0] type_of(Tlp t);
+    return t.hdr[0][28:24];
+  endfunction
+  function automatic int length_of(Tlp t);
+    int l = int'(t.hdr[0][9:0]);
+    return (l == 0) ? 1024 : l;
+  endfunction
+
+  // Reference rules: name the TLP from Fmt and Type, then apply the checks
+  function automatic string tlp_name(Tlp t);
+    logic [2:0] f = fmt_of(t);
+    logic [4:0] y = type_of(t);
+    if (y == 5'b00000 && (f == 3'b000 || f == 3'b001)) return "MRd";
+    if (y == 5'b00000 && (f == 3'b010 || f == 3'b011)) return "MWr";
+    if (y == 5'b00001 && (f == 3'b000 || f == 3'b001)) return "MRdLk";
+    if (y == 5'b00010 && f == 3'b000) return "IORd";
+    if (y == 5'b00010 && f == 3'b010) return "IOWr";
+    if (y == 5'b00100 && f == 3'b000) return "CfgRd0";
+    if (y == 5'b00100 && f == 3'b010) return "CfgWr0";
+    if (y == 5'b00101 && f == 3'b000) return "CfgRd1";
+    if (y == 5'b00101 && f == 3'b010) return "CfgWr1";
+    if (y[4:3] == 2'b10 && y[2:0] < 3'd6 && f == 3'b001) return "Msg";
+    if (y[4:3] == 2'b10 && y[2:0] < 3'd6 && f == 3'b011) return "MsgD";
+    if ((y == 5'b01010 || y == 5'b01011) && f == 3'b000) return "Cpl";
+    if ((y == 5'b01010 || y == 5'b01011) && f == 3'b010) return "CplD";
+    if ((y == 5'b01100 || y == 5'b01101 || y == 5'b01110) && (f == 3'b010 || f == 3'b011))
+      return "Atomic";
+    return "";
+  endfunction
+
+  function automatic bit is_posted_name(string n);
+    return n == "MWr" || n == "Msg" || n == "MsgD";
+  endfunction
+  function automatic bit is_cpl_name(string n);
+    return n == "Cpl" || n == "CplD";
+  endfunction
+
+  function automatic int ref_class(Tlp t);
+    string n = tlp_name(t);
+    bit at = t.hdr[0][11:10] != 0;
+    case (n)
+      "MWr": return at ? `MKB_CLS_UNSUP_P : `MKB_CLS_MWR;
+      "MRd": return at ? `MKB_CLS_UNSUP_NP : `MKB_CLS_MRD;
+      "CfgRd0": return `MKB_CLS_CFGRD;
+      "CfgWr0": return `MKB_CLS_CFGWR;
+      "Msg": return `MKB_CLS_MSG;
+      "MsgD": return `MKB_CLS_MSGD;
+      default: return `MKB_CLS_UNSUP_NP;
+    endcase
+  endfunction
+
+  function automatic int expected_size(Tlp t);
+    return (fmt_of(t) [0] ? 4 : 3) + (fmt_of(t) [1] ? length_of(t) : 0) + (t.hdr[0][15] ? 1 : 0);
+  endfunction
+
+  function automatic bit header_rules_fail(Tlp t, int mps);
+    string n = tlp_name(t);
+    int len = length_of(t);
+    logic [3:0] fbe = t.hdr[1][3:0];
+    logic [3:0] lbe = t.hdr[1][7:4];
+    logic [31:0] a = fmt_of(t) [0] ? t.word(3) : t.word(2);
+    int limit = 32 << ((mps > 2) ? 2 : mps);
+    bit memreq = n == "MRd" || n == "MWr" || n == "MRdLk";
+    bit has_be = memreq || n == "IORd" || n == "IOWr" || n.substr(0, 2) == "Cfg";
+    if (n == "") return 1;
+    if (fmt_of(t) [1] && len > limit) return 1;
+    if (memreq && int'(a[11:2]) + len > 1024) return 1;
+    if (has_be) begin
+      if (len == 1 && lbe != 0) return 1;
+      if (len > 1 && (fbe == 0 || lbe == 0)) return 1;
+      if (len > 2 || (len == 2 && !(memreq && !a[2]))) begin
+        if (!(fbe inside {4'b1111, 4'b1110, 4'b1100, 4'b1000})) return 1;
+        if (!(lbe inside {4'b1111, 4'b0111, 4'b0011, 4'b0001})) return 1;
+      end
+    end
+    if (n.substr(0, 2) == "Cfg") begin
+      if (len != 1 || lbe != 0 || t.hdr[0][22:20] != 0) return 1;
+      if (t.hdr[0][18] || t.hdr[0][13] || t.hdr[0][12]) return 1;
+    end
+    return 0;
+  endfunction
+
+  function automatic logic [127:0] raw_header(Tlp t);
+    return {fmt_of(t) [0] ? t.word(3) : 32'd0, t.word(2), t.word(1), t.word(0)};
+  endfunction
+  // Header words past the end of a short TLP are whatever the beat held there
+  function automatic void push_log(Tlp t);
+    logic [127:0] mask = '1;
+    for (int i = 0; i < 4; i++) if (i >= t.total()) mask[32*i+:32] = '0;
+    exp_log.push_back(raw_header(t) & mask);
+    exp_log_mask.push_back(mask);
+  endfunction
+
+  function automatic logic [127:0] rec_header(Tlp t);
+    logic [127:0] h = raw_header(t);
+    h[15] = 1'b0;
+    return h;
+  endfunction
+  function automatic logic [3:0] parity4(logic [127:0] h);
+    return {^h[127:96], ^h[95:64], ^h[63:32], ^h[31:0]};
+  endfunction
+  function automatic logic [3:0] fold_hash(logic [15:0] id);
+    return id[3:0] ^ id[7:4] ^ id[11:8] ^ id[15:12];
+  endfunction
+
+  // Expected outputs
+  typedef struct {
+    logic [127:0] hdr;
+    logic [63:0] data;
+    logic [15:0] fence;
+    bit ido;
+    int lookup_cycle;
+    int bucket_cycle;
+    int cls;
+    int slot;
+    int unit;
+    bit end_known;
+    int tlp_id;
+    int due;
+  } exp_req_t;
+  typedef struct {
+    int slot;
+    int unit;
+    int unit_count;
+    int due;
+  } exp_pa_t;
+  typedef struct {
+    int slot;
+    int status;
+    int tlp_id;
+    int due;
+  } exp_pe_t;
+  typedef struct {
+    logic [127:0] hdr;
+    logic [15:0] fence;
+    bit ido;
+    int lookup_cycle;
+    int bucket_cycle;
+    bit ok;
+  } exp_cpl_t;
+
+  exp_req_t exp_req[$];
+  exp_pa_t exp_pa[$];
+  exp_pe_t exp_pe[$];
+  exp_cpl_t exp_cpl[$];
+  logic [127:0] exp_log[$];
+  logic [127:0] exp_log_mask[$];
+  logic [127:0] got_log[$];
+  int exp_evt[3];
+  int got_evt[3];
+  Tlp tlp_by_id[int];
+
+  // Model state
+  int model_slots = 0;
+  int model_units = 0;
+  int model_posted = 0;
+  logic [15:0] bucket[16];
+  int bucket_cycle[16];
+  int alloc_slots_of_beat[int];
+  int alloc_units_of_beat[int];
+  int pfree_slots_hist[int];
+  int pfree_units_hist[int];
+  int retired_hist[int];
+  int cycle = 0;
+  int cap_slots = 64;
+  int cap_units = 1024;
+  int free_hold = 0;
+  int ready_stall = 0;
+  int valid_gap = 0;
+  int mps = 2;
+
+  // Latency: a record two cycles after its beat was taken when nothing is queued ahead of it
+  // and xlat never stalls, an end status known in the header beat five cycles after it
+  function automatic int req_due();
+    return (exp_req.size() == 0 && ready_stall == 0) ? cycle + 1 : -1;
+  endfunction
+  function automatic int end_due(Tlp t);
+    return t.end_in_hdr_beat ? cycle + 4 : -1;
+  endfunction
+
+  function automatic void model_tlp(Tlp t, int beat_cycle, ref int used_slots, ref int used_units);
+    string n = tlp_name(t);
+    bit hmalf = header_rules_fail(t, mps);
+    int expect_dw = expected_size(t);
+    bit size_bad = t.total() != expect_dw;
+    bit np = !is_posted_name(n) && !is_cpl_name(n);
+    bit malf_hdr;
+    bit malf_end;
+    int avail = 32 - 16 * t.hdr_half;
+    logic [15:0] key = t.hdr[1][31:16];
+    logic [3:0] h = fold_hash(key);
+    bit ido = t.hdr[0][18];
+    logic [15:0] fence = ido ? bucket[h] : 16'(model_posted);
+    int room_slots, room_units, unit_count;
+
+    if (t.end_in_hdr_beat) malf_hdr = hmalf || size_bad;
+    else malf_hdr = hmalf || expect_dw <= avail || (np && n != "");
+    malf_end = malf_hdr || size_bad;
+    if (n == "") malf_hdr = 1;
+
+    // Completions go to the completion lanes at their end
+    if (is_cpl_name(n)) begin
+      if (t.abort) return;
+      exp_cpl.push_back('{rec_header(t), fence, ido, cycle, bucket_cycle[h], !t.nullify && !malf_end
+                        });
+      if (t.nullify) exp_evt[1]++;
+      else if (malf_end) begin
+        exp_evt[0]++;
+        push_log(t);
+      end
+      return;
+    end
+
+    // Requests dropped in their header beat
+    if (t.end_in_hdr_beat && t.nullify) begin
+      exp_evt[1]++;
+      return;
+    end
+    if (malf_hdr) begin
+      if (t.abort) return;
+      if (t.nullify) exp_evt[1]++;
+      else begin
+        exp_evt[0]++;
+        push_log(t);
+      end
+      return;
+    end
+
+    // Non-posted requests
+    if (!is_posted_name(n)) begin
+      exp_req.push_back('{rec_header(t), data_of(t), fence, ido, cycle, bucket_cycle[h],
+                        ref_class(t), 0, 0, 1'b1, t.id, req_due()});
+      return;
+    end
+
+    // Posted requests need room
+    unit_count = fmt_of(t) [1] ? (length_of(t) + 3) / 4 : 0;
+    room_slots = pfree_slots_hist[beat_cycle+1];
+    room_units = pfree_units_hist[beat_cycle+1];
+    if (alloc_slots_of_beat.exists(beat_cycle - 1)) begin
+      room_slots -= alloc_slots_of_beat[beat_cycle-1];
+      room_units -= alloc_units_of_beat[beat_cycle-1];
+    end
+    if (room_slots < 0) room_slots = 0;
+    if (room_units < 0) room_units = 0;
+    room_slots -= used_slots;
+    room_units -= used_units;
+    if (room_slots < 1 || room_units < unit_count) begin
+      if (t.abort) return;
+      if (t.nullify) exp_evt[1]++;
+      else if (size_bad) begin
+        exp_evt[0]++;
+        push_log(t);
+      end else exp_evt[2]++;
+      return;
+    end
+    used_slots++;
+    used_units += unit_count;
+    exp_req.push_back('{rec_header(t), data_of(t), fence, ido, cycle, bucket_cycle[h], ref_class(t),
+                      model_slots % 64, model_units % 1024, t.end_in_hdr_beat, t.id, req_due()});
+    exp_pa.push_back('{model_slots % 64, model_units % 1024, unit_count, cycle + 1});
+    if (t.abort) begin
+      exp_pe.push_back('{model_slots % 64, `MKB_END_NULL, t.id, -1});
+      cov_aborts++;
+    end else if (t.nullify) begin
+      exp_pe.push_back('{model_slots % 64, `MKB_END_NULL, t.id, end_due(t)});
+      exp_evt[1]++;
+    end else if (size_bad) begin
+      exp_pe.push_back('{model_slots % 64, `MKB_END_MALF, t.id, end_due(t)});
+      exp_evt[0]++;
+      push_log(t);
+    end else exp_pe.push_back('{model_slots % 64, `MKB_END_OK, t.id, end_due(t)});
+    model_slots++;
+    model_units += unit_count;
+    model_posted++;
+    bucket[h] = 16'(model_posted);
+    bucket_cycle[h] = cycle;
+  endfunction
+
+  function automatic logic [63:0] data_of(Tlp t);
+    logic [63:0] d = '0;
+    int first = fmt_of(t) [0] ? 4 : 3;
+    if (fmt_of(t) [1]) d[31:0] = t.word(first);
+    if (fmt_of(t) [1] && length_of(t) > 1) d[63:32] = t.word(first + 1);
+    return d;
+  endfunction
+
+  typedef struct {
+    int mwr;
+    int mrd;
+    int cfg;
+    int msg;
+    int cpl;
+    int unsup;
+    int malf;
+    int nullify;
+    int abort;
+    int small_only;
+  } mix_t;
+
+  // Stimulus generator, kept in a class so that its methods are not inlined
+  class Gen;
+    int unsigned rng_state;
+    int mps;
+    int next_id;
+    logic [15:0] rid_pool[8];
+
+    function new(int unsigned seed);
+      rng_state = seed;
+      mps = 2;
+      next_id = 0;
+      for (int i = 0; i < 8; i++) rid_pool[i] = 16'(rnd32());
+    endfunction
+
+    function int unsigned rnd32();
+      rng_state ^= rng_state << 13;
+      rng_state ^= rng_state >> 17;
+      rng_state ^= rng_state << 5;
+      return rng_state;
+    endfunction
+    function int rnd(int n);
+      return (n <= 1) ? 0 : int'(rnd32() % n);
+    endfunction
+    function bit chance(int percent);
+      return rnd(100) < percent;
+    endfunction
+
+    function logic [31:0] make_dw0(logic [2:0] fmt, logic [4:0] typ, logic [2:0] tc, bit ido,
+                                   bit td, bit ep, bit ro, bit ns, logic [1:0] at, int len);
+      logic [9:0] l = 10'(len);
+      return {fmt, typ, 1'b0, tc, 1'b0, ido, 1'b0, 1'b0, td, ep, ro, ns, at, l};
+    endfunction
+
+
+    function Tlp new_tlp();
+      Tlp t = new();
+      t.id = next_id++;
+      t.hdr[3] = '0;
+      return t;
+    endfunction
+
+    function void add_payload(Tlp t, int n);
+      repeat (n) t.pay.push_back(rnd32());
+    endfunction
+
+    function void pick_be(int len, bit qw, output logic [3:0] fbe, output logic [3:0] lbe);
+      logic [3:0] fl[4] = '{4'b1111, 4'b1110, 4'b1100, 4'b1000};
+      logic [3:0] ll[4] = '{4'b1111, 4'b0111, 4'b0011, 4'b0001};
+      if (len == 1) begin
+        fbe = 4'(rnd(16));
+        lbe = 4'd0;
+      end else if (len == 2 && qw) begin
+        fbe = 4'(1 + rnd(15));
+        lbe = 4'(1 + rnd(15));
+      end else begin
+        fbe = fl[rnd(4)];
+        lbe = ll[rnd(4)];
+      end
+    endfunction
+
+    function int mps_dw();
+      return 32 << mps;
+    endfunction
+
+    function int pick_len(int max_len);
+      int r = rnd(10);
+      if (r < 3) return 1 + rnd(4 < max_len ? 4 : max_len);
+      if (r < 6) return 1 + rnd(32 < max_len ? 32 : max_len);
+      return 1 + rnd(max_len);
+    endfunction
+
+    function Tlp gen_mem(bit write, int len, bit four, bit keep_page);
+      Tlp t = new_tlp();
+      logic [3:0] fbe, lbe;
+      logic [63:0] addr;
+      int off;
+      bit ido = chance(25);
+      off  = keep_page ? rnd(1024 - len + 1) : 1024 - len + 1 + rnd(len - 1);
+      addr = {32'(rnd32()) | (four ? 32'h1 : 32'h0), 20'(rnd32()), 10'(off), 2'b00};
+      if (!four) addr[63:32] = '0;
+      pick_be(len, !addr[2], fbe, lbe);
+      t.kind = write ? "MWr" : "MRd";
+      t.td = chance(20);
+      t.hlen = four ? 4 : 3;
+      t.hdr[0] = make_dw0(
+          {
+            1'b0, write, four
+          },
+          5'b00000,
+          3'(rnd(
+              8
+          )),
+          ido,
+          t.td,
+          chance(
+              5
+          ),
+          chance(
+              20
+          ),
+          chance(
+              20
+          ),
+          2'b00,
+          len
+      );
+      t.hdr[1] = {rid_pool[rnd(8)], 8'(rnd(256)), lbe, fbe};
+      if (four) begin
+        t.hdr[2] = addr[63:32];
+        t.hdr[3] = addr[31:0];
+      end else t.hdr[2] = addr[31:0];
+      if (write) add_payload(t, len);
+      return t;
+    endfunction
+
+    function Tlp gen_cfg(bit write, bit type1);
+      Tlp t = new_tlp();
+      t.kind = write ? "CfgWr" : "CfgRd";
+      t.td = chance(20);
+      t.hlen = 3;
+      t.hdr[0] = make_dw0(
+          {
+            1'b0, write, 1'b0
+          },
+          type1 ? 5'b00101 : 5'b00100,
+          3'd0,
+          1'b0,
+          t.td,
+          1'b0,
+          1'b0,
+          1'b0,
+          2'b00,
+          1
+      );
+      t.hdr[1] = {rid_pool[rnd(8)], 8'(rnd(256)), 4'd0, 4'(rnd(16))};
+      t.hdr[2] = {8'(rnd(4)), 5'd0, 3'd0, 4'd0, 4'(rnd(16)), 6'(rnd(64)), 2'b00};
+      if (write) add_payload(t, 1);
+      return t;
+    endfunction
+
+    function Tlp gen_msg(bit with_data);
+      Tlp t = new_tlp();
+      logic [7:0] codes[5] = '{8'h19, 8'h50, 8'h7E, 8'h7F, 8'h30};
+      int len = with_data ? 1 + rnd(8) : 0;
+      t.kind = with_data ? "MsgD" : "Msg";
+      t.td = chance(20);
+      t.hlen = 4;
+      t.hdr[0] = make_dw0(
+          with_data ? 3'b011 : 3'b001,
+          {
+            2'b10, 3'(rnd(6))
+          },
+          3'd0,
+          chance(
+              25
+          ),
+          t.td,
+          1'b0,
+          1'b0,
+          1'b0,
+          2'b00,
+          len
+      );
+      t.hdr[1] = {rid_pool[rnd(8)], 8'(rnd(256)), codes[rnd(5)]};
+      t.hdr[2] = rnd32();
+      t.hdr[3] = rnd32();
+      if (with_data) add_payload(t, len);
+      return t;
+    endfunction
+
+    function Tlp gen_cpl(bit with_data, int len);
+      Tlp t = new_tlp();
+      t.kind = with_data ? "CplD" : "Cpl";
+      t.td = chance(20);
+      t.hlen = 3;
+      t.hdr[0] = make_dw0(
+          with_data ? 3'b010 : 3'b000,
+          5'b01010,
+          3'd0,
+          chance(
+              25
+          ),
+          t.td,
+          chance(
+              5
+          ),
+          chance(
+              20
+          ),
+          1'b0,
+          2'b00,
+          with_data ? len : 0
+      );
+      t.hdr[1] = {rid_pool[rnd(8)], 3'(rnd(2)), 1'b0, 12'(len * 4)};
+      t.hdr[2] = {16'h0100, 8'(rnd(256)), 1'b0, 7'(rnd(128))};
+      if (with_data) add_payload(t, len);
+      return t;
+    endfunction
+
+    function Tlp gen_unsup();
+      Tlp t;
+      int r = rnd(6);
+      case (r)
+        0: begin
+          t = new_tlp();
+          t.kind = "IO";
+          t.td = chance(20);
+          t.hlen = 3;
+          t.hdr[0] = make_dw0(chance(50) ? 3'b010 : 3'b000, 5'b00010, 3'd0, 1'b0, t.td, 1'b0, 1'b0,
+                              1'b0, 2'b00, 1);
+          t.hdr[1] = {rid_pool[rnd(8)], 8'(rnd(256)), 4'd0, 4'hf};
+          t.hdr[2] = rnd32() & 32'hffff_fffc;
+          if (t.hdr[0][30]) add_payload(t, 1);
+        end
+        1: t = gen_cfg(chance(50), 1'b1);
+        2: begin
+          t = gen_mem(1'b0, 1 + rnd(8), chance(50), 1'b1);
+          t.hdr[0][28:24] = 5'b00001;
+          t.kind = "MRdLk";
+        end
+        3: begin
+          t = new_tlp();
+          t.kind = "Atomic";
+          t.td = chance(20);
+          t.hlen = 3;
+          t.hdr[0] =
+              make_dw0(3'b010, 5'b01100 + 5'(rnd(3)), 3'd0, 1'b0, t.td, 1'b0, 1'b0, 1'b0, 2'b00, 2);
+          t.hdr[1] = {rid_pool[rnd(8)], 8'(rnd(256)), 8'd0};
+          t.hdr[2] = rnd32() & 32'hffff_fff8;
+          add_payload(t, 2);
+        end
+        default: begin
+          t = gen_mem(r == 4, pick_len(mps_dw()), chance(50), 1'b1);
+          t.hdr[0][11:10] = 2'(1 + rnd(3));
+          t.kind = "MemAT";
+        end
+      endcase
+      return t;
+    endfunction
+
+    // Malformed variants, one fault each
+    function Tlp gen_malformed();
+      Tlp t;
+      int r = rnd(12);
+      logic [7:0] bad_types[8] = '{
+          8'b000_11011,
+          8'b010_00001,
+          8'b001_00010,
+          8'b011_01010,
+          8'b001_10110,
+          8'b101_00000,
+          8'b110_00000,
+          8'b111_10000
+      };
+      case (r)
+        0: begin
+          t = gen_mem(chance(50), 1 + rnd(8), 1'b0, 1'b1);
+          {t.hdr[0][31:29], t.hdr[0][28:24]} = bad_types[rnd(8)];
+        end
+        1: begin
+          t = gen_mem(1'b1, 1 + rnd(8), 1'b1, 1'b1);
+          t.hdr[0][31:29] = 3'b100;
+        end
+        2: begin
+          t = gen_mem(1'b1, pick_len(mps_dw()), chance(50), 1'b1);
+          if (t.pay.size() > 1 && chance(50))
+            repeat (1 + rnd(t.pay.size() - 1)) void'(t.pay.pop_back());
+          else add_payload(t, 1 + rnd(40));
+        end
+        3: t = gen_mem(1'b1, mps_dw() + 1 + rnd(128 - mps_dw() + 8), chance(50), 1'b1);
+        4: t = gen_mem(chance(50), 2 + rnd(60), chance(50), 1'b0);
+        5: begin
+          t = gen_mem(chance(50), 1, chance(50), 1'b1);
+          t.hdr[1][7:4] = 4'(1 + rnd(15));
+        end
+        6: begin
+          t = gen_mem(chance(50), 2 + rnd(30), chance(50), 1'b1);
+          if (chance(50)) t.hdr[1][3:0] = 4'd0;
+          else t.hdr[1][7:4] = 4'd0;
+        end
+        7: begin
+          t = gen_mem(chance(50), 3 + rnd(30), chance(50), 1'b1);
+          if (chance(50)) t.hdr[1][3:0] = chance(50) ? 4'b0101 : 4'b0111;
+          else t.hdr[1][7:4] = chance(50) ? 4'b1010 : 4'b1110;
+        end
+        8: begin
+          t = gen_cfg(chance(50), chance(30));
+          case (rnd(
+              4
+          ))
+            0: begin
+              t.hdr[0][9:0] = 10'd2;
+              if (t.pay.size() > 0) add_payload(t, 1);
+            end
+            1: t.hdr[1][7:4] = 4'(1 + rnd(15));
+            2: t.hdr[0][22:20] = 3'(1 + rnd(7));
+            default: t.hdr[0][18] = 1'b1;
+          endcase
+        end
+        9: begin
+          t = gen_cpl(1'b1, pick_len(mps_dw()));
+          if (t.pay.size() > 1 && chance(50)) void'(t.pay.pop_back());
+          else add_payload(t, 1 + rnd(20));
+        end
+        10: begin
+          t = new_tlp();
+          t.kind = "IOlong";
+          t.td = 1'b0;
+          t.hlen = 3;
+          t.hdr[0] = make_dw0(3'b010, 5'b00010, 3'd0, 1'b0, 1'b0, 1'b0, 1'b0, 1'b0, 2'b00, 20);
+          t.hdr[1] = {rid_pool[rnd(8)], 8'(rnd(256)), 4'hf, 4'hf};
+          t.hdr[2] = rnd32() & 32'hffff_f000;
+          add_payload(t, 20);
+        end
+        default: begin
+          t = gen_mem(1'b1, 2, chance(50), 1'b1);
+          t.hdr[0][9:0] = 10'd2;
+          if (t.hdr[0][29]) t.hdr[3][2] = 1'b1;
+          else t.hdr[2][2] = 1'b1;
+          t.hdr[1][3:0] = 4'b0101;
+        end
+      endcase
+      t.kind = {"bad-", t.kind};
+      return t;
+    endfunction
+
+
+    function Tlp gen_one(mix_t m);
+      Tlp t;
+      int total = m.mwr + m.mrd + m.cfg + m.msg + m.cpl + m.unsup + m.malf;
+      int r = rnd(total);
+      int max_len = m.small_only ? 4 : mps_dw();
+      int edge1 = m.mwr;
+      int edge2 = edge1 + m.mrd;
+      int edge3 = edge2 + m.cfg;
+      int edge4 = edge3 + m.msg;
+      int edge5 = edge4 + m.cpl;
+      int edge6 = edge5 + m.unsup;
+      if (r < edge1) t = gen_mem(1'b1, pick_len(max_len), chance(50), 1'b1);
+      else if (r < edge2) t = gen_mem(1'b0, pick_len(128), chance(50), 1'b1);
+      else if (r < edge3) t = gen_cfg(chance(50), 1'b0);
+      else if (r < edge4) t = gen_msg(chance(40));
+      else if (r < edge5) t = gen_cpl(chance(80), pick_len(max_len));
+      else if (r < edge6) t = gen_unsup();
+      else t = gen_malformed();
+      t.nullify = chance(m.nullify);
+      t.abort   = chance(m.abort);
+      return t;
+    endfunction
+  endclass
+
+  Gen  gen;
+
+  // Packing into beats
+  Beat script[$];
+
+  function automatic void pack(Tlp tlps[$], bit skip_halves);
+    Beat b = new();
+    int  pos = 0;
+    int  beat_no = 0;
+    foreach (tlps[k]) begin
+      Tlp t = tlps[k];
+      int n = t.total();
+      int h;
+      if (skip_halves && pos == 0 && chance(8)) pos = 16;
+      else if (skip_halves && pos == 16 && chance(8)) begin
+        script.push_back(b);
+        b = new();
+        beat_no++;
+        pos = 0;
+      end
+      h = pos / 16;
+      if (t.abort && n <= 32 - pos) t.abort = 1'b0;
+      t.hdr_beat = beat_no;
+      t.hdr_half = h;
+      b.sop[h]   = 1'b1;
+      b.starts.push_back(t);
+      for (int i = 0; i < n; i++) begin
+        b.dw[pos] = t.word(i);
+        if (i == n - 1) begin
+          b.eop[pos/16] = 1'b1;
+          b.nul[pos/16] = t.nullify;
+          if (pos >= 16) b.last[7:4] = 4'(pos % 16);
+          else b.last[3:0] = 4'(pos % 16);
+          t.end_in_hdr_beat = beat_no == t.hdr_beat;
+        end
+        pos++;
+        if (pos == 32) begin
+          script.push_back(b);
+          b = new();
+          beat_no++;
+          pos = 0;
+          if (t.abort) begin
+            if (i == n - 1) t.abort = 1'b0;
+            else if (n - 1 - i <= 32 || chance(50)) break;
+          end
+        end
+      end
+      if (t.abort) begin
+        Beat d = new();
+        d.marker_down = 1'b1;
+        d.down_cycles = 1 + rnd(6);
+        script.push_back(d);
+        continue;
+      end
+      if (pos > 16) begin
+        script.push_back(b);
+        b = new();
+        beat_no++;
+        pos = 0;
+      end else if (pos > 0) pos = 16;
+    end
+    if (pos > 0 || b.starts.size() > 0) script.push_back(b);
+  endfunction
+
+  // Testbench side of pbuf: slots free in order after their end status
+  typedef struct {
+    int slot;
+    int unit;
+    int unit_count;
+    bit ended;
+    int age;
+  } held_t;
+  held_t held[$];
+  int held_units = 0;
+  int owner[4096];
+  bit slot_open[64];
+  bit [31:0] ring[4096];
+
+  task automatic pbuf_step();
+    if (held.size() > 0 && held[0].ended) begin
+      held[0].age++;
+      if (!chance(free_hold) && held[0].age > 2) begin
+        held_units -= held[0].unit_count;
+        void'(held.pop_front());
+      end
+    end
+  endtask
+
+  // Coverage tallies
+  int cov_status[4];
+  int cov_evt[3];
+  int cov_fdone = 0;
+  int cov_ido = 0;
+  int cov_split_writes = 0;
+  int cov_aborts = 0;
+  int cov_cpl_bad = 0;
+  int cov_end_unknown = 0;
+
+  // Monitors
+  int pw_writes = 0;
+  int two_start_beats = 0;
+
+  task automatic mon_pa();
+    for (int l = 0; l < 2; l++) begin
+      if (m_pa_valid[l]) begin
+        int slot = int'(m_pa_slot[6*l+:6]);
+        int unit = int'(m_pa_unit[10*l+:10]);
+        int unit_count = int'(m_pa_units[6*l+:6]);
+        if (exp_pa.size() == 0) check(0, "unexpected allocation");
+        else begin
+          exp_pa_t e = exp_pa.pop_front();
+          check(slot == e.slot, $sformatf("pa slot %0d exp %0d", slot, e.slot));
+          check(unit == e.unit, $sformatf("pa unit %0d exp %0d", unit, e.unit));
+          check(unit_count == e.unit_count, $sformatf(
+                "pa unit_count %0d exp %0d", unit_count, e.unit_count));
+          check(cycle == e.due, $sformatf("pa latency, cycle %0d exp %0d", cycle, e.due));
+        end
+        check(!slot_open[slot], "allocated slot still open");
+        slot_open[slot] = 1'b1;
+        for (int u = 0; u < 4 * unit_count; u++) owner[(4*unit+u)%4096] = slot;
+        held.push_back('{slot, unit, unit_count, 1'b0, 0});
+        held_units += unit_count;
+      end
+    end
+    check(held.size() <= 64 && held_units <= 1024, "pbuf space exceeded");
+  endtask
+
+  task automatic mon_pw();
+    if (!m_pw_valid) return;
+    pw_writes++;
+    check(m_pw_count >= 1 && m_pw_count <= 32, "pw count range");
+    for (int d = 0; d < int'(m_pw_count) && d < 32; d++) begin
+      int p = (int'(m_pw_ptr) + d) % 4096;
+      ring[p] = m_pw_data[32*d+:32];
+      if (owner[p] < 0 || !slot_open[owner[p]]) begin
+        check(0, $sformatf("write to ring DW %0d outside an open slot", p));
+      end
+    end
+  endtask
+
+  task automatic mon_pe();
+    for (int l = 0; l < 2; l++) begin
+      if (m_pe_valid[l]) begin
+        int slot = int'(m_pe_slot[6*l+:6]);
+        int status = int'(m_pe_status[2*l+:2]);
+        if (exp_pe.size() == 0) check(0, "unexpected end status");
+        else begin
+          exp_pe_t e = exp_pe.pop_front();
+          check(slot == e.slot, $sformatf("pe slot %0d exp %0d", slot, e.slot));
+          if (e.due >= 0)
+            check(cycle == e.due, $sformatf("pe latency, cycle %0d exp %0d", cycle, e.due));
+          check(status == e.status, $sformatf(
+                "pe slot %0d status %0d exp %0d (tlp %0d %s)",
+                slot,
+                status,
+                e.status,
+                e.tlp_id,
+                tlp_by_id[e.tlp_id].kind
+                ));
+          if (status == `MKB_END_OK && e.status == `MKB_END_OK) begin
+            Tlp t = tlp_by_id[e.tlp_id];
+            int base = -1;
+            bit same = 1'b1;
+            foreach (held[i]) if (held[i].slot == slot) base = 4 * held[i].unit;
+            for (int i = 0; i < t.pay.size(); i++)
+            if (ring[(base+i)%4096] !== t.pay[i]) same = 1'b0;
+            check(base >= 0 && same, $sformatf(
+                  "ring payload of slot %0d (tlp %0d len %0d)", slot, t.id, t.pay.size()));
+          end
+        end
+        cov_status[status]++;
+        check(slot_open[slot], "end status for a slot not open");
+        slot_open[slot] = 1'b0;
+        foreach (held[i]) if (held[i].slot == slot) held[i].ended = 1'b1;
+      end
+    end
+  endtask
+
+  function automatic bit reached(logic [15:0] retired, logic [15:0] fence);
+    logic [15:0] age = retired - fence;
+    return age < 16'h8000;
+  endfunction
+
+  task automatic check_fence(string what, logic [15:0] fence, bit fdone, logic [15:0] e_fence,
+                             bit e_ido, int lookup_cycle, int write_cycle);
+    check(fence == e_fence, $sformatf("%s fence %0d exp %0d", what, fence, e_fence));
+    if (!e_ido) check(!fdone, {what, " fdone without IDO"});
+    else if (fdone) check(reached(retired_cnt, fence), {what, " fdone before reached"});
+    else if (write_cycle + 20 < lookup_cycle - 20 && retired_hist.exists(lookup_cycle - 20))
+      check(!reached(16'(retired_hist[lookup_cycle-20]), fence), {what, " fdone missing"});
+  endtask
+
+  task automatic mon_req();
+    exp_req_t e;
+    logic [`MKB_REQ_W-1:0] r = m_req_rec;
+    if (!(m_req_valid && m_req_ready)) return;
+    if (exp_req.size() == 0) begin
+      check(0, "unexpected request record");
+      return;
+    end
+    e = exp_req.pop_front();
+    check(
+        r[`MKB_REQ_HDR] == e.hdr, $sformatf(
+        "req hdr %h exp %h (tlp %0d %s)", r[`MKB_REQ_HDR], e.hdr, e.tlp_id, tlp_by_id[e.tlp_id].kind
+        ));
+    check(r[`MKB_REQ_HPAR] == parity4(e.hdr), "req hpar");
+    if (e.due >= 0)
+      check(cycle == e.due, $sformatf("req latency, cycle %0d exp %0d", cycle, e.due));
+    check(r[`MKB_REQ_DATA] == e.data, $sformatf("req data %h exp %h", r[`MKB_REQ_DATA], e.data));
+    check(int'(r[`MKB_REQ_CLS]) == e.cls, $sformatf(
+          "req cls %0d exp %0d (tlp %0d %s)",
+          r[`MKB_REQ_CLS],
+          e.cls,
+          e.tlp_id,
+          tlp_by_id[e.tlp_id].kind
+          ));
+    check(int'(r[`MKB_REQ_SLOT]) == e.slot, "req slot");
+    check(int'(r[`MKB_REQ_UNIT]) == e.unit, "req unit");
+    if (e.ido) cov_ido++;
+    if (e.ido && r[`MKB_REQ_FDONE]) cov_fdone++;
+    if (!e.end_known) cov_end_unknown++;
+    check(r[`MKB_REQ_END_KNOWN] == e.end_known, $sformatf("req end_known (tlp %0d)", e.tlp_id));
+    check(r[`MKB_REQ_END_OK] == e.end_known, "req end_ok");
+    check_fence("req", r[`MKB_REQ_FENCE], r[`MKB_REQ_FDONE], e.fence, e.ido, e.lookup_cycle,
+                e.bucket_cycle);
+  endtask
+
+  task automatic mon_cpl();
+    for (int l = 0; l < 2; l++) begin
+      if (m_cpl_valid[l]) begin
+        exp_cpl_t e;
+        if (exp_cpl.size() == 0) begin
+          check(0, "unexpected completion");
+          continue;
+        end
+        e = exp_cpl.pop_front();
+        check(m_cpl_hdr[128*l+:128] == e.hdr, $sformatf(
+              "cpl hdr %h exp %h", m_cpl_hdr[128*l+:128], e.hdr));
+        check(m_cpl_hpar[4*l+:4] == parity4(e.hdr), "cpl hpar");
+        if (!e.ok) cov_cpl_bad++;
+        check(m_cpl_ok[l] == e.ok, $sformatf("cpl ok %0d exp %0d", m_cpl_ok[l], e.ok));
+        check_fence("cpl", m_cpl_fence[16*l+:16], m_cpl_fdone[l], e.fence, e.ido, e.lookup_cycle,
+                    e.bucket_cycle);
+      end
+    end
+  endtask
+
+  task automatic mon_evt();
+    if (m_evt[`MKB_EVT_RX_MALFORMED]) got_evt[0]++;
+    if (m_evt[`MKB_EVT_RX_NULLIFIED]) got_evt[1]++;
+    if (m_evt[`MKB_EVT_RX_OVERFLOW]) got_evt[2]++;
+    for (int e = 0; e < `MKB_EVT_N; e++)
+      if (e > 2 && m_evt[e]) check(0, $sformatf("unexpected event %0d", e));
+    if (m_log_valid) begin
+      check(m_log_code == 4'(`MKB_EVT_RX_MALFORMED), "log code");
+      got_log.push_back(m_log_hdr);
+    end
+  endtask
+
+  // Driver state
+  Beat cur;
+  Beat pending_model;
+  int  pending_cycle;
+  int  down_left = 0;
+  int  quiet = 0;
+  bit  in_down_seq = 0;
+  int  post_down = 0;
+
+  task automatic drive_idle();
+    s_rx_valid = 1'b0;
+    s_rx_sop = 2'b00;
+    s_rx_eop = 2'b00;
+    s_rx_nullify = 2'b00;
+  endtask
+
+  // One cycle, at the falling edge
+  // Reset in the middle of traffic: everything in flight is lost on both sides
+  int reset_after = -1;
+  int reset_left = 0;
+  int resets_done = 0;
+
+  task automatic reset_state();
+    exp_req.delete();
+    exp_pa.delete();
+    exp_pe.delete();
+    exp_cpl.delete();
+    exp_log.delete();
+    exp_log_mask.delete();
+    got_log.delete();
+    for (int e = 0; e < 3; e++) begin
+      exp_evt[e] = 0;
+      got_evt[e] = 0;
+    end
+    model_slots  = 0;
+    model_units  = 0;
+    model_posted = 0;
+    for (int i = 0; i < 16; i++) begin
+      bucket[i] = '0;
+      bucket_cycle[i] = -1000;
+    end
+    held.delete();
+    held_units = 0;
+    for (int i = 0; i < 64; i++) slot_open[i] = 1'b0;
+    for (int i = 0; i < 4096; i++) owner[i] = -1;
+    alloc_slots_of_beat.delete();
+    alloc_units_of_beat.delete();
+    pending_model = null;
+    retired_cnt   = '0;
+  endtask
+
+  task automatic step();
+    int used_slots = 0;
+    int used_units = 0;
+    @(negedge clk);
+    cycle++;
+
+    // Reset sequence
+    if (reset_after == 0) begin
+      $display("tb_mkb_rx: reset at cycle %0d", cycle);
+      reset_after = -1;
+      reset_left = 2 + rnd(4);
+      rst_n = 1'b0;
+      reset_state();
+      drive_idle();
+      return;
+    end
+    if (reset_left > 0) begin
+      check(!s_rx_ready && !m_req_valid && m_pa_valid == 2'b00 && m_evt == '0,
+            "quiet outputs in reset");
+      reset_left--;
+      drive_idle();
+      if (reset_left == 0) begin
+        rst_n = 1'b1;
+        resets_done++;
+      end
+      return;
+    end
+
+    // Environment inputs for this cycle
+    pbuf_step();
+    // Report less room than there is, varying from cycle to cycle, when space is short
+    begin
+      int slots_now = 64 - held.size();
+      int units_now = 1024 - held_units;
+      int slot_cap = (free_hold > 0) ? rnd(cap_slots + 1) : cap_slots;
+      int unit_cap = (free_hold > 0) ? rnd(cap_units + 1) : cap_units;
+      int busy_slots = 0;
+      int busy_units = 0;
+      // A real pbuf never reports less than what is being allocated in this cycle
+      for (int l = 0; l < 2; l++) begin
+        if (m_pa_valid[l]) begin
+          busy_slots++;
+          busy_units += int'(m_pa_units[6*l+:6]);
+        end
+      end
+      if (slot_cap < busy_slots) slot_cap = busy_slots;
+      if (unit_cap < busy_units) unit_cap = busy_units;
+      if (slot_cap < slots_now) slots_now = slot_cap;
+      if (unit_cap < units_now) units_now = unit_cap;
+      pfree_slots = 7'(slots_now);
+      pfree_units = 11'(units_now);
+      pfree_slots_hist[cycle] = slots_now;
+      pfree_units_hist[cycle] = units_now;
+    end
+    if (retired_cnt != posted_cnt && chance(40)) retired_cnt = retired_cnt + 16'd1;
+    retired_hist[cycle] = int'(retired_cnt);
+    m_req_ready = !chance(ready_stall);
+
+    // Reference model for the beat taken in the previous cycle
+    if (pending_model != null) begin
+      alloc_slots_of_beat[pending_cycle] = 0;
+      alloc_units_of_beat[pending_cycle] = 0;
+      foreach (pending_model.starts[k])
+      model_tlp(pending_model.starts[k], pending_cycle, used_slots, used_units);
+      alloc_slots_of_beat[pending_cycle] = used_slots;
+      alloc_units_of_beat[pending_cycle] = used_units;
+      pending_model = null;
+    end
+
+    // Outputs of this cycle
+    mon_pa();
+    mon_pw();
+    mon_pe();
+    mon_req();
+    mon_cpl();
+    mon_evt();
+
+    // Receive stream
+    if (in_down_seq) begin
+      drive_idle();
+      if (quiet < 4) quiet++;
+      else if (down_left > 0) begin
+        down = 1'b1;
+        down_left--;
+      end else if (post_down < 3) begin
+        down = 1'b0;
+        post_down++;
+      end else begin
+        in_down_seq = 0;
+        cur = null;
+      end
+      return;
+    end
+    if (cur == null && script.size() > 0) begin
+      cur = script.pop_front();
+      if (cur.marker_down) begin
+        in_down_seq = 1;
+        quiet = 0;
+        post_down = 0;
+        down_left = cur.down_cycles;
+        drive_idle();
+        return;
+      end
+    end
+    if (cur == null || chance(valid_gap)) begin
+      drive_idle();
+      return;
+    end
+    for (int d = 0; d < 32; d++) s_rx_data[32*d+:32] = cur.dw[d];
+    s_rx_valid = 1'b1;
+    s_rx_sop = cur.sop;
+    s_rx_eop = cur.eop;
+    s_rx_last_dw = cur.last;
+    s_rx_nullify = cur.nul;
+    if (s_rx_ready) begin
+      if (cur.starts.size() == 2) two_start_beats++;
+      if (reset_after > 0) reset_after--;
+      pending_model = cur;
+      pending_cycle = cycle;
+      cur = null;
+    end
+  endtask
+
+  // Drain and compare totals
+  task automatic drain(string phase);
+    int idle = 0;
+    int guard = 0;
+    bit sending = 1'b1;
+    while (idle < 60) begin
+      step();
+      guard++;
+      if (guard > 400000) $fatal(1, "tb_mkb_rx: watchdog in %s", phase);
+      if (sending && script.size() == 0 && cur == null && !in_down_seq) begin
+        sending = 1'b0;
+        cap_slots = 64;
+        cap_units = 1024;
+        free_hold = 0;
+        ready_stall = 0;
+      end
+      if (!sending && exp_req.size() == 0 && exp_pe.size() == 0 && exp_cpl.size() == 0 &&
+          exp_pa.size() == 0)
+        idle++;
+    end
+    check(exp_req.size() == 0, $sformatf("%s: %0d records missing", phase, exp_req.size()));
+    check(exp_pa.size() == 0, $sformatf("%s: %0d allocations missing", phase, exp_pa.size()));
+    check(exp_pe.size() == 0, $sformatf("%s: %0d end statuses missing", phase, exp_pe.size()));
+    check(exp_cpl.size() == 0, $sformatf("%s: %0d completions missing", phase, exp_cpl.size()));
+    for (int e = 0; e < 3; e++) begin
+      check(got_evt[e] == exp_evt[e], $sformatf(
+            "%s: event %0d count %0d exp %0d", phase, e, got_evt[e], exp_evt[e]));
+      cov_evt[e] += exp_evt[e];
+      exp_evt[e] = 0;
+      got_evt[e] = 0;
+    end
+    check(int'(posted_cnt) == model_posted % 65536, $sformatf(
+          "%s: posted_cnt %0d exp %0d", phase, posted_cnt, model_posted));
+    check_logs(phase);
+    $display("tb_mkb_rx: %s done at cycle %0d, %0d TLPs so far, %0d passed, %0d failed", phase,
+             cycle, gen.next_id, passed, failed);
+  endtask
+
+  // Logs: in order, first and last kept, middle ones of a burst may be merged away
+  task automatic check_logs(string phase);
+    int j = 0;
+    bit order_ok = 1'b1;
+    $display("tb_mkb_rx: %s logged %0d of %0d malformed", phase, got_log.size(), exp_log.size());
+    if (exp_log.size() == 0) begin
+      check(got_log.size() == 0, $sformatf("%s: unexpected log", phase));
+      return;
+    end
+    check(got_log.size() > 0 && (got_log[0] & exp_log_mask[0]) == exp_log[0], $sformatf(
+          "%s: first log", phase));
+    check(got_log.size() > 0 && (got_log[$] & exp_log_mask[$]) == exp_log[$], $sformatf(
+          "%s: last log", phase));
+    foreach (got_log[i]) begin
+      while (j < exp_log.size() && exp_log[j] != (got_log[i] & exp_log_mask[j])) j++;
+      if (j >= exp_log.size() && order_ok) begin
+        order_ok = 1'b0;
+        $display("log %0d of %0d not matched: %h", i, got_log.size(), got_log[i]);
+        foreach (exp_log[k]) $display("  exp %0d %h", k, exp_log[k]);
+        foreach (got_log[k]) $display("  got %0d %h", k, got_log[k]);
+      end
+      j++;
+    end
+    check(order_ok, $sformatf("%s: log order", phase));
+    check(got_log.size() * 2 >= exp_log.size(), $sformatf(
+          "%s: %0d logs for %0d malformed", phase, got_log.size(), exp_log.size()));
+    exp_log.delete();
+    exp_log_mask.delete();
+    got_log.delete();
+  endtask
+
+  task automatic run_phase(string name, int count, mix_t m, bit skip_halves);
+    Tlp tlps[$];
+    for (int i = 0; i < count; i++) begin
+      Tlp t = gen.gen_one(m);
+      tlp_by_id[t.id] = t;
+      tlps.push_back(t);
+    end
+    pack(tlps, skip_halves);
+    $display("tb_mkb_rx: phase %s, %0d TLPs in %0d beats, MPS %0d", name, count, script.size(),
+             128 << mps);
+    drain(name);
+  endtask
+
+  // Phase table
+  typedef struct {
+    string name;
+    int count;
+    mix_t mix;
+    bit skip_halves;
+    int mps;
+    int valid_gap;
+    int ready_stall;
+    int cap_slots;
+    int cap_units;
+    int free_hold;
+    int reset_after;
+  } phase_t;
+
+  phase_t phases[$];
+
+  initial begin
+    int seed = 1;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    rng_state = 32'h9e3779b9 ^ (seed * 32'h85ebca6b);
+    if (rng_state == 0) rng_state = 1;
+    gen = new(rng_state ^ 32'h5bd1e995);
+    for (int i = 0; i < 16; i++) begin
+      bucket[i] = '0;
+      bucket_cycle[i] = -1000;
+    end
+    for (int i = 0; i < 4096; i++) owner[i] = -1;
+    $display("tb_mkb_rx: seed %0d", seed);
+
+    // Clean posted and non-posted traffic
+    phases.push_back('{"basic", 300, '{40, 15, 8, 8, 20, 0, 0, 0, 0, 0}, 0, 2, 0, 0, 64, 1024, 0, -1
+                     });
+    // Full mix with gaps, backpressure and nullify
+    phases.push_back('{"mix", 800, '{35, 12, 6, 10, 15, 7, 15, 6, 0, 0}, 1, 2, 20, 30, 64, 1024, 0,
+                     -1});
+    // Smaller MPS
+    phases.push_back('{"mps128", 500, '{35, 12, 6, 10, 15, 7, 15, 6, 0, 0}, 1, 0, 10, 10, 64, 1024,
+                     0, -1});
+    phases.push_back('{"mps256", 400, '{35, 12, 6, 10, 15, 7, 15, 6, 0, 0}, 1, 1, 10, 10, 64, 1024,
+                     0, -1});
+    // Malformed of every kind
+    phases.push_back('{"malformed", 800, '{10, 5, 5, 5, 5, 5, 60, 5, 0, 0}, 1, 2, 5, 5, 64, 1024, 0,
+                     -1});
+    // Ring and slots short, so posted TLPs overflow
+    phases.push_back('{"overflow", 600, '{50, 10, 5, 10, 10, 5, 10, 5, 0, 0}, 0, 2, 0, 0, 6, 60, 70,
+                     -1});
+    phases.push_back('{"overflow-small", 800, '{60, 5, 5, 10, 10, 0, 5, 5, 0, 1}, 0, 2, 0, 0, 4, 6,
+                     60, -1});
+    // Down in the middle of TLPs
+    phases.push_back('{"down", 600, '{40, 10, 5, 10, 20, 5, 10, 5, 20, 0}, 1, 2, 15, 20, 64, 1024,
+                     0, -1});
+    // Resets in the middle of traffic, beats offered in the first cycle after each
+    phases.push_back('{"reset1", 300, '{35, 12, 6, 10, 15, 7, 15, 6, 0, 0}, 1, 2, 0, 10, 64, 1024,
+                     0, 150});
+    phases.push_back('{"reset2", 300, '{40, 20, 10, 10, 20, 5, 10, 10, 0, 1}, 0, 2, 0, 30, 64, 1024,
+                     0, 77});
+    // Dense small TLPs, two starts per beat, xlat stalls
+    phases.push_back('{"dense", 1200, '{40, 20, 10, 10, 20, 5, 10, 10, 0, 1}, 0, 2, 0, 60, 64, 1024,
+                     0, -1});
+    // Dense small TLPs with nullify and malformed bursts
+    phases.push_back('{"bursts", 800, '{20, 10, 5, 5, 10, 0, 50, 40, 0, 1}, 0, 2, 0, 0, 64, 1024, 0,
+                     -1});
+
+    // Reset
+    fcfg[`MKB_FC_MPS] = 3'(mps);
+    repeat (5) @(negedge clk);
+    check(!s_rx_ready, "ready low in reset");
+    rst_n = 1'b1;
+    @(negedge clk);
+
+    foreach (phases[i]) begin
+      mps = phases[i].mps;
+      gen.mps = mps;
+      fcfg[`MKB_FC_MPS] = 3'(mps);
+      valid_gap = phases[i].valid_gap;
+      ready_stall = phases[i].ready_stall;
+      cap_slots = phases[i].cap_slots;
+      cap_units = phases[i].cap_units;
+      free_hold = phases[i].free_hold;
+      reset_after = phases[i].reset_after;
+      run_phase(phases[i].name, phases[i].count, phases[i].mix, phases[i].skip_halves);
+    end
+
+    $display("tb_mkb_rx: %0d beats with two starts, %0d ring writes", two_start_beats, pw_writes);
+    $display("tb_mkb_rx: events malformed %0d, nullified %0d, overflow %0d", cov_evt[0],
+             cov_evt[1], cov_evt[2]);
+    $display("tb_mkb_rx: end status OK %0d, NULL %0d, MALF %0d, posted aborted by down %0d",
+             cov_status[`MKB_END_OK], cov_status[`MKB_END_NULL], cov_status[`MKB_END_MALF],
+             cov_aborts);
+    $display("tb_mkb_rx: IDO records %0d (fence done %0d), end unknown %0d, bad completions %0d",
+             cov_ido, cov_fdone, cov_end_unknown, cov_cpl_bad);
+    check(two_start_beats > 100, "two-start beats exercised");
+    check(resets_done == 2, "resets in traffic done");
+    check(cov_evt[0] > 100 && cov_evt[1] > 100 && cov_evt[2] > 20, "events exercised");
+    check(cov_status[`MKB_END_NULL] > 20 && cov_status[`MKB_END_MALF] > 20 && cov_aborts > 5,
+          "end statuses exercised");
+    check(cov_fdone > 20 && cov_ido - cov_fdone > 20 && cov_end_unknown > 100 && cov_cpl_bad > 20,
+          "fences and completions exercised");
+    $display("tb_mkb_rx: %0d passed, %0d failed", passed, failed);
+    if (failed > 0) $fatal(1, "tb_mkb_rx: FAILED");
+    $finish;
+  end
+
+  // Cycle watchdog
+  initial begin
+    #4000000;
+    $fatal(1, "tb_mkb_rx: watchdog timeout");
+  end
+
+endmodule

@@ -1,0 +1,597 @@
+// Receive parser and checker
+
+`include "mkb_defs.vh"
+
+module mkb_rx (
+    input  wire                         clk,
+    input  wire                         rst_n,
+    input  wire                         down,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Only the MPS field is used here
+    input  wire [      `MKB_FCFG_W-1:0] fcfg,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  wire [     `MKB_FENCE_W-1:0] retired_cnt,
+    output wire [     `MKB_FENCE_W-1:0] posted_cnt,
+    input  wire [      `MKB_DATA_W-1:0] s_rx_data,
+    input  wire                         s_rx_valid,
+    output wire                         s_rx_ready,
+    input  wire [                  1:0] s_rx_sop,
+    input  wire [                  1:0] s_rx_eop,
+    input  wire [  2*`MKB_LASTDW_W-1:0] s_rx_last_dw,
+    input  wire [                  1:0] s_rx_nullify,
+    output wire                         m_req_valid,
+    input  wire                         m_req_ready,
+    output wire [       `MKB_REQ_W-1:0] m_req_rec,
+    output wire                         m_pw_valid,
+    output wire [    `MKB_PB_DWP_W-1:0] m_pw_ptr,
+    output wire [                  5:0] m_pw_count,
+    output wire [      `MKB_DATA_W-1:0] m_pw_data,
+    output wire [                  1:0] m_pa_valid,
+    output wire [ 2*`MKB_PB_SLOT_W-1:0] m_pa_slot,
+    output wire [ 2*`MKB_PB_UNIT_W-1:0] m_pa_unit,
+    output wire [2*`MKB_PB_UNITS_W-1:0] m_pa_units,
+    output wire [                  1:0] m_pe_valid,
+    output wire [ 2*`MKB_PB_SLOT_W-1:0] m_pe_slot,
+    output wire [     2*`MKB_END_W-1:0] m_pe_status,
+    input  wire [     `MKB_PB_SLOT_W:0] pfree_slots,
+    input  wire [     `MKB_PB_UNIT_W:0] pfree_units,
+    output wire [                  1:0] m_cpl_valid,
+    output wire [     2*`MKB_HDR_W-1:0] m_cpl_hdr,
+    output wire [    2*`MKB_HPAR_W-1:0] m_cpl_hpar,
+    output wire [   2*`MKB_FENCE_W-1:0] m_cpl_fence,
+    output wire [                  1:0] m_cpl_fdone,
+    output wire [                  1:0] m_cpl_ok,
+    output wire [       `MKB_EVT_N-1:0] m_evt,
+    output wire                         m_log_valid,
+    output wire [  `MKB_LOG_CODE_W-1:0] m_log_code,
+    output wire [       `MKB_HDR_W-1:0] m_log_hdr
+);
+
+  localparam FIFO_DEPTH = 6;
+  localparam FIFO_CNT_W = 3;
+  localparam [3:0] EVT_LIMIT = 4'd8;
+
+  localparam [1:0] KIND_DROP = 2'd0;
+  localparam [1:0] KIND_POST = 2'd1;
+  localparam [1:0] KIND_CPL = 2'd2;
+
+  // Register the beat
+  reg s1_valid_reg;
+  reg s1_drop_reg;
+  reg [`MKB_DATA_W-1:0] s1_data_reg;
+  reg [1:0] s1_sop_reg;
+  reg [1:0] s1_eop_reg;
+  reg [2*`MKB_LASTDW_W-1:0] s1_last_reg;
+  reg [1:0] s1_null_reg;
+  reg ready_reg;
+
+  wire accept = s_rx_valid & s_rx_ready;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      s1_valid_reg <= 1'b0;
+      s1_drop_reg  <= 1'b0;
+    end else begin
+      s1_valid_reg <= accept;
+      s1_drop_reg  <= down;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (accept) begin
+      s1_data_reg <= s_rx_data;
+      s1_sop_reg  <= s_rx_sop;
+      s1_eop_reg  <= s_rx_eop;
+      s1_last_reg <= s_rx_last_dw;
+      s1_null_reg <= s_rx_nullify;
+    end
+  end
+
+  // Track the TLP that runs past its header beat
+  reg act_reg;
+  reg [1:0] act_kind_reg;
+  reg [`MKB_HDR_W-1:0] act_hdr_reg;
+  reg [`MKB_FENCE_W-1:0] act_fence_reg;
+  reg act_fdone_reg;
+  reg act_malf_reg;
+  reg act_ovf_reg;
+  reg [10:0] act_expect_reg;
+  reg [11:0] act_count_reg;
+  reg [`MKB_PB_SLOT_W-1:0] act_slot_reg;
+  reg [`MKB_PB_UNIT_W-1:0] act_unit_reg;
+  reg [7:0] act_len_reg;
+  reg [7:0] act_done_reg;
+
+  // Count slots, ring units and posted records
+  reg [`MKB_PB_SLOT_W-1:0] slot_cnt_reg;
+  reg [`MKB_PB_UNIT_W-1:0] unit_ptr_reg;
+  reg [`MKB_FENCE_W-1:0] posted_cnt_reg;
+  reg [1:0] pa_valid_reg;
+  reg [2*`MKB_PB_SLOT_W-1:0] pa_slot_reg;
+  reg [2*`MKB_PB_UNIT_W-1:0] pa_unit_reg;
+  reg [2*`MKB_PB_UNITS_W-1:0] pa_units_reg;
+
+  // Decode both half headers
+  wire [`MKB_HDR_W-1:0] a_hdr_raw, b_hdr_raw, a_hdr_rec, b_hdr_rec;
+  wire [`MKB_HPAR_W-1:0] a_hpar, b_hpar;
+  wire [63:0] a_data, b_data;
+  wire a_four, b_four, a_has_data, b_has_data;
+  wire [7:0] a_len, b_len;
+  wire [10:0] a_expect, b_expect;
+  wire [`MKB_PB_UNITS_W-1:0] a_units, b_units;
+  wire a_hmalf, b_hmalf, a_posted, b_posted, a_cpl, b_cpl, a_np, b_np, a_ido, b_ido;
+  wire [`MKB_CLS_W-1:0] a_cls, b_cls;
+  wire [3:0] a_hash, b_hash;
+
+  mkb_rx_dec u_dec_a (
+      .half_dw(s1_data_reg[191:0]),
+      .mps(fcfg[`MKB_FC_MPS]),
+      .hdr_raw(a_hdr_raw),
+      .hdr_rec(a_hdr_rec),
+      .hpar(a_hpar),
+      .data(a_data),
+      .four_dw(a_four),
+      .has_data(a_has_data),
+      .len_short(a_len),
+      .expect_dw(a_expect),
+      .unit_count(a_units),
+      .malformed(a_hmalf),
+      .cls(a_cls),
+      .posted(a_posted),
+      .is_cpl(a_cpl),
+      .is_np(a_np),
+      .ido(a_ido),
+      .hash(a_hash)
+  );
+
+  mkb_rx_dec u_dec_b (
+      .half_dw(s1_data_reg[`MKB_HALF_W+191:`MKB_HALF_W]),
+      .mps(fcfg[`MKB_FC_MPS]),
+      .hdr_raw(b_hdr_raw),
+      .hdr_rec(b_hdr_rec),
+      .hpar(b_hpar),
+      .data(b_data),
+      .four_dw(b_four),
+      .has_data(b_has_data),
+      .len_short(b_len),
+      .expect_dw(b_expect),
+      .unit_count(b_units),
+      .malformed(b_hmalf),
+      .cls(b_cls),
+      .posted(b_posted),
+      .is_cpl(b_cpl),
+      .is_np(b_np),
+      .ido(b_ido),
+      .hash(b_hash)
+  );
+
+  // Locate TLP a at DW0 (continuing or new) and TLP b at DW16
+  wire go = s1_valid_reg & ~s1_drop_reg & ~down;
+  wire abort = down & act_reg;
+  wire [3:0] last0 = s1_last_reg[3:0];
+  wire [3:0] last1 = s1_last_reg[7:4];
+
+  wire a_cont = go & act_reg;
+  wire a_new = go & ~act_reg & s1_sop_reg[0];
+  wire a_here = a_cont | a_new;
+  wire a_end0 = a_here & s1_eop_reg[0];
+  wire a_end = a_here & (s1_eop_reg[0] | s1_eop_reg[1]);
+  wire a_null = s1_eop_reg[0] ? s1_null_reg[0] : s1_null_reg[1];
+  wire [5:0] a_beat_dw = s1_eop_reg[0] ? {2'b00, last0} + 6'd1 : (s1_eop_reg[1] ? {2'b01, last1} + 6'd1 : 6'd32);
+
+  wire b_new = go & s1_sop_reg[1] & (~a_here | a_end0);
+  wire b_end = b_new & s1_eop_reg[1];
+  wire b_null = s1_null_reg[1];
+  wire [4:0] b_beat_dw = b_end ? {1'b0, last1} + 5'd1 : 5'd16;
+
+  // Compare the received size with the header
+  wire [12:0] a_count_sum = {1'b0, a_cont ? act_count_reg : 12'd0} + {7'd0, a_beat_dw};
+  wire [11:0] a_count = a_count_sum[12] ? 12'hfff : a_count_sum[11:0];
+  wire a_size_bad = a_count != {1'b0, act_expect_reg};
+  wire a_new_size_bad = a_end ? ({5'd0, a_beat_dw} != a_expect) : (a_expect <= 11'd32 || a_np);
+  wire b_new_size_bad = b_end ? ({6'd0, b_beat_dw} != b_expect) : (b_expect <= 11'd16 || b_np);
+
+  // Decide requests at the header beat
+  wire a_malf_now = a_hmalf | a_new_size_bad;
+  wire b_malf_now = b_hmalf | b_new_size_bad;
+  wire a_want = a_new & ~a_cpl & ~(a_end & a_null) & ~a_malf_now;
+  wire b_want = b_new & ~b_cpl & ~(b_end & b_null) & ~b_malf_now;
+
+  // Take room from pbuf, less the lanes it has not counted yet
+  wire [1:0] pa_busy_slots = {1'b0, pa_valid_reg[0]} + {1'b0, pa_valid_reg[1]};
+  wire [`MKB_PB_UNITS_W:0] pa_busy_units = {1'b0, pa_units_reg[`MKB_PB_UNITS_W-1:0]} +
+      {1'b0, pa_units_reg[2*`MKB_PB_UNITS_W-1:`MKB_PB_UNITS_W]};
+  wire [`MKB_PB_SLOT_W:0] room_slots = (pfree_slots > {{(`MKB_PB_SLOT_W - 1) {1'b0}}, pa_busy_slots}) ?
+      pfree_slots - {{(`MKB_PB_SLOT_W - 1) {1'b0}}, pa_busy_slots} : {(`MKB_PB_SLOT_W + 1) {1'b0}};
+  wire [`MKB_PB_UNIT_W:0] room_units = (pfree_units > {{(`MKB_PB_UNIT_W - `MKB_PB_UNITS_W) {1'b0}}, pa_busy_units}) ?
+      pfree_units - {{(`MKB_PB_UNIT_W - `MKB_PB_UNITS_W) {1'b0}}, pa_busy_units} :
+      {(`MKB_PB_UNIT_W + 1) {1'b0}};
+
+  wire a_fit = room_slots != 0 && room_units >= {5'd0, a_units};
+  wire a_alloc = a_want & a_posted & a_fit;
+  wire a_rec = a_want & (~a_posted | a_fit);
+  wire a_ovf = a_want & a_posted & ~a_fit;
+
+  wire [`MKB_PB_SLOT_W:0] room_slots_b = room_slots - {{`MKB_PB_SLOT_W{1'b0}}, a_alloc};
+  wire [`MKB_PB_UNIT_W:0] room_units_b = room_units - (a_alloc ? {5'd0, a_units} : 11'd0);
+  wire b_fit = room_slots_b != 0 && room_units_b >= {5'd0, b_units};
+  wire b_alloc = b_want & b_posted & b_fit;
+  wire b_rec = b_want & (~b_posted | b_fit);
+  wire b_ovf = b_want & b_posted & ~b_fit;
+
+  wire [`MKB_PB_SLOT_W-1:0] a_slot = slot_cnt_reg;
+  wire [`MKB_PB_SLOT_W-1:0] b_slot = slot_cnt_reg + {{(`MKB_PB_SLOT_W - 1) {1'b0}}, a_alloc};
+  wire [`MKB_PB_UNIT_W-1:0] a_unit = unit_ptr_reg;
+  wire [`MKB_PB_UNIT_W-1:0] b_unit = unit_ptr_reg + (a_alloc ? {4'd0, a_units} : 10'd0);
+  wire [`MKB_PB_UNIT_W-1:0] unit_ptr_next = b_unit + (b_alloc ? {4'd0, b_units} : 10'd0);
+
+  // Stamp fences
+  wire [`MKB_FENCE_W-1:0] a_ido_fence, b_ido_fence;
+  wire a_ido_done, b_ido_done;
+  wire [`MKB_FENCE_W-1:0] a_pcount = posted_cnt_reg;
+  wire [`MKB_FENCE_W-1:0] b_pcount = posted_cnt_reg + {{(`MKB_FENCE_W - 1) {1'b0}}, a_alloc};
+  wire [`MKB_FENCE_W-1:0] a_fence = a_ido ? a_ido_fence : a_pcount;
+  wire [`MKB_FENCE_W-1:0] b_fence = b_ido ? b_ido_fence : b_pcount;
+  wire a_fdone = a_ido & a_ido_done;
+  wire b_fdone = b_ido & b_ido_done;
+
+  mkb_rx_ido u_ido (
+      .clk(clk),
+      .rst_n(rst_n),
+      .retired_cnt(retired_cnt),
+      .look0_hash(a_hash),
+      .look0_fence(a_ido_fence),
+      .look0_done(a_ido_done),
+      .look1_hash(b_hash),
+      .look1_fence(b_ido_fence),
+      .look1_done(b_ido_done),
+      .write0_en(a_alloc),
+      .write0_hash(a_hash),
+      .write0_value(b_pcount),
+      .write1_en(b_alloc),
+      .write1_hash(b_hash),
+      .write1_value(b_pcount + 16'd1)
+  );
+
+  // Build request records
+  wire [`MKB_REQ_W-1:0] a_record = {
+    a_end,
+    a_end,
+    a_alloc ? a_unit : {`MKB_PB_UNIT_W{1'b0}},
+    a_alloc ? a_slot : {`MKB_PB_SLOT_W{1'b0}},
+    a_cls,
+    a_fdone,
+    a_fence,
+    a_data,
+    a_hpar,
+    a_hdr_rec
+  };
+  wire [`MKB_REQ_W-1:0] b_record = {
+    b_end,
+    b_end,
+    b_alloc ? b_unit : {`MKB_PB_UNIT_W{1'b0}},
+    b_alloc ? b_slot : {`MKB_PB_SLOT_W{1'b0}},
+    b_cls,
+    b_fdone,
+    b_fence,
+    b_data,
+    b_hpar,
+    b_hdr_rec
+  };
+
+  wire req_pop = m_req_valid & m_req_ready;
+  wire [1:0] req_wr_count = {1'b0, a_rec} + {1'b0, b_rec};
+  wire [FIFO_CNT_W-1:0] req_count;
+  wire req_valid_raw;
+
+  mkb_rx_fifo #(
+      .DEPTH(FIFO_DEPTH),
+      .WIDTH(`MKB_REQ_W),
+      .CNT_W(FIFO_CNT_W)
+  ) u_req_fifo (
+      .clk(clk),
+      .rst_n(rst_n),
+      .wr_count(req_wr_count),
+      .wr_data0(a_rec ? a_record : b_record),
+      .wr_data1(b_record),
+      .rd_pop(req_pop),
+      .rd_valid(req_valid_raw),
+      .rd_data(m_req_rec),
+      .count(req_count)
+  );
+
+  assign m_req_valid = req_valid_raw & rst_n;
+
+  // Raise events at the ends
+  wire a_fin_malf = a_cont ? (act_malf_reg | a_size_bad) : a_malf_now;
+  wire a_fin_ovf = a_cont ? act_ovf_reg : a_ovf;
+  wire a_ev_null = a_end & a_null;
+  wire a_ev_malf = a_end & ~a_null & a_fin_malf;
+  wire a_ev_ovf = a_end & ~a_null & ~a_fin_malf & a_fin_ovf;
+  wire b_ev_null = b_end & b_null;
+  wire b_ev_malf = b_end & ~b_null & b_malf_now;
+  wire b_ev_ovf = b_end & ~b_null & ~b_malf_now & b_ovf;
+  wire [`MKB_HDR_W-1:0] a_log_hdr = a_cont ? act_hdr_reg : a_hdr_raw;
+
+  // Report slot end status
+  wire a_pe_cont = a_cont & a_end & act_kind_reg == KIND_POST;
+  wire a_pe = a_pe_cont | (a_alloc & a_end);
+  wire [`MKB_END_W-1:0] a_pe_status = !a_pe_cont ? `MKB_END_OK :
+      a_null ? `MKB_END_NULL : a_size_bad ? `MKB_END_MALF : `MKB_END_OK;
+  wire [`MKB_PB_SLOT_W-1:0] a_pe_slot = a_pe_cont ? act_slot_reg : a_slot;
+  wire b_pe = b_alloc & b_end;
+  wire abort_pe = abort & act_kind_reg == KIND_POST;
+
+  reg [1:0] pe_valid;
+  reg [2*`MKB_PB_SLOT_W-1:0] pe_slot;
+  reg [2*`MKB_END_W-1:0] pe_status;
+  always @* begin
+    pe_valid  = 2'b00;
+    pe_slot   = {act_slot_reg, act_slot_reg};
+    pe_status = {`MKB_END_NULL, `MKB_END_NULL};
+    if (abort_pe) begin
+      pe_valid = 2'b01;
+    end else if (a_pe) begin
+      pe_valid  = {b_pe, 1'b1};
+      pe_slot   = {b_slot, a_pe_slot};
+      pe_status = {`MKB_END_OK, a_pe_status};
+    end else if (b_pe) begin
+      pe_valid  = 2'b01;
+      pe_slot   = {b_slot, b_slot};
+      pe_status = {`MKB_END_OK, `MKB_END_OK};
+    end
+  end
+
+  // Send completions at their end
+  wire a_cpl_cont = a_cont & a_end & act_kind_reg == KIND_CPL;
+  wire a_cpl_new = a_new & a_cpl & a_end;
+  wire a_cpl_out = a_cpl_cont | a_cpl_new;
+  wire b_cpl_out = b_new & b_cpl & b_end;
+  wire [`MKB_HDR_W-1:0] act_hdr_rec = {act_hdr_reg[127:16], 1'b0, act_hdr_reg[14:0]};
+  wire [`MKB_HDR_W-1:0] a_cpl_hdr = a_cpl_cont ? act_hdr_rec : a_hdr_rec;
+  wire [`MKB_HPAR_W-1:0] a_cpl_hpar = {
+    ^a_cpl_hdr[127:96], ^a_cpl_hdr[95:64], ^a_cpl_hdr[63:32], ^a_cpl_hdr[31:0]
+  };
+  wire [`MKB_FENCE_W-1:0] a_cpl_fence = a_cpl_cont ? act_fence_reg : a_fence;
+  wire a_cpl_fdone = a_cpl_cont ? act_fdone_reg : a_fdone;
+  wire a_cpl_ok = ~a_null & ~a_fin_malf;
+  wire b_cpl_ok = ~b_null & ~b_malf_now;
+
+  reg [1:0] cpl_valid_reg;
+  reg [2*`MKB_HDR_W-1:0] cpl_hdr_reg;
+  reg [2*`MKB_HPAR_W-1:0] cpl_hpar_reg;
+  reg [2*`MKB_FENCE_W-1:0] cpl_fence_reg;
+  reg [1:0] cpl_fdone_reg;
+  reg [1:0] cpl_ok_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) cpl_valid_reg <= 2'b00;
+    else cpl_valid_reg <= a_cpl_out ? {b_cpl_out, 1'b1} : {1'b0, b_cpl_out};
+  end
+
+  always @(posedge clk) begin
+    if (a_cpl_out) begin
+      cpl_hdr_reg <= {b_hdr_rec, a_cpl_hdr};
+      cpl_hpar_reg <= {b_hpar, a_cpl_hpar};
+      cpl_fence_reg <= {b_fence, a_cpl_fence};
+      cpl_fdone_reg <= {b_fdone, a_cpl_fdone};
+      cpl_ok_reg <= {b_cpl_ok, a_cpl_ok};
+    end else begin
+      cpl_hdr_reg <= {b_hdr_rec, b_hdr_rec};
+      cpl_hpar_reg <= {b_hpar, b_hpar};
+      cpl_fence_reg <= {b_fence, b_fence};
+      cpl_fdone_reg <= {b_fdone, b_fdone};
+      cpl_ok_reg <= {b_cpl_ok, b_cpl_ok};
+    end
+  end
+
+  assign m_cpl_valid = cpl_valid_reg & {2{rst_n}};
+  assign m_cpl_hdr = cpl_hdr_reg;
+  assign m_cpl_hpar = cpl_hpar_reg;
+  assign m_cpl_fence = cpl_fence_reg;
+  assign m_cpl_fdone = cpl_fdone_reg;
+  assign m_cpl_ok = cpl_ok_reg;
+
+  // Cut the payload segments of the beat
+  wire a_post_cont = a_cont & act_kind_reg == KIND_POST;
+  wire [7:0] act_left = act_len_reg - act_done_reg;
+  // A TLP that ends with the wrong size writes nothing in its last beat. Its slot ends MALF, and
+  // the next TLP's payload would not sit a pad away from its write pointer.
+  reg [5:0] first_count;
+  always @* begin
+    if (a_post_cont) begin
+      if (a_end) first_count = a_size_bad ? 6'd0 : act_left[5:0];
+      else first_count = (act_left > 8'd32) ? 6'd32 : act_left[5:0];
+    end else if (a_alloc & a_has_data) begin
+      first_count = a_end ? a_len[5:0] : (a_four ? 6'd28 : 6'd29);
+    end else begin
+      first_count = 6'd0;
+    end
+  end
+  wire [`MKB_PB_DWP_W-1:0] first_ptr = a_post_cont ? {act_unit_reg, 2'b00} + {4'd0, act_done_reg} : {a_unit, 2'b00};
+
+  wire [5:0] second_count = (b_alloc & b_has_data) ? (b_end ? b_len[5:0] : (b_four ? 6'd12 : 6'd13)) : 6'd0;
+  wire [`MKB_PB_DWP_W-1:0] second_ptr = {b_unit, 2'b00};
+  wire [5:0] second_offset = second_ptr[5:0] - first_ptr[5:0];
+
+  wire pw_first = first_count != 6'd0;
+  wire pw_second = second_count != 6'd0;
+  wire [5:0] pw_split = pw_first ? (pw_second ? second_offset : 6'd32) : 6'd0;
+  wire [5:0] pw_count = pw_first ? (pw_second ? pw_split + second_count : first_count) : second_count;
+  wire [`MKB_PB_DWP_W-1:0] pw_ptr = pw_first ? first_ptr : second_ptr;
+  wire [1:0] pw_first_shift = a_cont ? 2'd0 : (a_four ? 2'd2 : 2'd1);
+
+  mkb_rx_align u_align (
+      .clk(clk),
+      .rst_n(rst_n),
+      .load(pw_first | pw_second),
+      .load_ptr(pw_ptr),
+      .load_count(pw_count),
+      .load_split(pw_split),
+      .load_first_shift(pw_first_shift),
+      .load_second_four(b_four),
+      .load_data(s1_data_reg),
+      .end_valid(pe_valid),
+      .end_slot(pe_slot),
+      .end_status(pe_status),
+      .m_pw_valid(m_pw_valid),
+      .m_pw_ptr(m_pw_ptr),
+      .m_pw_count(m_pw_count),
+      .m_pw_data(m_pw_data),
+      .m_pe_valid(m_pe_valid),
+      .m_pe_slot(m_pe_slot),
+      .m_pe_status(m_pe_status)
+  );
+
+  // Update the running TLP
+  wire a_stays = a_new & ~a_end;
+  wire b_stays = b_new & ~b_end;
+
+  always @(posedge clk) begin
+    if (!rst_n) act_reg <= 1'b0;
+    else if (abort) act_reg <= 1'b0;
+    else if (go) act_reg <= (a_cont & ~a_end) | a_stays | b_stays;
+  end
+
+  always @(posedge clk) begin
+    if (a_cont & ~a_end) begin
+      act_count_reg <= a_count;
+      act_done_reg  <= act_done_reg + {2'b00, first_count};
+    end else if (a_stays) begin
+      act_kind_reg <= a_cpl ? KIND_CPL : (a_alloc ? KIND_POST : KIND_DROP);
+      act_hdr_reg <= a_hdr_raw;
+      act_fence_reg <= a_fence;
+      act_fdone_reg <= a_fdone;
+      act_malf_reg <= a_malf_now;
+      act_ovf_reg <= a_ovf;
+      act_expect_reg <= a_expect;
+      act_count_reg <= 12'd32;
+      act_slot_reg <= a_slot;
+      act_unit_reg <= a_unit;
+      act_len_reg <= a_len;
+      act_done_reg <= {2'b00, first_count};
+    end else if (b_stays) begin
+      act_kind_reg <= b_cpl ? KIND_CPL : (b_alloc ? KIND_POST : KIND_DROP);
+      act_hdr_reg <= b_hdr_raw;
+      act_fence_reg <= b_fence;
+      act_fdone_reg <= b_fdone;
+      act_malf_reg <= b_malf_now;
+      act_ovf_reg <= b_ovf;
+      act_expect_reg <= b_expect;
+      act_count_reg <= 12'd16;
+      act_slot_reg <= b_slot;
+      act_unit_reg <= b_unit;
+      act_len_reg <= b_len;
+      act_done_reg <= {2'b00, second_count};
+    end
+  end
+
+  // Allocate slots and ring units
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      slot_cnt_reg   <= {`MKB_PB_SLOT_W{1'b0}};
+      unit_ptr_reg   <= {`MKB_PB_UNIT_W{1'b0}};
+      posted_cnt_reg <= {`MKB_FENCE_W{1'b0}};
+      pa_valid_reg   <= 2'b00;
+      pa_units_reg   <= {(2 * `MKB_PB_UNITS_W) {1'b0}};
+    end else begin
+      slot_cnt_reg   <= b_slot + {{(`MKB_PB_SLOT_W - 1) {1'b0}}, b_alloc};
+      unit_ptr_reg   <= unit_ptr_next;
+      posted_cnt_reg <= b_pcount + {{(`MKB_FENCE_W - 1) {1'b0}}, b_alloc};
+      pa_valid_reg   <= a_alloc ? {b_alloc, 1'b1} : {1'b0, b_alloc};
+      if (a_alloc) pa_units_reg <= {b_alloc ? b_units : {`MKB_PB_UNITS_W{1'b0}}, a_units};
+      else pa_units_reg <= {{`MKB_PB_UNITS_W{1'b0}}, b_alloc ? b_units : {`MKB_PB_UNITS_W{1'b0}}};
+    end
+  end
+
+  always @(posedge clk) begin
+    if (a_alloc) begin
+      pa_slot_reg <= {b_slot, a_slot};
+      pa_unit_reg <= {b_unit, a_unit};
+    end else begin
+      pa_slot_reg <= {b_slot, b_slot};
+      pa_unit_reg <= {b_unit, b_unit};
+    end
+  end
+
+  assign m_pa_valid = pa_valid_reg & {2{rst_n}};
+  assign m_pa_slot  = pa_slot_reg;
+  assign m_pa_unit  = pa_unit_reg;
+  assign m_pa_units = pa_units_reg;
+  assign posted_cnt = posted_cnt_reg;
+
+  // Count events, one pulse per cycle each
+  reg [3:0] malf_cnt_reg;
+  reg [3:0] null_cnt_reg;
+  reg [3:0] ovf_cnt_reg;
+  wire [3:0] malf_cnt_next = malf_cnt_reg - {3'd0, malf_cnt_reg != 4'd0} + {3'd0, a_ev_malf} + {3'd0, b_ev_malf};
+  wire [3:0] null_cnt_next = null_cnt_reg - {3'd0, null_cnt_reg != 4'd0} + {3'd0, a_ev_null} + {3'd0, b_ev_null};
+  wire [3:0] ovf_cnt_next = ovf_cnt_reg - {3'd0, ovf_cnt_reg != 4'd0} + {3'd0, a_ev_ovf} + {3'd0, b_ev_ovf};
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      malf_cnt_reg <= 4'd0;
+      null_cnt_reg <= 4'd0;
+      ovf_cnt_reg  <= 4'd0;
+    end else begin
+      malf_cnt_reg <= malf_cnt_next;
+      null_cnt_reg <= null_cnt_next;
+      ovf_cnt_reg  <= ovf_cnt_next;
+    end
+  end
+
+  reg [`MKB_EVT_N-1:0] evt;
+  always @* begin
+    evt = {`MKB_EVT_N{1'b0}};
+    evt[`MKB_EVT_RX_MALFORMED] = malf_cnt_reg != 4'd0;
+    evt[`MKB_EVT_RX_NULLIFIED] = null_cnt_reg != 4'd0;
+    evt[`MKB_EVT_RX_OVERFLOW] = ovf_cnt_reg != 4'd0;
+  end
+  assign m_evt = evt & {`MKB_EVT_N{rst_n}};
+
+  // Queue logs
+  // A burst of more than two logs keeps its first and last entries and drops the middle ones,
+  // which is all the first and last error registers can show.
+  reg log_head_valid_reg;
+  reg log_tail_valid_reg;
+  reg [`MKB_HDR_W-1:0] log_head_reg;
+  reg [`MKB_HDR_W-1:0] log_tail_reg;
+  wire [1:0] log_new = {1'b0, a_ev_malf} + {1'b0, b_ev_malf};
+  wire [`MKB_HDR_W-1:0] log_new0 = a_ev_malf ? a_log_hdr : b_hdr_raw;
+  wire [2:0] log_items = {1'b0, log_new} + {2'b00, log_tail_valid_reg};
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      log_head_valid_reg <= 1'b0;
+      log_tail_valid_reg <= 1'b0;
+    end else begin
+      log_head_valid_reg <= log_items != 3'd0;
+      log_tail_valid_reg <= log_items > 3'd1;
+    end
+  end
+
+  always @(posedge clk) begin
+    log_head_reg <= log_tail_valid_reg ? log_tail_reg : log_new0;
+    if (log_new == 2'd2) log_tail_reg <= b_hdr_raw;
+    else if (log_new == 2'd1 && log_tail_valid_reg) log_tail_reg <= log_new0;
+  end
+
+  assign m_log_valid = log_head_valid_reg & rst_n;
+  assign m_log_code  = `MKB_EVT_RX_MALFORMED;
+  assign m_log_hdr   = log_head_reg;
+
+  // Hold ready while the FIFO or an event counter lacks room for two more beats
+  wire [FIFO_CNT_W:0] req_count_next = {1'b0, req_count} - {{FIFO_CNT_W{1'b0}}, req_pop} +
+      {{(FIFO_CNT_W - 1) {1'b0}}, req_wr_count};
+  wire [1:0] starts_next = accept ? {1'b0, s_rx_sop[0]} + {1'b0, s_rx_sop[1]} : 2'd0;
+  wire fifo_room = req_count_next + {{(FIFO_CNT_W - 1) {1'b0}}, starts_next} <= FIFO_DEPTH - 2;
+  wire evt_room = malf_cnt_next <= EVT_LIMIT && null_cnt_next <= EVT_LIMIT && ovf_cnt_next <= EVT_LIMIT;
+
+  always @(posedge clk) begin
+    if (!rst_n) ready_reg <= 1'b0;
+    else ready_reg <= fifo_room & evt_room;
+  end
+
+  assign s_rx_ready = ready_reg & rst_n;
+
+endmodule

@@ -1,0 +1,197 @@
+Design review
+=============
+
+The plan was reviewed before design work by reviewers who had no part in it
+and worked from the requirements and the plan alone. They ran concrete cases
+through it and reported the faults they could show. A second review of the
+plan added findings R14 to R19. Each finding below has its failing case, its
+severity, the fix that is now in the specification, and the test or run that
+covers it. A finding whose test does not exist yet says so.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 8 27 20
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R1
+     - A flush read (Length 1, both byte enables 0000) is answered with Byte
+       Count 1, and a one-DW read with byte enables 0110 with Byte Count 2 and
+       Lower Address bits 01. A tracker that expects 0 or 4 rejects them, and
+       the read times out into a Completer Abort.
+     - high
+     - Tag entries keep byte enables and a zero-length flag. Byte Count and
+       Lower Address are checked and emitted by the PCIe rules. The first and
+       last sub-requests carry the original byte enables.
+     - Not written yet: needs the read path.
+   * - R2
+     - A 512-byte write from a slow ingress is cut into four pieces. Three
+       leave as good TLPs before the ingress end arrives nullified, so
+       unchecked data reaches the peer.
+     - high
+     - A write cuts through only when it leaves as one TLP, with its last
+       beat held for the ingress end. A write that splits waits for its end.
+     - Unit tests of mkb_split and mkb_pbuf (hold reads); top-level nullify
+       test in the verification plan.
+   * - R3
+     - Controller B reboots. Its function resets, the link comes up and A's
+       mirror writes leave toward B as requests of a function that may not
+       issue them, into memory B now owns.
+     - high
+     - A peer is usable only with link up, Bus Master Enable set and bus
+       number captured. Otherwise writes are dropped and counted and reads
+       answered locally. Queued writes toward it are discarded.
+     - Unit tests of mkb_split and mkb_order (peer not usable); top-level
+       peer Bus Master Enable test.
+   * - R4
+     - A root port broadcasts PME_Turn_Off and waits for PME_TO_Ack, which
+       the bridge cannot send. Set_Slot_Power_Limit on every link up is
+       logged as UR.
+     - medium
+     - Messages are classified. PME_TO_Ack is sent, Set_Slot_Power_Limit is
+       captured, Vendor_Defined Type 1 is dropped silently, and only the
+       other messages get UR.
+     - Unit tests of mkb_xlat and mkb_edit; top-level message test.
+   * - R5
+     - With 1 KiB lookup-table segments, a 512-byte write at segment offset
+       300h is translated by segment k alone and its last 256 bytes land past
+       that segment's target.
+     - medium
+     - Segments are at least 4 KiB, so no TLP crosses a segment.
+     - Unit test of mkb_xlat (lookup-table translation).
+   * - R6
+     - A read's tag times out and is freed while its sub-request still waits
+       for credits. A new read gets the same tag, both sub-requests leave
+       with one transaction ID, and the first completion goes to the wrong
+       requester as good data.
+     - high
+     - Departures are reported. A tag that fails before departure is
+       cancelled, its sub-request dropped at the head of its queue, and the
+       tag freed only then.
+     - Completion model (``make model``); tracker tests not written yet.
+   * - R7
+     - In completer-abort mode the rest of a failed chain becomes orphans
+       that are freed at timeout without quarantine. Late completions that
+       match are returned to new requesters as good data.
+     - high
+     - Every sent tag without all its bytes or an error-status completion is
+       quarantined before it is freed. Only the link-down flush frees sent
+       tags at once.
+     - Completion model (``make model``); tracker tests not written yet.
+   * - R8
+     - A 512-byte read returns as two 256-byte pieces. The second line of the
+       second slot shows a double-bit error after the header left, the piece
+       is nullified, the slot is freed, and the byte counts no longer add up.
+     - high
+     - Completions are store-and-forward. Every line of a piece is read and
+       checked before its header leaves. An uncorrectable error poisons the
+       piece, and a completion is never nullified.
+     - Not written yet: needs the completion buffer.
+   * - R9
+     - Sub-requests answered as four 64-byte completions cost six tracker
+       operations each. One operation per cycle caps reads at about 17 GB/s,
+       and a burst of completions delays a timeout past the 2 us bound.
+     - high
+     - The tracker has a completion port for two completions per cycle and a
+       second port for allocate, departure, free, timeout and flush, with a
+       guaranteed share for the timeout sweep.
+     - Pipeline model (``make model``); tracker tests not written yet.
+   * - R10
+     - Host A holds posted credits, the posted buffer toward A fills, and B
+       gets a hot reset. B's next advertisement is PH 0, which PCIe reads as
+       infinite, and B can overrun the buffer.
+     - high
+     - 63 PH and 992 PD are advertised with 1 PH and 32 PD in reserve, so the
+       advertisement is never below the minimum. A second link-down before
+       the reserve is whole holds flow-control initialization until old
+       writes drain.
+     - Unit test of mkb_pbuf (advertisement after link-down, second
+       link-down); top-level advertisement test.
+   * - R11
+     - Cutting reads at 256-byte address boundaries makes a 512-byte read at
+       offset 40h use three tags and 768 bytes of slots.
+     - medium
+     - Reads are cut in 256-byte steps from the start address rounded down
+       (now to 128 bytes, see R18).
+     - Not written yet: needs the read path.
+   * - R12
+     - 256 outstanding 32-byte reads return two completions per beat, but
+       completions pass xlat at one per cycle, so ingress backs up without
+       bound. A translation write that holds xlat also holds completions.
+     - high
+     - Completions bypass xlat and reach the tracker at two per cycle. Fences
+       are stamped at ingress and posted writes, dropped ones included, are
+       retired in ingress order.
+     - Unit tests of mkb_rx (two completions per beat) and mkb_order (retire
+       counting).
+   * - R13
+     - Slot offsets equal address offsets, so every slot's first 64 bytes sit
+       in one single-port column, capping 64-byte reads at 12.8 GB/s.
+     - low
+     - Granule g of slot s is placed in column (g + s) mod 4.
+     - Not written yet: needs the completion buffer.
+   * - R14
+     - A write cuts through and is charged 1 PH and 16 PD, its ingress end
+       arrives nullified and the egress copy is nullified. The receiver
+       returns no credit for it and nothing takes the charge back. After 64
+       such events posted traffic to that side stops.
+     - high
+     - The transmitter reports every TLP it nullifies or discards after it
+       was charged, and the ordering unit subtracts its credits from the
+       consumed counts. A receiver returns no credit for a nullified TLP.
+     - Unit tests of mkb_tx (uncharge reports) and mkb_order (charge taken
+       back); top-level nullify test with a shim that returns no credit for
+       nullified TLPs.
+   * - R15
+     - A fence is a finite count. A requester posts one write and then only
+       reads. After 2^31 more writes from others the wrapped comparison puts
+       its old ID-based Ordering fence in the future, and its next read is
+       held until it times out.
+     - medium
+     - Fences are 16-bit with a reached flag, set by a sweep over every stored
+       fence long before the count advances half its range.
+     - Unit tests of mkb_rx (bucket sweep) and mkb_order (count wrap with an
+       old fence in the queue).
+   * - R16
+     - The peer hangs with its link up. 256 reads hold every tag. Read 257
+       gets a tag and its time stamp only after the first reads time out and
+       are quarantined, so it ends at about twice the timeout plus the
+       quarantine, after the host's own timeout.
+     - high
+     - Reads are stamped when they enter the read queue and carry the stamp
+       into their tags. A read whose time runs out before it has tags is
+       answered without tags.
+     - Completion model (``make model``); tracker tests not written yet.
+   * - R17
+     - A header parity error in a queued write flips an address bit. The plan
+       poisons the write and sends it to an address 1 MiB away, where the
+       receiver still writes or marks the line.
+     - high
+     - A header parity error found before the header leaves discards the TLP
+       and returns its space and credits. Poison is used for payload errors
+       only.
+     - Unit tests of mkb_split, mkb_edit, mkb_order and mkb_tx (parity
+       errors injected).
+   * - R18
+     - A host with a 128-byte RCB reads 512 bytes at 40h. Sub-requests cut at
+       256-byte steps from 40h end at 140h, so a completion piece that is not
+       the last ends off the 128-byte boundary.
+     - medium
+     - Read steps are counted from the start address rounded down to 128
+       bytes, so each sub-request still fits its 256-byte slot and every
+       piece but the last ends on a 128-byte boundary.
+     - Completion model (``make model``); read-path tests not written yet.
+   * - R19
+     - B is reset with 256 of its reads outstanding in healthy host A. One
+       rule calls completions for orphans unexpected, another frees orphans
+       that complete. Under the first, A reports 256 false errors and the
+       tags stay held for the timeout and quarantine.
+     - medium
+     - Completions for orphans are checked and counted normally, their data
+       is dropped without an error, and the tag is freed at the last byte.
+       Entries complete at the reset are freed once their queued output is
+       discarded.
+     - Completion model (``make model``); tracker tests not written yet.

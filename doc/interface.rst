@@ -1,0 +1,953 @@
+Markab-NTB interface specification
+==================================
+
+Markab-NTB is a PCIe 5.0 x8 non-transparent bridge between two independent
+PCIe hierarchies, called side A and side B. Each side sees one Type 0 endpoint
+function of the bridge. A request that enters on one side and hits an enabled
+window leaves on the other side as a new request issued by that side's
+function. Its completions are collected, put back in address order and
+returned to the original requester. The bridge runs on one clock, ``clk`` at
+400 MHz, with one synchronous active-low reset ``rst_n``.
+
+A direction is named by the side a request enters. Direction A2B carries
+requests from host A into hierarchy B and their completions back to A. In the
+rules below, X is either side and Y is the other one.
+
+This document specifies what you see at the ports and in the registers. It is
+complete enough to verify the block without reading its RTL.
+
+Ports
+-----
+
+Every port is synchronous to ``clk``. Ports named ``_a`` belong to side A and
+exist again as ``_b`` for side B.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 12 50
+
+   * - Port
+     - Dir
+     - Width
+     - Meaning
+   * - ``clk``
+     - in
+     - 1
+     - Clock, 400 MHz
+   * - ``rst_n``
+     - in
+     - 1
+     - Synchronous reset, active low
+   * - ``s_rx_a_data``
+     - in
+     - 1024
+     - Receive stream data
+   * - ``s_rx_a_valid``, ``s_rx_a_ready``
+     - in, out
+     - 1, 1
+     - Receive stream handshake
+   * - ``s_rx_a_sop``, ``s_rx_a_eop``
+     - in
+     - 2, 2
+     - Start and end of a TLP, one bit per 512-bit half
+   * - ``s_rx_a_last_dw``
+     - in
+     - 8
+     - Index (0 to 15) of the last DW of a TLP that ends in half h, in bits [4h+3:4h]
+   * - ``s_rx_a_nullify``
+     - in
+     - 2
+     - Nullify, per half, meaningful with ``eop``
+   * - ``m_tx_a_*``
+     - out
+     - as above
+     - Transmit stream, same format (``m_tx_a_ready`` is an input)
+   * - ``s_fc_a_ph``, ``_nph``, ``_cplh``
+     - in
+     - 8 each
+     - Transmit header credit limits (CREDIT_LIMIT) from the data link layer
+   * - ``s_fc_a_pd``, ``_npd``, ``_cpld``
+     - in
+     - 12 each
+     - Transmit data credit limits
+   * - ``s_fc_a_inf``
+     - in
+     - 6
+     - Infinite flags in the order PH, PD, NPH, NPD, CPLH, CPLD (bit 0 is PH)
+   * - ``m_rxfc_a_ph_ret``, ``_nph_ret``
+     - out
+     - 2 each
+     - Receive header credits returned in this cycle
+   * - ``m_rxfc_a_pd_ret``, ``_npd_ret``
+     - out
+     - 7 each
+     - Receive data credits returned in this cycle
+   * - ``m_rxfc_a_init_ph``, ``_init_nph``, ``_init_cplh``
+     - out
+     - 8 each
+     - Initial header credit advertisement
+   * - ``m_rxfc_a_init_pd``, ``_init_npd``, ``_init_cpld``
+     - out
+     - 12 each
+     - Initial data credit advertisement
+   * - ``m_rxfc_a_init_valid``
+     - out
+     - 1
+     - The data link layer may complete flow-control initialization
+   * - ``link_up_a``
+     - in
+     - 1
+     - DL_Up level of side A
+   * - ``hot_reset_a``
+     - in
+     - 1
+     - Hot reset received on side A, one-cycle pulse
+   * - ``s_apb_a_paddr``
+     - in
+     - 16
+     - APB4 address of management port A
+   * - ``s_apb_a_psel``, ``_penable``, ``_pwrite``
+     - in
+     - 1 each
+     - APB4 control
+   * - ``s_apb_a_pwdata``, ``_pstrb``, ``_pprot``
+     - in
+     - 32, 4, 3
+     - APB4 write data, strobes and protection (ignored)
+   * - ``s_apb_a_pready``, ``_prdata``, ``_pslverr``
+     - out
+     - 1, 32, 1
+     - APB4 response
+
+MSI-X writes and messages leave on the transmit stream as ordinary TLPs.
+Nothing else is on the boundary.
+
+TLP streams
+-----------
+
+A beat is 1024 bits, split into half 0 (``data[511:0]``) and half 1
+(``data[1023:512]``). DW k of a beat is ``data[32k+31:32k]``. Inside a DW the
+first byte on the wire is in bits [31:24], so header fields sit at the bit
+positions of the PCIe figures (Fmt is DW0[31:29], Length is DW0[9:0]). Payload
+bytes follow the same rule: payload byte 4i is in bits [31:24] of payload DW i.
+
+A TLP starts only at DW0 of a half, so each half holds at most one start and at
+most one end. A TLP may end in half 0 and another start in half 1 of the same
+beat. When TD is set, the digest is the last DW of the TLP. ``last_dw`` of a
+half gives the index of the TLP's last DW within that half and is valid with
+``eop`` of that half. ``nullify`` is valid with ``eop`` and marks a TLP that the
+sender wants discarded.
+
+On the receive stream, ``valid`` may drop between beats of a TLP. The bridge
+holds ``s_rx_x_ready`` low while ``rst_n`` is low. Otherwise it drops
+``ready`` only when its request queue is nearly full, which cannot happen while
+the link partner obeys the advertised credits. Completions are never held back
+by requests.
+
+On the transmit stream, ``valid`` may drop inside a TLP only while the payload
+of a cut-through posted write has not arrived yet. The bridge sets
+``nullify`` with ``eop`` on a TLP whose payload failed after its header left
+(see `Errors`_). A receiver, and therefore a testbench, returns no credit for
+a nullified TLP.
+
+Flow control
+------------
+
+Transmit credits
+~~~~~~~~~~~~~~~~
+
+``s_fc_x_*`` carry the CREDIT_LIMIT values that side X's data link layer
+received from its link partner, cumulative modulo 2^8 for headers and 2^12 for
+data, as in PCIe flow-control accounting. They are valid while ``link_up_x`` is
+high. The bridge keeps CREDITS_CONSUMED per type, restarted at 0 when the link
+comes up, and sends a TLP only when
+
+   (limit - (consumed + need)) mod 2^N <= 2^(N-1)
+
+holds for its header type and, if it has data, its data type, or the type's
+infinite flag is set. A TLP needs one header credit and ceil(Length / 4) data
+credits. Posted writes and messages use PH and PD, read requests NPH and NPD,
+completions CPLH and CPLD.
+
+When the bridge nullifies a TLP, or discards one after its credits were
+charged, it takes the charge back, because the receiver returns no credit for
+it. A nullified egress write therefore never leaks transmit credits.
+
+Receive credits
+~~~~~~~~~~~~~~~
+
+The bridge advertises its receive buffers while ``link_up_x`` is low on
+``m_rxfc_x_init_*`` and holds the values stable. The data link layer samples
+them during flow-control initialization and must not complete initialization
+while ``m_rxfc_x_init_valid`` is low. Once the link is up, the bridge returns
+credits on ``m_rxfc_x_*_ret``, as counts per cycle.
+
+.. list-table:: Receive credit advertisement
+   :header-rows: 1
+
+   * - Type
+     - Capacity
+     - Reserve
+     - Advertised
+     - Returned when
+   * - PH
+     - 64 headers
+     - 1
+     - at most 63, at least 1
+     - the write's last unit is read by the transmitter or its record is discarded
+   * - PD
+     - 1024 units of 16 bytes
+     - 32
+     - at most 992, at least 32
+     - as PH
+   * - NPH
+     - 32
+     - none
+     - 32
+     - the request's completion leaves, or a forwarded read leaves the read queue
+   * - NPD
+     - 64
+     - none
+     - 64
+     - as NPH
+   * - CPLH, CPLD
+     - unbounded
+     - none
+     - 0 (infinite)
+     - never
+
+The posted buffer keeps, per type, the credits the link partner holds (owed)
+and the free space (free). At initialization it advertises
+clamp(free - reserve, minimum, maximum) and sets owed to that value. In each
+cycle it returns min(port maximum, max(0, min(free - reserve, maximum) -
+owed)). A posted TLP consumes its credits when its header arrives. A posted TLP
+that arrives nullified gives its consumption back to owed, because the link
+partner never counted it, and its space is freed in order without a return.
+
+In normal operation the partner can never hold more than free space less the
+reserve, so the reserve of 1 PH and 32 PD is always free when a link goes down
+and the next advertisement is at least the PCIe minimum and never zero, which
+PCIe would read as infinite. Writes that were fully received before the
+link-down keep flowing to the peer, and their credits are held back until the
+reserve is whole again. If the link goes down a second time before that, the
+free space can be below the minimum. ``m_rxfc_x_init_valid`` then stays low
+until enough of the old writes have drained, so the link waits in
+flow-control initialization rather than being given credits that the buffer
+cannot hold.
+
+NPH and NPD are advertised at 32 and 64. ``m_rxfc_x_init_valid`` also waits
+until every non-posted request of the previous link has been discarded.
+
+Link events, containment and resets
+-----------------------------------
+
+Side states
+~~~~~~~~~~~
+
+Side X is *down* while ``link_up_x`` is low and in the cycle after a
+``hot_reset_x`` pulse. A hot reset is handled exactly like a link-down of that
+length. Side X is *usable* while its link is up, its function's Bus Master
+Enable is set and its bus number has been captured from a configuration write.
+
+While peer Y is not usable, posted writes toward it are dropped and counted
+(counter ``PEER_DROP`` of side X), reads toward it are answered on side X in
+the direction's completion mode, queued writes toward it are discarded and
+counted, and queued reads toward it are cancelled. A peer that reboots and
+brings its link up therefore receives nothing until its host has enumerated
+the function and set Bus Master Enable.
+
+Containment sequence
+~~~~~~~~~~~~~~~~~~~~
+
+When side B goes down, the bridge runs this sequence. The same applies with A
+and B exchanged.
+
+#. The receive side B discards a partial TLP. A TLP already cut through toward
+   A is nullified there.
+#. Every pending read of direction A2B is failed and its tag freed at once,
+   because no completion can follow a link reset. The requests are answered on
+   side A in the selected mode.
+#. The transmit side B discards its queues. Discarded posted writes are
+   counted, and their buffer space and side A credits return.
+#. Every entry of direction B2A becomes an orphan. Queued completions toward B
+   and pending reads from B are discarded. An entry that was already complete
+   is freed once its queued output is discarded.
+#. Posted writes from B that were fully received keep flowing to A. Side B's
+   next advertisement follows the reserve rule.
+#. Function B's configuration and BAR0 state, doorbells and MSI-X state return
+   to reset values. Sticky AER bits and the APB registers keep their values.
+#. When B's link comes up, B serves configuration requests again. When B's
+   host sets Bus Master Enable, B becomes usable and the peer-link event is
+   raised to A.
+
+After a peer link-down with 256 reads outstanding, every read is completed on
+the survivor within 2,048 cycles. Traffic flows again within 256 cycles of the
+peer's link up once Bus Master Enable is set.
+
+Resets
+~~~~~~
+
+``rst_n`` resets the whole bridge. While it is low, ``s_rx_x_ready`` and
+``s_apb_x_pready`` are low and the transmit streams are idle. In the first
+cycle after ``rst_n`` rises, both receive streams may accept a beat and an APB
+access may start. An APB access that starts in that cycle sees the reset
+values.
+
+A down side resets only its own function and the state behind its own ports:
+the configuration space except sticky AER bits, BAR0 registers, window
+control and translation, bus and device numbers, and the queues toward that
+side. It does not reset the APB registers, the counters, the error logs, the
+lookup table, the allow lists or the other side. The lookup table and allow
+lists are configuration that the management core sets up, so they survive a
+host reboot. Note that the window enables in ``WIN_CTRL`` do not survive, so
+the peer's host must enable its windows again.
+
+A configuration request that arrives in the first cycle after a side comes up
+sees reset values.
+
+TLP handling
+------------
+
+The bridge checks each received TLP and then forwards it, serves it locally,
+answers it with Unsupported Request (UR) or Completer Abort (CA), or drops it.
+A TLP has no side effect before its end has arrived without nullify. The only
+exception is a posted write that cuts through, whose last egress beat waits for
+the ingress end.
+
+Malformed TLPs
+~~~~~~~~~~~~~~
+
+A malformed TLP is dropped and logged (``RX_MALFORMED``), with no other side
+effect. These checks are made:
+
+- Fmt and Type form a defined TLP. TLP prefixes are not supported and are
+  malformed.
+- The received size matches the header, Length and digest.
+- The payload is no longer than the function's programmed Max Payload Size.
+- A memory request does not cross a 4 KiB boundary.
+- Byte enables: Length 1 has Last BE 0000. Length above 1 has non-zero First
+  and Last BE. Non-contiguous byte enables occur only with Length 1 or a
+  QW-aligned Length 2.
+- A configuration request has Length 1, Last BE 0000, TC 0 and Attr 0.
+- A non-posted request ends in the beat of its header. One that does not is
+  malformed, as is a TLP whose size fits in its header beat but which does
+  not end there.
+
+The Max Payload Size check uses the programmed value capped at 512 bytes. A
+malformed TLP is logged with its header as received, with DW3 zero for a
+3-DW header. A TLP that ends nullified is counted in ``RX_NULLIFIED`` only,
+even if it is also malformed.
+
+Requests
+~~~~~~~~
+
+.. list-table:: Request outcomes
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Request
+     - Outcome
+   * - Memory write hitting an enabled window, requester allowed, peer usable
+     - Forwarded to the peer
+   * - Memory write hitting an enabled window, requester allowed, peer not usable
+     - Dropped, ``PEER_DROP``
+   * - Memory read hitting an enabled window, requester allowed
+     - Forwarded to the peer. In this release: completed with CA (known issue)
+   * - Memory request hitting a window, requester not allowed
+     - CA. A write is dropped and logged
+   * - Memory request missing every BAR, hitting a disabled window or an
+       invalid lookup-table entry, Memory Space Enable clear, or function in
+       D3hot
+     - UR. A write is dropped and logged
+   * - Memory read or write to BAR0, one DW or an aligned QW
+     - Served locally
+   * - Memory read to BAR0 of another size
+     - CA
+   * - Memory write to BAR0 of another size
+     - Dropped, ``BAR0_DROP``
+   * - Poisoned memory write to a window
+     - Forwarded with EP set, ``RX_POISONED``
+   * - Poisoned memory write to BAR0
+     - Dropped, ``RX_POISONED``
+   * - Configuration read or write, type 0, function 0
+     - Served locally
+   * - Configuration request to another function number
+     - UR
+   * - Poisoned configuration write
+     - Not performed, UR
+   * - Configuration type 1, IO, locked read, AtomicOps, memory request with
+       AT not 00
+     - UR. Posted ones are dropped and logged
+   * - Completion
+     - Matched in the tracker of its direction (see `Completion tracking`_)
+
+A UR or CA for a non-posted request is a completion with that status, with
+Byte Count and Lower Address set as the PCIe rules require for the request.
+For a posted request it is a drop with a log entry and counter.
+
+Messages
+~~~~~~~~
+
+Messages are never forwarded to the peer.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Message
+     - Outcome
+   * - PME_Turn_Off
+     - Answered with PME_TO_Ack (Msg, routed to the root complex, code 1Bh)
+   * - Set_Slot_Power_Limit
+     - Value and scale captured into Device Capabilities
+   * - Vendor_Defined Type 1
+     - Dropped silently (counted in ``MSG_DROPPED``, no error)
+   * - Vendor_Defined Type 0 and every other message
+     - Unsupported Request, dropped and logged
+
+Translation and splitting
+-------------------------
+
+Windows
+~~~~~~~
+
+Each function has three windows. BAR2/3 and BAR4/5 are direct windows. BAR1
+is the lookup-table window.
+
+A direct window translates by replacing the address bits above the window
+size with the bits of the window's translation base: for a window of 2^n
+bytes, the egress address is ``{XLAT[63:n], address[n-1:0]}``. The
+translation base is written as two DWs in BAR0 and takes effect as a whole
+when its upper DW is written, so a TLP always uses either the old or the new
+value.
+
+The lookup-table window of 2^s bytes is cut into 256 equal segments of
+2^(s-8) bytes, at least 4 KiB, so that no TLP crosses a segment. Segment k is
+translated by lookup-table entry k: the egress address is the entry's address
+bits above the segment size with the request's offset below it. An entry whose
+valid bit is clear is a window miss. An entry takes effect as a whole when its
+upper DW is written.
+
+Each window has an allow list of 32 entries. A request that hits an enabled
+window is forwarded only when its requester ID equals the ID of a valid entry
+of that window's list.
+
+Egress header
+~~~~~~~~~~~~~
+
+A forwarded write leaves as a memory write of the egress side's function:
+
+- address translated, in 3-DW format when it is below 4 GiB and in 4-DW format
+  otherwise;
+- requester ID {bus, device, 0} of the egress function, tag 0;
+- TC and EP kept; Relaxed Ordering, No Snoop and ID-based Ordering kept unless
+  the egress function's Enable Relaxed Ordering, Enable No Snoop or IDO
+  Request Enable is clear, in which case that attribute is cleared;
+- TD, TH, LN and AT cleared. The digest is not regenerated.
+
+Writes
+~~~~~~
+
+A forwarded write is cut at the egress function's Max Payload Size so that no
+piece crosses an MPS-aligned address boundary. The first piece keeps the
+original First BE, the last piece the original Last BE, and every other DW is
+enabled. A one-DW piece carries its byte enables in First BE and has Last BE
+0000.
+
+A write that leaves as one TLP cuts through: its header can leave before its
+ingress end has arrived, and its last egress beat waits for that end. A write
+that is cut into several TLPs waits for its ingress end before its first piece
+leaves, so no piece of a bad write ever leaves as good.
+
+Reads
+~~~~~
+
+A forwarded read is cut in 256-byte steps and at the egress Max Read Request
+Size, counted from its start address rounded down to 128 bytes. Every
+sub-request therefore starts on a 128-byte boundary except the first, and
+fits a 256-byte completion slot. Each sub-request takes one tag. The first
+sub-request carries the original First BE and the last one the original Last
+BE. Egress tags are 8-bit.
+
+Completions are returned to the requester in address order, cut at
+min(requester's MPS, 256 bytes) on naturally aligned addresses, so every piece
+except the last ends on a 128-byte boundary and so meets either Read
+Completion Boundary. Byte Count and Lower Address follow the PCIe rules for
+the original request, including partial byte enables and zero-length reads (a
+read of Length 1 with both byte enables 0000 is answered with one DW, Byte
+Count 1). Completions are store-and-forward and are never nullified.
+
+Ordering
+--------
+
+Fences
+~~~~~~
+
+Each side counts the posted TLPs it receives. Every request and completion is
+stamped with a fence, a 16-bit value of that count, when it arrives. The
+egress side counts the posted writes of that ingress side that it has retired,
+in ingress order. A posted write that is dropped is retired in its place, so
+drops never stall the count. An entry with a fence may leave only when the
+retired count has reached its fence.
+
+.. list-table:: Fences
+   :header-rows: 1
+
+   * - Entry
+     - Fence
+   * - Posted write
+     - none, posted writes leave in ingress order
+   * - Forwarded read
+     - posted count when it arrived
+   * - Completion, Relaxed Ordering clear
+     - fence of the completion that finished the sub-request
+   * - Completion, Relaxed Ordering set
+     - none
+   * - Request or completion with ID-based Ordering set
+     - count after the last posted write from the same ID (requester ID for
+       requests, completer ID for completions), kept in 16 hashed buckets.
+       A collision only makes the fence stricter
+   * - Completion of a local access
+     - the other side's received posted count when the access commits, so a
+       scratchpad read cannot overtake the peer's earlier writes to this host
+   * - MSI-X write from a doorbell
+     - enters the posted queue only after every posted write that arrived
+       before the doorbell write
+
+Every stored fence carries a reached flag. The flag is set by a sweep, one
+entry per cycle, long before the count can advance half its range past the
+fence. A fence that is old, for example in an ID-based Ordering bucket of a
+requester that stopped writing long ago, therefore never looks like a future
+one after the count wraps.
+
+Posted writes pass reads and completions. Completions may pass reads. Among
+eligible queue heads whose credits are available, the transmit side selects in
+round robin, so heavy write traffic cannot starve reads or completions.
+
+Requests that meet
+~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Case
+     - Outcome
+   * - Two hosts write one scratchpad or doorbell register
+     - Both writes are performed, one after the other, in the order the
+       register arbiter serves them. Which host goes first is free.
+       Doorbell bits are set by either write and never lost
+   * - A window, translation base, allow-list or lookup-table entry is
+       rewritten while TLPs hit it
+     - Each TLP uses the old or the new value, never a mix. A TLP that
+       arrives on the same side after the write's completion or after the
+       posted write itself uses the new value. A TLP from the other side, or
+       from APB, is ordered only by the arbiter
+   * - APB and BAR0 access one register in the same cycle
+     - Served one per cycle in round robin among APB A, APB B, xlat A and
+       xlat B. The later one wins. The order is free
+   * - Both APB ports access one register in the same cycle
+     - As above
+   * - A completion and a timeout reach one tag in the same cycle
+     - The completion is applied first, and the timeout sees the new state.
+       A completion that finishes the read wins. Otherwise the timeout fails
+       the read and the rest of its data is dropped
+
+Errors
+------
+
+Poison and nullify
+~~~~~~~~~~~~~~~~~~
+
+The posted buffer and the completion buffer are protected by SECDED
+(72,64). A corrected error is counted (``ECC_COR``). An uncorrectable error in
+a posted write's payload poisons the write (EP set) when it is found before
+the header leaves, and nullifies it otherwise. The same holds for a posted
+write whose ingress end arrives nullified or malformed after its header left.
+
+Every stored header carries one parity bit per DW. A header parity error
+found before the header leaves discards the TLP and counts ``HDR_PARITY``. It
+is never turned into poison, because the wrong bit may be in the address and
+the write must not reach any memory. The buffer space and credits of a
+discarded write return as for a dropped one.
+
+A completion is never nullified. The completion emitter reads and checks
+every line of a piece before the header leaves, and a poisoned completion from
+the completer or an uncorrectable error makes the emitted piece poisoned.
+
+AER
+~~~
+
+Each function has the AER extended capability. Its status bits are set by
+the errors of its own side and follow the PCIe masks and severities. Status
+bits are sticky: a link-down or hot reset keeps them, ``rst_n`` clears them.
+The header log holds the header of the first unmasked error.
+
+.. list-table:: Error sources
+   :header-rows: 1
+
+   * - Event
+     - AER status bit
+   * - Malformed TLP
+     - Malformed TLP
+   * - Unsupported request
+     - Unsupported Request Error
+   * - Allow-list miss, BAR0 access of a wrong size
+     - Completer Abort
+   * - Poisoned TLP received
+     - Poisoned TLP Received
+   * - Credit overrun by the link partner
+     - Receiver Overflow
+   * - Unexpected completion
+     - Unexpected Completion
+   * - Completion timeout
+     - Completion Timeout
+   * - Uncorrectable buffer error, header parity error
+     - Uncorrectable Internal Error
+   * - Corrected buffer error
+     - Corrected Internal Error
+
+ERR_COR, ERR_NONFATAL and ERR_FATAL messages are sent when the function's
+error reporting enables allow it.
+
+Counters
+~~~~~~~~
+
+Each side has 16 counters, one per event, readable and clearable over APB.
+An event is counted on the side where the TLP entered.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Index
+     - Name
+     - Counts
+   * - 0
+     - ``RX_MALFORMED``
+     - malformed TLPs dropped
+   * - 1
+     - ``RX_NULLIFIED``
+     - TLPs received with nullify
+   * - 2
+     - ``RX_OVERFLOW``
+     - posted TLPs dropped because the partner exceeded its credits
+   * - 3
+     - ``HDR_PARITY``
+     - TLPs discarded for a header parity error
+   * - 4
+     - ``UR``
+     - requests answered or dropped as Unsupported Request
+   * - 5
+     - ``CA``
+     - requests answered or dropped as Completer Abort
+   * - 6
+     - ``PEER_DROP``
+     - posted writes dropped or discarded because the peer is not usable
+   * - 7
+     - ``BAR0_DROP``
+     - BAR0 writes of a wrong size dropped
+   * - 8
+     - ``ECC_COR``
+     - corrected buffer errors
+   * - 9
+     - ``ECC_UNCOR``
+     - uncorrectable buffer errors
+   * - 10
+     - ``TX_NULLIFIED``
+     - TLPs nullified on the egress side
+   * - 11
+     - ``CPL_UNEXP``
+     - unexpected completions
+   * - 12
+     - ``CPL_TIMEOUT``
+     - reads failed by timeout
+   * - 13
+     - ``MSG_DROPPED``
+     - Vendor_Defined Type 1 messages dropped
+   * - 14
+     - ``RX_POISONED``
+     - poisoned TLPs received
+   * - 15
+     - (reserved)
+     - reads 0
+
+Counters are 32 bits and saturate. A write of any value clears a counter. An
+increment in the same cycle as the clear is kept.
+
+Completion tracking
+-------------------
+
+Each direction has 256 tags. A forwarded read reserves one tag per
+sub-request, all at once, before its first sub-request is issued, and each
+tag owns a 256-byte completion slot. You see the tracker at the ports through
+these rules:
+
+- A read is stamped with its arrival time when it enters the read queue, and
+  its tags carry that stamp. A read is completed between its programmed
+  completion timeout and that timeout plus 2 us, whether it waited for tags or
+  not. A read whose timeout expires while it still waits for tags is answered
+  without tags, as for an unusable peer.
+- In completer-abort mode, a failed sub-request ends the read with one Cpl of
+  status CA carrying the remaining byte count. The remaining sub-requests
+  become orphans. In all-ones mode, a failed sub-request returns all-ones data
+  with successful status and the read continues. The mode is chosen per
+  direction in ``CPL_MODE``.
+- A completion with status UR or CA from the egress side is passed on in the
+  same way as a failure.
+- A tag that fails before its sub-request left is cancelled. The sub-request
+  is dropped when it reaches the head of its queue and the tag is freed only
+  then, so two requests with one tag are never on the link.
+- A tag whose sub-request left and which has neither all its bytes nor an
+  error-status completion is quarantined for the ``QUARANTINE`` period before
+  it is freed, whatever failed it. Only the link-down flush frees such tags at
+  once.
+- A completion for an orphan is checked and counted normally, its data is
+  dropped without an error, and the tag is freed at its last byte.
+- A completion that finds its tag idle, reserved, failed or quarantined is an
+  Unexpected Completion. It is dropped and logged.
+
+Configuration space
+-------------------
+
+Both functions have the same layout. Offsets not listed read 0 and ignore
+writes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 25 60
+
+   * - Offset
+     - Structure
+     - Contents
+   * - 00h
+     - Type 0 header
+     - Vendor and Device ID, Revision, Class Code, Subsystem IDs from APB.
+       Command: Memory Space Enable, Bus Master Enable, Parity Error
+       Response, SERR# Enable and Interrupt Disable are writable. Status:
+       Capabilities List set, error bits RW1C. Cache Line Size and Interrupt
+       Line read-write, Interrupt Pin 0, Capabilities Pointer 40h
+   * - 10h
+     - BAR0
+     - 32-bit memory, non-prefetchable, 16 KiB, bridge registers
+   * - 14h
+     - BAR1
+     - 32-bit memory, prefetchable, lookup-table window of 2^n bytes, n from
+       ``BAR1_SIZE`` (0 disables it, else 20 to 31)
+   * - 18h, 1Ch
+     - BAR2/3
+     - 64-bit memory, prefetchable, direct window, size from ``BAR2_SIZE``
+       (0 disables it, else 12 to 63)
+   * - 20h, 24h
+     - BAR4/5
+     - as BAR2/3, size from ``BAR4_SIZE``
+   * - 40h
+     - Power Management
+     - Version 3, no D1, D2 or PME. PowerState read-write for D0 and D3hot,
+       other values ignored. No_Soft_Reset set. In D3hot, memory requests get
+       UR and the function issues no requests
+   * - 50h
+     - MSI-X
+     - Table Size 31 (32 vectors), Function Mask, MSI-X Enable. Table at BAR0
+       2000h, PBA at BAR0 3000h
+   * - 60h
+     - PCI Express
+     - Version 2, endpoint. Device Capabilities: MPS supported 512 bytes,
+       Extended Tag, Role-Based Error Reporting, captured slot power limit.
+       Device Control: error reporting enables, Enable Relaxed Ordering, MPS,
+       Extended Tag, Enable No Snoop, MRRS. Link Capabilities: 32 GT/s, x8.
+       Link Status: current speed and width from ``LINK_STATUS``. Device
+       Capabilities 2: 10-bit Tag Completer and Requester, ID-based Ordering.
+       Device Control 2: IDO Request and Completion Enable, 10-bit Tag
+       Requester Enable. Link Capabilities 2: 2.5 to 32 GT/s
+   * - 100h
+     - AER
+     - Version 2, all standard registers, header log
+
+BAR sizing works as PCIe requires: after you write all ones to a BAR, it
+reads back its size mask with the type bits. An MPS above 512 bytes is kept
+as written and treated as 512.
+
+Bus and device numbers are captured from every configuration write to the
+function.
+
+Reset values follow PCIe defaults where PCIe gives one. Device Control comes
+up with Enable Relaxed Ordering, Enable No Snoop and Extended Tag set and MRRS
+512 bytes. The AER Uncorrectable Internal Error and Corrected Internal Error
+masks come up set, and the severity bits of Data Link Protocol, Surprise Down,
+Flow Control Protocol, Receiver Overflow, Malformed TLP and Uncorrectable
+Internal Error come up set. The AER masks and severities are sticky like the
+status bits. An out-of-range BAR size in APB is clamped to the nearest
+supported size. In Link Control only RCB, Common Clock Configuration and
+Extended Synch are writable.
+
+A completion of a local access copies TC, Relaxed Ordering and No Snoop from
+the request, and copies ID-based Ordering when the function's IDO Completion
+Enable is set.
+
+BAR0 registers
+--------------
+
+BAR0 accesses must be one DW or an aligned QW. A read of another size gets
+CA and a write of another size is dropped and counted. Offsets not listed
+read 0 and ignore writes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 22 60
+
+   * - Offset
+     - Name
+     - Contents
+   * - 0000h
+     - ``BRIDGE_STATUS``
+     - Read only. Bit 0 side (0 A, 1 B), bit 1 peer usable, bit 2 peer link up
+   * - 0004h
+     - ``WIN_CTRL``
+     - Bit 0 enables the lookup-table window, bit 1 BAR2/3, bit 2 BAR4/5
+   * - 0010h, 0014h
+     - ``XLAT2_LO``, ``XLAT2_HI``
+     - BAR2/3 translation base, takes effect on the HI write
+   * - 0018h, 001Ch
+     - ``XLAT4_LO``, ``XLAT4_HI``
+     - BAR4/5 translation base, takes effect on the HI write
+   * - 0100h-017Fh
+     - ``ALLOW1[0..31]``
+     - Lookup-table window allow list. Bit 31 valid, bits [15:0] requester ID
+   * - 0180h-01FFh
+     - ``ALLOW2[0..31]``
+     - BAR2/3 allow list
+   * - 0200h-027Fh
+     - ``ALLOW4[0..31]``
+     - BAR4/5 allow list
+   * - 0400h
+     - ``DB_STATUS``
+     - Own doorbell bits, write 1 to clear
+   * - 0404h
+     - ``DB_MASK``
+     - Doorbell mask
+   * - 0408h
+     - ``DB_PEER_SET``
+     - Write only, sets bits in the peer's ``DB_STATUS``, reads 0
+   * - 0500h-053Fh
+     - ``SPAD[0..15]``
+     - This side's scratchpads
+   * - 0540h-057Fh
+     - ``PEER_SPAD[0..15]``
+     - The peer side's scratchpads
+   * - 0600h-0687h
+     - ``VECTOR_MAP[0..33]``
+     - Bits [4:0] select the MSI-X vector of doorbell bits 0 to 31 (entries 0
+       to 31), the peer-link event (32) and the error summary (33)
+   * - 0800h-0FFFh
+     - ``LUT[0..255]``
+     - Lookup-table entries of 8 bytes. LO bit 0 valid, LO[31:12] and HI the
+       target address bits. Takes effect on the HI write
+   * - 2000h-21FFh
+     - MSI-X table
+     - 32 entries
+   * - 3000h-3007h
+     - MSI-X PBA
+     - 32 pending bits
+
+APB registers
+-------------
+
+Each management core has its own APB4 port. Both ports see the same
+registers. Registers are 32 bits wide, ``pstrb`` selects the bytes written,
+and ``pprot`` is ignored. An access to an unmapped address completes with
+``pslverr`` and reads 0. ``side`` is 0 for A and 1 for B.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 20 55
+
+   * - Address
+     - Name
+     - Contents
+   * - 0000h
+     - ``BRIDGE_ID``
+     - Read only, 4D4B4201h
+   * - 0010h + 40h * side
+     - ``VID_DID``
+     - [15:0] Vendor ID, [31:16] Device ID
+   * - 0014h + 40h * side
+     - ``SUBSYS``
+     - [15:0] Subsystem Vendor ID, [31:16] Subsystem ID
+   * - 0018h + 40h * side
+     - ``CLASS_REV``
+     - [7:0] Revision ID, [31:8] Class Code
+   * - 001Ch + 40h * side
+     - ``BAR1_SIZE``
+     - log2 of the BAR1 size, 0 or 20 to 31
+   * - 0020h + 40h * side
+     - ``BAR2_SIZE``
+     - log2 of the BAR2/3 size, 0 or 12 to 63
+   * - 0024h + 40h * side
+     - ``BAR4_SIZE``
+     - log2 of the BAR4/5 size, 0 or 12 to 63
+   * - 0028h + 40h * side
+     - ``LINK_STATUS``
+     - [3:0] current link speed, [9:4] negotiated width
+   * - 0100h
+     - ``CPL_TIMEOUT``
+     - Completion timeout in microseconds, 10 to 64000, other values are
+       clamped. Default 50000
+   * - 0104h
+     - ``QUARANTINE``
+     - Quarantine period in microseconds. Default 100000
+   * - 0108h
+     - ``CPL_MODE``
+     - Bit 0 all-ones mode for A2B, bit 1 for B2A. 0 selects completer abort
+   * - 0200h + 100h * side
+     - ``ERR_FIRST``
+     - Bit 31 valid, [3:0] event of the first logged error. Writing bit 31 as
+       1 clears the first and last logs
+   * - 0204h-0210h + 100h * side
+     - ``ERR_FIRST_HDR0..3``
+     - Header of the first logged error
+   * - 0214h + 100h * side
+     - ``ERR_LAST``
+     - Bit 31 valid, [3:0] event of the last logged error
+   * - 0218h-0224h + 100h * side
+     - ``ERR_LAST_HDR0..3``
+     - Header of the last logged error
+   * - 0280h + 100h * side + 4 * index
+     - ``COUNTER[0..15]``
+     - Event counters
+   * - 4000h-7FFFh
+     - function A BAR0
+     - The BAR0 registers of function A
+   * - 8000h-BFFFh
+     - function B BAR0
+     - The BAR0 registers of function B
+
+Identifiers and BAR sizes must be set before the hosts enumerate the
+functions. Every other APB register may be written at any time. The APB
+registers are reset only by ``rst_n``.
+
+Performance
+-----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 20 35
+
+   * - Target
+     - Figure
+     - How it is measured
+   * - 256-byte posted writes in each direction at once, credits granted
+       freely
+     - 32 GB/s or more each
+     - payload bytes delivered per second at 400 MHz over a window of at
+       least 200 writes per direction, in ``make test``
+   * - 64-byte posted write, empty queues
+     - 16 cycles or fewer
+     - from the first ingress beat to the first egress beat, in ``make test``
+   * - Peer link-down with 256 reads outstanding
+     - all completed on the survivor within 2,048 cycles
+     - from the cycle ``link_up`` falls to the last completion
+   * - Peer link up
+     - traffic flows within 256 cycles
+     - from Bus Master Enable set to the first forwarded TLP
+   * - Timed-out read
+     - completed between the timeout and the timeout plus 2 us
+     - from the read's arrival to its completion's first beat

@@ -1,0 +1,961 @@
+// Markab-NTB posted buffer testbench
+
+`timescale 1ns / 1ps
+`include "mkb_defs.vh"
+
+module tb_mkb_pbuf;
+
+  localparam SLOTS = 64;
+  localparam UNITS = 1024;
+  localparam RING_DW = 4096;
+  localparam PH_RES = 1;
+  localparam PD_RES = 32;
+  localparam PH_MIN = 1;
+  localparam PD_MIN = 32;
+  localparam PH_MAX = 63;
+  localparam PD_MAX = 992;
+  localparam END_DELAY = 3;
+  localparam WATCHDOG = 400000;
+  localparam NEVER = 32'h3fff_ffff;
+
+  // Clock and reset
+  logic clk = 1'b0;
+  logic rst_n;
+  always #5 clk = ~clk;
+
+  // DUT ports
+  logic                         down;
+  logic                         s_pw_valid;
+  logic [    `MKB_PB_DWP_W-1:0] s_pw_ptr;
+  logic [                  5:0] s_pw_count;
+  logic [      `MKB_DATA_W-1:0] s_pw_data;
+  logic [                  1:0] s_pa_valid;
+  logic [ 2*`MKB_PB_SLOT_W-1:0] s_pa_slot;
+  logic [ 2*`MKB_PB_UNIT_W-1:0] s_pa_unit;
+  logic [2*`MKB_PB_UNITS_W-1:0] s_pa_units;
+  logic [                  1:0] s_pe_valid;
+  logic [ 2*`MKB_PB_SLOT_W-1:0] s_pe_slot;
+  logic [     2*`MKB_END_W-1:0] s_pe_status;
+  logic [     `MKB_PB_SLOT_W:0] free_slots;
+  logic [     `MKB_PB_UNIT_W:0] free_units;
+  logic                         s_pd_valid;
+  logic [   `MKB_PB_SLOT_W-1:0] s_pd_slot;
+  logic [        `MKB_PD_W-1:0] s_pd_desc;
+  logic                         m_slot_valid;
+  logic [   `MKB_PB_SLOT_W-1:0] m_slot_idx;
+  logic [        `MKB_PD_W-1:0] m_slot_desc;
+  logic [   `MKB_PB_UNIT_W-1:0] m_slot_unit;
+  logic [       `MKB_END_W-1:0] m_slot_end;
+  logic                         m_slot_pop;
+  logic                         s_disc_valid;
+  logic [   `MKB_PB_SLOT_W-1:0] s_disc_slot;
+  logic                         s_odisc_valid;
+  logic [   `MKB_PB_SLOT_W-1:0] s_odisc_slot;
+  logic                         s_rd_valid;
+  logic                         s_rd_ready;
+  logic [   `MKB_PB_LINE_W-1:0] s_rd_line;
+  logic [                  4:0] s_rd_last_dw;
+  logic [   `MKB_PB_SLOT_W-1:0] s_rd_slot;
+  logic                         s_rd_hold;
+  logic                         m_rd_valid;
+  logic [      `MKB_DATA_W-1:0] m_rd_data;
+  logic [                 15:0] m_rd_uncor;
+  logic                         m_rd_bad;
+  logic                         s_rel_valid;
+  logic [   `MKB_PB_SLOT_W-1:0] s_rel_slot;
+  logic [   `MKB_FC_HRET_W-1:0] m_fc_ph_ret;
+  logic [   `MKB_FC_DRET_W-1:0] m_fc_pd_ret;
+  logic [    `MKB_FC_HDR_W-1:0] m_fc_init_ph;
+  logic [   `MKB_FC_DATA_W-1:0] m_fc_init_pd;
+  logic                         m_fc_init_valid;
+  logic [       `MKB_EVT_N-1:0] m_evt;
+
+  mkb_pbuf dut (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .down           (down),
+      .s_pw_valid     (s_pw_valid),
+      .s_pw_ptr       (s_pw_ptr),
+      .s_pw_count     (s_pw_count),
+      .s_pw_data      (s_pw_data),
+      .s_pa_valid     (s_pa_valid),
+      .s_pa_slot      (s_pa_slot),
+      .s_pa_unit      (s_pa_unit),
+      .s_pa_units     (s_pa_units),
+      .s_pe_valid     (s_pe_valid),
+      .s_pe_slot      (s_pe_slot),
+      .s_pe_status    (s_pe_status),
+      .free_slots     (free_slots),
+      .free_units     (free_units),
+      .s_pd_valid     (s_pd_valid),
+      .s_pd_slot      (s_pd_slot),
+      .s_pd_desc      (s_pd_desc),
+      .m_slot_valid   (m_slot_valid),
+      .m_slot_idx     (m_slot_idx),
+      .m_slot_desc    (m_slot_desc),
+      .m_slot_unit    (m_slot_unit),
+      .m_slot_end     (m_slot_end),
+      .m_slot_pop     (m_slot_pop),
+      .s_disc_valid   (s_disc_valid),
+      .s_disc_slot    (s_disc_slot),
+      .s_odisc_valid  (s_odisc_valid),
+      .s_odisc_slot   (s_odisc_slot),
+      .s_rd_valid     (s_rd_valid),
+      .s_rd_ready     (s_rd_ready),
+      .s_rd_line      (s_rd_line),
+      .s_rd_last_dw   (s_rd_last_dw),
+      .s_rd_slot      (s_rd_slot),
+      .s_rd_hold      (s_rd_hold),
+      .m_rd_valid     (m_rd_valid),
+      .m_rd_data      (m_rd_data),
+      .m_rd_uncor     (m_rd_uncor),
+      .m_rd_bad       (m_rd_bad),
+      .s_rel_valid    (s_rel_valid),
+      .s_rel_slot     (s_rel_slot),
+      .m_fc_ph_ret    (m_fc_ph_ret),
+      .m_fc_pd_ret    (m_fc_pd_ret),
+      .m_fc_init_ph   (m_fc_init_ph),
+      .m_fc_init_pd   (m_fc_init_pd),
+      .m_fc_init_valid(m_fc_init_valid),
+      .m_evt          (m_evt)
+  );
+
+  // Check counters
+  int pass_count = 0;
+  int fail_count = 0;
+  int cycle = 0;
+
+  task automatic check(input bit ok, input string what);
+    if (ok) begin
+      pass_count++;
+    end else begin
+      fail_count++;
+      if (fail_count <= 30) $display("FAIL cycle %0d: %s", cycle, what);
+    end
+  endtask
+
+  // Random source
+  int unsigned seed;
+
+  function automatic int rnd(input int lo, input int hi);
+    return lo + int'($urandom % (hi - lo + 1));
+  endfunction
+
+  function automatic bit chance(input int percent);
+    return ($urandom % 100) < percent;
+  endfunction
+
+  // Model of every slot
+  typedef struct {
+    bit live;
+    int start;  // absolute unit count at allocation
+    int unit_count;
+    int len;  // payload DWs
+    int target;  // DWs rx writes (short for a cut payload)
+    int written;
+    int status;
+    bit end_sent;
+    int end_cycle;
+    bit desc_sent;
+    logic [`MKB_PD_W-1:0] desc;
+    bit popped;
+    int pop_cycle;
+    int fate;  // 0 read, 1 split discard, 2 order discard
+    bit hold;
+    bit done_sent;
+  } slot_t;
+
+  slot_t slot_model[SLOTS];
+  logic [31:0] payload[SLOTS][128];
+
+  // Writer and allocation state
+  int alloc_seq = 0;
+  int unit_tail = 0;
+  int write_queue[$];
+  int write_slot = -1;
+  int write_pos = 0;  // absolute DW of the next write
+  int last_pw_line = -1;
+  int line_leave_cycle[128];
+
+  // Descriptor, end and done queues
+  int desc_queue[$];
+  int end_queue[$];
+  int end_due[$];
+  int disc_queue[$];
+  int disc_due[$];
+  int odisc_queue[$];
+  int odisc_due[$];
+  int rel_queue[$];
+  int rel_due[$];
+
+  // Consumer and reader state
+  int take_seq = 0;
+  int head_seq = 0;
+  int read_queue[$];
+  int read_slot = -1;
+  int read_line_index = 0;
+  int read_lines = 0;
+  int outstanding_reads[$];
+  int last_resp_slot[$];
+
+  // Expected read responses, two cycles after acceptance
+  typedef struct {
+    int slot;
+    int line;
+    int first_dw;
+    int last_dw;
+    bit hold;
+    int due;
+    int err;
+    int err_word;
+    bit garbage;
+  } rd_t;
+  rd_t rd_expect[$];
+  int rd_pending[SLOTS];
+
+  // Injected errors per line: 0 none, 1 single, 2 double
+  int line_err[128];
+  int line_err_word[128];
+  int line_err_cycle[128];
+
+  // Partner credits
+  int held_ph = 0;
+  int held_pd = 0;
+  int adv_ph_seen = 0;
+  int adv_pd_seen = 0;
+  int live_units = 0;
+  int live_slots = 0;
+  int null_units = 0;
+  int null_slots = 0;
+
+  // Traffic controls
+  bit traffic_on = 0;
+  bit consume_on = 1;
+  bit inject_on = 0;
+  int truncate_pct = 5;
+  int null_pct = 8;
+  int zero_pct = 5;
+
+  // Counts for the report
+  int n_tlps = 0;
+  int n_reads = 0;
+  int n_cor = 0;
+  int n_uncor = 0;
+  int n_inj_single = 0;
+  int n_inj_double = 0;
+  int n_freed = 0;
+  int space_stalls = 0;
+  int max_queue = 0;
+
+  // Drive idle values
+  task automatic drive_idle();
+    s_pw_valid = 1'b0;
+    s_pw_ptr = '0;
+    s_pw_count = '0;
+    s_pw_data = '0;
+    s_pa_valid = 2'b00;
+    s_pa_slot = '0;
+    s_pa_unit = '0;
+    s_pa_units = '0;
+    s_pe_valid = 2'b00;
+    s_pe_slot = '0;
+    s_pe_status = '0;
+    s_pd_valid = 1'b0;
+    s_pd_slot = '0;
+    s_pd_desc = '0;
+    m_slot_pop = 1'b0;
+    s_disc_valid = 1'b0;
+    s_disc_slot = '0;
+    s_odisc_valid = 1'b0;
+    s_odisc_slot = '0;
+    s_rel_valid = 1'b0;
+    s_rel_slot = '0;
+  endtask
+
+  // Clamp used for the advertisement
+  function automatic int clamp(input int value, input int lo, input int hi);
+    if (value < lo) return lo;
+    if (value > hi) return hi;
+    return value;
+  endfunction
+
+  // Allocate up to two TLPs within the partner's credits
+  task automatic do_alloc();
+    int lanes;
+    int lane_units;
+    lanes = 0;
+    lane_units = 0;
+    if (!traffic_on || down) return;
+    if (write_queue.size() > 3) return;
+    for (int lane = 0; lane < 2; lane++) begin
+      int s;
+      int len;
+      int unit_count;
+      if (lane == 1 && !chance(30)) break;
+      if (lane == 0 && !chance(60)) break;
+      len = chance(zero_pct) ? 0 : (chance(50) ? rnd(1, 16) : rnd(1, 128));
+      unit_count = (len + 3) / 4;
+      if (held_ph < 1 || held_pd < unit_count) break;
+      if (int'(free_slots) < lanes + 1 || int'(free_units) < lane_units + unit_count) begin
+        space_stalls++;
+        break;
+      end
+      s = alloc_seq % SLOTS;
+      if (slot_model[s].live) begin
+        check(0, $sformatf("partner holds credits while slot %0d is still live", s));
+        break;
+      end
+      held_ph -= 1;
+      held_pd -= unit_count;
+      slot_model[s].live = 1;
+      slot_model[s].start = unit_tail;
+      slot_model[s].unit_count = unit_count;
+      slot_model[s].len = len;
+      slot_model[s].target = len;
+      slot_model[s].written = 0;
+      slot_model[s].status = `MKB_END_OK;
+      if (len > 0 && chance(truncate_pct)) begin
+        slot_model[s].target = rnd(0, len - 1);
+        slot_model[s].status = `MKB_END_MALF;
+      end else if (chance(null_pct)) begin
+        slot_model[s].status = `MKB_END_NULL;
+        if (len > 0 && chance(50)) slot_model[s].target = rnd(0, len);
+      end else if (chance(3)) begin
+        slot_model[s].status = `MKB_END_MALF;
+      end
+      slot_model[s].end_sent = 0;
+      slot_model[s].desc_sent = 0;
+      slot_model[s].popped = 0;
+      slot_model[s].done_sent = 0;
+      slot_model[s].hold = 0;
+      for (int k = 0; k < 128; k++) payload[s][k] = $urandom;
+      s_pa_valid[lane] = 1'b1;
+      s_pa_slot[6*lane+:6] = 6'(s);
+      s_pa_unit[10*lane+:10] = 10'(unit_tail % UNITS);
+      s_pa_units[6*lane+:6] = 6'(unit_count);
+      unit_tail += unit_count;
+      live_units += unit_count;
+      live_slots += 1;
+      alloc_seq++;
+      n_tlps++;
+      write_queue.push_back(s);
+      desc_queue.push_back(s);
+      lanes++;
+      lane_units += unit_count;
+    end
+  endtask
+
+  // Schedule an end report
+  task automatic schedule_end(input int s);
+    end_queue.push_back(s);
+    end_due.push_back(cycle + rnd(0, 4));
+  endtask
+
+  // Write one contiguous segment of the current TLP
+  task automatic do_write();
+    int count;
+    int remaining;
+    int first_line;
+    int last_line;
+    if (write_slot < 0) begin
+      if (write_queue.size() == 0) return;
+      write_slot = write_queue.pop_front();
+      write_pos  = slot_model[write_slot].start * 4;
+    end
+    remaining = slot_model[write_slot].target - slot_model[write_slot].written;
+    if (remaining > 0) begin
+      if (chance(25)) return;
+      count = rnd(1, 32);
+      if (count > remaining) count = remaining;
+      s_pw_valid = 1'b1;
+      s_pw_ptr   = 12'((write_pos + slot_model[write_slot].written) % RING_DW);
+      s_pw_count = 6'(count);
+      s_pw_data  = {32{$urandom}};
+      for (int k = 0; k < count; k++) begin
+        s_pw_data[32*k+:32] = payload[write_slot][slot_model[write_slot].written+k];
+      end
+      first_line = ((write_pos + slot_model[write_slot].written) % RING_DW) / 32;
+      last_line  = ((write_pos + slot_model[write_slot].written + count - 1) % RING_DW) / 32;
+      // A line settles in the RAM once the writer has moved past it
+      if (last_pw_line >= 0 && last_pw_line != first_line) line_leave_cycle[last_pw_line] = cycle;
+      line_leave_cycle[first_line] = (first_line != last_line) ? cycle : NEVER;
+      line_leave_cycle[last_line] = NEVER;
+      line_err[first_line] = 0;
+      line_err[last_line] = 0;
+      last_pw_line = last_line;
+      slot_model[write_slot].written += count;
+      remaining -= count;
+    end
+    if (remaining == 0) begin
+      schedule_end(write_slot);
+      write_slot = -1;
+    end
+  endtask
+
+  // Report ends that are due, two lanes
+  task automatic do_end();
+    int lane;
+    lane = 0;
+    while (lane < 2 && end_queue.size() > 0 && end_due[0] <= cycle) begin
+      int s;
+      s = end_queue.pop_front();
+      void'(end_due.pop_front());
+      s_pe_valid[lane] = 1'b1;
+      s_pe_slot[6*lane+:6] = 6'(s);
+      s_pe_status[2*lane+:2] = 2'(slot_model[s].status);
+      slot_model[s].end_sent = 1;
+      slot_model[s].end_cycle = cycle;
+      if (slot_model[s].status == `MKB_END_NULL) begin
+        held_ph += 1;
+        held_pd += slot_model[s].unit_count;
+        null_slots += 1;
+        null_units += slot_model[s].unit_count;
+      end
+      lane++;
+    end
+  endtask
+
+  // Write descriptors in slot order, some before and some after the end
+  task automatic do_desc();
+    int s;
+    if (desc_queue.size() == 0) return;
+    s = desc_queue[0];
+    if (!slot_model[s].end_sent && chance(50)) return;
+    if (chance(30)) return;
+    void'(desc_queue.pop_front());
+    slot_model[s].desc = {$urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom};
+    slot_model[s].desc_sent = 1;
+    s_pd_valid = 1'b1;
+    s_pd_slot = 6'(s);
+    s_pd_desc = slot_model[s].desc;
+  endtask
+
+  // Take offered slots and choose their fate
+  task automatic do_take();
+    int s;
+    int want;
+    if (!m_slot_valid) return;
+    s = take_seq % SLOTS;
+    check(take_seq < alloc_seq && slot_model[s].desc_sent, "offer without descriptor");
+    check(m_slot_idx == 6'(s), $sformatf("offered slot %0d expected %0d", m_slot_idx, s));
+    check(m_slot_desc == slot_model[s].desc, "offered descriptor");
+    check(m_slot_unit == 10'(slot_model[s].start % UNITS), "offered start unit");
+    if (!slot_model[s].end_sent) begin
+      check(m_slot_end == `MKB_END_PENDING, "end shown before it was reported");
+    end else if (cycle >= slot_model[s].end_cycle + END_DELAY + 1) begin
+      check(m_slot_end == 2'(slot_model[s].status), "offered end status");
+    end else begin
+      check(m_slot_end == `MKB_END_PENDING || m_slot_end == 2'(slot_model[s].status),
+            "offered end status early");
+    end
+    if (!consume_on || !chance(70)) return;
+    m_slot_pop = 1'b1;
+    slot_model[s].popped = 1;
+    slot_model[s].pop_cycle = cycle;
+    take_seq++;
+    want = rnd(0, 99);
+    if (slot_model[s].unit_count == 0 || want < 15) begin
+      slot_model[s].fate = 1;
+      disc_queue.push_back(s);
+      disc_due.push_back(cycle + rnd(1, 8));
+    end else if (want < 25) begin
+      slot_model[s].fate = 2;
+      odisc_queue.push_back(s);
+      odisc_due.push_back(cycle + rnd(1, 20));
+    end else begin
+      slot_model[s].fate = 0;
+      slot_model[s].hold = m_slot_end == `MKB_END_PENDING || chance(30);
+      read_queue.push_back(s);
+    end
+  endtask
+
+  // Issue line reads for the slot at the head of the read queue
+  bit rd_accepted = 0;
+
+  task automatic do_read_request();
+    int s;
+    int start_dw;
+    int line;
+    int last_dw;
+    int end_dw;
+    if (s_rd_valid && !rd_accepted) return;
+    rd_accepted = 0;
+    s_rd_valid  = 1'b0;
+    if (read_slot < 0) begin
+      if (read_queue.size() == 0) return;
+      if (slot_model[read_queue[0]].pop_cycle >= cycle) return;
+      read_slot = read_queue.pop_front();
+      read_line_index = 0;
+      start_dw = slot_model[read_slot].start * 4;
+      end_dw = start_dw + slot_model[read_slot].len - 1;
+      read_lines = end_dw / 32 - start_dw / 32 + 1;
+      rd_pending[read_slot] = 0;
+    end
+    if (chance(20)) return;
+    s = read_slot;
+    start_dw = slot_model[s].start * 4;
+    end_dw = start_dw + slot_model[s].len - 1;
+    line = start_dw / 32 + read_line_index;
+    last_dw = (line == end_dw / 32) ? end_dw % 32 : 31;
+    s_rd_valid = 1'b1;
+    s_rd_line = 7'(line % 128);
+    s_rd_last_dw = 5'(last_dw);
+    s_rd_slot = 6'(s);
+    s_rd_hold = slot_model[s].hold && (read_line_index == read_lines - 1);
+  endtask
+
+  // Record an accepted read
+  task automatic note_read_accept();
+    rd_t entry;
+    int  s;
+    int  start_dw;
+    int  line_abs;
+    int  need_abs;
+    s = s_rd_slot;
+    start_dw = slot_model[s].start * 4;
+    line_abs = start_dw / 32 + ((int'(s_rd_line) - (start_dw / 32) % 128 + 128) % 128);
+    entry.slot = s;
+    entry.line = line_abs;
+    entry.first_dw = (line_abs == start_dw / 32) ? start_dw % 32 : 0;
+    entry.last_dw = s_rd_last_dw;
+    entry.hold = s_rd_hold;
+    entry.due = cycle + 2;
+    entry.err = (cycle > line_err_cycle[line_abs%128]) ? line_err[line_abs%128] : 0;
+    entry.err_word = line_err_word[line_abs%128];
+    need_abs = line_abs * 32 + int'(s_rd_last_dw) - start_dw;
+    entry.garbage = need_abs >= slot_model[s].written;
+    if (s_rd_hold) begin
+      check(slot_model[s].end_sent && slot_model[s].end_cycle < cycle,
+            "hold read accepted before the end");
+    end
+    if (need_abs >= slot_model[s].written) begin
+      check(slot_model[s].end_sent && slot_model[s].status != `MKB_END_OK,
+            "read accepted before its data was written");
+    end
+    rd_expect.push_back(entry);
+    rd_pending[s]++;
+    n_reads++;
+    rd_accepted = 1;
+    read_line_index++;
+    if (read_line_index == read_lines) read_slot = -1;
+  endtask
+
+  // Check a read response
+  task automatic check_response();
+    rd_t entry;
+    int s;
+    int line_start;
+    int start_dw;
+    bit exp_cor;
+    bit exp_uncor;
+    bit data_ok;
+    logic [15:0] exp_uncor_flags;
+    if (!m_rd_valid) begin
+      check(rd_expect.size() == 0 || rd_expect[0].due != cycle, "missing read response");
+      check(m_evt[`MKB_EVT_ECC_COR] == 1'b0 && m_evt[`MKB_EVT_ECC_UNCOR] == 1'b0,
+            "ECC event without a read");
+      return;
+    end
+    if (rd_expect.size() == 0) begin
+      check(0, "read response with nothing accepted");
+      return;
+    end
+    entry = rd_expect.pop_front();
+    check(entry.due == cycle, $sformatf("read response at %0d, due %0d", cycle, entry.due));
+    s = entry.slot;
+    start_dw = slot_model[s].start * 4;
+    line_start = entry.line * 32;
+    exp_cor = 0;
+    exp_uncor = 0;
+    exp_uncor_flags = 16'd0;
+    if (entry.err == 1) exp_cor = 1;
+    if (entry.err == 2) begin
+      exp_uncor = 1;
+      exp_uncor_flags[entry.err_word] = 1'b1;
+    end
+    check(m_rd_bad == (entry.hold && slot_model[s].status != `MKB_END_OK), "bad flag");
+    // A line read past the end of a cut payload holds whatever the RAM had,
+    // so only its data within the written part is checked.
+    if (!entry.garbage) begin
+      check(m_evt[`MKB_EVT_ECC_COR] == exp_cor, $sformatf("ECC_COR event line %0d", entry.line % 128
+            ));
+      check(m_evt[`MKB_EVT_ECC_UNCOR] == exp_uncor, $sformatf(
+            "ECC_UNCOR event line %0d", entry.line % 128));
+      check(m_rd_uncor == exp_uncor_flags, "uncorrectable flags");
+      if (exp_cor) n_cor++;
+      if (exp_uncor) n_uncor++;
+    end
+    data_ok = 1;
+    for (int k = entry.first_dw; k <= entry.last_dw; k++) begin
+      int index;
+      index = line_start + k - start_dw;
+      if (index < slot_model[s].written && !(exp_uncor && k / 2 == entry.err_word) &&
+          !(entry.garbage && m_rd_uncor[k/2])) begin
+        if (m_rd_data[32*k+:32] !== payload[s][index]) data_ok = 0;
+      end
+    end
+    check(data_ok, $sformatf("read data slot %0d line %0d", s, entry.line % 128));
+    rd_pending[s]--;
+    if (rd_pending[s] == 0 && read_slot != s && !slot_in_read_queue(s)) begin
+      rel_queue.push_back(s);
+      rel_due.push_back(cycle + rnd(0, 6));
+    end
+  endtask
+
+  function automatic bit slot_in_read_queue(input int s);
+    foreach (read_queue[i]) if (read_queue[i] == s) return 1;
+    return 0;
+  endfunction
+
+  // Report done slots, one per source per cycle
+  task automatic do_done();
+    if (disc_queue.size() > 0 && disc_due[0] <= cycle) begin
+      s_disc_valid = 1'b1;
+      s_disc_slot  = 6'(disc_queue.pop_front());
+      void'(disc_due.pop_front());
+      slot_model[s_disc_slot].done_sent = 1;
+    end
+    if (odisc_queue.size() > 0 && odisc_due[0] <= cycle) begin
+      s_odisc_valid = 1'b1;
+      s_odisc_slot  = 6'(odisc_queue.pop_front());
+      void'(odisc_due.pop_front());
+      slot_model[s_odisc_slot].done_sent = 1;
+    end
+    if (rel_queue.size() > 0 && rel_due[0] <= cycle) begin
+      s_rel_valid = 1'b1;
+      s_rel_slot  = 6'(rel_queue.pop_front());
+      void'(rel_due.pop_front());
+      slot_model[s_rel_slot].done_sent = 1;
+    end
+  endtask
+
+  // Retire slots in order once done and ended
+  task automatic do_free_model();
+    int s;
+    while (head_seq < take_seq) begin
+      s = head_seq % SLOTS;
+      if (!(slot_model[s].done_sent && slot_model[s].end_sent)) break;
+      slot_model[s].live = 0;
+      if (slot_model[s].status == `MKB_END_NULL) begin
+        null_slots -= 1;
+        null_units -= slot_model[s].unit_count;
+      end
+      live_units -= slot_model[s].unit_count;
+      live_slots -= 1;
+      head_seq++;
+      n_freed++;
+    end
+  endtask
+
+  // Inject an error into a line that has settled in the RAM
+  task automatic do_inject();
+    int s;
+    int line;
+    int word;
+    int bit_a;
+    int bit_b;
+    int start_dw;
+    int end_dw;
+    int dw;
+    logic [`MKB_PB_ECC_W-1:0] mask;
+    if (!inject_on || !chance(20)) return;
+    if (dut.u_ring.u_ram.inj_valid) return;
+    s = rnd(0, SLOTS - 1);
+    if (!slot_model[s].live || s == read_slot) return;
+    if (slot_model[s].written == 0) return;
+    start_dw = slot_model[s].start * 4;
+    end_dw = start_dw + slot_model[s].written - 1;
+    dw = rnd(start_dw, end_dw);
+    line = (dw / 32) % 128;
+    if (line_leave_cycle[line] == NEVER || cycle - line_leave_cycle[line] < 12 || line_err[line] != 0)
+      return;
+    word = (dw % 32) / 2;
+    mask = '0;
+    bit_a = rnd(0, 71);
+    mask[72*word+bit_a] = 1'b1;
+    if (chance(50)) begin
+      bit_b = (bit_a + rnd(1, 71)) % 72;
+      mask[72*word+bit_b] = 1'b1;
+      line_err[line] = 2;
+      n_inj_double++;
+    end else begin
+      line_err[line] = 1;
+      n_inj_single++;
+    end
+    line_err_word[line] = word;
+    line_err_cycle[line] = cycle;
+    dut.u_ring.u_ram.inj_addr = 7'(line);
+    dut.u_ring.u_ram.inj_mask = mask;
+    dut.u_ring.u_ram.inj_valid = 1'b1;
+  endtask
+
+  // Credit returns seen by the partner
+  task automatic do_credit_watch();
+    if (down) begin
+      check(m_fc_ph_ret == 0 && m_fc_pd_ret == 0, "credit return while down");
+    end
+    held_ph += m_fc_ph_ret;
+    held_pd += m_fc_pd_ret;
+    // The partner never counts a nullified TLP, so it may hold credits for
+    // space that stays occupied until that slot is freed. Beyond that,
+    // credits must never exceed the free space.
+    if (held_ph > SLOTS - live_slots + null_slots) begin
+      check(0, $sformatf("PH held %0d above free %0d", held_ph, SLOTS - live_slots));
+    end
+    if (held_pd > UNITS - live_units + null_units) begin
+      check(0, $sformatf("PD held %0d above free %0d", held_pd, UNITS - live_units));
+    end
+  endtask
+
+  // Stall the consumer now and then so that slots stay in the RAM
+  bit burst_mode = 0;
+
+  task automatic do_burst();
+    if (!burst_mode) return;
+    if (cycle % 256 == 0) consume_on = chance(65);
+  endtask
+
+  // One clock of the whole environment
+  task automatic step();
+    @(negedge clk);
+    cycle++;
+    if (cycle > WATCHDOG) begin
+      $display("tb_mkb_pbuf: %0d passed, %0d failed", pass_count, fail_count + 1);
+      $fatal(1, "watchdog expired");
+    end
+    if (int'(dut.u_ring.q_count_reg) > max_queue) max_queue = int'(dut.u_ring.q_count_reg);
+    check_response();
+    do_credit_watch();
+    drive_idle();
+    do_burst();
+    do_free_model();
+    do_take();
+    do_done();
+    do_end();
+    do_alloc();
+    do_write();
+    do_desc();
+    do_read_request();
+    do_inject();
+    #1;
+    if (s_rd_valid && s_rd_ready) note_read_accept();
+  endtask
+
+  // Bring the link down, check the advertisement, bring it up
+  task automatic link_cycle(input int down_cycles, input bit expect_valid);
+    int adv_ph;
+    int adv_pd;
+    down = 1'b1;
+    repeat (down_cycles) step();
+    adv_ph = clamp(SLOTS - live_slots - PH_RES, PH_MIN, PH_MAX);
+    adv_pd = clamp(UNITS - live_units - PD_RES, PD_MIN, PD_MAX);
+    check(m_fc_init_ph == 8'(adv_ph), $sformatf(
+          "PH advertisement %0d expected %0d", m_fc_init_ph, adv_ph));
+    check(m_fc_init_pd == 12'(adv_pd), $sformatf(
+          "PD advertisement %0d expected %0d", m_fc_init_pd, adv_pd));
+    check(m_fc_init_valid == expect_valid, $sformatf(
+          "init valid %0d expected %0d", m_fc_init_valid, expect_valid));
+    if (!expect_valid) return;
+    down = 1'b0;
+    step();
+    held_ph = m_fc_init_ph;
+    held_pd = m_fc_init_pd;
+    $display("tb_mkb_pbuf: link up at cycle %0d with PH %0d PD %0d", cycle, held_ph, held_pd);
+  endtask
+
+  // Wait until every slot is freed and returns stop
+  task automatic drain(input int limit);
+    int waited;
+    waited = 0;
+    while ((live_slots > 0 || write_queue.size() > 0 || write_slot >= 0 || rd_expect.size() > 0) && waited < limit) begin
+      step();
+      waited++;
+    end
+    repeat (40) step();
+  endtask
+
+  // SECDED codec alone
+  logic [63:0] codec_data;
+  logic [7:0] codec_check;
+  logic [63:0] codec_rx_data;
+  logic [7:0] codec_rx_check;
+  logic [63:0] codec_out;
+  logic codec_single;
+  logic codec_double;
+
+  mkb_secded_enc u_codec_enc (
+      .data (codec_data),
+      .check(codec_check)
+  );
+
+  mkb_secded_dec u_codec_dec (
+      .data      (codec_rx_data),
+      .check     (codec_rx_check),
+      .data_out  (codec_out),
+      .single_err(codec_single),
+      .double_err(codec_double)
+  );
+
+  task automatic codec_test();
+    logic [71:0] word;
+    logic [71:0] bad;
+    int singles_ok;
+    int doubles_ok;
+    int clean_ok;
+    singles_ok = 0;
+    doubles_ok = 0;
+    clean_ok   = 0;
+    for (int trial = 0; trial < 40; trial++) begin
+      codec_data = (trial == 0) ? 64'd0 : (trial == 1) ? '1 : {$urandom, $urandom};
+      #1;
+      word = {codec_check, codec_data};
+      codec_rx_data = word[63:0];
+      codec_rx_check = word[71:64];
+      #1;
+      if (codec_out == codec_data && !codec_single && !codec_double) clean_ok++;
+      for (int b = 0; b < 72; b++) begin
+        bad = word;
+        bad[b] = ~bad[b];
+        codec_rx_data = bad[63:0];
+        codec_rx_check = bad[71:64];
+        #1;
+        if (codec_out == codec_data && codec_single && !codec_double) singles_ok++;
+      end
+      for (int d = 0; d < 500; d++) begin
+        int b1;
+        int b2;
+        b1 = rnd(0, 71);
+        b2 = (b1 + rnd(1, 71)) % 72;
+        bad = word;
+        bad[b1] = ~bad[b1];
+        bad[b2] = ~bad[b2];
+        codec_rx_data = bad[63:0];
+        codec_rx_check = bad[71:64];
+        #1;
+        if (codec_double && !codec_single) doubles_ok++;
+      end
+    end
+    check(clean_ok == 40, "codec clean words");
+    check(singles_ok == 40 * 72, $sformatf(
+          "codec single-bit corrections %0d of %0d", singles_ok, 40 * 72));
+    check(doubles_ok == 40 * 500, $sformatf(
+          "codec double-bit detections %0d of %0d", doubles_ok, 40 * 500));
+    $display("tb_mkb_pbuf: codec %0d single-bit and %0d double-bit cases checked", singles_ok,
+             doubles_ok);
+  endtask
+
+  // Main sequence
+  initial begin
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    $display("tb_mkb_pbuf: seed %0d", seed);
+    for (int k = 0; k < 128; k++) begin
+      line_err[k] = 0;
+      line_leave_cycle[k] = NEVER;
+    end
+    for (int k = 0; k < SLOTS; k++) slot_model[k].live = 0;
+    drive_idle();
+    s_rd_valid = 1'b0;
+    s_rd_line = '0;
+    s_rd_last_dw = '0;
+    s_rd_slot = '0;
+    s_rd_hold = 1'b0;
+    down = 1'b1;
+    rst_n = 1'b0;
+
+    $display("tb_mkb_pbuf: codec check");
+    codec_test();
+
+    repeat (5) @(negedge clk);
+    rst_n = 1'b1;
+    $display("tb_mkb_pbuf: reset released");
+    check(free_slots == 7'(SLOTS) && free_units == 11'(UNITS), "free space after reset");
+    step();
+    check(!m_fc_init_valid, "init valid held low while the RAM is cleared");
+
+    link_cycle(140, 1);
+    check(held_ph == PH_MAX && held_pd == PD_MAX, "first advertisement");
+
+    $display("tb_mkb_pbuf: random traffic with errors");
+    traffic_on = 1;
+    inject_on  = 1;
+    burst_mode = 1;
+    repeat (30000) step();
+    traffic_on = 0;
+    burst_mode = 0;
+    consume_on = 1;
+    drain(20000);
+    inject_on = 0;
+    check(live_slots == 0, "ring drained");
+    check(free_slots == 7'(SLOTS) && free_units == 11'(UNITS), "free space at quiescence");
+    check(held_ph == PH_MAX && held_pd == PD_MAX, $sformatf(
+          "credits at quiescence PH %0d PD %0d", held_ph, held_pd));
+    $display("tb_mkb_pbuf: %0d TLPs, %0d reads, %0d single and %0d double injections", n_tlps,
+             n_reads, n_inj_single, n_inj_double);
+
+    $display("tb_mkb_pbuf: fill the ring and take the link down");
+    consume_on = 0;
+    truncate_pct = 0;
+    null_pct = 0;
+    zero_pct = 0;
+    traffic_on = 1;
+    repeat (3000) step();
+    traffic_on = 0;
+    repeat (50) step();
+    check(held_ph == 0 || held_pd < 32, "partner credits used up");
+    link_cycle(8, (SLOTS - live_slots) >= PH_MIN && (UNITS - live_units) >= PD_MIN);
+
+    $display("tb_mkb_pbuf: use the reserve, then a second link-down");
+    traffic_on = 1;
+    repeat (2000) step();
+    traffic_on = 0;
+    repeat (50) step();
+    $display("tb_mkb_pbuf: free slots %0d, free unit_count %0d", SLOTS - live_slots,
+             UNITS - live_units);
+    link_cycle(8, (SLOTS - live_slots) >= PH_MIN && (UNITS - live_units) >= PD_MIN);
+    if (down) begin
+      $display("tb_mkb_pbuf: initialization held back until old writes drain");
+      consume_on = 1;
+      while (!((SLOTS - live_slots) >= PH_MIN && (UNITS - live_units) >= PD_MIN)) step();
+      repeat (4) step();
+      check(m_fc_init_valid, "init valid after drain");
+      consume_on = 0;
+      repeat (40) step();
+      link_cycle(4, 1);
+    end
+    consume_on = 1;
+    drain(20000);
+    check(live_slots == 0, "ring drained after re-init");
+    repeat (200) step();
+    check(held_ph == PH_MAX && held_pd == PD_MAX, $sformatf(
+          "credits after re-init PH %0d PD %0d", held_ph, held_pd));
+
+    $display("tb_mkb_pbuf: second random run");
+    truncate_pct = 10;
+    null_pct = 10;
+    zero_pct = 5;
+    traffic_on = 1;
+    inject_on = 1;
+    burst_mode = 1;
+    repeat (20000) step();
+    traffic_on = 0;
+    burst_mode = 0;
+    consume_on = 1;
+    drain(20000);
+    check(live_slots == 0, "ring drained at the end");
+    check(held_ph == PH_MAX && held_pd == PD_MAX, $sformatf(
+          "credits at the end PH %0d PD %0d", held_ph, held_pd));
+    check(free_slots == 7'(SLOTS) && free_units == 11'(UNITS), "free space at the end");
+
+    $display(
+        "tb_mkb_pbuf: %0d TLPs, %0d reads, %0d freed, ECC events %0d corrected %0d uncorrectable",
+        n_tlps, n_reads, n_freed, n_cor, n_uncor);
+    $display("tb_mkb_pbuf: %0d allocations waited for space, line write queue reached %0d",
+             space_stalls, max_queue);
+    check(n_cor > 10 && n_uncor > 10, "too few ECC errors were read back to check the events");
+    $display("tb_mkb_pbuf: %0d passed, %0d failed", pass_count, fail_count);
+    if (fail_count > 0) $fatal(1, "tb_mkb_pbuf failed");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,479 @@
+// Markab-NTB posted write splitter testbench
+
+`timescale 1ns / 1ps
+`include "mkb_defs.vh"
+
+module tb_mkb_split;
+
+  localparam WATCHDOG = 300000;
+
+  // Clock and reset
+  logic clk = 1'b0;
+  logic rst_n;
+  always #5 clk = ~clk;
+
+  // DUT ports
+  logic                       peer_usable;
+  logic [    `MKB_FCFG_W-1:0] egress_fcfg;
+  logic                       s_slot_valid;
+  logic [ `MKB_PB_SLOT_W-1:0] s_slot_idx;
+  logic [      `MKB_PD_W-1:0] s_slot_desc;
+  logic [ `MKB_PB_UNIT_W-1:0] s_slot_unit;
+  logic [     `MKB_END_W-1:0] s_slot_end;
+  logic                       s_slot_pop;
+  logic                       m_disc_valid;
+  logic [ `MKB_PB_SLOT_W-1:0] m_disc_slot;
+  logic                       m_pi_valid;
+  logic                       m_pi_ready;
+  logic [      `MKB_PI_W-1:0] m_pi_rec;
+  logic [     `MKB_EVT_N-1:0] m_evt;
+  logic                       m_log_valid;
+  logic [`MKB_LOG_CODE_W-1:0] m_log_code;
+  logic [     `MKB_HDR_W-1:0] m_log_hdr;
+
+  mkb_split dut (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .peer_usable (peer_usable),
+      .egress_fcfg (egress_fcfg),
+      .s_slot_valid(s_slot_valid),
+      .s_slot_idx  (s_slot_idx),
+      .s_slot_desc (s_slot_desc),
+      .s_slot_unit (s_slot_unit),
+      .s_slot_end  (s_slot_end),
+      .s_slot_pop  (s_slot_pop),
+      .m_disc_valid(m_disc_valid),
+      .m_disc_slot (m_disc_slot),
+      .m_pi_valid  (m_pi_valid),
+      .m_pi_ready  (m_pi_ready),
+      .m_pi_rec    (m_pi_rec),
+      .m_evt       (m_evt),
+      .m_log_valid (m_log_valid),
+      .m_log_code  (m_log_code),
+      .m_log_hdr   (m_log_hdr)
+  );
+
+  // Check counters
+  int pass_count = 0;
+  int fail_count = 0;
+  int cycle = 0;
+
+  task automatic check(input bit ok, input string what);
+    if (ok) begin
+      pass_count++;
+    end else begin
+      fail_count++;
+      if (fail_count <= 30) $display("FAIL cycle %0d: %s", cycle, what);
+    end
+  endtask
+
+  int unsigned seed;
+
+  function automatic int rnd(input int lo, input int hi);
+    return lo + int'($urandom % (hi - lo + 1));
+  endfunction
+
+  function automatic bit chance(input int percent);
+    return ($urandom % 100) < percent;
+  endfunction
+
+  // Offered records
+  typedef struct {
+    int slot;
+    logic [`MKB_PD_W-1:0] desc;
+    int unit;
+    int status;
+    int reveal;  // cycle the end becomes visible
+    int offered;  // first cycle offered
+  } rec_t;
+
+  rec_t records[$];
+  int next_slot = 0;
+
+  // Expected outputs
+  logic [`MKB_PI_W-1:0] exp_items[$];
+  int exp_item_first[$];
+  int exp_disc[$];
+  int exp_evt_code[$];
+  logic [`MKB_HDR_W-1:0] exp_log_hdr[$];
+
+  // Traffic controls
+  int ready_pct = 80;
+  int usable_pct = 97;
+  int parity_pct = 5;
+  int single_only = 0;
+  int fixed_mps = -1;
+
+  // Counts for the report
+  int n_records = 0;
+  int n_pieces = 0;
+  int n_discards = 0;
+  int n_parity = 0;
+  int n_cut = 0;
+  int worst_latency = 0;
+
+  // Build a random posted record
+  task automatic make_record();
+    rec_t r;
+    logic [127:0] hdr;
+    logic [61:0] addr;
+    logic [3:0] hpar;
+    logic [1:0] apar;
+    logic [1:0] dec;
+    logic [3:0] reason;
+    int len;
+    int room;
+    hdr = {$urandom, $urandom, $urandom, $urandom};
+    len = chance(10) ? rnd(1, 2) : (chance(10) ? rnd(129, 1024) : rnd(1, 128));
+    if (single_only) len = rnd(1, 8);
+    addr = {$urandom, $urandom};
+    room = 1024 - int'(addr[9:0]);
+    if (len > room) addr[9:0] = 10'(1024 - len);
+    if (single_only) addr[4:0] = 5'd0;
+    hdr[`MKB_H_FMT] = chance(50) ? `MKB_FMT_3DW_D : `MKB_FMT_4DW_D;
+    hdr[`MKB_H_TYPE] = `MKB_TYPE_MEM;
+    hdr[`MKB_H_LEN] = 10'(len);
+    hdr[`MKB_H_FBE] = 4'(rnd(1, 15));
+    hdr[`MKB_H_LBE] = (len == 1) ? 4'h0 : 4'(rnd(1, 15));
+    hpar = {^hdr[127:96], ^hdr[95:64], ^hdr[63:32], ^hdr[31:0]};
+    apar = {^addr[61:30], ^addr[29:0]};
+    if (chance(parity_pct)) begin
+      case (rnd(
+          0, 3
+      ))
+        0: hpar[0] = ~hpar[0];
+        1: hpar[1] = ~hpar[1];
+        2: apar[0] = ~apar[0];
+        default: apar[1] = ~apar[1];
+      endcase
+    end
+    case (rnd(
+        0, 9
+    ))
+      0: dec = `MKB_DEC_DISCARD;
+      1: dec = `MKB_DEC_LOCAL;
+      default: dec = `MKB_DEC_FORWARD;
+    endcase
+    if (single_only) dec = `MKB_DEC_FORWARD;
+    reason = chance(50) ? 4'(`MKB_EVT_UR) : 4'(`MKB_EVT_CA);
+    r.desc = '0;
+    r.desc[`MKB_PD_HDR] = hdr;
+    r.desc[`MKB_PD_HPAR] = hpar;
+    r.desc[`MKB_PD_ADDR] = addr;
+    r.desc[`MKB_PD_APAR] = apar;
+    r.desc[`MKB_PD_DEC] = dec;
+    r.desc[`MKB_PD_REASON] = (dec == `MKB_DEC_DISCARD) ? reason : 4'd0;
+    r.slot = next_slot;
+    next_slot = (next_slot + 1) % 64;
+    r.unit = rnd(0, 1023);
+    case (rnd(
+        0, 9
+    ))
+      0: r.status = `MKB_END_NULL;
+      1: r.status = `MKB_END_MALF;
+      default: r.status = `MKB_END_OK;
+    endcase
+    if (single_only) r.status = `MKB_END_OK;
+    r.reveal  = chance(40) ? 0 : cycle + rnd(0, 30);
+    r.offered = -1;
+    records.push_back(r);
+    n_records++;
+  endtask
+
+  // Cut a taken record with the rules of the specification
+  task automatic model_take(input rec_t r, input int end_now, input bit usable, input int mps);
+    logic [127:0] hdr;
+    logic [3:0] hpar;
+    logic [61:0] addr;
+    logic [1:0] apar;
+    logic [1:0] dec;
+    bit par_err;
+    bit forward;
+    int len;
+    int mps_dw;
+    int rem;
+    int pieces;
+    int offset;
+    logic [61:0] piece_addr;
+    logic [11:0] rdw;
+    bit first;
+    hdr = r.desc[`MKB_PD_HDR];
+    hpar = r.desc[`MKB_PD_HPAR];
+    addr = r.desc[`MKB_PD_ADDR];
+    apar = r.desc[`MKB_PD_APAR];
+    dec = r.desc[`MKB_PD_DEC];
+    len = (hdr[`MKB_H_LEN] == 0) ? 1024 : int'(hdr[`MKB_H_LEN]);
+    mps_dw = 32 << mps;
+    par_err = (^hdr[31:0] != hpar[0]) || (^hdr[63:32] != hpar[1]) || (^addr[61:30] != apar[1]) ||
+        (^addr[29:0] != apar[0]);
+    forward = dec == `MKB_DEC_FORWARD && usable && !par_err;
+    pieces = (int'(addr[9:0]) % mps_dw + len + mps_dw - 1) / mps_dw;
+    if (!forward || pieces > 1) begin
+      check(end_now != `MKB_END_PENDING, "record taken before its end while the end is needed");
+    end
+
+    // Forwarded pieces
+    if (forward && !(end_now == `MKB_END_NULL || end_now == `MKB_END_MALF)) begin
+      rem = len;
+      piece_addr = addr;
+      rdw = 12'(r.unit * 4);
+      first = 1;
+      if (end_now == `MKB_END_PENDING) n_cut++;
+      while (rem > 0) begin
+        logic [`MKB_PI_W-1:0] item;
+        int plen;
+        bit last;
+        logic [3:0] fbe;
+        logic [3:0] lbe;
+        offset = int'(piece_addr[9:0]) % mps_dw;
+        plen = (rem < mps_dw - offset) ? rem : mps_dw - offset;
+        last = plen == rem;
+        fbe = first ? hdr[`MKB_H_FBE] : 4'hF;
+        lbe = last ? hdr[`MKB_H_LBE] : 4'hF;
+        if (plen == 1) begin
+          fbe = first ? hdr[`MKB_H_FBE] : (last ? hdr[`MKB_H_LBE] : 4'hF);
+          lbe = 4'h0;
+        end
+        item = '0;
+        item[`MKB_PI_HDR] = hdr;
+        item[`MKB_PI_HPAR] = hpar;
+        item[`MKB_PI_EADDR] = piece_addr;
+        item[`MKB_PI_ELEN] = 10'(plen);
+        item[`MKB_PI_EFBE] = fbe;
+        item[`MKB_PI_ELBE] = lbe;
+        item[`MKB_PI_EPAR] = {^{10'(plen), fbe, lbe}, ^piece_addr[61:30], ^piece_addr[29:0]};
+        item[`MKB_PI_KIND] = `MKB_KIND_TLP;
+        item[`MKB_PI_RCNT] = last ? 7'd1 : 7'd0;
+        item[`MKB_PI_SLOT] = 6'(r.slot);
+        item[`MKB_PI_LAST] = last;
+        item[`MKB_PI_CUT] = end_now == `MKB_END_PENDING;
+        item[`MKB_PI_RDW] = rdw;
+        exp_items.push_back(item);
+        exp_item_first.push_back(first ? r.offered : -1);
+        n_pieces++;
+        piece_addr[9:0] = piece_addr[9:0] + 10'(plen);
+        rdw = rdw + 12'(plen);
+        rem -= plen;
+        first = 0;
+      end
+      return;
+    end
+
+    // Discarded or local: release, retire, and an event when the end is good
+    begin
+      logic [`MKB_PI_W-1:0] item;
+      item = '0;
+      item[`MKB_PI_KIND] = `MKB_KIND_RETIRE;
+      item[`MKB_PI_RCNT] = 7'd1;
+      item[`MKB_PI_SLOT] = 6'(r.slot);
+      exp_items.push_back(item);
+      exp_item_first.push_back(-1);
+      exp_disc.push_back(r.slot);
+      n_discards++;
+      if (end_now == `MKB_END_OK && dec != `MKB_DEC_LOCAL) begin
+        if (dec == `MKB_DEC_FORWARD && par_err) begin
+          exp_evt_code.push_back(`MKB_EVT_HDR_PARITY);
+          n_parity++;
+        end else if (dec == `MKB_DEC_FORWARD) begin
+          exp_evt_code.push_back(`MKB_EVT_PEER_DROP);
+        end else begin
+          exp_evt_code.push_back(int'(r.desc[`MKB_PD_REASON]));
+        end
+        exp_log_hdr.push_back(hdr);
+      end
+    end
+  endtask
+
+  // Offer the head record
+  task automatic drive_offer();
+    s_slot_valid = 1'b0;
+    s_slot_idx   = '0;
+    s_slot_desc  = '0;
+    s_slot_unit  = '0;
+    s_slot_end   = `MKB_END_PENDING;
+    if (records.size() == 0) return;
+    s_slot_valid = 1'b1;
+    if (records[0].offered < 0) records[0].offered = cycle;
+    s_slot_idx  = 6'(records[0].slot);
+    s_slot_desc = records[0].desc;
+    s_slot_unit = 10'(records[0].unit);
+    s_slot_end  = (cycle >= records[0].reveal) ? 2'(records[0].status) : `MKB_END_PENDING;
+  endtask
+
+  // Check the outputs of the previous edge. An item moved at that edge if it
+  // was valid and ready in the cycle before.
+  logic pi_valid_prev = 1'b0;
+  logic pi_ready_prev = 1'b0;
+  logic [`MKB_PI_W-1:0] pi_rec_prev;
+  int pieces_taken = 0;
+
+  task automatic check_outputs();
+    if (pi_valid_prev && pi_ready_prev) begin
+      if (exp_items.size() == 0) begin
+        check(0, "posted item with nothing expected");
+      end else begin
+        logic [`MKB_PI_W-1:0] item;
+        int first;
+        item  = exp_items.pop_front();
+        first = exp_item_first.pop_front();
+        check(pi_rec_prev == item, $sformatf(
+              "posted item slot %0d: got %h expected %h", item[`MKB_PI_SLOT], pi_rec_prev, item));
+        pieces_taken++;
+        if (first >= 0 && cycle - 1 - first > worst_latency) worst_latency = cycle - 1 - first;
+      end
+    end
+    if (m_disc_valid) begin
+      if (exp_disc.size() == 0) check(0, "release with nothing expected");
+      else check(int'(m_disc_slot) == exp_disc.pop_front(), "released slot");
+    end
+    if (m_evt != 0) begin
+      if (exp_evt_code.size() == 0) begin
+        check(0, $sformatf("event %h with nothing expected", m_evt));
+      end else begin
+        int code;
+        code = exp_evt_code.pop_front();
+        check(m_evt == (16'd1 << code), $sformatf("event %h expected code %0d", m_evt, code));
+        check(m_log_valid && int'(m_log_code) == code, "log code");
+        check(m_log_hdr == exp_log_hdr.pop_front(), "log header");
+      end
+    end else begin
+      check(!m_log_valid, "log without an event");
+    end
+  endtask
+
+  // One clock of the whole environment
+  int want_records = 0;
+
+  task automatic step();
+    rec_t r;
+    @(negedge clk);
+    cycle++;
+    if (cycle > WATCHDOG) begin
+      $display("tb_mkb_split: %0d passed, %0d failed", pass_count, fail_count + 1);
+      $fatal(1, "watchdog expired");
+    end
+    check_outputs();
+    if (want_records > 0 && records.size() < 3 && chance(60)) begin
+      make_record();
+      want_records--;
+    end
+    if (chance(1)) peer_usable = chance(usable_pct);
+    if (fixed_mps < 0 && chance(2)) egress_fcfg[`MKB_FC_MPS] = 3'(rnd(0, 7));
+    m_pi_ready = chance(ready_pct);
+    pi_valid_prev = m_pi_valid;
+    pi_rec_prev = m_pi_rec;
+    pi_ready_prev = m_pi_ready;
+    drive_offer();
+    #1;
+    if (s_slot_pop) begin
+      r = records.pop_front();
+      model_take(r, s_slot_end, peer_usable,
+                 (egress_fcfg[`MKB_FC_MPS] > 5) ? 5 : int'(egress_fcfg[`MKB_FC_MPS]));
+    end
+  endtask
+
+  task automatic run_until_idle(input int limit);
+    int waited;
+    waited = 0;
+    while ((want_records > 0 || records.size() > 0 || exp_items.size() > 0) && waited < limit) begin
+      step();
+      waited++;
+    end
+    repeat (5) step();
+    check(
+        records.size() == 0 && exp_items.size() == 0 && exp_disc.size() == 0 && exp_evt_code.size() == 0,
+        "all records processed");
+  endtask
+
+  // Main sequence
+  initial begin
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    $display("tb_mkb_split: seed %0d", seed);
+    rst_n = 1'b0;
+    peer_usable = 1'b1;
+    egress_fcfg = '0;
+    m_pi_ready = 1'b0;
+    drive_offer();
+    repeat (4) @(negedge clk);
+    check(!s_slot_pop && !m_pi_valid, "idle in reset");
+    rst_n = 1'b1;
+
+    $display("tb_mkb_split: single-piece latency");
+    single_only = 1;
+    ready_pct = 100;
+    usable_pct = 100;
+    parity_pct = 0;
+    fixed_mps = 2;
+    egress_fcfg[`MKB_FC_MPS] = 3'd2;
+    for (int k = 0; k < 50; k++) begin
+      want_records = 1;
+      run_until_idle(100);
+    end
+    check(worst_latency >= 1 && worst_latency <= 2, $sformatf(
+          "single-piece latency %0d", worst_latency));
+
+    $display("tb_mkb_split: one piece per cycle");
+    single_only = 0;
+    begin
+      int first_cycle;
+      int last_cycle;
+      int pieces_seen;
+      rec_t r;
+      logic [127:0] hdr;
+      egress_fcfg[`MKB_FC_MPS] = 3'd0;
+      hdr = '0;
+      hdr[`MKB_H_FMT] = `MKB_FMT_4DW_D;
+      hdr[`MKB_H_LEN] = 10'd256;
+      hdr[`MKB_H_FBE] = 4'hF;
+      hdr[`MKB_H_LBE] = 4'hF;
+      r.desc = '0;
+      r.desc[`MKB_PD_HDR] = hdr;
+      r.desc[`MKB_PD_HPAR] = {^hdr[127:96], ^hdr[95:64], ^hdr[63:32], ^hdr[31:0]};
+      r.desc[`MKB_PD_ADDR] = 62'h40;
+      r.desc[`MKB_PD_APAR] = {1'b0, ^r.desc[`MKB_PD_ADDR]};
+      r.desc[`MKB_PD_DEC] = `MKB_DEC_FORWARD;
+      r.slot = next_slot;
+      next_slot = (next_slot + 1) % 64;
+      r.unit = 5;
+      r.status = `MKB_END_OK;
+      r.reveal = 0;
+      r.offered = -1;
+      records.push_back(r);
+      first_cycle = -1;
+      last_cycle  = -1;
+      pieces_seen = 0;
+      for (int k = 0; k < 40 && (records.size() > 0 || exp_items.size() > 0); k++) begin
+        int taken_before;
+        taken_before = pieces_taken;
+        step();
+        if (pieces_taken != taken_before) begin
+          if (first_cycle < 0) first_cycle = cycle;
+          last_cycle = cycle;
+          pieces_seen++;
+        end
+      end
+      check(pieces_seen == 8, $sformatf("256-DW record cut into %0d pieces at MPS 128", pieces_seen
+            ));
+      check(last_cycle - first_cycle == 7, "pieces leave one per cycle");
+      run_until_idle(100);
+    end
+
+    $display("tb_mkb_split: random records, MPS, ends, peer state and parity errors");
+    ready_pct = 70;
+    usable_pct = 90;
+    parity_pct = 6;
+    fixed_mps = -1;
+    want_records = 6000;
+    run_until_idle(250000);
+
+    $display(
+        "tb_mkb_split: %0d records, %0d pieces, %0d released, %0d parity drops, %0d cut-through",
+        n_records, n_pieces, n_discards, n_parity, n_cut);
+    check(n_parity > 0 && n_cut > 0 && n_discards > 0, "every case was reached");
+    $display("tb_mkb_split: %0d passed, %0d failed", pass_count, fail_count);
+    if (fail_count > 0) $fatal(1, "tb_mkb_split failed");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,320 @@
+// Markab-NTB posted buffer
+
+`include "mkb_defs.vh"
+
+module mkb_pbuf (
+    input  wire                         clk,
+    input  wire                         rst_n,
+    input  wire                         down,
+    input  wire                         s_pw_valid,
+    input  wire [    `MKB_PB_DWP_W-1:0] s_pw_ptr,
+    input  wire [                  5:0] s_pw_count,
+    input  wire [      `MKB_DATA_W-1:0] s_pw_data,
+    input  wire [                  1:0] s_pa_valid,
+    input  wire [ 2*`MKB_PB_SLOT_W-1:0] s_pa_slot,
+    // The lapped unit tail supplies each start, and the checker compares it with this one
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire [ 2*`MKB_PB_UNIT_W-1:0] s_pa_unit,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  wire [2*`MKB_PB_UNITS_W-1:0] s_pa_units,
+    input  wire [                  1:0] s_pe_valid,
+    input  wire [ 2*`MKB_PB_SLOT_W-1:0] s_pe_slot,
+    input  wire [     2*`MKB_END_W-1:0] s_pe_status,
+    output wire [     `MKB_PB_SLOT_W:0] free_slots,
+    output wire [     `MKB_PB_UNIT_W:0] free_units,
+    input  wire                         s_pd_valid,
+    input  wire [   `MKB_PB_SLOT_W-1:0] s_pd_slot,
+    input  wire [        `MKB_PD_W-1:0] s_pd_desc,
+    output wire                         m_slot_valid,
+    output wire [   `MKB_PB_SLOT_W-1:0] m_slot_idx,
+    output wire [        `MKB_PD_W-1:0] m_slot_desc,
+    output wire [   `MKB_PB_UNIT_W-1:0] m_slot_unit,
+    output wire [       `MKB_END_W-1:0] m_slot_end,
+    input  wire                         m_slot_pop,
+    input  wire                         s_disc_valid,
+    input  wire [   `MKB_PB_SLOT_W-1:0] s_disc_slot,
+    input  wire                         s_odisc_valid,
+    input  wire [   `MKB_PB_SLOT_W-1:0] s_odisc_slot,
+    input  wire                         s_rd_valid,
+    output wire                         s_rd_ready,
+    input  wire [   `MKB_PB_LINE_W-1:0] s_rd_line,
+    input  wire [                  4:0] s_rd_last_dw,
+    input  wire [   `MKB_PB_SLOT_W-1:0] s_rd_slot,
+    input  wire                         s_rd_hold,
+    output wire                         m_rd_valid,
+    output wire [      `MKB_DATA_W-1:0] m_rd_data,
+    output wire [                 15:0] m_rd_uncor,
+    output wire                         m_rd_bad,
+    input  wire                         s_rel_valid,
+    input  wire [   `MKB_PB_SLOT_W-1:0] s_rel_slot,
+    output wire [   `MKB_FC_HRET_W-1:0] m_fc_ph_ret,
+    output wire [   `MKB_FC_DRET_W-1:0] m_fc_pd_ret,
+    output wire [    `MKB_FC_HDR_W-1:0] m_fc_init_ph,
+    output wire [   `MKB_FC_DATA_W-1:0] m_fc_init_pd,
+    output wire                         m_fc_init_valid,
+    output wire [       `MKB_EVT_N-1:0] m_evt
+);
+
+  localparam SW = `MKB_PB_SLOT_W;
+  localparam UW = `MKB_PB_UNIT_W;
+  localparam DW = `MKB_PB_DWP_W;
+
+  // Delay end status to match the write pipeline, so an end is never seen
+  // before the payload written with it has reached the tail register.
+  reg [             1:0] pe_valid_d1_reg;
+  reg [             1:0] pe_valid_d2_reg;
+  reg [        2*SW-1:0] pe_slot_d1_reg;
+  reg [        2*SW-1:0] pe_slot_d2_reg;
+  reg [2*`MKB_END_W-1:0] pe_status_d1_reg;
+  reg [2*`MKB_END_W-1:0] pe_status_d2_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      pe_valid_d1_reg <= 2'b00;
+      pe_valid_d2_reg <= 2'b00;
+    end else begin
+      pe_valid_d1_reg <= s_pe_valid;
+      pe_valid_d2_reg <= pe_valid_d1_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    pe_slot_d1_reg   <= s_pe_slot;
+    pe_slot_d2_reg   <= pe_slot_d1_reg;
+    pe_status_d1_reg <= s_pe_status;
+    pe_status_d2_reg <= pe_status_d1_reg;
+  end
+
+  // Slot records
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Counters and flags below are read only by the bound checker
+  wire [             UW+1:0] rd_start;
+  wire [     `MKB_END_W-1:0] rd_end;
+  wire [               SW:0] alloc_cnt;
+  wire [               SW:0] take_cnt;
+  wire [               SW:0] head_cnt;
+  wire [             UW+1:0] unit_tail;
+  wire [             UW+1:0] unit_head;
+  wire [  `MKB_PB_SLOTS-1:0] done_flags;
+  wire                       free_valid;
+  wire [`MKB_PB_UNITS_W-1:0] freed_units;
+  wire [                1:0] alloc_slots;
+  wire [               UW:0] alloc_units;
+  wire [                1:0] null_slots;
+  wire [               UW:0] null_units;
+  wire [                1:0] end_slots;
+  wire [               UW:0] end_units;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  mkb_pbuf_slots u_slots (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .s_pa_valid   (s_pa_valid),
+      .s_pa_slot    (s_pa_slot),
+      .s_pa_units   (s_pa_units),
+      .end_valid    (pe_valid_d2_reg),
+      .end_slot     (pe_slot_d2_reg),
+      .end_status   (pe_status_d2_reg),
+      .s_pd_valid   (s_pd_valid),
+      .s_pd_slot    (s_pd_slot),
+      .s_pd_desc    (s_pd_desc),
+      .m_slot_pop   (m_slot_pop),
+      .s_disc_valid (s_disc_valid),
+      .s_disc_slot  (s_disc_slot),
+      .s_odisc_valid(s_odisc_valid),
+      .s_odisc_slot (s_odisc_slot),
+      .s_rel_valid  (s_rel_valid),
+      .s_rel_slot   (s_rel_slot),
+      .rd_slot      (s_rd_slot),
+      .rd_start     (rd_start),
+      .rd_end       (rd_end),
+      .m_slot_valid (m_slot_valid),
+      .m_slot_idx   (m_slot_idx),
+      .m_slot_desc  (m_slot_desc),
+      .m_slot_unit  (m_slot_unit),
+      .m_slot_end   (m_slot_end),
+      .alloc_cnt    (alloc_cnt),
+      .take_cnt     (take_cnt),
+      .head_cnt     (head_cnt),
+      .unit_tail    (unit_tail),
+      .unit_head    (unit_head),
+      .done_flags   (done_flags),
+      .free_valid   (free_valid),
+      .free_units   (freed_units),
+      .alloc_slots  (alloc_slots),
+      .alloc_units  (alloc_units),
+      .null_slots   (null_slots),
+      .null_units   (null_units),
+      .end_slots    (end_slots),
+      .end_units    (end_units)
+  );
+
+  // Free space
+  reg [SW:0] free_slots_reg;
+  reg [UW:0] free_units_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      free_slots_reg <= `MKB_PB_SLOTS;
+      free_units_reg <= `MKB_PB_UNITS;
+    end else begin
+      free_slots_reg <= free_slots_reg + {{SW{1'b0}}, free_valid} - {{(SW - 1) {1'b0}}, alloc_slots};
+      free_units_reg <= free_units_reg
+          + (free_valid ? {{(UW + 1 - `MKB_PB_UNITS_W) {1'b0}}, freed_units} : {(UW + 1) {1'b0}})
+          - alloc_units;
+    end
+  end
+
+  assign free_slots = free_slots_reg;
+  assign free_units = free_units_reg;
+
+  // Payload ring
+  wire [DW+1:0] wpos;
+  // The merge and queue state is read only by the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire          merge_valid;
+  wire [DW-1:0] merge_ptr;
+  wire [   5:0] merge_count;
+  wire          queue_overflow;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire          rd_accept;
+  wire          rd_bad;
+  wire          ring_ready;
+  wire          ecc_cor;
+  wire          ecc_uncor;
+
+  mkb_pbuf_ring u_ring (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .s_pw_valid    (s_pw_valid),
+      .s_pw_ptr      (s_pw_ptr),
+      .s_pw_count    (s_pw_count),
+      .s_pw_data     (s_pw_data),
+      .wpos          (wpos),
+      .merge_valid   (merge_valid),
+      .merge_ptr     (merge_ptr),
+      .merge_count   (merge_count),
+      .queue_overflow(queue_overflow),
+      .ready         (ring_ready),
+      .rd_accept     (rd_accept),
+      .rd_line       (s_rd_line),
+      .rd_bad        (rd_bad),
+      .m_rd_valid    (m_rd_valid),
+      .m_rd_data     (m_rd_data),
+      .m_rd_uncor    (m_rd_uncor),
+      .m_rd_bad      (m_rd_bad),
+      .ecc_cor       (ecc_cor),
+      .ecc_uncor     (ecc_uncor)
+  );
+
+  // Read admission: the needed DW lies below the write position. Both are
+  // counted from the slot start, and a slot that starts ahead of the write
+  // position gives a negative distance.
+  wire [DW+1:0] start_dw = {rd_start, 2'b00};
+  wire [DW-1:0] need_dw = {s_rd_line, s_rd_last_dw};
+  wire [DW-1:0] need_dist = need_dw - start_dw[DW-1:0];
+  wire [DW+1:0] written_dist = wpos - start_dw;
+  wire          rd_written = !written_dist[DW+1] && (written_dist > {2'b00, need_dist});
+  wire          rd_end_known = rd_end != `MKB_END_PENDING;
+  wire          rd_end_bad = rd_end == `MKB_END_NULL || rd_end == `MKB_END_MALF;
+  wire          rd_ok = rd_written || rd_end_bad;
+
+  // A bad end admits a line rx never wrote, and its data is dropped by the reader
+  assign s_rd_ready = rst_n && (s_rd_hold ? (rd_end_known && rd_ok) : rd_ok);
+  assign rd_accept = s_rd_valid && s_rd_ready;
+  assign rd_bad = s_rd_hold && rd_end_bad;
+
+  // Consumption of slots whose end is still pending
+  reg [SW:0] pending_slots_reg;
+  reg [UW:0] pending_units_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      pending_slots_reg <= {(SW + 1) {1'b0}};
+      pending_units_reg <= {(UW + 1) {1'b0}};
+    end else begin
+      pending_slots_reg <= pending_slots_reg + {{(SW - 1) {1'b0}}, alloc_slots} - {{(SW - 1) {1'b0}}, end_slots};
+      pending_units_reg <= pending_units_reg + alloc_units - end_units;
+    end
+  end
+
+  // Posted header and data credits. Owed and allowed go to the bound checker.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [13:0] owed_ph;
+  wire [13:0] owed_pd;
+  wire [13:0] allowed_ph;
+  wire [13:0] allowed_pd;
+  wire        credit_init;
+  wire        credit_init_pd;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  mkb_pbuf_credit #(
+      .FREE_W (SW + 1),
+      .ADV_W  (`MKB_FC_HDR_W),
+      .RET_W  (`MKB_FC_HRET_W),
+      .RESERVE(1),
+      .MINIMUM(1),
+      .MAXIMUM(63)
+  ) u_credit_ph (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .down     (down),
+      .free     (free_slots_reg),
+      .consume  ({{(SW - 1) {1'b0}}, alloc_slots}),
+      .give_back({{(SW - 1) {1'b0}}, null_slots}),
+      .withheld (pending_slots_reg),
+      .ret      (m_fc_ph_ret),
+      .adv      (m_fc_init_ph),
+      .owed     (owed_ph),
+      .allowed  (allowed_ph),
+      .init     (credit_init)
+  );
+
+  mkb_pbuf_credit #(
+      .FREE_W (UW + 1),
+      .ADV_W  (`MKB_FC_DATA_W),
+      .RET_W  (`MKB_FC_DRET_W),
+      .RESERVE(32),
+      .MINIMUM(32),
+      .MAXIMUM(992)
+  ) u_credit_pd (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .down     (down),
+      .free     (free_units_reg),
+      .consume  (alloc_units),
+      .give_back(null_units),
+      .withheld (pending_units_reg),
+      .ret      (m_fc_pd_ret),
+      .adv      (m_fc_init_pd),
+      .owed     (owed_pd),
+      .allowed  (allowed_pd),
+      .init     (credit_init_pd)
+  );
+
+  // Initialization is allowed while the minimum is free and the RAM is cleared
+  reg init_valid_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      init_valid_reg <= 1'b0;
+    end else begin
+      init_valid_reg <= ring_ready && {1'b0, free_slots_reg} >= `MKB_FC_PH_MIN &&
+          {1'b0, free_units_reg} >= `MKB_FC_PD_MIN;
+    end
+  end
+
+  assign m_fc_init_valid = init_valid_reg;
+
+  // Events
+  reg [`MKB_EVT_N-1:0] evt;
+
+  always @(*) begin
+    evt = {`MKB_EVT_N{1'b0}};
+    evt[`MKB_EVT_ECC_COR] = ecc_cor;
+    evt[`MKB_EVT_ECC_UNCOR] = ecc_uncor;
+  end
+
+  assign m_evt = evt;
+
+endmodule

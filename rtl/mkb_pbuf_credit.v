@@ -1,0 +1,83 @@
+// Markab-NTB posted credit counter
+
+module mkb_pbuf_credit #(
+    parameter FREE_W  = 11,
+    parameter ADV_W   = 12,
+    parameter RET_W   = 7,
+    parameter RESERVE = 32,
+    parameter MINIMUM = 32,
+    parameter MAXIMUM = 992
+) (
+    input  wire              clk,
+    input  wire              rst_n,
+    input  wire              down,
+    input  wire [FREE_W-1:0] free,
+    input  wire [FREE_W-1:0] consume,
+    input  wire [FREE_W-1:0] give_back,
+    input  wire [FREE_W-1:0] withheld,
+    output wire [ RET_W-1:0] ret,
+    output wire [ ADV_W-1:0] adv,
+    output wire [      13:0] owed,
+    output wire [      13:0] allowed,
+    output wire              init
+);
+
+  localparam SW = 14;
+  localparam signed [SW-1:0] RES = RESERVE;
+  localparam signed [SW-1:0] MIN = MINIMUM;
+  localparam signed [SW-1:0] MAX = MAXIMUM;
+  localparam signed [SW-1:0] PORT_MAX = (1 << RET_W) - 1;
+
+  reg down_prev_reg;
+  reg signed [SW-1:0] owed_reg;
+  reg [ADV_W-1:0] adv_reg;
+  reg [RET_W-1:0] ret_reg;
+
+  // Space above the reserve, then the clamped advertisement
+  wire signed [SW-1:0] spare = $signed({{(SW - FREE_W) {1'b0}}, free}) - RES;
+  wire signed [SW-1:0] spare_capped = (spare > MAX) ? MAX : spare;
+  wire signed [SW-1:0] clamped = (spare_capped < MIN) ? MIN : spare_capped;
+
+  // Returns also hold back what TLPs with a pending end consumed. A nullified
+  // end hands that consumption back to the partner while its space stays
+  // occupied until the slot is freed, so it must not be granted twice.
+  wire signed [SW-1:0] withheld_ext = $signed({{(SW - FREE_W) {1'b0}}, withheld});
+  wire signed [SW-1:0] usable = spare - withheld_ext;
+  wire signed [SW-1:0] capped = (usable > MAX) ? MAX : usable;
+
+  // Return what the cap allows above what the partner already holds
+  wire signed [SW-1:0] headroom = capped - owed_reg;
+  wire signed [SW-1:0] give = (headroom <= 0) ? {SW{1'b0}} : ((headroom > PORT_MAX) ? PORT_MAX : headroom);
+
+  wire signed [SW-1:0] consume_ext = $signed({{(SW - FREE_W) {1'b0}}, consume});
+  wire signed [SW-1:0] give_back_ext = $signed({{(SW - FREE_W) {1'b0}}, give_back});
+
+  // Recompute the advertisement while down and in the cycle down falls
+  assign init = down || down_prev_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      down_prev_reg <= 1'b1;
+      owed_reg      <= {SW{1'b0}};
+      adv_reg       <= MIN[ADV_W-1:0];
+      ret_reg       <= {RET_W{1'b0}};
+    end else begin
+      down_prev_reg <= down;
+      if (init) begin
+        owed_reg <= clamped - consume_ext;
+        adv_reg  <= clamped[ADV_W-1:0];
+        ret_reg  <= {RET_W{1'b0}};
+      end else begin
+        owed_reg <= owed_reg + give - consume_ext + give_back_ext;
+        ret_reg  <= give[RET_W-1:0];
+      end
+    end
+  end
+
+  // Returns leave a cycle late and never while down
+  assign ret = down ? {RET_W{1'b0}} : ret_reg;
+  assign adv = adv_reg;
+  assign owed = owed_reg;
+  assign allowed = capped;
+
+endmodule

@@ -1,0 +1,100 @@
+// Markab-NTB one-read one-write RAM wrapper
+
+module mkb_ram_1r1w #(
+    parameter DEPTH = 128,
+    parameter WIDTH = 64
+) (
+    input  wire                     clk,
+    input  wire                     we,
+    input  wire [$clog2(DEPTH)-1:0] waddr,
+    input  wire [        WIDTH-1:0] wdata,
+    input  wire                     re,
+    input  wire [$clog2(DEPTH)-1:0] raddr,
+    output wire [        WIDTH-1:0] rdata
+);
+
+  localparam ADDR_W = $clog2(DEPTH);
+
+`ifndef SYNTHESIS
+
+  reg [WIDTH-1:0] mem[0:DEPTH-1];
+  reg [WIDTH-1:0] rdata_reg;
+
+  // Test-only error injection, driven from the testbench by hierarchical
+  // assignment. The request clears itself after one clock edge.
+  reg inj_valid  /*verilator public_flat_rw*/;
+  reg [ADDR_W-1:0] inj_addr  /*verilator public_flat_rw*/;
+  reg [WIDTH-1:0] inj_mask  /*verilator public_flat_rw*/;
+
+  // Clear the injection request at time zero. The wrapper has no reset, and a
+  // random start value would flip bits in a random word.
+  initial inj_valid = 1'b0;
+
+  // Write port and injection
+  always @(posedge clk) begin
+    if (we) begin
+      mem[waddr] <= wdata;
+    end
+    if (inj_valid) begin
+      if (!(we && waddr == inj_addr)) begin
+        mem[inj_addr] <= mem[inj_addr] ^ inj_mask;
+      end
+      inj_valid <= 1'b0;
+    end
+  end
+
+  // Read port returns the old word on a same-address write
+  always @(posedge clk) begin
+    if (re) begin
+      rdata_reg <= mem[raddr];
+    end
+  end
+
+  assign rdata = rdata_reg;
+
+`else
+
+  localparam TILES = WIDTH / 64;
+
+  // Tile the width with macros. Their enables are active high.
+
+  generate
+    if (DEPTH == 128 && WIDTH % 64 == 0) begin : g_rf128
+      genvar i;
+      for (i = 0; i < TILES; i = i + 1) begin : g_tile
+        fakeregfile_128x64 u_macro (
+            .rclk(clk),
+            .ren_in(re),
+            .raddr_in(raddr),
+            .rdata_out(rdata[64*i+63:64*i]),
+            .wclk(clk),
+            .wen_in(we),
+            .waddr_in(waddr),
+            .wdata_in(wdata[64*i+63:64*i]),
+            .wmask_in({64{1'b1}})
+        );
+      end
+    end else if (DEPTH == 64 && WIDTH % 64 == 0) begin : g_rf64
+      genvar i;
+      for (i = 0; i < TILES; i = i + 1) begin : g_tile
+        fakeregfile_64x64 u_macro (
+            .rclk(clk),
+            .ren_in(re),
+            .raddr_in(raddr),
+            .rdata_out(rdata[64*i+63:64*i]),
+            .wclk(clk),
+            .wen_in(we),
+            .waddr_in(waddr),
+            .wdata_in(wdata[64*i+63:64*i]),
+            .wmask_in({64{1'b1}})
+        );
+      end
+    end else begin : g_unsupported
+      // Stop elaboration on a size with no macro tiling
+      mkb_ram_1r1w_unsupported_depth_or_width u_error ();
+    end
+  endgenerate
+
+`endif
+
+endmodule

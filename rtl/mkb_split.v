@@ -1,0 +1,236 @@
+// Markab-NTB posted write splitter
+
+`include "mkb_defs.vh"
+
+module mkb_split (
+    input  wire                       clk,
+    input  wire                       rst_n,
+    input  wire                       peer_usable,
+    // Only the MPS field of the egress function is used
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire [    `MKB_FCFG_W-1:0] egress_fcfg,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  wire                       s_slot_valid,
+    input  wire [ `MKB_PB_SLOT_W-1:0] s_slot_idx,
+    input  wire [      `MKB_PD_W-1:0] s_slot_desc,
+    input  wire [ `MKB_PB_UNIT_W-1:0] s_slot_unit,
+    input  wire [     `MKB_END_W-1:0] s_slot_end,
+    output wire                       s_slot_pop,
+    output wire                       m_disc_valid,
+    output wire [ `MKB_PB_SLOT_W-1:0] m_disc_slot,
+    output wire                       m_pi_valid,
+    input  wire                       m_pi_ready,
+    output wire [      `MKB_PI_W-1:0] m_pi_rec,
+    output wire [     `MKB_EVT_N-1:0] m_evt,
+    output wire                       m_log_valid,
+    output wire [`MKB_LOG_CODE_W-1:0] m_log_code,
+    output wire [     `MKB_HDR_W-1:0] m_log_hdr
+);
+
+  localparam SW = `MKB_PB_SLOT_W;
+
+  // Offered record fields
+  wire [`MKB_HDR_W-1:0] hdr = s_slot_desc[`MKB_PD_HDR];
+  wire [3:0] hpar = s_slot_desc[`MKB_PD_HPAR];
+  wire [61:0] addr = s_slot_desc[`MKB_PD_ADDR];
+  wire [1:0] apar = s_slot_desc[`MKB_PD_APAR];
+  wire [`MKB_DEC_W-1:0] dec = s_slot_desc[`MKB_PD_DEC];
+  wire [3:0] reason = s_slot_desc[`MKB_PD_REASON];
+  wire [9:0] len_field = hdr[`MKB_H_LEN];
+  wire [10:0] len_dw = {len_field == 10'd0, len_field};
+
+  // Check the DWs and address that the cut relies on
+  wire parity_err = (^{hdr[31:0], hpar[0]}) || (^{hdr[63:32], hpar[1]}) ||
+      (^{addr[61:30], apar[1]}) || (^{addr[29:0], apar[0]});
+
+  // Egress MPS in DWs, reserved encodings taken as 4096 bytes
+  wire [2:0] mps_field = egress_fcfg[`MKB_FC_MPS];
+  wire [2:0] mps = (mps_field > 3'd5) ? 3'd5 : mps_field;
+  wire [10:0] mps_dw = 11'd32 << mps;
+  wire [10:0] mps_mask = mps_dw - 11'd1;
+
+  // A record leaves as one piece when it stays inside one MPS block
+  wire [10:0] first_offset = {1'b0, addr[9:0]} & mps_mask;
+  wire [11:0] first_reach = {1'b0, first_offset} + {1'b0, len_dw};
+  wire multi = first_reach > {1'b0, mps_dw};
+
+  // Take decision
+  wire end_known = s_slot_end != `MKB_END_PENDING;
+  wire end_ok = s_slot_end == `MKB_END_OK;
+  wire forward = dec == `MKB_DEC_FORWARD && peer_usable && !parity_err;
+  wire needs_end = !forward || multi;
+  wire send = forward && !(end_known && !end_ok);
+
+  // Piece state
+  reg st_valid_reg;
+  reg st_retire_reg;
+  reg [`MKB_HDR_W-1:0] st_hdr_reg;
+  reg [3:0] st_hpar_reg;
+  reg [61:0] st_addr_reg;
+  reg [10:0] st_rem_reg;
+  reg st_first_reg;
+  reg [3:0] st_fbe_reg;
+  reg [3:0] st_lbe_reg;
+  reg [SW-1:0] st_slot_reg;
+  reg st_cut_reg;
+  reg [11:0] st_rdw_reg;
+  reg [10:0] st_mps_dw_reg;
+
+  // Output register
+  reg pi_valid_reg;
+  reg [`MKB_PI_W-1:0] pi_rec_reg;
+  wire out_free = !pi_valid_reg || m_pi_ready;
+
+  // Current piece
+  wire [10:0] st_offset = {1'b0, st_addr_reg[9:0]} & (st_mps_dw_reg - 11'd1);
+  wire [10:0] st_dist = st_mps_dw_reg - st_offset;
+  wire st_last = st_rem_reg <= st_dist;
+  wire [10:0] plen = st_last ? st_rem_reg : st_dist;
+  wire one_dw = plen == 11'd1;
+  reg [3:0] piece_fbe;
+  reg [3:0] piece_lbe;
+
+  always @(*) begin
+    piece_fbe = st_first_reg ? st_fbe_reg : 4'hF;
+    piece_lbe = st_last ? st_lbe_reg : 4'hF;
+    if (one_dw) begin
+      piece_fbe = st_first_reg ? st_fbe_reg : (st_last ? st_lbe_reg : 4'hF);
+      piece_lbe = 4'h0;
+    end
+  end
+
+  wire emit = st_valid_reg && out_free;
+  wire st_done = st_retire_reg || st_last;
+  wire st_free = !st_valid_reg || (emit && st_done);
+  wire take = rst_n && s_slot_valid && st_free && (!needs_end || end_known);
+
+  // Build the item
+  reg [`MKB_PI_W-1:0] piece;
+
+  always @(*) begin
+    piece = {`MKB_PI_W{1'b0}};
+    piece[`MKB_PI_SLOT] = st_slot_reg;
+    if (st_retire_reg) begin
+      piece[`MKB_PI_KIND] = `MKB_KIND_RETIRE;
+      piece[`MKB_PI_RCNT] = 7'd1;
+    end else begin
+      piece[`MKB_PI_KIND] = `MKB_KIND_TLP;
+      piece[`MKB_PI_HDR] = st_hdr_reg;
+      piece[`MKB_PI_HPAR] = st_hpar_reg;
+      piece[`MKB_PI_EADDR] = st_addr_reg;
+      piece[`MKB_PI_ELEN] = plen[9:0];
+      piece[`MKB_PI_EFBE] = piece_fbe;
+      piece[`MKB_PI_ELBE] = piece_lbe;
+      piece[`MKB_PI_EPAR] = {
+        ^{plen[9:0], piece_fbe, piece_lbe}, ^st_addr_reg[61:30], ^st_addr_reg[29:0]
+      };
+      piece[`MKB_PI_RCNT] = {6'd0, st_last};
+      piece[`MKB_PI_LAST] = st_last;
+      piece[`MKB_PI_CUT] = st_cut_reg;
+      piece[`MKB_PI_RDW] = st_rdw_reg;
+    end
+  end
+
+  // Piece state update
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      st_valid_reg <= 1'b0;
+    end else if (take) begin
+      st_valid_reg <= 1'b1;
+    end else if (emit && st_done) begin
+      st_valid_reg <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (take) begin
+      st_retire_reg <= !send;
+      st_hdr_reg    <= hdr;
+      st_hpar_reg   <= hpar;
+      st_addr_reg   <= addr;
+      st_rem_reg    <= len_dw;
+      st_first_reg  <= 1'b1;
+      st_fbe_reg    <= hdr[`MKB_H_FBE];
+      st_lbe_reg    <= hdr[`MKB_H_LBE];
+      st_slot_reg   <= s_slot_idx;
+      st_cut_reg    <= !end_known;
+      st_rdw_reg    <= {s_slot_unit, 2'b00};
+      st_mps_dw_reg <= mps_dw;
+    end else if (emit) begin
+      st_addr_reg[9:0] <= st_addr_reg[9:0] + plen[9:0];
+      st_rem_reg       <= st_rem_reg - plen;
+      st_first_reg     <= 1'b0;
+      st_rdw_reg       <= st_rdw_reg + {1'b0, plen};
+    end
+  end
+
+  // Output register
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      pi_valid_reg <= 1'b0;
+    end else if (out_free) begin
+      pi_valid_reg <= st_valid_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (emit) begin
+      pi_rec_reg <= piece;
+    end
+  end
+
+  // Release, event and log of a record that sends no TLP
+  reg                        disc_valid_reg;
+  reg  [             SW-1:0] disc_slot_reg;
+  reg  [     `MKB_EVT_N-1:0] evt_reg;
+  reg                        log_valid_reg;
+  reg  [`MKB_LOG_CODE_W-1:0] log_code_reg;
+  reg  [     `MKB_HDR_W-1:0] log_hdr_reg;
+  reg  [`MKB_LOG_CODE_W-1:0] drop_code;
+  wire                       drop_logged = end_ok && dec != `MKB_DEC_LOCAL;
+
+  always @(*) begin
+    if (dec == `MKB_DEC_FORWARD && parity_err) begin
+      drop_code = `MKB_EVT_HDR_PARITY;
+    end else if (dec == `MKB_DEC_FORWARD) begin
+      drop_code = `MKB_EVT_PEER_DROP;
+    end else begin
+      drop_code = reason;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      disc_valid_reg <= 1'b0;
+      evt_reg        <= {`MKB_EVT_N{1'b0}};
+      log_valid_reg  <= 1'b0;
+    end else begin
+      disc_valid_reg <= take && !send;
+      evt_reg        <= {`MKB_EVT_N{1'b0}};
+      log_valid_reg  <= 1'b0;
+      if (take && !send && drop_logged) begin
+        evt_reg[drop_code] <= 1'b1;
+        log_valid_reg      <= 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (take) begin
+      disc_slot_reg <= s_slot_idx;
+      log_code_reg  <= drop_code;
+      log_hdr_reg   <= hdr;
+    end
+  end
+
+  assign s_slot_pop = take;
+  assign m_disc_valid = disc_valid_reg;
+  assign m_disc_slot = disc_slot_reg;
+  assign m_pi_valid = pi_valid_reg;
+  assign m_pi_rec = pi_rec_reg;
+  assign m_evt = evt_reg;
+  assign m_log_valid = log_valid_reg;
+  assign m_log_code = log_code_reg;
+  assign m_log_hdr = log_hdr_reg;
+
+endmodule

@@ -1,0 +1,241 @@
+// Markab-NTB posted buffer checker
+
+`include "mkb_defs.vh"
+
+module mkb_pbuf_sva (
+    input logic                         clk,
+    input logic                         rst_n,
+    input logic                         down,
+    input logic [                  1:0] s_pa_valid,
+    input logic [ 2*`MKB_PB_SLOT_W-1:0] s_pa_slot,
+    input logic [ 2*`MKB_PB_UNIT_W-1:0] s_pa_unit,
+    input logic [2*`MKB_PB_UNITS_W-1:0] s_pa_units,
+    input logic                         m_slot_valid,
+    input logic [   `MKB_PB_SLOT_W-1:0] m_slot_idx,
+    input logic [        `MKB_PD_W-1:0] m_slot_desc,
+    input logic                         m_slot_pop,
+    input logic                         s_disc_valid,
+    input logic [   `MKB_PB_SLOT_W-1:0] s_disc_slot,
+    input logic                         s_odisc_valid,
+    input logic [   `MKB_PB_SLOT_W-1:0] s_odisc_slot,
+    input logic                         s_rel_valid,
+    input logic [   `MKB_PB_SLOT_W-1:0] s_rel_slot,
+    input logic                         s_rd_valid,
+    input logic                         s_rd_ready,
+    input logic [   `MKB_PB_LINE_W-1:0] s_rd_line,
+    input logic [                  4:0] s_rd_last_dw,
+    input logic [   `MKB_PB_SLOT_W-1:0] s_rd_slot,
+    input logic                         s_rd_hold,
+    input logic                         m_rd_valid,
+    input logic [   `MKB_FC_HRET_W-1:0] m_fc_ph_ret,
+    input logic [   `MKB_FC_DRET_W-1:0] m_fc_pd_ret,
+    input logic [     `MKB_PB_SLOT_W:0] free_slots,
+    input logic [     `MKB_PB_UNIT_W:0] free_units,
+    input logic                         merge_valid,
+    input logic [    `MKB_PB_DWP_W-1:0] merge_ptr,
+    input logic [                  5:0] merge_count,
+    input logic                         queue_overflow,
+    input logic                         rd_accept,
+    input logic [     `MKB_PB_SLOT_W:0] alloc_cnt,
+    input logic [     `MKB_PB_SLOT_W:0] take_cnt,
+    input logic [     `MKB_PB_SLOT_W:0] head_cnt,
+    input logic [   `MKB_PB_UNIT_W+1:0] unit_tail,
+    input logic [   `MKB_PB_UNIT_W+1:0] unit_head,
+    input logic [    `MKB_PB_SLOTS-1:0] done_flags,
+    input logic                         free_valid,
+    input logic [                 13:0] owed_ph,
+    input logic [                 13:0] owed_pd,
+    input logic [                 13:0] allowed_ph,
+    input logic [                 13:0] allowed_pd,
+    input logic                         credit_init,
+    input logic [     `MKB_PB_SLOT_W:0] pending_slots_reg,
+    input logic [     `MKB_PB_UNIT_W:0] pending_units_reg
+);
+
+  localparam SW = `MKB_PB_SLOT_W;
+  localparam UW = `MKB_PB_UNIT_W;
+  localparam DW = `MKB_PB_DWP_W;
+
+  // Live window of the ring in DWs
+  wire [UW+1:0] live_units = unit_tail - unit_head;
+  wire [  DW:0] live_dw = {live_units[UW:0], 2'b00};
+  wire [DW-1:0] write_from_head = merge_ptr - {unit_head[UW-1:0], 2'b00};
+
+  // Slot index relative to the free head
+  function automatic logic in_taken(input logic [SW-1:0] slot);
+    logic [SW:0] rel;
+    logic [SW:0] taken;
+    rel   = {1'b0, slot - head_cnt[SW-1:0]};
+    taken = take_cnt - head_cnt;
+    return rel < taken;
+  endfunction
+
+  // Ring writes stay inside allocated, unfreed units
+  a_write_live :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      merge_valid |-> ({1'b0, write_from_head} + {7'd0, merge_count}) <= live_dw)
+  else $error("ring write outside the live window");
+
+  a_queue_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n) !queue_overflow)
+  else $error("line write queue overflow");
+
+  a_live_units :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ({1'b0, free_units} + live_units) == (`MKB_PB_UNITS + 0))
+  else $error("free units disagree with the live window");
+
+  a_live_slots :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ({1'b0, free_slots} + {1'b0, alloc_cnt - head_cnt}) == (`MKB_PB_SLOTS + 0))
+  else $error("free slots disagree with the live slots");
+
+  // Allocation follows the counters
+  a_alloc_slot0 :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_pa_valid[0] |-> s_pa_slot[SW-1:0] == alloc_cnt[SW-1:0])
+  else $error("lane 0 allocation out of order");
+
+  a_alloc_unit0 :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_pa_valid[0] && s_pa_units[`MKB_PB_UNITS_W-1:0] != 0 |-> s_pa_unit[UW-1:0] == unit_tail[UW-1:0])
+  else $error("lane 0 start unit is not the ring tail");
+
+  a_alloc_slot1 :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_pa_valid[1] |-> s_pa_slot[2*SW-1:SW] == alloc_cnt[SW-1:0] + {{(SW - 1) {1'b0}}, s_pa_valid[0]})
+  else $error("lane 1 allocation out of order");
+
+  a_alloc_unit1 :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_pa_valid[1] && s_pa_units[2*`MKB_PB_UNITS_W-1:`MKB_PB_UNITS_W] != 0 |->
+      s_pa_unit[2*UW-1:UW] == unit_tail[UW-1:0] +
+      (s_pa_valid[0] ? {{(UW - `MKB_PB_UNITS_W) {1'b0}}, s_pa_units[`MKB_PB_UNITS_W-1:0]} : {UW{1'b0}}))
+  else $error("lane 1 start unit is not the ring tail");
+
+  a_alloc_space :
+  assert property (@(posedge clk) disable iff (!rst_n) s_pa_valid[0] |-> free_slots != 0)
+  else $error("allocation with no free slot");
+
+  // Slots are taken and freed in order, each done once
+  a_take_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (take_cnt - head_cnt) <= (alloc_cnt - head_cnt))
+  else $error("take pointer passed the allocation pointer");
+
+  a_pop_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) m_slot_pop |-> m_slot_valid)
+  else $error("pop without an offered slot");
+
+  a_done_rel :
+  assert property (@(posedge clk) disable iff (!rst_n) s_rel_valid |-> in_taken(
+      s_rel_slot
+  ) && !done_flags[s_rel_slot])
+  else $error("release of a slot that is not taken or already done");
+
+  a_done_disc :
+  assert property (@(posedge clk) disable iff (!rst_n) s_disc_valid |-> in_taken(
+      s_disc_slot
+  ) && !done_flags[s_disc_slot])
+  else $error("discard of a slot that is not taken or already done");
+
+  a_done_odisc :
+  assert property (@(posedge clk) disable iff (!rst_n) s_odisc_valid |-> in_taken(
+      s_odisc_slot
+  ) && !done_flags[s_odisc_slot])
+  else $error("order discard of a slot that is not taken or already done");
+
+  a_done_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(s_rel_valid && s_disc_valid && s_rel_slot == s_disc_slot) &&
+      !(s_rel_valid && s_odisc_valid && s_rel_slot == s_odisc_slot) &&
+      !(s_disc_valid && s_odisc_valid && s_disc_slot == s_odisc_slot))
+  else $error("two done reports for one slot in one cycle");
+
+  a_free_head :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      free_valid |-> done_flags[head_cnt[SW-1:0]] && head_cnt != take_cnt)
+  else $error("slot freed out of order");
+
+  // Offer is stable until popped
+  a_offer_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_slot_valid && !m_slot_pop |=> m_slot_valid && $stable(
+      m_slot_idx
+  ) && $stable(
+      m_slot_desc
+  ))
+  else $error("offered slot changed before pop");
+
+  // Credits: owed never negative, returns within the cap. A nullified end
+  // reaches owed a few cycles after the partner may reuse its credits, so
+  // owed is allowed below zero by no more than the pending consumption.
+  a_owed_ph :
+  assert property (@(posedge clk) disable iff (!rst_n) credit_init || ($signed(
+      owed_ph
+  ) + $signed(
+      {7'd0, pending_slots_reg}
+  )) >= 0)
+  else $error("PH owed negative");
+
+  a_owed_pd :
+  assert property (@(posedge clk) disable iff (!rst_n) credit_init || ($signed(
+      owed_pd
+  ) + $signed(
+      {3'd0, pending_units_reg}
+  )) >= 0)
+  else $error("PD owed negative");
+
+  a_ret_ph :
+  assert property (@(posedge clk) disable iff (!rst_n) m_fc_ph_ret != 0 |-> !down && !$past(
+      credit_init
+  ) && ($signed(
+      $past(owed_ph)
+  ) + $signed(
+      {12'd0, m_fc_ph_ret}
+  )) <= $signed(
+      $past(allowed_ph)
+  ))
+  else $error("PH return above the formula");
+
+  a_ret_pd :
+  assert property (@(posedge clk) disable iff (!rst_n) m_fc_pd_ret != 0 |-> !down && !$past(
+      credit_init
+  ) && ($signed(
+      $past(owed_pd)
+  ) + $signed(
+      {7'd0, m_fc_pd_ret}
+  )) <= $signed(
+      $past(allowed_pd)
+  ))
+  else $error("PD return above the formula");
+
+  // Read handshake and response timing
+  a_rd_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_rd_valid && !s_rd_ready |=> s_rd_valid && $stable(
+      s_rd_line
+  ) && $stable(
+      s_rd_last_dw
+  ) && $stable(
+      s_rd_slot
+  ) && $stable(
+      s_rd_hold
+  ))
+  else $error("read request changed while waiting");
+
+  a_rd_slot_live :
+  assert property (@(posedge clk) disable iff (!rst_n) s_rd_valid |-> in_taken(s_rd_slot))
+  else $error("read of a slot that is not live");
+
+  a_rd_latency :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_accept |-> ##2 m_rd_valid)
+  else $error("read response not two cycles after acceptance");
+
+  a_rd_spurious :
+  assert property (@(posedge clk) disable iff (!rst_n) m_rd_valid |-> $past(rd_accept, 2))
+  else $error("read response without an accepted read");
+
+endmodule
+
+bind mkb_pbuf mkb_pbuf_sva u_mkb_pbuf_sva (.*);

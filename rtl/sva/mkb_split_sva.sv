@@ -1,0 +1,94 @@
+// Markab-NTB posted write splitter checker
+
+`include "mkb_defs.vh"
+
+module mkb_split_sva (
+    input logic                      clk,
+    input logic                      rst_n,
+    input logic                      s_slot_valid,
+    input logic [`MKB_PB_SLOT_W-1:0] s_slot_idx,
+    input logic                      s_slot_pop,
+    input logic                      m_pi_valid,
+    input logic                      m_pi_ready,
+    input logic [     `MKB_PI_W-1:0] m_pi_rec,
+    input logic                      take,
+    input logic                      send,
+    input logic                      emit,
+    input logic [              61:0] addr,
+    input logic [              10:0] len_dw,
+    input logic [              10:0] mps_dw,
+    input logic [              61:0] st_addr_reg,
+    input logic [              10:0] plen,
+    input logic                      st_last,
+    input logic                      st_retire_reg
+);
+
+  // Shadow of the record being cut
+  logic [61:0] exp_addr;
+  logic [11:0] exp_rem;
+  logic [10:0] exp_mps;
+  logic        cutting;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cutting <= 1'b0;
+      exp_rem <= '0;
+    end else begin
+      if (emit && !st_retire_reg) begin
+        exp_addr[9:0] <= exp_addr[9:0] + plen[9:0];
+        exp_rem       <= exp_rem - {1'b0, plen};
+        if (st_last) cutting <= 1'b0;
+      end
+      if (take && send) begin
+        exp_addr <= addr;
+        exp_rem  <= {1'b0, len_dw};
+        exp_mps  <= mps_dw;
+        cutting  <= 1'b1;
+      end
+    end
+  end
+
+  // Pieces cover the record exactly and stay inside one MPS block
+  a_piece_addr :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      emit && !st_retire_reg |-> cutting && st_addr_reg == exp_addr)
+  else $error("piece does not start where the previous one ended");
+
+  a_piece_len :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      emit && !st_retire_reg |-> plen != 0 && {1'b0, plen} <= exp_rem && (st_last == ({1'b0, plen} == exp_rem)))
+  else $error("piece length does not cover the record");
+
+  a_piece_mps :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      emit && !st_retire_reg |->
+      ({1'b0, st_addr_reg[9:0] & (exp_mps[9:0] - 10'd1)} + {1'b0, plen}) <= {1'b0, exp_mps})
+  else $error("piece crosses an MPS boundary");
+
+  a_take_done :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      take && send |-> !cutting || (emit && st_last))
+  else $error("new record taken before the last piece");
+
+  // Handshakes
+  a_pop_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) s_slot_pop |-> s_slot_valid)
+  else $error("pop without an offered slot");
+
+  a_pi_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_pi_valid && !m_pi_ready |=> m_pi_valid && $stable(
+      m_pi_rec
+  ))
+  else $error("posted item changed while stalled");
+
+  a_slot_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_slot_valid && !s_slot_pop |=> s_slot_valid && $stable(
+      s_slot_idx
+  ))
+  else $error("offered slot changed before pop");
+
+endmodule
+
+bind mkb_split mkb_split_sva u_mkb_split_sva (.*);

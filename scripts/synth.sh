@@ -1,0 +1,108 @@
+#!/usr/bin/env bash
+# Synthesize and time Markab-NTB units at the slow corner
+set -uo pipefail
+cd "$(dirname "$0")/.."
+root=$PWD
+out=${1:?usage: scripts/synth.sh OUT [UNIT...]}
+shift
+mkdir -p "$out"
+out=$(cd "$out" && pwd)
+: "${FLOW_HOME:?FLOW_HOME must point to the OpenROAD flow scripts}"
+export TMPDIR=/tmp
+known_units="mkb_rx mkb_xlat mkb_pbuf mkb_split mkb_edit mkb_order mkb_tx mkb_cfg"
+cores=$(nproc)
+
+# Pick the units
+units=("$@")
+if [[ ${#units[@]} -eq 0 ]]; then
+  for unit in $known_units; do
+    [[ -f rtl/$unit.v ]] || continue
+    if [[ -f rtl/mkb.f ]] && ! grep -v -E '^[[:space:]]*(#|//)' rtl/mkb.f | grep -q -E "(^|/)$unit\.v[[:space:]]*$"; then
+      continue
+    fi
+    units+=("$unit")
+  done
+fi
+[[ ${#units[@]} -gt 0 ]] || { echo "synth: no unit to synthesize" >&2; exit 1; }
+
+flow() {
+  make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/config.mk" DESIGN_NAME="$1" \
+    WORK_HOME="$out/$1" FLOW_VARIANT=base NUM_CORES="$cores" "${@:2}"
+}
+
+status=0
+results=()
+for unit in "${units[@]}"; do
+  dir=$out/$unit
+  if [[ ! -f rtl/$unit.v ]]; then
+    echo "synth: $unit: rtl/$unit.v not found"
+    results+=("$unit: FAILED (no source)"); status=1; continue
+  fi
+
+  # Start from a clean work area so that no stale netlist is timed
+  rm -rf "$dir"
+  mkdir -p "$dir"
+
+  echo "synth: $unit: yosys synthesis (log $dir/synth.log)"
+  start=$SECONDS
+  if ! flow "$unit" synth >"$dir/synth.log" 2>&1; then
+    echo "synth: $unit: synthesis FAILED; last lines:"
+    tail -20 "$dir/synth.log"
+    reason=$(grep -m1 -E "^Error" "$dir/synth.log" || grep -m1 -E "^(ERROR|\[ERROR)" "$dir/synth.log" \
+      || echo "see $dir/synth.log")
+    results+=("$unit: FAILED in synthesis: $reason"); status=1; continue
+  fi
+  netlist=$dir/results/asap7/$unit/base/1_2_yosys.v
+  [[ -s $netlist ]] || { echo "synth: $unit: no netlist"; results+=("$unit: FAILED (no netlist)"); status=1; continue; }
+  echo "synth: $unit: synthesis done in $((SECONDS - start)) s"
+
+  # Time the netlist at the slow corner
+  echo "synth: $unit: OpenSTA at the slow corner (report $dir/timing.rpt)"
+  libs=$(flow "$unit" print-LIB_FILES | sed -n 's/^LIB_FILES: //p')
+  if ! LIB_FILES="$libs" NETLIST="$netlist" DESIGN_NAME="$unit" SDC_FILE="$root/syn/constraint.sdc" \
+       MKB_BEFORE_PLACEMENT=1 sta -no_init -no_splash -exit syn/timing.tcl >"$dir/timing.rpt" 2>&1; then
+    echo "synth: $unit: timing FAILED; last lines:"
+    tail -20 "$dir/timing.rpt"
+    results+=("$unit: FAILED (timing)"); status=1; continue
+  fi
+
+  # Check every report section and read the results
+  missing=""
+  for section in "constraint check" "cells" "setup paths" "setup summary"; do
+    grep -q "^== $section\$" "$dir/timing.rpt" || missing+=" '$section'"
+  done
+  if grep -q -E "^(Error|\[ERROR)" "$dir/timing.rpt"; then
+    missing+=" (errors in report)"
+  fi
+
+  # Any line under the constraint check is an unclocked or unconstrained pin
+  gaps=$(sed -n '/^== constraint check$/,/^== cells$/p' "$dir/timing.rpt" | grep -c -v "^== ")
+  if [[ $gaps -gt 0 ]]; then
+    echo "synth: $unit: constraint check reports gaps:"
+    sed -n '/^== constraint check$/,/^== cells$/p' "$dir/timing.rpt" | head -20
+    missing+=" (constraint gaps)"
+  fi
+  cells=$(sed -n 's/^cells \([0-9]\+\)$/\1/p' "$dir/timing.rpt")
+  wns=$(sed -n 's/^worst slack max \(-\?[0-9.]\+\)$/\1/p' "$dir/timing.rpt")
+  tns=$(sed -n 's/^tns max \(-\?[0-9.]\+\)$/\1/p' "$dir/timing.rpt")
+  violations=$(sed -n 's/^violating endpoints \([0-9]\+\)$/\1/p' "$dir/timing.rpt")
+  [[ -n $cells && -n $wns && -n $tns && -n $violations ]] || missing+=" (summary values)"
+  if [[ -n $missing ]]; then
+    echo "synth: $unit: report incomplete:$missing"
+    results+=("$unit: FAILED (report incomplete)"); status=1; continue
+  fi
+
+  line="$unit: $cells cells, worst setup slack $wns ps, TNS $tns ps, $violations failing endpoints"
+  if awk -v slack="$wns" 'BEGIN { exit !(slack < 0) }'; then
+    line+=" (NEGATIVE SLACK)"; status=1
+  fi
+  echo "synth: $line"
+  results+=("$line")
+done
+
+# Summary
+echo "synth: summary at the slow corner, 2500 ps clock"
+for line in "${results[@]}"; do
+  echo "  $line"
+done
+exit $status

@@ -1,0 +1,166 @@
+#!/usr/bin/env python3
+# Top-level cocotb runner
+
+import argparse
+import concurrent.futures
+import copy
+import os
+import sys
+import time
+import xml.etree.ElementTree as ElementTree
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parent.parent
+sys.path.insert(0, str(ROOT / "dv"))
+
+from cocotb_tools.runner import get_runner  # noqa: E402
+
+TEST_MODULE = "test_top"
+BUILD_ARGS = ["--assert", "-Wno-fatal", "--x-initial", "unique", "--x-assign", "unique",
+              "-Wno-MULTIDRIVEN", "-O2"]
+
+
+def read_file_list(path):
+    """Expand a Verilator file list into sources and options, paths relative to the repository."""
+    sources, options = [], []
+    tokens = []
+    for line in path.read_text().splitlines():
+        tokens += line.split("//")[0].split()
+    index = 0
+    while index < len(tokens):
+        token = tokens[index]
+        if token in ("-f", "-F") and index + 1 < len(tokens):
+            more_sources, more_options = read_file_list(ROOT / tokens[index + 1])
+            sources += more_sources
+            options += more_options
+            index += 2
+            continue
+        if token.startswith("-I"):
+            options.append("-I" + str(ROOT / token[2:]))
+        elif token.startswith("+incdir+"):
+            options.append("+incdir+" + str(ROOT / token[len("+incdir+"):]))
+        elif token.startswith(("-", "+")):
+            options.append(token)
+        else:
+            sources.append(str(ROOT / token))
+        index += 1
+    return sources, options
+
+
+def list_tests(module_path):
+    text = module_path.read_text()
+    names = []
+    lines = text.splitlines()
+    for number, line in enumerate(lines):
+        if line.startswith("@cocotb.test") and number + 1 < len(lines):
+            following = lines[number + 1]
+            if following.startswith("async def "):
+                names.append(following[len("async def "):].split("(")[0])
+    return names
+
+
+def build(build_dir, sources, options, verbose):
+    """Build once and return the runner, copied per test below."""
+    runner = get_runner("verilator")
+    runner.build(sources=sources, includes=[str(ROOT / "rtl")], hdl_toplevel="mkb_top",
+                 build_args=BUILD_ARGS + options, build_dir=build_dir, timescale=("1ns", "1ps"),
+                 always=False, verbose=verbose, log_file=str(Path(build_dir) / "build.log"))
+    return runner
+
+
+def run_one(built, build_dir, module, name, seed, verbose, keep_going):
+    test_dir = Path(build_dir).resolve() / "run" / name
+    test_dir.mkdir(parents=True, exist_ok=True)
+    results = test_dir / "results.xml"
+    if results.exists():
+        results.unlink()
+    log_file = test_dir / "sim.log"
+    runner = copy.copy(built)
+    started = time.time()
+    try:
+        runner.test(test_module=module.stem, hdl_toplevel="mkb_top", testcase=name,
+                    build_dir=build_dir, test_dir=test_dir, results_xml=str(results),
+                    plusargs=["+verilator+rand+reset+2", "+verilator+seed+%d" % seed],
+                    extra_env={"MKB_SEED": str(seed), "MKB_SOFT_CHECKS": "1" if keep_going else "0", "PYTHONPATH": os.pathsep.join(
+                        [str(ROOT / "dv"), str(module.parent), os.environ.get("PYTHONPATH", "")])},
+                    timescale=("1ns", "1ps"), seed=seed, log_file=str(log_file), verbose=verbose)
+    except SystemExit:
+        pass
+    except Exception as error:  # the simulator may stop on a failed assertion
+        print("%s: runner error %s" % (name, error), flush=True)
+    elapsed = time.time() - started
+    return name, parse_results(results, name), elapsed, log_file
+
+
+def parse_results(path, name):
+    if not path.exists():
+        return "not run"
+    tree = ElementTree.parse(path)
+    for case in tree.iter("testcase"):
+        if case.get("name") != name:
+            continue
+        if case.find("failure") is not None or case.find("error") is not None:
+            return "failed"
+        if case.find("skipped") is not None:
+            return "skipped"
+        return "passed"
+    return "not run"
+
+
+def main():
+    parser = argparse.ArgumentParser(description="Build and run the top-level tests.")
+    parser.add_argument("tests", nargs="*", help="test names (default: all)")
+    parser.add_argument("--build-dir", "--build", dest="build_dir", default=str(ROOT / "build" / "verif" / "top"))
+    parser.add_argument("--file-list", action="append", default=None,
+                        help="Verilator file lists (default: rtl/mkb.f and rtl/sva.f)")
+    parser.add_argument("--module", default=str(ROOT / "dv" / "tests" / (TEST_MODULE + ".py")),
+                        help="test module file")
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
+    parser.add_argument("--keep-going", action="store_true",
+                        help="log every mismatch of a test instead of stopping at the first (it still fails)")
+    parser.add_argument("--verbose", action="store_true")
+    args = parser.parse_args()
+
+    file_lists = args.file_list or [str(ROOT / "rtl" / "mkb.f"), str(ROOT / "rtl" / "sva.f")]
+    sources, options = [], []
+    for item in file_lists:
+        path = Path(item)
+        if not path.exists():
+            print("file list %s is missing, nothing can run" % path, flush=True)
+            print("0 passed, 1 failed")
+            return 1
+        more_sources, more_options = read_file_list(path)
+        sources += more_sources
+        options += more_options
+
+    module = Path(args.module).resolve()
+    args.build_dir = str(Path(args.build_dir).resolve())
+    names = args.tests or list_tests(module)
+    sys.path.insert(0, str(module.parent))
+    print("building mkb_top in %s" % args.build_dir, flush=True)
+    try:
+        built = build(args.build_dir, sources, options, args.verbose)
+    except BaseException as error:
+        print("build failed: %s (see %s/build.log)" % (error, args.build_dir), flush=True)
+        print("0 passed, %d failed" % len(names))
+        return 1
+
+    passed = failed = 0
+    print("running %d tests, %d at a time, seed %d" % (len(names), args.jobs, args.seed), flush=True)
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        futures = [pool.submit(run_one, built, args.build_dir, module, name, args.seed, args.verbose, args.keep_going)
+                   for name in names]
+        for future in concurrent.futures.as_completed(futures):
+            name, result, elapsed, log_file = future.result()
+            print("%-40s %-8s %6.1f s  %s" % (name, result, elapsed, log_file), flush=True)
+            if result == "passed":
+                passed += 1
+            else:
+                failed += 1
+    print("%d passed, %d failed" % (passed, failed))
+    return 0 if failed == 0 else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,1 @@
+# Markab-NTB top-level testbench

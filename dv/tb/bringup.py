@@ -1,0 +1,174 @@
+# Bridge bring-up and common test steps
+
+import random
+
+from cocotb.triggers import Event
+from cocotbext.pcie.core.utils import PcieId
+
+from . import tlp as T
+from .model import INIT_ADVERTISEMENT, EVENT_NAMES
+
+DEVICE = PcieId(1, 0, 0)
+VID_DID = (0x0A5A10EE, 0x0B5B10EE)
+SUBSYS = (0x11111AAA, 0x22222BBB)
+CLASS_REV = (0x05800001, 0x05800002)
+LINK_STATUS = (0x085, 0x045)
+SIZES = {"bar1": 20, "bar2": 20, "bar4": 24}
+
+# Window placement chosen so that each side has a 3-DW and a 4-DW ingress window
+BAR2_BASE = (0x4000_0000, 0x5000_0000)
+BAR4_BASE = (0x0000_0020_0000_0000, 0x0000_0030_0000_0000)
+XLAT2 = (0x0000_0042_0000_0000, 0x0000_0052_0000_0000)
+XLAT4 = (0x0000_0000_6000_0000, 0x0000_0000_7000_0000)
+ALLOWED_RIDS = (0x0100, 0x0208, 0x1F00, 0x0000)
+
+
+async def program_ids(env):
+    """Write identifiers and BAR sizes over APB before enumeration."""
+    for index in range(2):
+        apb = (env.a.apb, env.b.apb)[index]
+        base = 0x40 * index
+        await apb.write(0x10 + base, VID_DID[index])
+        await apb.write(0x14 + base, SUBSYS[index])
+        await apb.write(0x18 + base, CLASS_REV[index])
+        await apb.write(0x1C + base, SIZES["bar1"])
+        await apb.write(0x20 + base, SIZES["bar2"])
+        await apb.write(0x24 + base, SIZES["bar4"])
+        await apb.write(0x28 + base, LINK_STATUS[index])
+
+
+async def bring_up(env, mps=(2, 0), enumerate_sides=True, windows=True):
+    """Reset, program, link up, enumerate and open both direct windows."""
+    env.log.info("bring-up: reset and APB identities")
+    env.a.attach_rc(mps[0])
+    env.b.attach_rc(mps[1])
+    await env.start()
+    await program_ids(env)
+    env.log.info("bring-up: link up")
+    await env.link_up()
+    for side in (env.a, env.b):
+        env.check(side.init_values == INIT_ADVERTISEMENT,
+                  "%s: initial advertisement %s, expected %s" % (side.name, side.init_values, INIT_ADVERTISEMENT))
+    if not enumerate_sides:
+        return
+    for side in (env.a, env.b):
+        env.log.info("bring-up: enumerating side %s", side.name)
+        await side.rc.enumerate(timeout=20, timeout_unit="us")
+        device = side.rc.find_device(DEVICE)
+        env.check(device is not None, "%s: root complex did not find the function" % side.name)
+        await device.enable_device()
+        await device.set_master()
+        side.device = device
+    if windows:
+        await open_windows(env)
+
+
+def bar0(env, index):
+    return env.model.function[index].bar_base(0)
+
+
+async def config_write(env, index, offset, value):
+    side = (env.a, env.b)[index]
+    await side.rc.config_write_dword(DEVICE, offset, value, timeout=20, timeout_unit="us")
+
+
+async def config_read(env, index, offset):
+    side = (env.a, env.b)[index]
+    return await side.rc.config_read_dword(DEVICE, offset, timeout=20, timeout_unit="us")
+
+
+async def bar0_write(env, index, offset, value):
+    side = (env.a, env.b)[index]
+    await side.rc.mem_write_dword(bar0(env, index) + offset, value)
+
+
+async def bar0_read(env, index, offset):
+    side = (env.a, env.b)[index]
+    return await side.rc.mem_read_dword(bar0(env, index) + offset, timeout=20, timeout_unit="us")
+
+
+async def open_windows(env, rids=ALLOWED_RIDS):
+    """Place BAR2 and BAR4, set translation and allow lists and enable both direct windows."""
+    for index in range(2):
+        env.log.info("bring-up: windows of side %s", "ab"[index])
+        await config_write(env, index, 0x18, BAR2_BASE[index] & 0xFFFFFFFF)
+        await config_write(env, index, 0x1C, BAR2_BASE[index] >> 32)
+        await config_write(env, index, 0x20, BAR4_BASE[index] & 0xFFFFFFFF)
+        await config_write(env, index, 0x24, BAR4_BASE[index] >> 32)
+        await bar0_write(env, index, 0x10, XLAT2[index] & 0xFFFFFFFF)
+        await bar0_write(env, index, 0x14, XLAT2[index] >> 32)
+        await bar0_write(env, index, 0x18, XLAT4[index] & 0xFFFFFFFF)
+        await bar0_write(env, index, 0x1C, XLAT4[index] >> 32)
+        for slot, rid in enumerate(rids):
+            await bar0_write(env, index, 0x180 + 4 * slot, (1 << 31) | rid)
+            await bar0_write(env, index, 0x200 + 4 * slot, (1 << 31) | rid)
+        await bar0_write(env, index, 0x004, 0x6)
+        value = await bar0_read(env, index, 0x004)
+        env.check(value == 0x6, "side %s: WIN_CTRL reads 0x%x" % ("ab"[index], value))
+
+
+def random_write(index, window=None, max_bytes=512, rids=ALLOWED_RIDS, attr=None, size=None):
+    """A random posted write into one of side index's direct windows."""
+    window = window or random.choice((2, 4))
+    base = BAR2_BASE[index] if window == 2 else BAR4_BASE[index]
+    span = 1 << SIZES["bar%d" % window]
+    if size is None:
+        size = random.choice((random.randint(1, 16), random.randint(1, max_bytes), max_bytes, 64, 256))
+    size = min(size, max_bytes)
+    while True:
+        offset = random.randrange(0, span - size)
+        if random.random() < 0.5:
+            offset &= ~3
+        first_dw = offset & ~3
+        ndw = ((offset & 3) + size + 3) // 4
+        if (first_dw & 0xFFF) + 4 * ndw <= 0x1000 and 4 * ndw <= max_bytes:
+            break
+    data = bytes(random.getrandbits(8) for _ in range(size))
+    if attr is None:
+        attr = random.choice((0, 0, T.ATTR_RO, T.ATTR_NS, T.ATTR_IDO | T.ATTR_RO))
+    return T.mem_write(base + offset, data, rid=random.choice(rids), tc=random.randint(0, 7), attr=attr)
+
+
+async def read_counters(env):
+    """Read every counter and both logs of both sides over APB (checked against the model)."""
+    for index in range(2):
+        base = 0x100 * index
+        for event in range(16):
+            await env.a.apb.read(0x280 + base + 4 * event)
+        for offset in range(0x200, 0x228, 4):
+            await env.b.apb.read(offset + base)
+
+
+async def read_raw(env, address):
+    """Read an APB register without comparing it to the model."""
+    item = {"write": False, "addr": address, "data": 0, "strb": 0, "nocheck": True,
+            "event": Event(), "rdata": None, "slverr": None}
+    env.a.apb.queue.append(item)
+    await item["event"].wait()
+    return item["rdata"], item["slverr"]
+
+
+def counter(env, index, event):
+    return env.model.counters[index][event]
+
+
+def describe_counters(env):
+    parts = []
+    for index in range(2):
+        values = ["%s=%d" % (EVENT_NAMES[i], v) for i, v in enumerate(env.model.counters[index]) if v]
+        parts.append("%s: %s" % ("ab"[index], ", ".join(values) or "none"))
+    return "; ".join(parts)
+
+
+async def finish(env, check_credits=True):
+    """Wait for quiescence, compare counters, logs and credits, and report."""
+    await env.quiesce()
+    await read_counters(env)
+    if check_credits:
+        for side in (env.a, env.b):
+            outstanding = side.outstanding_credits()
+            env.check(outstanding == [0, 0, 0, 0],
+                      "%s: credits not returned at quiescence (PH, PD, NPH, NPD) %s" % (side.name, outstanding))
+    env.log.info("counters %s", describe_counters(env))
+    env.log.info("egress matched a %d, b %d", env.scoreboard.matched[0], env.scoreboard.matched[1])
+    env.finish()

@@ -1,0 +1,719 @@
+# Bridge reference model
+
+from . import tlp as T
+
+# Event counters
+EVT_RX_MALFORMED = 0
+EVT_RX_NULLIFIED = 1
+EVT_RX_OVERFLOW = 2
+EVT_HDR_PARITY = 3
+EVT_UR = 4
+EVT_CA = 5
+EVT_PEER_DROP = 6
+EVT_BAR0_DROP = 7
+EVT_ECC_COR = 8
+EVT_ECC_UNCOR = 9
+EVT_TX_NULLIFIED = 10
+EVT_CPL_UNEXP = 11
+EVT_CPL_TIMEOUT = 12
+EVT_MSG_DROPPED = 13
+EVT_RX_POISONED = 14
+EVENT_NAMES = ["RX_MALFORMED", "RX_NULLIFIED", "RX_OVERFLOW", "HDR_PARITY", "UR", "CA", "PEER_DROP",
+               "BAR0_DROP", "ECC_COR", "ECC_UNCOR", "TX_NULLIFIED", "CPL_UNEXP", "CPL_TIMEOUT",
+               "MSG_DROPPED", "RX_POISONED", "RESERVED"]
+
+BRIDGE_ID = 0x4D4B4201
+BAR0_SIZE_LOG2 = 14
+MSIX_ENTRIES = 32
+
+# Receive credit advertisement
+PH_MAX, PD_MAX, PH_RES, PD_RES, PH_MIN, PD_MIN = 63, 992, 1, 32, 1, 32
+NPH_INIT, NPD_INIT = 32, 64
+INIT_ADVERTISEMENT = [PH_MAX, PD_MAX, NPH_INIT, NPD_INIT, 0, 0]
+
+# Capability offsets
+CAP_PM = 0x40
+CAP_MSIX = 0x50
+CAP_EXP = 0x60
+CAP_AER = 0x100
+
+WIN_LUT, WIN_2, WIN_4 = 0, 1, 2
+
+
+def swap32(value):
+    """Register value to payload DW: register byte 0 is the first byte on the wire."""
+    return int.from_bytes(value.to_bytes(4, "little"), "big")
+
+
+def mask_bits(bits):
+    return (1 << bits) - 1
+
+
+class Function:
+    """Configuration space and BAR0 state of one side's function."""
+
+    def __init__(self, model, index):
+        self.model = model
+        self.index = index
+        self.allow = [[0] * 32 for _ in range(3)]
+        self.lut = [(0, 0)] * 256
+        self.lut_shadow = [0] * 256
+        self.spad = [0] * 16
+        self.down_reset()
+
+    def down_reset(self):
+        self.command = 0
+        self.status_err = 0
+        self.cache_line = 0
+        self.int_line = 0
+        self.bar = {0x10: 0, 0x14: 0, 0x18: 0, 0x1C: 0, 0x20: 0, 0x24: 0}
+        self.bus = 0
+        self.dev = 0
+        self.bus_valid = False
+        self.power_state = 0
+        self.msix_control = 0
+        self.devctl = (1 << 4) | (1 << 8) | (1 << 11) | (2 << 12)
+        self.devctl2 = 0
+        self.slot_power = 0
+        self.win_ctrl = 0
+        self.xlat = {2: 0, 4: 0}
+        self.xlat_shadow = {2: 0, 4: 0}
+        self.db_status = 0
+        self.db_mask = 0
+        self.vector_map = [0] * 34
+        self.msix_table = [[0, 0, 0, 1] for _ in range(MSIX_ENTRIES)]
+
+    # Sizes from APB
+    @property
+    def regs(self):
+        return self.model.apb_side[self.index]
+
+    def bar_size(self, number):
+        if number == 0:
+            return BAR0_SIZE_LOG2
+        return self.regs[{1: 0x1C, 2: 0x20, 4: 0x24}[number]] & 0x3F
+
+    def mps_bytes(self):
+        code = (self.devctl >> 5) & 7
+        return min(128 << code, 512)
+
+    def rid(self):
+        return (self.bus << 8) | (self.dev << 3)
+
+    # BAR values
+    def bar_base(self, number):
+        if number == 0:
+            return self.bar[0x10] & 0xFFFFC000
+        if number == 1:
+            size = self.bar_size(1)
+            return self.bar[0x14] & ~mask_bits(size) & 0xFFFFFFFF if size else None
+        offset = {2: 0x18, 4: 0x20}[number]
+        size = self.bar_size(number)
+        if not size:
+            return None
+        value = (self.bar[offset + 4] << 32) | self.bar[offset]
+        return value & ~mask_bits(size) & mask_bits(64)
+
+    def bar_read(self, offset):
+        if offset == 0x10:
+            return self.bar[0x10] & 0xFFFFC000
+        if offset == 0x14:
+            size = self.bar_size(1)
+            return (self.bar[0x14] & ~mask_bits(size) & 0xFFFFFFFF) | 0x8 if size else 0
+        number = 2 if offset in (0x18, 0x1C) else 4
+        size = self.bar_size(number)
+        if not size:
+            return 0
+        low_offset = 0x18 if number == 2 else 0x20
+        value = ((self.bar[low_offset + 4] << 32) | self.bar[low_offset]) & ~mask_bits(size) & mask_bits(64)
+        if offset == low_offset:
+            return (value & 0xFFFFFFF0) | 0xC
+        return value >> 32
+
+    # Configuration reads
+    def cfg_read(self, offset):
+        regs = self.regs
+        if offset == 0x00:
+            return regs[0x10]
+        if offset == 0x04:
+            return ((0x10 | self.status_err) << 16) | self.command
+        if offset == 0x08:
+            return regs[0x18]
+        if offset == 0x0C:
+            return self.cache_line
+        if offset in self.bar:
+            return self.bar_read(offset)
+        if offset == 0x2C:
+            return regs[0x14]
+        if offset == 0x34:
+            return CAP_PM
+        if offset == 0x3C:
+            return self.int_line
+        if offset == CAP_PM:
+            return (0x0003 << 16) | (CAP_MSIX << 8) | 0x01
+        if offset == CAP_PM + 4:
+            return 0x8 | self.power_state
+        if offset == CAP_MSIX:
+            return ((self.msix_control | (MSIX_ENTRIES - 1)) << 16) | (CAP_EXP << 8) | 0x11
+        if offset == CAP_MSIX + 4:
+            return 0x2000
+        if offset == CAP_MSIX + 8:
+            return 0x3000
+        if offset == CAP_EXP:
+            return (0x0002 << 16) | 0x10
+        if offset == CAP_EXP + 0x04:
+            return 0x2 | (1 << 5) | (1 << 15) | (self.slot_power << 18)
+        if offset == CAP_EXP + 0x08:
+            return self.devctl
+        if offset == CAP_EXP + 0x0C:
+            return 0x85 | (1 << 22)
+        if offset == CAP_EXP + 0x10:
+            return (regs[0x28] & 0x3FF) << 16
+        if offset == CAP_EXP + 0x24:
+            return (1 << 16) | (1 << 17)
+        if offset == CAP_EXP + 0x28:
+            return self.devctl2
+        if offset == CAP_EXP + 0x2C:
+            return 0x3E
+        if offset == CAP_AER:
+            return 0x00020001
+        if offset == CAP_AER + 0x08:
+            return 1 << 22
+        if offset == CAP_AER + 0x0C:
+            return (1 << 17) | (1 << 18) | (1 << 22)
+        if offset == CAP_AER + 0x14:
+            return 1 << 14
+        return 0
+
+    # Configuration writes
+    def cfg_write(self, offset, value, be):
+        old = self.cfg_read(offset)
+        mask = sum(0xFF << (8 * i) for i in range(4) if be >> i & 1)
+        merged = (old & ~mask) | (value & mask)
+        if offset == 0x04:
+            self.command = merged & 0x0546
+            if be & 0xC:
+                self.status_err &= ~((value >> 16) & (mask >> 16))
+        elif offset == 0x0C:
+            self.cache_line = merged & 0xFF
+        elif offset == 0x3C:
+            self.int_line = merged & 0xFF
+        elif offset in self.bar:
+            self.bar_write(offset, value, mask)
+        elif offset == CAP_PM + 4:
+            state = merged & 3
+            if state in (0, 3):
+                self.power_state = state
+        elif offset == CAP_MSIX:
+            self.msix_control = (merged >> 16) & 0xC000
+        elif offset == CAP_EXP + 0x08:
+            self.devctl = merged & 0x7DFF & ~(0x3 << 9)
+        elif offset == CAP_EXP + 0x28:
+            self.devctl2 = merged & 0x1300
+
+    def bar_write(self, offset, value, mask):
+        self.bar[offset] = (self.bar[offset] & ~mask) | (value & mask)
+        self.bar[offset] &= 0xFFFFFFFF
+
+    # BAR0 registers
+    def bar0_read(self, offset):
+        peer = self.model.function[1 - self.index]
+        if offset == 0x0000:
+            return self.index | (self.model.usable(1 - self.index) << 1) | (self.model.link_up(1 - self.index) << 2)
+        if offset == 0x0004:
+            return self.win_ctrl
+        if offset in (0x10, 0x18):
+            return self.xlat[2 if offset == 0x10 else 4] & 0xFFFFFFFF
+        if offset in (0x14, 0x1C):
+            return self.xlat[2 if offset == 0x14 else 4] >> 32
+        if 0x100 <= offset < 0x280:
+            window = (offset - 0x100) // 0x80
+            return self.allow[window][(offset - 0x100) % 0x80 // 4]
+        if offset == 0x400:
+            return self.db_status
+        if offset == 0x404:
+            return self.db_mask
+        if 0x500 <= offset < 0x540:
+            return self.spad[(offset - 0x500) // 4]
+        if 0x540 <= offset < 0x580:
+            return peer.spad[(offset - 0x540) // 4]
+        if 0x600 <= offset < 0x688:
+            return self.vector_map[(offset - 0x600) // 4]
+        if 0x800 <= offset < 0x1000:
+            entry = (offset - 0x800) // 8
+            return self.lut[entry][1] if offset & 4 else self.lut[entry][0]
+        if 0x2000 <= offset < 0x2200:
+            entry = (offset - 0x2000) // 16
+            return self.msix_table[entry][(offset >> 2) & 3]
+        return 0
+
+    def bar0_write(self, offset, value):
+        peer = self.model.function[1 - self.index]
+        # A down side holds its BAR0 state at reset values; only the tables survive.
+        table = 0x100 <= offset < 0x280 or 0x800 <= offset < 0x1000
+        if not table and not self.model.link_up(self.index):
+            return
+        if 0x540 <= offset < 0x580 and not self.model.link_up(1 - self.index):
+            return
+        if offset == 0x0004:
+            self.win_ctrl = value & 7
+        elif offset in (0x10, 0x18):
+            self.xlat_shadow[2 if offset == 0x10 else 4] = value
+        elif offset in (0x14, 0x1C):
+            number = 2 if offset == 0x14 else 4
+            self.xlat[number] = (value << 32) | self.xlat_shadow[number]
+        elif 0x100 <= offset < 0x280:
+            window = (offset - 0x100) // 0x80
+            self.allow[window][(offset - 0x100) % 0x80 // 4] = value & 0x8000FFFF
+        elif offset == 0x400:
+            self.db_status &= ~value
+        elif offset == 0x404:
+            self.db_mask = value
+        elif offset == 0x408:
+            peer.db_status |= value
+        elif 0x500 <= offset < 0x540:
+            self.spad[(offset - 0x500) // 4] = value
+        elif 0x540 <= offset < 0x580:
+            peer.spad[(offset - 0x540) // 4] = value
+        elif 0x600 <= offset < 0x688:
+            self.vector_map[(offset - 0x600) // 4] = value & 0x1F
+        elif 0x800 <= offset < 0x1000:
+            entry = (offset - 0x800) // 8
+            if offset & 4:
+                self.lut[entry] = (self.lut_shadow[entry], value)
+            else:
+                self.lut_shadow[entry] = value & 0xFFFFF001
+        elif 0x2000 <= offset < 0x2200:
+            entry = (offset - 0x2000) // 16
+            word = (offset >> 2) & 3
+            self.msix_table[entry][word] = value & (1 if word == 3 else 0xFFFFFFFF)
+
+    # Address decode
+    def decode(self, address):
+        """Return ('bar0', offset), ('window', number, egress address or None) or None."""
+        if self.bar_size(0) and self.in_bar(0, address):
+            return ("bar0", address - self.bar_base(0))
+        for number in (1, 2, 4):
+            if self.bar_size(number) and self.in_bar(number, address):
+                return ("window", number, self.translate(number, address))
+        return None
+
+    def in_bar(self, number, address):
+        base = self.bar_base(number)
+        if base is None:
+            return False
+        size = self.bar_size(number)
+        return base <= address < base + (1 << size)
+
+    def translate(self, number, address):
+        size = self.bar_size(number)
+        if number == 1:
+            segment_log2 = size - 8
+            entry = (address >> segment_log2) & 0xFF
+            low, high = self.lut[entry]
+            if not low & 1:
+                return None
+            target = ((high << 32) | low) & ~mask_bits(segment_log2) & mask_bits(64)
+            return target | (address & mask_bits(segment_log2))
+        base = self.xlat[number]
+        return (base & ~mask_bits(size) & mask_bits(64)) | (address & mask_bits(size))
+
+    def window_enabled(self, number):
+        bit = {1: 0, 2: 1, 4: 2}[number]
+        return bool(self.win_ctrl >> bit & 1)
+
+    def allowed(self, number, rid):
+        window = {1: 0, 2: 1, 4: 2}[number]
+        return any(entry >> 31 and entry & 0xFFFF == rid for entry in self.allow[window])
+
+
+class BridgeModel:
+    def __init__(self, env):
+        self.env = env
+        self.reset()
+
+    def reset(self):
+        self.apb_side = [self.default_apb_side(), self.default_apb_side()]
+        self.cpl_timeout = 50000
+        self.quarantine = 100000
+        self.cpl_mode = 0
+        self.function = [Function(self, 0), Function(self, 1)]
+        self.counters = [[0] * 16 for _ in range(2)]
+        self.log_first = [None, None]
+        self.log_last = [None, None]
+        self.outcomes = []
+
+    @staticmethod
+    def default_apb_side():
+        return {0x10: 0, 0x14: 0, 0x18: 0, 0x1C: 0, 0x20: 0, 0x24: 0, 0x28: 0}
+
+    # Side state
+    def link_up(self, index):
+        return self.env.sides["ab"[index]].link
+
+    def usable(self, index):
+        function = self.function[index]
+        return self.link_up(index) and bool(function.command & 4) and function.bus_valid
+
+    def side_down(self, index):
+        self.function[index].down_reset()
+
+    # Counters and logs
+    def event(self, index, event, header=None):
+        self.env.cover["event %s" % EVENT_NAMES[event]] += 1
+        self.counters[index][event] = min(self.counters[index][event] + 1, 0xFFFFFFFF)
+        if header is not None:
+            entry = (event, list(header[:4]) + [0] * (4 - len(header[:4])))
+            if self.log_first[index] is None:
+                self.log_first[index] = entry
+            self.log_last[index] = entry
+
+    # APB register file
+    def apb_read(self, address):
+        """Return (data, slverr)."""
+        if 0x4000 <= address < 0xC000:
+            index = 0 if address < 0x8000 else 1
+            return self.function[index].bar0_read(address & 0x3FFC), 0
+        if address == 0x0000:
+            return BRIDGE_ID, 0
+        for index in range(2):
+            offset = address - 0x40 * index
+            if offset in self.apb_side[index]:
+                return self.apb_side[index][offset], 0
+        if address == 0x100:
+            return self.cpl_timeout, 0
+        if address == 0x104:
+            return self.quarantine, 0
+        if address == 0x108:
+            return self.cpl_mode, 0
+        for index in range(2):
+            offset = address - 0x100 * index
+            if offset == 0x200:
+                entry = self.log_first[index]
+                return ((1 << 31) | entry[0]) if entry else 0, 0
+            if 0x204 <= offset <= 0x210:
+                entry = self.log_first[index]
+                return entry[1][(offset - 0x204) // 4] if entry else 0, 0
+            if offset == 0x214:
+                entry = self.log_last[index]
+                return ((1 << 31) | entry[0]) if entry else 0, 0
+            if 0x218 <= offset <= 0x224:
+                entry = self.log_last[index]
+                return entry[1][(offset - 0x218) // 4] if entry else 0, 0
+            if 0x280 <= offset < 0x2C0:
+                event = (offset - 0x280) // 4
+                return (self.counters[index][event] if event < 15 else 0), 0
+        return 0, 1
+
+    def apb_write(self, address, data, strb):
+        mask = sum(0xFF << (8 * i) for i in range(4) if strb >> i & 1)
+        old, slverr = self.apb_read(address)
+        if slverr:
+            return 1
+        value = (old & ~mask) | (data & mask)
+        if 0x4000 <= address < 0xC000:
+            index = 0 if address < 0x8000 else 1
+            self.function[index].bar0_write(address & 0x3FFC, value)
+            return 0
+        for index in range(2):
+            offset = address - 0x40 * index
+            if offset in self.apb_side[index]:
+                if offset == 0x28:
+                    value &= 0x3FF
+                self.apb_side[index][offset] = value
+                return 0
+        if address == 0x100:
+            self.cpl_timeout = min(max(value, 10), 64000)
+        elif address == 0x104:
+            self.quarantine = value
+        elif address == 0x108:
+            self.cpl_mode = value & 3
+        for index in range(2):
+            offset = address - 0x100 * index
+            if offset == 0x200 and value >> 31:
+                self.log_first[index] = None
+                self.log_last[index] = None
+            if 0x280 <= offset < 0x2C0:
+                self.counters[index][(offset - 0x280) // 4] = 0
+        return 0
+
+    def apb_access(self, name, item):
+        """Check a finished APB access and apply it."""
+        address = item["addr"]
+        if item["write"]:
+            slverr = self.apb_write(address, item["data"], item["strb"])
+            item["expect"] = (None, slverr)
+            self.env.check(item["slverr"] == slverr, "APB %s write 0x%04x: pslverr %d, expected %d" % (
+                name, address, item["slverr"], slverr))
+        else:
+            data, slverr = self.apb_read(address)
+            item["expect"] = (data, slverr)
+            if item.get("nocheck"):
+                return
+            self.env.check(item["slverr"] == slverr, "APB %s read 0x%04x: pslverr %d, expected %d" % (
+                name, address, item["slverr"], slverr))
+            self.env.check(item["rdata"] == data, "APB %s read 0x%04x: 0x%08x, expected 0x%08x" % (
+                name, address, item["rdata"], data))
+
+    # Ingress
+    def ingress(self, name, raw, cycle):
+        index = "ab".index(name)
+        outcome = self.classify(index, raw)
+        self.env.cover["outcome %s" % outcome[0]] += 1
+        self.outcomes.append((name, raw, outcome))
+        self.env.scoreboard.expect(index, raw, outcome)
+
+    def malformed(self, index, raw):
+        fields = T.parse(raw.dws)
+        fmt, typ = fields["fmt"], fields["type"]
+        if fmt & 4:
+            return "prefix"
+        known = typ in (T.TYPE_MEM, T.TYPE_MEM + 1, T.TYPE_IO, T.TYPE_CFG0, T.TYPE_CFG1, T.TYPE_CPL,
+                        T.TYPE_CPL + 1, 0x0C, 0x0D, 0x0E) or typ & 0x18 == 0x10
+        if not known:
+            return "type"
+        size = raw.hdr_dw + (raw.length if raw.has_data else 0) + fields["td"]
+        if len(raw.dws) != size:
+            return "size"
+        if raw.has_data and raw.length * 4 > self.function[index].mps_bytes():
+            return "mps"
+        if typ in (T.TYPE_MEM, T.TYPE_MEM + 1):
+            length = fields["length"] if fields["length"] else 1024
+            start = fields["address"]
+            if (start & 0xFFF) + length * 4 > 0x1000:
+                return "4k"
+            fbe, lbe = fields["first_be"], fields["last_be"]
+            if length == 1 and lbe:
+                return "be"
+            if length > 1 and (not fbe or not lbe):
+                return "be"
+            if length > 2 or (length == 2 and start & 4):
+                if not contiguous(fbe, high=True) or not contiguous(lbe, high=False):
+                    return "be"
+        if typ in (T.TYPE_CFG0, T.TYPE_CFG1):
+            if fields["length"] != 1 or fields["last_be"] or fields["tc"] or fields["attr"]:
+                return "cfg"
+        return None
+
+    def classify(self, index, raw):
+        """Predict the outcome of one ingress TLP and update state."""
+        function = self.function[index]
+        fields = T.parse(raw.dws)
+        header = raw.dws[:raw.hdr_dw]
+        if raw.nullify:
+            self.event(index, EVT_RX_NULLIFIED)
+            return ("nullified", self.peek_cut_through(index, raw))
+        reason = self.malformed(index, raw)
+        if reason:
+            self.event(index, EVT_RX_MALFORMED, header)
+            if reason == "size":
+                # A wrong size shows only at the end, so the write may already have cut through.
+                return ("nullified", self.peek_cut_through(index, raw, check_size=False))
+            return ("malformed", reason)
+        fmt, typ = fields["fmt"], fields["type"]
+        posted = raw.fc_class() == T.P
+        if typ in (T.TYPE_CPL, T.TYPE_CPL + 1):
+            self.event(index, EVT_CPL_UNEXP, header)
+            return ("unexpected_cpl",)
+        if typ & 0x18 == 0x10:
+            return self.message(index, raw, fields)
+        if typ == T.TYPE_CFG0:
+            return self.config(index, raw, fields)
+        if typ != T.TYPE_MEM or fields["at"]:
+            return self.reject(index, raw, fields, T.CPL_UR)
+        if fields["ep"] and raw.has_data:
+            self.event(index, EVT_RX_POISONED, header)
+        hit = function.decode(fields["address"]) if function.command & 2 and function.power_state == 0 else None
+        if hit is None:
+            return self.reject(index, raw, fields, T.CPL_UR)
+        if hit[0] == "bar0":
+            return self.bar0_access(index, raw, fields, hit[1])
+        number, egress_address = hit[1], hit[2]
+        if not function.window_enabled(number) or egress_address is None:
+            return self.reject(index, raw, fields, T.CPL_UR)
+        if not function.allowed(number, fields["rid"]):
+            return self.reject(index, raw, fields, T.CPL_CA)
+        if not posted:
+            return self.completion(index, fields, T.CPL_CA, outcome="window_read_ca")
+        if not self.usable(1 - index):
+            self.event(index, EVT_PEER_DROP, header)
+            return ("peer_drop",)
+        pieces = self.forward(index, raw, fields, egress_address)
+        self.cover_write(index, raw, fields, pieces)
+        return ("forward", pieces)
+
+    def cover_write(self, index, raw, fields, pieces):
+        cover = self.env.cover
+        cover["write in %d pieces" % len(pieces)] += 1
+        cover["ingress %d-DW, egress %d-DW" % (raw.hdr_dw, pieces[0].hdr_dw)] += 1
+        if fields["length"] == 1:
+            cover["write of 1 DW"] += 1
+        if fields["first_be"] != 0xF or fields["last_be"] not in (0, 0xF):
+            cover["write with partial byte enables"] += 1
+        if fields["length"] * 4 == self.function[index].mps_bytes():
+            cover["write of the ingress MPS"] += 1
+
+    def peek_cut_through(self, index, raw, check_size=True):
+        """Pieces that a nullified write may show on egress (nullified) if it cuts through."""
+        if raw.fc_class() != T.P or raw.type != T.TYPE_MEM:
+            return []
+        if check_size and self.malformed(index, raw):
+            return []
+        function = self.function[index]
+        fields = T.parse(raw.dws)
+        if fields["at"] or not function.command & 2 or function.power_state:
+            return []
+        hit = function.decode(fields["address"])
+        if hit is None or hit[0] != "window" or hit[2] is None or not function.window_enabled(hit[1]):
+            return []
+        if not function.allowed(hit[1], fields["rid"]) or not self.usable(1 - index):
+            return []
+        pieces = self.forward(index, raw, fields, hit[2])
+        return pieces if len(pieces) == 1 else []
+
+    def reject(self, index, raw, fields, status):
+        header = raw.dws[:raw.hdr_dw]
+        if status == T.CPL_CA:
+            self.function[index].status_err |= 0x0800
+        self.event(index, EVT_UR if status == T.CPL_UR else EVT_CA, header)
+        if raw.fc_class() == T.P:
+            return ("dropped", "UR" if status == T.CPL_UR else "CA")
+        return self.completion(index, fields, status)
+
+    def completion(self, index, fields, status, data=None, byte_count=None, lower_address=None, outcome=None):
+        function = self.function[index]
+        typ = fields["type"]
+        if byte_count is None:
+            if typ == T.TYPE_MEM:
+                byte_count, lower_address = read_byte_count(fields)
+            else:
+                byte_count, lower_address = 4, 0
+        cpl = T.completion(function.rid(), status, fields["rid"], fields["tag"], byte_count,
+                           lower_address, data=data, tc=fields["tc"], attr=fields["attr"] & 3)
+        return (outcome or "local", cpl)
+
+    def config(self, index, raw, fields):
+        function = self.function[index]
+        d2 = raw.dws[2]
+        target_func = (d2 >> 16) & 7
+        if target_func != 0:
+            return self.reject(index, raw, fields, T.CPL_UR)
+        offset = ((d2 >> 2) & 0x3FF) * 4
+        if raw.has_data:
+            if fields["ep"]:
+                self.event(index, EVT_RX_POISONED, raw.dws[:3])
+                return self.reject(index, raw, fields, T.CPL_UR)
+            function.bus = d2 >> 24
+            function.dev = (d2 >> 19) & 0x1F
+            function.bus_valid = True
+            function.cfg_write(offset, swap32(raw.dws[3]), fields["first_be"])
+            return self.completion(index, fields, T.CPL_SC)
+        value = function.cfg_read(offset)
+        return self.completion(index, fields, T.CPL_SC, data=[swap32(value)])
+
+    def bar0_access(self, index, raw, fields, offset):
+        function = self.function[index]
+        length = fields["length"]
+        proper = length == 1 or (length == 2 and offset % 8 == 0 and fields["first_be"] == 0xF
+                                 and fields["last_be"] == 0xF)
+        if raw.has_data:
+            if fields["ep"]:
+                return ("dropped", "poisoned")
+            if not proper:
+                self.event(index, EVT_BAR0_DROP, raw.dws[:raw.hdr_dw])
+                return ("dropped", "bar0_size")
+            for k, value in enumerate(swap32(dw) for dw in raw.payload()):
+                be = fields["first_be"] if k == 0 else fields["last_be"]
+                address = offset + 4 * k
+                old = function.bar0_read(address) if address not in (0x400, 0x408) else 0
+                mask = sum(0xFF << (8 * i) for i in range(4) if be >> i & 1)
+                function.bar0_write(address, (old & ~mask) | (value & mask))
+            return ("bar0_write",)
+        if not proper:
+            self.event(index, EVT_CA, raw.dws[:raw.hdr_dw])
+            function.status_err |= 0x0800
+            return self.completion(index, fields, T.CPL_CA)
+        data = [swap32(function.bar0_read(offset + 4 * k)) for k in range(length)]
+        return self.completion(index, fields, T.CPL_SC, data=data)
+
+    def message(self, index, raw, fields):
+        code = fields["code"]
+        function = self.function[index]
+        if code == T.MSG_PME_TURN_OFF:
+            ack = T.message(T.MSG_PME_TO_ACK, function.rid(), 0x0)
+            ack.dws[0] = T.dw0(T.FMT_4DW, T.TYPE_MSG_GATHER, 0)
+            return ("pme_to_ack", ack)
+        if code == T.MSG_SET_SLOT_PWR:
+            value = swap32(raw.dws[4]) if raw.has_data else 0
+            function.slot_power = value & 0x3FF
+            return ("slot_power",)
+        if code == T.MSG_VENDOR1:
+            self.event(index, EVT_MSG_DROPPED)
+            return ("msg_dropped",)
+        self.event(index, EVT_UR, raw.dws[:raw.hdr_dw])
+        return ("dropped", "UR")
+
+    # Forwarded writes
+    def forward(self, index, raw, fields, egress_address):
+        egress = self.function[1 - index]
+        mps = egress.mps_bytes()
+        payload = raw.payload()
+        fbe, lbe = fields["first_be"], fields["last_be"]
+        length = fields["length"]
+        attr = fields["attr"]
+        if not egress.devctl & (1 << 4):
+            attr &= ~T.ATTR_RO
+        if not egress.devctl & (1 << 11):
+            attr &= ~T.ATTR_NS
+        if not egress.devctl2 & (1 << 8):
+            attr &= ~T.ATTR_IDO
+        pieces = []
+        dw_address = egress_address & ~3
+        position = 0
+        while position < length:
+            boundary = (dw_address // mps + 1) * mps
+            count = min(length - position, (boundary - dw_address) // 4)
+            first = position == 0
+            last = position + count == length
+            if count == 1:
+                piece_fbe = fbe if first else (lbe if last else 0xF)
+                piece_lbe = 0
+            else:
+                piece_fbe = fbe if first else 0xF
+                piece_lbe = lbe if last else 0xF
+            four_dw = dw_address >= 1 << 32
+            fmt = T.FMT_4DW_D if four_dw else T.FMT_3DW_D
+            header = [T.dw0(fmt, T.TYPE_MEM, count, fields["tc"], attr, ep=fields["ep"]),
+                      (egress.rid() << 16) | (piece_lbe << 4) | piece_fbe]
+            if four_dw:
+                header += [dw_address >> 32, dw_address & 0xFFFFFFFF]
+            else:
+                header += [dw_address]
+            pieces.append(T.RawTlp(header + payload[position:position + count]))
+            if count == 1 and length > 1:
+                self.env.cover["split with a 1-DW %s piece" % ("first" if first else "last")] += 1
+            position += count
+            dw_address += 4 * count
+        return pieces
+
+
+def contiguous(be, high):
+    """Byte enables of a first DW must be contiguous up to bit 3, of a last DW from bit 0."""
+    if high:
+        return be in (0xF, 0xE, 0xC, 0x8)
+    return be in (0xF, 0x7, 0x3, 0x1)
+
+
+def read_byte_count(fields):
+    length = fields["length"] or 1024
+    fbe, lbe = fields["first_be"], fields["last_be"]
+    address = fields["address"]
+    if length == 1:
+        if fbe == 0:
+            return 1, address & 0x7C
+        low = (fbe & -fbe).bit_length() - 1
+        high = fbe.bit_length() - 1
+        return high - low + 1, (address & 0x7C) | low
+    low = (fbe & -fbe).bit_length() - 1
+    high = lbe.bit_length() - 1
+    return length * 4 - low - (3 - high), (address & 0x7C) | low

@@ -1,0 +1,166 @@
+# Egress scoreboard
+
+from . import tlp as T
+
+
+class Scoreboard:
+    """Matches every egress TLP against the model's predictions."""
+
+    def __init__(self, env):
+        self.env = env
+        self.reset()
+
+    def reset(self):
+        # Forwarded pieces toward each side, in ingress order
+        self.posted = [[], []]
+        # Completions and messages that each side's function sends
+        self.local = [[], []]
+        self.matched = [0, 0]
+        self.nullified = [0, 0]
+        self.latency = []
+        self.payload_bytes = [0, 0]
+        self.first_cycle = [None, None]
+        self.last_cycle = [None, None]
+
+    def expect(self, index, raw, outcome):
+        kind = outcome[0]
+        if kind == "forward":
+            for number, piece in enumerate(outcome[1]):
+                piece.source = raw
+                piece.piece_index = number
+                piece.allow_nullify = False
+                piece.expect_nullify = False
+                piece.expect_poison = False
+                self.posted[1 - index].append(piece)
+        elif kind == "nullified":
+            for piece in outcome[1]:
+                piece.source = raw
+                piece.piece_index = 0
+                piece.allow_nullify = True
+                piece.expect_nullify = False
+                piece.expect_poison = False
+                piece.optional = True
+                self.posted[1 - index].append(piece)
+        elif kind in ("local", "window_read_ca", "pme_to_ack"):
+            item = outcome[1]
+            item.source = raw
+            self.local[index].append(item)
+
+    def pending(self):
+        required = sum(1 for q in self.posted for item in q if not getattr(item, "optional", False))
+        return required + sum(len(q) for q in self.local)
+
+    def describe_pending(self):
+        return "posted %d/%d local %d/%d" % (len(self.posted[0]), len(self.posted[1]),
+                                             len(self.local[0]), len(self.local[1]))
+
+    def egress(self, name, raw, cycle):
+        index = "ab".index(name)
+        env = self.env
+        typ = raw.type
+        if typ == T.TYPE_MEM and raw.has_data:
+            queue = self.posted[index]
+            if raw.nullify:
+                env.model.counters[1 - index][10] += 1
+                while queue and getattr(queue[0], "optional", False) and queue[0].dws[:4] != raw.dws[:4]:
+                    queue.pop(0)
+            else:
+                while queue and getattr(queue[0], "optional", False):
+                    queue.pop(0)
+            env.check(queue, "%s: unexpected memory write %r" % (name, raw))
+            expected = queue[0]
+            if raw.nullify:
+                env.check(expected.allow_nullify or expected.expect_nullify,
+                          "%s: write %r nullified, expected %r" % (name, raw, expected))
+                hdr = expected.hdr_dw
+                env.check(raw.dws[:hdr] == expected.dws[:hdr], "%s: nullified write header %s, expected %s" % (
+                    name, dump(raw.dws[:hdr]), dump(expected.dws[:hdr])))
+                self.nullified[index] += 1
+                env.cover["egress write nullified"] += 1
+                queue.pop(0)
+                self.drop_rest(queue, expected)
+                return
+            env.check(not expected.expect_nullify, "%s: write %r should have been nullified" % (name, raw))
+            want = list(expected.dws)
+            seen = raw.dws
+            if expected.expect_poison:
+                # A poisoned payload carries no promise, so only the header and size are compared.
+                want[0] |= 1 << 14
+                hdr = expected.hdr_dw
+                want = want[:hdr] + [len(expected.dws)]
+                seen = seen[:hdr] + [len(raw.dws)]
+            if seen != want:
+                env.fail("%s: egress write mismatch\n  seen     %s\n  expected %s" % (
+                    name, dump(raw.dws), dump(want)))
+            queue.pop(0)
+            self.matched[index] += 1
+            source = expected.source
+            if expected.piece_index == 0 and source.first_beat_cycle is not None:
+                self.latency.append(raw.first_beat_cycle - source.first_beat_cycle)
+            self.payload_bytes[index] += 4 * raw.length
+            if self.first_cycle[index] is None:
+                self.first_cycle[index] = raw.first_beat_cycle
+            self.last_cycle[index] = cycle
+            return
+        env.check(not raw.nullify, "%s: nullified non-write TLP %r" % (name, raw))
+        queue = self.local[index]
+        if typ == T.TYPE_CPL:
+            fields = T.parse(raw.dws)
+            for position, item in enumerate(queue):
+                if item.type == T.TYPE_CPL:
+                    want = T.parse(item.dws)
+                    if want["rid"] == fields["rid"] and want["tag"] == fields["tag"]:
+                        self.compare_completion(name, raw, item)
+                        queue.pop(position)
+                        self.matched[index] += 1
+                        return
+            env.fail("%s: unexpected completion %r" % (name, raw))
+        if typ & 0x18 == 0x10:
+            for position, item in enumerate(queue):
+                if item.type & 0x18 == 0x10 and (item.dws[1] & 0xFF) == (raw.dws[1] & 0xFF):
+                    if raw.dws != item.dws:
+                        env.fail("%s: message mismatch\n  seen     %s\n  expected %s" % (
+                            name, dump(raw.dws), dump(item.dws)))
+                    queue.pop(position)
+                    self.matched[index] += 1
+                    return
+            env.fail("%s: unexpected message %r" % (name, raw))
+        env.fail("%s: unexpected TLP %r" % (name, raw))
+
+    def drop_rest(self, queue, expected):
+        """A nullified piece ends its write, so later pieces of that write are not sent."""
+        while queue and queue[0].source is expected.source:
+            queue.pop(0)
+
+    def compare_completion(self, name, raw, item):
+        seen = T.parse(raw.dws)
+        want = T.parse(item.dws)
+        problems = []
+        for key in ("fmt", "type", "tc", "attr", "th", "td", "ep", "length", "status", "bcm",
+                    "byte_count", "lower_address", "rid", "tag"):
+            if seen[key] != want[key]:
+                problems.append("%s %#x (expected %#x)" % (key, seen[key], want[key]))
+        allowed_cid = {want["cid"]}
+        source = getattr(item, "source", None)
+        if source is not None and source.type in (T.TYPE_CFG0, T.TYPE_CFG1):
+            allowed_cid.add(source.dws[2] >> 16 & 0xFFF8)
+        if seen["cid"] not in allowed_cid:
+            problems.append("completer ID %#06x (expected %s)" % (seen["cid"], " or ".join("%#06x" % c for c in allowed_cid)))
+        seen_data, want_data = raw.dws[3:], item.dws[3:]
+        if source is not None and source.type == T.TYPE_CFG0 and want_data:
+            mask = sum(0xFF << (24 - 8 * i) for i in range(4) if source.dws[1] >> i & 1)
+            seen_data = [seen_data[0] & mask] + seen_data[1:] if seen_data else seen_data
+            want_data = [want_data[0] & mask]
+        if seen_data != want_data:
+            problems.append("data %s (expected %s)" % (dump(raw.dws[3:]), dump(item.dws[3:])))
+        if problems:
+            self.env.fail("%s: completion for %r: %s" % (name, source, "; ".join(problems)))
+
+    def final_check(self):
+        for queue in self.posted:
+            queue[:] = [item for item in queue if not getattr(item, "optional", False)]
+        self.env.check(self.pending() == 0, "TLPs predicted but never seen: %s" % self.describe_pending())
+
+
+def dump(dws):
+    return " ".join("%08x" % d for d in dws[:8]) + (" ..." if len(dws) > 8 else "")

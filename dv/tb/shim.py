@@ -1,0 +1,256 @@
+# Root complex shim for one side
+
+import logging
+
+import cocotb
+from cocotb.queue import Queue
+from cocotbext.pcie.core import RootComplex
+from cocotbext.pcie.core.port import SimPort
+from cocotbext.pcie.core.tlp import Tlp
+
+from .apb import ApbDriver
+from .stream import RxDriver, TxCollector, need, HDR_MOD, DATA_MOD
+from .tlp import RawTlp, bytes_to_dws, dws_to_bytes, TYPE_CPL
+
+# Tags below this value belong to the root complex model; raw stimulus uses the rest.
+RC_TAG_LIMIT = 64
+
+
+class DutPort(SimPort):
+    """Far end of a root port whose link is the DUT's receive and transmit streams."""
+
+    def __init__(self, side, fc_init):
+        super().__init__(fc_init=[fc_init] + [[0] * 6] * 7)
+        self.side = side
+        self.rx_handler = side.from_rc
+
+
+class Side:
+    def __init__(self, env, name):
+        self.env = env
+        self.name = name
+        self.log = logging.getLogger("cocotb.tb.side_" + name)
+        dut = env.dut
+        prefix_rx = "s_rx_%s_" % name
+        prefix_tx = "m_tx_%s_" % name
+        self.rx_sig = {k: getattr(dut, prefix_rx + k) for k in ("data", "valid", "ready", "sop", "eop", "last_dw", "nullify")}
+        self.tx_sig = {k: getattr(dut, prefix_tx + k) for k in ("data", "valid", "ready", "sop", "eop", "last_dw", "nullify")}
+        self.fc_sig = [getattr(dut, "s_fc_%s_%s" % (name, t)) for t in ("ph", "pd", "nph", "npd", "cplh", "cpld")]
+        self.fc_inf = getattr(dut, "s_fc_%s_inf" % name)
+        self.ret_sig = [getattr(dut, "m_rxfc_%s_%s_ret" % (name, t)) for t in ("ph", "pd", "nph", "npd")]
+        self.init_sig = [getattr(dut, "m_rxfc_%s_init_%s" % (name, t)) for t in ("ph", "pd", "nph", "npd", "cplh", "cpld")]
+        self.init_valid_sig = getattr(dut, "m_rxfc_%s_init_valid" % name)
+        self.link_sig = getattr(dut, "link_up_%s" % name)
+        self.hot_reset_sig = getattr(dut, "hot_reset_%s" % name)
+        self.apb = ApbDriver(dut, "s_apb_%s" % name)
+
+        self.rx = RxDriver("rx_" + name)
+        self.tx = TxCollector("tx_" + name)
+        self.link = False
+        self.hot_reset_pending = False
+        self.init_values = None
+        self.init_valid = False
+        self.returned = [0] * 4
+        self.ret_trace = []
+        self.tx_fc_init = [64, 1024, 32, 256, 0, 0]
+        self.tx_fc_inf = (False, False, False, False, True, True)
+
+        self.rc = None
+        self.rc_mps = None
+        self.root_port = None
+        self.port = None
+        self.rc_debt = [0] * 4
+        self.deliver_queue = Queue()
+        self.tx_beats = 0
+        self.rx_idle_value = True
+        cocotb.start_soon(self._deliver())
+
+    # Signal idle values
+    def reset_inputs(self):
+        for key in ("data", "valid", "sop", "eop", "last_dw", "nullify"):
+            self.rx_sig[key].value = 0
+        self.tx_sig["ready"].value = 0
+        for sig in self.fc_sig:
+            sig.value = 0
+        self.fc_inf.value = 0
+        self.link_sig.value = 0
+        self.hot_reset_sig.value = 0
+
+    # Root complex
+    def attach_rc(self, max_payload_size=2):
+        """Give this side a root complex model once its link comes up."""
+        self.rc_mps = max_payload_size
+
+    def _make_rc(self):
+        # The root port starts flow-control initialization at once, so it is built and
+        # connected only when the DUT's advertisement is known.
+        self.rc = RootComplex()
+        self.rc.max_payload_size = self.rc_mps
+        self.root_port = self.rc.make_port()
+        self.port = DutPort(self, self.init_values)
+        self.root_port.connect(self.port)
+
+    async def _deliver(self):
+        while True:
+            raw = await self.deliver_queue.get()
+            if self.port is None:
+                continue
+            tlp = Tlp.unpack(dws_to_bytes(raw.dws))
+            await self.port.send(tlp)
+
+    async def from_rc(self, tlp):
+        raw = RawTlp(bytes_to_dws(tlp.pack()), origin="rc")
+        self.check_partner_credits(raw)
+        self.rx.queue.append(raw)
+
+    def check_partner_credits(self, raw):
+        """The root complex may send a TLP only within what the DUT has advertised and returned."""
+        hidx, didx, units = need(raw)
+        if hidx >= 4:
+            return
+        for index, amount, modulus in ((hidx, 1, HDR_MOD), (didx, units, DATA_MOD)):
+            if not amount or self.rx.infinite[index]:
+                continue
+            pending = self.rx.consumed[index] + amount
+            for queued in self.rx.queue:
+                qh, qd, qunits = need(queued)
+                pending += 1 if qh == index else (qunits if qd == index else 0)
+            if (self.rx.limit[index] - pending) % modulus > modulus // 2:
+                self.env.fail("%s: root complex sent %r beyond the advertised %s credits" % (
+                    self.name, raw, ("PH", "PD", "NPH", "NPD")[index]))
+
+    async def send_via_rc(self, raw):
+        """Send a raw TLP out of the root port, metered by its own flow control."""
+        await self.root_port.downstream_port.send(Tlp.unpack(dws_to_bytes(raw.dws)))
+
+    def inject(self, raw):
+        """Queue a raw TLP that bypasses the root complex model."""
+        if self.port is not None:
+            hidx, didx, units = need(raw)
+            if hidx < 4:
+                self.rc_debt[hidx] += 1
+                self.rc_debt[didx] += units
+        self.rx.queue.append(raw)
+        return raw
+
+    # Link control
+    def sample_init(self):
+        values = [sig.value.to_unsigned() for sig in self.init_sig]
+        return values
+
+    async def link_up(self, max_cycles=2000):
+        env = self.env
+        for _ in range(max_cycles):
+            if not self.link and self.init_valid:
+                break
+            await env.next_cycle()
+        else:
+            env.fail("%s: m_rxfc_init_valid stayed low for %d cycles" % (self.name, max_cycles))
+        self.init_values = list(self.last_init)
+        self.rx.reset_credits(self.init_values)
+        self.tx.link_up(self.tx_fc_init, self.tx_fc_inf)
+        self.returned = [0] * 4
+        self.rc_debt = [0] * 4
+        self.link = True
+        if self.rc_mps is not None:
+            self._make_rc()
+        await env.next_cycle()
+
+    def link_down(self):
+        if self.link and hasattr(self.env, "model"):
+            self.env.model.side_down("ab".index(self.name))
+        self.link = False
+        self.port = None
+        self.rc = None
+        self.root_port = None
+
+    def hot_reset(self):
+        self.hot_reset_pending = True
+
+    # Per-cycle drive and sample
+    def drive(self, cycle):
+        rx = self.rx_sig
+        beat = self.rx.build(cycle) if (self.link and self.env.in_reset is False) else None
+        if beat is None:
+            if not self.rx_idle_value:
+                rx["valid"].value = 0
+                rx["sop"].value = 0
+                rx["eop"].value = 0
+                self.rx_idle_value = True
+        else:
+            data, sop, eop, last, nullify, placed, current = beat
+            rx["data"].value = data
+            rx["sop"].value = sop
+            rx["eop"].value = eop
+            rx["last_dw"].value = last
+            rx["nullify"].value = nullify
+            rx["valid"].value = 1
+            self.rx_idle_value = False
+        self.tx_sig["ready"].value = self.tx.ready() if self.link else 1
+        if self.link:
+            for sig, value in zip(self.fc_sig, self.tx.limit):
+                sig.value = value
+            self.fc_inf.value = self.tx.inf_bits()
+        self.link_sig.value = int(self.link)
+        self.hot_reset_sig.value = int(self.hot_reset_pending)
+        self.hot_reset_pending = False
+        if not self.env.in_reset:
+            self.apb.drive(cycle)
+
+    def sample(self, cycle):
+        rx = self.rx_sig
+        if self.rx.beat is not None and not self.rx_idle_value and int(rx["ready"].value):
+            self.rx.accepted_beat(cycle)
+        tx = self.tx_sig
+        if not self.env.in_reset and int(tx["valid"].value) and int(tx["ready"].value):
+            self.tx_beats += 1
+            self.tx.beat(tx["data"].value.to_unsigned(), tx["sop"].value.to_unsigned(),
+                         tx["eop"].value.to_unsigned(), tx["last_dw"].value.to_unsigned(),
+                         tx["nullify"].value.to_unsigned(), cycle)
+        if self.link:
+            for index, sig in enumerate(self.ret_sig):
+                amount = sig.value.to_unsigned()
+                if amount:
+                    self.credit_return(index, amount, cycle)
+        else:
+            self.init_valid = bool(int(self.init_valid_sig.value))
+            self.last_init = self.sample_init()
+        self.apb.sample(cycle)
+
+    def credit_return(self, index, amount, cycle):
+        self.returned[index] += amount
+        self.rx.add_return(index, amount)
+        modulus = HDR_MOD if index % 2 == 0 else DATA_MOD
+        held = (self.rx.limit[index] - self.rx.consumed[index]) % modulus
+        if held > self.init_values[index]:
+            self.env.fail("%s: %s returned beyond the advertisement (partner holds %d, advertised %d)" % (
+                self.name, ("PH", "PD", "NPH", "NPD")[index], held, self.init_values[index]))
+        self.ret_trace.append((cycle, index, amount))
+        if self.port is None:
+            return
+        paid = min(self.rc_debt[index], amount)
+        self.rc_debt[index] -= paid
+        amount -= paid
+        if amount:
+            fc = self.port.fc_state[0]
+            state = (fc.ph, fc.pd, fc.nph, fc.npd)[index]
+            state.rx_release_fc(amount)
+            if index < 2:
+                fc.next_fc_p_tx = 0
+            else:
+                fc.next_fc_np_tx = 0
+            self.port.start_fc_update_timer()
+
+    def deliver_to_rc(self, raw):
+        if self.port is None or raw.nullify:
+            return
+        if raw.type == TYPE_CPL and (raw.dws[2] >> 8) & 0xFF < RC_TAG_LIMIT:
+            self.deliver_queue.put_nowait(raw)
+
+    def outstanding_credits(self):
+        """Credits consumed on this side's receive stream and not yet returned."""
+        adv = self.init_values
+        out = []
+        for index, modulus in enumerate((HDR_MOD, DATA_MOD, HDR_MOD, DATA_MOD)):
+            out.append((self.rx.consumed[index] - (self.rx.limit[index] - adv[index])) % modulus)
+        return out

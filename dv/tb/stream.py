@@ -1,0 +1,233 @@
+# Stream beat packing and credit metering
+
+import random
+
+from .tlp import RawTlp
+
+HALF_DW = 16
+HDR_MOD = 1 << 8
+DATA_MOD = 1 << 12
+
+# s_fc and m_rxfc type order
+FC_TYPES = ("ph", "pd", "nph", "npd", "cplh", "cpld")
+
+
+def need(raw):
+    """Credits a TLP takes: (header type index, data type index, data units)."""
+    cls = raw.fc_class()
+    return 2 * cls, 2 * cls + 1, raw.data_credits()
+
+
+def fits(limit, consumed, amount, modulus):
+    return (limit - (consumed + amount)) % modulus <= modulus // 2
+
+
+class ProtocolError(AssertionError):
+    pass
+
+
+class RxDriver:
+    """Packs queued TLPs into receive beats, gated by the DUT's advertised credits."""
+
+    def __init__(self, name):
+        self.name = name
+        self.queue = []
+        self.current = None
+        self.offset = 0
+        self.beat = None
+        self.idle_prob = 0.0
+        self.pack_two = True
+        self.hold_cycles = 0
+        self.limit = [0] * 6
+        self.consumed = [0] * 6
+        self.infinite = [False] * 6
+        self.credit_gate = True
+        self.on_accept = None
+        self.cover = None
+        self.beats_sent = 0
+
+    def reset_credits(self, init):
+        self.limit = list(init)
+        self.consumed = [0] * 6
+        self.infinite = [v == 0 for v in init]
+
+    def add_return(self, index, amount):
+        modulus = HDR_MOD if index % 2 == 0 else DATA_MOD
+        self.limit[index] = (self.limit[index] + amount) % modulus
+
+    def credits_ok(self, raw):
+        hidx, didx, units = need(raw)
+        ok = self.infinite[hidx] or fits(self.limit[hidx], self.consumed[hidx], 1, HDR_MOD)
+        if units and not self.infinite[didx]:
+            ok = ok and fits(self.limit[didx], self.consumed[didx], units, DATA_MOD)
+        return ok
+
+    def charge(self, raw, sign):
+        hidx, didx, units = need(raw)
+        if not self.infinite[hidx]:
+            self.consumed[hidx] = (self.consumed[hidx] + sign) % HDR_MOD
+        if units and not self.infinite[didx]:
+            self.consumed[didx] = (self.consumed[didx] + sign * units) % DATA_MOD
+
+    def idle(self):
+        return not self.queue and self.current is None and self.beat is None
+
+    def build(self, cycle):
+        """Return the beat to present this cycle, or None."""
+        if self.beat is not None:
+            return self.beat
+        if self.hold_cycles:
+            self.hold_cycles -= 1
+            return None
+        if self.idle_prob and random.random() < self.idle_prob:
+            return None
+        data = 0
+        sop = eop = nullify = last = 0
+        placed = []
+        used = False
+        for half in range(2):
+            if self.current is None:
+                if not self.queue or (half == 1 and not self.pack_two):
+                    break
+                raw = self.queue[0]
+                if self.credit_gate and not self.credits_ok(raw):
+                    break
+                self.queue.pop(0)
+                self.charge(raw, 1)
+                self.current = raw
+                self.offset = 0
+                sop |= 1 << half
+                raw.first_beat_cycle = cycle
+            raw = self.current
+            remaining = len(raw.dws) - self.offset
+            count = min(HALF_DW, remaining)
+            for k in range(count):
+                data |= raw.dws[self.offset + k] << (32 * (HALF_DW * half + k))
+            self.offset += count
+            used = True
+            if self.offset == len(raw.dws):
+                eop |= 1 << half
+                last |= (count - 1) << (4 * half)
+                if raw.nullify:
+                    nullify |= 1 << half
+                placed.append(raw)
+                self.current = None
+        if not used:
+            return None
+        if self.cover is not None:
+            if sop == 3:
+                self.cover["rx two starts in a beat"] += 1
+            if eop & 1 and sop & 2:
+                self.cover["rx end in half 0, start in half 1"] += 1
+        self.beat = (data, sop, eop, last, nullify, placed, self.current)
+        return self.beat
+
+    def accepted_beat(self, cycle):
+        data, sop, eop, last, nullify, placed, current = self.beat
+        self.beat = None
+        self.beats_sent += 1
+        for raw in placed:
+            raw.done_cycle = cycle
+            if raw.nullify:
+                self.charge(raw, -1)
+            if self.on_accept:
+                self.on_accept(raw)
+        if current is not None and current.tail_delay and len(current.dws) - self.offset <= 2 * HALF_DW:
+            self.hold_cycles = current.tail_delay
+            current.tail_delay = 0
+
+
+class TxCollector:
+    """Rebuilds TLPs from transmit beats and meters the s_fc credit limits."""
+
+    def __init__(self, name):
+        self.name = name
+        self.current = None
+        self.nullify_seen = 0
+        self.ready_prob = 1.0
+        self.stall_cycles = 0
+        self.limit = [0] * 6
+        self.consumed = [0] * 6
+        self.infinite = [False] * 6
+        self.mode = ["free"] * 6
+        self.held = [0] * 6
+        self.on_tlp = None
+        self.cover = None
+        self.tlps = 0
+
+    def link_up(self, init, infinite=(False,) * 6):
+        self.limit = list(init)
+        self.consumed = [0] * 6
+        self.held = [0] * 6
+        self.infinite = list(infinite)
+
+    def fc_values(self):
+        return list(self.limit)
+
+    def inf_bits(self):
+        return sum(1 << i for i in range(6) if self.infinite[i])
+
+    def ready(self):
+        if self.stall_cycles:
+            self.stall_cycles -= 1
+            return 0
+        return 1 if self.ready_prob >= 1.0 or random.random() < self.ready_prob else 0
+
+    def release(self, index=None):
+        for i in range(6):
+            if index is None or i == index:
+                modulus = HDR_MOD if i % 2 == 0 else DATA_MOD
+                self.limit[i] = (self.limit[i] + self.held[i]) % modulus
+                self.held[i] = 0
+
+    def beat(self, data, sop, eop, last, nullify, cycle):
+        for half in range(2):
+            half_data = (data >> (512 * half)) & ((1 << 512) - 1)
+            starts = (sop >> half) & 1
+            ends = (eop >> half) & 1
+            if starts:
+                if self.current is not None:
+                    raise ProtocolError("%s: sop in half %d inside a TLP" % (self.name, half))
+                self.current = RawTlp([])
+                self.current.first_beat_cycle = cycle
+            elif self.current is None:
+                if ends:
+                    raise ProtocolError("%s: eop in half %d without a TLP" % (self.name, half))
+                continue
+            count = ((last >> (4 * half)) & 0xF) + 1 if ends else HALF_DW
+            dws = [(half_data >> (32 * k)) & 0xFFFFFFFF for k in range(count)]
+            self.current.dws.extend(dws)
+            if ends:
+                raw = self.current
+                self.current = None
+                raw.nullify = bool((nullify >> half) & 1)
+                raw.done_cycle = cycle
+                self.finish(raw)
+
+    def finish(self, raw):
+        self.tlps += 1
+        if raw.nullify:
+            self.nullify_seen += 1
+        else:
+            expect = raw.hdr_dw + (raw.length if raw.has_data else 0) + ((raw.dws[0] >> 15) & 1)
+            if len(raw.dws) != expect:
+                raise ProtocolError("%s: TLP %r has %d DWs, header says %d" % (self.name, raw, len(raw.dws), expect))
+            self.meter(raw)
+        if self.on_tlp:
+            self.on_tlp(raw)
+
+    def meter(self, raw):
+        hidx, didx, units = need(raw)
+        for index, amount, modulus in ((hidx, 1, HDR_MOD), (didx, units, DATA_MOD)):
+            if amount == 0 or self.infinite[index]:
+                continue
+            if not fits(self.limit[index], self.consumed[index], amount, modulus):
+                raise ProtocolError("%s: %s sent beyond credit limit %s (consumed %d, need %d)" % (
+                    self.name, raw, FC_TYPES[index], self.consumed[index], amount))
+            self.consumed[index] = (self.consumed[index] + amount) % modulus
+            if self.mode[index] == "free":
+                self.limit[index] = (self.limit[index] + amount) % modulus
+            else:
+                self.held[index] += amount
+                if self.cover is not None:
+                    self.cover["tx %s starved" % FC_TYPES[index]] += 1

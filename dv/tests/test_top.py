@@ -1,0 +1,538 @@
+# Markab-NTB top-level tests
+
+import random
+
+import cocotb
+
+from tb import tlp as T
+from tb.bringup import (bring_up, program_ids, config_read, config_write, bar0_read, bar0_write,
+                        random_write, read_counters, read_raw, finish, counter, DEVICE, ALLOWED_RIDS,
+                        BAR2_BASE, BAR4_BASE)
+from tb.env import Env
+from tb.model import (swap32, INIT_ADVERTISEMENT, EVT_UR, EVT_CA, EVT_PEER_DROP, EVT_BAR0_DROP,
+                      EVT_ECC_COR, EVT_ECC_UNCOR, CAP_EXP)
+from tb.ecc import find_ring_rams, inject_all_lines
+
+RAW_TAG = 0x80
+
+
+@cocotb.test()
+async def test_init_advertisement(dut):
+    """Initial credit advertisement and reserve after reset, and no returns while idle."""
+    env = Env(dut, watchdog=5000)
+    await env.start()
+    await env.wait_for(lambda: env.a.init_valid and env.b.init_valid, 100, "m_rxfc_init_valid")
+    for side in (env.a, env.b):
+        env.log.info("side %s advertises %s", side.name, side.last_init)
+        env.check(side.last_init == INIT_ADVERTISEMENT, "%s: advertisement %s, expected %s" % (
+            side.name, side.last_init, INIT_ADVERTISEMENT))
+    held = list(env.a.last_init)
+    await env.cycles(20)
+    env.check(env.a.last_init == held, "advertisement changed while the link was down")
+    await env.link_up()
+    await env.cycles(100)
+    for side in (env.a, env.b):
+        env.check(side.returned == [0, 0, 0, 0], "%s: credits returned while idle %s" % (side.name, side.returned))
+    env.finish()
+
+
+@cocotb.test()
+async def test_enumeration(dut):
+    """Both root complexes enumerate both functions; config space, BAR sizing and capabilities."""
+    env = Env(dut, watchdog=120000)
+    await bring_up(env, windows=False)
+    for index in range(2):
+        env.log.info("side %s: reading the configuration space", "ab"[index])
+        for offset in list(range(0x00, 0x40, 4)) + list(range(0x40, 0xA0, 4)) + list(range(0x100, 0x130, 4)):
+            await config_read(env, index, offset)
+
+        env.log.info("side %s: BAR sizing", "ab"[index])
+        for offset in (0x10, 0x14, 0x18, 0x1C, 0x20, 0x24):
+            saved = await config_read(env, index, offset)
+            await config_write(env, index, offset, 0xFFFFFFFF)
+            await config_read(env, index, offset)
+            await config_write(env, index, offset, saved)
+            await config_read(env, index, offset)
+
+        env.log.info("side %s: capability walk", "ab"[index])
+        device = (env.a, env.b)[index].device
+        found = [cap for cap, _ in device.capabilities]
+        env.check(found == [0x01, 0x11, 0x10], "side %s capabilities %s" % ("ab"[index], found))
+        extended = [cap for cap, _ in device.ext_capabilities]
+        env.check(extended[:1] == [0x0001], "side %s extended capabilities %s" % ("ab"[index], extended))
+
+        env.log.info("side %s: writable fields", "ab"[index])
+        await config_write(env, index, 0x0C, 0x12345610)
+        await config_write(env, index, 0x3C, 0xFFFFFF0B)
+        await config_write(env, index, CAP_EXP + 0x08, 0x0000_5F3F)
+        await config_write(env, index, CAP_EXP + 0x28, 0x0000_1300)
+        await config_write(env, index, 0x44, 0x0000_0001)
+        for offset in (0x0C, 0x3C, CAP_EXP + 0x08, CAP_EXP + 0x28, 0x44):
+            await config_read(env, index, offset)
+        await config_write(env, index, CAP_EXP + 0x08, 0x0000_2810 if index == 1 else 0x0000_2850)
+    await finish(env)
+
+
+@cocotb.test()
+async def test_register_programming(dut):
+    """Windows, translation, allow lists, lookup table and scratchpads through BAR0 and APB."""
+    env = Env(dut, watchdog=150000)
+    await bring_up(env)
+    for index in range(2):
+        name = "ab"[index]
+        env.log.info("side %s: BAR0 writes and read-back", name)
+        apb = (env.a.apb, env.b.apb)[index]
+        apb_base = 0x4000 if index == 0 else 0x8000
+        await bar0_write(env, index, 0x004, 0x7)
+        await bar0_read(env, index, 0x004)
+        await bar0_write(env, index, 0x010, 0x1234_5000)
+        await bar0_read(env, index, 0x010)
+        await bar0_write(env, index, 0x014, 0x0000_00AB)
+        await bar0_read(env, index, 0x014)
+        for slot in (0, 7, 31):
+            await bar0_write(env, index, 0x100 + 4 * slot, 0xFFFF_FFFF)
+            await bar0_read(env, index, 0x100 + 4 * slot)
+        for entry in (0, 1, 200, 255):
+            await bar0_write(env, index, 0x800 + 8 * entry, 0xABCD_E001 + entry * 0x1000)
+            await bar0_write(env, index, 0x804 + 8 * entry, entry)
+            await bar0_read(env, index, 0x800 + 8 * entry)
+            await bar0_read(env, index, 0x804 + 8 * entry)
+        await bar0_read(env, index, 0x000)
+
+        env.log.info("side %s: APB view of BAR0", name)
+        for offset in (0x004, 0x010, 0x014, 0x100, 0x11C, 0x17C, 0x800, 0x804, 0xFF8, 0xFFC):
+            await apb.read(apb_base + offset)
+        await apb.write(apb_base + 0x018, 0x8765_4000)
+        await apb.write(apb_base + 0x01C, 0x0000_0012)
+        await bar0_read(env, index, 0x018)
+        await bar0_read(env, index, 0x01C)
+        await apb.write(apb_base + 0x204, 0x8000_0208)
+        await bar0_read(env, index, 0x204)
+
+    env.log.info("bridge-wide APB registers")
+    await env.a.apb.read(0x0000)
+    for value in (5, 10, 64000, 70000, 1234):
+        await env.a.apb.write(0x100, value)
+        await env.b.apb.read(0x100)
+    await env.b.apb.write(0x104, 0xDEAD)
+    await env.a.apb.read(0x104)
+    await env.a.apb.write(0x108, 0x3)
+    await env.b.apb.read(0x108)
+    await env.a.apb.write(0x108, 0x0)
+    for index in range(2):
+        for offset in (0x10, 0x14, 0x18, 0x1C, 0x20, 0x24, 0x28):
+            await env.b.apb.read(offset + 0x40 * index)
+    env.log.info("unmapped APB addresses")
+    for address in (0x0004, 0x00F0, 0x0110, 0x0400, 0x3FFC, 0xC000, 0xFFFC):
+        await env.a.apb.read(address)
+        await env.b.apb.write(address, 0xFFFF_FFFF)
+    await finish(env)
+
+
+@cocotb.test()
+async def test_tables_while_down(dut):
+    """Allow lists and lookup table written over APB while both links are down survive link up."""
+    env = Env(dut, watchdog=100000)
+    env.a.attach_rc(2)
+    env.b.attach_rc(0)
+    await env.start()
+    await program_ids(env)
+    entries = []
+    for index, base in ((0, 0x4000), (1, 0x8000)):
+        for offset in (0x100, 0x1FC, 0x200, 0x800, 0x804, 0xFF8, 0xFFC):
+            value = random.getrandbits(32)
+            await (env.a.apb, env.b.apb)[index].write(base + offset, value)
+            entries.append((index, base, offset))
+    for index, base, offset in entries:
+        await env.a.apb.read(base + offset)
+        await env.b.apb.read(base + offset)
+    await env.link_up()
+    for side in (env.a, env.b):
+        await side.rc.enumerate(timeout=20, timeout_unit="us")
+        device = side.rc.find_device(DEVICE)
+        await device.enable_device()
+    for index, base, offset in entries:
+        await bar0_read(env, index, offset)
+    await finish(env)
+
+
+@cocotb.test()
+async def test_scratchpads(dut):
+    """Own and peer scratchpads through BAR0 and APB."""
+    env = Env(dut, watchdog=100000)
+    await bring_up(env, windows=False)
+    for index in range(2):
+        for slot in range(16):
+            await bar0_write(env, index, 0x500 + 4 * slot, random.getrandbits(32))
+        for slot in (0, 15):
+            await bar0_read(env, index, 0x500 + 4 * slot)
+            await (env.a.apb, env.b.apb)[index].read((0x4000, 0x8000)[index] + 0x500 + 4 * slot)
+    for slot in (0, 15):
+        await bar0_read(env, 0, 0x540 + 4 * slot)
+        await bar0_write(env, 0, 0x540 + 4 * slot, 0xA5A5_0000 + slot)
+        await bar0_read(env, 1, 0x500 + 4 * slot)
+        await bar0_read(env, 1, 0x540 + 4 * slot)
+    await finish(env)
+
+
+async def posted_traffic(env, count, max_bytes, ready_prob=1.0, rx_idle=0.0):
+    env.a.tx.ready_prob = ready_prob
+    env.b.tx.ready_prob = ready_prob
+    env.a.rx.idle_prob = rx_idle
+    env.b.rx.idle_prob = rx_idle
+    for number in range(count):
+        env.a.inject(random_write(0, max_bytes=max_bytes[0]))
+        env.b.inject(random_write(1, max_bytes=max_bytes[1]))
+    await env.quiesce(max_cycles=40 * count + 2000)
+    env.log.info("forwarded %d pieces toward a and %d toward b", env.scoreboard.matched[0], env.scoreboard.matched[1])
+
+
+@cocotb.test()
+async def test_posted_random(dut):
+    """Direct-window writes both ways at once, random sizes and alignment, A MPS 512, B MPS 128."""
+    env = Env(dut, watchdog=200000)
+    await bring_up(env, mps=(2, 0))
+    env.log.info("phase 1: free flow")
+    await posted_traffic(env, 150, (512, 128))
+    env.log.info("phase 2: transmit backpressure and ingress gaps")
+    await posted_traffic(env, 150, (512, 128), ready_prob=0.5, rx_idle=0.3)
+    await finish(env)
+
+
+@cocotb.test()
+async def test_posted_via_root_complex(dut):
+    """Writes sent by the root complex models, metered by their own flow control."""
+    env = Env(dut, watchdog=100000)
+    await bring_up(env, mps=(2, 0))
+    for number in range(60):
+        await env.a.send_via_rc(random_write(0, max_bytes=512))
+        await env.b.send_via_rc(random_write(1, max_bytes=128))
+    await finish(env)
+
+
+@cocotb.test()
+async def test_posted_outcomes(dut):
+    """Allow-list miss, window miss, disabled window, MSE clear and peer BME clear."""
+    env = Env(dut, watchdog=150000)
+    await bring_up(env)
+    model = env.model
+
+    async def expect_drop(description, raw, event, index=0):
+        before = counter(env, index, event)
+        (env.a, env.b)[index].inject(raw)
+        await env.quiesce()
+        env.check(counter(env, index, event) == before + 1, "%s: model did not count it" % description)
+        await read_counters(env)
+        env.log.info("%s: counted", description)
+
+    env.log.info("allow-list hit and miss")
+    await expect_drop("allow-list miss", random_write(0, rids=(0x0A0B,)), EVT_CA)
+    env.a.inject(random_write(0, rids=(ALLOWED_RIDS[1],)))
+    await env.quiesce()
+
+    env.log.info("window miss")
+    await expect_drop("window miss", T.mem_write(0x7000_0000, b"\x11" * 32, rid=0x0100), EVT_UR)
+
+    env.log.info("disabled window")
+    await bar0_write(env, 0, 0x004, 0x2)
+    await bar0_read(env, 0, 0x004)
+    await expect_drop("disabled BAR4 window", random_write(0, window=4), EVT_UR)
+    await bar0_write(env, 0, 0x004, 0x6)
+    await bar0_read(env, 0, 0x004)
+
+    env.log.info("lookup-table window with an invalid entry")
+    await bar0_write(env, 0, 0x004, 0x7)
+    await bar0_read(env, 0, 0x004)
+    bar1 = model.function[0].bar_base(1)
+    await expect_drop("invalid lookup-table entry", T.mem_write(bar1 + 0x40, b"\x22" * 16, rid=0x0100), EVT_UR)
+
+    env.log.info("Memory Space Enable clear")
+    command = await config_read(env, 0, 0x04)
+    await config_write(env, 0, 0x04, command & ~0x2)
+    await expect_drop("MSE clear", random_write(0), EVT_UR)
+    await config_write(env, 0, 0x04, command)
+
+    env.log.info("peer Bus Master Enable clear")
+    command = await config_read(env, 1, 0x04)
+    await config_write(env, 1, 0x04, command & ~0x4)
+    await bar0_read(env, 0, 0x000)
+    await expect_drop("peer BME clear", random_write(0), EVT_PEER_DROP)
+    await config_write(env, 1, 0x04, command)
+    await bar0_read(env, 0, 0x000)
+    env.a.inject(random_write(0))
+    await env.quiesce()
+
+    env.log.info("BAR0 access of a wrong size and a read through a window")
+    bar0 = model.function[0].bar_base(0)
+    await expect_drop("BAR0 write of 3 DW", T.mem_write(bar0 + 0x500, b"\x33" * 12, rid=0x0100), EVT_BAR0_DROP)
+    env.a.inject(T.mem_read(bar0 + 0x504, 8, rid=0x0100, tag=RAW_TAG))
+    env.a.inject(T.mem_read(bar0 + 0x010, 8, rid=0x0208, tag=RAW_TAG + 4))
+    env.a.inject(T.mem_read(BAR2_BASE[0] + 0x1000, 64, rid=0x0100, tag=RAW_TAG + 1))
+    env.a.inject(T.mem_read(BAR4_BASE[0] + 0x2004, 6, rid=0x0208, tag=RAW_TAG + 2))
+    env.a.inject(T.mem_read(0x7100_0000, 8, rid=0x0100, tag=RAW_TAG + 3))
+    await finish(env)
+
+
+@cocotb.test()
+async def test_good_then_unsupported(dut):
+    """One beat carries a good posted write in half 0 and an unsupported posted request in half 1."""
+    env = Env(dut, watchdog=100000)
+    await bring_up(env)
+    env.a.rx.hold_cycles = 4
+    good = random_write(0, window=2, size=32)
+    bad = T.mem_write(BAR2_BASE[0] + 0x800, b"\x44" * 16, rid=0x0100)
+    bad.dws[0] |= 1 << 10
+    env.a.inject(good)
+    env.a.inject(bad)
+    await env.quiesce()
+    env.check(good.first_beat_cycle == bad.first_beat_cycle, "the two TLPs were not packed into one beat")
+    env.log.info("both TLPs in the beat of cycle %d", good.first_beat_cycle)
+    await finish(env)
+
+
+@cocotb.test()
+async def test_messages(dut):
+    """PME_Turn_Off, Set_Slot_Power_Limit and vendor-defined messages."""
+    env = Env(dut, watchdog=100000)
+    await bring_up(env)
+    for index, side in enumerate((env.a, env.b)):
+        side.inject(T.message(T.MSG_PME_TURN_OFF, 0x0000, 0x3))
+        side.inject(T.message(T.MSG_SET_SLOT_PWR, 0x0000, 0x4, data=[swap32((0x1 << 8) | 0x55 + index)]))
+        side.inject(T.message(T.MSG_VENDOR1, 0x0000, 0x4))
+        side.inject(T.message(T.MSG_VENDOR0, 0x0000, 0x4))
+        await env.quiesce()
+        await config_read(env, index, CAP_EXP + 0x04)
+    await finish(env)
+
+
+@cocotb.test()
+async def test_ingress_nullify(dut):
+    """Nullified writes: one that cuts through and one that splits."""
+    env = Env(dut, watchdog=100000)
+    await bring_up(env, mps=(2, 0))
+
+    env.log.info("cut-through write nullified after its header left")
+    cut = T.mem_write(BAR2_BASE[0] + 0x3000, bytes(range(128)), rid=0x0100)
+    cut.tail_delay = 40
+    cut.nullify = True
+    env.a.inject(cut)
+    await env.quiesce()
+    env.log.info("egress nullified %d cut-through write(s)", env.scoreboard.nullified[1])
+
+    env.log.info("split write nullified")
+    split = T.mem_write(BAR2_BASE[0] + 0x5000, bytes(range(256)) * 2, rid=0x0100)
+    split.tail_delay = 40
+    split.nullify = True
+    env.a.inject(split)
+    await env.quiesce()
+
+    env.log.info("good traffic afterwards")
+    for number in range(20):
+        env.a.inject(random_write(0, max_bytes=512))
+    await finish(env)
+
+
+@cocotb.test()
+async def test_malformed(dut):
+    """Malformed writes: payload above MPS, 4 KiB crossing, bad byte enables, wrong size."""
+    env = Env(dut, watchdog=100000)
+    await bring_up(env, mps=(2, 0))
+    too_long = T.mem_write(BAR2_BASE[1] + 0x100, b"\x55" * 256, rid=0x0100)
+    crossing = T.mem_write(BAR2_BASE[0] + 0xFC0, b"\x66" * 128, rid=0x0100)
+    bad_be = T.mem_write(BAR2_BASE[0] + 0x200, b"\x77" * 64, rid=0x0100)
+    bad_be.dws[1] &= ~0xF0
+    short = T.mem_write(BAR2_BASE[0] + 0x400, b"\x88" * 64, rid=0x0100)
+    short.dws = short.dws[:-2]
+    env.b.inject(too_long)
+    env.a.inject(crossing)
+    env.a.inject(bad_be)
+    env.a.inject(short)
+    env.a.inject(random_write(0, size=64))
+    env.b.inject(random_write(1, size=64))
+    await finish(env)
+
+
+@cocotb.test()
+async def test_ecc_errors(dut):
+    """Single- and double-bit errors in the posted ring before and after the header left."""
+    env = Env(dut, watchdog=100000)
+    await bring_up(env, mps=(2, 2))
+    rams = find_ring_rams(env)
+
+    def block(side):
+        # Zero posted header headroom so the write waits in the ring before its header is read.
+        side.tx.mode[0] = "starve"
+        side.tx.release(0)
+        side.tx.limit[0] = side.tx.consumed[0]
+
+    def unblock(side):
+        side.tx.limit[0] = (side.tx.consumed[0] + side.tx_fc_init[0]) % 256
+        side.tx.mode[0] = "free"
+
+    env.log.info("single-bit errors are corrected and counted")
+    block(env.b)
+    write = T.mem_write(BAR2_BASE[0] + 0x1000, bytes(range(256)), rid=0x0100)
+    env.a.inject(write)
+    await env.wait_for(lambda: write.done_cycle is not None, 200, "the write to arrive")
+    await env.cycles(20)
+    await inject_all_lines(env, rams["a2b"], bits=1)
+    unblock(env.b)
+    await env.quiesce()
+    value, _ = await read_raw(env, 0x0280 + 4 * EVT_ECC_COR)
+    env.check(value >= 1, "ECC_COR did not count the corrected errors (%d)" % value)
+    env.model.counters[0][EVT_ECC_COR] = value
+
+    env.log.info("double-bit error before the header left poisons the write")
+    block(env.b)
+    write = T.mem_write(BAR2_BASE[0] + 0x2000, bytes(range(256)), rid=0x0100)
+    env.a.inject(write)
+    await env.wait_for(lambda: write.done_cycle is not None, 200, "the write to arrive")
+    await env.cycles(20)
+    env.scoreboard.posted[1][0].expect_poison = True
+    await inject_all_lines(env, rams["a2b"], bits=2)
+    unblock(env.b)
+    await env.quiesce()
+    value, _ = await read_raw(env, 0x0280 + 4 * EVT_ECC_UNCOR)
+    env.check(value >= 1, "ECC_UNCOR did not count the uncorrectable error (%d)" % value)
+    env.model.counters[0][EVT_ECC_UNCOR] = value
+    value, _ = await read_raw(env, 0x0280 + 4 * EVT_ECC_COR)
+    env.model.counters[0][EVT_ECC_COR] = value
+
+    env.log.info("double-bit error after the header left nullifies the write")
+    write = T.mem_write(BAR2_BASE[1] + 0x2000, bytes(range(256)) * 2, rid=0x0100)
+    write.tail_delay = 60
+    env.b.inject(write)
+    await env.wait_for(lambda: env.a.tx.current is not None, 200, "the egress header")
+    # The line holding the last DW is read only once the ingress end is known, so it is still in the ring.
+    await inject_all_lines(env, rams["b2a"], bits=2)
+    await env.wait_for(lambda: write.done_cycle is not None, 200, "the ingress end")
+    env.check(env.scoreboard.posted[0], "the write was not predicted to reach side a")
+    env.scoreboard.posted[0][0].expect_nullify = True
+    await env.quiesce()
+    value, _ = await read_raw(env, 0x0380 + 4 * EVT_ECC_UNCOR)
+    env.check(value >= 1, "side b ECC_UNCOR did not count the uncorrectable error (%d)" % value)
+    env.model.counters[1][EVT_ECC_UNCOR] = value
+    await finish(env)
+
+
+@cocotb.test()
+async def test_credit_starvation(dut):
+    """Transmit backpressure and starvation of each credit type; writes pass waiting completions."""
+    env = Env(dut, watchdog=150000)
+    env.b.tx_fc_init = [16, 256, 32, 256, 0, 0]
+    env.a.tx_fc_init = [64, 1024, 32, 256, 8, 0]
+    env.a.tx_fc_inf = (False, False, False, False, False, True)
+    await bring_up(env)
+    for index, name in ((0, "PH"), (1, "PD")):
+        env.log.info("starving %s on side b", name)
+        env.b.tx.mode[index] = "starve"
+        for number in range(40):
+            env.a.inject(random_write(0, max_bytes=512))
+        await env.cycles(1500)
+        env.log.info("releasing %s after %d forwarded pieces", name, env.scoreboard.matched[1])
+        held = len(env.scoreboard.posted[1])
+        env.check(held > 0, "no write waited while %s was starved" % name)
+        env.b.tx.mode[index] = "free"
+        env.b.tx.release(index)
+        await env.quiesce(max_cycles=8000)
+
+    env.log.info("starving CPLH on side a while writes flow toward a")
+    env.a.tx.mode[4] = "starve"
+    bar0 = env.model.function[0].bar_base(0)
+    for number in range(12):
+        env.a.inject(T.mem_read(bar0 + 0x500 + 4 * (number % 16), 4, rid=0x0100, tag=RAW_TAG + number))
+    for number in range(30):
+        env.b.inject(random_write(1, max_bytes=128))
+    await env.wait_for(lambda: len(env.scoreboard.posted[0]) == 0 and env.b.rx.idle(), 6000,
+                       "writes toward a to pass the waiting completions")
+    await env.cycles(200)
+    waiting = sum(1 for item in env.scoreboard.local[0] if item.type == T.TYPE_CPL)
+    env.check(waiting == 4, "%d of 12 completions waiting while CPLH allowed 8, expected 4" % waiting)
+    env.a.tx.mode[4] = "free"
+    env.a.tx.release(4)
+    await finish(env)
+
+
+@cocotb.test()
+async def test_reset_mid_traffic(dut):
+    """rst_n in mid-traffic, ports closed during reset, and accesses in the first cycle after it."""
+    env = Env(dut, watchdog=100000)
+    await bring_up(env)
+    for number in range(30):
+        env.a.inject(random_write(0))
+        env.b.inject(random_write(1, max_bytes=128))
+    await env.cycles(60)
+    env.log.info("asserting rst_n in mid-traffic at cycle %d", env.cycle)
+
+    closed = []
+
+    def watch(cycle):
+        if env.in_reset:
+            closed.append((int(dut.s_rx_a_ready.value), int(dut.s_rx_b_ready.value),
+                           int(dut.s_apb_a_pready.value), int(dut.s_apb_b_pready.value),
+                           int(dut.m_tx_a_valid.value), int(dut.m_tx_b_valid.value)))
+    env.hooks.append(watch)
+    task = cocotb.start_soon(env.reset(12))
+    await env.next_cycle()
+    dut.s_apb_a_psel.value = 1
+    dut.s_apb_a_penable.value = 1
+    dut.s_apb_a_pwrite.value = 0
+    reads = [cocotb.start_soon(env.a.apb.read(0x0010)), cocotb.start_soon(env.b.apb.read(0x0000))]
+    await task
+    release = env.cycle
+    env.hooks.remove(watch)
+    busy = [entry for entry in closed[2:] if any(entry)]
+    env.check(not busy, "ports active during reset (rx ready a/b, pready a/b, tx valid a/b): %s" % busy[:3])
+
+    env.log.info("APB accesses start in the first cycle after reset (cycle %d)", release)
+    for task in reads:
+        await task
+    for apb in (env.a.apb, env.b.apb):
+        env.check(apb.last_start == release, "APB %s access started in cycle %s, reset ended in %d" % (
+            apb.prefix, apb.last_start, release))
+    await program_ids(env)
+    await env.link_up()
+    for side in (env.a, env.b):
+        env.check(side.init_values == INIT_ADVERTISEMENT, "%s: advertisement after reset %s" % (
+            side.name, side.init_values))
+    env.a.inject(T.mem_write(0x1000, b"\x99" * 16, rid=0x0100))
+    await finish(env)
+
+
+@cocotb.test()
+async def test_latency(dut):
+    """64-byte posted write, empty queues: first ingress beat to first egress beat (target 16)."""
+    env = Env(dut, watchdog=50000)
+    await bring_up(env, mps=(2, 2))
+    results = []
+    for number in range(8):
+        write = T.mem_write(BAR2_BASE[number % 2] + 0x40 * (number + 1), bytes(range(64)), rid=0x0100)
+        (env.a, env.b)[number % 2].inject(write)
+        await env.quiesce()
+        results.append(env.scoreboard.latency[-1])
+    env.log.info("64-byte write latency in cycles: %s", results)
+    worst = max(results)
+    env.log.info("MEASURED latency %d cycles (target 16 or fewer)", worst)
+    env.check(worst <= 16, "64-byte write latency %d cycles exceeds the target of 16" % worst)
+    await finish(env)
+
+
+@cocotb.test()
+async def test_throughput(dut):
+    """256-byte writes both ways at once with free credits (target 32 GB/s each at 400 MHz)."""
+    env = Env(dut, watchdog=60000)
+    await bring_up(env, mps=(1, 1))
+    count = 240
+    for number in range(count):
+        env.a.inject(T.mem_write(BAR2_BASE[0] + 0x100 * (number % 4096), bytes([number & 0xFF]) * 256, rid=0x0100))
+        env.b.inject(T.mem_write(BAR4_BASE[1] + 0x100 * (number % 4096), bytes([~number & 0xFF]) * 256, rid=0x0208))
+    start = env.cycle
+    await env.quiesce(max_cycles=20000)
+    for index, name in ((1, "A2B"), (0, "B2A")):
+        board = env.scoreboard
+        cycles = board.last_cycle[index] - board.first_cycle[index] + 1
+        rate = board.payload_bytes[index] / (cycles * 2.5e-9) / 1e9
+        env.log.info("MEASURED %s: %d bytes in %d cycles, %.1f GB/s (target 32)", name,
+                     board.payload_bytes[index], cycles, rate)
+        env.check(rate >= 32.0, "%s throughput %.1f GB/s is below 32 GB/s" % (name, rate))
+    await finish(env)

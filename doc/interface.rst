@@ -178,9 +178,12 @@ Receive credits
 
 The bridge advertises its receive buffers while ``link_up_x`` is low on
 ``m_rxfc_x_init_*`` and holds the values stable. The data link layer samples
-them during flow-control initialization and must not complete initialization
-while ``m_rxfc_x_init_valid`` is low. Once the link is up, the bridge returns
-credits on ``m_rxfc_x_*_ret``, as counts per cycle.
+them during flow-control initialization, which happens while ``link_up_x`` is
+still low, and must not complete initialization while
+``m_rxfc_x_init_valid`` is low. Once the link is up, the bridge returns
+credits on ``m_rxfc_x_*_ret``, as counts per cycle. After ``rst_n`` rises,
+``m_rxfc_x_init_valid`` rises within 160 cycles, once the posted buffer has
+been cleared.
 
 .. list-table:: Receive credit advertisement
    :header-rows: 1
@@ -220,9 +223,13 @@ The posted buffer keeps, per type, the credits the link partner holds (owed)
 and the free space (free). At initialization it advertises
 clamp(free - reserve, minimum, maximum) and sets owed to that value. In each
 cycle it returns min(port maximum, max(0, min(free - reserve, maximum) -
-owed)). A posted TLP consumes its credits when its header arrives. A posted TLP
-that arrives nullified gives its consumption back to owed, because the link
-partner never counted it, and its space is freed in order without a return.
+owed - pending)), where pending is the consumption of TLPs whose end has not
+arrived yet. A posted TLP consumes its credits when its header arrives. A
+posted TLP that arrives nullified gives its consumption back to owed, because
+the link partner never counted it, and its space is freed in order without a
+return. A TLP that ends without nullify but is dropped at the receive side
+(malformed, or beyond the advertised credits) returns its credits at once,
+because the link partner counted it. This holds for non-posted TLPs too.
 
 In normal operation the partner can never hold more than free space less the
 reserve, so the reserve of 1 PH and 32 PD is always free when a link goes down
@@ -673,6 +680,12 @@ An event is counted on the side where the TLP entered.
 Counters are 32 bits and saturate. A write of any value clears a counter. An
 increment in the same cycle as the clear is kept.
 
+The first and last error logs of a side record malformed TLPs and requests
+answered or dropped with UR, CA, ``PEER_DROP``, ``BAR0_DROP`` or
+``HDR_PARITY``, with the TLP's header as received. Dropped Vendor_Defined
+Type 1 messages, nullified TLPs and corrected errors are counted but not
+logged.
+
 Completion tracking
 -------------------
 
@@ -786,7 +799,9 @@ Enable is set.
 BAR0 registers
 --------------
 
-BAR0 accesses must be one DW or an aligned QW. A read of another size gets
+Register bits [7:0] travel in the first payload byte of a BAR0 access, so a
+DW of payload is the register value in little-endian byte order. BAR0
+accesses must be one DW or an aligned QW. A read of another size gets
 CA and a write of another size is dropped and counted. Offsets not listed
 read 0 and ignore writes.
 

@@ -271,21 +271,25 @@ and B exchanged.
 
 #. The receive side B discards a partial TLP. A TLP already cut through toward
    A is nullified there.
-#. Every pending read of direction A2B is failed and its tag freed at once,
-   because no completion can follow a link reset. The requests are answered on
-   side A in the selected mode.
+#. Every pending read of direction A2B is failed. The requests are answered on
+   side A in the selected mode, and each tag is freed without quarantine as
+   soon as its answer is queued and its queued sub-request, if any, has been
+   discarded, because no completion can follow a link reset.
 #. The transmit side B discards its queues. Discarded posted writes are
    counted, and their buffer space and side A credits return.
-#. Every entry of direction B2A becomes an orphan. Queued completions toward B
-   and pending reads from B are discarded. An entry that was already complete
-   is freed once its queued output is discarded.
+#. Every pending entry of direction B2A becomes an orphan, because A's link
+   is still up and its completions will still arrive. Reserved entries are
+   cancelled, and entries that were already complete are freed once their
+   queued output is discarded. Queued completions toward B and reads from B
+   that still wait for tags are discarded.
 #. Posted writes from B that were fully received keep flowing to A. Side B's
    next advertisement follows the reserve rule.
 #. Function B's configuration and BAR0 state, doorbells and MSI-X state return
    to reset values. Sticky AER bits and the APB registers keep their values.
 #. When B's link comes up, B serves configuration requests again. When B's
-   host sets Bus Master Enable, B becomes usable and the peer-link event is
-   raised to A.
+   host sets Bus Master Enable, and once step 2 has finished for every tag and
+   every queued sub-request toward B has been discarded, B becomes usable and
+   the peer-link event is raised to A.
 
 After a peer link-down with 256 reads outstanding, every read is completed on
 the survivor within 2,048 cycles. Traffic flows again within 256 cycles of the
@@ -715,8 +719,28 @@ these rules:
   once.
 - A completion for an orphan is checked and counted normally, its data is
   dropped without an error, and the tag is freed at its last byte.
-- A completion that finds its tag idle, reserved, failed or quarantined is an
-  Unexpected Completion. It is dropped and logged.
+- A completion that finds its tag idle, reserved, complete, failed or
+  quarantined is an Unexpected Completion. It is dropped and logged. A
+  completion for a pending or orphaned tag that fails the Byte Count, Lower
+  Address or length check is dropped and logged too, and the entry is left as
+  it was, so it ends by timeout.
+- A completion with status UR or CA fails its sub-request even after partial
+  data, and the data already received for it is discarded. In completer-abort
+  mode the requester gets the completer's status with the Byte Count remaining
+  at the start of that sub-request. In all-ones mode the whole sub-request is
+  returned as all ones. The tag is freed without quarantine, because the
+  completer has ended the request. A sub-request failed by timeout or flush is
+  answered with status CA. An error-status completion for an orphan frees it.
+- When a read is aborted, its later reserved tags are cancelled, pending ones
+  become orphans, and complete ones are freed with their data discarded.
+- A read answered without tags gets, in completer-abort mode, one Cpl with
+  status CA and its full Byte Count, and in all-ones mode all-ones data cut
+  like ordinary data.
+- The departure of a sub-request is recorded before any completion for it can
+  arrive, and a tag cancelled while its sub-request is already leaving is
+  treated as sent. ``QUARANTINE`` must be longer than the longest time a
+  completion can stay on the link after its request timed out. The default of
+  100 ms leaves a wide margin over the PCIe completion timeout ranges.
 
 Configuration space
 -------------------

@@ -14,16 +14,21 @@ run_one() {
   local dir=$out/$id
   rm -rf "$dir"; mkdir -p "$dir"
   cp -r rtl "$dir/rtl"; mkdir -p "$dir/dv/unit"; cp -r "dv/unit/$unit" "$dir/dv/unit/$unit"
-  if [[ "$(sed -n "${line}p" "$file")" != "$old" ]]; then
-    echo "$id ERROR line gone ($file:$line)"; return
-  fi
-  python3 - "$dir/$file" "$line" "$new" <<'PY'
+  # Find the drawn line by its text, nearest to where it was drawn
+  if ! python3 - "$dir/$file" "$line" "$old" "$new" <<'PY'
 import sys
-path, line, new = sys.argv[1], int(sys.argv[2]), sys.argv[3]
+path, line, old, new = sys.argv[1], int(sys.argv[2]), sys.argv[3], sys.argv[4]
 text = open(path).read().split("\n")
-text[line - 1] = new
+places = [i for i, t in enumerate(text) if t == old]
+if not places:
+    sys.exit(1)
+at = min(places, key=lambda i: abs(i + 1 - line))
+text[at] = new
 open(path, "w").write("\n".join(text))
 PY
+  then
+    echo "$id ERROR line gone ($file:$line)"; return
+  fi
   if ! (cd "$dir" && verilator --binary --assert --timing -Wno-fatal --x-initial unique --x-assign unique \
         -Irtl -f "dv/unit/$unit/tb.f" --top-module "tb_$unit" -Mdir obj >build.log 2>&1); then
     echo "$id ERROR build failed"; return

@@ -1,0 +1,31 @@
+rtl/mkb_cfg.v
+rtl/mkb_cfg_apb.v
+rtl/mkb_cfg_arb.v
+rtl/mkb_cfg_bar0.v
+rtl/mkb_cfg_count.v
+rtl/mkb_cfg_func.v
+rtl/mkb_cfg_glob.v
+rtl/mkb_edit.v
+rtl/mkb_order.v
+rtl/mkb_order_arb.v
+rtl/mkb_order_credit.v
+rtl/mkb_pbuf.v
+rtl/mkb_pbuf_credit.v
+rtl/mkb_pbuf_ring.v
+rtl/mkb_pbuf_slots.v
+rtl/mkb_ram_1r1w.v
+rtl/mkb_ram_1rw.v
+rtl/mkb_rx.v
+rtl/mkb_rx_align.v
+rtl/mkb_rx_dec.v
+rtl/mkb_rx_fifo.v
+rtl/mkb_rx_ido.v
+rtl/mkb_secded_dec.v
+rtl/mkb_secded_enc.v
+rtl/mkb_split.v
+rtl/mkb_tx.v
+rtl/mkb_tx_pack.v
+rtl/mkb_xlat.v
+rtl/mkb_xlat_npc.v
+rtl/mkb_xlat_tbl.v
+rtl/mkb_top.v

@@ -35,25 +35,34 @@ module mkb_tx (
     output wire [`MKB_EVT_N-1:0] m_evt
 );
 
-  localparam integer QUEUE_BEATS = 8;
+  localparam integer QUEUE_BEATS = 9;
   localparam [11:0] RESTART_POS = 12'd32;
+
+  // Skid register
+  // A payload record whose first read is refused waits here, so that s_tx_ready never depends
+  // on m_rd_ready. That keeps the read admission of mkb_pbuf off the path back into mkb_order.
+  reg skid_valid_reg;
+  reg [`MKB_Q_W-1:0] skid_rec_reg;
+
+  wire cur_valid = skid_valid_reg || s_tx_valid;
+  wire [`MKB_Q_W-1:0] cur_rec = skid_valid_reg ? skid_rec_reg : s_tx_rec;
 
   // The ordering fields are spent in order; response valid is implied by the fixed latency.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire unused_inputs = ^{s_tx_rec[`MKB_Q_RCNT], s_tx_rec[`MKB_Q_FENCE], s_tx_rec[`MKB_Q_FDONE],
+  wire unused_inputs = ^{cur_rec[`MKB_Q_RCNT], cur_rec[`MKB_Q_FENCE], cur_rec[`MKB_Q_FDONE],
                          s_rd_valid};
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Record fields
-  wire [`MKB_HDR_W-1:0] rec_hdr = s_tx_rec[`MKB_Q_HDR];
-  wire [`MKB_HPAR_W-1:0] rec_hpar = s_tx_rec[`MKB_Q_HPAR];
-  wire [63:0] rec_data = s_tx_rec[`MKB_Q_DATA];
-  wire rec_retire = s_tx_rec[`MKB_Q_KIND] == `MKB_KIND_RETIRE;
-  wire [`MKB_SRC_W-1:0] rec_src = s_tx_rec[`MKB_Q_SRC];
-  wire [`MKB_PB_SLOT_W-1:0] rec_slot = s_tx_rec[`MKB_Q_SLOT];
-  wire rec_last = s_tx_rec[`MKB_Q_LAST];
-  wire rec_cut = s_tx_rec[`MKB_Q_CUT];
-  wire [`MKB_PB_DWP_W-1:0] rec_rdw = s_tx_rec[`MKB_Q_RDW];
+  wire [`MKB_HDR_W-1:0] rec_hdr = cur_rec[`MKB_Q_HDR];
+  wire [`MKB_HPAR_W-1:0] rec_hpar = cur_rec[`MKB_Q_HPAR];
+  wire [63:0] rec_data = cur_rec[`MKB_Q_DATA];
+  wire rec_retire = cur_rec[`MKB_Q_KIND] == `MKB_KIND_RETIRE;
+  wire [`MKB_SRC_W-1:0] rec_src = cur_rec[`MKB_Q_SRC];
+  wire [`MKB_PB_SLOT_W-1:0] rec_slot = cur_rec[`MKB_Q_SLOT];
+  wire rec_last = cur_rec[`MKB_Q_LAST];
+  wire rec_cut = cur_rec[`MKB_Q_CUT];
+  wire [`MKB_PB_DWP_W-1:0] rec_rdw = cur_rec[`MKB_Q_RDW];
 
   // Decode header
   wire [2:0] rec_fmt = rec_hdr[`MKB_H_FMT];
@@ -126,22 +135,50 @@ module mkb_tx (
   // Check room in the beat queue
   wire [6:0] front_beat = held_busy_reg ? held_plo_reg[11:5] : pnext_reg[11:5];
   wire [6:0] ahead = front_beat + 7'd1 - emitted_beat;
-  wire room = ahead < QUEUE_BEATS[6:0];
+  // Leave one beat spare for the half that a cut-through TLP may be moved by after its issue
+  wire room = ahead < QUEUE_BEATS[6:0] - 7'd1;
+
+  // Keep a refused read on offer
+  // Room can shrink by a beat when a later half shift rounds the emitted count down, so a read
+  // already offered stays valid until it is taken. The spare beat covers that shift.
+  reg rd_wait_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) rd_wait_reg <= 1'b0;
+    else rd_wait_reg <= m_rd_valid && !m_rd_ready && !down;
+  end
 
   // Choose this cycle's work
   wire fresh = !held_busy_reg;
   wire rec_skip = rec_hpar_bad || rec_retire;
-  wire want_held = held_busy_reg && !down && room;
-  wire want_new = fresh && !down && s_tx_valid && !rec_skip && rec_pbuf && room;
+  wire want_held = held_busy_reg && !down && (room || rd_wait_reg);
+  wire want_new = fresh && !down && cur_valid && !rec_skip && rec_pbuf && (room || rd_wait_reg);
   wire held_fire = want_held && m_rd_ready;
   wire new_fire = want_new && m_rd_ready;
-  wire pseudo_fire = fresh && !down && s_tx_valid && !rec_skip && !rec_pbuf && room;
-  wire disc_fire = fresh && !down && s_tx_valid && rec_hpar_bad && !rec_retire;
+  wire pseudo_fire = fresh && !down && cur_valid && !rec_skip && !rec_pbuf && room;
+  wire disc_fire = fresh && !down && cur_valid && rec_hpar_bad && !rec_retire;
   wire drop_held = down && held_busy_reg;
-  wire drop_new = down && fresh && s_tx_valid;
+  wire drop_new = down && fresh && cur_valid;
   wire any_fire = held_fire || new_fire || pseudo_fire || disc_fire || drop_held || drop_new;
 
-  assign s_tx_ready = fresh && (down || rec_skip || (room && (!rec_pbuf || m_rd_ready)));
+  assign s_tx_ready = fresh && !skid_valid_reg && (down || rec_skip || room);
+
+  // Park a record whose first read is refused
+  wire skid_load = s_tx_valid && s_tx_ready && want_new && !m_rd_ready;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      skid_valid_reg <= 1'b0;
+    end else if (skid_load) begin
+      skid_valid_reg <= 1'b1;
+    end else if (new_fire || down) begin
+      skid_valid_reg <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (skid_load) skid_rec_reg <= s_tx_rec;
+  end
 
   // The first read leaves in the acceptance cycle, straight from the record, to save a cycle.
   assign m_rd_valid = want_held || want_new;
@@ -158,6 +195,7 @@ module mkb_tx (
   reg [`MKB_PB_SLOT_W-1:0] m0_relslot_next;
   reg m0_disc_next;
   reg m0_first_next;
+  reg m0_cut_next;
   reg m0_last_next;
   reg m0_rset_next;
   reg [11:0] m0_rafter_next;
@@ -181,6 +219,7 @@ module mkb_tx (
     m0_relslot_next = held_busy_reg ? held_slot_reg : rec_slot;
     m0_disc_next = disc_fire;
     m0_first_next = new_fire || pseudo_fire;
+    m0_cut_next = rec_cut;
     m0_last_next = 1'b0;
     m0_rset_next = 1'b0;
     m0_rafter_next = pnext_reg;
@@ -268,6 +307,7 @@ module mkb_tx (
   reg [`MKB_PB_SLOT_W-1:0] m0_relslot_reg;
   reg m0_disc_reg;
   reg m0_first_reg;
+  reg m0_cut_reg;
   reg m0_last_reg;
   reg m0_rset_reg;
   reg [11:0] m0_rafter_reg;
@@ -299,6 +339,7 @@ module mkb_tx (
     m0_relslot_reg <= m0_relslot_next;
     m0_disc_reg <= m0_disc_next;
     m0_first_reg <= m0_first_next;
+    m0_cut_reg <= m0_cut_next;
     m0_last_reg <= m0_last_next;
     m0_rset_reg <= m0_rset_next;
     m0_rafter_reg <= m0_rafter_next;
@@ -333,6 +374,7 @@ module mkb_tx (
   reg [`MKB_PB_SLOT_W-1:0] m1_relslot_reg;
   reg m1_disc_reg;
   reg m1_first_reg;
+  reg m1_cut_reg;
   reg m1_last_reg;
   reg m1_rset_reg;
   reg [11:0] m1_rafter_reg;
@@ -364,6 +406,7 @@ module mkb_tx (
     m1_relslot_reg <= m0_relslot_reg;
     m1_disc_reg <= m0_disc_reg;
     m1_first_reg <= m0_first_reg;
+    m1_cut_reg <= m0_cut_reg;
     m1_last_reg <= m0_last_reg;
     m1_rset_reg <= m0_rset_reg;
     m1_rafter_reg <= m0_rafter_reg;
@@ -396,6 +439,7 @@ module mkb_tx (
       .slot_real(m1_real_reg),
       .slot_disc(m1_disc_reg),
       .slot_first(m1_first_reg),
+      .slot_cut(m1_cut_reg),
       .slot_last(m1_last_reg),
       .slot_rset(m1_rset_reg),
       .slot_rafter(m1_rafter_reg),

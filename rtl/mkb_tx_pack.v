@@ -13,6 +13,7 @@ module mkb_tx_pack #(
     input wire slot_real,
     input wire slot_disc,
     input wire slot_first,
+    input wire slot_cut,
     input wire slot_last,
     input wire slot_rset,
     input wire [11:0] slot_rafter,
@@ -49,7 +50,6 @@ module mkb_tx_pack #(
   localparam integer TOP = QUEUE_BEATS - 1;
 
   genvar g;
-  integer i;
   integer j;
 
   // Rotate by fours
@@ -69,6 +69,7 @@ module mkb_tx_pack #(
   reg s1_real_reg;
   reg s1_disc_reg;
   reg s1_first_reg;
+  reg s1_cut_reg;
   reg s1_last_reg;
   reg s1_rset_reg;
   reg [11:0] s1_rafter_reg;
@@ -95,6 +96,7 @@ module mkb_tx_pack #(
     s1_real_reg <= slot_real;
     s1_disc_reg <= slot_disc;
     s1_first_reg <= slot_first;
+    s1_cut_reg <= slot_cut;
     s1_last_reg <= slot_last;
     s1_rset_reg <= slot_rset;
     s1_rafter_reg <= slot_rafter;
@@ -129,6 +131,7 @@ module mkb_tx_pack #(
   reg s2_real_reg;
   reg s2_disc_reg;
   reg s2_first_reg;
+  reg s2_cut_reg;
   reg s2_last_reg;
   reg s2_rset_reg;
   reg [11:0] s2_rafter_reg;
@@ -155,6 +158,7 @@ module mkb_tx_pack #(
     s2_real_reg <= s1_real_reg;
     s2_disc_reg <= s1_disc_reg;
     s2_first_reg <= s1_first_reg;
+    s2_cut_reg <= s1_cut_reg;
     s2_last_reg <= s1_last_reg;
     s2_rset_reg <= s1_rset_reg;
     s2_rafter_reg <= s1_rafter_reg;
@@ -172,17 +176,12 @@ module mkb_tx_pack #(
     s2_data_reg <= rot1_data;
   end
 
-  // Beat queue state
-  reg [`MKB_DATA_W-1:0] beat_data_reg[0:QUEUE_BEATS-1];
-  reg [`MKB_DATA_W-1:0] beat_data_next[0:QUEUE_BEATS-1];
-  reg [1:0] beat_sop_reg[0:QUEUE_BEATS-1];
-  reg [1:0] beat_sop_next[0:QUEUE_BEATS-1];
-  reg [1:0] beat_eop_reg[0:QUEUE_BEATS-1];
-  reg [1:0] beat_eop_next[0:QUEUE_BEATS-1];
-  reg [7:0] beat_ldw_reg[0:QUEUE_BEATS-1];
-  reg [7:0] beat_ldw_next[0:QUEUE_BEATS-1];
-  reg [1:0] beat_nul_reg[0:QUEUE_BEATS-1];
-  reg [1:0] beat_nul_next[0:QUEUE_BEATS-1];
+  // Beat queue state, flattened so that no beat array is inferred as a memory
+  wire [QUEUE_BEATS*`MKB_DATA_W-1:0] queue_data;
+  wire [2*QUEUE_BEATS-1:0] queue_sop;
+  wire [2*QUEUE_BEATS-1:0] queue_eop;
+  wire [8*QUEUE_BEATS-1:0] queue_ldw;
+  wire [2*QUEUE_BEATS-1:0] queue_nul;
   reg [6:0] emitted_reg;
   reg [6:0] emitted_next;
   reg [11:0] resolved_reg;
@@ -220,8 +219,13 @@ module mkb_tx_pack #(
   wire fills = act && s2_rset_reg && !fill_gap[11];
   wire [6:0] tail_dist = resolved_reg[11:5] - base_beat;
   wire tail_half = at_end_reg && (resolved_reg[4:0] == 5'd16);
-  wire unpack = tail_half && !fills &&
+  wire unpack_near = tail_half && !fills &&
                 ((tail_dist == 7'd0) || ((tail_dist == 7'd1) && act && s2_rset_reg));
+
+  // A cut-through TLP may wait for its next line, so it shares the tail beat only if its first
+  // line fills it.
+  wire unpack_cut = tail_half && !fills && act && s2_first_reg && s2_cut_reg;
+  wire unpack = unpack_near || unpack_cut;
   wire [7:0] offset_eff = offset_reg + {7'd0, unpack};
   wire [11:0] resolved_pre = unpack ? tail_end : resolved_reg;
   wire [11:0] shift = {offset_eff, 4'd0};
@@ -276,76 +280,119 @@ module mkb_tx_pack #(
   wire open_after = (open_mid || m_tx_sop[1]) && !m_tx_eop[1];
   wire open_next = emit ? open_after : wire_open_reg;
 
-  always @(*) begin
-    // Shift and write the queue
-    for (i = 0; i < QUEUE_BEATS; i = i + 1) begin
-      if (emit && i < TOP) begin
-        beat_data_next[i] = beat_data_reg[(i<TOP)?i+1 : i];
-        beat_sop_next[i]  = beat_sop_reg[(i<TOP)?i+1 : i];
-        beat_eop_next[i]  = beat_eop_reg[(i<TOP)?i+1 : i];
-        beat_ldw_next[i]  = beat_ldw_reg[(i<TOP)?i+1 : i];
-        beat_nul_next[i]  = beat_nul_reg[(i<TOP)?i+1 : i];
-      end else if (emit) begin
-        beat_data_next[i] = beat_data_reg[i];
-        beat_sop_next[i]  = 2'b00;
-        beat_eop_next[i]  = 2'b00;
-        beat_ldw_next[i]  = 8'd0;
-        beat_nul_next[i]  = 2'b00;
-      end else begin
-        beat_data_next[i] = beat_data_reg[i];
-        beat_sop_next[i]  = beat_sop_reg[i];
-        beat_eop_next[i]  = beat_eop_reg[i];
-        beat_ldw_next[i]  = beat_ldw_reg[i];
-        beat_nul_next[i]  = beat_nul_reg[i];
-      end
+  // Shift and write each beat
+  generate
+    for (g = 0; g < QUEUE_BEATS; g = g + 1) begin : g_beat
+      localparam integer NEXT = (g < TOP) ? g + 1 : g;
+      localparam [6:0] BEAT = g;
 
-      for (j = 0; j < LANES; j = j + 1) begin
-        if (act && s2_real_reg && (((line_slot == i[6:0]) && mask0[j]) ||
-                                   ((line_slot + 7'd1 == i[6:0]) && mask1[j]))) begin
-          beat_data_next[i][32*j+:32] = line_data[32*j+:32];
-        end else if (act && s2_first_reg && (hdr_slot == i[6:0]) && (j[4] == hpos[0]) &&
-                     (j[3:0] < {1'b0, s2_hcnt_reg})) begin
-          beat_data_next[i][32*j+:32] = hdr_lanes[32*j[3:0]+:32];
+      reg [`MKB_DATA_W-1:0] data_reg;
+      reg [`MKB_DATA_W-1:0] data_next;
+      reg [1:0] sop_reg;
+      reg [1:0] sop_next;
+      reg [1:0] eop_reg;
+      reg [1:0] eop_next;
+      reg [7:0] ldw_reg;
+      reg [7:0] ldw_next;
+      reg [1:0] nul_reg;
+      reg [1:0] nul_next;
+      integer lane;
+
+      always @(*) begin
+        if (emit && g < TOP) begin
+          data_next = queue_data[`MKB_DATA_W*NEXT+:`MKB_DATA_W];
+          sop_next  = queue_sop[2*NEXT+:2];
+          eop_next  = queue_eop[2*NEXT+:2];
+          ldw_next  = queue_ldw[8*NEXT+:8];
+          nul_next  = queue_nul[2*NEXT+:2];
+        end else if (emit) begin
+          data_next = data_reg;
+          sop_next  = 2'b00;
+          eop_next  = 2'b00;
+          ldw_next  = 8'd0;
+          nul_next  = 2'b00;
+        end else begin
+          data_next = data_reg;
+          sop_next  = sop_reg;
+          eop_next  = eop_reg;
+          ldw_next  = ldw_reg;
+          nul_next  = nul_reg;
+        end
+
+        for (lane = 0; lane < LANES; lane = lane + 1) begin
+          if (act && s2_real_reg && (((line_slot == BEAT) && mask0[lane]) ||
+                                     ((line_slot + 7'd1 == BEAT) && mask1[lane]))) begin
+            data_next[32*lane+:32] = line_data[32*lane+:32];
+          end else if (act && s2_first_reg && (hdr_slot == BEAT) && (lane[4] == hpos[0]) &&
+                       (lane[3:0] < {1'b0, s2_hcnt_reg})) begin
+            data_next[32*lane+:32] = hdr_lanes[32*lane[3:0]+:32];
+          end
+        end
+
+        // Mark starts and ends
+        if (act && s2_first_reg && (hdr_slot == BEAT)) begin
+          sop_next[hpos[0]] = 1'b1;
+        end
+        if (tlp_end && (eop_slot == BEAT)) begin
+          eop_next[epos[4]] = 1'b1;
+          nul_next[epos[4]] = nul_total;
+          if (epos[4]) ldw_next[7:4] = epos[3:0];
+          else ldw_next[3:0] = epos[3:0];
+        end
+
+        // Poison a header already queued
+        if (poison && !s2_first_reg && (own_hdr_slot == BEAT)) begin
+          if (own_hhalf) data_next[512+`MKB_H_EP] = 1'b1;
+          else data_next[`MKB_H_EP] = 1'b1;
+        end
+
+        // Flush on link down, ending an open TLP with a nullified beat
+        if (down) begin
+          sop_next = 2'b00;
+          eop_next = (g == 0 && open_next) ? 2'b01 : 2'b00;
+          ldw_next = 8'd0;
+          nul_next = (g == 0 && open_next) ? 2'b01 : 2'b00;
         end
       end
 
-      // Mark starts and ends
-      if (act && s2_first_reg && (hdr_slot == i[6:0])) begin
-        beat_sop_next[i][hpos[0]] = 1'b1;
-      end
-      if (tlp_end && (eop_slot == i[6:0])) begin
-        beat_eop_next[i][epos[4]] = 1'b1;
-        beat_nul_next[i][epos[4]] = nul_total;
-        if (epos[4]) beat_ldw_next[i][7:4] = epos[3:0];
-        else beat_ldw_next[i][3:0] = epos[3:0];
+      always @(posedge clk) begin
+        data_reg <= data_next;
       end
 
-      // Poison a header already queued
-      if (poison && !s2_first_reg && (own_hdr_slot == i[6:0])) begin
-        if (own_hhalf) beat_data_next[i][512+`MKB_H_EP] = 1'b1;
-        else beat_data_next[i][`MKB_H_EP] = 1'b1;
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          sop_reg <= 2'b00;
+          eop_reg <= 2'b00;
+          ldw_reg <= 8'd0;
+          nul_reg <= 2'b00;
+        end else begin
+          sop_reg <= sop_next;
+          eop_reg <= eop_next;
+          ldw_reg <= ldw_next;
+          nul_reg <= nul_next;
+        end
       end
+
+      assign queue_data[`MKB_DATA_W*g+:`MKB_DATA_W] = data_reg;
+      assign queue_sop[2*g+:2] = sop_reg;
+      assign queue_eop[2*g+:2] = eop_reg;
+      assign queue_ldw[8*g+:8] = ldw_reg;
+      assign queue_nul[2*g+:2] = nul_reg;
     end
+  endgenerate
 
+  always @(*) begin
     // Advance the frontier
     emitted_next  = base_beat;
     resolved_next = resolved_after;
     if (unpack_late) resolved_next = {resolved_after[11:5] + 7'd1, 5'd0};
     term_next = term_reg && !emit;
 
-    // Flush on link down, ending an open TLP with a nullified beat
+    // Restart after link down, behind the nullified beat if one is sent
     if (down) begin
-      for (i = 0; i < QUEUE_BEATS; i = i + 1) begin
-        beat_sop_next[i] = 2'b00;
-        beat_eop_next[i] = 2'b00;
-        beat_ldw_next[i] = 8'd0;
-        beat_nul_next[i] = 2'b00;
-      end
       resolved_next = 12'd32;
       if (open_next) begin
         emitted_next = 7'd0;
-        beat_eop_next[0] = 2'b01;
-        beat_nul_next[0] = 2'b01;
         term_next = 1'b1;
       end else begin
         emitted_next = 7'd1;
@@ -356,21 +403,8 @@ module mkb_tx_pack #(
     out_valid_next = !valid_gap[11];
   end
 
-  // Queue registers
-  always @(posedge clk) begin
-    for (i = 0; i < QUEUE_BEATS; i = i + 1) begin
-      beat_data_reg[i] <= beat_data_next[i];
-    end
-  end
-
   always @(posedge clk) begin
     if (!rst_n) begin
-      for (i = 0; i < QUEUE_BEATS; i = i + 1) begin
-        beat_sop_reg[i] <= 2'b00;
-        beat_eop_reg[i] <= 2'b00;
-        beat_ldw_reg[i] <= 8'd0;
-        beat_nul_reg[i] <= 2'b00;
-      end
       emitted_reg <= 7'd0;
       resolved_reg <= 12'd0;
       out_valid_reg <= 1'b0;
@@ -386,12 +420,6 @@ module mkb_tx_pack #(
       null_evt_reg <= 1'b0;
       parity_evt_reg <= 1'b0;
     end else begin
-      for (i = 0; i < QUEUE_BEATS; i = i + 1) begin
-        beat_sop_reg[i] <= beat_sop_next[i];
-        beat_eop_reg[i] <= beat_eop_next[i];
-        beat_ldw_reg[i] <= beat_ldw_next[i];
-        beat_nul_reg[i] <= beat_nul_next[i];
-      end
       emitted_reg   <= emitted_next;
       resolved_reg  <= resolved_next;
       out_valid_reg <= out_valid_next;
@@ -427,12 +455,12 @@ module mkb_tx_pack #(
   // Outputs
   // Report progress in issue positions, rounding the half offset up
   assign emitted_beat = emitted_reg - offset_reg[7:1] - {6'd0, offset_reg[0]};
-  assign m_tx_data = beat_data_reg[0];
+  assign m_tx_data = queue_data[`MKB_DATA_W-1:0];
   assign m_tx_valid = out_valid_reg;
-  assign m_tx_sop = beat_sop_reg[0];
-  assign m_tx_eop = beat_eop_reg[0];
-  assign m_tx_last_dw = beat_ldw_reg[0];
-  assign m_tx_nullify = beat_nul_reg[0];
+  assign m_tx_sop = queue_sop[1:0];
+  assign m_tx_eop = queue_eop[1:0];
+  assign m_tx_last_dw = queue_ldw[7:0];
+  assign m_tx_nullify = queue_nul[1:0];
   assign m_unc_valid = unc_valid_reg;
   assign m_unc_cls = unc_cls_reg;
   assign m_unc_hdr = 8'd1;

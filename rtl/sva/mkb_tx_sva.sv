@@ -27,6 +27,7 @@ module mkb_tx_sva (
     input logic [2*`MKB_LASTDW_W-1:0] m_tx_last_dw,
     input logic [                1:0] m_tx_nullify,
     input logic                       held_busy_reg,
+    input logic                       skid_valid_reg,
     input logic [                6:0] emitted_beat,
     input logic [                6:0] ahead
 );
@@ -44,8 +45,56 @@ module mkb_tx_sva (
   // Count cycles since the posted buffer last held off a read
   logic [3:0] since_wait_reg;
   always_ff @(posedge clk) begin
-    if (!rst_n || (m_rd_valid && !m_rd_ready) || down) since_wait_reg <= 4'd0;
+    if (!rst_n || (m_rd_valid && !m_rd_ready)) since_wait_reg <= 4'd0;
     else if (since_wait_reg != 4'd15) since_wait_reg <= since_wait_reg + 4'd1;
+  end
+
+  // Queue the cut-through flag of every accepted TLP until its start is sent
+  function automatic logic hdr_parity_ok(input logic [`MKB_Q_W-1:0] rec);
+    logic [127:0] hdr;
+    logic [  3:0] hpar;
+    hdr  = rec[`MKB_Q_HDR];
+    hpar = rec[`MKB_Q_HPAR];
+    return !(^{hdr[31:0], hpar[0]}) && !(^{hdr[63:32], hpar[1]}) && !(^{hdr[95:64], hpar[2]}) &&
+           !(hdr[29] && ^{hdr[127:96], hpar[3]});
+  endfunction
+
+  logic [31:0] cut_fifo_reg;
+  logic [4:0] cut_head_reg;
+  logic [4:0] cut_tail_reg;
+  logic [5:0] cut_count_reg;
+  logic open_cut_reg;
+  wire sent = m_tx_valid && m_tx_ready;
+  wire [1:0] starts = sent ? m_tx_sop : 2'b00;
+  wire [1:0] pops = {1'b0, starts[0]} + {1'b0, starts[1]};
+  wire push = s_tx_valid && s_tx_ready && !down && (s_tx_rec[`MKB_Q_KIND] == `MKB_KIND_TLP) &&
+              hdr_parity_ok(
+      s_tx_rec
+  );
+  wire first_cut = cut_fifo_reg[cut_head_reg];
+  wire second_cut = cut_fifo_reg[cut_head_reg+5'd1];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cut_head_reg  <= 5'd0;
+      cut_tail_reg  <= 5'd0;
+      cut_count_reg <= 6'd0;
+      open_cut_reg  <= 1'b0;
+    end else begin
+      if (push) cut_fifo_reg[cut_tail_reg] <= s_tx_rec[`MKB_Q_CUT];
+      if (starts == 2'b11) open_cut_reg <= second_cut;
+      else if (starts != 2'b00) open_cut_reg <= first_cut;
+
+      // Link down drops every TLP not yet started
+      if (down) begin
+        cut_head_reg  <= cut_tail_reg;
+        cut_count_reg <= 6'd0;
+      end else begin
+        cut_head_reg  <= cut_head_reg + {3'd0, pops};
+        cut_tail_reg  <= cut_tail_reg + {4'd0, push};
+        cut_count_reg <= cut_count_reg + {5'd0, push} - {4'd0, pops};
+      end
+    end
   end
 
   // Count release obligations
@@ -80,10 +129,22 @@ module mkb_tx_sva (
   assert property (@(posedge clk) disable iff (!rst_n)
       m_tx_valid && !mid_open && !m_tx_sop[1] |-> !m_tx_eop[1]);
 
-  // Valid drops inside a TLP only while a read waits for the buffer
+  // Every start belongs to an accepted TLP
+  a_start_accepted :
+  assert property (@(posedge clk) disable iff (!rst_n) {4'd0, pops} <= cut_count_reg);
+  a_start_queue_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n) cut_count_reg < 6'd32);
+
+  // Valid drops inside a TLP only while cut-through payload is still awaited
   a_no_gap_in_tlp :
-  assert property (@(posedge clk) disable iff (!rst_n || down)
-      open_reg && !m_tx_valid |-> since_wait_reg < 4'd8);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      open_reg && !m_tx_valid |-> open_cut_reg && since_wait_reg < 4'd8);
+
+  // Link down ends an open TLP with a nullified beat of its own
+  a_down_ends_open_tlp :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      down && (sent ? end_open : open_reg) |=> m_tx_valid && (m_tx_sop == 2'b00) &&
+      (m_tx_eop == 2'b01) && (m_tx_nullify == 2'b01));
 
   // Read responses follow acceptance by two cycles
   a_read_latency :
@@ -93,7 +154,17 @@ module mkb_tx_sva (
   a_no_read_when_down :
   assert property (@(posedge clk) disable iff (!rst_n) down |-> !m_rd_valid);
   a_queue_room :
-  assert property (@(posedge clk) disable iff (!rst_n) m_rd_valid |-> ahead < 7'd8);
+  assert property (@(posedge clk) disable iff (!rst_n) m_rd_valid && !$past(
+      m_rd_valid && !m_rd_ready
+  ) |-> ahead < 7'd8);
+  a_queue_room_kept :
+  assert property (@(posedge clk) disable iff (!rst_n) m_rd_valid |-> ahead < 7'd9);
+
+  // A parked record offers its read until it is taken
+  a_skid_offers :
+  assert property (@(posedge clk) disable iff (!rst_n) skid_valid_reg && !down |-> m_rd_valid);
+  a_skid_blocks :
+  assert property (@(posedge clk) disable iff (!rst_n) skid_valid_reg |-> !s_tx_ready);
 
   // Releases
   a_release_owed :
@@ -101,7 +172,7 @@ module mkb_tx_sva (
   a_release_bounded :
   assert property (@(posedge clk) disable iff (!rst_n) owed_reg <= 8'd6);
 
-  // Handshake stability
+  // Handshake stability, except that link down may replace a beat on offer
   a_tx_stable :
   assert property (@(posedge clk) disable iff (!rst_n || down)
       m_tx_valid && !m_tx_ready |=> m_tx_valid && $stable(

@@ -33,6 +33,7 @@ module tb_mkb_tx;
     int last_dw;
     int slot;
     bit hold;
+    bit first;
     bit [15:0] used;
   } rd_t;
 
@@ -134,6 +135,7 @@ module tb_mkb_tx;
   int uncor_pct = 5;
   int bad_pct = 20;
   bit quiet_errors = 1'b0;
+  int late_rest_id = -1;
   longint last_nogrant = -100;
   longint first_beat_cycle = -1;
   longint last_beat_cycle = -1;
@@ -145,6 +147,10 @@ module tb_mkb_tx;
   bit [31:0] cur_dw[$];
   longint cur_hdr_cycle;
   bit cur_null;
+  int cur_id = -1;
+  int gaps_seen = 0;
+  bit after_down = 1'b0;
+  bit expect_term = 1'b0;
 
   task automatic check(input bit ok, input string what);
     if (ok) passed++;
@@ -273,6 +279,7 @@ module tb_mkb_tx;
         rd.last_dw = ll;
         rd.slot = r.slot;
         rd.hold = r.cut && (ln == lastdw / 32);
+        rd.first = ln == first / 32;
         rd.used = '0;
         for (int w = fl / 2; w <= ll / 2; w++) rd.used[w] = 1'b1;
         rd_q.push_back(rd);
@@ -349,7 +356,16 @@ module tb_mkb_tx;
       end
       pipe0 <= nr;
       pipe1 <= pipe0;
-      m_rd_ready <= ($urandom_range(99) < grant_pct);
+
+      // Hold off only reads of cut-through records, whose payload may still be arriving
+      begin
+        int next_id;
+        next_id = (rd_q.size() > 0) ? rd_q[0].id : ((send_q.size() > 0) ? send_q[0] : -1);
+        if (next_id >= 0 && next_id == late_rest_id && rd_q.size() > 0 && !rd_q[0].first)
+          m_rd_ready <= 1'b0;
+        else if (next_id >= 0 && recs[next_id].cut) m_rd_ready <= ($urandom_range(99) < grant_pct);
+        else m_rd_ready <= 1'b1;
+      end
       if (m_rd_valid && m_rd_hold && !(m_rd_valid && m_rd_ready) && $urandom_range(1))
         m_rd_ready <= 1'b0;
     end
@@ -435,16 +451,48 @@ module tb_mkb_tx;
     end
   endtask
 
+  // Find the record of a TLP from its header half
+  function automatic int find_rec(input bit [511:0] half);
+    foreach (tlp_q[k]) begin
+      rec_t r;
+      r = recs[tlp_q[k]];
+      if (half[31:15] == r.hdr[31:15] && half[13:0] == r.hdr[13:0] && half[95:32] == r.hdr[95:32])
+        return tlp_q[k];
+    end
+    return -1;
+  endfunction
+
   // A beat counts as sent from the first cycle it is presented, because it may not change after
   longint shown_since = 0;
   bit shown_reg = 1'b0;
   always @(posedge clk) begin
     if (m_tx_valid && !shown_reg) shown_since = cycle;
     shown_reg = m_tx_valid && !m_tx_ready;
+    // Valid may drop inside a TLP only while cut-through payload has not arrived
+    if (rst_n && in_tlp && !m_tx_valid) begin
+      bit waiting;
+      waiting = cur_id >= 0 && recs[cur_id].cut &&
+          (recs[cur_id].final_resp < 0 || cycle <= recs[cur_id].final_resp + 3);
+      gaps_seen++;
+      check(waiting, $sformatf(
+            "valid dropped inside TLP id %0d cut %0d len %0d last response %0d",
+            cur_id,
+            (cur_id >= 0) ? recs[cur_id].cut : 1'b0,
+            (cur_id >= 0) ? recs[cur_id].len : 0,
+            (cur_id >= 0) ? recs[cur_id].final_resp : 0
+            ));
+    end
     if (rst_n && m_tx_valid && m_tx_ready) begin
       if (first_beat_cycle < 0) first_beat_cycle = cycle;
       last_beat_cycle = cycle;
       beats_seen++;
+
+      // After link down an open TLP ends with a nullified beat of its own
+      if (expect_term) begin
+        check(m_tx_sop == 2'b00 && m_tx_eop == 2'b01 && m_tx_nullify == 2'b01,
+              "open TLP not ended by a nullified beat after link down");
+        expect_term = 1'b0;
+      end
       for (int h = 0; h < 2; h++) begin
         int lim;
         if (m_tx_sop[h]) begin
@@ -452,6 +500,9 @@ module tb_mkb_tx;
           in_tlp = 1'b1;
           cur_dw.delete();
           cur_hdr_cycle = shown_since;
+          cur_id = find_rec(m_tx_data[512*h+:512]);
+          check(!(after_down && cur_id >= 0 && recs[cur_id].maybe_lost),
+                "queued TLP started after link down");
         end
         if (in_tlp) begin
           lim = m_tx_eop[h] ? m_tx_last_dw[4*h+:4] : 15;
@@ -463,8 +514,13 @@ module tb_mkb_tx;
           cur_null = m_tx_nullify[h];
           if (in_tlp) finish_tlp();
           in_tlp = 1'b0;
+          cur_id = -1;
         end
       end
+    end
+    if (rst_n && down) begin
+      after_down  = 1'b1;
+      expect_term = in_tlp;
     end
   end
 
@@ -636,6 +692,57 @@ module tb_mkb_tx;
       check_takebacks("random", 1'b1);
     end
 
+    // A TLP ending mid-beat must leave alone even when a discarded record follows it
+    $display("tb_mkb_tx: half-beat tail behind a discarded record");
+    grant_pct = 100;
+    quiet_errors = 1'b1;
+    for (int v = 0; v < 2; v++) begin
+      rec_t r;
+      ready_pct = 0;
+      repeat (4) @(posedge clk);
+      r = make_rec(`MKB_SRC_PBUF, 61 - 16 * v, 1024, 1'b0);
+      r.cut = 1'b0;
+      add_rec(r);
+      r = make_rec(`MKB_SRC_PBUF, 13, 1100, 1'b0);
+      r.cut = 1'b0;
+      add_rec(r);
+      r = make_rec(`MKB_SRC_NONE, 0, 0, 1'b0);
+      r.hpar[0] = ~r.hpar[0];
+      r.bad_par = 1'b1;
+      add_rec(r);
+      while (send_q.size() > 0) @(posedge clk);
+      repeat (20) @(posedge clk);
+      ready_pct = 100;
+      wait_drain(200);
+    end
+    check_takebacks("half tail", 1'b1);
+
+    // A cut-through TLP whose first line only partly fills the tail beat of the TLP before it
+    $display("tb_mkb_tx: cut-through TLP behind a half-beat tail");
+    for (int v = 0; v < 2; v++) begin
+      rec_t r;
+      ready_pct = 0;
+      repeat (4) @(posedge clk);
+      r = make_rec(`MKB_SRC_PBUF, 45 - 16 * v, 1024, 1'b0);
+      r.cut = 1'b0;
+      add_rec(r);
+      r = make_rec(`MKB_SRC_PBUF, 29, 1100, 1'b0);
+      r.cut = 1'b0;
+      add_rec(r);
+      r = make_rec(`MKB_SRC_PBUF, 20, 1180, 1'b0);
+      r.cut = 1'b1;
+      add_rec(r);
+      late_rest_id = recs.size() - 1;
+      while (send_q.size() > 0) @(posedge clk);
+      repeat (15) @(posedge clk);
+      ready_pct = 100;
+      repeat (20) @(posedge clk);
+      late_rest_id = -1;
+      wait_drain(200);
+    end
+    check_takebacks("cut behind tail", 1'b1);
+    quiet_errors = 1'b0;
+
     // Link down in mid-traffic
     for (int round = 0; round < 4; round++) begin
       $display("tb_mkb_tx: link down round %0d", round);
@@ -643,6 +750,7 @@ module tb_mkb_tx;
       ready_pct = 50 + $urandom_range(50);
       random_recs(150);
       repeat ($urandom_range(200, 20)) @(posedge clk);
+      after_down = 1'b0;
       down <= 1'b1;
       $display("tb_mkb_tx: down at cycle %0d", cycle);
       @(posedge clk);
@@ -654,8 +762,8 @@ module tb_mkb_tx;
       check(!in_tlp, "TLP left open after link down");
     end
 
-    $display("tb_mkb_tx: %0d TLPs, %0d poisoned, %0d nullified", tlps_seen, poisoned_seen,
-             nullified_seen);
+    $display("tb_mkb_tx: %0d TLPs, %0d poisoned, %0d nullified, %0d cycles of valid low in a TLP",
+             tlps_seen, poisoned_seen, nullified_seen, gaps_seen);
     $display("tb_mkb_tx: %0d passed, %0d failed", passed, failed);
     if (failed > 0) $fatal(1, "tb_mkb_tx: failures");
     $finish;

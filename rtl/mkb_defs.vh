@@ -119,6 +119,7 @@
 `define MKB_PB_LINE_W     7
 `define MKB_PB_DWP_W      12
 `define MKB_PB_ECC_W      1152
+`define MKB_DROP_UNITS_W  9
 
 // Slot end status
 `define MKB_END_W         2
@@ -206,6 +207,13 @@
 `define MKB_Q_FENCE       241:226
 `define MKB_Q_FDONE       242
 `define MKB_Q_W           243
+
+// Charge of a record from mkb_order to mkb_tx, carried in the fence bits,
+// which are spent once the record is selected
+`define MKB_Q_CHG_CLS     227:226
+`define MKB_Q_CHG_DATA    236:228
+`define MKB_Q_CHG_HDR     237
+`define MKB_CHG_DATA_W    9
 
 // Local record, mkb_xlat to mkb_edit
 `define MKB_LK_W          2

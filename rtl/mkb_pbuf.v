@@ -3,56 +3,59 @@
 `include "mkb_defs.vh"
 
 module mkb_pbuf (
-    input  wire                         clk,
-    input  wire                         rst_n,
-    input  wire                         down,
-    input  wire                         s_pw_valid,
-    input  wire [    `MKB_PB_DWP_W-1:0] s_pw_ptr,
-    input  wire [                  5:0] s_pw_count,
-    input  wire [      `MKB_DATA_W-1:0] s_pw_data,
-    input  wire [                  1:0] s_pa_valid,
-    input  wire [ 2*`MKB_PB_SLOT_W-1:0] s_pa_slot,
+    input  wire                           clk,
+    input  wire                           rst_n,
+    input  wire                           down,
+    input  wire                           s_pw_valid,
+    input  wire [      `MKB_PB_DWP_W-1:0] s_pw_ptr,
+    input  wire [                    5:0] s_pw_count,
+    input  wire [        `MKB_DATA_W-1:0] s_pw_data,
+    input  wire [                    1:0] s_pa_valid,
+    input  wire [   2*`MKB_PB_SLOT_W-1:0] s_pa_slot,
     // The lapped unit tail supplies each start, and the checker compares it with this one
     /* verilator lint_off UNUSEDSIGNAL */
-    input  wire [ 2*`MKB_PB_UNIT_W-1:0] s_pa_unit,
+    input  wire [   2*`MKB_PB_UNIT_W-1:0] s_pa_unit,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  wire [2*`MKB_PB_UNITS_W-1:0] s_pa_units,
-    input  wire [                  1:0] s_pe_valid,
-    input  wire [ 2*`MKB_PB_SLOT_W-1:0] s_pe_slot,
-    input  wire [     2*`MKB_END_W-1:0] s_pe_status,
-    output wire [     `MKB_PB_SLOT_W:0] free_slots,
-    output wire [     `MKB_PB_UNIT_W:0] free_units,
-    input  wire                         s_pd_valid,
-    input  wire [   `MKB_PB_SLOT_W-1:0] s_pd_slot,
-    input  wire [        `MKB_PD_W-1:0] s_pd_desc,
-    output wire                         m_slot_valid,
-    output wire [   `MKB_PB_SLOT_W-1:0] m_slot_idx,
-    output wire [        `MKB_PD_W-1:0] m_slot_desc,
-    output wire [   `MKB_PB_UNIT_W-1:0] m_slot_unit,
-    output wire [       `MKB_END_W-1:0] m_slot_end,
-    input  wire                         m_slot_pop,
-    input  wire                         s_disc_valid,
-    input  wire [   `MKB_PB_SLOT_W-1:0] s_disc_slot,
-    input  wire                         s_odisc_valid,
-    input  wire [   `MKB_PB_SLOT_W-1:0] s_odisc_slot,
-    input  wire                         s_rd_valid,
-    output wire                         s_rd_ready,
-    input  wire [   `MKB_PB_LINE_W-1:0] s_rd_line,
-    input  wire [                  4:0] s_rd_last_dw,
-    input  wire [   `MKB_PB_SLOT_W-1:0] s_rd_slot,
-    input  wire                         s_rd_hold,
-    output wire                         m_rd_valid,
-    output wire [      `MKB_DATA_W-1:0] m_rd_data,
-    output wire [                 15:0] m_rd_uncor,
-    output wire                         m_rd_bad,
-    input  wire                         s_rel_valid,
-    input  wire [   `MKB_PB_SLOT_W-1:0] s_rel_slot,
-    output wire [   `MKB_FC_HRET_W-1:0] m_fc_ph_ret,
-    output wire [   `MKB_FC_DRET_W-1:0] m_fc_pd_ret,
-    output wire [    `MKB_FC_HDR_W-1:0] m_fc_init_ph,
-    output wire [   `MKB_FC_DATA_W-1:0] m_fc_init_pd,
-    output wire                         m_fc_init_valid,
-    output wire [       `MKB_EVT_N-1:0] m_evt
+    input  wire [  2*`MKB_PB_UNITS_W-1:0] s_pa_units,
+    input  wire [                    1:0] s_pe_valid,
+    input  wire [   2*`MKB_PB_SLOT_W-1:0] s_pe_slot,
+    input  wire [       2*`MKB_END_W-1:0] s_pe_status,
+    output wire [       `MKB_PB_SLOT_W:0] free_slots,
+    output wire [       `MKB_PB_UNIT_W:0] free_units,
+    input  wire [                    1:0] s_drop_valid,
+    input  wire [                    1:0] s_drop_posted,
+    input  wire [2*`MKB_DROP_UNITS_W-1:0] s_drop_units,
+    input  wire                           s_pd_valid,
+    input  wire [     `MKB_PB_SLOT_W-1:0] s_pd_slot,
+    input  wire [          `MKB_PD_W-1:0] s_pd_desc,
+    output wire                           m_slot_valid,
+    output wire [     `MKB_PB_SLOT_W-1:0] m_slot_idx,
+    output wire [          `MKB_PD_W-1:0] m_slot_desc,
+    output wire [     `MKB_PB_UNIT_W-1:0] m_slot_unit,
+    output wire [         `MKB_END_W-1:0] m_slot_end,
+    input  wire                           m_slot_pop,
+    input  wire                           s_disc_valid,
+    input  wire [     `MKB_PB_SLOT_W-1:0] s_disc_slot,
+    input  wire                           s_odisc_valid,
+    input  wire [     `MKB_PB_SLOT_W-1:0] s_odisc_slot,
+    input  wire                           s_rd_valid,
+    output wire                           s_rd_ready,
+    input  wire [     `MKB_PB_LINE_W-1:0] s_rd_line,
+    input  wire [                    4:0] s_rd_last_dw,
+    input  wire [     `MKB_PB_SLOT_W-1:0] s_rd_slot,
+    input  wire                           s_rd_hold,
+    output wire                           m_rd_valid,
+    output wire [        `MKB_DATA_W-1:0] m_rd_data,
+    output wire [                   15:0] m_rd_uncor,
+    output wire                           m_rd_bad,
+    input  wire                           s_rel_valid,
+    input  wire [     `MKB_PB_SLOT_W-1:0] s_rel_slot,
+    output wire [     `MKB_FC_HRET_W-1:0] m_fc_ph_ret,
+    output wire [     `MKB_FC_DRET_W-1:0] m_fc_pd_ret,
+    output wire [      `MKB_FC_HDR_W-1:0] m_fc_init_ph,
+    output wire [     `MKB_FC_DATA_W-1:0] m_fc_init_pd,
+    output wire                           m_fc_init_valid,
+    output wire [         `MKB_EVT_N-1:0] m_evt
 );
 
   localparam SW = `MKB_PB_SLOT_W;
@@ -238,14 +241,23 @@ module mkb_pbuf (
     end
   end
 
+  // Posted TLPs dropped at ingress
+  wire [1:0] drop_lane = s_drop_valid & s_drop_posted;
+  wire [1:0] drop_slots = {1'b0, drop_lane[0]} + {1'b0, drop_lane[1]};
+  wire [UW:0] drop_units =
+      (drop_lane[0] ? {{(UW + 1 - `MKB_DROP_UNITS_W) {1'b0}}, s_drop_units[`MKB_DROP_UNITS_W-1:0]} :
+      {(UW + 1) {1'b0}}) +
+      (drop_lane[1] ? {{(UW + 1 - `MKB_DROP_UNITS_W) {1'b0}},
+      s_drop_units[2*`MKB_DROP_UNITS_W-1:`MKB_DROP_UNITS_W]} : {(UW + 1) {1'b0}});
+
   // Posted header and data credits. Owed and allowed go to the bound checker.
   /* verilator lint_off UNUSEDSIGNAL */
   wire [13:0] owed_ph;
   wire [13:0] owed_pd;
   wire [13:0] allowed_ph;
   wire [13:0] allowed_pd;
-  wire        credit_init;
-  wire        credit_init_pd;
+  wire credit_init;
+  wire credit_init_pd;
   /* verilator lint_on UNUSEDSIGNAL */
 
   mkb_pbuf_credit #(
@@ -263,6 +275,7 @@ module mkb_pbuf (
       .consume  ({{(SW - 1) {1'b0}}, alloc_slots}),
       .give_back({{(SW - 1) {1'b0}}, null_slots}),
       .withheld (pending_slots_reg),
+      .dropped  ({{(SW - 1) {1'b0}}, drop_slots}),
       .ret      (m_fc_ph_ret),
       .adv      (m_fc_init_ph),
       .owed     (owed_ph),
@@ -285,6 +298,7 @@ module mkb_pbuf (
       .consume  (alloc_units),
       .give_back(null_units),
       .withheld (pending_units_reg),
+      .dropped  (drop_units),
       .ret      (m_fc_pd_ret),
       .adv      (m_fc_init_pd),
       .owed     (owed_pd),

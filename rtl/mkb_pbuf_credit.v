@@ -15,6 +15,7 @@ module mkb_pbuf_credit #(
     input  wire [FREE_W-1:0] consume,
     input  wire [FREE_W-1:0] give_back,
     input  wire [FREE_W-1:0] withheld,
+    input  wire [FREE_W-1:0] dropped,
     output wire [ RET_W-1:0] ret,
     output wire [ ADV_W-1:0] adv,
     output wire [      13:0] owed,
@@ -32,6 +33,7 @@ module mkb_pbuf_credit #(
   reg signed [SW-1:0] owed_reg;
   reg [ADV_W-1:0] adv_reg;
   reg [RET_W-1:0] ret_reg;
+  reg signed [SW-1:0] debt_reg;
 
   // Space above the reserve, then the clamped advertisement
   wire signed [SW-1:0] spare = $signed({{(SW - FREE_W) {1'b0}}, free}) - RES;
@@ -52,6 +54,15 @@ module mkb_pbuf_credit #(
   wire signed [SW-1:0] consume_ext = $signed({{(SW - FREE_W) {1'b0}}, consume});
   wire signed [SW-1:0] give_back_ext = $signed({{(SW - FREE_W) {1'b0}}, give_back});
 
+  // Charge TLPs dropped at ingress
+  // The partner counted them, so owed falls by their credits. The charge is taken only down to
+  // zero and the rest waits as debt, because owed can dip below zero for a few cycles after a
+  // nullified TLP until its give-back arrives.
+  wire signed [SW-1:0] dropped_ext = $signed({{(SW - FREE_W) {1'b0}}, dropped});
+  wire signed [SW-1:0] debt_total = debt_reg + dropped_ext;
+  wire signed [SW-1:0] owed_floor = (owed_reg < 0) ? {SW{1'b0}} : owed_reg;
+  wire signed [SW-1:0] charge = (debt_reg > owed_floor) ? owed_floor : debt_reg;
+
   // Recompute the advertisement while down and in the cycle down falls
   assign init = down || down_prev_reg;
 
@@ -59,6 +70,7 @@ module mkb_pbuf_credit #(
     if (!rst_n) begin
       down_prev_reg <= 1'b1;
       owed_reg      <= {SW{1'b0}};
+      debt_reg      <= {SW{1'b0}};
       adv_reg       <= MIN[ADV_W-1:0];
       ret_reg       <= {RET_W{1'b0}};
     end else begin
@@ -67,9 +79,11 @@ module mkb_pbuf_credit #(
         owed_reg <= clamped - consume_ext;
         adv_reg  <= clamped[ADV_W-1:0];
         ret_reg  <= {RET_W{1'b0}};
+        debt_reg <= {SW{1'b0}};
       end else begin
-        owed_reg <= owed_reg + give - consume_ext + give_back_ext;
+        owed_reg <= owed_reg + give - consume_ext + give_back_ext - charge;
         ret_reg  <= give[RET_W-1:0];
+        debt_reg <= debt_total - charge;
       end
     end
   end

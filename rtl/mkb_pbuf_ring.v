@@ -180,13 +180,14 @@ module mkb_pbuf_ring (
   end
 
   // Queue of lines waiting for the RAM write port
-  reg     [`MKB_PB_LINE_W-1:0] q_line_reg  [0:QDEPTH-1];
-  reg     [   `MKB_DATA_W-1:0] q_data_reg  [0:QDEPTH-1];
-  reg     [               1:0] q_count_reg;
-  wire                         q_pop;
-  wire    [               1:0] q_kept;
-  wire    [               1:0] q_pushes;
-  integer                      i;
+  // Entries are flat vectors rather than an array, so synthesis builds flops, not a memory.
+  reg     [QDEPTH*`MKB_PB_LINE_W-1:0] q_line_reg;
+  reg     [   QDEPTH*`MKB_DATA_W-1:0] q_data_reg;
+  reg     [                      1:0] q_count_reg;
+  wire                                q_pop;
+  wire    [                      1:0] q_kept;
+  wire    [                      1:0] q_pushes;
+  integer                             i;
 
   assign q_pop = (q_count_reg != 2'd0) && !sweeping;
   assign q_kept = q_count_reg - {1'b0, q_pop};
@@ -204,14 +205,16 @@ module mkb_pbuf_ring (
   always @(posedge clk) begin
     for (i = 0; i < QDEPTH; i = i + 1) begin
       if (i < q_kept) begin
-        q_line_reg[i] <= q_pop ? q_line_reg[(i+1)%QDEPTH] : q_line_reg[i];
-        q_data_reg[i] <= q_pop ? q_data_reg[(i+1)%QDEPTH] : q_data_reg[i];
+        if (q_pop && i < QDEPTH - 1) begin
+          q_line_reg[`MKB_PB_LINE_W*i+:`MKB_PB_LINE_W] <= q_line_reg[`MKB_PB_LINE_W*(i+1)+:`MKB_PB_LINE_W];
+          q_data_reg[`MKB_DATA_W*i+:`MKB_DATA_W] <= q_data_reg[`MKB_DATA_W*(i+1)+:`MKB_DATA_W];
+        end
       end else if (i == {30'd0, q_kept} && push_old) begin
-        q_line_reg[i] <= tail_line_reg;
-        q_data_reg[i] <= tail_data_reg;
+        q_line_reg[`MKB_PB_LINE_W*i+:`MKB_PB_LINE_W] <= tail_line_reg;
+        q_data_reg[`MKB_DATA_W*i+:`MKB_DATA_W] <= tail_data_reg;
       end else if (i == {30'd0, q_kept} + {31'd0, push_old} && push_merged) begin
-        q_line_reg[i] <= line;
-        q_data_reg[i] <= merged;
+        q_line_reg[`MKB_PB_LINE_W*i+:`MKB_PB_LINE_W] <= line;
+        q_data_reg[`MKB_DATA_W*i+:`MKB_DATA_W] <= merged;
       end
     end
   end
@@ -225,10 +228,10 @@ module mkb_pbuf_ring (
     for (w = 0; w < WORDS; w = w + 1) begin : g_enc
       wire [7:0] check;
       mkb_secded_enc u_enc (
-          .data (q_data_reg[0][64*w+63:64*w]),
+          .data (q_data_reg[64*w+63:64*w]),
           .check(check)
       );
-      assign ram_wdata[72*w+71:72*w] = {check, q_data_reg[0][64*w+63:64*w]};
+      assign ram_wdata[72*w+71:72*w] = {check, q_data_reg[64*w+63:64*w]};
     end
   endgenerate
 
@@ -238,7 +241,7 @@ module mkb_pbuf_ring (
   ) u_ram (
       .clk  (clk),
       .we   (q_pop || sweeping),
-      .waddr(sweeping ? sweep_reg[`MKB_PB_LINE_W-1:0] : q_line_reg[0]),
+      .waddr(sweeping ? sweep_reg[`MKB_PB_LINE_W-1:0] : q_line_reg[`MKB_PB_LINE_W-1:0]),
       .wdata(sweeping ? {`MKB_PB_ECC_W{1'b0}} : ram_wdata),
       .re   (rd_accept),
       .raddr(rd_line),
@@ -253,9 +256,9 @@ module mkb_pbuf_ring (
     byp_hit  = 1'b0;
     byp_data = tail_data_reg;
     for (i = 0; i < QDEPTH; i = i + 1) begin
-      if (i < q_count_reg && q_line_reg[i] == rd_line) begin
+      if (i < q_count_reg && q_line_reg[`MKB_PB_LINE_W*i+:`MKB_PB_LINE_W] == rd_line) begin
         byp_hit  = 1'b1;
-        byp_data = q_data_reg[i];
+        byp_data = q_data_reg[`MKB_DATA_W*i+:`MKB_DATA_W];
       end
     end
     if (tail_valid_reg && tail_line_reg == rd_line) begin

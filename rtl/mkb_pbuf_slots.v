@@ -52,27 +52,25 @@ module mkb_pbuf_slots (
   localparam EW = `MKB_END_W;
 
   // Record fields
-  reg  [       UW+1:0] start_reg                                                      [0:SLOTS-1];
-  reg  [       NW-1:0] units_reg                                                      [0:SLOTS-1];
-  reg  [       EW-1:0] end_reg                                                        [0:SLOTS-1];
-  reg  [`MKB_PD_W-1:0] desc_reg                                                       [0:SLOTS-1];
-  reg  [    SLOTS-1:0] dvalid_reg;
-  reg  [    SLOTS-1:0] done_reg;
+  reg  [   UW+1:0] start_reg                                                      [0:SLOTS-1];
+  reg  [   NW-1:0] units_reg                                                      [0:SLOTS-1];
+  reg  [   EW-1:0] end_reg                                                        [0:SLOTS-1];
+  reg  [SLOTS-1:0] dvalid_reg;
+  reg  [SLOTS-1:0] done_reg;
 
   // Counters with lap bits
-  reg  [         SW:0] alloc_reg;
-  reg  [         SW:0] take_reg;
-  reg  [         SW:0] head_reg;
-  reg  [       UW+1:0] utail_reg;
-  reg  [       UW+1:0] uhead_reg;
-  reg  [`MKB_PD_W-1:0] head_desc_reg;
+  reg  [     SW:0] alloc_reg;
+  reg  [     SW:0] take_reg;
+  reg  [     SW:0] head_reg;
+  reg  [   UW+1:0] utail_reg;
+  reg  [   UW+1:0] uhead_reg;
 
   // Allocation lanes
-  wire [       SW-1:0] pa_slot0 = s_pa_slot[SW-1:0];
-  wire [       SW-1:0] pa_slot1 = s_pa_slot[2*SW-1:SW];
-  wire [       NW-1:0] pa_units0 = s_pa_valid[0] ? s_pa_units[NW-1:0] : {NW{1'b0}};
-  wire [       NW-1:0] pa_units1 = s_pa_valid[1] ? s_pa_units[2*NW-1:NW] : {NW{1'b0}};
-  wire [       UW+1:0] start1 = utail_reg + {{(UW + 2 - NW) {1'b0}}, pa_units0};
+  wire [   SW-1:0] pa_slot0 = s_pa_slot[SW-1:0];
+  wire [   SW-1:0] pa_slot1 = s_pa_slot[2*SW-1:SW];
+  wire [   NW-1:0] pa_units0 = s_pa_valid[0] ? s_pa_units[NW-1:0] : {NW{1'b0}};
+  wire [   NW-1:0] pa_units1 = s_pa_valid[1] ? s_pa_units[2*NW-1:NW] : {NW{1'b0}};
+  wire [   UW+1:0] start1 = utail_reg + {{(UW + 2 - NW) {1'b0}}, pa_units0};
 
   assign alloc_slots = {1'b0, s_pa_valid[0]} + {1'b0, s_pa_valid[1]};
   assign alloc_units = {{(UW + 1 - NW) {1'b0}}, pa_units0} + {{(UW + 1 - NW) {1'b0}}, pa_units1};
@@ -109,7 +107,6 @@ module mkb_pbuf_slots (
 
   assign m_slot_valid = offer_live && dvalid_reg[take_slot];
   assign m_slot_idx   = take_slot;
-  assign m_slot_desc  = head_desc_reg;
   assign m_slot_unit  = start_reg[take_slot][UW-1:0];
   assign m_slot_end   = end_reg[take_slot];
 
@@ -134,14 +131,48 @@ module mkb_pbuf_slots (
     end
   end
 
-  // Descriptor of the offered slot, written through in the cycle it arrives
+  // Descriptor store
+  // The RAM is read every cycle at the slot offered in the next cycle. A descriptor written to
+  // that slot in the same cycle comes from the bypass register instead, so a descriptor written
+  // in one cycle is offered in the next.
+  localparam DESC_RAM_W = 256;
+
+  wire [        SW-1:0] desc_raddr = m_slot_pop ? next_slot : take_slot;
+  // The macro tiling rounds the width up to 256, and the pad bits are never read
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [DESC_RAM_W-1:0] desc_rdata;
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg                   desc_byp_valid_reg;
+  reg  [ `MKB_PD_W-1:0] desc_byp_reg;
+
+  mkb_ram_1r1w #(
+      .DEPTH(SLOTS),
+      .WIDTH(DESC_RAM_W)
+  ) u_desc (
+      .clk  (clk),
+      .we   (s_pd_valid),
+      .waddr(s_pd_slot),
+      .wdata({{(DESC_RAM_W - `MKB_PD_W) {1'b0}}, s_pd_desc}),
+      .re   (1'b1),
+      .raddr(desc_raddr),
+      .rdata(desc_rdata)
+  );
+
   always @(posedge clk) begin
-    if (m_slot_pop) begin
-      head_desc_reg <= (s_pd_valid && s_pd_slot == next_slot) ? s_pd_desc : desc_reg[next_slot];
-    end else if (s_pd_valid && s_pd_slot == take_slot) begin
-      head_desc_reg <= s_pd_desc;
+    if (!rst_n) begin
+      desc_byp_valid_reg <= 1'b0;
+    end else begin
+      desc_byp_valid_reg <= s_pd_valid && s_pd_slot == desc_raddr;
     end
   end
+
+  always @(posedge clk) begin
+    if (s_pd_valid) begin
+      desc_byp_reg <= s_pd_desc;
+    end
+  end
+
+  assign m_slot_desc = desc_byp_valid_reg ? desc_byp_reg : desc_rdata[`MKB_PD_W-1:0];
 
   // Record writes
   always @(posedge clk) begin
@@ -152,9 +183,6 @@ module mkb_pbuf_slots (
     if (s_pa_valid[1]) begin
       start_reg[pa_slot1] <= start1;
       units_reg[pa_slot1] <= pa_units1;
-    end
-    if (s_pd_valid) begin
-      desc_reg[s_pd_slot] <= s_pd_desc;
     end
   end
 

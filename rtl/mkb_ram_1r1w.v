@@ -21,22 +21,27 @@ module mkb_ram_1r1w #(
   reg [WIDTH-1:0] rdata_reg;
 
   // Test-only error injection, driven from the testbench by hierarchical
-  // assignment. The request clears itself after one clock edge.
-  reg inj_valid  /*verilator public_flat_rw*/;
-  reg [ADDR_W-1:0] inj_addr  /*verilator public_flat_rw*/;
-  reg [WIDTH-1:0] inj_mask  /*verilator public_flat_rw*/;
+  // assignment or through VPI. They are forceable because Verilator refuses a
+  // VPI force on any other signal, and a cocotb write would otherwise be lost.
+  // A request applies at the next clock edge and then clears itself. If that
+  // edge writes inj_addr, the word is stored as wdata ^ inj_mask.
+  reg inj_valid  /*verilator public_flat_rw*/  /*verilator forceable*/;
+  reg [ADDR_W-1:0] inj_addr  /*verilator public_flat_rw*/  /*verilator forceable*/;
+  reg [WIDTH-1:0] inj_mask  /*verilator public_flat_rw*/  /*verilator forceable*/;
 
   // Clear the injection request at time zero. The wrapper has no reset, and a
   // random start value would flip bits in a random word.
   initial inj_valid = 1'b0;
 
+  wire inj_on_write = inj_valid && we && waddr == inj_addr;
+
   // Write port and injection
   always @(posedge clk) begin
     if (we) begin
-      mem[waddr] <= wdata;
+      mem[waddr] <= inj_on_write ? wdata ^ inj_mask : wdata;
     end
     if (inj_valid) begin
-      if (!(we && waddr == inj_addr)) begin
+      if (!inj_on_write) begin
         mem[inj_addr] <= mem[inj_addr] ^ inj_mask;
       end
       inj_valid <= 1'b0;

@@ -3,48 +3,51 @@
 `include "mkb_defs.vh"
 
 module mkb_rx (
-    input  wire                         clk,
-    input  wire                         rst_n,
-    input  wire                         down,
+    input  wire                           clk,
+    input  wire                           rst_n,
+    input  wire                           down,
     /* verilator lint_off UNUSEDSIGNAL */
     // Only the MPS field is used here
-    input  wire [      `MKB_FCFG_W-1:0] fcfg,
+    input  wire [        `MKB_FCFG_W-1:0] fcfg,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  wire [     `MKB_FENCE_W-1:0] retired_cnt,
-    output wire [     `MKB_FENCE_W-1:0] posted_cnt,
-    input  wire [      `MKB_DATA_W-1:0] s_rx_data,
-    input  wire                         s_rx_valid,
-    output wire                         s_rx_ready,
-    input  wire [                  1:0] s_rx_sop,
-    input  wire [                  1:0] s_rx_eop,
-    input  wire [  2*`MKB_LASTDW_W-1:0] s_rx_last_dw,
-    input  wire [                  1:0] s_rx_nullify,
-    output wire                         m_req_valid,
-    input  wire                         m_req_ready,
-    output wire [       `MKB_REQ_W-1:0] m_req_rec,
-    output wire                         m_pw_valid,
-    output wire [    `MKB_PB_DWP_W-1:0] m_pw_ptr,
-    output wire [                  5:0] m_pw_count,
-    output wire [      `MKB_DATA_W-1:0] m_pw_data,
-    output wire [                  1:0] m_pa_valid,
-    output wire [ 2*`MKB_PB_SLOT_W-1:0] m_pa_slot,
-    output wire [ 2*`MKB_PB_UNIT_W-1:0] m_pa_unit,
-    output wire [2*`MKB_PB_UNITS_W-1:0] m_pa_units,
-    output wire [                  1:0] m_pe_valid,
-    output wire [ 2*`MKB_PB_SLOT_W-1:0] m_pe_slot,
-    output wire [     2*`MKB_END_W-1:0] m_pe_status,
-    input  wire [     `MKB_PB_SLOT_W:0] pfree_slots,
-    input  wire [     `MKB_PB_UNIT_W:0] pfree_units,
-    output wire [                  1:0] m_cpl_valid,
-    output wire [     2*`MKB_HDR_W-1:0] m_cpl_hdr,
-    output wire [    2*`MKB_HPAR_W-1:0] m_cpl_hpar,
-    output wire [   2*`MKB_FENCE_W-1:0] m_cpl_fence,
-    output wire [                  1:0] m_cpl_fdone,
-    output wire [                  1:0] m_cpl_ok,
-    output wire [       `MKB_EVT_N-1:0] m_evt,
-    output wire                         m_log_valid,
-    output wire [  `MKB_LOG_CODE_W-1:0] m_log_code,
-    output wire [       `MKB_HDR_W-1:0] m_log_hdr
+    input  wire [       `MKB_FENCE_W-1:0] retired_cnt,
+    output wire [       `MKB_FENCE_W-1:0] posted_cnt,
+    input  wire [        `MKB_DATA_W-1:0] s_rx_data,
+    input  wire                           s_rx_valid,
+    output wire                           s_rx_ready,
+    input  wire [                    1:0] s_rx_sop,
+    input  wire [                    1:0] s_rx_eop,
+    input  wire [    2*`MKB_LASTDW_W-1:0] s_rx_last_dw,
+    input  wire [                    1:0] s_rx_nullify,
+    output wire                           m_req_valid,
+    input  wire                           m_req_ready,
+    output wire [         `MKB_REQ_W-1:0] m_req_rec,
+    output wire                           m_pw_valid,
+    output wire [      `MKB_PB_DWP_W-1:0] m_pw_ptr,
+    output wire [                    5:0] m_pw_count,
+    output wire [        `MKB_DATA_W-1:0] m_pw_data,
+    output wire [                    1:0] m_pa_valid,
+    output wire [   2*`MKB_PB_SLOT_W-1:0] m_pa_slot,
+    output wire [   2*`MKB_PB_UNIT_W-1:0] m_pa_unit,
+    output wire [  2*`MKB_PB_UNITS_W-1:0] m_pa_units,
+    output wire [                    1:0] m_pe_valid,
+    output wire [   2*`MKB_PB_SLOT_W-1:0] m_pe_slot,
+    output wire [       2*`MKB_END_W-1:0] m_pe_status,
+    input  wire [       `MKB_PB_SLOT_W:0] pfree_slots,
+    input  wire [       `MKB_PB_UNIT_W:0] pfree_units,
+    output wire [                    1:0] m_drop_valid,
+    output wire [                    1:0] m_drop_posted,
+    output wire [2*`MKB_DROP_UNITS_W-1:0] m_drop_units,
+    output wire [                    1:0] m_cpl_valid,
+    output wire [       2*`MKB_HDR_W-1:0] m_cpl_hdr,
+    output wire [      2*`MKB_HPAR_W-1:0] m_cpl_hpar,
+    output wire [     2*`MKB_FENCE_W-1:0] m_cpl_fence,
+    output wire [                    1:0] m_cpl_fdone,
+    output wire [                    1:0] m_cpl_ok,
+    output wire [         `MKB_EVT_N-1:0] m_evt,
+    output wire                           m_log_valid,
+    output wire [    `MKB_LOG_CODE_W-1:0] m_log_code,
+    output wire [         `MKB_HDR_W-1:0] m_log_hdr
 );
 
   localparam FIFO_DEPTH = 6;
@@ -101,6 +104,9 @@ module mkb_rx (
   reg [`MKB_PB_UNIT_W-1:0] act_unit_reg;
   reg [7:0] act_len_reg;
   reg [7:0] act_done_reg;
+  reg act_ret_reg;
+  reg act_dposted_reg;
+  reg [`MKB_DROP_UNITS_W-1:0] act_credits_reg;
 
   // Count slots, ring units and posted records
   reg [`MKB_PB_SLOT_W-1:0] slot_cnt_reg;
@@ -119,6 +125,8 @@ module mkb_rx (
   wire [7:0] a_len, b_len;
   wire [10:0] a_expect, b_expect;
   wire [`MKB_PB_UNITS_W-1:0] a_units, b_units;
+  wire [`MKB_DROP_UNITS_W-1:0] a_credits, b_credits;
+  wire a_cpl_type, b_cpl_type;
   wire a_hmalf, b_hmalf, a_posted, b_posted, a_cpl, b_cpl, a_np, b_np, a_ido, b_ido;
   wire [`MKB_CLS_W-1:0] a_cls, b_cls;
   wire [3:0] a_hash, b_hash;
@@ -135,10 +143,12 @@ module mkb_rx (
       .len_short(a_len),
       .expect_dw(a_expect),
       .unit_count(a_units),
+      .credit_units(a_credits),
       .malformed(a_hmalf),
       .cls(a_cls),
       .posted(a_posted),
       .is_cpl(a_cpl),
+      .cpl_type(a_cpl_type),
       .is_np(a_np),
       .ido(a_ido),
       .hash(a_hash)
@@ -156,10 +166,12 @@ module mkb_rx (
       .len_short(b_len),
       .expect_dw(b_expect),
       .unit_count(b_units),
+      .credit_units(b_credits),
       .malformed(b_hmalf),
       .cls(b_cls),
       .posted(b_posted),
       .is_cpl(b_cpl),
+      .cpl_type(b_cpl_type),
       .is_np(b_np),
       .ido(b_ido),
       .hash(b_hash)
@@ -313,6 +325,39 @@ module mkb_rx (
   wire b_ev_ovf = b_end & ~b_null & ~b_malf_now & b_ovf;
   wire [`MKB_HDR_W-1:0] a_log_hdr = a_cont ? act_hdr_reg : a_hdr_raw;
 
+  // Return credits of TLPs dropped without a slot or a record
+  // The sender counted a malformed or overflowing TLP, so its credits come back at its end.
+  // Nullified TLPs and completions are left out, as the sender never charged them here.
+  wire a_drop_new = a_new & a_end & ~a_null & ~a_cpl_type & (a_malf_now | a_ovf);
+  wire a_drop_cont = a_cont & a_end & ~a_null & act_kind_reg == KIND_DROP & act_ret_reg;
+  wire a_drop = a_drop_new | a_drop_cont;
+  wire a_drop_posted = a_cont ? act_dposted_reg : a_posted;
+  wire [`MKB_DROP_UNITS_W-1:0] a_drop_units = a_cont ? act_credits_reg : a_credits;
+  wire b_drop = b_new & b_end & ~b_null & ~b_cpl_type & (b_malf_now | b_ovf);
+
+  reg [1:0] drop_valid_reg;
+  reg [1:0] drop_posted_reg;
+  reg [2*`MKB_DROP_UNITS_W-1:0] drop_units_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) drop_valid_reg <= 2'b00;
+    else drop_valid_reg <= a_drop ? {b_drop, 1'b1} : {1'b0, b_drop};
+  end
+
+  always @(posedge clk) begin
+    if (a_drop) begin
+      drop_posted_reg <= {b_posted, a_drop_posted};
+      drop_units_reg  <= {b_credits, a_drop_units};
+    end else begin
+      drop_posted_reg <= {b_posted, b_posted};
+      drop_units_reg  <= {b_credits, b_credits};
+    end
+  end
+
+  assign m_drop_valid  = drop_valid_reg & {2{rst_n}};
+  assign m_drop_posted = drop_posted_reg;
+  assign m_drop_units  = drop_units_reg;
+
   // Report slot end status
   wire a_pe_cont = a_cont & a_end & act_kind_reg == KIND_POST;
   wire a_pe = a_pe_cont | (a_alloc & a_end);
@@ -421,10 +466,25 @@ module mkb_rx (
   wire [`MKB_PB_DWP_W-1:0] pw_ptr = pw_first ? first_ptr : second_ptr;
   wire [1:0] pw_first_shift = a_cont ? 2'd0 : (a_four ? 2'd2 : 2'd1);
 
+  // Mark writes that jump away from the ring write position
+  // A TLP cut short or discarded leaves the write position behind its allocation, so the next
+  // write jumps. The align stage keeps the cycle after a jump free of writes, and ready drops for
+  // one cycle so that it never has more than one beat to hold back.
+  reg diverged_reg;
+  wire pw_load = pw_first | pw_second;
+  wire diverge_now = a_pe_cont & a_size_bad;
+  wire jump_gen = pw_load & (diverged_reg | diverge_now);
+
+  always @(posedge clk) begin
+    if (!rst_n) diverged_reg <= 1'b0;
+    else diverged_reg <= (diverged_reg | diverge_now | abort_pe) & ~jump_gen;
+  end
+
   mkb_rx_align u_align (
       .clk(clk),
       .rst_n(rst_n),
-      .load(pw_first | pw_second),
+      .load(pw_load),
+      .load_jump(jump_gen),
       .load_ptr(pw_ptr),
       .load_count(pw_count),
       .load_split(pw_split),
@@ -465,6 +525,9 @@ module mkb_rx (
       act_malf_reg <= a_malf_now;
       act_ovf_reg <= a_ovf;
       act_expect_reg <= a_expect;
+      act_ret_reg <= ~a_cpl_type;
+      act_dposted_reg <= a_posted;
+      act_credits_reg <= a_credits;
       act_count_reg <= 12'd32;
       act_slot_reg <= a_slot;
       act_unit_reg <= a_unit;
@@ -478,6 +541,9 @@ module mkb_rx (
       act_malf_reg <= b_malf_now;
       act_ovf_reg <= b_ovf;
       act_expect_reg <= b_expect;
+      act_ret_reg <= ~b_cpl_type;
+      act_dposted_reg <= b_posted;
+      act_credits_reg <= b_credits;
       act_count_reg <= 12'd16;
       act_slot_reg <= b_slot;
       act_unit_reg <= b_unit;
@@ -589,7 +655,7 @@ module mkb_rx (
 
   always @(posedge clk) begin
     if (!rst_n) ready_reg <= 1'b0;
-    else ready_reg <= fifo_room & evt_room;
+    else ready_reg <= fifo_room & evt_room & ~jump_gen;
   end
 
   assign s_rx_ready = ready_reg & rst_n;

@@ -3,24 +3,26 @@
 `include "mkb_defs.vh"
 
 module mkb_rx_dec (
-    input  wire [           6*32-1:0] half_dw,
-    input  wire [                2:0] mps,
-    output wire [     `MKB_HDR_W-1:0] hdr_raw,
-    output wire [     `MKB_HDR_W-1:0] hdr_rec,
-    output wire [    `MKB_HPAR_W-1:0] hpar,
-    output wire [               63:0] data,
-    output wire                       four_dw,
-    output wire                       has_data,
-    output wire [                7:0] len_short,
-    output wire [               10:0] expect_dw,
-    output wire [`MKB_PB_UNITS_W-1:0] unit_count,
-    output wire                       malformed,
-    output reg  [     `MKB_CLS_W-1:0] cls,
-    output wire                       posted,
-    output wire                       is_cpl,
-    output wire                       is_np,
-    output wire                       ido,
-    output wire [                3:0] hash
+    input  wire [             6*32-1:0] half_dw,
+    input  wire [                  2:0] mps,
+    output wire [       `MKB_HDR_W-1:0] hdr_raw,
+    output wire [       `MKB_HDR_W-1:0] hdr_rec,
+    output wire [      `MKB_HPAR_W-1:0] hpar,
+    output wire [                 63:0] data,
+    output wire                         four_dw,
+    output wire                         has_data,
+    output wire [                  7:0] len_short,
+    output wire [                 10:0] expect_dw,
+    output wire [  `MKB_PB_UNITS_W-1:0] unit_count,
+    output wire [`MKB_DROP_UNITS_W-1:0] credit_units,
+    output wire                         malformed,
+    output reg  [       `MKB_CLS_W-1:0] cls,
+    output wire                         posted,
+    output wire                         is_cpl,
+    output wire                         cpl_type,
+    output wire                         is_np,
+    output wire                         ido,
+    output wire [                  3:0] hash
 );
 
   wire [31:0] dw0 = half_dw[31:0];
@@ -51,6 +53,10 @@ module mkb_rx_dec (
   assign expect_dw = {8'd0, four_dw ? 3'd4 : 3'd3} + (has_data ? len_dw : 11'd0) + {10'd0, td};
   wire [5:0] units_round = len_dw[7:2] + {5'd0, len_dw[1:0] != 2'd0};
   assign unit_count = has_data ? units_round : {`MKB_PB_UNITS_W{1'b0}};
+
+  // Count the data credits the sender charged, up to 256 for Length 0
+  wire [`MKB_DROP_UNITS_W-1:0] credits_round = len_dw[10:2] + {8'd0, len_dw[1:0] != 2'd0};
+  assign credit_units = has_data ? credits_round : {`MKB_DROP_UNITS_W{1'b0}};
 
   // Take the first two payload words
   wire [31:0] pay0 = four_dw ? dw4 : dw3;
@@ -114,6 +120,7 @@ module mkb_rx_dec (
 
   // Classify
   assign is_cpl = t_cpl && type_ok;
+  assign cpl_type = t_cpl;
   assign posted = (t_mem && has_data) || t_msg;
   assign is_np = !posted && !is_cpl;
   always @* begin

@@ -180,6 +180,7 @@ module mkb_split (
   end
 
   // Release, event and log of a record that sends no TLP
+  // A Vendor_Defined Type 1 message is counted but not logged, because it is dropped silently.
   reg                        disc_valid_reg;
   reg  [             SW-1:0] disc_slot_reg;
   reg  [     `MKB_EVT_N-1:0] evt_reg;
@@ -187,7 +188,7 @@ module mkb_split (
   reg  [`MKB_LOG_CODE_W-1:0] log_code_reg;
   reg  [     `MKB_HDR_W-1:0] log_hdr_reg;
   reg  [`MKB_LOG_CODE_W-1:0] drop_code;
-  wire                       drop_logged = end_ok && dec != `MKB_DEC_LOCAL;
+  wire                       drop_counted = end_ok && dec != `MKB_DEC_LOCAL;
 
   always @(*) begin
     if (dec == `MKB_DEC_FORWARD && parity_err) begin
@@ -208,9 +209,9 @@ module mkb_split (
       disc_valid_reg <= take && !send;
       evt_reg        <= {`MKB_EVT_N{1'b0}};
       log_valid_reg  <= 1'b0;
-      if (take && !send && drop_logged) begin
+      if (take && !send && drop_counted) begin
         evt_reg[drop_code] <= 1'b1;
-        log_valid_reg      <= 1'b1;
+        log_valid_reg      <= drop_code != `MKB_EVT_MSG_DROPPED;
       end
     end
   end

@@ -3,34 +3,38 @@
 `include "mkb_defs.vh"
 
 module mkb_rx_sva (
-    input logic                         clk,
-    input logic                         rst_n,
-    input logic                         down,
-    input logic [     `MKB_FENCE_W-1:0] posted_cnt,
-    input logic                         s_rx_valid,
-    input logic                         s_rx_ready,
-    input logic [                  1:0] s_rx_sop,
-    input logic [                  1:0] s_rx_eop,
-    input logic                         m_req_valid,
-    input logic                         m_req_ready,
-    input logic [       `MKB_REQ_W-1:0] m_req_rec,
-    input logic                         m_pw_valid,
-    input logic [                  5:0] m_pw_count,
-    input logic [                  1:0] m_pa_valid,
-    input logic [ 2*`MKB_PB_SLOT_W-1:0] m_pa_slot,
-    input logic [ 2*`MKB_PB_UNIT_W-1:0] m_pa_unit,
-    input logic [2*`MKB_PB_UNITS_W-1:0] m_pa_units,
-    input logic [                  1:0] m_pe_valid,
-    input logic [ 2*`MKB_PB_SLOT_W-1:0] m_pe_slot,
-    input logic [     2*`MKB_END_W-1:0] m_pe_status,
-    input logic [     `MKB_PB_SLOT_W:0] pfree_slots,
-    input logic [     `MKB_PB_UNIT_W:0] pfree_units,
-    input logic [                  1:0] m_cpl_valid,
-    input logic [     2*`MKB_HDR_W-1:0] m_cpl_hdr,
-    input logic [    2*`MKB_HPAR_W-1:0] m_cpl_hpar,
-    input logic [       `MKB_EVT_N-1:0] m_evt,
-    input logic                         m_log_valid,
-    input logic [                  2:0] req_count
+    input logic                           clk,
+    input logic                           rst_n,
+    input logic                           down,
+    input logic [       `MKB_FENCE_W-1:0] posted_cnt,
+    input logic                           s_rx_valid,
+    input logic                           s_rx_ready,
+    input logic [                    1:0] s_rx_sop,
+    input logic [                    1:0] s_rx_eop,
+    input logic                           m_req_valid,
+    input logic                           m_req_ready,
+    input logic [         `MKB_REQ_W-1:0] m_req_rec,
+    input logic                           m_pw_valid,
+    input logic [                    5:0] m_pw_count,
+    input logic [                    1:0] m_pa_valid,
+    input logic [   2*`MKB_PB_SLOT_W-1:0] m_pa_slot,
+    input logic [   2*`MKB_PB_UNIT_W-1:0] m_pa_unit,
+    input logic [  2*`MKB_PB_UNITS_W-1:0] m_pa_units,
+    input logic [                    1:0] m_pe_valid,
+    input logic [   2*`MKB_PB_SLOT_W-1:0] m_pe_slot,
+    input logic [       2*`MKB_END_W-1:0] m_pe_status,
+    input logic [       `MKB_PB_SLOT_W:0] pfree_slots,
+    input logic [       `MKB_PB_UNIT_W:0] pfree_units,
+    input logic [                    1:0] m_cpl_valid,
+    input logic [       2*`MKB_HDR_W-1:0] m_cpl_hdr,
+    input logic [      2*`MKB_HPAR_W-1:0] m_cpl_hpar,
+    input logic [         `MKB_EVT_N-1:0] m_evt,
+    input logic                           m_log_valid,
+    input logic [                    1:0] m_drop_valid,
+    input logic [                    1:0] m_drop_posted,
+    input logic [2*`MKB_DROP_UNITS_W-1:0] m_drop_units,
+    input logic                           jump_gen,
+    input logic [                    2:0] req_count
 );
 
   localparam int FIFO_DEPTH = 6;
@@ -46,7 +50,7 @@ module mkb_rx_sva (
   a_reset_quiet :
   assert property (@(posedge clk) !rst_n |-> !s_rx_ready && !m_req_valid && !m_pw_valid &&
                    m_pa_valid == 2'b00 && m_pe_valid == 2'b00 && m_cpl_valid == 2'b00 &&
-                   m_evt == '0 && !m_log_valid);
+                   m_evt == '0 && !m_log_valid && m_drop_valid == 2'b00);
 
   // Record handshake
   a_req_stable :
@@ -64,6 +68,8 @@ module mkb_rx_sva (
   assert property (@(posedge clk) disable iff (!rst_n) m_pa_valid[1] |-> m_pa_valid[0]);
   a_pe_packed :
   assert property (@(posedge clk) disable iff (!rst_n) m_pe_valid[1] |-> m_pe_valid[0]);
+  a_drop_packed :
+  assert property (@(posedge clk) disable iff (!rst_n) m_drop_valid[1] |-> m_drop_valid[0]);
   a_cpl_packed :
   assert property (@(posedge clk) disable iff (!rst_n) m_cpl_valid[1] |-> m_cpl_valid[0]);
 
@@ -209,6 +215,20 @@ module mkb_rx_sva (
   a_in_two_starts :
   assert property (@(posedge clk) disable iff (!rst_n)
                    s_rx_valid && s_rx_ready && s_rx_sop == 2'b11 |-> s_rx_eop[0]);
+
+  // Credits returned for a dropped TLP never exceed a 4 KiB payload
+  a_drop_units :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   (m_drop_valid[0] |-> m_drop_units[8:0] <= 9'd256) and
+                   (m_drop_valid[1] |-> m_drop_units[17:9] <= 9'd256));
+
+  // No log entry in the first cycle out of reset
+  a_log_after_reset :
+  assert property (@(posedge clk) disable iff (!rst_n) m_log_valid |-> $past(rst_n));
+
+  // A jumping write stops the next beat, so the align stage parks at most one
+  a_jump_stall :
+  assert property (@(posedge clk) disable iff (!rst_n) jump_gen |=> !s_rx_ready);
 
   // Down discards, nothing new is allocated
   a_down_no_alloc :

@@ -38,6 +38,9 @@ module tb_mkb_pbuf;
   logic [     2*`MKB_END_W-1:0] s_pe_status;
   logic [     `MKB_PB_SLOT_W:0] free_slots;
   logic [     `MKB_PB_UNIT_W:0] free_units;
+  logic [                  1:0] s_drop_valid;
+  logic [                  1:0] s_drop_posted;
+  logic [2*`MKB_DROP_UNITS_W-1:0] s_drop_units;
   logic                         s_pd_valid;
   logic [   `MKB_PB_SLOT_W-1:0] s_pd_slot;
   logic [        `MKB_PD_W-1:0] s_pd_desc;
@@ -87,6 +90,9 @@ module tb_mkb_pbuf;
       .s_pe_status    (s_pe_status),
       .free_slots     (free_slots),
       .free_units     (free_units),
+      .s_drop_valid   (s_drop_valid),
+      .s_drop_posted  (s_drop_posted),
+      .s_drop_units   (s_drop_units),
       .s_pd_valid     (s_pd_valid),
       .s_pd_slot      (s_pd_slot),
       .s_pd_desc      (s_pd_desc),
@@ -246,6 +252,16 @@ module tb_mkb_pbuf;
   int n_freed = 0;
   int space_stalls = 0;
   int max_queue = 0;
+  int n_drops = 0;
+  int n_np_drops = 0;
+  int n_jumps = 0;
+  int n_double_push = 0;
+  int n_inj_write = 0;
+  int n_write_err_seen = 0;
+  int drop_pct = 0;
+  bit write_gap = 0;
+  bit inject_write_on = 0;
+  bit line_err_at_write[128];
 
   // Drive idle values
   task automatic drive_idle();
@@ -270,6 +286,9 @@ module tb_mkb_pbuf;
     s_odisc_slot = '0;
     s_rel_valid = 1'b0;
     s_rel_slot = '0;
+    s_drop_valid = 2'b00;
+    s_drop_posted = 2'b00;
+    s_drop_units = '0;
   endtask
 
   // Clamp used for the advertisement
@@ -278,6 +297,55 @@ module tb_mkb_pbuf;
     if (value > hi) return hi;
     return value;
   endfunction
+
+  // Credits charged by the partner for TLPs that rx drops without a slot
+  function automatic int drop_units_of(input int len);
+    return (len + 3) / 4;
+  endfunction
+
+  int oneshot_drop = -1;
+
+  task automatic do_drop();
+    if (oneshot_drop >= 0 && !down) begin
+      s_drop_valid = 2'b01;
+      s_drop_posted = 2'b01;
+      s_drop_units[8:0] = 9'(oneshot_drop);
+      held_ph -= 1;
+      held_pd -= oneshot_drop;
+      oneshot_drop = -1;
+      n_drops++;
+      return;
+    end
+    if (!traffic_on || down || drop_pct == 0) return;
+    for (int lane = 0; lane < 2; lane++) begin
+      int len;
+      int unit_count;
+      if (!chance(drop_pct)) break;
+      s_drop_valid[lane] = 1'b1;
+      len = chance(10) ? 0 : (chance(20) ? 1024 : rnd(1, 128));
+      unit_count = drop_units_of(len);
+      // Non-posted lanes belong to xlat and must leave the posted credits alone
+      if (chance(30)) begin
+        s_drop_posted[lane] = 1'b0;
+        s_drop_units[9*lane+:9] = 9'(rnd(0, 2));
+        n_np_drops++;
+        continue;
+      end
+      if (held_ph < 1 || held_pd < unit_count) begin
+        len = 0;
+        unit_count = 0;
+        if (held_ph < 1) begin
+          s_drop_valid[lane] = 1'b0;
+          break;
+        end
+      end
+      s_drop_posted[lane] = 1'b1;
+      s_drop_units[9*lane+:9] = 9'(unit_count);
+      held_ph -= 1;
+      held_pd -= unit_count;
+      n_drops++;
+    end
+  endtask
 
   // Allocate up to two TLPs within the partner's credits
   task automatic do_alloc();
@@ -364,6 +432,11 @@ module tb_mkb_pbuf;
     end
     remaining = slot_model[write_slot].target - slot_model[write_slot].written;
     if (remaining > 0) begin
+      // The cycle after a jumping write carries no write, as rx guarantees
+      if (write_gap) begin
+        write_gap = 0;
+        return;
+      end
       if (chance(25)) return;
       count = rnd(1, 32);
       if (count > remaining) count = remaining;
@@ -376,12 +449,18 @@ module tb_mkb_pbuf;
       end
       first_line = ((write_pos + slot_model[write_slot].written) % RING_DW) / 32;
       last_line  = ((write_pos + slot_model[write_slot].written + count - 1) % RING_DW) / 32;
+      if (last_pw_line >= 0 && first_line != last_pw_line && s_pw_ptr[4:0] != 5'd0) begin
+        write_gap = 1;
+        n_jumps++;
+      end
       // A line settles in the RAM once the writer has moved past it
       if (last_pw_line >= 0 && last_pw_line != first_line) line_leave_cycle[last_pw_line] = cycle;
       line_leave_cycle[first_line] = (first_line != last_line) ? cycle : NEVER;
       line_leave_cycle[last_line] = NEVER;
       line_err[first_line] = 0;
       line_err[last_line] = 0;
+      line_err_at_write[first_line] = 0;
+      line_err_at_write[last_line] = 0;
       last_pw_line = last_line;
       slot_model[write_slot].written += count;
       remaining -= count;
@@ -576,6 +655,7 @@ module tb_mkb_pbuf;
     check(m_rd_bad == (entry.hold && slot_model[s].status != `MKB_END_OK), "bad flag");
     // A line read past the end of a cut payload holds whatever the RAM had,
     // so only its data within the written part is checked.
+    if (!entry.garbage && entry.err != 0 && line_err_at_write[entry.line%128]) n_write_err_seen++;
     if (!entry.garbage) begin
       check(m_evt[`MKB_EVT_ECC_COR] == exp_cor, $sformatf("ECC_COR event line %0d", entry.line % 128
             ));
@@ -689,6 +769,36 @@ module tb_mkb_pbuf;
     dut.u_ring.u_ram.inj_valid = 1'b1;
   endtask
 
+  // Corrupt a line in the cycle the queue writes it to the RAM
+  task automatic do_inject_write();
+    int line;
+    int word;
+    int bit_a;
+    logic [`MKB_PB_ECC_W-1:0] mask;
+    if (!inject_write_on || !chance(30)) return;
+    if (dut.u_ring.u_ram.inj_valid) return;
+    if (dut.u_ring.q_count_reg == 2'd0 || dut.u_ring.sweeping) return;
+    line = int'(dut.u_ring.q_line_reg[`MKB_PB_LINE_W-1:0]);
+    if (line_err[line] != 0) return;
+    word = rnd(0, 15);
+    mask = '0;
+    bit_a = rnd(0, 71);
+    mask[72*word+bit_a] = 1'b1;
+    if (chance(50)) begin
+      mask[72*word+(bit_a+rnd(1, 71))%72] = 1'b1;
+      line_err[line] = 2;
+    end else begin
+      line_err[line] = 1;
+    end
+    line_err_word[line] = word;
+    line_err_cycle[line] = cycle;
+    line_err_at_write[line] = 1;
+    n_inj_write++;
+    dut.u_ring.u_ram.inj_addr = 7'(line);
+    dut.u_ring.u_ram.inj_mask = mask;
+    dut.u_ring.u_ram.inj_valid = 1'b1;
+  endtask
+
   // Credit returns seen by the partner
   task automatic do_credit_watch();
     if (down) begin
@@ -724,6 +834,7 @@ module tb_mkb_pbuf;
       $fatal(1, "watchdog expired");
     end
     if (int'(dut.u_ring.q_count_reg) > max_queue) max_queue = int'(dut.u_ring.q_count_reg);
+    if (dut.u_ring.push_old && dut.u_ring.push_merged) n_double_push++;
     check_response();
     do_credit_watch();
     drive_idle();
@@ -733,10 +844,12 @@ module tb_mkb_pbuf;
     do_done();
     do_end();
     do_alloc();
+    do_drop();
     do_write();
     do_desc();
     do_read_request();
     do_inject();
+    do_inject_write();
     #1;
     if (s_rd_valid && s_rd_ready) note_read_accept();
   endtask
@@ -845,6 +958,8 @@ module tb_mkb_pbuf;
   endtask
 
   // Main sequence
+  int quiet_drops[4] = '{0, 1, 32, 256};
+
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
@@ -876,11 +991,14 @@ module tb_mkb_pbuf;
     link_cycle(140, 1);
     check(held_ph == PH_MAX && held_pd == PD_MAX, "first advertisement");
 
-    $display("tb_mkb_pbuf: random traffic with errors");
+    $display("tb_mkb_pbuf: random traffic with errors and ingress drops");
     traffic_on = 1;
     inject_on  = 1;
+    inject_write_on = 1;
+    drop_pct = 3;
     burst_mode = 1;
     repeat (30000) step();
+    drop_pct = 0;
     traffic_on = 0;
     burst_mode = 0;
     consume_on = 1;
@@ -892,6 +1010,22 @@ module tb_mkb_pbuf;
           "credits at quiescence PH %0d PD %0d", held_ph, held_pd));
     $display("tb_mkb_pbuf: %0d TLPs, %0d reads, %0d single and %0d double injections", n_tlps,
              n_reads, n_inj_single, n_inj_double);
+
+    $display("tb_mkb_pbuf: malformed posted writes at quiescence");
+    foreach (quiet_drops[k]) begin
+      int ph_before;
+      int pd_before;
+      oneshot_drop = quiet_drops[k];
+      step();
+      ph_before = held_ph;
+      pd_before = held_pd;
+      check(ph_before == PH_MAX - 1 && pd_before == PD_MAX - quiet_drops[k], $sformatf(
+            "partner charged for a dropped write of %0d units", quiet_drops[k]));
+      repeat (30) step();
+      check(held_ph == PH_MAX && held_pd == PD_MAX, $sformatf(
+            "credits of a dropped write of %0d units returned, PH %0d PD %0d", quiet_drops[k],
+            held_ph, held_pd));
+    end
 
     $display("tb_mkb_pbuf: fill the ring and take the link down");
     consume_on = 0;
@@ -930,14 +1064,30 @@ module tb_mkb_pbuf;
     check(held_ph == PH_MAX && held_pd == PD_MAX, $sformatf(
           "credits after re-init PH %0d PD %0d", held_ph, held_pd));
 
+    $display("tb_mkb_pbuf: payloads cut short, jumping writes that span lines");
+    truncate_pct = 60;
+    null_pct = 5;
+    zero_pct = 0;
+    traffic_on = 1;
+    inject_on = 0;
+    repeat (6000) step();
+    traffic_on = 0;
+    consume_on = 1;
+    drain(20000);
+    check(live_slots == 0, "ring drained after cut payloads");
+    check(held_ph == PH_MAX && held_pd == PD_MAX, $sformatf(
+          "credits after cut payloads PH %0d PD %0d", held_ph, held_pd));
+
     $display("tb_mkb_pbuf: second random run");
     truncate_pct = 10;
     null_pct = 10;
     zero_pct = 5;
     traffic_on = 1;
     inject_on = 1;
+    drop_pct = 3;
     burst_mode = 1;
     repeat (20000) step();
+    drop_pct = 0;
     traffic_on = 0;
     burst_mode = 0;
     consume_on = 1;
@@ -953,6 +1103,14 @@ module tb_mkb_pbuf;
     $display("tb_mkb_pbuf: %0d allocations waited for space, line write queue reached %0d",
              space_stalls, max_queue);
     check(n_cor > 10 && n_uncor > 10, "too few ECC errors were read back to check the events");
+    $display("tb_mkb_pbuf: %0d posted and %0d non-posted drops, %0d jumping writes, %0d with two line pushes",
+             n_drops, n_np_drops, n_jumps, n_double_push);
+    $display("tb_mkb_pbuf: %0d injections at write time, %0d reads found them", n_inj_write,
+             n_write_err_seen);
+    check(n_drops > 50 && n_np_drops > 10, "ingress drops exercised");
+    check(n_double_push > 5, "jumping writes with two line pushes exercised");
+    check(max_queue <= 3, "line write queue stayed within its depth");
+    check(n_inj_write > 10 && n_write_err_seen > 5, "injection at write time read back");
     $display("tb_mkb_pbuf: %0d passed, %0d failed", pass_count, fail_count);
     if (fail_count > 0) $fatal(1, "tb_mkb_pbuf failed");
     $finish;

@@ -70,6 +70,9 @@ module tb_mkb_rx;
   wire m_log_valid;
   wire [3:0] m_log_code;
   wire [127:0] m_log_hdr;
+  wire [1:0] m_drop_valid;
+  wire [1:0] m_drop_posted;
+  wire [17:0] m_drop_units;
 
   always #1 clk = ~clk;
 
@@ -103,6 +106,9 @@ module tb_mkb_rx;
       .m_pe_status(m_pe_status),
       .pfree_slots(pfree_slots),
       .pfree_units(pfree_units),
+      .m_drop_valid(m_drop_valid),
+      .m_drop_posted(m_drop_posted),
+      .m_drop_units(m_drop_units),
       .m_cpl_valid(m_cpl_valid),
       .m_cpl_hdr(m_cpl_hdr),
       .m_cpl_hpar(m_cpl_hpar),
@@ -129,6 +135,8 @@ module tb_mkb_rx;
     int hdr_beat;
     int hdr_half;
     bit end_in_hdr_beat;
+    bit has_slot;
+    int written;
     function int total();
       return hlen + pay.size() + (td ? 1 : 0);
     endfunction
@@ -146,6 +154,10 @@ module tb_mkb_rx;
     bit [1:0] sop, eop, nul;
     bit [7:0] last;
     Tlp starts[$];
+    Tlp cont;
+    int cont_count;
+    bit cont_ends;
+    Tlp aborted;
   endclass
 
   // Header fields
@@ -244,6 +256,17 @@ module tb_mkb_rx;
     for (int i = 0; i < 4; i++) if (i >= t.total()) mask[32*i+:32] = '0;
     exp_log.push_back(raw_header(t) & mask);
     exp_log_mask.push_back(mask);
+    log_exp_total++;
+  endfunction
+
+  // A dropped TLP returns the credits the sender charged, classed by its Type alone
+  function automatic void push_drop(Tlp t);
+    logic [4:0] y = type_of(t);
+    bit posted = (y == 5'b00000 && fmt_of(t) [1]) || (y[4:3] == 2'b10 && y[2:0] < 3'd6);
+    int units = fmt_of(t) [1] ? (length_of(t) + 3) / 4 : 0;
+    if (y == 5'b01010 || y == 5'b01011) return;
+    exp_drop_posted.push_back(posted);
+    exp_drop_units.push_back(units);
   endfunction
 
   function automatic logic [127:0] rec_header(Tlp t);
@@ -298,6 +321,15 @@ module tb_mkb_rx;
   exp_pa_t exp_pa[$];
   exp_pe_t exp_pe[$];
   exp_cpl_t exp_cpl[$];
+  // Credits to return for TLPs dropped without a slot or record: {posted, units}
+  int exp_drop_posted[$];
+  int exp_drop_units[$];
+  int cov_drop_posted = 0;
+  int cov_drop_np = 0;
+  int cov_drop_big = 0;
+  // Logs expected and seen since the last reset, counted at the clock edge
+  int log_exp_total = 0;
+  int log_seen_total = 0;
   logic [127:0] exp_log[$];
   logic [127:0] exp_log_mask[$];
   logic [127:0] got_log[$];
@@ -377,6 +409,7 @@ module tb_mkb_rx;
       else begin
         exp_evt[0]++;
         push_log(t);
+        push_drop(t);
       end
       return;
     end
@@ -406,7 +439,11 @@ module tb_mkb_rx;
       else if (size_bad) begin
         exp_evt[0]++;
         push_log(t);
-      end else exp_evt[2]++;
+        push_drop(t);
+      end else begin
+        exp_evt[2]++;
+        push_drop(t);
+      end
       return;
     end
     used_slots++;
@@ -414,6 +451,8 @@ module tb_mkb_rx;
     exp_req.push_back('{rec_header(t), data_of(t), fence, ido, cycle, bucket_cycle[h], ref_class(t),
                       model_slots % 64, model_units % 1024, t.end_in_hdr_beat, t.id, req_due()});
     exp_pa.push_back('{model_slots % 64, model_units % 1024, unit_count, cycle + 1});
+    t.has_slot = 1'b1;
+    if (fmt_of(t) [1]) t.written = t.end_in_hdr_beat ? length_of(t) : 16 * (2 - t.hdr_half) - t.hlen;
     if (t.abort) begin
       exp_pe.push_back('{model_slots % 64, `MKB_END_NULL, t.id, -1});
       cov_aborts++;
@@ -832,6 +871,11 @@ module tb_mkb_rx;
       b.starts.push_back(t);
       for (int i = 0; i < n; i++) begin
         b.dw[pos] = t.word(i);
+        if (beat_no != t.hdr_beat) begin
+          b.cont = t;
+          b.cont_count++;
+          if (i == n - 1) b.cont_ends = 1'b1;
+        end
         if (i == n - 1) begin
           b.eop[pos/16] = 1'b1;
           b.nul[pos/16] = t.nullify;
@@ -854,6 +898,7 @@ module tb_mkb_rx;
       if (t.abort) begin
         Beat d = new();
         d.marker_down = 1'b1;
+        d.aborted = t;
         d.down_cycles = 1 + rnd(6);
         script.push_back(d);
         continue;
@@ -1051,6 +1096,36 @@ module tb_mkb_rx;
     end
   endtask
 
+  task automatic mon_drop();
+    for (int l = 0; l < 2; l++) begin
+      if (m_drop_valid[l]) begin
+        int units = int'(m_drop_units[9*l+:9]);
+        if (exp_drop_posted.size() == 0) begin
+          check(0, "credit return for a drop with nothing expected");
+          continue;
+        end
+        check(int'(m_drop_posted[l]) == exp_drop_posted[0], $sformatf(
+              "drop class posted %0d exp %0d", m_drop_posted[l], exp_drop_posted[0]));
+        check(units == exp_drop_units[0], $sformatf("drop units %0d exp %0d", units,
+                                                    exp_drop_units[0]));
+        if (exp_drop_posted[0] != 0) cov_drop_posted++;
+        else cov_drop_np++;
+        if (units > 64) cov_drop_big++;
+        void'(exp_drop_posted.pop_front());
+        void'(exp_drop_units.pop_front());
+      end
+    end
+  endtask
+
+  // No log entry may leave unless a malformed TLP ended since reset
+  always @(posedge clk) begin
+    if (rst_n && m_log_valid) begin
+      check(log_seen_total < log_exp_total, $sformatf(
+            "log entry %0d with %0d malformed TLPs since reset", log_seen_total + 1, log_exp_total));
+      log_seen_total++;
+    end
+  end
+
   task automatic mon_evt();
     if (m_evt[`MKB_EVT_RX_MALFORMED]) got_evt[0]++;
     if (m_evt[`MKB_EVT_RX_NULLIFIED]) got_evt[1]++;
@@ -1062,6 +1137,12 @@ module tb_mkb_rx;
       got_log.push_back(m_log_hdr);
     end
   endtask
+
+  // Write position model: a cut or discarded posted TLP makes the next write jump
+  bit diverged = 1'b0;
+  int last_jump_issue = -10;
+  int cov_jumps = 0;
+  int cov_parked = 0;
 
   // Driver state
   Beat cur;
@@ -1090,6 +1171,10 @@ module tb_mkb_rx;
     exp_pa.delete();
     exp_pe.delete();
     exp_cpl.delete();
+    exp_drop_posted.delete();
+    exp_drop_units.delete();
+    log_exp_total = 0;
+    log_seen_total = 0;
     exp_log.delete();
     exp_log_mask.delete();
     got_log.delete();
@@ -1106,6 +1191,8 @@ module tb_mkb_rx;
     end
     held.delete();
     held_units = 0;
+    diverged = 1'b0;
+    last_jump_issue = -10;
     for (int i = 0; i < 64; i++) slot_open[i] = 1'b0;
     for (int i = 0; i < 4096; i++) owner[i] = -1;
     alloc_slots_of_beat.delete();
@@ -1131,7 +1218,7 @@ module tb_mkb_rx;
       return;
     end
     if (reset_left > 0) begin
-      check(!s_rx_ready && !m_req_valid && m_pa_valid == 2'b00 && m_evt == '0,
+      check(!s_rx_ready && !m_req_valid && m_pa_valid == 2'b00 && m_evt == '0 && m_drop_valid == 2'b00,
             "quiet outputs in reset");
       reset_left--;
       drive_idle();
@@ -1174,12 +1261,40 @@ module tb_mkb_rx;
 
     // Reference model for the beat taken in the previous cycle
     if (pending_model != null) begin
+      int pe_before = exp_pe.size();
+      bit beat_writes = 1'b0;
+      bit cut_now = 1'b0;
+      bit parked;
+      Tlp c = pending_model.cont;
+      // Payload of a TLP that runs on from an earlier beat
+      if (c != null && c.has_slot && fmt_of(c) [1]) begin
+        int left = length_of(c) - c.written;
+        if (pending_model.cont_ends && c.total() != expected_size(c)) cut_now = 1'b1;
+        else if (left > 0) begin
+          beat_writes = 1'b1;
+          c.written += (left > 32) ? 32 : left;
+        end
+      end
       alloc_slots_of_beat[pending_cycle] = 0;
       alloc_units_of_beat[pending_cycle] = 0;
-      foreach (pending_model.starts[k])
-      model_tlp(pending_model.starts[k], pending_cycle, used_slots, used_units);
+      foreach (pending_model.starts[k]) begin
+        Tlp t = pending_model.starts[k];
+        model_tlp(t, pending_cycle, used_slots, used_units);
+        if (t.has_slot && t.written > 0) beat_writes = 1'b1;
+      end
       alloc_slots_of_beat[pending_cycle] = used_slots;
       alloc_units_of_beat[pending_cycle] = used_units;
+      // A write right after a jumping write waits one cycle, and its end statuses with it
+      parked = beat_writes && cycle == last_jump_issue + 1;
+      if (beat_writes && (diverged || cut_now)) begin
+        last_jump_issue = parked ? cycle + 1 : cycle;
+        diverged = 1'b0;
+        cov_jumps++;
+      end else if (cut_now) diverged = 1'b1;
+      if (parked) begin
+        cov_parked++;
+        for (int k = pe_before; k < exp_pe.size(); k++) if (exp_pe[k].due >= 0) exp_pe[k].due++;
+      end
       pending_model = null;
     end
 
@@ -1189,6 +1304,7 @@ module tb_mkb_rx;
     mon_pe();
     mon_req();
     mon_cpl();
+    mon_drop();
     mon_evt();
 
     // Receive stream
@@ -1210,6 +1326,7 @@ module tb_mkb_rx;
     if (cur == null && script.size() > 0) begin
       cur = script.pop_front();
       if (cur.marker_down) begin
+        if (cur.aborted != null && cur.aborted.has_slot) diverged = 1'b1;
         in_down_seq = 1;
         quiet = 0;
         post_down = 0;
@@ -1254,13 +1371,15 @@ module tb_mkb_rx;
         ready_stall = 0;
       end
       if (!sending && exp_req.size() == 0 && exp_pe.size() == 0 && exp_cpl.size() == 0 &&
-          exp_pa.size() == 0)
+          exp_pa.size() == 0 && exp_drop_posted.size() == 0)
         idle++;
     end
     check(exp_req.size() == 0, $sformatf("%s: %0d records missing", phase, exp_req.size()));
     check(exp_pa.size() == 0, $sformatf("%s: %0d allocations missing", phase, exp_pa.size()));
     check(exp_pe.size() == 0, $sformatf("%s: %0d end statuses missing", phase, exp_pe.size()));
     check(exp_cpl.size() == 0, $sformatf("%s: %0d completions missing", phase, exp_cpl.size()));
+    check(exp_drop_posted.size() == 0, $sformatf(
+          "%s: %0d credit returns of dropped TLPs missing", phase, exp_drop_posted.size()));
     for (int e = 0; e < 3; e++) begin
       check(got_evt[e] == exp_evt[e], $sformatf(
             "%s: event %0d count %0d exp %0d", phase, e, got_evt[e], exp_evt[e]));
@@ -1411,6 +1530,11 @@ module tb_mkb_rx;
              cov_aborts);
     $display("tb_mkb_rx: IDO records %0d (fence done %0d), end unknown %0d, bad completions %0d",
              cov_ido, cov_fdone, cov_end_unknown, cov_cpl_bad);
+    $display("tb_mkb_rx: credit returns of dropped TLPs: %0d posted, %0d non-posted, %0d above 64 units",
+             cov_drop_posted, cov_drop_np, cov_drop_big);
+    check(cov_drop_posted > 50 && cov_drop_np > 50, "credit returns of dropped TLPs exercised");
+    $display("tb_mkb_rx: %0d jumping writes, %0d writes held back behind one", cov_jumps, cov_parked);
+    check(cov_jumps > 20 && cov_parked > 5, "jumping writes exercised");
     check(two_start_beats > 100, "two-start beats exercised");
     check(resets_done == 2, "resets in traffic done");
     check(cov_evt[0] > 100 && cov_evt[1] > 100 && cov_evt[2] > 20, "events exercised");

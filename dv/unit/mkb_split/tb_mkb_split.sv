@@ -110,6 +110,8 @@ module tb_mkb_split;
   int n_discards = 0;
   int n_parity = 0;
   int n_cut = 0;
+  int n_silent = 0;
+  int n_silent_seen = 0;
   int worst_latency = 0;
 
   // Build a random posted record
@@ -155,7 +157,13 @@ module tb_mkb_split;
       default: dec = `MKB_DEC_FORWARD;
     endcase
     if (single_only) dec = `MKB_DEC_FORWARD;
-    reason = chance(50) ? 4'(`MKB_EVT_UR) : 4'(`MKB_EVT_CA);
+    case (rnd(
+        0, 2
+    ))
+      0: reason = 4'(`MKB_EVT_UR);
+      1: reason = 4'(`MKB_EVT_CA);
+      default: reason = 4'(`MKB_EVT_MSG_DROPPED);
+    endcase
     r.desc = '0;
     r.desc[`MKB_PD_HDR] = hdr;
     r.desc[`MKB_PD_HPAR] = hpar;
@@ -279,7 +287,9 @@ module tb_mkb_split;
         end else begin
           exp_evt_code.push_back(int'(r.desc[`MKB_PD_REASON]));
         end
-        exp_log_hdr.push_back(hdr);
+        // Vendor_Defined Type 1 drops are counted without a log entry
+        if (exp_evt_code[$] == `MKB_EVT_MSG_DROPPED) n_silent++;
+        else exp_log_hdr.push_back(hdr);
       end
     end
   endtask
@@ -333,8 +343,13 @@ module tb_mkb_split;
         int code;
         code = exp_evt_code.pop_front();
         check(m_evt == (16'd1 << code), $sformatf("event %h expected code %0d", m_evt, code));
-        check(m_log_valid && int'(m_log_code) == code, "log code");
-        check(m_log_hdr == exp_log_hdr.pop_front(), "log header");
+        if (code == `MKB_EVT_MSG_DROPPED) begin
+          check(!m_log_valid, "log entry for a silently dropped message");
+          n_silent_seen++;
+        end else begin
+          check(m_log_valid && int'(m_log_code) == code, "log code");
+          check(m_log_hdr == exp_log_hdr.pop_front(), "log header");
+        end
       end
     end else begin
       check(!m_log_valid, "log without an event");
@@ -471,6 +486,9 @@ module tb_mkb_split;
         "tb_mkb_split: %0d records, %0d pieces, %0d released, %0d parity drops, %0d cut-through",
         n_records, n_pieces, n_discards, n_parity, n_cut);
     check(n_parity > 0 && n_cut > 0 && n_discards > 0, "every case was reached");
+    $display("tb_mkb_split: %0d silent message drops expected, %0d seen without a log entry",
+             n_silent, n_silent_seen);
+    check(n_silent > 5 && n_silent_seen == n_silent, "silent message drops checked");
     $display("tb_mkb_split: %0d passed, %0d failed", pass_count, fail_count);
     if (fail_count > 0) $fatal(1, "tb_mkb_split failed");
     $finish;

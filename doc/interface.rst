@@ -141,8 +141,10 @@ sender wants discarded.
 On the receive stream, ``valid`` may drop between beats of a TLP. The bridge
 holds ``s_rx_x_ready`` low while ``rst_n`` is low. Otherwise it drops
 ``ready`` only when its request queue is nearly full, which cannot happen while
-the link partner obeys the advertised credits. Completions are never held back
-by requests.
+the link partner obeys the advertised credits, and for one cycle after the
+first beat that carries posted payload following a posted TLP whose received
+size did not match its Length, or a link-down that cut off a posted TLP.
+Completions are never held back by requests.
 
 On the transmit stream, ``valid`` may drop inside a TLP only while the payload
 of a cut-through posted write has not arrived yet. The bridge sets
@@ -229,7 +231,10 @@ posted TLP that arrives nullified gives its consumption back to owed, because
 the link partner never counted it, and its space is freed in order without a
 return. A TLP that ends without nullify but is dropped at the receive side
 (malformed, or beyond the advertised credits) returns its credits at once,
-because the link partner counted it. This holds for non-posted TLPs too.
+because the link partner counted it: one header credit and ceil(Length / 4)
+data credits, where Length 0 counts as 1024 DW and a TLP without data returns
+no data credit. Memory writes and messages return posted credits, other
+requests non-posted credits, and completions nothing.
 
 In normal operation the partner can never hold more than free space less the
 reserve, so the reserve of 1 PH and 32 PD is always free when a link goes down

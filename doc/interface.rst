@@ -390,7 +390,7 @@ Requests
    * - Configuration request to another function number
      - UR
    * - Poisoned configuration write
-     - Not performed, UR
+     - Not performed, UR. Counted in ``UR`` and ``RX_POISONED``
    * - Configuration type 1, IO, locked read, AtomicOps, memory request with
        AT not 00
      - UR. Posted ones are dropped and logged
@@ -584,7 +584,12 @@ Every stored header carries one parity bit per DW. A header parity error
 found before the header leaves discards the TLP and counts ``HDR_PARITY``. It
 is never turned into poison, because the wrong bit may be in the address and
 the write must not reach any memory. The buffer space and credits of a
-discarded write return as for a dropped one.
+discarded write return as for a dropped one. A non-posted request whose
+header fails parity is discarded without a completion, because its requester
+ID and tag cannot be trusted. Its credits return, and the requester's own
+completion timeout ends the request. ``HDR_PARITY`` found on the egress side
+is counted on the other side (the ingress side of forwarded writes), also for
+a local completion.
 
 A completion is never nullified. The completion emitter reads and checks
 every line of a piece before the header leaves, and a poisoned completion from

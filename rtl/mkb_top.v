@@ -129,6 +129,9 @@ module mkb_top (
   wire [1:0] pe_a2b_valid;
   wire [2*`MKB_PB_SLOT_W-1:0] pe_a2b_slot;
   wire [2*`MKB_END_W-1:0] pe_a2b_status;
+  wire [1:0] drop_a_valid;
+  wire [1:0] drop_a_posted;
+  wire [2*`MKB_DROP_UNITS_W-1:0] drop_a_units;
   wire [`MKB_PB_SLOT_W:0] pfree_a2b_slots;
   wire [`MKB_PB_UNIT_W:0] pfree_a2b_units;
 
@@ -259,6 +262,9 @@ module mkb_top (
   wire [1:0] pe_b2a_valid;
   wire [2*`MKB_PB_SLOT_W-1:0] pe_b2a_slot;
   wire [2*`MKB_END_W-1:0] pe_b2a_status;
+  wire [1:0] drop_b_valid;
+  wire [1:0] drop_b_posted;
+  wire [2*`MKB_DROP_UNITS_W-1:0] drop_b_units;
   wire [`MKB_PB_SLOT_W:0] pfree_b2a_slots;
   wire [`MKB_PB_UNIT_W:0] pfree_b2a_units;
 
@@ -398,6 +404,9 @@ module mkb_top (
       .m_pe_status(pe_a2b_status),
       .pfree_slots(pfree_a2b_slots),
       .pfree_units(pfree_a2b_units),
+      .m_drop_valid(drop_a_valid),
+      .m_drop_posted(drop_a_posted),
+      .m_drop_units(drop_a_units),
       .m_cpl_valid(cpl_a_valid),
       .m_cpl_hdr(cpl_a_hdr),
       .m_cpl_hpar(cpl_a_hpar),
@@ -448,6 +457,9 @@ module mkb_top (
       .m_spl_valid(spl_a_valid),
       .m_spl_value(spl_a_value),
       .lcpl_done(lcpl_done_a),
+      .s_drop_valid(drop_a_valid),
+      .s_drop_posted(drop_a_posted),
+      .s_drop_units(drop_a_units),
       .pfc_ph_ret(pfc_a2b_ph_ret),
       .pfc_pd_ret(pfc_a2b_pd_ret),
       .pfc_init_ph(pfc_a2b_init_ph),
@@ -488,6 +500,9 @@ module mkb_top (
       .s_pe_status(pe_a2b_status),
       .free_slots(pfree_a2b_slots),
       .free_units(pfree_a2b_units),
+      .s_drop_valid(drop_a_valid),
+      .s_drop_posted(drop_a_posted),
+      .s_drop_units(drop_a_units),
       .s_pd_valid(pd_a2b_valid),
       .s_pd_slot(pd_a2b_slot),
       .s_pd_desc(pd_a2b_desc),
@@ -574,6 +589,9 @@ module mkb_top (
       .m_pe_status(pe_b2a_status),
       .pfree_slots(pfree_b2a_slots),
       .pfree_units(pfree_b2a_units),
+      .m_drop_valid(drop_b_valid),
+      .m_drop_posted(drop_b_posted),
+      .m_drop_units(drop_b_units),
       .m_cpl_valid(cpl_b_valid),
       .m_cpl_hdr(cpl_b_hdr),
       .m_cpl_hpar(cpl_b_hpar),
@@ -624,6 +642,9 @@ module mkb_top (
       .m_spl_valid(spl_b_valid),
       .m_spl_value(spl_b_value),
       .lcpl_done(lcpl_done_b),
+      .s_drop_valid(drop_b_valid),
+      .s_drop_posted(drop_b_posted),
+      .s_drop_units(drop_b_units),
       .pfc_ph_ret(pfc_b2a_ph_ret),
       .pfc_pd_ret(pfc_b2a_pd_ret),
       .pfc_init_ph(pfc_b2a_init_ph),
@@ -664,6 +685,9 @@ module mkb_top (
       .s_pe_status(pe_b2a_status),
       .free_slots(pfree_b2a_slots),
       .free_units(pfree_b2a_units),
+      .s_drop_valid(drop_b_valid),
+      .s_drop_posted(drop_b_posted),
+      .s_drop_units(drop_b_units),
       .s_pd_valid(pd_b2a_valid),
       .s_pd_slot(pd_b2a_slot),
       .s_pd_desc(pd_b2a_desc),

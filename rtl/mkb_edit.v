@@ -93,6 +93,8 @@ module mkb_edit (
   end
 
   // Build PME_TO_Ack message
+  reg msg_bad_reg;
+
   wire [31:0] msg_dw0 = {`MKB_FMT_4DW, `MKB_TYPE_MSG_GATH, 24'd0};
 
   wire [31:0] msg_dw1 = {own_id, 8'd0, `MKB_MSG_PME_TO_ACK};
@@ -101,7 +103,7 @@ module mkb_edit (
   always @(*) begin
     msg_entry = {`MKB_Q_W{1'b0}};
     msg_entry[`MKB_Q_HDR] = {64'd0, msg_dw1, msg_dw0};
-    msg_entry[`MKB_Q_HPAR] = {2'b00, ^msg_dw1, ^msg_dw0};
+    msg_entry[`MKB_Q_HPAR] = {2'b00, ^msg_dw1, (^msg_dw0) ^ msg_bad_reg};
     msg_entry[`MKB_Q_KIND] = `MKB_KIND_TLP;
     msg_entry[`MKB_Q_SRC] = `MKB_SRC_NONE;
     msg_entry[`MKB_Q_FDONE] = 1'b1;
@@ -112,11 +114,12 @@ module mkb_edit (
   wire [9:0] lr_tag = s_lr_rec[`MKB_LR_TAG];
   wire [2:0] lr_attr = s_lr_rec[`MKB_LR_ATTR];
   wire lr_bad = ^s_lr_rec;
-  wire lr_cpl = (lr_kind == `MKB_LK_CPL) | (lr_kind == `MKB_LK_CPLD);
   wire lr_with_data = lr_kind == `MKB_LK_CPLD;
   wire lr_msg = lr_kind == `MKB_LK_PME_TO_ACK;
 
   // Build completion header
+  // A bad record still becomes an entry, with DW0 parity inverted, so that mkb_order discards it
+  // and pulses lcpl_done. mkb_xlat has already queued its NP credit return and pops it then.
   reg [31:0] cpl_dw0;
   always @(*) begin
     cpl_dw0 = 32'd0;
@@ -138,7 +141,7 @@ module mkb_edit (
   always @(*) begin
     cpl_entry = {`MKB_Q_W{1'b0}};
     cpl_entry[`MKB_Q_HDR] = {32'd0, cpl_dw2, cpl_dw1, cpl_dw0};
-    cpl_entry[`MKB_Q_HPAR] = {1'b0, ^cpl_dw2, ^cpl_dw1, ^cpl_dw0};
+    cpl_entry[`MKB_Q_HPAR] = {1'b0, ^cpl_dw2, ^cpl_dw1, (^cpl_dw0) ^ lr_bad};
     cpl_entry[`MKB_Q_DATA] = s_lr_rec[`MKB_LR_DATA];
     cpl_entry[`MKB_Q_KIND] = `MKB_KIND_TLP;
     cpl_entry[`MKB_Q_SRC] = lr_with_data ? `MKB_SRC_INLINE : `MKB_SRC_NONE;
@@ -157,7 +160,7 @@ module mkb_edit (
   reg msg_valid_next;
   reg msg_wait_reg;
   reg msg_wait_next;
-  reg parity_evt_reg;
+  reg [`MKB_EVT_N-1:0] evt_vector;
 
   // Arbitrate the posted output
   wire pq_free = !pq_valid_reg || m_pq_ready;
@@ -172,9 +175,11 @@ module mkb_edit (
 
   assign s_lr_ready = lq_free && !msg_valid_reg;
 
+  // Route every record by its kind, bad ones too. mkb_xlat queues a credit return for each
+  // completion but none for PME_TO_Ack, so a bad message goes to the posted queue.
   wire lr_fire = s_lr_valid && s_lr_ready;
-  wire take_cpl = lr_fire && !lr_bad && lr_cpl;
-  wire hold_msg = lr_fire && !lr_bad && lr_msg;
+  wire take_cpl = lr_fire && !lr_msg;
+  wire hold_msg = lr_fire && lr_msg;
 
   // Next state
   always @(*) begin
@@ -190,23 +195,31 @@ module mkb_edit (
     msg_wait_next = msg_wait_reg;
     if (take_msg) msg_wait_next = 1'b0;
     else if (take_pi && msg_valid_reg) msg_wait_next = 1'b1;
+
+    // Raise no events
+    // Edit drops nothing. A bad record leaves with bad parity, and the unit that discards it
+    // counts HDR_PARITY, so each discard is counted once.
+    evt_vector = {`MKB_EVT_N{1'b0}};
   end
 
   // Control registers
   always @(posedge clk) begin
     if (!rst_n) begin
-      pq_valid_reg   <= 1'b0;
-      lq_valid_reg   <= 1'b0;
-      msg_valid_reg  <= 1'b0;
-      msg_wait_reg   <= 1'b0;
-      parity_evt_reg <= 1'b0;
+      pq_valid_reg  <= 1'b0;
+      lq_valid_reg  <= 1'b0;
+      msg_valid_reg <= 1'b0;
+      msg_wait_reg  <= 1'b0;
     end else begin
-      pq_valid_reg   <= pq_valid_next;
-      lq_valid_reg   <= lq_valid_next;
-      msg_valid_reg  <= msg_valid_next;
-      msg_wait_reg   <= msg_wait_next;
-      parity_evt_reg <= lr_fire && lr_bad;
+      pq_valid_reg  <= pq_valid_next;
+      lq_valid_reg  <= lq_valid_next;
+      msg_valid_reg <= msg_valid_next;
+      msg_wait_reg  <= msg_wait_next;
     end
+  end
+
+  // Keep the parity of a held message record
+  always @(posedge clk) begin
+    if (hold_msg) msg_bad_reg <= lr_bad;
   end
 
   // Entry registers
@@ -217,16 +230,9 @@ module mkb_edit (
   end
 
   assign m_pq_valid = pq_valid_reg;
-  assign m_pq_rec   = pq_rec_reg;
+  assign m_pq_rec = pq_rec_reg;
   assign m_lq_valid = lq_valid_reg;
-  assign m_lq_rec   = lq_rec_reg;
-
-  // Report dropped local records
-  reg [`MKB_EVT_N-1:0] evt_vector;
-  always @(*) begin
-    evt_vector = {`MKB_EVT_N{1'b0}};
-    evt_vector[`MKB_EVT_HDR_PARITY] = parity_evt_reg;
-  end
+  assign m_lq_rec = lq_rec_reg;
 
   assign m_evt = evt_vector;
 

@@ -152,6 +152,7 @@ module mkb_order (
   wire                         retire_merge;
   wire    [`MKB_FC_DATA_W-1:0] posted_quot;
   wire                         posted_rem;
+  wire    [`MKB_FC_DATA_W-1:0] posted_charge;
   wire                         ph_ok;
   wire                         pd_ok;
 
@@ -187,6 +188,7 @@ module mkb_order (
   wire                         sweep_reached;
   wire    [`MKB_FC_DATA_W-1:0] local_quot;
   wire                         local_rem;
+  wire    [`MKB_FC_DATA_W-1:0] local_charge;
   wire                         cplh_ok;
   wire                         cpld_ok;
 
@@ -196,6 +198,8 @@ module mkb_order (
   wire    [   NUM_CLASSES-1:0] arb_grant;
   reg                          out_valid_reg;
   reg     [      `MKB_Q_W-1:0] out_rec_reg;
+  reg     [      `MKB_Q_W-1:0] posted_out_rec;
+  reg     [      `MKB_Q_W-1:0] local_out_rec;
   wire                         out_drop;
   wire                         out_drop_slot;
 
@@ -286,6 +290,7 @@ module mkb_order (
   );
   assign posted_quot = need_quot(posted_head_data, posted_head_length);
   assign posted_rem = posted_head_data & (|posted_head_length[1:0]);
+  assign posted_charge = posted_quot + {{(`MKB_FC_DATA_W - 1) {1'b0}}, posted_rem};
 
   // Posted credits
   mkb_order_credit #(
@@ -331,6 +336,7 @@ module mkb_order (
   );
   assign local_quot = need_quot(local_head_data, local_head_length);
   assign local_rem = local_head_data & (|local_head_length[1:0]);
+  assign local_charge = local_quot + {{(`MKB_FC_DATA_W - 1) {1'b0}}, local_rem};
   assign local_force = local_head_valid & flush;
 
   // Rebuild the full record
@@ -505,12 +511,27 @@ module mkb_order (
     end
   end
 
+  // Write the charge into the spent fence bits
+  // mkb_tx gives back exactly this charge if it drops the record, because a header whose parity
+  // failed cannot be trusted to recompute it.
+  always @(*) begin
+    posted_out_rec = posted_head_rec;
+    posted_out_rec[`MKB_Q_CHG_CLS] = UNC_POSTED;
+    posted_out_rec[`MKB_Q_CHG_HDR] = 1'b1;
+    posted_out_rec[`MKB_Q_CHG_DATA] = posted_charge[`MKB_CHG_DATA_W-1:0];
+
+    local_out_rec = local_head_rec;
+    local_out_rec[`MKB_Q_CHG_CLS] = UNC_CPL;
+    local_out_rec[`MKB_Q_CHG_HDR] = 1'b1;
+    local_out_rec[`MKB_Q_CHG_DATA] = local_charge[`MKB_CHG_DATA_W-1:0];
+  end
+
   always @(posedge clk) begin
     if (arb_go) begin
       if (posted_take) begin
-        out_rec_reg <= posted_head_rec;
+        out_rec_reg <= posted_out_rec;
       end else begin
-        out_rec_reg <= local_head_rec;
+        out_rec_reg <= local_out_rec;
       end
     end
   end
@@ -528,14 +549,12 @@ module mkb_order (
     end else begin
       consumed_ph_reg <= consumed_ph_reg + {{(`MKB_FC_HDR_W - 1) {1'b0}}, posted_send} - unc_ph;
       consumed_pd_reg <= consumed_pd_reg
-          + (posted_send ? posted_quot + {{(`MKB_FC_DATA_W - 1) {1'b0}}, posted_rem}
-                         : {`MKB_FC_DATA_W{1'b0}})
+          + (posted_send ? posted_charge : {`MKB_FC_DATA_W{1'b0}})
           - unc_pd;
       consumed_cplh_reg <= consumed_cplh_reg
           + {{(`MKB_FC_HDR_W - 1) {1'b0}}, local_send} - unc_cplh;
       consumed_cpld_reg <= consumed_cpld_reg
-          + (local_send ? local_quot + {{(`MKB_FC_DATA_W - 1) {1'b0}}, local_rem}
-                        : {`MKB_FC_DATA_W{1'b0}})
+          + (local_send ? local_charge : {`MKB_FC_DATA_W{1'b0}})
           - unc_cpld;
     end
   end

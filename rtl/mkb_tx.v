@@ -49,8 +49,7 @@ module mkb_tx (
 
   // The ordering fields are spent in order; response valid is implied by the fixed latency.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire unused_inputs = ^{cur_rec[`MKB_Q_RCNT], cur_rec[`MKB_Q_FENCE], cur_rec[`MKB_Q_FDONE],
-                         s_rd_valid};
+  wire unused_inputs = ^{cur_rec[`MKB_Q_RCNT], cur_rec[`MKB_Q_FDONE:`MKB_Q_CHG_HDR+1], s_rd_valid};
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Record fields
@@ -66,7 +65,6 @@ module mkb_tx (
 
   // Decode header
   wire [2:0] rec_fmt = rec_hdr[`MKB_H_FMT];
-  wire [4:0] rec_type = rec_hdr[`MKB_H_TYPE];
   wire rec_wide = rec_fmt[0];
   wire [2:0] rec_hlen = rec_wide ? 3'd4 : 3'd3;
   wire [9:0] rec_lenf = rec_hdr[`MKB_H_LEN];
@@ -74,22 +72,22 @@ module mkb_tx (
   wire rec_pbuf = rec_src == `MKB_SRC_PBUF;
   wire rec_inline = rec_src == `MKB_SRC_INLINE;
   wire [10:0] rec_plen = (rec_src == `MKB_SRC_NONE) ? 11'd0 : rec_dlen;
+  // Prefixes never reach the egress queues.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire unused_prefix = rec_fmt[2];
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Check header parity
   wire rec_hpar_bad = (^{rec_hdr[31:0], rec_hpar[0]}) | (^{rec_hdr[63:32], rec_hpar[1]}) |
                       (^{rec_hdr[95:64], rec_hpar[2]}) |
                       (rec_wide & (^{rec_hdr[127:96], rec_hpar[3]}));
 
-  // Classify credits for take-back
-  wire rec_msg = rec_type[4:3] == 2'b10;
-  wire rec_cpl = (rec_type == `MKB_TYPE_CPL) || (rec_type == `MKB_TYPE_CPLLK);
-  wire rec_mwr = (rec_type == `MKB_TYPE_MEM) && rec_fmt[1];
-  wire [1:0] rec_ucls = (rec_msg || rec_mwr) ? 2'd0 : (rec_cpl ? 2'd2 : 2'd1);
-  wire [11:0] rec_udata_sum = {1'b0, rec_dlen} + 12'd3;
-  wire [`MKB_FC_DATA_W-1:0] rec_udata = {2'b00, rec_udata_sum[11:2]};
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire unused_round = ^{rec_udata_sum[1:0], rec_fmt[2]};
-  /* verilator lint_on UNUSEDSIGNAL */
+  // Take back what mkb_order charged
+  // The charge comes from the record, never from the header, because a header that failed
+  // parity may have a wrong Length or Type.
+  wire [1:0] rec_ucls = cur_rec[`MKB_Q_CHG_CLS];
+  wire rec_uhdr = cur_rec[`MKB_Q_CHG_HDR];
+  wire [`MKB_CHG_DATA_W-1:0] rec_udata = cur_rec[`MKB_Q_CHG_DATA];
 
   // Issue state
   reg [11:0] pnext_reg;
@@ -105,7 +103,8 @@ module mkb_tx (
   reg [11:0] held_rend_reg;
   reg [11:0] held_epos_reg;
   reg [1:0] held_ucls_reg;
-  reg [`MKB_FC_DATA_W-1:0] held_udata_reg;
+  reg held_uhdr_reg;
+  reg [`MKB_CHG_DATA_W-1:0] held_udata_reg;
 
   wire [6:0] emitted_beat;
 
@@ -209,7 +208,8 @@ module mkb_tx (
   reg [2:0] m0_hcnt_next;
   reg [11:0] m0_epos_next;
   reg [1:0] m0_ucls_next;
-  reg [`MKB_FC_DATA_W-1:0] m0_udata_next;
+  reg m0_uhdr_next;
+  reg [`MKB_CHG_DATA_W-1:0] m0_udata_next;
 
   always @(*) begin
     m0_valid_next = any_fire;
@@ -233,6 +233,7 @@ module mkb_tx (
     m0_hcnt_next = rec_hcnt;
     m0_epos_next = held_busy_reg ? held_epos_reg : rec_epos;
     m0_ucls_next = held_busy_reg ? held_ucls_reg : rec_ucls;
+    m0_uhdr_next = held_busy_reg ? held_uhdr_reg : rec_uhdr;
     m0_udata_next = held_busy_reg ? held_udata_reg : rec_udata;
 
     if (held_fire) begin
@@ -291,6 +292,7 @@ module mkb_tx (
       held_rend_reg  <= rec_rend;
       held_epos_reg  <= rec_epos;
       held_ucls_reg  <= rec_ucls;
+      held_uhdr_reg  <= rec_uhdr;
       held_udata_reg <= rec_udata;
     end else if (held_fire) begin
       held_line_reg <= held_line_reg + 7'd1;
@@ -322,7 +324,8 @@ module mkb_tx (
   reg [2:0] m0_hcnt_reg;
   reg [11:0] m0_epos_reg;
   reg [1:0] m0_ucls_reg;
-  reg [`MKB_FC_DATA_W-1:0] m0_udata_reg;
+  reg m0_uhdr_reg;
+  reg [`MKB_CHG_DATA_W-1:0] m0_udata_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -354,6 +357,7 @@ module mkb_tx (
     m0_hcnt_reg <= m0_hcnt_next;
     m0_epos_reg <= m0_epos_next;
     m0_ucls_reg <= m0_ucls_next;
+    m0_uhdr_reg <= m0_uhdr_next;
     m0_udata_reg <= m0_udata_next;
   end
 
@@ -388,7 +392,8 @@ module mkb_tx (
   reg [2:0] m1_hcnt_reg;
   reg [11:0] m1_epos_reg;
   reg [1:0] m1_ucls_reg;
-  reg [`MKB_FC_DATA_W-1:0] m1_udata_reg;
+  reg m1_uhdr_reg;
+  reg [`MKB_CHG_DATA_W-1:0] m1_udata_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -420,6 +425,7 @@ module mkb_tx (
     m1_hcnt_reg <= m0_hcnt_reg;
     m1_epos_reg <= m0_epos_reg;
     m1_ucls_reg <= m0_ucls_reg;
+    m1_uhdr_reg <= m0_uhdr_reg;
     m1_udata_reg <= m0_udata_reg;
   end
 
@@ -453,6 +459,7 @@ module mkb_tx (
       .slot_hcnt(m1_hcnt_reg),
       .slot_epos(m1_epos_reg),
       .slot_ucls(m1_ucls_reg),
+      .slot_uhdr(m1_uhdr_reg),
       .slot_udata(m1_udata_reg),
       .s_rd_data(s_rd_data),
       .s_rd_uncor(s_rd_uncor),

@@ -27,7 +27,8 @@ module mkb_tx_pack #(
     input wire [2:0] slot_hcnt,
     input wire [11:0] slot_epos,
     input wire [1:0] slot_ucls,
-    input wire [`MKB_FC_DATA_W-1:0] slot_udata,
+    input wire slot_uhdr,
+    input wire [`MKB_CHG_DATA_W-1:0] slot_udata,
     input wire [`MKB_DATA_W-1:0] s_rd_data,
     input wire [15:0] s_rd_uncor,
     input wire s_rd_bad,
@@ -83,7 +84,8 @@ module mkb_tx_pack #(
   reg [2:0] s1_hcnt_reg;
   reg [11:0] s1_epos_reg;
   reg [1:0] s1_ucls_reg;
-  reg [`MKB_FC_DATA_W-1:0] s1_udata_reg;
+  reg s1_uhdr_reg;
+  reg [`MKB_CHG_DATA_W-1:0] s1_udata_reg;
   reg [`MKB_DATA_W-1:0] s1_data_reg;
 
   always @(posedge clk) begin
@@ -110,6 +112,7 @@ module mkb_tx_pack #(
     s1_hcnt_reg <= slot_hcnt;
     s1_epos_reg <= slot_epos;
     s1_ucls_reg <= slot_ucls;
+    s1_uhdr_reg <= slot_uhdr;
     s1_udata_reg <= slot_udata;
     s1_data_reg <= rot4_data;
   end
@@ -145,7 +148,8 @@ module mkb_tx_pack #(
   reg [2:0] s2_hcnt_reg;
   reg [11:0] s2_epos_reg;
   reg [1:0] s2_ucls_reg;
-  reg [`MKB_FC_DATA_W-1:0] s2_udata_reg;
+  reg s2_uhdr_reg;
+  reg [`MKB_CHG_DATA_W-1:0] s2_udata_reg;
   reg [`MKB_DATA_W-1:0] s2_data_reg;
 
   always @(posedge clk) begin
@@ -172,6 +176,7 @@ module mkb_tx_pack #(
     s2_hcnt_reg <= s1_hcnt_reg;
     s2_epos_reg <= s1_epos_reg;
     s2_ucls_reg <= s1_ucls_reg;
+    s2_uhdr_reg <= s1_uhdr_reg;
     s2_udata_reg <= s1_udata_reg;
     s2_data_reg <= rot1_data;
   end
@@ -201,7 +206,8 @@ module mkb_tx_pack #(
   reg tlp_nul_reg;
   reg unc_valid_reg;
   reg [1:0] unc_cls_reg;
-  reg [`MKB_FC_DATA_W-1:0] unc_data_reg;
+  reg unc_hdr_reg;
+  reg [`MKB_CHG_DATA_W-1:0] unc_data_reg;
   reg null_evt_reg;
   reg parity_evt_reg;
 
@@ -416,7 +422,8 @@ module mkb_tx_pack #(
       tlp_nul_reg <= 1'b0;
       unc_valid_reg <= 1'b0;
       unc_cls_reg <= 2'd0;
-      unc_data_reg <= {`MKB_FC_DATA_W{1'b0}};
+      unc_hdr_reg <= 1'b0;
+      unc_data_reg <= {`MKB_CHG_DATA_W{1'b0}};
       null_evt_reg <= 1'b0;
       parity_evt_reg <= 1'b0;
     end else begin
@@ -446,6 +453,7 @@ module mkb_tx_pack #(
       // Take back credits of a nullified or discarded TLP
       unc_valid_reg <= (tlp_end && nul_total) || (act && s2_disc_reg);
       unc_cls_reg <= s2_ucls_reg;
+      unc_hdr_reg <= s2_uhdr_reg;
       unc_data_reg <= s2_udata_reg;
       null_evt_reg <= (tlp_end && nul_total) || (down && open_next && !term_reg);
       parity_evt_reg <= act && s2_disc_reg;
@@ -463,8 +471,8 @@ module mkb_tx_pack #(
   assign m_tx_nullify = queue_nul[1:0];
   assign m_unc_valid = unc_valid_reg;
   assign m_unc_cls = unc_cls_reg;
-  assign m_unc_hdr = 8'd1;
-  assign m_unc_data = unc_data_reg;
+  assign m_unc_hdr = {{(`MKB_FC_HDR_W - 1) {1'b0}}, unc_hdr_reg};
+  assign m_unc_data = {{(`MKB_FC_DATA_W - `MKB_CHG_DATA_W) {1'b0}}, unc_data_reg};
 
   reg [`MKB_EVT_N-1:0] evt_vector;
   always @(*) begin

@@ -21,7 +21,9 @@ module mkb_edit_sva (
     input logic [ `MKB_Q_W-1:0] m_lq_rec,
     input logic                 pi_bad,
     input logic                 pi_retire,
-    input logic                 take_pi
+    input logic                 take_pi,
+    input logic                 take_msg,
+    input logic                 msg_valid_reg
 );
 
   function automatic logic parity_ok(input logic [`MKB_Q_W-1:0] rec);
@@ -33,14 +35,46 @@ module mkb_edit_sva (
            !(^{hdr[95:64], hpar[2]}) && !(^{hdr[127:96], hpar[3]});
   endfunction
 
-  // Output header parity
-  a_lq_parity :
-  assert property (@(posedge clk) disable iff (!rst_n) m_lq_valid |-> parity_ok(m_lq_rec));
-  a_pq_message_parity :
+  // Count local records owed to each output
+  wire lr_take = s_lr_valid && s_lr_ready;
+  wire lr_message = s_lr_rec[`MKB_LR_KIND] == `MKB_LK_PME_TO_ACK;
+  wire pq_message = (m_pq_rec[`MKB_Q_KIND] == `MKB_KIND_TLP) &&
+      (m_pq_rec[`MKB_Q_SRC] == `MKB_SRC_NONE);
+  int lq_owed;
+  int msg_owed;
+  logic msg_bad_reg;
+  logic lq_bad_reg;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      lq_owed  <= 0;
+      msg_owed <= 0;
+    end else begin
+      lq_owed <= lq_owed + int'(lr_take && !lr_message) - int'(m_lq_valid && m_lq_ready);
+      msg_owed <= msg_owed + int'(lr_take && lr_message) -
+          int'(m_pq_valid && m_pq_ready && pq_message);
+    end
+    if (lr_take && lr_message) msg_bad_reg <= ^s_lr_rec;
+    if (lr_take && !lr_message) lq_bad_reg <= ^s_lr_rec;
+  end
+
+  // Every accepted local record makes exactly one entry
+  a_lr_one_lq_entry :
+  assert property (@(posedge clk) disable iff (!rst_n) lq_owed == int'(m_lq_valid));
+  a_lr_one_message :
   assert property (@(posedge clk) disable iff (!rst_n)
-      m_pq_valid && (m_pq_rec[`MKB_Q_KIND] == `MKB_KIND_TLP) &&
-      (m_pq_rec[`MKB_Q_SRC] == `MKB_SRC_NONE) |-> parity_ok(
+      msg_owed == int'(msg_valid_reg) + int'(m_pq_valid && pq_message));
+
+  // Output header parity is bad exactly for a bad record
+  a_lq_parity :
+  assert property (@(posedge clk) disable iff (!rst_n) lr_take && !lr_message |=> parity_ok(
+      m_lq_rec
+  ) == !lq_bad_reg);
+  a_pq_message_parity :
+  assert property (@(posedge clk) disable iff (!rst_n) take_msg |=> parity_ok(
       m_pq_rec
+  ) == !$past(
+      msg_bad_reg
   ));
   a_pq_item_parity :
   assert property (@(posedge clk) disable iff (!rst_n) take_pi && !pi_retire |=> parity_ok(

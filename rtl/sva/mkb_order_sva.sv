@@ -110,9 +110,19 @@ module mkb_order_sva (
   `MKB_KIND_TLP
   && s_lq_rec[`MKB_Q_RCNT] == '0 && s_lq_rec[`MKB_Q_SRC] != `MKB_SRC_PBUF));
 
-  // One selection per cycle, and only of a requesting head
-  a_grant_onehot :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(arb_grant));
+  // Select only a requesting head, only when the output can take it, in turn
+  logic last_win_reg;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) last_win_reg <= 1'b0;
+    else if (arb_grant != '0) last_win_reg <= arb_grant[1];
+  end
+
+  a_grant_needs_go :
+  assert property (@(posedge clk) disable iff (!rst_n) arb_grant != '0 |-> arb_go);
+  a_grant_alternates :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      arb_go && (arb_req == 2'b11) |-> !arb_grant[last_win_reg]);
   a_grant_requested :
   assert property (@(posedge clk) disable iff (!rst_n) (arb_grant & ~arb_req) == '0);
   a_grant_when_asked :
@@ -209,10 +219,42 @@ module mkb_order_sva (
 
   a_retire_sum :
   assert property (@(posedge clk) disable iff (!rst_n) retired_cnt + queued_total == taken_total);
-  a_retire_monotonic :
-  assert property (@(posedge clk) disable iff (!rst_n) `MKB_FENCE_W'(retired_cnt - $past(
+
+  // Retired count advances by exactly the counts that left this cycle
+  logic [`MKB_FENCE_W-1:0] left_total;
+  logic in_take;
+  logic in_retire_item;
+
+  always_comb begin
+    in_take = s_pq_valid && s_pq_ready;
+    in_retire_item = s_pq_rec[`MKB_Q_KIND] == `MKB_KIND_RETIRE;
+    left_total = '0;
+    if (posted_pop) left_total = `MKB_FENCE_W'(posted_acc_reg[posted_head_reg]);
+    if (in_take && !in_retire_item && !posted_write) begin
+      left_total = left_total + `MKB_FENCE_W'(s_pq_rec[`MKB_Q_RCNT]);
+    end
+    if (in_take && in_retire_item
+        && (posted_level_reg == 4'd0 || (posted_level_reg == 4'd1 && posted_pop))) begin
+      left_total = left_total + `MKB_FENCE_W'(s_pq_rec[`MKB_Q_RCNT]);
+    end
+  end
+
+  a_retire_step :
+  assert property (@(posedge clk) disable iff (!rst_n) ##1 retired_cnt == `MKB_FENCE_W'($past(
       retired_cnt
-  )) < 16'd1151);
+  ) + $past(
+      left_total
+  )));
+
+  // The record handed on carries what was charged for it
+  a_charge_written :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_tx_valid |-> m_tx_rec[`MKB_Q_CHG_HDR] == 1'b1
+          && m_tx_rec[`MKB_Q_CHG_CLS]
+             == ((m_tx_rec[28:24] == `MKB_TYPE_CPL) ? 2'd2 : 2'd0)
+          && `MKB_FC_DATA_W'(m_tx_rec[`MKB_Q_CHG_DATA]) == data_need(
+      m_tx_rec[`MKB_Q_HDR]
+  ));
 
   // Every discarded slot reports a reason
   a_odisc_reason :

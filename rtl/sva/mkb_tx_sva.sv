@@ -28,6 +28,7 @@ module mkb_tx_sva (
     input logic [                1:0] m_tx_nullify,
     input logic                       held_busy_reg,
     input logic                       skid_valid_reg,
+    input logic [       `MKB_Q_W-1:0] skid_rec_reg,
     input logic [                6:0] emitted_beat,
     input logic [                6:0] ahead
 );
@@ -57,6 +58,13 @@ module mkb_tx_sva (
     hpar = rec[`MKB_Q_HPAR];
     return !(^{hdr[31:0], hpar[0]}) && !(^{hdr[63:32], hpar[1]}) && !(^{hdr[95:64], hpar[2]}) &&
            !(hdr[29] && ^{hdr[127:96], hpar[3]});
+  endfunction
+
+  // Line of a record's first read
+  function automatic logic [`MKB_PB_LINE_W-1:0] first_line(input logic [`MKB_Q_W-1:0] rec);
+    logic [`MKB_PB_DWP_W-1:0] rdw;
+    rdw = rec[`MKB_Q_RDW];
+    return rdw[`MKB_PB_DWP_W-1:5];
   endfunction
 
   logic [31:0] cut_fifo_reg;
@@ -151,8 +159,15 @@ module mkb_tx_sva (
   assert property (@(posedge clk) disable iff (!rst_n) s_rd_valid == $past(
       m_rd_valid && m_rd_ready, 2
   ));
-  a_no_read_when_down :
-  assert property (@(posedge clk) disable iff (!rst_n) down |-> !m_rd_valid);
+
+  // No read of a record from before a link down is issued after it
+  a_no_stale_read :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      down
+  ) && m_rd_valid |-> !held_busy_reg && !skid_valid_reg && s_tx_valid &&
+      (m_rd_slot == s_tx_rec[`MKB_Q_SLOT]) && (m_rd_line == first_line(
+      s_tx_rec
+  )));
   a_queue_room :
   assert property (@(posedge clk) disable iff (!rst_n) m_rd_valid && !$past(
       m_rd_valid && !m_rd_ready
@@ -163,8 +178,18 @@ module mkb_tx_sva (
   // A parked record offers its read until it is taken
   a_skid_offers :
   assert property (@(posedge clk) disable iff (!rst_n) skid_valid_reg && !down |-> m_rd_valid);
-  a_skid_blocks :
-  assert property (@(posedge clk) disable iff (!rst_n) skid_valid_reg |-> !s_tx_ready);
+  a_skid_parks :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_tx_valid && s_tx_ready && m_rd_valid && !m_rd_ready && !held_busy_reg && !down
+      |=> skid_valid_reg && (skid_rec_reg == $past(
+      s_tx_rec
+  )));
+  a_skid_reads_parked :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      skid_valid_reg && m_rd_valid |-> (m_rd_slot == skid_rec_reg[`MKB_Q_SLOT]) &&
+      (m_rd_line == first_line(
+      skid_rec_reg
+  )));
 
   // Releases
   a_release_owed :

@@ -55,8 +55,9 @@ module tb_mkb_edit;
   int passed = 0;
   int failed = 0;
   int seed = 1;
-  int parity_exp = 0;
   int parity_seen = 0;
+  int bad_local_in = 0;
+  int bad_local_out = 0;
   int pi_pct = 70;
   int lr_pct = 50;
   int pq_pct = 80;
@@ -125,10 +126,13 @@ module tb_mkb_edit;
     return q;
   endfunction
 
+  // A bad record is passed on with DW0 parity inverted, routed by its kind field
   function automatic bit [`MKB_Q_W-1:0] expect_local(input bit [`MKB_LR_W-1:0] r);
     bit [`MKB_Q_W-1:0] q;
     bit [31:0] dw[4];
     bit [15:0] own;
+    bit bad;
+    bad = ^r;
     q   = '0;
     own = {fcfg[7:0], fcfg[12:8], 3'b000};
     dw  = '{default: 32'd0};
@@ -157,7 +161,7 @@ module tb_mkb_edit;
       q[`MKB_Q_FDONE] = r[`MKB_LR_FDONE];
     end
     q[`MKB_Q_HDR]  = {dw[3], dw[2], dw[1], dw[0]};
-    q[`MKB_Q_HPAR] = dw_parity(q[`MKB_Q_HDR]);
+    q[`MKB_Q_HPAR] = dw_parity(q[`MKB_Q_HDR]) ^ {3'b000, bad};
     q[`MKB_Q_KIND] = `MKB_KIND_TLP;
     return q;
   endfunction
@@ -212,8 +216,8 @@ module tb_mkb_edit;
       if (s_lr_valid && s_lr_ready) begin
         bit [`MKB_LR_W-1:0] r;
         r = lr_q.pop_front();
-        if (^r) parity_exp++;
-        else if (r[`MKB_LR_KIND] == `MKB_LK_PME_TO_ACK) msg_exp.push_back(expect_local(r));
+        if (^r) bad_local_in++;
+        if (r[`MKB_LR_KIND] == `MKB_LK_PME_TO_ACK) msg_exp.push_back(expect_local(r));
         else lq_exp.push_back(expect_local(r));
         busy = 1'b0;
       end
@@ -240,6 +244,7 @@ module tb_mkb_edit;
         if (is_msg) begin
           if (msg_exp.size() == 0) check(0, "unexpected message");
           else check(m_pq_rec == msg_exp.pop_front(), "message entry");
+          if (^m_pq_rec[31:0] != m_pq_rec[128]) bad_local_out++;
           split_since_msg = 0;
         end else begin
           if (pq_exp.size() == 0) check(0, "unexpected posted entry");
@@ -258,9 +263,10 @@ module tb_mkb_edit;
       if (m_lq_valid && m_lq_ready) begin
         if (lq_exp.size() == 0) check(0, "unexpected completion");
         else check(m_lq_rec == lq_exp.pop_front(), "completion entry");
+        if (^m_lq_rec[31:0] != m_lq_rec[128]) bad_local_out++;
       end
       if (m_evt[`MKB_EVT_HDR_PARITY]) parity_seen++;
-      check((m_evt & ~(`MKB_EVT_N'(1) << `MKB_EVT_HDR_PARITY)) == '0, "unexpected event");
+      check(m_evt == '0, "edit raises no event");
       cycle <= cycle + 1;
       if (cycle > WATCHDOG) $fatal(1, "tb_mkb_edit: watchdog");
     end
@@ -278,8 +284,10 @@ module tb_mkb_edit;
     end
     check(n < 20000, "drain timeout");
     repeat (5) @(posedge clk);
-    check(parity_seen == parity_exp, $sformatf(
-          "HDR_PARITY %0d expected %0d", parity_seen, parity_exp));
+    check(parity_seen == 0, $sformatf("edit raised HDR_PARITY %0d times", parity_seen));
+    check(bad_local_out == bad_local_in, $sformatf(
+          "%0d bad local records in, %0d entries with bad parity out", bad_local_in, bad_local_out
+          ));
   endtask
 
   initial begin
@@ -312,6 +320,7 @@ module tb_mkb_edit;
       run_round(300, 200);
     end
 
+    $display("tb_mkb_edit: %0d bad local records passed on", bad_local_in);
     $display("tb_mkb_edit: %0d passed, %0d failed", passed, failed);
     if (failed > 0) $fatal(1, "tb_mkb_edit: failures");
     $finish;

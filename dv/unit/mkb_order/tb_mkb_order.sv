@@ -39,9 +39,10 @@ module tb_mkb_order;
   } local_item_t;
 
   typedef struct {
-    int cls;
-    int hdr;
-    int data;
+    int   cls;
+    int   hdr;
+    int   data;
+    rec_t rec;
   } charge_t;
 
   // Ports
@@ -169,6 +170,7 @@ module tb_mkb_order;
   int local_offers;
   int odisc_count;
   int silent_drops;
+  int takebacks;
   int local_drops;
   int local_wait;
   int posted_wait;
@@ -203,6 +205,12 @@ module tb_mkb_order;
     if (length == 0) length = 1024;
     if (fmt == `MKB_FMT_3DW_D || fmt == `MKB_FMT_4DW_D) return (length + 3) / 4;
     return 0;
+  endfunction
+
+  // Compare records without the charge, which replaces spent fence bits
+  function automatic rec_t no_charge(rec_t rec);
+    rec[`MKB_Q_CHG_HDR:226] = '0;
+    return rec;
   endfunction
 
   function automatic bit is_completion(rec_t rec);
@@ -384,6 +392,18 @@ module tb_mkb_order;
   function automatic void charge(bit posted, rec_t rec);
     int header = posted ? PH : CPLH;
     int data = posted ? PD : CPLD;
+    check(
+        rec[`MKB_Q_CHG_CLS] == (posted ? 2'd0 : 2'd2) && rec[`MKB_Q_CHG_HDR] == 1'b1
+          && int'(rec[`MKB_Q_CHG_DATA]) == data_need(
+        rec), $sformatf(
+        "record carries its charge, got class %0d header %0d data %0d, need %0d",
+        rec[`MKB_Q_CHG_CLS],
+        rec[`MKB_Q_CHG_HDR],
+        rec[`MKB_Q_CHG_DATA],
+        data_need(
+            rec
+        )
+        ));
     check(credits_ok(posted, rec, 1),
           posted ? "posted TLP within PH/PD credits" : "local completion within CPLH/CPLD credits");
     consumed[header] += 1;
@@ -459,6 +479,7 @@ module tb_mkb_order;
       done.cls  = is_completion(prev_rec) ? 2 : 0;
       done.hdr  = 1;
       done.data = data_need(prev_rec);
+      done.rec  = prev_rec;
       settling.push_back(done);
     end
 
@@ -472,7 +493,7 @@ module tb_mkb_order;
       while (posted_model.size() > 0) begin
         free_retires();
         if (posted_model.size() == 0) break;
-        if (!posted_model[0].flushed && posted_model[0].rec == m_tx_rec) begin
+        if (!posted_model[0].flushed && no_charge(posted_model[0].rec) == no_charge(m_tx_rec)) begin
           found = 1;
           break;
         end
@@ -502,9 +523,9 @@ module tb_mkb_order;
       check(lcpl_done, "lcpl_done pulses with each local completion sent");
       check(local_model.size() > 0, "local completion was queued");
       if (local_model.size() > 0) begin
-        masked = m_tx_rec;
+        masked = no_charge(m_tx_rec);
         masked[`MKB_Q_FDONE] = 1'b0;
-        expected = local_model[0].rec;
+        expected = no_charge(local_model[0].rec);
         check(masked == expected, "local completion is the next queued one");
         check(!local_model[0].bad_par, "local completion with bad parity is never sent");
         check(!local_model[0].seen_down, "completion queued across a link down is never sent");
@@ -681,10 +702,18 @@ module tb_mkb_order;
       charge_t done;
       done = settling.pop_front();
       if (quiet_after_down == 0 && !down && $urandom_range(99, 0) < unc_pct) begin
+        rec_t flipped;
+        int   bit_index;
+        // Stand in for mkb_tx dropping a record whose Length or Type was hit after order, and
+        // give back what the record says was charged, never what its header now says
+        flipped = done.rec;
+        bit_index = ($urandom_range(1, 0) == 0) ? $urandom_range(9, 0) : $urandom_range(28, 24);
+        flipped[bit_index] = ~flipped[bit_index];
         s_unc_valid <= 1'b1;
-        s_unc_cls   <= 2'(done.cls);
-        s_unc_hdr   <= HDR_W'(done.hdr);
-        s_unc_data  <= DATA_W'(done.data);
+        s_unc_cls   <= flipped[`MKB_Q_CHG_CLS];
+        s_unc_hdr   <= HDR_W'(flipped[`MKB_Q_CHG_HDR]);
+        s_unc_data  <= DATA_W'(flipped[`MKB_Q_CHG_DATA]);
+        takebacks++;
         consumed[done.cls==0?PH : CPLH] -= done.hdr;
         consumed[done.cls==0?PD : CPLD] -= done.data;
       end else begin
@@ -813,6 +842,18 @@ module tb_mkb_order;
     end
   endtask
 
+  // Consumed counts must match the model once every take-back has landed
+  task automatic check_consumed();
+    check(u_dut.consumed_ph_reg == HDR_W'(consumed[PH]), $sformatf(
+          "PH consumed %0d, model %0d", u_dut.consumed_ph_reg, wrap(consumed[PH], HDR_W)));
+    check(u_dut.consumed_pd_reg == DATA_W'(consumed[PD]), $sformatf(
+          "PD consumed %0d, model %0d", u_dut.consumed_pd_reg, wrap(consumed[PD], DATA_W)));
+    check(u_dut.consumed_cplh_reg == HDR_W'(consumed[CPLH]), $sformatf(
+          "CPLH consumed %0d, model %0d", u_dut.consumed_cplh_reg, wrap(consumed[CPLH], HDR_W)));
+    check(u_dut.consumed_cpld_reg == DATA_W'(consumed[CPLD]), $sformatf(
+          "CPLD consumed %0d, model %0d", u_dut.consumed_cpld_reg, wrap(consumed[CPLD], DATA_W)));
+  endtask
+
   task automatic settle(int cycles);
     traffic_off();
     usable_hold = 1;
@@ -820,6 +861,7 @@ module tb_mkb_order;
     set_returns(100, 100, 100, 100);
     cover_fences();
     repeat (cycles) @(posedge clk);
+    check_consumed();
   endtask
 
   task automatic random_phase(string name, int cycles);
@@ -1035,7 +1077,8 @@ module tb_mkb_order;
     check(dut_retired_abs == taken_total, "every retire count taken in was retired");
     $display("tb_mkb_order: posted sent %0d, completions sent %0d, slots discarded %0d",
              posted_offers, local_offers, odisc_count);
-    $display("tb_mkb_order: silent drops %0d, completion drops %0d", silent_drops, local_drops);
+    $display("tb_mkb_order: silent drops %0d, completion drops %0d, take-backs %0d", silent_drops,
+             local_drops, takebacks);
     $display("tb_mkb_order: %0d passed, %0d failed", passed, failed);
     if (failed > 0) $fatal(1, "tb_mkb_order: failed");
     $finish;

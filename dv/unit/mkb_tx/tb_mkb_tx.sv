@@ -19,6 +19,9 @@ module tb_mkb_tx;
     int len;
     int hlen;
     bit bad_par;
+    int chg_cls;
+    int chg_hdr;
+    int chg_data;
     longint accept_cycle;
     bit maybe_lost;
     bit bad_seen;
@@ -164,6 +167,28 @@ module tb_mkb_tx;
     for (int k = 0; k < 4; k++) hpar_of[k] = ^hdr[32*k+:32];
   endfunction
 
+  // One number per take-back, so reports compare as a sorted list
+  function automatic int take_back_key(input int cls, input int hdr, input int data);
+    return cls * 1048576 + hdr * 4096 + data;
+  endfunction
+
+  // Charge as mkb_order makes it
+  function automatic int ucls_of(input rec_t r);
+    bit [4:0] t;
+    t = r.hdr[28:24];
+    if (t[4:3] == 2'b10) return 0;
+    if (t == `MKB_TYPE_CPL || t == `MKB_TYPE_CPLLK) return 2;
+    if (t == `MKB_TYPE_MEM && r.hdr[30]) return 0;
+    return 1;
+  endfunction
+
+  function automatic int udata_of(input rec_t r);
+    int l;
+    if (!r.hdr[30]) return 0;
+    l = (r.hdr[9:0] == 0) ? 1024 : int'(r.hdr[9:0]);
+    return (l + 3) / 4;
+  endfunction
+
   // Build a random record
   function automatic rec_t make_rec(input int src, input int len, input int rdw, input bit wide);
     rec_t r;
@@ -198,6 +223,9 @@ module tb_mkb_tx;
     r.hlen = dw0[29] ? 4 : 3;
     if (r.hlen == 3) r.hdr[127:96] = 32'd0;
     r.hpar = hpar_of(r.hdr);
+    r.chg_cls = ucls_of(r);
+    r.chg_hdr = ($urandom_range(9) != 0);
+    r.chg_data = udata_of(r);
     r.data = {$urandom, $urandom};
     r.slot = 6'($urandom);
     r.last = (src == `MKB_SRC_PBUF) ? ($urandom_range(3) != 0) : 1'b0;
@@ -223,6 +251,9 @@ module tb_mkb_tx;
     q[`MKB_Q_RDW] = r.rdw;
     q[`MKB_Q_RCNT] = 7'($urandom);
     q[`MKB_Q_FENCE] = 16'($urandom);
+    q[`MKB_Q_CHG_CLS] = 2'(r.chg_cls);
+    q[`MKB_Q_CHG_HDR] = r.chg_hdr[0];
+    q[`MKB_Q_CHG_DATA] = `MKB_CHG_DATA_W'(r.chg_data);
     return q;
   endfunction
 
@@ -231,22 +262,6 @@ module tb_mkb_tx;
     recs.push_back(r);
     send_q.push_back(recs.size() - 1);
   endtask
-
-  function automatic int ucls_of(input rec_t r);
-    bit [4:0] t;
-    t = r.hdr[28:24];
-    if (t[4:3] == 2'b10) return 0;
-    if (t == `MKB_TYPE_CPL || t == `MKB_TYPE_CPLLK) return 2;
-    if (t == `MKB_TYPE_MEM && r.hdr[30]) return 0;
-    return 1;
-  endfunction
-
-  function automatic int udata_of(input rec_t r);
-    int l;
-    if (!r.hdr[30]) return 0;
-    l = (r.hdr[9:0] == 0) ? 1024 : int'(r.hdr[9:0]);
-    return (l + 3) / 4;
-  endfunction
 
   // Expect the reads and outputs of an accepted record
   task automatic on_accept(input int id);
@@ -537,10 +552,7 @@ module tb_mkb_tx;
                 "release before last line");
         end
       end
-      if (m_unc_valid) begin
-        unc_seen.push_back(int'(m_unc_cls) * 4096 + int'(m_unc_data));
-        check(m_unc_hdr == 8'd1, "take-back header credits");
-      end
+      if (m_unc_valid) unc_seen.push_back(take_back_key(m_unc_cls, m_unc_hdr, m_unc_data));
       if (m_evt[`MKB_EVT_HDR_PARITY]) parity_evts++;
       if (m_evt[`MKB_EVT_TX_NULLIFIED]) null_evts++;
       cycle <= cycle + 1;
@@ -572,9 +584,11 @@ module tb_mkb_tx;
 
   task automatic check_takebacks(input string phase, input bit exact);
     if (exact) begin
-      unc_exp.sort();
       foreach (unc_exp[k])
-      unc_exp[k] = ucls_of(recs[unc_exp[k]]) * 4096 + udata_of(recs[unc_exp[k]]);
+      unc_exp[k] = take_back_key(recs[unc_exp[k]].chg_cls, recs[unc_exp[k]].chg_hdr,
+                                 recs[unc_exp[k]].chg_data);
+      unc_exp.sort();
+      unc_seen.sort();
       check(unc_seen.size() == unc_exp.size(), $sformatf(
             "%s take-back count %0d expected %0d", phase, unc_seen.size(), unc_exp.size()));
       for (int k = 0; k < unc_seen.size() && k < unc_exp.size(); k++)
@@ -591,6 +605,28 @@ module tb_mkb_tx;
     null_evts = 0;
     null_exp = 0;
   endtask
+
+  // Corrupt a header after its parity was made, in Length, Type or a parity bit
+  function automatic void corrupt(inout rec_t r);
+    int bit_index;
+    case ($urandom_range(
+        2
+    ))
+      0: begin
+        bit_index = $urandom_range(9, 0);
+        r.hdr[bit_index] = ~r.hdr[bit_index];
+      end
+      1: begin
+        bit_index = $urandom_range(28, 24);
+        r.hdr[bit_index] = ~r.hdr[bit_index];
+      end
+      default: begin
+        bit_index = $urandom_range(r.hlen - 1);
+        r.hpar[bit_index] = ~r.hpar[bit_index];
+      end
+    endcase
+    r.bad_par = 1'b1;
+  endfunction
 
   // Random record mix with the ring written sequentially
   int ring_ptr = 0;
@@ -610,12 +646,7 @@ module tb_mkb_tx;
       end else begin
         r = make_rec(`MKB_SRC_NONE, 0, 0, $urandom_range(1));
       end
-      if ($urandom_range(99) < 3) begin
-        int b;
-        b = $urandom_range(r.hlen - 1);
-        r.hpar[b] = ~r.hpar[b];
-        r.bad_par = 1'b1;
-      end
+      if ($urandom_range(99) < 3) corrupt(r);
       add_rec(r);
     end
   endtask
@@ -691,6 +722,39 @@ module tb_mkb_tx;
       wait_drain(60000);
       check_takebacks("random", 1'b1);
     end
+
+    // Length and Type hit between order and tx, mixed with good records
+    $display("tb_mkb_tx: header flips in Length and Type");
+    quiet_errors = 1'b1;
+    grant_pct = 100;
+    ready_pct = 100;
+    for (int k = 0; k < 60; k++) begin
+      rec_t r;
+      int   src;
+      src = (k % 3 == 0) ? `MKB_SRC_PBUF : ((k % 3 == 1) ? `MKB_SRC_INLINE : `MKB_SRC_NONE);
+      r = make_rec(
+          src,
+          (src == `MKB_SRC_PBUF) ? $urandom_range(
+              64, 1
+          ) : $urandom_range(
+              2, 1
+          ),
+          ring_ptr % 4096,
+          $urandom_range(
+              1)
+      );
+      ring_ptr = ring_ptr + r.len;
+      if (k % 2 == 0) begin
+        int bit_index;
+        bit_index = ((k / 2) % 2 == 0) ? $urandom_range(9, 0) : $urandom_range(28, 24);
+        r.hdr[bit_index] = ~r.hdr[bit_index];
+        r.bad_par = 1'b1;
+      end
+      add_rec(r);
+    end
+    wait_drain(5000);
+    check_takebacks("header flips", 1'b1);
+    quiet_errors = 1'b0;
 
     // A TLP ending mid-beat must leave alone even when a discarded record follows it
     $display("tb_mkb_tx: half-beat tail behind a discarded record");

@@ -61,6 +61,13 @@ module mkb_split (
   wire needs_end = !forward || multi;
   wire send = forward && !(end_known && !end_ok);
 
+  // Count a poisoned write only once its end is known to be good. A cut-through
+  // piece leaves before that, so its slot is held and popped when the end arrives.
+  wire poisoned = dec == `MKB_DEC_FORWARD && reason == `MKB_EVT_RX_POISONED && !parity_err;
+  wire hold_end = send && !end_known && poisoned;
+  reg hold_reg;
+  wire hold_done = hold_reg && end_known;
+
   // Piece state
   reg st_valid_reg;
   reg st_retire_reg;
@@ -102,7 +109,7 @@ module mkb_split (
   wire emit = st_valid_reg && out_free;
   wire st_done = st_retire_reg || st_last;
   wire st_free = !st_valid_reg || (emit && st_done);
-  wire take = rst_n && s_slot_valid && st_free && (!needs_end || end_known);
+  wire take = rst_n && s_slot_valid && !hold_reg && st_free && (!needs_end || end_known);
 
   // Build the item
   reg [`MKB_PI_W-1:0] piece;
@@ -179,6 +186,17 @@ module mkb_split (
     end
   end
 
+  // Hold a poisoned cut-through slot until its end
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      hold_reg <= 1'b0;
+    end else if (take && hold_end) begin
+      hold_reg <= 1'b1;
+    end else if (hold_done) begin
+      hold_reg <= 1'b0;
+    end
+  end
+
   // Release, event and log of a record that sends no TLP
   // A Vendor_Defined Type 1 message is counted but not logged, because it is dropped silently.
   reg                        disc_valid_reg;
@@ -213,6 +231,9 @@ module mkb_split (
         evt_reg[drop_code] <= 1'b1;
         log_valid_reg      <= drop_code != `MKB_EVT_MSG_DROPPED;
       end
+      if ((take && poisoned && end_ok) || (hold_done && end_ok)) begin
+        evt_reg[`MKB_EVT_RX_POISONED] <= 1'b1;
+      end
     end
   end
 
@@ -224,7 +245,7 @@ module mkb_split (
     end
   end
 
-  assign s_slot_pop = take;
+  assign s_slot_pop = (take && !hold_end) || hold_done;
   assign m_disc_valid = disc_valid_reg;
   assign m_disc_slot = disc_slot_reg;
   assign m_pi_valid = pi_valid_reg;

@@ -369,8 +369,9 @@ module mkb_xlat (
         s2_reason = EVT_CA;
         s2_status = `MKB_CPL_CA;
       end else if (s2_posted_reg) begin
+        // split counts a poisoned write once its end is known to be good
         s2_dec = `MKB_DEC_FORWARD;
-        s2_reason = 4'd0;
+        s2_reason = s2_ep ? EVT_POISONED : 4'd0;
         s2_fwd = 1'b1;
       end else begin
         // Reads are answered here until the read path exists, as for a peer
@@ -391,11 +392,9 @@ module mkb_xlat (
   reg [`MKB_EVT_N-1:0] s2_evt;
   always @(*) begin
     s2_evt = {`MKB_EVT_N{1'b0}};
-    if (s2_posted_reg) begin
-      s2_evt[`MKB_EVT_RX_POISONED] = s2_fwd & s2_ep;
-    end else if (s2_drop_reg) begin
+    if (s2_drop_reg) begin
       s2_evt[`MKB_EVT_HDR_PARITY] = 1'b1;
-    end else if (!s2_reg_reg && !s2_quiet) begin
+    end else if (!s2_posted_reg && !s2_reg_reg && !s2_quiet) begin
       s2_evt[`MKB_EVT_UR] = (s2_status == `MKB_CPL_UR);
       s2_evt[`MKB_EVT_CA] = (s2_status == `MKB_CPL_CA);
       s2_evt[`MKB_EVT_RX_POISONED] = s2_poison_reg;
@@ -458,6 +457,7 @@ module mkb_xlat (
   reg spl_valid_reg;
   reg [9:0] spl_value_reg;
   reg drain_reg;
+  reg init_valid_reg;
 
   wire npc_empty;
   wire npc_full;
@@ -769,13 +769,14 @@ module mkb_xlat (
 
   // Drain the old link before accepting requests again
   wire pipe_empty = ~s1_valid_reg & ~s2_valid_reg & ~s3_valid_reg & (lr_count_reg == 2'd0);
+  wire np_clean = pipe_empty & npc_empty;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       drain_reg <= 1'b0;
     end else if (down) begin
       drain_reg <= 1'b1;
-    end else if (pipe_empty && npc_empty) begin
+    end else if (np_clean) begin
       drain_reg <= 1'b0;
     end
   end
@@ -786,7 +787,6 @@ module mkb_xlat (
   mkb_xlat_tbl u_tbl (
       .clk         (clk),
       .rst_n       (rst_n),
-      .down        (down),
       .s_tbl_valid (s_tbl_valid),
       .s_tbl_ready (s_tbl_ready),
       .s_tbl_write (s_tbl_write),
@@ -832,7 +832,19 @@ module mkb_xlat (
   assign m_rxfc_init_npd   = `MKB_FC_NPD_INIT;
   assign m_rxfc_init_cplh  = {`MKB_FC_HDR_W{1'b0}};
   assign m_rxfc_init_cpld  = {`MKB_FC_DATA_W{1'b0}};
-  assign m_rxfc_init_valid = pfc_init_valid & ~down & ~drain_reg;
+  assign m_rxfc_init_valid = init_valid_reg;
+
+  // Advertise once the old link's requests are gone
+  // Flow-control initialization runs while the side is still down, so the
+  // advertisement turns valid during down as soon as every request of the old
+  // link has left the pipeline and order has discarded its completions.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      init_valid_reg <= 1'b0;
+    end else begin
+      init_valid_reg <= pfc_init_valid & (np_clean | ~(down | drain_reg));
+    end
+  end
 
   // Inputs and flags this unit does not use
   // The peer usable gate is applied in split, the record fence and ring unit

@@ -5,7 +5,6 @@
 module mkb_xlat_tbl (
     input  wire                       clk,
     input  wire                       rst_n,
-    input  wire                       down,
     input  wire                       s_tbl_valid,
     output wire                       s_tbl_ready,
     input  wire                       s_tbl_write,
@@ -63,10 +62,11 @@ module mkb_xlat_tbl (
   );
 
   // Track written entries
-  // The RAM has no reset, so an entry counts only once written since reset or
-  // link down. A read of an unwritten entry returns 0 and a lookup misses.
+  // The RAM has no reset, so an entry counts only once written since reset.
+  // A read of an unwritten entry returns 0 and a lookup misses. A link down
+  // keeps the entries, because the management core owns the tables.
   always @(posedge clk) begin
-    if (!rst_n || down) begin
+    if (!rst_n) begin
       lut_written_reg <= 256'd0;
     end else if (tbl_ram && s_tbl_write) begin
       lut_written_reg[s_tbl_addr[7:0]] <= 1'b1;
@@ -93,7 +93,7 @@ module mkb_xlat_tbl (
 
   // Update allow lists
   always @(posedge clk) begin
-    if (!rst_n || down) begin
+    if (!rst_n) begin
       allow_valid_reg <= {ALLOW_TOTAL{1'b0}};
       for (i = 0; i < ALLOW_TOTAL; i = i + 1) begin
         allow_rid_reg[i] <= 16'd0;

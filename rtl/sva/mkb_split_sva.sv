@@ -20,7 +20,14 @@ module mkb_split_sva (
     input logic [              61:0] st_addr_reg,
     input logic [              10:0] plen,
     input logic                      st_last,
-    input logic                      st_retire_reg
+    input logic                      st_retire_reg,
+    input logic                      hold_reg,
+    input logic                      hold_end,
+    input logic                      end_known,
+    // Only the poisoned-write event is checked here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic [    `MKB_EVT_N-1:0] m_evt
+    /* verilator lint_on UNUSEDSIGNAL */
 );
 
   // Shadow of the record being cut
@@ -81,6 +88,25 @@ module mkb_split_sva (
       m_pi_rec
   ))
   else $error("posted item changed while stalled");
+
+  // A held slot stays offered and is popped exactly when its end arrives
+  a_hold_offered :
+  assert property (@(posedge clk) disable iff (!rst_n) hold_reg |-> s_slot_valid && !take)
+  else $error("held slot no longer offered");
+
+  a_hold_pop :
+  assert property (@(posedge clk) disable iff (!rst_n) hold_reg |-> s_slot_pop == end_known)
+  else $error("held slot popped before its end or kept after it");
+
+  a_hold_take :
+  assert property (@(posedge clk) disable iff (!rst_n) take && hold_end |-> !s_slot_pop)
+  else $error("poisoned cut-through slot popped at take");
+
+  a_poison_alone :
+  assert property (@(posedge clk) disable iff (!rst_n) m_evt[`MKB_EVT_RX_POISONED] |-> $past(
+      s_slot_pop
+  ))
+  else $error("poisoned write counted without a popped slot");
 
   a_slot_stable :
   assert property (@(posedge clk) disable iff (!rst_n)

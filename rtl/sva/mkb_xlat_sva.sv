@@ -68,14 +68,14 @@ module mkb_xlat_sva (
 
   localparam ALLOW_TOTAL = `MKB_ALLOW_N * `MKB_WIN_N;
 
-  // Shadow the allow lists from table writes
+  // Shadow the allow lists from table writes, kept across link down
   logic allow_valid[ALLOW_TOTAL];
   logic [15:0] allow_rid[ALLOW_TOTAL];
   logic [6:0] allow_idx;
   assign allow_idx = s_tbl_addr[6:0];
 
   always_ff @(posedge clk) begin
-    if (!rst_n || down) begin
+    if (!rst_n) begin
       for (int i = 0; i < ALLOW_TOTAL; i++) begin
         allow_valid[i] <= 1'b0;
         allow_rid[i]   <= 16'd0;
@@ -238,6 +238,10 @@ module mkb_xlat_sva (
   assert property (@(posedge clk) disable iff (!rst_n)
       m_pd_valid && m_pd_desc[`MKB_PD_DEC] == `MKB_DEC_FORWARD |->
       m_pd_desc[31:30] == 2'b01);
+  a_pd_fwd_reason :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_pd_valid && m_pd_desc[`MKB_PD_DEC] == `MKB_DEC_FORWARD |->
+      m_pd_desc[`MKB_PD_REASON] == (m_pd_desc[`MKB_H_EP] ? 4'(`MKB_EVT_RX_POISONED) : 4'd0));
   a_pd_fwd_type :
   assert property (@(posedge clk) disable iff (!rst_n)
       m_pd_valid && m_pd_desc[`MKB_PD_DEC] == `MKB_DEC_FORWARD |->
@@ -248,11 +252,21 @@ module mkb_xlat_sva (
   assume property (@(posedge clk) disable iff (!rst_n) lcpl_done |-> !npc_empty);
   a_npc_room :
   assert property (@(posedge clk) disable iff (!rst_n) !(npc_full && lr_take && lr_side_reg[0][2]));
+
+  // Advertise only once the old link has drained
+  logic old_link_gone;
+  assign old_link_gone = npc_empty && !s1_valid_reg && !s2_valid_reg && !s3_valid_reg &&
+      lr_count_reg == 2'd0;
+
   a_init_valid :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      m_rxfc_init_valid |-> pfc_init_valid && !down);
+  assert property (@(posedge clk) disable iff (!rst_n) m_rxfc_init_valid |-> $past(pfc_init_valid));
   a_init_drain :
-  assert property (@(posedge clk) disable iff (!rst_n) drain_reg |-> !m_rxfc_init_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      down || drain_reg
+  ) && (down || drain_reg) && m_rxfc_init_valid |-> old_link_gone);
+  a_init_rise :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pfc_init_valid && old_link_gone |=> m_rxfc_init_valid);
   a_ret_quiet :
   assert property (@(posedge clk) disable iff (!rst_n) $past(
       down || drain_reg

@@ -85,6 +85,7 @@ module tb_mkb_split;
     int status;
     int reveal;  // cycle the end becomes visible
     int offered;  // first cycle offered
+    bit taken;  // taken before its end, slot still held
   } rec_t;
 
   rec_t records[$];
@@ -94,6 +95,7 @@ module tb_mkb_split;
   logic [`MKB_PI_W-1:0] exp_items[$];
   int exp_item_first[$];
   int exp_disc[$];
+  logic [`MKB_EVT_N-1:0] exp_evt_mask[$];
   int exp_evt_code[$];
   logic [`MKB_HDR_W-1:0] exp_log_hdr[$];
 
@@ -103,6 +105,8 @@ module tb_mkb_split;
   int parity_pct = 5;
   int single_only = 0;
   int fixed_mps = -1;
+  int poison_pct = 0;
+  bit poison_late = 0;
 
   // Counts for the report
   int n_records = 0;
@@ -112,6 +116,9 @@ module tb_mkb_split;
   int n_cut = 0;
   int n_silent = 0;
   int n_silent_seen = 0;
+  int n_poisoned = 0;
+  int n_poisoned_seen = 0;
+  int n_held = 0;
   int worst_latency = 0;
 
   // Build a random posted record
@@ -137,6 +144,7 @@ module tb_mkb_split;
     hdr[`MKB_H_LEN] = 10'(len);
     hdr[`MKB_H_FBE] = 4'(rnd(1, 15));
     hdr[`MKB_H_LBE] = (len == 1) ? 4'h0 : 4'(rnd(1, 15));
+    hdr[`MKB_H_EP] = chance(poison_pct);
     hpar = {^hdr[127:96], ^hdr[95:64], ^hdr[63:32], ^hdr[31:0]};
     apar = {^addr[61:30], ^addr[29:0]};
     if (chance(parity_pct)) begin
@@ -170,7 +178,10 @@ module tb_mkb_split;
     r.desc[`MKB_PD_ADDR] = addr;
     r.desc[`MKB_PD_APAR] = apar;
     r.desc[`MKB_PD_DEC] = dec;
-    r.desc[`MKB_PD_REASON] = (dec == `MKB_DEC_DISCARD) ? reason : 4'd0;
+    if (dec == `MKB_DEC_DISCARD) r.desc[`MKB_PD_REASON] = reason;
+    else if (dec == `MKB_DEC_FORWARD && hdr[`MKB_H_EP])
+      r.desc[`MKB_PD_REASON] = 4'(`MKB_EVT_RX_POISONED);
+    else r.desc[`MKB_PD_REASON] = 4'd0;
     r.slot = next_slot;
     next_slot = (next_slot + 1) % 64;
     r.unit = rnd(0, 1023);
@@ -181,9 +192,13 @@ module tb_mkb_split;
       1: r.status = `MKB_END_MALF;
       default: r.status = `MKB_END_OK;
     endcase
-    if (single_only) r.status = `MKB_END_OK;
-    r.reveal  = chance(40) ? 0 : cycle + rnd(0, 30);
+    if (single_only && !poison_late) r.status = `MKB_END_OK;
+    r.reveal = chance(40) ? 0 : cycle + rnd(0, 30);
+    // Poisoned cut-through writes are checked in their own phase
+    if (hdr[`MKB_H_EP] && !poison_late) r.reveal = 0;
+    if (poison_late) r.reveal = cycle + rnd(3, 25);
     r.offered = -1;
+    r.taken   = 0;
     records.push_back(r);
     n_records++;
   endtask
@@ -227,6 +242,14 @@ module tb_mkb_split;
       rdw = 12'(r.unit * 4);
       first = 1;
       if (end_now == `MKB_END_PENDING) n_cut++;
+      if (r.desc[`MKB_PD_REASON] == `MKB_EVT_RX_POISONED && end_now == `MKB_END_OK) begin
+        logic [`MKB_EVT_N-1:0] mask;
+        mask = '0;
+        mask[`MKB_EVT_RX_POISONED] = 1'b1;
+        exp_evt_mask.push_back(mask);
+        exp_evt_code.push_back(-1);
+        n_poisoned++;
+      end
       while (rem > 0) begin
         logic [`MKB_PI_W-1:0] item;
         int plen;
@@ -279,6 +302,7 @@ module tb_mkb_split;
       exp_disc.push_back(r.slot);
       n_discards++;
       if (end_now == `MKB_END_OK && dec != `MKB_DEC_LOCAL) begin
+        logic [`MKB_EVT_N-1:0] mask;
         if (dec == `MKB_DEC_FORWARD && par_err) begin
           exp_evt_code.push_back(`MKB_EVT_HDR_PARITY);
           n_parity++;
@@ -287,6 +311,15 @@ module tb_mkb_split;
         end else begin
           exp_evt_code.push_back(int'(r.desc[`MKB_PD_REASON]));
         end
+        // A poisoned write dropped for the peer also counts as received poisoned
+        mask = '0;
+        mask[exp_evt_code[$]] = 1'b1;
+        if (dec == `MKB_DEC_FORWARD && !par_err &&
+            r.desc[`MKB_PD_REASON] == `MKB_EVT_RX_POISONED) begin
+          mask[`MKB_EVT_RX_POISONED] = 1'b1;
+          n_poisoned++;
+        end
+        exp_evt_mask.push_back(mask);
         // Vendor_Defined Type 1 drops are counted without a log entry
         if (exp_evt_code[$] == `MKB_EVT_MSG_DROPPED) n_silent++;
         else exp_log_hdr.push_back(hdr);
@@ -341,9 +374,14 @@ module tb_mkb_split;
         check(0, $sformatf("event %h with nothing expected", m_evt));
       end else begin
         int code;
+        logic [`MKB_EVT_N-1:0] mask;
         code = exp_evt_code.pop_front();
-        check(m_evt == (16'd1 << code), $sformatf("event %h expected code %0d", m_evt, code));
-        if (code == `MKB_EVT_MSG_DROPPED) begin
+        mask = exp_evt_mask.pop_front();
+        check(m_evt == mask, $sformatf("event %h expected %h", m_evt, mask));
+        if (m_evt[`MKB_EVT_RX_POISONED]) n_poisoned_seen++;
+        if (code < 0) begin
+          check(!m_log_valid, "log entry for a poisoned write");
+        end else if (code == `MKB_EVT_MSG_DROPPED) begin
           check(!m_log_valid, "log entry for a silently dropped message");
           n_silent_seen++;
         end else begin
@@ -380,10 +418,38 @@ module tb_mkb_split;
     pi_ready_prev = m_pi_ready;
     drive_offer();
     #1;
+
+    // An idle splitter sends a single-piece write at once, even before its end
+    if (poison_late && records.size() > 0 && !records[0].taken &&
+        records[0].offered == cycle && s_slot_end == `MKB_END_PENDING &&
+        records[0].desc[`MKB_PD_REASON] == `MKB_EVT_RX_POISONED) begin
+      records[0].taken = 1;
+      model_take(records[0], `MKB_END_PENDING, peer_usable,
+                 (egress_fcfg[`MKB_FC_MPS] > 5) ? 5 : int'(egress_fcfg[`MKB_FC_MPS]));
+    end
+
+    // Hold a poisoned cut-through slot exactly until its end arrives
+    if (records.size() > 0 && records[0].taken) begin
+      check(s_slot_pop == (s_slot_end != `MKB_END_PENDING),
+            "poisoned cut-through slot popped when its end arrives");
+    end
+
     if (s_slot_pop) begin
       r = records.pop_front();
-      model_take(r, s_slot_end, peer_usable,
-                 (egress_fcfg[`MKB_FC_MPS] > 5) ? 5 : int'(egress_fcfg[`MKB_FC_MPS]));
+      if (r.taken) begin
+        n_held++;
+        if (s_slot_end == `MKB_END_OK) begin
+          logic [`MKB_EVT_N-1:0] mask;
+          mask = '0;
+          mask[`MKB_EVT_RX_POISONED] = 1'b1;
+          exp_evt_mask.push_back(mask);
+          exp_evt_code.push_back(-1);
+          n_poisoned++;
+        end
+      end else begin
+        model_take(r, s_slot_end, peer_usable,
+                   (egress_fcfg[`MKB_FC_MPS] > 5) ? 5 : int'(egress_fcfg[`MKB_FC_MPS]));
+      end
     end
   endtask
 
@@ -396,7 +462,8 @@ module tb_mkb_split;
     end
     repeat (5) step();
     check(
-        records.size() == 0 && exp_items.size() == 0 && exp_disc.size() == 0 && exp_evt_code.size() == 0,
+        records.size() == 0 && exp_items.size() == 0 && exp_disc.size() == 0 &&
+            exp_evt_code.size() == 0,
         "all records processed");
   endtask
 
@@ -427,6 +494,19 @@ module tb_mkb_split;
     end
     check(worst_latency >= 1 && worst_latency <= 2, $sformatf(
           "single-piece latency %0d", worst_latency));
+
+    $display("tb_mkb_split: poisoned cut-through writes counted at their end");
+    poison_late = 1;
+    poison_pct  = 60;
+    for (int k = 0; k < 120; k++) begin
+      want_records = 1;
+      run_until_idle(100);
+    end
+    poison_late = 0;
+    $display("tb_mkb_split: %0d poisoned cut-through slots held to their end", n_held);
+    check(n_held > 30, "poisoned cut-through slots held");
+    check(worst_latency >= 1 && worst_latency <= 2, $sformatf(
+          "single-piece latency %0d with held slots", worst_latency));
 
     $display("tb_mkb_split: one piece per cycle");
     single_only = 0;
@@ -475,6 +555,7 @@ module tb_mkb_split;
     end
 
     $display("tb_mkb_split: random records, MPS, ends, peer state and parity errors");
+    poison_pct = 10;
     ready_pct = 70;
     usable_pct = 90;
     parity_pct = 6;
@@ -489,6 +570,9 @@ module tb_mkb_split;
     $display("tb_mkb_split: %0d silent message drops expected, %0d seen without a log entry",
              n_silent, n_silent_seen);
     check(n_silent > 5 && n_silent_seen == n_silent, "silent message drops checked");
+    $display("tb_mkb_split: %0d poisoned writes expected to count, %0d counted", n_poisoned,
+             n_poisoned_seen);
+    check(n_poisoned > 50 && n_poisoned_seen == n_poisoned, "poisoned writes counted");
     $display("tb_mkb_split: %0d passed, %0d failed", pass_count, fail_count);
     if (fail_count > 0) $fatal(1, "tb_mkb_split failed");
     $finish;

@@ -930,12 +930,19 @@ module tb_mkb_xlat;
   bit race_toggle;
   bit down_prev;
   int desc_fwd;
+  int desc_fwd_poisoned;
   int desc_local;
   int desc_discard;
   int lr_seen;
   int reg_seen;
   int trd_seen;
   int killed_total;
+  bit pfc_hold;
+  int old_owed_prev;
+  logic pfc_valid_prev;
+
+  // Keep what pbuf offered at the last edge
+  always @(posedge clk) pfc_valid_prev <= pfc_init_valid;
 
 
   // Forget everything in flight, as the design does on reset
@@ -961,6 +968,7 @@ module tb_mkb_xlat;
     npd_max = 0;
     nph_seen = 0;
     npd_seen = 0;
+    old_owed_prev = 0;
     pred_idx = n_acc;
     block_idx = -1;
     cfg_state = 0;
@@ -1144,6 +1152,10 @@ module tb_mkb_xlat;
                   "forwarded write latency %0d cycles, expected 3", cyc - ent[idx].acc_cyc));
             $display("tb_mkb_xlat: forwarded write descriptor %0d cycles after acceptance",
                      cyc - ent[idx].acc_cyc);
+          end
+          if (m_pd_desc[`MKB_PD_DEC] == `MKB_DEC_FORWARD &&
+              m_pd_desc[`MKB_PD_REASON] == `MKB_EVT_RX_POISONED) begin
+            desc_fwd_poisoned++;
           end
           case (m_pd_desc[`MKB_PD_DEC])
             `MKB_DEC_FORWARD: desc_fwd++;
@@ -1392,17 +1404,22 @@ module tb_mkb_xlat;
           m_rxfc_init_nph == 8'd32 && m_rxfc_init_npd == 12'd64 && m_rxfc_init_cplh == 0 &&
             m_rxfc_init_cpld == 0,
           "initial non-posted and completion credits");
-      check(!m_rxfc_init_valid || (pfc_init_valid && !down), "init_valid only with pbuf ready");
+      // The advertisement is registered, so it follows pbuf one cycle later
+      check(!m_rxfc_init_valid || pfc_valid_prev, "init_valid only with pbuf ready");
+      // Compare with what was owed at the edge the advertisement was registered
       begin
         int owed;
         owed = (lcpl_done && ent[lcpl_cur].epoch != epoch) ? 1 : 0;
         foreach (lcpl_q[i]) if (lcpl_q[i].ep != epoch) owed++;
-        check(!m_rxfc_init_valid || owed == 0,
+        check(!m_rxfc_init_valid || old_owed_prev == 0,
               "init_valid while completions of the old link are owed");
+        old_owed_prev = owed;
       end
       pfc_ph_ret <= 2'($urandom);
       pfc_pd_ret <= 7'($urandom);
-      if (chance(2)) begin
+      if (pfc_hold) begin
+        pfc_init_valid <= 1'b1;
+      end else if (chance(2)) begin
         pfc_init_ph <= 8'($urandom);
         pfc_init_pd <= 12'($urandom);
         pfc_init_valid <= chance(70);
@@ -1449,7 +1466,6 @@ module tb_mkb_xlat;
           q_trd.push_back(e);
         end
       end
-      if (down) table_clear();
       if (!s_tbl_valid || s_tbl_ready) begin
         if (tbl_q.size() != 0) begin
           tbl_cur = tbl_q.pop_front();
@@ -1568,8 +1584,62 @@ module tb_mkb_xlat;
           "%s: NPH returned %0d, expected %0d..%0d", what, nph_seen, nph_min, nph_max));
     check(npd_seen >= npd_min && npd_seen <= npd_max, $sformatf(
           "%s: NPD returned %0d, expected %0d..%0d", what, npd_seen, npd_min, npd_max));
-    check(m_rxfc_init_valid == pfc_init_valid, $sformatf("%s: init_valid at rest", what));
+    check(m_rxfc_init_valid == pfc_valid_prev, $sformatf("%s: init_valid at rest", what));
     check(s_req_ready, $sformatf("%s: ready at rest", what));
+  endtask
+
+  // Hold the side down through flow-control initialization
+  // pbuf offers a valid posted part throughout, so the advertisement must turn
+  // valid while down once the completions of the old link are gone.
+  task automatic wait_init_during_down(input int min_cycles);
+    int waited;
+    pfc_hold = 1;
+    repeat (min_cycles) @(negedge clk);
+    waited = 0;
+    while (!m_rxfc_init_valid && waited < 400) begin
+      @(negedge clk);
+      waited++;
+    end
+    check(m_rxfc_init_valid, "init_valid rises while the link is down");
+    $display("tb_mkb_xlat: cycle %0d init_valid high while down, %0d cycles after the minimum",
+             cyc, waited);
+    repeat (rnd(
+        1, 8
+    )) begin
+      @(negedge clk);
+      check(m_rxfc_init_valid, "init_valid stays high while down");
+    end
+  endtask
+
+  // Translate through the tables as programmed before the link went down
+  task automatic check_tables_kept();
+    int valid_entries;
+    int forwarded;
+    valid_entries = 0;
+    for (int i = 0; i < 96; i++) if (mt.allow_valid[i]) valid_entries++;
+    for (int i = 0; i < 256; i++) if (mt.lut_written[i] && mt.lut_value[i][0]) valid_entries++;
+    check(valid_entries > 8, "tables programmed before the link down");
+    for (int i = 0; i < 96; i++) begin
+      tbl_op_t op;
+      op.write = 0;
+      op.addr  = 9'('h100 + i);
+      op.data  = 64'd0;
+      op.src   = 0;
+      tbl_q.push_back(op);
+    end
+    for (int i = 0; i < 16; i++) begin
+      tbl_op_t op;
+      op.write = 0;
+      op.addr  = 9'(i);
+      op.data  = 64'd0;
+      op.src   = 0;
+      tbl_q.push_back(op);
+    end
+    push_enable();
+    wait_quiet("table read-back after link down");
+    forwarded = desc_fwd;
+    run_random(300, "traffic on the kept tables");
+    check(desc_fwd > forwarded, "writes forwarded through the kept tables");
   endtask
 
   task automatic run_random(input int count, input string what);
@@ -1606,6 +1676,7 @@ module tb_mkb_xlat;
     drop_pct = 3;
     race_mode = 0;
     race_gap = 0;
+    pfc_hold = 0;
     bar0_reg_pct = 25;
     for (int b = 0; b < 16; b++) begin
       evt_min[b]  = 0;
@@ -1700,6 +1771,8 @@ module tb_mkb_xlat;
 
     // Link down in mid-traffic, then program again
     // A hot reset is a one-cycle down, a link down lasts longer
+    push_setup();
+    wait_quiet("setup before link down");
     req_gap_pct = 0;
     lr_bp_pct   = 30;
     for (int n = 0; n < 8; n++) begin
@@ -1709,12 +1782,24 @@ module tb_mkb_xlat;
       repeat (rnd(50, 400)) @(negedge clk);
       $display("tb_mkb_xlat: cycle %0d link down", cyc);
       down = 1'b1;
-      repeat ((n % 2 == 0) ? 1 : rnd(2, 40)) @(negedge clk);
+      if (n % 2 == 0) begin
+        @(negedge clk);
+      end else begin
+        wait_init_during_down(rnd(2, 40));
+      end
       down = 1'b0;
-      gen_on = 0;
+      if (n % 2 != 0) begin
+        repeat (24) begin
+          @(negedge clk);
+          check(m_rxfc_init_valid, "init_valid held after the link came up");
+        end
+        pfc_hold = 0;
+      end
+      gen_on   = 0;
       gen_left = 0;
       wait_quiet("drain after link down");
       check_totals("after link down");
+      check_tables_kept();
       push_setup();
       wait_quiet("setup after link down");
       drop_pct = 3;
@@ -1769,7 +1854,9 @@ module tb_mkb_xlat;
              reg_seen, trd_seen);
     $display("tb_mkb_xlat: events UR %0d CA %0d parity %0d poisoned %0d", evt_seen[`MKB_EVT_UR],
              evt_seen[`MKB_EVT_CA], evt_seen[`MKB_EVT_HDR_PARITY], evt_seen[`MKB_EVT_RX_POISONED]);
+    $display("tb_mkb_xlat: %0d forwarded writes marked poisoned", desc_fwd_poisoned);
     check(desc_fwd > 500 && desc_local > 200 && desc_discard > 200, "descriptor mix");
+    check(desc_fwd_poisoned > 5, "poisoned forwards marked in the descriptor");
     check(lr_seen > 1000 && reg_seen > 500 && trd_seen > 200, "local traffic mix");
     $display("tb_mkb_xlat: %0d passed, %0d failed", passed, failed);
     if (failed > 0) $fatal(1, "tb_mkb_xlat: failures");

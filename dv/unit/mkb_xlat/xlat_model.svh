@@ -232,10 +232,10 @@ function automatic pred_t model_predict(input logic [`MKB_REQ_W-1:0] rec, input 
         p.status = `MKB_CPL_CA;
         p.reason = `MKB_EVT_CA;
       end else if (write) begin
+        // a poisoned write is counted by split once its end is known
         p.dec = `MKB_DEC_FORWARD;
-        p.reason = 0;
+        p.reason = ep ? 4'(`MKB_EVT_RX_POISONED) : 4'd0;
         p.xaddr = (base & ~low_mask(size)) | (addr & low_mask(size));
-        if (ep) p.evt[`MKB_EVT_RX_POISONED] = 1;
       end else begin
         // stand-in answer for a read that would be forwarded, no event
         p.status = `MKB_CPL_CA;

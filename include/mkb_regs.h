@@ -83,7 +83,10 @@
 #define MKB_CFG_AER_CTL            0x118u
 #define MKB_CFG_AER_HEADER_LOG(n)  (0x11Cu + 4u * (n))
 
+#define MKB_AER_DL_PROTOCOL        (1u << 4)
+#define MKB_AER_SURPRISE_DOWN      (1u << 5)
 #define MKB_AER_POISONED           (1u << 12)
+#define MKB_AER_FC_PROTOCOL        (1u << 13)
 #define MKB_AER_CPL_TIMEOUT        (1u << 14)
 #define MKB_AER_COMPLETER_ABORT    (1u << 15)
 #define MKB_AER_UNEXP_CPL          (1u << 16)
@@ -91,7 +94,11 @@
 #define MKB_AER_MALFORMED          (1u << 18)
 #define MKB_AER_UNSUPPORTED        (1u << 20)
 #define MKB_AER_UNCOR_INTERNAL     (1u << 22)
+#define MKB_AER_ADVISORY_NONFATAL  (1u << 13)
 #define MKB_AER_CORR_INTERNAL      (1u << 14)
+#define MKB_AER_UNCOR_MASK_RESET   0x00400000u
+#define MKB_AER_UNCOR_SEV_RESET    0x00462030u
+#define MKB_AER_CORR_MASK_RESET    0x00006000u
 #define MKB_AER_FIRST_ERROR_MASK   0x1Fu
 
 /* BAR0, 16 KiB, DW or aligned QW accesses */

@@ -390,12 +390,16 @@ module mkb_cfg (
   wire                       log_a_valid;
   wire [`MKB_LOG_CODE_W-1:0] log_a_code;
   wire [     `MKB_HDR_W-1:0] log_a_hdr;
+  wire [`MKB_LOG_CODE_W-1:0] log_a_last_code;
+  wire [     `MKB_HDR_W-1:0] log_a_last_hdr;
   wire [               31:0] count_b_rd_data;
   wire                       count_b_rd_error;
   wire [     `MKB_EVT_N-1:0] evt_any_b;
   wire                       log_b_valid;
   wire [`MKB_LOG_CODE_W-1:0] log_b_code;
   wire [     `MKB_HDR_W-1:0] log_b_hdr;
+  wire [`MKB_LOG_CODE_W-1:0] log_b_last_code;
+  wire [     `MKB_HDR_W-1:0] log_b_last_hdr;
   wire                       exec_bit31 = exec_be_reg[3] && exec_wdata_reg[31];
 
   mkb_cfg_count u_count_a (
@@ -414,7 +418,9 @@ module mkb_cfg (
       .m_evt_any(evt_any_a),
       .m_log_valid(log_a_valid),
       .m_log_code(log_a_code),
-      .m_log_hdr(log_a_hdr)
+      .m_log_hdr(log_a_hdr),
+      .m_log_last_code(log_a_last_code),
+      .m_log_last_hdr(log_a_last_hdr)
   );
 
   mkb_cfg_count u_count_b (
@@ -433,7 +439,9 @@ module mkb_cfg (
       .m_evt_any(evt_any_b),
       .m_log_valid(log_b_valid),
       .m_log_code(log_b_code),
-      .m_log_hdr(log_b_hdr)
+      .m_log_hdr(log_b_hdr),
+      .m_log_last_code(log_b_last_code),
+      .m_log_last_hdr(log_b_last_hdr)
   );
 
   // Configuration spaces
@@ -462,6 +470,8 @@ module mkb_cfg (
       .s_log_valid(log_a_valid),
       .s_log_code(log_a_code),
       .s_log_hdr(log_a_hdr),
+      .s_log_last_code(log_a_last_code),
+      .s_log_last_hdr(log_a_last_hdr),
       .s_spl_valid(s_spl_a_valid),
       .s_spl_value(s_spl_a_value),
       .m_fcfg(func_a_fcfg)
@@ -489,6 +499,8 @@ module mkb_cfg (
       .s_log_valid(log_b_valid),
       .s_log_code(log_b_code),
       .s_log_hdr(log_b_hdr),
+      .s_log_last_code(log_b_last_code),
+      .s_log_last_hdr(log_b_last_hdr),
       .s_spl_valid(s_spl_b_valid),
       .s_spl_value(s_spl_b_value),
       .m_fcfg(func_b_fcfg)
@@ -512,6 +524,7 @@ module mkb_cfg (
       .s_acc_write(exec_write_reg),
       .s_acc_addr(exec_addr_reg),
       .s_acc_be(exec_be_reg),
+      .s_acc_source(exec_source_reg),
       .s_acc_qw(exec_qw_reg),
       .s_acc_wdata(exec_wdata_reg),
       .m_deferred(bar0_a_deferred),
@@ -540,6 +553,7 @@ module mkb_cfg (
       .s_acc_write(exec_write_reg),
       .s_acc_addr(exec_addr_reg),
       .s_acc_be(exec_be_reg),
+      .s_acc_source(exec_source_reg),
       .s_acc_qw(exec_qw_reg),
       .s_acc_wdata(exec_wdata_reg),
       .m_deferred(bar0_b_deferred),
@@ -555,18 +569,6 @@ module mkb_cfg (
       .m_tbl_rdata(m_tbl_b_rdata),
       .m_fcfg(bar0_b_fcfg)
   );
-
-  // Function vectors
-  reg [`MKB_FCFG_W-1:0] fcfg_a_reg;
-  reg [`MKB_FCFG_W-1:0] fcfg_b_reg;
-
-  always @(posedge clk) begin
-    fcfg_a_reg <= func_a_fcfg | bar0_a_fcfg;
-    fcfg_b_reg <= func_b_fcfg | bar0_b_fcfg;
-  end
-
-  assign fcfg_a = fcfg_a_reg;
-  assign fcfg_b = fcfg_b_reg;
 
   // Remember where a table access goes
   reg [1:0] pending_source_reg;
@@ -647,5 +649,39 @@ module mkb_cfg (
   assign s_reg_b_rsp_valid  = rsp_valid_reg[SOURCE_XLAT_B];
   assign s_reg_b_rsp_status = rsp_error_reg ? `MKB_RSP_UR : `MKB_RSP_OK;
   assign s_reg_b_rsp_data   = rsp_data_reg;
+
+  // Function vectors
+  reg [`MKB_FCFG_W-1:0] fcfg_a_reg;
+  reg [`MKB_FCFG_W-1:0] fcfg_b_reg;
+
+  // Device Control resets with RO, No Snoop and Extended Tag enabled and MRRS 512 bytes
+  function [`MKB_FCFG_W-1:0] fcfg_reset_value;
+    input [2:0] max_read_request;
+    input [5:0] bar0_size;
+    begin
+      fcfg_reset_value = {`MKB_FCFG_W{1'b0}};
+      fcfg_reset_value[`MKB_FC_MRRS] = max_read_request;
+      fcfg_reset_value[`MKB_FC_RO_EN] = 1'b1;
+      fcfg_reset_value[`MKB_FC_NS_EN] = 1'b1;
+      fcfg_reset_value[`MKB_FC_EXT_TAG_EN] = 1'b1;
+      fcfg_reset_value[`MKB_FC_SZ0] = bar0_size;
+    end
+  endfunction
+
+  // Load the reset vector directly, because rst_n may be low for one cycle only
+  localparam [`MKB_FCFG_W-1:0] FCFG_RESET = fcfg_reset_value(3'd2, 6'd14);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      fcfg_a_reg <= FCFG_RESET;
+      fcfg_b_reg <= FCFG_RESET;
+    end else begin
+      fcfg_a_reg <= func_a_fcfg | bar0_a_fcfg;
+      fcfg_b_reg <= func_b_fcfg | bar0_b_fcfg;
+    end
+  end
+
+  assign fcfg_a = fcfg_a_reg;
+  assign fcfg_b = fcfg_b_reg;
 
 endmodule

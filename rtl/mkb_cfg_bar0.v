@@ -14,6 +14,7 @@ module mkb_cfg_bar0 #(
     input  wire                       s_acc_write,
     input  wire [               11:0] s_acc_addr,
     input  wire [                7:0] s_acc_be,
+    input  wire [                1:0] s_acc_source,
     input  wire                       s_acc_qw,
     input  wire [               63:0] s_acc_wdata,
     output wire                       m_deferred,
@@ -77,26 +78,46 @@ module mkb_cfg_bar0 #(
 
   assign m_deferred = s_acc_valid && (in_allow || (in_lut && (!s_acc_write || lut_commit)));
 
+  // Access sources as numbered by the register arbiter
+  localparam [1:0] SOURCE_APB_B = 2'd1;
+
+  // Writers that keep a LO shadow
+  localparam WRITER_N = 3;
+  localparam [1:0] WRITER_HOST = 2'd2;
+
+  // Registers a shadow can belong to
+  localparam [1:0] KIND_NONE = 2'd0;
+  localparam [1:0] KIND_LUT = 2'd1;
+  localparam [1:0] KIND_XLAT2 = 2'd2;
+  localparam [1:0] KIND_XLAT4 = 2'd3;
+
   reg [2:0] window_ctrl_reg;
   reg [63:0] xlat2_reg;
   reg [63:0] xlat4_reg;
-  reg [63:0] xlat2_shadow_reg;
-  reg [63:0] xlat4_shadow_reg;
-  reg [63:0] lut_shadow_reg;
+  reg [9:0] shadow_tag_reg[0:WRITER_N-1];
+  reg [31:0] shadow_data_reg[0:WRITER_N-1];
+  reg [3:0] shadow_be_reg[0:WRITER_N-1];
 
-  // Shadow values after this write
-  wire [31:0] xlat2_low = (lane_active[0]) ? merge(
-      xlat2_shadow_reg[31:0], lane0_data, lane0_be
-  ) : xlat2_shadow_reg[31:0];
-  wire [31:0] xlat2_high = merge(xlat2_shadow_reg[63:32], lane1_data, lane1_be);
-  wire [31:0] xlat4_low = (lane_active[0]) ? merge(
-      xlat4_shadow_reg[31:0], lane0_data, lane0_be
-  ) : xlat4_shadow_reg[31:0];
-  wire [31:0] xlat4_high = merge(xlat4_shadow_reg[63:32], lane1_data, lane1_be);
-  wire [31:0] lut_low = (lane_active[0]) ? merge(
-      lut_shadow_reg[31:0], lane0_data, lane0_be
-  ) : lut_shadow_reg[31:0];
-  wire [31:0] lut_high = merge(lut_shadow_reg[63:32], lane1_data, lane1_be);
+  // Name the writer and the 64-bit register of this access
+  wire [1:0] writer = s_acc_source[1] ? WRITER_HOST : {1'b0, s_acc_source == SOURCE_APB_B};
+  wire [1:0] access_kind = in_lut ? KIND_LUT : (pair == PAIR_XLAT2) ? KIND_XLAT2 :
+      (pair == PAIR_XLAT4) ? KIND_XLAT4 : KIND_NONE;
+  wire [9:0] access_tag = {access_kind, in_lut ? s_acc_addr[8:1] : 8'd0};
+  wire shadowed = write && (access_kind != KIND_NONE);
+  wire shadow_match = (shadow_tag_reg[writer] == access_tag);
+
+  // LO bytes that a HI or QW write commits
+  wire [31:0] commit_low_data = s_acc_qw ? lane0_data : shadow_data_reg[writer];
+  wire [3:0] commit_low_be = s_acc_qw ? lane0_be : (shadow_match ? shadow_be_reg[writer] : 4'd0);
+
+  wire [63:0] xlat2_next = {
+    merge(xlat2_reg[63:32], lane1_data, lane1_be),
+    merge(xlat2_reg[31:0], commit_low_data, commit_low_be)
+  };
+  wire [63:0] xlat4_next = {
+    merge(xlat4_reg[63:32], lane1_data, lane1_be),
+    merge(xlat4_reg[31:0], commit_low_data, commit_low_be)
+  };
 
   // Direct registers
   always @(posedge clk) begin
@@ -104,41 +125,46 @@ module mkb_cfg_bar0 #(
       window_ctrl_reg <= 3'd0;
       xlat2_reg <= 64'd0;
       xlat4_reg <= 64'd0;
-      xlat2_shadow_reg <= 64'd0;
-      xlat4_shadow_reg <= 64'd0;
-      lut_shadow_reg <= 64'd0;
     end else if (write) begin
       if (pair == PAIR_STATUS && lane_active[1] && lane1_be[0]) begin
         window_ctrl_reg <= lane1_data[2:0];
       end
-
-      // Translation bases change whole on the HI write
-      if (pair == PAIR_XLAT2) begin
-        if (lane_active[0]) begin
-          xlat2_shadow_reg[31:0] <= xlat2_low;
-        end
-        if (lane_active[1]) begin
-          xlat2_shadow_reg[63:32] <= xlat2_high;
-          xlat2_reg <= {xlat2_high, xlat2_low};
-        end
+      if (pair == PAIR_XLAT2 && lane_active[1]) begin
+        xlat2_reg <= xlat2_next;
       end
-      if (pair == PAIR_XLAT4) begin
-        if (lane_active[0]) begin
-          xlat4_shadow_reg[31:0] <= xlat4_low;
-        end
-        if (lane_active[1]) begin
-          xlat4_shadow_reg[63:32] <= xlat4_high;
-          xlat4_reg <= {xlat4_high, xlat4_low};
-        end
+      if (pair == PAIR_XLAT4 && lane_active[1]) begin
+        xlat4_reg <= xlat4_next;
       end
+    end
+  end
 
-      if (in_lut) begin
-        if (lane_active[0]) begin
-          lut_shadow_reg[31:0] <= lut_low;
+  // LO shadows, one per writer
+  integer writer_index;
+  wire    shadow_kept = (access_kind == KIND_LUT) && (writer != WRITER_HOST);
+
+  always @(posedge clk) begin
+    for (writer_index = 0; writer_index < WRITER_N; writer_index = writer_index + 1) begin
+      if (!rst_n) begin
+        shadow_tag_reg[writer_index] <= {KIND_NONE, 8'd0};
+        shadow_be_reg[writer_index]  <= 4'd0;
+      end else if (shadowed && writer_index[1:0] == writer && (!down || shadow_kept)) begin
+        if (!lane_active[1]) begin
+          shadow_tag_reg[writer_index] <= access_tag;
+          shadow_data_reg[writer_index] <= shadow_match ? merge(
+              shadow_data_reg[writer_index], lane0_data, lane0_be
+          ) : lane0_data;
+          shadow_be_reg[writer_index] <= shadow_match ?
+              (shadow_be_reg[writer_index] | lane0_be) : lane0_be;
+        end else if (s_acc_qw || shadow_match) begin
+          shadow_tag_reg[writer_index] <= {KIND_NONE, 8'd0};
+          shadow_be_reg[writer_index]  <= 4'd0;
         end
-        if (lane_active[1]) begin
-          lut_shadow_reg[63:32] <= lut_high;
-        end
+      end else if (down && (writer_index[1:0] == WRITER_HOST ||
+                            shadow_tag_reg[writer_index][9:8] != KIND_LUT)) begin
+        // A down side drops its host's shadow and the shadows of its translation bases, which
+        // reset too. APB shadows of table entries stay, because the table is not reset.
+        shadow_tag_reg[writer_index] <= {KIND_NONE, 8'd0};
+        shadow_be_reg[writer_index]  <= 4'd0;
       end
     end
   end
@@ -187,13 +213,16 @@ module mkb_cfg_bar0 #(
   wire [31:0] allow_read = m_tbl_rdata[31:0] & ALLOW_MASK;
   wire [63:0] lut_read = m_tbl_rdata & LUT_MASK;
   wire start = m_deferred && (state_reg == STATE_IDLE);
+
+  // A table write with every byte known skips the read of the old entry
+  wire lut_whole = ({lane1_be, commit_low_be} == 8'hff);
   wire first_lane = !lane_active[0];
   wire [3:0] first_be = first_lane ? lane1_be : lane0_be;
   wire [31:0] first_data = first_lane ? lane1_data : lane0_data;
   wire handshake = m_tbl_valid && m_tbl_ready;
   wire more_lanes = !job_lut_reg && !lane_reg && job_two_lanes_reg;
   wire        finish = ((state_reg == STATE_WRITE) && handshake && !more_lanes) ||
-      ((state_reg == STATE_WAIT) && m_tbl_rvalid && (job_lut_reg || !job_write_reg) && !more_lanes);
+      ((state_reg == STATE_WAIT) && m_tbl_rvalid && !job_write_reg && !more_lanes);
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -207,7 +236,7 @@ module mkb_cfg_bar0 #(
           if (start) begin
             lane_reg <= first_lane;
             if (in_lut) begin
-              state_reg <= s_acc_write ? STATE_WRITE : STATE_READ;
+              state_reg <= (s_acc_write && lut_whole) ? STATE_WRITE : STATE_READ;
             end else if (s_acc_write && (first_be == 4'hf)) begin
               state_reg <= STATE_WRITE;
             end else begin
@@ -222,7 +251,7 @@ module mkb_cfg_bar0 #(
         end
         STATE_WAIT: begin
           if (m_tbl_rvalid) begin
-            if (!job_lut_reg && job_write_reg) begin
+            if (job_write_reg) begin
               state_reg <= STATE_WRITE;
             end else if (more_lanes) begin
               lane_reg  <= 1'b1;
@@ -252,20 +281,25 @@ module mkb_cfg_bar0 #(
       job_lut_reg <= in_lut;
       job_write_reg <= s_acc_write;
       job_two_lanes_reg <= lane_active[1] && lane_active[0];
-      job_be_reg <= {lane1_be, lane0_be};
+      job_be_reg <= in_lut ? {lane1_be, commit_low_be} : {lane1_be, lane0_be};
       job_qw_reg <= s_acc_qw;
       job_odd_reg <= s_acc_addr[0];
       result_reg <= 64'd0;
       write_value_reg <= first_data;
       if (in_lut) begin
         job_entry_reg <= {1'b0, s_acc_addr[8:1]};
-        job_data_reg  <= {lut_high, lut_low} & LUT_MASK;
+        job_data_reg  <= {lane1_data, commit_low_data};
       end else begin
         job_entry_reg <= {s_acc_addr[8:1], 1'b0} + ALLOW_TO_TABLE;
         job_data_reg  <= {lane1_data, lane0_data};
       end
     end else if (state_reg == STATE_WAIT && m_tbl_rvalid) begin
-      if (job_lut_reg) begin
+      if (job_lut_reg && job_write_reg) begin
+        job_data_reg <= {
+          merge(m_tbl_rdata[63:32], job_data_reg[63:32], job_be_reg[7:4]),
+          merge(m_tbl_rdata[31:0], job_data_reg[31:0], job_be_reg[3:0])
+        };
+      end else if (job_lut_reg) begin
         if (job_qw_reg) begin
           result_reg <= lut_read;
         end else begin
@@ -308,7 +342,7 @@ module mkb_cfg_bar0 #(
   assign m_tbl_valid = (state_reg == STATE_READ) || (state_reg == STATE_WRITE);
   assign m_tbl_write = (state_reg == STATE_WRITE);
   assign m_tbl_addr = job_lut_reg ? job_entry_reg : allow_entry;
-  assign m_tbl_wdata = job_lut_reg ? job_data_reg : {32'd0, write_value_reg & ALLOW_MASK};
+  assign m_tbl_wdata = job_lut_reg ? (job_data_reg & LUT_MASK) : {32'd0, write_value_reg & ALLOW_MASK};
 
   // Window part of the function vector
   assign m_fcfg[`MKB_FC_WIN1_EN] = window_ctrl_reg[0];

@@ -18,7 +18,9 @@ module mkb_cfg_count (
     output wire [                  `MKB_EVT_N-1:0] m_evt_any,
     output wire                                    m_log_valid,
     output wire [             `MKB_LOG_CODE_W-1:0] m_log_code,
-    output wire [                  `MKB_HDR_W-1:0] m_log_hdr
+    output wire [                  `MKB_HDR_W-1:0] m_log_hdr,
+    output wire [             `MKB_LOG_CODE_W-1:0] m_log_last_code,
+    output wire [                  `MKB_HDR_W-1:0] m_log_last_hdr
 );
 
   localparam INCREMENT_W = 4;
@@ -29,12 +31,14 @@ module mkb_cfg_count (
   integer event_index;
   integer source;
 
-  // Count sources per event and pick the log of the lowest source
+  // Count sources per event and pick the logs of the lowest and highest sources
   reg [`MKB_EVT_N*INCREMENT_W-1:0] increment_next;
   reg [`MKB_EVT_N-1:0] any_next;
   reg log_valid_next;
   reg [`MKB_LOG_CODE_W-1:0] log_code_next;
   reg [`MKB_HDR_W-1:0] log_hdr_next;
+  reg [`MKB_LOG_CODE_W-1:0] log_last_code_next;
+  reg [`MKB_HDR_W-1:0] log_last_hdr_next;
 
   always @(*) begin
     increment_next = {(`MKB_EVT_N * INCREMENT_W) {1'b0}};
@@ -58,6 +62,15 @@ module mkb_cfg_count (
         log_hdr_next   = s_log_hdr[source*`MKB_HDR_W+:`MKB_HDR_W];
       end
     end
+
+    log_last_code_next = log_code_next;
+    log_last_hdr_next  = log_hdr_next;
+    for (source = 0; source < `MKB_LOG_SRC; source = source + 1) begin
+      if (s_log_valid[source]) begin
+        log_last_code_next = s_log_code[source*`MKB_LOG_CODE_W+:`MKB_LOG_CODE_W];
+        log_last_hdr_next  = s_log_hdr[source*`MKB_HDR_W+:`MKB_HDR_W];
+      end
+    end
   end
 
   reg [`MKB_EVT_N*INCREMENT_W-1:0] increment_reg;
@@ -65,6 +78,8 @@ module mkb_cfg_count (
   reg log_valid_reg;
   reg [`MKB_LOG_CODE_W-1:0] log_code_reg;
   reg [`MKB_HDR_W-1:0] log_hdr_reg;
+  reg [`MKB_LOG_CODE_W-1:0] log_last_code_reg;
+  reg [`MKB_HDR_W-1:0] log_last_hdr_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -77,13 +92,17 @@ module mkb_cfg_count (
       log_valid_reg <= log_valid_next;
     end
     log_code_reg <= log_code_next;
-    log_hdr_reg  <= log_hdr_next;
+    log_hdr_reg <= log_hdr_next;
+    log_last_code_reg <= log_last_code_next;
+    log_last_hdr_reg <= log_last_hdr_next;
   end
 
-  assign m_evt_any   = any_reg;
+  assign m_evt_any = any_reg;
   assign m_log_valid = log_valid_reg;
-  assign m_log_code  = log_code_reg;
-  assign m_log_hdr   = log_hdr_reg;
+  assign m_log_code = log_code_reg;
+  assign m_log_hdr = log_hdr_reg;
+  assign m_log_last_code = log_last_code_reg;
+  assign m_log_last_hdr = log_last_hdr_reg;
 
   // Saturating counters, a clear keeps the increment of its cycle
   wire write = s_acc_valid && s_acc_write;
@@ -144,10 +163,12 @@ module mkb_cfg_count (
         first_code_reg  <= log_code_reg;
         first_hdr_reg   <= log_hdr_reg;
       end
+
+      // Take the highest source for the last log, so that two logs in one cycle are both seen
       if (log_valid_reg) begin
         last_valid_reg <= 1'b1;
-        last_code_reg  <= log_code_reg;
-        last_hdr_reg   <= log_hdr_reg;
+        last_code_reg  <= log_last_code_reg;
+        last_hdr_reg   <= log_last_hdr_reg;
       end
     end
   end

@@ -27,6 +27,8 @@ module mkb_cfg_func (
     input  wire                       s_log_valid,
     input  wire [`MKB_LOG_CODE_W-1:0] s_log_code,
     input  wire [     `MKB_HDR_W-1:0] s_log_hdr,
+    input  wire [`MKB_LOG_CODE_W-1:0] s_log_last_code,
+    input  wire [     `MKB_HDR_W-1:0] s_log_last_hdr,
     input  wire                       s_spl_valid,
     input  wire [                9:0] s_spl_value,
     output wire [    `MKB_FCFG_W-1:0] m_fcfg
@@ -89,10 +91,12 @@ module mkb_cfg_func (
   localparam [15:0] LINK_CTL_MASK = 16'h00c8;
   localparam [15:0] DEV_CTL2_MASK = 16'h1300;
   localparam [31:0] UNCOR_IMPL = 32'h0057_d000;
+  localparam [31:0] UNCOR_CONTROL_IMPL = 32'h0057_f030;
   localparam [31:0] UNCOR_MASK_RESET = 32'h0040_0000;
-  localparam [31:0] UNCOR_SEVERITY_RESET = 32'h0046_0000;
+  localparam [31:0] UNCOR_SEVERITY_RESET = 32'h0046_2030;
   localparam [31:0] CORR_IMPL = 32'h0000_4000;
-  localparam [31:0] CORR_MASK_RESET = 32'h0000_4000;
+  localparam [31:0] CORR_CONTROL_IMPL = 32'h0000_6000;
+  localparam [31:0] CORR_MASK_RESET = 32'h0000_6000;
 
   // Uncorrectable status bit positions
   localparam [4:0] UNC_POISONED = 5'd12;
@@ -235,10 +239,6 @@ module mkb_cfg_func (
 
   wire fatal_seen = |(uncor_set & uncor_severity_reg);
   wire nonfatal_seen = |(uncor_set & ~uncor_severity_reg);
-  wire [5:0] log_target = log_bit(s_log_code);
-  wire first_error_free = !uncor_status_reg[first_error_reg];
-  wire        take_header = s_log_valid && log_target[5] && !uncor_mask_reg[log_target[4:0]] &&
-      first_error_free;
 
   // Write strobes
   wire write_command = write && (s_acc_addr == REG_COMMAND);
@@ -257,6 +257,59 @@ module mkb_cfg_func (
 
   wire [31:0] uncor_clear = write_uncor_status ? (write_bits & UNCOR_IMPL) : 32'd0;
   wire [31:0] corr_clear = write_corr_status ? (write_bits & CORR_IMPL) : 32'd0;
+
+  // Log entries of the previous cycle
+  reg previous_valid_reg;
+  reg [`MKB_LOG_CODE_W-1:0] previous_code_reg;
+  reg [`MKB_LOG_CODE_W-1:0] previous_last_code_reg;
+  reg [`MKB_HDR_W-1:0] previous_hdr_reg;
+  reg [`MKB_HDR_W-1:0] previous_last_hdr_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      previous_valid_reg <= 1'b0;
+    end else begin
+      previous_valid_reg <= s_log_valid;
+    end
+    previous_code_reg <= s_log_code;
+    previous_last_code_reg <= s_log_last_code;
+    previous_hdr_reg <= s_log_hdr;
+    previous_last_hdr_reg <= s_log_last_hdr;
+  end
+
+  // A status clear in this cycle frees the pointer before new errors are looked at
+  wire [31:0] uncor_kept = uncor_status_reg & ~uncor_clear;
+  wire first_error_free = !uncor_kept[first_error_reg];
+  wire [31:0] uncor_new = uncor_set & ~uncor_kept & ~uncor_mask_reg;
+
+  // Pick the lowest newly set bit
+  reg [4:0] new_position;
+  reg new_found;
+  integer bit_index;
+
+  always @(*) begin
+    new_position = 5'd0;
+    new_found = 1'b0;
+    for (bit_index = 31; bit_index >= 0; bit_index = bit_index - 1) begin
+      if (uncor_new[bit_index]) begin
+        new_position = bit_index[4:0];
+        new_found = 1'b1;
+      end
+    end
+  end
+
+  wire take_pointer = first_error_free && new_found;
+
+  // Find a header for that bit in this cycle's logs, then in the previous cycle's
+  wire [5:0] new_target = {1'b1, new_position};
+  wire header_now = s_log_valid && (log_bit(s_log_code) == new_target);
+  wire header_now_last = s_log_valid && (log_bit(s_log_last_code) == new_target);
+  wire header_previous = previous_valid_reg && (log_bit(previous_code_reg) == new_target);
+  wire header_previous_last = previous_valid_reg && (log_bit(previous_last_code_reg) == new_target);
+  wire take_header = take_pointer &&
+      (header_now || header_now_last || header_previous || header_previous_last);
+  wire [`MKB_HDR_W-1:0] header_next = header_now ? s_log_hdr : header_now_last ? s_log_last_hdr :
+      header_previous ? previous_hdr_reg : previous_last_hdr_reg;
 
   // Header, BARs and capability controls
   always @(posedge clk) begin
@@ -372,17 +425,20 @@ module mkb_cfg_func (
       uncor_status_reg <= (uncor_status_reg & ~uncor_clear) | uncor_set;
       corr_status_reg  <= (corr_status_reg & ~corr_clear) | corr_set;
       if (write_uncor_mask) begin
-        uncor_mask_reg <= merge(uncor_mask_reg, s_acc_wdata, byte_mask & UNCOR_IMPL);
+        uncor_mask_reg <= merge(uncor_mask_reg, s_acc_wdata, byte_mask & UNCOR_CONTROL_IMPL);
       end
       if (write_uncor_severity) begin
-        uncor_severity_reg <= merge(uncor_severity_reg, s_acc_wdata, byte_mask & UNCOR_IMPL);
+        uncor_severity_reg <=
+            merge(uncor_severity_reg, s_acc_wdata, byte_mask & UNCOR_CONTROL_IMPL);
       end
       if (write_corr_mask) begin
-        corr_mask_reg <= merge(corr_mask_reg, s_acc_wdata, byte_mask & CORR_IMPL);
+        corr_mask_reg <= merge(corr_mask_reg, s_acc_wdata, byte_mask & CORR_CONTROL_IMPL);
+      end
+      if (take_pointer) begin
+        first_error_reg <= new_position;
       end
       if (take_header) begin
-        first_error_reg <= log_target[4:0];
-        header_log_reg  <= s_log_hdr;
+        header_log_reg <= header_next;
       end
     end
   end

@@ -654,10 +654,12 @@ module mkb_rx (
   wire evt_room = malf_cnt_next <= EVT_LIMIT && null_cnt_next <= EVT_LIMIT && ovf_cnt_next <= EVT_LIMIT;
 
   always @(posedge clk) begin
-    if (!rst_n) ready_reg <= 1'b0;
+    if (!rst_n) ready_reg <= 1'b1;
     else ready_reg <= fifo_room & evt_room & ~jump_gen;
   end
 
-  assign s_rx_ready = ready_reg & rst_n;
+  // Refuse beats while the side is down, so a beat offered as the link comes
+  // up waits one cycle instead of being discarded with the old link's state.
+  assign s_rx_ready = ready_reg & rst_n & ~down;
 
 endmodule

@@ -15,17 +15,17 @@ module mkb_cfg_apb_sva (
     input logic        issued_reg
 );
 
-  // Setup phase is followed by the access phase
-  assert_setup_then_access :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  // Input protocol of the APB master, assumed and checked on the testbench side
+  assume_setup_then_access :
+  assume property (@(posedge clk) disable iff (!rst_n)
       s_apb_psel && !s_apb_penable |=> s_apb_psel && s_apb_penable);
 
-  assert_enable_needs_select :
-  assert property (@(posedge clk) disable iff (!rst_n) s_apb_penable |-> s_apb_psel);
+  assume_enable_needs_select :
+  assume property (@(posedge clk) disable iff (!rst_n) s_apb_penable |-> s_apb_psel);
 
-  // Transfer fields stay put until PREADY
-  assert_stable_in_setup :
-  assert property (@(posedge clk) disable iff (!rst_n) s_apb_psel && !s_apb_penable |=> $stable(
+  // Transfer fields held by the master until PREADY
+  assume_stable_in_setup :
+  assume property (@(posedge clk) disable iff (!rst_n) s_apb_psel && !s_apb_penable |=> $stable(
       s_apb_paddr
   ) && $stable(
       s_apb_pwrite
@@ -35,8 +35,8 @@ module mkb_cfg_apb_sva (
       s_apb_pstrb
   ));
 
-  assert_held_until_ready :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assume_held_until_ready :
+  assume property (@(posedge clk) disable iff (!rst_n)
       s_apb_psel && s_apb_penable && !s_apb_pready |=> s_apb_psel && s_apb_penable &&
       $stable(
       s_apb_paddr

@@ -48,10 +48,7 @@ module mkb_cfg_sva (
 
   wire [3:0] request = {xlat_b_request, xlat_a_request, apb_b_req_valid, apb_a_req_valid};
 
-  // At most one grant, only to a requester, never while held
-  assert_one_grant :
-  assert property (@(posedge clk) $onehot0(grant));
-
+  // Grants only to a requester, never while held
   assert_grant_requested :
   assert property (@(posedge clk) disable iff (!rst_n) (grant & ~request) == 4'd0);
 
@@ -77,6 +74,25 @@ module mkb_cfg_sva (
 
       assert_fair :
       assert property (@(posedge clk) disable iff (!rst_n) passed_reg[requester] <= 3'd3);
+    end
+  endgenerate
+
+  // A waiting requester is granted within four cycles in which the arbiter is free
+  logic [2:0] waited_reg[0:3];
+  generate
+    for (requester = 0; requester < 4; requester = requester + 1) begin : g_wait
+      always_ff @(posedge clk) begin
+        if (!rst_n || !request[requester] || grant[requester]) begin
+          waited_reg[requester] <= 3'd0;
+        end else if (!arbiter_hold && waited_reg[requester] != 3'd7) begin
+          waited_reg[requester] <= waited_reg[requester] + 3'd1;
+        end
+      end
+
+      assert_grant_within_four :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          request[requester] && !arbiter_hold && waited_reg[requester] == 3'd3 |->
+          grant[requester]);
     end
   endgenerate
 

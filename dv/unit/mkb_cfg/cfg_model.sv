@@ -72,15 +72,28 @@ package mkb_cfg_model_pkg;
     bit [2:0] window_ctrl[2];
     bit [63:0] xlat2[2];
     bit [63:0] xlat4[2];
-    bit [63:0] xlat2_shadow[2];
-    bit [63:0] xlat4_shadow[2];
-    bit [63:0] lut_shadow[2];
     bit [63:0] table_mem[2][512];
+
+    // LO shadow per function and writer (0 APB A, 1 APB B, 2 the function's host)
+    int shadow_register[2][3];
+    bit [31:0] shadow_data[2][3];
+    bit [3:0] shadow_be[2][3];
+
+    // Logs of the previous cycle per side
+    bit previous_valid[2];
+    bit [3:0] previous_code[2][2];
+    bit [127:0] previous_hdr[2][2];
 
     bit link_up[2];
 
+    // Status bits that can be set and cleared, and mask and severity bits that can be written
     localparam bit [31:0] UNCOR_WRITABLE = 32'h0057_d000;
+    localparam bit [31:0] UNCOR_CONTROL = 32'h0057_f030;
     localparam bit [31:0] CORR_WRITABLE = 32'h0000_4000;
+    localparam bit [31:0] CORR_CONTROL = 32'h0000_6000;
+    localparam int SHADOW_NONE = -1;
+    localparam int SHADOW_XLAT2 = 1000;
+    localparam int SHADOW_XLAT4 = 1001;
 
     function new();
       reset_all();
@@ -110,11 +123,13 @@ package mkb_cfg_model_pkg;
         last_hdr[f] = 0;
         uncor_status[f] = 0;
         uncor_mask[f] = 32'h0040_0000;
-        uncor_severity[f] = 32'h0046_0000;
+        uncor_severity[f] = 32'h0046_2030;
         corr_status[f] = 0;
-        corr_mask[f] = 32'h0000_4000;
+        corr_mask[f] = 32'h0000_6000;
         first_error[f] = 0;
         header_log[f] = 0;
+        previous_valid[f] = 0;
+        for (int w = 0; w < 3; w++) shadow_register[f][w] = SHADOW_NONE;
         function_reset(f);
       end
       cpl_timeout = 50000;
@@ -143,9 +158,9 @@ package mkb_cfg_model_pkg;
       window_ctrl[f] = 0;
       xlat2[f] = 0;
       xlat4[f] = 0;
-      xlat2_shadow[f] = 0;
-      xlat4_shadow[f] = 0;
-      lut_shadow[f] = 0;
+      for (int w = 0; w < 3; w++) begin
+        if (w == 2 || shadow_register[f][w] >= SHADOW_XLAT2) shadow_register[f][w] = SHADOW_NONE;
+      end
     endfunction
 
     function bit usable(int f);
@@ -251,15 +266,14 @@ package mkb_cfg_model_pkg;
             (data[15:0] & merge(0, 32'hffff, be) & 16'h1300);
         'h104: uncor_status[f] = uncor_status[f] & ~(bits & UNCOR_WRITABLE);
         'h108:
-        uncor_mask[f] = (uncor_mask[f] & ~(merge(0, '1, be) & UNCOR_WRITABLE)) |
-            (bits & UNCOR_WRITABLE);
+        uncor_mask[f] = (uncor_mask[f] & ~(merge(0, '1, be) & UNCOR_CONTROL)) |
+            (bits & UNCOR_CONTROL);
         'h10c:
-        uncor_severity[f] = (uncor_severity[f] & ~(merge(0, '1, be) & UNCOR_WRITABLE)) |
-            (bits & UNCOR_WRITABLE);
+        uncor_severity[f] = (uncor_severity[f] & ~(merge(0, '1, be) & UNCOR_CONTROL)) |
+            (bits & UNCOR_CONTROL);
         'h110: corr_status[f] = corr_status[f] & ~(bits & CORR_WRITABLE);
         'h114:
-        corr_mask[f] = (corr_mask[f] & ~(merge(0, '1, be) & CORR_WRITABLE)) |
-            (bits & CORR_WRITABLE);
+        corr_mask[f] = (corr_mask[f] & ~(merge(0, '1, be) & CORR_CONTROL)) | (bits & CORR_CONTROL);
         default: ;
       endcase
     endfunction
@@ -281,30 +295,70 @@ package mkb_cfg_model_pkg;
       return 0;
     endfunction
 
-    function void bar0_write(int f, int dw, bit [3:0] be, bit [31:0] data);
+    // 64-bit register a DW belongs to, SHADOW_NONE for the others
+    function int shadow_of(int dw);
+      if (dw == 4 || dw == 5) return SHADOW_XLAT2;
+      if (dw == 6 || dw == 7) return SHADOW_XLAT4;
+      if (dw >= 'h200 && dw < 'h400) return (dw - 'h200) / 2;
+      return SHADOW_NONE;
+    endfunction
+
+    function bit [63:0] register64(int f, int register);
+      if (register == SHADOW_XLAT2) return xlat2[f];
+      if (register == SHADOW_XLAT4) return xlat4[f];
+      return table_mem[f][register];
+    endfunction
+
+    function void commit64(int f, int register, bit [63:0] value);
+      if (register == SHADOW_XLAT2) xlat2[f] = value;
+      else if (register == SHADOW_XLAT4) xlat4[f] = value;
+      else table_mem[f][register] = value & 64'hffff_ffff_ffff_f001;
+    endfunction
+
+    // A HI write commits the writer's own LO bytes for this register, else keeps the live LO
+    function void bar0_write(int f, int writer, int dw, bit [3:0] be, bit [31:0] data);
+      int register = shadow_of(dw);
       if (!link_up[f]) return;
       if (dw == 1 && be[0]) window_ctrl[f] = data[2:0];
-      if (dw == 4) xlat2_shadow[f][31:0] = merge(xlat2_shadow[f][31:0], data, be);
-      if (dw == 5) begin
-        xlat2_shadow[f][63:32] = merge(xlat2_shadow[f][63:32], data, be);
-        xlat2[f] = xlat2_shadow[f];
-      end
-      if (dw == 6) xlat4_shadow[f][31:0] = merge(xlat4_shadow[f][31:0], data, be);
-      if (dw == 7) begin
-        xlat4_shadow[f][63:32] = merge(xlat4_shadow[f][63:32], data, be);
-        xlat4[f] = xlat4_shadow[f];
-      end
       if (dw >= 'h40 && dw < 'ha0) begin
         int entry = 'h100 + dw - 'h40;
         table_mem[f][entry] = {32'd0, merge(table_mem[f][entry][31:0], data, be) & 32'h8000_ffff};
       end
-      if (dw >= 'h200 && dw < 'h400) begin
-        if (!dw[0]) lut_shadow[f][31:0] = merge(lut_shadow[f][31:0], data, be);
-        else begin
-          lut_shadow[f][63:32] = merge(lut_shadow[f][63:32], data, be);
-          table_mem[f][(dw-'h200)/2] = lut_shadow[f] & 64'hffff_ffff_ffff_f001;
+      if (register == SHADOW_NONE) return;
+      if (!dw[0]) begin
+        if (shadow_register[f][writer] == register) begin
+          shadow_data[f][writer] = merge(shadow_data[f][writer], data, be);
+          shadow_be[f][writer] |= be;
+        end else begin
+          shadow_register[f][writer] = register;
+          shadow_data[f][writer] = data;
+          shadow_be[f][writer] = be;
         end
+      end else begin
+        bit [63:0] value = register64(f, register);
+        value[63:32] = merge(value[63:32], data, be);
+        if (shadow_register[f][writer] == register) begin
+          value[31:0] = merge(value[31:0], shadow_data[f][writer], shadow_be[f][writer]);
+          shadow_register[f][writer] = SHADOW_NONE;
+        end
+        commit64(f, register, value);
       end
+    endfunction
+
+    // An aligned QW write commits both halves at once and frees the writer's shadow
+    function void bar0_write_qw(int f, int writer, int dw, bit [7:0] be, bit [63:0] data);
+      int register = shadow_of(dw);
+      bit [63:0] value;
+      if (register == SHADOW_NONE) begin
+        bar0_write(f, writer, dw, be[3:0], data[31:0]);
+        bar0_write(f, writer, dw + 1, be[7:4], data[63:32]);
+        return;
+      end
+      if (!link_up[f]) return;
+      value = register64(f, register);
+      value = {merge(value[63:32], data[63:32], be[7:4]), merge(value[31:0], data[31:0], be[3:0])};
+      commit64(f, register, value);
+      shadow_register[f][writer] = SHADOW_NONE;
     endfunction
 
     // APB map, byte address
@@ -350,10 +404,10 @@ package mkb_cfg_model_pkg;
     endfunction
 
     // Counter clears and log clears are applied by the cycle monitor
-    function void apb_write(bit [15:0] address, bit [3:0] strb, bit [31:0] data);
+    function void apb_write(int port, bit [15:0] address, bit [3:0] strb, bit [31:0] data);
       bit [31:0] merged;
       if (address >= 16'h4000 && address < 16'hc000) begin
-        bar0_write(address >= 16'h8000, (address & 16'h3fff) / 4, strb, data);
+        bar0_write(address >= 16'h8000, port, (address & 16'h3fff) / 4, strb, data);
         return;
       end
       for (int side = 0; side < 2; side++) begin
@@ -383,6 +437,8 @@ package mkb_cfg_model_pkg;
       bit [31:0] uncor_set = 0;
       bit corr = 0;
       int winner = -1;
+      int highest = -1;
+      bit [31:0] new_bits;
       for (int e = 0; e < 16; e++) begin
         int unsigned count = 0;
         longint unsigned sum;
@@ -400,27 +456,54 @@ package mkb_cfg_model_pkg;
       if (uncor_set & ~uncor_severity[f]) dev_status[f][1] = link_up[f];
       if (uncor_set & uncor_severity[f]) dev_status[f][2] = link_up[f];
 
-      // Lowest source wins the log
+      // Lowest source goes to the first log, highest to the last
       for (int s = 3; s >= 0; s--) if (log_valid[s]) winner = s;
+      for (int s = 0; s < 4; s++) if (log_valid[s]) highest = s;
       if (clear_log) begin
         first_valid[f] = 0;
         last_valid[f]  = 0;
       end
       if (winner >= 0) begin
-        int unsigned code = log_code[4*winner+:4];
-        int unsigned position = aer_uncor_bit(code);
         if (!first_valid[f]) begin
           first_valid[f] = 1;
-          first_code[f]  = code;
+          first_code[f]  = log_code[4*winner+:4];
           first_hdr[f]   = log_hdr[128*winner+:128];
         end
         last_valid[f] = 1;
-        last_code[f]  = code;
-        last_hdr[f]   = log_hdr[128*winner+:128];
-        if (position != 0 && !uncor_mask[f][position] && !uncor_status[f][first_error[f]]) begin
-          first_error[f] = position;
-          header_log[f]  = log_hdr[128*winner+:128];
+        last_code[f]  = log_code[4*highest+:4];
+        last_hdr[f]   = log_hdr[128*highest+:128];
+      end
+
+      // First Error Pointer takes the lowest unmasked bit that becomes set while it is free
+      new_bits = uncor_set & ~uncor_status[f] & ~uncor_mask[f];
+      if (!uncor_status[f][first_error[f]] && new_bits != 0) begin
+        int position = 0;
+        bit found = 0;
+        while (!new_bits[position]) position++;
+        first_error[f] = position;
+
+        // Header from a log of this bit in this cycle, else in the previous one
+        if (winner >= 0 && aer_uncor_bit(log_code[4*winner+:4]) == position) begin
+          header_log[f] = log_hdr[128*winner+:128];
+          found = 1;
         end
+        if (!found && winner >= 0 && aer_uncor_bit(log_code[4*highest+:4]) == position) begin
+          header_log[f] = log_hdr[128*highest+:128];
+          found = 1;
+        end
+        for (int k = 0; k < 2; k++) begin
+          if (!found && previous_valid[f] && aer_uncor_bit(previous_code[f][k]) == position) begin
+            header_log[f] = previous_hdr[f][k];
+            found = 1;
+          end
+        end
+      end
+      previous_valid[f] = (winner >= 0);
+      if (winner >= 0) begin
+        previous_code[f][0] = log_code[4*winner+:4];
+        previous_hdr[f][0]  = log_hdr[128*winner+:128];
+        previous_code[f][1] = log_code[4*highest+:4];
+        previous_hdr[f][1]  = log_hdr[128*highest+:128];
       end
       uncor_status[f] |= uncor_set;
       if (corr) corr_status[f][14] = 1;

@@ -293,7 +293,7 @@ module tb_mkb_cfg;
     void'(model.apb_read(address, expected_error));
     apb_access(p, 1'b1, address, data, strb, rdata, error, done_cycle);
     check(error == expected_error, $sformatf("APB%0d write 0x%04h error %0d", p, address, error));
-    model.apb_write(address, strb, data);
+    model.apb_write(p, address, strb, data);
   endtask
 
   // BAR0 access through xlat, DW or aligned QW
@@ -307,8 +307,8 @@ module tb_mkb_cfg;
     xlat_access(f, write, 1'b0, 12'(dw), be, qw, data, cfg_id[f], rdata, status, done_cycle);
     check(status == `MKB_RSP_OK, "BAR0 status");
     if (write) begin
-      model.bar0_write(f, dw, be[3:0], data[31:0]);
-      if (qw) model.bar0_write(f, dw + 1, be[7:4], data[63:32]);
+      if (qw) model.bar0_write_qw(f, 2, dw, be, data);
+      else model.bar0_write(f, 2, dw, be[3:0], data[31:0]);
     end else begin
       check(rdata == expected, $sformatf(
             "BAR0 f%0d dw 0x%03h qw %0d read 0x%016h expected 0x%016h", f, dw, qw, rdata, expected
@@ -370,6 +370,9 @@ module tb_mkb_cfg;
     end
     forever begin
       tick();
+
+      // Directed tests drive mode 3 themselves
+      if (event_mode == 3) continue;
       for (int s = 0; s < 2; s++) begin
         evt[s] = '0;
         log_valid[s] = '0;
@@ -836,7 +839,7 @@ module tb_mkb_cfg;
       foreach (order[k]) begin
         int p = order[k];
         int target = (p == 3) ? 1 - f : f;
-        if (write[p]) model.bar0_write(target, dw, 4'hf, data[p]);
+        if (write[p]) model.bar0_write(target, (p < 2) ? p : 2, dw, 4'hf, data[p]);
         else
           check(result[p] == model.bar0_read(target, dw), $sformatf(
                 "same-cycle read port %0d got 0x%08h expected 0x%08h",
@@ -991,11 +994,327 @@ module tb_mkb_cfg;
     check_outputs("after hot reset");
   endtask
 
+
+  // Check one 64-bit table entry in the table memory, the model and a QW read
+  task automatic entry_check(int f, int entry, bit [63:0] expected, string what);
+    check(table_mem[f][entry] == expected && model.table_mem[f][entry] == expected, $sformatf(
+          "%s: f%0d LUT[%0d] 0x%016h model 0x%016h expected 0x%016h",
+          what,
+          f,
+          entry,
+          table_mem[f][entry],
+          model.table_mem[f][entry],
+          expected
+          ));
+    bar0_xlat(f, 1'b0, 'h200 + 2 * entry, 1'b1, 8'hff, 64'd0);
+  endtask
+
+  task automatic host_dw(int f, int dw, bit [3:0] be, bit [31:0] data);
+    bar0_xlat(f, 1'b1, dw, 1'b0, {4'd0, be}, {32'd0, data});
+  endtask
+
+  task automatic apb_dw(int p, int f, int dw, bit [3:0] be, bit [31:0] data);
+    apb_write(p, 16'(16'h4000 * (f + 1) + 4 * dw), be, data);
+  endtask
+
+  function automatic int lut_lo(int entry);
+    return 'h200 + 2 * entry;
+  endfunction
+
+  // LO shadows per writer, tagged with their register
+  task automatic test_table_shadows();
+    $display("tb_mkb_cfg: LO shadows of the table and translation bases");
+    for (int f = 0; f < 2; f++) begin
+      bit [63:0] xlat_expected;
+
+      // Known contents first
+      for (int entry = 5; entry <= 11; entry++) begin
+        bar0_xlat(f, 1'b1, lut_lo(entry), 1'b1, 8'hff, {32'(entry), 32'(entry * 'h1000 + 1)});
+        entry_check(f, entry, {32'(entry), 32'(entry * 'h1000 + 1)}, "initial");
+      end
+
+      // Another entry's LO never reaches a HI write
+      host_dw(f, lut_lo(5), 4'hf, 32'h0000_1001);
+      host_dw(f, lut_lo(5) + 1, 4'hf, 32'h0000_00aa);
+      host_dw(f, lut_lo(6) + 1, 4'hf, 32'h0000_0022);
+      entry_check(f, 5, 64'h0000_00aa_0000_1001, "LO then HI");
+      entry_check(f, 6, 64'h0000_0022_0000_6001, "HI after another entry");
+
+      // A LO write alone leaves the entry
+      host_dw(f, lut_lo(7), 4'hf, 32'h0000_7f01);
+      entry_check(f, 7, 64'h0000_0007_0000_7001, "LO alone");
+
+      // Each writer commits its own LO
+      apb_dw(0, f, lut_lo(7), 4'hf, 32'h0000_a001);
+      host_dw(f, lut_lo(7), 4'h2, 32'h0000_b000);
+      apb_dw(1, f, lut_lo(7) + 1, 4'hf, 32'h0000_0001);
+      entry_check(f, 7, 64'h0000_0001_0000_7001, "APB B without LO");
+      apb_dw(0, f, lut_lo(7) + 1, 4'hf, 32'h0000_0002);
+      entry_check(f, 7, 64'h0000_0002_0000_a001, "APB A pair");
+      host_dw(f, lut_lo(7) + 1, 4'hf, 32'h0000_0003);
+      entry_check(f, 7, 64'h0000_0003_0000_b001, "host pair");
+
+      // A commit frees the shadow
+      apb_dw(0, f, lut_lo(7), 4'hf, 32'h0000_c001);
+      apb_dw(0, f, lut_lo(7) + 1, 4'hf, 32'h0000_0005);
+      host_dw(f, lut_lo(7) + 1, 4'hf, 32'h0000_0006);
+      entry_check(f, 7, 64'h0000_0006_0000_c001, "host HI after commit");
+
+      // Partial HI merges with the live entry
+      host_dw(f, lut_lo(8) + 1, 4'h1, 32'hffff_ff55);
+      entry_check(f, 8, 64'h0000_0055_0000_8001, "partial HI");
+
+      // A shadow waits through a HI write to another entry
+      host_dw(f, lut_lo(9), 4'hf, 32'h0009_9001);
+      host_dw(f, lut_lo(10) + 1, 4'hf, 32'h0000_0010);
+      host_dw(f, lut_lo(9) + 1, 4'hf, 32'h0000_0009);
+      entry_check(f, 10, 64'h0000_0010_0000_a001, "other entry");
+      entry_check(f, 9, 64'h0000_0009_0009_9001, "held shadow");
+
+      // Translation base from APB B and the host
+      bar0_xlat(f, 1'b1, 4, 1'b1, 8'hff, 64'h0000_0001_2222_0000);
+      apb_dw(1, f, 4, 4'hf, 32'h1111_0000);
+      host_dw(f, 5, 4'hf, 32'h0000_0002);
+      xlat_expected = 64'h0000_0002_2222_0000;
+      check(model.xlat2[f] == xlat_expected, "XLAT2 host HI keeps the live LO");
+      bar0_xlat(f, 1'b0, 4, 1'b1, 8'hff, 64'd0);
+      apb_dw(1, f, 5, 4'hf, 32'h0000_0003);
+      xlat_expected = 64'h0000_0003_1111_0000;
+      check(model.xlat2[f] == xlat_expected, "XLAT2 APB pair");
+      bar0_xlat(f, 1'b0, 4, 1'b1, 8'hff, 64'd0);
+      check_outputs("translation base shadows");
+
+      // Down drops the host shadow and translation shadows, not an APB table shadow
+      apb_dw(0, f, lut_lo(11), 4'hf, 32'h0000_d001);
+      host_dw(f, lut_lo(11), 4'hf, 32'h0000_e001);
+      apb_dw(1, f, 6, 4'hf, 32'h4444_0000);
+      link_up[f] = 1'b0;
+      model.link_up[f] = 0;
+      ticks(3);
+      model.function_reset(f);
+      link_up[f] = 1'b1;
+      model.link_up[f] = 1;
+      ticks(2);
+      host_dw(f, lut_lo(11) + 1, 4'hf, 32'h0000_0001);
+      entry_check(f, 11, 64'h0000_0001_0000_b001, "host shadow after down");
+      apb_dw(0, f, lut_lo(11) + 1, 4'hf, 32'h0000_0002);
+      entry_check(f, 11, 64'h0000_0002_0000_d001, "APB shadow after down");
+      apb_dw(1, f, 7, 4'hf, 32'h0000_0007);
+      xlat_expected = 64'h0000_0007_0000_0000;
+      check(model.xlat4[f] == xlat_expected, "XLAT4 shadow dropped by down");
+      bar0_xlat(f, 1'b0, 6, 1'b1, 8'hff, 64'd0);
+      cfg_write(f, 'h004, 4'h3, 32'h0000_0006);
+      check_outputs("after shadow tests");
+    end
+    table_compare("after shadow tests");
+  endtask
+
+  // AER mask and severity reset values and writable bits
+  task automatic test_aer_defaults();
+    bit [31:0] data;
+    $display("tb_mkb_cfg: AER reset values");
+    for (int f = 0; f < 2; f++) begin
+      cfg_read(f, 'h108, data);
+      check(data == 32'h0040_0000, $sformatf("uncorrectable mask reset 0x%08h", data));
+      cfg_read(f, 'h10c, data);
+      check(data == 32'h0046_2030, $sformatf("uncorrectable severity reset 0x%08h", data));
+      cfg_read(f, 'h114, data);
+      check(data == 32'h0000_6000, $sformatf("correctable mask reset 0x%08h", data));
+      foreach (config_offsets[i]) if (config_offsets[i] >= 'h100) cfg_check(f, config_offsets[i]);
+      cfg_write(f, 'h108, 4'hf, 32'hffff_ffff);
+      cfg_write(f, 'h10c, 4'hf, 32'hffff_ffff);
+      cfg_write(f, 'h114, 4'hf, 32'hffff_ffff);
+      cfg_read(f, 'h108, data);
+      check(data == 32'h0057_f030, $sformatf("uncorrectable mask writable 0x%08h", data));
+      cfg_read(f, 'h10c, data);
+      check(data == 32'h0057_f030, $sformatf("uncorrectable severity writable 0x%08h", data));
+      cfg_read(f, 'h114, data);
+      check(data == 32'h0000_6000, $sformatf("correctable mask writable 0x%08h", data));
+      cfg_write(f, 'h108, 4'hf, 32'h0000_0000);
+      cfg_write(f, 'h10c, 4'hf, 32'h0000_0000);
+      cfg_write(f, 'h114, 4'hf, 32'h0000_0000);
+      foreach (config_offsets[i]) if (config_offsets[i] >= 'h100) cfg_check(f, config_offsets[i]);
+    end
+  endtask
+
+  // One cycle of directed events and logs on side s
+  task automatic drive_cycle(int s, int event_index, int source_a, int code_a, bit [127:0] hdr_a,
+                             int source_b, int code_b, bit [127:0] hdr_b);
+    evt[s] = '0;
+    log_valid[s] = '0;
+    if (event_index >= 0) evt[s][16*5+event_index] = 1'b1;
+    if (source_a >= 0) begin
+      log_valid[s][source_a] = 1'b1;
+      log_code[s][4*source_a+:4] = 4'(code_a);
+      log_hdr[s][128*source_a+:128] = hdr_a;
+    end
+    if (source_b >= 0) begin
+      log_valid[s][source_b] = 1'b1;
+      log_code[s][4*source_b+:4] = 4'(code_b);
+      log_hdr[s][128*source_b+:128] = hdr_b;
+    end
+    tick();
+    evt[s] = '0;
+    log_valid[s] = '0;
+  endtask
+
+  task automatic pointer_check(int f, int position, bit [127:0] header, string what);
+    bit [ 31:0] data;
+    bit [127:0] read_header;
+    ticks(3);
+    cfg_read(f, 'h118, data);
+    for (int w = 0; w < 4; w++) begin
+      bit [31:0] word;
+      cfg_read(f, 'h11c + 4 * w, word);
+      read_header[32*w+:32] = word;
+    end
+    check(data[4:0] == 5'(position) && read_header == header, $sformatf(
+          "%s: f%0d pointer %0d header 0x%032h expected %0d 0x%032h",
+          what,
+          f,
+          data[4:0],
+          read_header,
+          position,
+          header
+          ));
+    cfg_check(f, 'h118);
+    cfg_check(f, 'h11c);
+    cfg_check(f, 'h128);
+  endtask
+
+  // First Error Pointer from any source, header only from a log of that error
+  task automatic test_first_error();
+    bit [127:0] header[8];
+    bit [127:0] old_header;
+    bit [31:0] word;
+    $display("tb_mkb_cfg: First Error Pointer and header log");
+    for (int k = 0; k < 8; k++) header[k] = {$urandom, $urandom, $urandom, $urandom};
+    event_mode = 3;
+    for (int s = 0; s < 2; s++) begin
+      evt[s] = '0;
+      log_valid[s] = '0;
+    end
+    for (int f = 0; f < 2; f++) begin
+      cfg_write(f, 'h108, 4'hf, 32'h0000_0000);
+      cfg_write(f, 'h104, 4'hf, 32'hffff_ffff);
+      apb_write(f, 16'('h200 + 'h100 * f), 4'h8, 32'h8000_0000);
+      for (int w = 0; w < 4; w++) begin
+        cfg_read(f, 'h11c + 4 * w, word);
+        old_header[32*w+:32] = word;
+      end
+
+      // Completion timeout has no log
+      drive_cycle(f, `MKB_EVT_CPL_TIMEOUT, -1, 0, 0, -1, 0, 0);
+      pointer_check(f, 14, old_header, "timeout without log");
+
+      // Log one cycle ahead of its event
+      cfg_write(f, 'h104, 4'hf, 32'hffff_ffff);
+      drive_cycle(f, -1, 1, `MKB_EVT_RX_MALFORMED, header[1], -1, 0, 0);
+      drive_cycle(f, `MKB_EVT_RX_MALFORMED, -1, 0, 0, -1, 0, 0);
+      pointer_check(f, 18, header[1], "log a cycle ahead");
+
+      // Log with its event
+      cfg_write(f, 'h104, 4'hf, 32'hffff_ffff);
+      drive_cycle(f, `MKB_EVT_UR, 2, `MKB_EVT_UR, header[2], -1, 0, 0);
+      pointer_check(f, 20, header[2], "log with event");
+
+      // Log two cycles ahead is too early
+      cfg_write(f, 'h104, 4'hf, 32'hffff_ffff);
+      drive_cycle(f, -1, 0, `MKB_EVT_CA, header[3], -1, 0, 0);
+      tick();
+      drive_cycle(f, `MKB_EVT_CA, -1, 0, 0, -1, 0, 0);
+      pointer_check(f, 15, header[2], "log two cycles ahead");
+
+      // Two logs in one cycle, the higher one matches
+      cfg_write(f, 'h104, 4'hf, 32'hffff_ffff);
+      apb_write(f, 16'('h200 + 'h100 * f), 4'h8, 32'h8000_0000);
+      drive_cycle(f, `MKB_EVT_RX_MALFORMED, 0, `MKB_EVT_UR, header[4], 3, `MKB_EVT_RX_MALFORMED,
+                  header[5]);
+      pointer_check(f, 18, header[5], "two logs");
+      apb_access_check_log(f, `MKB_EVT_UR, header[4], `MKB_EVT_RX_MALFORMED, header[5]);
+
+      // Pointer still held
+      drive_cycle(f, `MKB_EVT_UR, 1, `MKB_EVT_UR, header[6], -1, 0, 0);
+      pointer_check(f, 18, header[5], "pointer held");
+
+      // Masked errors leave a free pointer alone
+      cfg_write(f, 'h104, 4'hf, 32'hffff_ffff);
+      cfg_write(f, 'h108, 4'hf, 32'h0010_0000);
+      drive_cycle(f, `MKB_EVT_UR, 1, `MKB_EVT_UR, header[7], -1, 0, 0);
+      pointer_check(f, 18, header[5], "masked error");
+      drive_cycle(f, `MKB_EVT_CPL_UNEXP, 1, `MKB_EVT_UR, header[7], -1, 0, 0);
+      pointer_check(f, 16, header[5], "unmasked error beside a masked log");
+      cfg_write(f, 'h108, 4'hf, 32'h0000_0000);
+    end
+    event_mode = 0;
+    check_logs_and_counters("first error pointer");
+  endtask
+
+  // ERR_FIRST from the lower source and ERR_LAST from the higher one
+  task automatic apb_access_check_log(int s, int first_code, bit [127:0] first_header,
+                                      int last_code, bit [127:0] last_header);
+    bit [31:0] data;
+    bit error;
+    longint done_cycle;
+    bit [127:0] first_read;
+    bit [127:0] last_read;
+    bit [31:0] first_word;
+    bit [31:0] last_word;
+    apb_access(s, 1'b0, 16'('h200 + 'h100 * s), 32'd0, 4'd0, first_word, error, done_cycle);
+    apb_access(s, 1'b0, 16'('h214 + 'h100 * s), 32'd0, 4'd0, last_word, error, done_cycle);
+    for (int w = 0; w < 4; w++) begin
+      apb_access(s, 1'b0, 16'('h204 + 'h100 * s + 4 * w), 32'd0, 4'd0, data, error, done_cycle);
+      first_read[32*w+:32] = data;
+      apb_access(s, 1'b0, 16'('h218 + 'h100 * s + 4 * w), 32'd0, 4'd0, data, error, done_cycle);
+      last_read[32*w+:32] = data;
+    end
+    check(first_word == (32'h8000_0000 | 32'(first_code)) && first_read == first_header, $sformatf(
+          "ERR_FIRST side %0d 0x%08h", s, first_word));
+    check(last_word == (32'h8000_0000 | 32'(last_code)) && last_read == last_header, $sformatf(
+          "ERR_LAST side %0d 0x%08h", s, last_word));
+  endtask
+
+  // One cycle of rst_n in mid-run, then outputs and accesses in the first cycle after it
+  task automatic test_short_reset();
+    bit [`MKB_FCFG_W-1:0] expected[2];
+    $display("tb_mkb_cfg: one-cycle reset");
+    for (int f = 0; f < 2; f++) begin
+      cfg_write(f, 'h004, 4'h3, 32'h0000_0006);
+      cfg_write(f, 'h068, 4'h3, 32'h0000_00e0);
+      bar0_xlat(f, 1'b1, 1, 1'b0, 8'h0f, 64'h7);
+      bar0_xlat(f, 1'b1, 4, 1'b1, 8'hff, {$urandom, $urandom});
+    end
+    check_outputs("before one-cycle reset");
+    rst_n = 1'b0;
+    tick();
+    rst_n = 1'b1;
+    model.reset_all();
+    for (int f = 0; f < 2; f++) expected[f] = expected_fcfg(f);
+    fork
+      begin
+        @(negedge clk);
+        for (int f = 0; f < 2; f++) begin
+          check(fcfg[f] == expected[f], $sformatf(
+                "first cycle after reset: fcfg f%0d 0x%0h expected 0x%0h", f, fcfg[f], expected[f]
+                ));
+          check(down[f] && !usable[f], "down in the first cycle after reset");
+        end
+      end
+      apb_check_read(0, 16'h0010);
+      apb_check_read(1, 16'h0214);
+      cfg_check(0, 'h10c);
+      cfg_check(1, 'h114);
+    join
+    for (int f = 0; f < 2; f++) config_dump(f);
+    check_outputs("after one-cycle reset");
+  endtask
+
   initial begin
     if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
     $display("tb_mkb_cfg: seed %0d", seed);
     model = new();
     test_reset();
+    test_aer_defaults();
     test_apb_random(300);
     test_enumerate(0);
     test_enumerate(1);
@@ -1004,7 +1323,10 @@ module tb_mkb_cfg;
     test_same_cycle(40);
     test_events();
     test_function_reset();
+    test_table_shadows();
+    test_first_error();
     test_bar0_random(200);
+    test_short_reset();
     ticks(5);
     $display("tb_mkb_cfg: %0d passed, %0d failed", passed, failed);
     if (failed > 0) $fatal(1, "tb_mkb_cfg: failures");

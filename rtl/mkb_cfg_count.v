@@ -142,6 +142,9 @@ module mkb_cfg_count (
   reg [`MKB_LOG_CODE_W-1:0] last_code_reg;
   reg [`MKB_HDR_W-1:0] last_hdr_reg;
 
+  localparam [`MKB_LOG_CODE_W-1:0] NO_CODE = {`MKB_LOG_CODE_W{1'b0}};
+  localparam [`MKB_HDR_W-1:0] NO_HEADER = {`MKB_HDR_W{1'b0}};
+
   wire clear_log = write && (s_acc_addr == ADDR_FIRST) && s_acc_bit31;
   wire first_open = clear_log || !first_valid_reg;
 
@@ -156,7 +159,11 @@ module mkb_cfg_count (
     end else begin
       if (clear_log) begin
         first_valid_reg <= 1'b0;
+        first_code_reg  <= NO_CODE;
+        first_hdr_reg   <= NO_HEADER;
         last_valid_reg  <= 1'b0;
+        last_code_reg   <= NO_CODE;
+        last_hdr_reg    <= NO_HEADER;
       end
       if (log_valid_reg && first_open) begin
         first_valid_reg <= 1'b1;

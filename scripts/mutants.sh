@@ -12,21 +12,9 @@ mkdir -p "$out"
 run_one() {
   local id=$1 unit=$2 file=$3 line=$4 old=$5 new=$6 out=$7
   local dir=$out/$id
-  rm -rf "$dir"; mkdir -p "$dir"
-  cp -r rtl "$dir/rtl"; mkdir -p "$dir/dv/unit"; cp -r "dv/unit/$unit" "$dir/dv/unit/$unit"
-  # Find the drawn line by its text, nearest to where it was drawn
-  if ! python3 - "$dir/$file" "$line" "$old" "$new" <<'PY'
-import sys
-path, line, old, new = sys.argv[1], int(sys.argv[2]), sys.argv[3], sys.argv[4]
-text = open(path).read().split("\n")
-places = [i for i, t in enumerate(text) if t == old]
-if not places:
-    sys.exit(1)
-at = min(places, key=lambda i: abs(i + 1 - line))
-text[at] = new
-open(path, "w").write("\n".join(text))
-PY
-  then
+  rm -rf "$dir"; mkdir -p "$dir/dv/unit"
+  cp -r rtl "$dir/rtl"; cp -r "dv/unit/$unit" "$dir/dv/unit/$unit"
+  if ! python3 scripts/apply_mutant.py "$dir/$file" "$line" "$old" "$new"; then
     echo "$id ERROR line gone ($file:$line)"; return
   fi
   if ! (cd "$dir" && verilator --binary --assert --timing -Wno-fatal --x-initial unique --x-assign unique \
@@ -43,21 +31,33 @@ PY
 }
 export -f run_one
 
-# Run the enabled units' rows in parallel
+# Select the rows of the enabled units
+rows=$out/rows.txt
+tail -n +2 "$table" | while IFS=$'\t' read -r id unit file line kind old new test; do
+  grep -q -x "$unit" "$enabled" && printf '%s\n' "$id"
+done >"$rows"
+echo "mutants: running $(wc -l <"$rows") rows of $(paste -s -d' ' "$enabled")"
+
+# Run them in parallel
 tail -n +2 "$table" | while IFS=$'\t' read -r id unit file line kind old new test; do
   grep -q -x "$unit" "$enabled" || continue
   printf '%s\0%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$unit" "$file" "$line" "$old" "$new" "$out"
-done | xargs -0 -n 7 -P "$(nproc)" bash -c 'run_one "$@"' _ | sort | tee "$out/results.txt"
+done | xargs -0 -n 7 -P "$(( $(nproc) / 2 > 0 ? $(nproc) / 2 : 1 ))" bash -c 'run_one "$@"' _ | sort | tee "$out/results.txt"
 
-killed=$(grep -c " KILLED" "$out/results.txt")
-survived=0; errors=0
-while read -r id verdict _; do
+# Every selected row needs a verdict
+killed=0; survived=0; errors=0
+while read -r id; do
+  verdict=$(grep -E "^$id " "$out/results.txt" | head -1 | cut -d' ' -f2)
   case $verdict in
+    KILLED) killed=$((killed + 1)) ;;
     SURVIVED)
-      if grep -q -P "^$id\t" "$waivers" 2>/dev/null; then echo "$id survived, waived: $(grep -P "^$id\t" "$waivers" | cut -f2)"
-      else survived=$((survived + 1)); fi ;;
-    ERROR) errors=$((errors + 1)) ;;
+      if grep -q -P "^$id\t" "$waivers" 2>/dev/null; then
+        echo "$id survived, waived: $(grep -P "^$id\t" "$waivers" | cut -f2)"
+      else
+        echo "$id survived"; survived=$((survived + 1))
+      fi ;;
+    *) echo "$id: no verdict or error"; errors=$((errors + 1)) ;;
   esac
-done <"$out/results.txt"
+done <"$rows"
 echo "mutants: $killed passed, $((survived + errors)) failed"
-[[ $survived -eq 0 && $errors -eq 0 ]]
+[[ $survived -eq 0 && $errors -eq 0 && -s $rows ]]

@@ -461,7 +461,11 @@ package mkb_cfg_model_pkg;
       for (int s = 0; s < 4; s++) if (log_valid[s]) highest = s;
       if (clear_log) begin
         first_valid[f] = 0;
+        first_code[f]  = 0;
+        first_hdr[f]   = 0;
         last_valid[f]  = 0;
+        last_code[f]   = 0;
+        last_hdr[f]    = 0;
       end
       if (winner >= 0) begin
         if (!first_valid[f]) begin

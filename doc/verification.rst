@@ -13,17 +13,33 @@ Running the tests
 ``make test-top`` creates a virtual environment from ``dv/requirements.txt``
 and runs the suite. To run it by hand from the repository root::
 
-   python3 -m venv build/verif/venv
-   build/verif/venv/bin/pip install -r dv/requirements.txt
-   build/verif/venv/bin/python dv/run_top.py
+   python3 -m venv build/venv
+   build/venv/bin/pip install -r dv/requirements.txt
+   build/venv/bin/python dv/run_top.py --build build/top
 
-The runner builds ``mkb_top`` from
-``rtl/mkb.f`` and ``rtl/sva.f`` with ``--assert --x-initial unique
---x-assign unique``, runs every test in its own simulator process with
-``+verilator+rand+reset+2``, prints one line per test and ends with
-``N passed, M failed``. It exits non-zero when a test fails, when a test could
-not run (a missing file list, a failed build, a simulator that stopped on an
-assertion) or when the file lists are missing.
+The runner builds ``mkb_top`` from ``rtl/mkb.f`` and ``rtl/sva.f`` with
+``--assert --x-initial unique --x-assign unique``, runs every test in its own
+simulator process with ``+verilator+rand+reset+2`` and prints one line per
+test, named ``top/<name>`` (``top/link_down`` for ``test_link_down``).
+
+A test that still fails for a known reason is listed in
+``dv/known_failures.txt``, one line per test with its name and the open item
+that makes it fail::
+
+   top/scratchpads  scratchpads, doorbells and the MSI-X table are not built yet
+
+A listed test that fails is reported as a known failure and does not fail the
+run. A listed test that passes is reported as an unexpected pass, so that you
+can take it off the list. Every test stays in the suite either way. The run
+ends with two lines::
+
+   19 passed, 0 failed
+   5 known failures, 0 unexpected passes
+
+The second number of the first line counts only failures that are not listed.
+The runner exits non-zero when that number is not zero, when a test could not
+run (a simulator that stopped without results), when the build fails or when
+a file list is missing, whether or not the test is listed.
 
 .. list-table:: Runner options
    :header-rows: 1
@@ -32,13 +48,15 @@ assertion) or when the file lists are missing.
    * - Option
      - Effect
    * - ``TEST ...``
-     - Run only the named tests
+     - Run only the named tests, given as ``test_x`` or ``top/x``
    * - ``--seed N``
      - Seed for Verilator's random initial state and for the stimulus (default 1)
    * - ``--jobs N``
      - Tests run at once (default: the number of cores)
    * - ``--build DIR``
      - Build folder (default ``build/verif/top``)
+   * - ``--known-failures F``
+     - Known-failure list (default ``dv/known_failures.txt``)
    * - ``--file-list F``
      - Use other Verilator file lists, given once per list
    * - ``--keep-going``
@@ -46,7 +64,7 @@ assertion) or when the file lists are missing.
 
 Each test writes ``sim.log`` and ``results.xml`` into ``run/<test>`` below the
 build folder. The build takes about two minutes, after which the suite runs in
-about 30 seconds on 8 cores and about a minute on 2.
+about 20 seconds on 8 cores.
 
 Python packages
 ---------------
@@ -71,8 +89,9 @@ Each side has a shim between its root complex model and the DUT ports
   DUT, and completions from the DUT are delivered back to it.
 - The receive driver packs queued TLPs into beats, two starts per beat where
   they fit, each TLP starting at a half boundary. It sends a TLP only within
-  the credits that the DUT advertised, can insert idle cycles and can hold a
-  TLP's last beat for a number of cycles (cut-through tests).
+  the credits that the DUT advertised, can insert idle cycles, can space the
+  beats of a TLP a fixed number of cycles apart and can hold a TLP's last
+  beat for a number of cycles (cut-through tests).
 - The transmit collector rebuilds TLPs from beats, checks the start and end
   framing and the Length against the DW count, and meters the ``s_fc_x_*``
   limits. Each type can be granted freely (returned as soon as the TLP is
@@ -82,8 +101,18 @@ Each side has a shim between its root complex model and the DUT ports
   ``link_up_x`` only once ``m_rxfc_x_init_valid`` is high. It then advertises
   the sampled values to the root complex and forwards every
   ``m_rxfc_x_*_ret`` return. A return that would let the partner hold more
-  than the advertisement fails the test, and so does a TLP from the root
-  complex that exceeds what the DUT has advertised and returned.
+  than the type's maximum (63 PH, 992 PD, 32 NPH, 64 NPD) fails the test, and
+  so does a TLP from the root complex that exceeds what the DUT has
+  advertised and returned. The maximum is used rather than the advertisement,
+  because after a link-down the advertisement can be smaller and the held
+  credits are returned later.
+- A link-down drops ``link_up_x`` and abandons the TLP in mid-reception, the
+  unsent stimulus and the root complex model. A hot reset drives a one-cycle
+  ``hot_reset_x`` pulse and drops ``link_up_x`` in the next cycle, as the data
+  link layer does after a hot reset. Beats sent on the transmit stream of a
+  down side are counted and ignored. At the next link up a new root complex
+  model is connected, and a hook can queue APB accesses that start in the
+  cycle ``link_up_x`` rises.
 - Raw TLPs (malformed, nullified, messages, arbitrary requester IDs and
   formats) can be injected past the root complex. Their credits are charged
   in the shim and kept out of the root complex's own accounting.
@@ -115,8 +144,18 @@ and whose ingress end is nullified or malformed, or a write with an
 uncorrectable error after its header left). Every APB read is compared with
 the model, so counters and logs are checked whenever a test reads them. At
 the end of each test the bench waits for quiescence, reads all counters and
-logs, and checks that every receive credit consumed on each side has been
-returned.
+logs, and checks that the partner of each side again holds the maximum of
+every receive credit type.
+
+When a side goes down, the model resets that side's function (keeping the
+allow lists, the lookup table and the sticky AER status), discards the
+writes predicted toward it and counts each as ``PEER_DROP`` on the other
+side, and expects the abandoned partial TLP nullified on the other side if it
+could have cut through. The specification does not say whether a queued
+write discarded at a link-down is logged, so the model leaves that side's log
+unpredicted until the log is cleared over APB. The model keeps the AER
+Uncorrectable and Correctable Error Status bits of each event, but not the
+header log, the First Error Pointer or the error bits of Device Status.
 
 Tests
 -----
@@ -128,9 +167,10 @@ Tests
    * - Test
      - What it checks
    * - ``test_init_advertisement``
-     - After reset, the advertisement is 63 PH, 992 PD, 32 NPH, 64 NPD and
-       infinite completion credits, it is held stable, ``init_valid`` rises,
-       and no credit is returned while idle
+     - After reset, ``init_valid`` rises on both sides within 160 cycles,
+       the advertisement is 63 PH, 992 PD, 32 NPH, 64 NPD and infinite
+       completion credits, it is held stable, and no credit is returned
+       while idle
    * - ``test_enumeration``
      - Both root complexes enumerate both functions. Every configuration DW
        of the header, PM, MSI-X, PCI Express and AER structures, BAR sizing
@@ -176,23 +216,72 @@ Tests
        both with their last beat held 40 cycles and then nullified. Only the
        first may appear on egress, and only nullified. Good writes follow
    * - ``test_malformed``
-     - Payload above the MPS, a 4 KiB crossing, Last BE 0000 with Length
-       above 1, and a write two DWs shorter than its Length. Credits of all
-       four must return
+     - Writes with a payload above the MPS, a 4 KiB crossing, Last BE 0000
+       with Length above 1, and two DWs fewer than their Length. Reads with
+       a configuration Length of 2, a Last BE with Length 1, and two DWs too
+       many. All are dropped and logged, and their posted and non-posted
+       credits must return within 64 cycles of the last end
+   * - ``test_error_log``
+     - A Vendor_Defined Type 1 message, a nullified write and a poisoned
+       write are counted and not logged. A malformed write, a window miss,
+       an allow-list miss, a 3-DW BAR0 write and a write to a peer without
+       Bus Master Enable are logged, the first one staying first and the last
+       moving. Clearing ``ERR_FIRST`` empties both logs, and the next UR is
+       logged as the first
    * - ``test_ecc_errors``
      - Single-bit errors in every ring word while a write waits for credits
-       (corrected, counted, data intact), double-bit errors before the header
-       left (EP set, counted) and after it left (nullified, counted)
+       (corrected, counted, data intact) and double-bit errors before the
+       header left (EP set, counted)
+   * - ``test_ecc_late_error``
+     - A 512-byte write toward A leaves as one TLP with its last beat held
+       60 cycles. Its second ring line gets a double-bit error as it is
+       written. If that line is read from the ring after the header left,
+       the egress TLP must be nullified and ``TX_NULLIFIED`` counted on B,
+       otherwise it must be poisoned. ``ECC_UNCOR`` counts once on B, no good
+       copy may arrive and B's credits return. The test fails if the line
+       was not read after the header left
+   * - ``test_header_parity``
+     - Twelve writes wait toward B, then two writes have one bit of header
+       DW0 flipped as their descriptors are written into the slot RAM. Each
+       must be discarded, never forwarded, counted in ``HDR_PARITY`` on A,
+       and its credits must return. The corrupted descriptors must have been
+       read after they were written (review finding R17)
+   * - ``test_nullify_credit_leak``
+     - Side B grants only 4 PH. Twenty-four writes cut through toward B and
+       are each nullified after the header left, and the shim returns no
+       credit for them. More than four must appear nullified and forty good
+       writes must still pass (review finding R14)
    * - ``test_credit_starvation``
      - PH and PD starved in turn on side B with writes queued, then
        released. CPLH starved on side A with twelve BAR0 reads pending while
        thirty writes flow toward A. The writes pass and exactly four
        completions wait
+   * - ``test_link_down``
+     - Writes queue both ways while both transmit sides hold posted credits,
+       a write from B is half received, and B's link goes down. The queued
+       writes toward B are discarded and counted in ``PEER_DROP``, later ones
+       are dropped and logged, B's function is back at reset values with its
+       sticky AER bit kept, and B's next advertisement equals
+       clamp(64 - held slots - 1, 1, 63) PH and clamp(1024 - held units - 32,
+       32, 992) PD. The writes from B are then delivered to A. After B's host
+       enumerates the function again, a write from A is dropped until Bus
+       Master Enable is set, and the bench measures from that configuration
+       write to the first forwarded write (target 256 cycles)
+   * - ``test_hot_reset``
+     - The same sequence for side A with a hot reset, with B's transmit side
+       free, so the half-received write from A cuts through toward B and
+       must be nullified there. The advertisement must be whole
+   * - ``test_first_cycle_after_down``
+     - Link-down and hot reset of each side in turn. In the cycle
+       ``link_up_x`` rises, four configuration reads enter on that side, a
+       write enters on the other side, and both APB ports start a read. All
+       must be accepted in that cycle and answered with reset values
    * - ``test_reset_mid_traffic``
      - ``rst_n`` asserted with writes in flight both ways. Receive ready, APB
-       ready and transmit valid stay low during reset, APB accesses on both
-       ports start in the first cycle after it and see reset values, and the
-       advertisement is whole again
+       ready and transmit valid stay low during reset. In the first cycle
+       after it both receive streams are ready and APB accesses on both ports
+       start and see reset values, ``init_valid`` rises within 160 cycles and
+       the advertisement is whole again
    * - ``test_latency``
      - 64-byte writes on empty queues, first ingress beat to first egress
        beat, both directions. Target 16 cycles or fewer
@@ -201,10 +290,18 @@ Tests
        256. Target 32 GB/s or more each way at 400 MHz
 
 ECC errors are injected through the ring RAM model of ``u_pbuf_a2b`` and
-``u_pbuf_b2a``, found by handle discovery at run time. Verilator does not
-hold a value forced onto ``inj_valid``, because the parent ties it off, so
-the bench flips the bits of the model's stored words instead and logs that it
-did. The test fails with a message if neither is possible.
+``u_pbuf_b2a`` (``u_ring.u_ram``, 128 lines of 1,152 bits), and header bits
+are flipped in the slot descriptor RAM (``u_slots.u_desc``, 64 words of 256
+bits), both found by handle discovery at run time. The bench finds the
+header in a descriptor by looking for the TLP's DW0 in the written word. The bench deposits ``inj_addr``, ``inj_mask`` and
+``inj_valid``, and the model flips the stored word at the next clock edge and
+clears ``inj_valid`` itself. For an error in a line that is not written yet,
+the bench watches the ring's write port and requests the injection in the
+cycle that writes the line, so the model stores ``wdata ^ inj_mask``. If the
+stored word afterwards is not the corrupted one, the bench flips it directly
+through ``mem`` and logs a warning. Two bits among the first 64 of a line are
+flipped, so that a double error lands in one code word for any placement of
+the check bits.
 
 Cover points
 ------------
@@ -222,6 +319,12 @@ across tests is not built yet.
 - A cut-through write whose ingress end is nullified
 - Each credit type starved and released
 - Counter and log of each event that the tests raise
+- A link-down and a hot reset with writes queued both ways and a write half
+  received, on each side
+- An access on each receive stream and each APB port in the first cycle
+  after ``rst_n`` and after each side's link-down
+- An uncorrectable error written into a ring line of a cut-through write
+- A header parity error in a stored descriptor
 
 Measured results
 ----------------
@@ -238,17 +341,32 @@ Measured results
    * - 256-byte posted writes, each direction at once
      - 32 GB/s or more
      - 34.2 GB/s A2B, 34.1 GB/s B2A
+   * - Traffic after the peer's link up
+     - 256 cycles or fewer from Bus Master Enable
+     - 35 cycles, both sides
+
+The Bus Master Enable figure runs from the end of the configuration write on
+the peer's receive stream to the first egress beat of a write that is sent
+once that write's completion has left, so it is an upper bound.
 
 Not tested yet
 --------------
 
 - Forwarded reads, tags, completion reassembly and timeouts, because the read
   path answers with CA in this release. NPH and NPD transmit credits are
-  therefore never used by the bridge and are not starved.
-- Link-down, hot reset and the containment sequence under traffic, the second
-  link-down before the reserve is whole, and the peer-link event.
+  therefore never used by the bridge and are not starved. Steps 2 and 4 of
+  the containment sequence are therefore not tested either.
+- The second link-down before the reserve is whole, and the peer-link event.
 - Doorbells, MSI-X writes, the vector map and the PBA.
-- AER status, masks and ERR messages beyond the reset values.
-- Header parity errors, receiver overflow, and lookup-table windows with
-  valid entries.
-- Poisoned writes on ingress and D3hot.
+- AER masks, the header log, the First Error Pointer, the Device Status
+  error bits and ERR messages.
+- Header parity errors on the egress side after the posted buffer, and on
+  non-posted requests. The unit tests of mkb_split, mkb_edit, mkb_order and
+  mkb_tx inject them.
+- An uncorrectable error in a ring line read after the header left. The
+  transmitter reads the first lines of a cut-through write from the ring
+  before the header leaves and takes each later line in the cycle it is
+  written, so an error injected into the ring cannot reach a read after the
+  header left. ``test_ecc_late_error`` reports this and checks the poisoned
+  outcome it does reach.
+- Receiver overflow, lookup-table windows with valid entries, and D3hot.

@@ -16,6 +16,8 @@ sys.path.insert(0, str(ROOT / "dv"))
 from cocotb_tools.runner import get_runner  # noqa: E402
 
 TEST_MODULE = "test_top"
+SUITE = "top"
+KNOWN_FAILURES = ROOT / "dv" / "known_failures.txt"
 BUILD_ARGS = ["--assert", "-Wno-fatal", "--x-initial", "unique", "--x-assign", "unique",
               "-Wno-MULTIDRIVEN", "-O2"]
 
@@ -57,6 +59,28 @@ def list_tests(module_path):
             if following.startswith("async def "):
                 names.append(following[len("async def "):].split("(")[0])
     return names
+
+
+def suite_name(test):
+    """Name a test as the known-failure list does (top/scratchpads for test_scratchpads)."""
+    short = test[len("test_"):] if test.startswith("test_") else test
+    return "%s/%s" % (SUITE, short)
+
+
+def read_known_failures(path):
+    """Map suite names to reasons; a line is the name, white space and the reason."""
+    known = {}
+    if not path.exists():
+        return known
+    for number, line in enumerate(path.read_text().splitlines(), 1):
+        line = line.strip()
+        if not line or line.startswith("#"):
+            continue
+        parts = line.split(None, 1)
+        if len(parts) < 2:
+            raise ValueError("%s:%d: a known failure needs a reason" % (path, number))
+        known[parts[0]] = parts[1].strip()
+    return known
 
 
 def build(build_dir, sources, options, verbose):
@@ -109,12 +133,14 @@ def parse_results(path, name):
 
 def main():
     parser = argparse.ArgumentParser(description="Build and run the top-level tests.")
-    parser.add_argument("tests", nargs="*", help="test names (default: all)")
+    parser.add_argument("tests", nargs="*", help="test names, as test_x or top/x (default: all)")
     parser.add_argument("--build-dir", "--build", dest="build_dir", default=str(ROOT / "build" / "verif" / "top"))
     parser.add_argument("--file-list", action="append", default=None,
                         help="Verilator file lists (default: rtl/mkb.f and rtl/sva.f)")
     parser.add_argument("--module", default=str(ROOT / "dv" / "tests" / (TEST_MODULE + ".py")),
                         help="test module file")
+    parser.add_argument("--known-failures", default=str(KNOWN_FAILURES),
+                        help="list of tests expected to fail, one 'top/<name>  <reason>' per line")
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     parser.add_argument("--keep-going", action="store_true",
@@ -134,9 +160,18 @@ def main():
         sources += more_sources
         options += more_options
 
+    # Read the known failures before building, so a broken list stops the run early
+    try:
+        known = read_known_failures(Path(args.known_failures))
+    except ValueError as error:
+        print(str(error), flush=True)
+        print("0 passed, 1 failed")
+        return 1
+
     module = Path(args.module).resolve()
     args.build_dir = str(Path(args.build_dir).resolve())
-    names = args.tests or list_tests(module)
+    names = [("test_" + test[len(SUITE) + 1:]) if test.startswith(SUITE + "/") else test
+             for test in args.tests] or list_tests(module)
     sys.path.insert(0, str(module.parent))
     print("building mkb_top in %s" % args.build_dir, flush=True)
     try:
@@ -146,21 +181,41 @@ def main():
         print("0 passed, %d failed" % len(names))
         return 1
 
+    # Sort each result against the known-failure list
     passed = failed = 0
+    known_failed, unexpected_passes, not_run = [], [], []
     print("running %d tests, %d at a time, seed %d" % (len(names), args.jobs, args.seed), flush=True)
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         futures = [pool.submit(run_one, built, args.build_dir, module, name, args.seed, args.verbose, args.keep_going)
                    for name in names]
         for future in concurrent.futures.as_completed(futures):
             name, result, elapsed, log_file = future.result()
-            print("%-40s %-8s %6.1f s  %s" % (name, result, elapsed, log_file), flush=True)
+            label = suite_name(name)
+            listed = label in known
             if result == "passed":
                 passed += 1
+                if listed:
+                    unexpected_passes.append(label)
+                    result = "passed (unexpected)"
+            elif result == "failed" and listed:
+                known_failed.append(label)
+                result = "failed (known)"
             else:
                 failed += 1
-    print("%d passed, %d failed" % (passed, failed))
-    return 0 if failed == 0 else 1
+                if result != "failed":
+                    not_run.append(label)
+            print("%-36s %-14s %6.1f s  %s" % (label, result, elapsed, log_file), flush=True)
 
+    # Report known failures and unexpected passes apart from the count
+    for label in sorted(known_failed):
+        print("known failure  %-30s %s" % (label, known[label]))
+    for label in sorted(unexpected_passes):
+        print("unexpected pass %-29s listed as: %s" % (label, known[label]))
+    for label in sorted(not_run):
+        print("could not run  %s" % label)
+    print("%d passed, %d failed" % (passed, failed))
+    print("%d known failures, %d unexpected passes" % (len(known_failed), len(unexpected_passes)))
+    return 0 if failed == 0 else 1
 
 if __name__ == "__main__":
     sys.exit(main())

@@ -87,9 +87,9 @@ async def bar0_read(env, index, offset):
     return await side.rc.mem_read_dword(bar0(env, index) + offset, timeout=20, timeout_unit="us")
 
 
-async def open_windows(env, rids=ALLOWED_RIDS):
+async def open_windows(env, rids=ALLOWED_RIDS, indices=(0, 1)):
     """Place BAR2 and BAR4, set translation and allow lists and enable both direct windows."""
-    for index in range(2):
+    for index in indices:
         env.log.info("bring-up: windows of side %s", "ab"[index])
         await config_write(env, index, 0x18, BAR2_BASE[index] & 0xFFFFFFFF)
         await config_write(env, index, 0x1C, BAR2_BASE[index] >> 32)

@@ -2,8 +2,6 @@
 
 import random
 
-from cocotb.handle import Force, Release
-
 
 def _walk(handle, depth, found):
     if depth < 0:
@@ -47,36 +45,170 @@ def find_ring_rams(env):
     return rams
 
 
+def find_descriptor_rams(env):
+    """Find the slot descriptor RAM model (64 entries) inside each posted buffer, if it has one."""
+    rams = {}
+    for direction in ("a2b", "b2a"):
+        found = []
+        _walk(getattr(env.dut, "u_pbuf_" + direction), 6, found)
+        slots = [ram for ram in found if len(ram.inj_addr) == 6]
+        rams[direction] = slots[0] if slots else None
+        if slots:
+            env.log.info("%s: descriptors in %s (%d bits)", direction, slots[0]._path, len(slots[0].inj_mask))
+    return rams
+
+
+class FieldCorrupter:
+    """Flips one bit of a known 32-bit value in the next RAM write that carries it."""
+
+    def __init__(self, env, ram, value, bit):
+        self.env = env
+        self.ram = ram
+        self.value = value
+        self.bit = bit
+        self.done = None
+        self.reads = []
+        env.hooks.append(self._sample)
+
+    def _sample(self, cycle):
+        if self.done is not None and int(self.ram.re.value):
+            self.reads.append((cycle, self.ram.raddr.value.to_unsigned()))
+
+    def close(self):
+        self.env.hooks.remove(self._sample)
+
+    async def run(self, max_cycles):
+        ram = self.ram
+        width = len(ram.wdata)
+        for _ in range(max_cycles):
+            await self.env.next_cycle()
+
+            # Look for the value at a DW position of the write due at the next edge
+            if not int(ram.we.value):
+                continue
+            data = ram.wdata.value.to_unsigned()
+            for position in range(0, width - 31, 32):
+                if (data >> position) & 0xFFFFFFFF == self.value:
+                    address = ram.waddr.value.to_unsigned()
+                    request(ram, address, 1 << (position + self.bit))
+                    self.done = (self.env.cycle, address, position)
+                    self.env.log.info("flipping bit %d of DW at bit %d of %s word %d in cycle %d", self.bit,
+                                      position, ram._path, address, self.env.cycle)
+                    return self.done
+        return None
+
+
+def error_mask(width, bits):
+    """Flip bits inside the first 64 data bits, so a double error lands in one code word."""
+    positions = random.sample(range(min(width, 64)), bits)
+    return sum(1 << position for position in positions), positions
+
+
+def stored_word(ram, address):
+    storage = getattr(ram, "mem", None)
+    if storage is None:
+        return None
+    return storage[address].value.to_unsigned()
+
+
+def request(ram, address, mask):
+    # The model takes inj_valid for one clock edge and clears it itself.
+    ram.inj_addr.value = address
+    ram.inj_mask.value = mask
+    ram.inj_valid.value = 1
+
+
 async def inject_all_lines(env, ram, bits):
     """Flip the same random bits of every word of the RAM."""
-    width = len(ram.inj_mask)
-    positions = random.sample(range(min(width, 64)), bits)
-    mask = sum(1 << position for position in positions)
+    mask, positions = error_mask(len(ram.inj_mask), bits)
     depth = 1 << len(ram.inj_addr)
     env.log.info("flipping bits %s in %d words of %s", positions, depth, ram._path)
 
-    # Try the injection inputs first, forced because the parent ties them off.
-    ram.inj_valid.value = Force(1)
-    ram.inj_addr.value = Force(0)
-    ram.inj_mask.value = Force(mask)
+    # Request one flip per address through the injection port
+    before = stored_word(ram, 0)
+    for address in range(depth):
+        request(ram, address, mask)
+        await env.next_cycle()
     await env.next_cycle()
-    held = int(ram.inj_valid.value)
-    if held:
-        for address in range(1, depth):
-            ram.inj_addr.value = Force(address)
-            await env.next_cycle()
-    ram.inj_valid.value = Release()
-    ram.inj_addr.value = Release()
-    ram.inj_mask.value = Release()
-    if held:
+    after = stored_word(ram, 0)
+    if before is None or after == before ^ mask:
         return
 
-    # Verilator drops the forced values, so flip the stored words of the model instead.
-    storage = getattr(ram, "mem", None)
-    env.check(storage is not None, "%s: inj_valid cannot be driven and the model has no visible storage, "
-              "so ECC errors cannot be injected" % ram._path)
-    env.log.warning("%s: inj_valid did not hold a forced value; flipping the stored words directly", ram._path)
+    # Flip the stored words directly when the port did not take effect
+    env.log.warning("%s: the injection port did not flip word 0; flipping the stored words directly", ram._path)
+    storage = ram.mem
     for address in range(depth):
-        word = storage[address].value.to_unsigned()
-        storage[address].value = word ^ mask
+        storage[address].value = storage[address].value.to_unsigned() ^ mask
     await env.next_cycle()
+
+
+class WriteCorrupter:
+    """Corrupts every write into one ring address while armed, at the moment it is written."""
+
+    def __init__(self, env, ram, bits=2):
+        self.env = env
+        self.ram = ram
+        self.mask, self.positions = error_mask(len(ram.inj_mask), bits)
+        self.target = None
+        self.armed = False
+        self.requested = False
+        self.writes = []
+        self.fallbacks = 0
+        self.written = []
+        self.reads = []
+        env.hooks.append(self._sample)
+
+    def _sample(self, cycle):
+        ram = self.ram
+        if hasattr(ram, "re") and int(ram.re.value):
+            self.reads.append((cycle, ram.raddr.value.to_unsigned()))
+        if not int(ram.we.value):
+            return
+        address = ram.waddr.value.to_unsigned()
+        self.written.append((cycle, address))
+        if self.armed and address == self.target:
+            self.writes.append((cycle, ram.wdata.value.to_unsigned(), self.requested))
+
+    async def run(self, until, skip=0):
+        """Pick the write after the first skip writes and corrupt every write to that address until until()."""
+        env = self.env
+        ram = self.ram
+        checked = 0
+        seen = 0
+        self.armed = True
+        finishing = 2
+        while finishing:
+            if until():
+                finishing -= 1
+            await env.next_cycle()
+
+            # Check that each finished write stored the corrupted word
+            while checked < len(self.writes) and self.writes[checked][0] < env.cycle:
+                cycle, wdata, requested = self.writes[checked]
+                checked += 1
+                seen = stored_word(ram, self.target)
+                if seen is not None and seen != wdata ^ self.mask:
+                    self.fallbacks += 1
+                    env.log.warning("%s: write to line %d in cycle %d not corrupted through the port (%s); "
+                                    "flipping the stored word directly", ram._path, self.target, cycle,
+                                    "requested" if requested else "not requested in time")
+                    ram.mem[self.target].value = wdata ^ self.mask
+
+            # Request corruption of the write due at the next edge
+            # Sampling the write port at the falling edge is safe because it comes from registers.
+            self.requested = False
+            if finishing == 2 and int(ram.we.value):
+                address = ram.waddr.value.to_unsigned()
+                seen += 1
+                if self.target is None and seen > skip:
+                    self.target = address
+                    env.log.info("corrupting ring line %d of %s (bits %s) from cycle %d", address, ram._path,
+                                 self.positions, env.cycle)
+                if address == self.target:
+                    request(ram, address, self.mask)
+                    self.requested = True
+        self.armed = False
+        return self.target
+
+    def close(self):
+        self.env.hooks.remove(self._sample)

@@ -145,8 +145,22 @@ class Env:
         def idle():
             return (self.a.rx.idle() and self.b.rx.idle() and self.a.tx.current is None
                     and self.b.tx.current is None and self.scoreboard.pending() == 0)
-        await self.wait_for(idle, max_cycles, "quiescence (pending %s)" % self.scoreboard.describe_pending())
+        for _ in range(max_cycles):
+            if idle():
+                break
+            await self.next_cycle()
+        else:
+            self.fail("timed out after %d cycles waiting for quiescence (pending %s; %s)" % (
+                max_cycles, self.scoreboard.describe_pending(), self.describe_streams()))
         await self.cycles(40)
+
+    def describe_streams(self):
+        parts = []
+        for side in (self.a, self.b):
+            parts.append("%s: rx queue %d%s, tx beats %d%s, tx limits %s consumed %s" % (
+                side.name, len(side.rx.queue), " mid-TLP" if side.rx.current is not None else "", side.tx_beats,
+                " mid-TLP" if side.tx.current is not None else "", side.tx.limit[:4], side.tx.consumed[:4]))
+        return "; ".join(parts)
 
     async def link_up(self):
         await self.a.link_up()

@@ -39,6 +39,14 @@ CAP_AER = 0x100
 
 WIN_LUT, WIN_2, WIN_4 = 0, 1, 2
 
+# AER Uncorrectable (and, for ECC_COR, Correctable) Error Status bit of each event
+AER_UNCOR_BIT = {EVT_RX_MALFORMED: 18, EVT_RX_OVERFLOW: 17, EVT_HDR_PARITY: 22, EVT_UR: 20, EVT_CA: 15,
+                 EVT_ECC_UNCOR: 22, EVT_CPL_UNEXP: 16, EVT_CPL_TIMEOUT: 14, EVT_RX_POISONED: 12}
+AER_COR_BIT = {EVT_ECC_COR: 14}
+
+# APB error log registers of side 0, relative to 0x100 * side
+LOG_REGISTERS = range(0x200, 0x228, 4)
+
 
 def swap32(value):
     """Register value to payload DW: register byte 0 is the first byte on the wire."""
@@ -59,6 +67,8 @@ class Function:
         self.lut = [(0, 0)] * 256
         self.lut_shadow = [0] * 256
         self.spad = [0] * 16
+        self.aer_uncor = 0
+        self.aer_cor = 0
         self.down_reset()
 
     def down_reset(self):
@@ -177,12 +187,16 @@ class Function:
             return 0x3E
         if offset == CAP_AER:
             return 0x00020001
+        if offset == CAP_AER + 0x04:
+            return self.aer_uncor
         if offset == CAP_AER + 0x08:
             return 1 << 22
         if offset == CAP_AER + 0x0C:
-            return (1 << 17) | (1 << 18) | (1 << 22)
+            return (1 << 4) | (1 << 5) | (1 << 13) | (1 << 17) | (1 << 18) | (1 << 22)
+        if offset == CAP_AER + 0x10:
+            return self.aer_cor
         if offset == CAP_AER + 0x14:
-            return 1 << 14
+            return (1 << 13) | (1 << 14)
         return 0
 
     # Configuration writes
@@ -210,6 +224,10 @@ class Function:
             self.devctl = merged & 0x7DFF & ~(0x3 << 9)
         elif offset == CAP_EXP + 0x28:
             self.devctl2 = merged & 0x1300
+        elif offset == CAP_AER + 0x04:
+            self.aer_uncor &= ~(value & mask)
+        elif offset == CAP_AER + 0x10:
+            self.aer_cor &= ~(value & mask)
 
     def bar_write(self, offset, value, mask):
         self.bar[offset] = (self.bar[offset] & ~mask) | (value & mask)
@@ -341,6 +359,7 @@ class BridgeModel:
         self.counters = [[0] * 16 for _ in range(2)]
         self.log_first = [None, None]
         self.log_last = [None, None]
+        self.log_open = [False, False]
         self.outcomes = []
 
     @staticmethod
@@ -355,13 +374,42 @@ class BridgeModel:
         function = self.function[index]
         return self.link_up(index) and bool(function.command & 4) and function.bus_valid
 
-    def side_down(self, index):
+    def side_down(self, index, partial=None):
+        """Containment of a side that went down, as far as the model can predict it."""
+        board = self.env.scoreboard
+
+        # Expect the partial TLP nullified on the other side if it cut through
+        if partial is not None:
+            pieces = self.peek_cut_through(index, partial)
+            self.env.log.info("side %s down: partial TLP %r (%d cut-through pieces possible)",
+                              "ab"[index], partial, len(pieces))
+            board.expect(index, partial, ("nullified", pieces))
         self.function[index].down_reset()
+
+        # Discard queued writes toward the down side
+        sources = []
+        for piece in board.posted[index]:
+            if not getattr(piece, "optional", False) and piece.source not in sources:
+                sources.append(piece.source)
+        board.posted[index] = []
+        board.local[index] = []
+        for source in sources:
+            self.event(1 - index, EVT_PEER_DROP)
+        if sources:
+            # The specification does not say whether a discarded queued write is logged.
+            self.log_open[1 - index] = True
+        self.env.log.info("side %s down: %d queued writes toward it discarded", "ab"[index], len(sources))
+        return len(sources)
 
     # Counters and logs
     def event(self, index, event, header=None):
         self.env.cover["event %s" % EVENT_NAMES[event]] += 1
         self.counters[index][event] = min(self.counters[index][event] + 1, 0xFFFFFFFF)
+        function = self.function[index]
+        if event in AER_UNCOR_BIT:
+            function.aer_uncor |= 1 << AER_UNCOR_BIT[event]
+        if event in AER_COR_BIT:
+            function.aer_cor |= 1 << AER_COR_BIT[event]
         if header is not None:
             entry = (event, list(header[:4]) + [0] * (4 - len(header[:4])))
             if self.log_first[index] is None:
@@ -433,6 +481,7 @@ class BridgeModel:
             if offset == 0x200 and value >> 31:
                 self.log_first[index] = None
                 self.log_last[index] = None
+                self.log_open[index] = False
             if 0x280 <= offset < 0x2C0:
                 self.counters[index][(offset - 0x280) // 4] = 0
         return 0
@@ -449,6 +498,11 @@ class BridgeModel:
             data, slverr = self.apb_read(address)
             item["expect"] = (data, slverr)
             if item.get("nocheck"):
+                return
+            side = address // 0x100 - 2
+            if side in (0, 1) and address - 0x100 * side in LOG_REGISTERS and self.log_open[side]:
+                self.env.log.info("APB %s read 0x%04x: 0x%08x, log not predicted until cleared", name, address,
+                                  item["rdata"])
                 return
             self.env.check(item["slverr"] == slverr, "APB %s read 0x%04x: pslverr %d, expected %d" % (
                 name, address, item["slverr"], slverr))
@@ -522,7 +576,7 @@ class BridgeModel:
         if typ != T.TYPE_MEM or fields["at"]:
             return self.reject(index, raw, fields, T.CPL_UR)
         if fields["ep"] and raw.has_data:
-            self.event(index, EVT_RX_POISONED, header)
+            self.event(index, EVT_RX_POISONED)
         hit = function.decode(fields["address"]) if function.command & 2 and function.power_state == 0 else None
         if hit is None:
             return self.reject(index, raw, fields, T.CPL_UR)
@@ -601,7 +655,7 @@ class BridgeModel:
         offset = ((d2 >> 2) & 0x3FF) * 4
         if raw.has_data:
             if fields["ep"]:
-                self.event(index, EVT_RX_POISONED, raw.dws[:3])
+                self.event(index, EVT_RX_POISONED)
                 return self.reject(index, raw, fields, T.CPL_UR)
             function.bus = d2 >> 24
             function.dev = (d2 >> 19) & 0x1F

@@ -17,6 +17,7 @@ class Scoreboard:
         self.local = [[], []]
         self.matched = [0, 0]
         self.nullified = [0, 0]
+        self.last_nullified = None
         self.latency = []
         self.payload_bytes = [0, 0]
         self.first_cycle = [None, None]
@@ -29,8 +30,8 @@ class Scoreboard:
                 piece.source = raw
                 piece.piece_index = number
                 piece.allow_nullify = False
-                piece.expect_nullify = False
-                piece.expect_poison = False
+                piece.expect_nullify = getattr(raw, "expect_nullify", False)
+                piece.expect_poison = getattr(raw, "expect_poison", False)
                 self.posted[1 - index].append(piece)
         elif kind == "nullified":
             for piece in outcome[1]:
@@ -51,8 +52,14 @@ class Scoreboard:
         return required + sum(len(q) for q in self.local)
 
     def describe_pending(self):
-        return "posted %d/%d local %d/%d" % (len(self.posted[0]), len(self.posted[1]),
+        text = "posted %d/%d local %d/%d" % (len(self.posted[0]), len(self.posted[1]),
                                              len(self.local[0]), len(self.local[1]))
+        waiting = [item for queue in self.posted + self.local for item in queue
+                   if not getattr(item, "optional", False)]
+        if waiting:
+            text += ", first waiting %s for %r" % (", ".join(repr(item) for item in waiting[:3]),
+                                                   getattr(waiting[0], "source", None))
+        return text
 
     def egress(self, name, raw, cycle):
         index = "ab".index(name)
@@ -76,6 +83,7 @@ class Scoreboard:
                 env.check(raw.dws[:hdr] == expected.dws[:hdr], "%s: nullified write header %s, expected %s" % (
                     name, dump(raw.dws[:hdr]), dump(expected.dws[:hdr])))
                 self.nullified[index] += 1
+                self.last_nullified = raw
                 env.cover["egress write nullified"] += 1
                 queue.pop(0)
                 self.drop_rest(queue, expected)
@@ -95,8 +103,10 @@ class Scoreboard:
             queue.pop(0)
             self.matched[index] += 1
             source = expected.source
-            if expected.piece_index == 0 and source.first_beat_cycle is not None:
-                self.latency.append(raw.first_beat_cycle - source.first_beat_cycle)
+            if expected.piece_index == 0:
+                source.egress_first_beat = raw.first_beat_cycle
+                if source.first_beat_cycle is not None:
+                    self.latency.append(raw.first_beat_cycle - source.first_beat_cycle)
             self.payload_bytes[index] += 4 * raw.length
             if self.first_cycle[index] is None:
                 self.first_cycle[index] = raw.first_beat_cycle

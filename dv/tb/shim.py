@@ -12,6 +12,9 @@ from .apb import ApbDriver
 from .stream import RxDriver, TxCollector, need, HDR_MOD, DATA_MOD
 from .tlp import RawTlp, bytes_to_dws, dws_to_bytes, TYPE_CPL
 
+# Largest credit count a partner may hold per type (PH, PD, NPH, NPD)
+HELD_MAX = (63, 992, 32, 64)
+
 # Tags below this value belong to the root complex model; raw stimulus uses the rest.
 RC_TAG_LIMIT = 64
 
@@ -47,7 +50,13 @@ class Side:
         self.rx = RxDriver("rx_" + name)
         self.tx = TxCollector("tx_" + name)
         self.link = False
+        self.link_driven = False
+        self.link_up_cycle = None
+        self.link_down_cycle = None
         self.hot_reset_pending = False
+        self.down_noted = False
+        self.on_link_up = None
+        self.down_egress = []
         self.init_values = None
         self.init_valid = False
         self.returned = [0] * 4
@@ -151,21 +160,43 @@ class Side:
         self.tx.link_up(self.tx_fc_init, self.tx_fc_inf)
         self.returned = [0] * 4
         self.rc_debt = [0] * 4
+        for raw in self.rx.queue:
+            if raw.origin != "rc":
+                hidx, didx, units = need(raw)
+                if hidx < 4:
+                    self.rc_debt[hidx] += 1
+                    self.rc_debt[didx] += units
         self.link = True
+        self.down_noted = False
         if self.rc_mps is not None:
             self._make_rc()
+        if self.on_link_up is not None:
+            self.on_link_up()
         await env.next_cycle()
 
     def link_down(self):
-        if self.link and hasattr(self.env, "model"):
-            self.env.model.side_down("ab".index(self.name))
+        """Drop the link; the TLP in mid-reception and the queued stimulus are lost with it."""
+        partial = None if self.down_noted else self._going_down()
         self.link = False
+        self.link_down_cycle = getattr(self.env, "cycle", 0)
         self.port = None
         self.rc = None
         self.root_port = None
+        return partial
 
     def hot_reset(self):
+        """Pulse hot_reset. The side is down from the next cycle, before the link itself drops."""
         self.hot_reset_pending = True
+        return self._going_down()
+
+    def _going_down(self):
+        partial = None
+        if self.link and hasattr(self.env, "model"):
+            partial = self.rx.abandon()
+            self.tx.current = None
+            self.env.model.side_down("ab".index(self.name), partial)
+            self.down_noted = True
+        return partial
 
     # Per-cycle drive and sample
     def drive(self, cycle):
@@ -192,6 +223,9 @@ class Side:
                 sig.value = value
             self.fc_inf.value = self.tx.inf_bits()
         self.link_sig.value = int(self.link)
+        if self.link and not self.link_driven:
+            self.link_up_cycle = cycle
+        self.link_driven = self.link
         self.hot_reset_sig.value = int(self.hot_reset_pending)
         self.hot_reset_pending = False
         if not self.env.in_reset:
@@ -202,7 +236,9 @@ class Side:
         if self.rx.beat is not None and not self.rx_idle_value and int(rx["ready"].value):
             self.rx.accepted_beat(cycle)
         tx = self.tx_sig
-        if not self.env.in_reset and int(tx["valid"].value) and int(tx["ready"].value):
+        if not self.env.in_reset and (self.down_noted or not self.link) and int(tx["valid"].value):
+            self.down_egress.append(cycle)
+        elif not self.env.in_reset and int(tx["valid"].value) and int(tx["ready"].value):
             self.tx_beats += 1
             self.tx.beat(tx["data"].value.to_unsigned(), tx["sop"].value.to_unsigned(),
                          tx["eop"].value.to_unsigned(), tx["last_dw"].value.to_unsigned(),
@@ -222,9 +258,9 @@ class Side:
         self.rx.add_return(index, amount)
         modulus = HDR_MOD if index % 2 == 0 else DATA_MOD
         held = (self.rx.limit[index] - self.rx.consumed[index]) % modulus
-        if held > self.init_values[index]:
-            self.env.fail("%s: %s returned beyond the advertisement (partner holds %d, advertised %d)" % (
-                self.name, ("PH", "PD", "NPH", "NPD")[index], held, self.init_values[index]))
+        if held > HELD_MAX[index]:
+            self.env.fail("%s: %s returned beyond the maximum (partner holds %d, maximum %d)" % (
+                self.name, ("PH", "PD", "NPH", "NPD")[index], held, HELD_MAX[index]))
         self.ret_trace.append((cycle, index, amount))
         if self.port is None:
             return
@@ -249,8 +285,8 @@ class Side:
 
     def outstanding_credits(self):
         """Credits consumed on this side's receive stream and not yet returned."""
-        adv = self.init_values
         out = []
         for index, modulus in enumerate((HDR_MOD, DATA_MOD, HDR_MOD, DATA_MOD)):
-            out.append((self.rx.consumed[index] - (self.rx.limit[index] - adv[index])) % modulus)
+            held = (self.rx.limit[index] - self.rx.consumed[index]) % modulus
+            out.append(HELD_MAX[index] - held)
         return out

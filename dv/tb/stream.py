@@ -38,6 +38,7 @@ class RxDriver:
         self.idle_prob = 0.0
         self.pack_two = True
         self.hold_cycles = 0
+        self.beat_gap = 0
         self.limit = [0] * 6
         self.consumed = [0] * 6
         self.infinite = [False] * 6
@@ -71,6 +72,19 @@ class RxDriver:
 
     def idle(self):
         return not self.queue and self.current is None and self.beat is None
+
+    def abandon(self):
+        """Forget everything in flight; return the TLP whose header went in but whose end did not."""
+        partial = None
+        candidates = [self.current] + (list(self.beat[5]) + [self.beat[6]] if self.beat else [])
+        for raw in candidates:
+            if raw is not None and getattr(raw, "header_accepted", False) and raw.done_cycle is None:
+                partial = raw
+        self.queue.clear()
+        self.current = None
+        self.beat = None
+        self.hold_cycles = 0
+        return partial
 
     def build(self, cycle):
         """Return the beat to present this cycle, or None."""
@@ -126,7 +140,12 @@ class RxDriver:
         data, sop, eop, last, nullify, placed, current = self.beat
         self.beat = None
         self.beats_sent += 1
+        if current is not None:
+            current.header_accepted = True
+            if self.beat_gap:
+                self.hold_cycles = self.beat_gap
         for raw in placed:
+            raw.header_accepted = True
             raw.done_cycle = cycle
             if raw.nullify:
                 self.charge(raw, -1)

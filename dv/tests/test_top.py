@@ -6,14 +6,41 @@ import cocotb
 
 from tb import tlp as T
 from tb.bringup import (bring_up, program_ids, config_read, config_write, bar0_read, bar0_write,
-                        random_write, read_counters, read_raw, finish, counter, DEVICE, ALLOWED_RIDS,
-                        BAR2_BASE, BAR4_BASE)
+                        random_write, read_counters, read_raw, finish, counter, open_windows, DEVICE,
+                        ALLOWED_RIDS, BAR2_BASE, BAR4_BASE)
 from tb.env import Env
 from tb.model import (swap32, INIT_ADVERTISEMENT, EVT_UR, EVT_CA, EVT_PEER_DROP, EVT_BAR0_DROP,
-                      EVT_ECC_COR, EVT_ECC_UNCOR, CAP_EXP)
-from tb.ecc import find_ring_rams, inject_all_lines
+                      EVT_ECC_COR, EVT_ECC_UNCOR, EVT_HDR_PARITY, CAP_EXP, CAP_AER,
+                      PH_MAX, PD_MAX, PH_RES, PD_RES, PH_MIN, PD_MIN, NPH_INIT, NPD_INIT)
+from tb.ecc import find_ring_rams, find_descriptor_rams, inject_all_lines, WriteCorrupter, FieldCorrupter
 
 RAW_TAG = 0x80
+INIT_VALID_CYCLES = 160
+BME_TARGET_CYCLES = 256
+RETURN_CYCLES = 64
+
+
+def hold_posted(side):
+    """Give the side's transmit stream no posted header headroom, so writes toward it wait."""
+    side.tx.mode[0] = "starve"
+    side.tx.release(0)
+    side.tx.limit[0] = side.tx.consumed[0]
+
+
+def release_posted(side):
+    side.tx.limit[0] = (side.tx.consumed[0] + side.tx_fc_init[0]) % 256
+    side.tx.mode[0] = "free"
+
+
+def config_read_raw(function_bus, offset, tag, length=1):
+    """Type 0 configuration read as raw stimulus."""
+    return T.RawTlp([T.dw0(T.FMT_3DW, T.TYPE_CFG0, length), (0x0000 << 16) | (tag << 8) | 0x0F,
+                     (function_bus << 24) | (offset & 0xFFC)])
+
+
+async def wait_ends(env, tlps, max_cycles=4000):
+    await env.wait_for(lambda: all(raw.done_cycle is not None for raw in tlps), max_cycles,
+                       "the ends of %d TLPs" % len(tlps))
 
 
 @cocotb.test()
@@ -21,7 +48,10 @@ async def test_init_advertisement(dut):
     """Initial credit advertisement and reserve after reset, and no returns while idle."""
     env = Env(dut, watchdog=5000)
     await env.start()
-    await env.wait_for(lambda: env.a.init_valid and env.b.init_valid, 100, "m_rxfc_init_valid")
+    waited = env.cycle - env.release_cycle
+    await env.wait_for(lambda: env.a.init_valid and env.b.init_valid, INIT_VALID_CYCLES - waited,
+                       "m_rxfc_init_valid within %d cycles of reset" % INIT_VALID_CYCLES)
+    env.log.info("m_rxfc_init_valid high on both sides %d cycles after reset", env.cycle - env.release_cycle)
     for side in (env.a, env.b):
         env.log.info("side %s advertises %s", side.name, side.last_init)
         env.check(side.last_init == INIT_ADVERTISEMENT, "%s: advertisement %s, expected %s" % (
@@ -334,84 +364,256 @@ async def test_ingress_nullify(dut):
 
 @cocotb.test()
 async def test_malformed(dut):
-    """Malformed writes: payload above MPS, 4 KiB crossing, bad byte enables, wrong size."""
+    """Malformed posted and non-posted TLPs are dropped and logged, and their credits return at once."""
     env = Env(dut, watchdog=100000)
     await bring_up(env, mps=(2, 0))
+
+    # Build posted ones
     too_long = T.mem_write(BAR2_BASE[1] + 0x100, b"\x55" * 256, rid=0x0100)
     crossing = T.mem_write(BAR2_BASE[0] + 0xFC0, b"\x66" * 128, rid=0x0100)
     bad_be = T.mem_write(BAR2_BASE[0] + 0x200, b"\x77" * 64, rid=0x0100)
     bad_be.dws[1] &= ~0xF0
     short = T.mem_write(BAR2_BASE[0] + 0x400, b"\x88" * 64, rid=0x0100)
     short.dws = short.dws[:-2]
+
+    # Build non-posted ones
+    cfg_long = config_read_raw(1, 0x04, RAW_TAG, length=2)
+    read_be = T.mem_read(BAR2_BASE[0] + 0x100, 4, rid=0x0100, tag=RAW_TAG + 1)
+    read_be.dws[1] |= 0xF0
+    read_long = T.mem_read(BAR4_BASE[1] + 0x100, 8, rid=0x0208, tag=RAW_TAG + 2)
+    read_long.dws += [0x1234_5678, 0x9ABC_DEF0]
+
+    env.log.info("sending four malformed writes and three malformed reads")
+    bad = [too_long, read_long]
     env.b.inject(too_long)
-    env.a.inject(crossing)
-    env.a.inject(bad_be)
-    env.a.inject(short)
+    env.b.inject(read_long)
+    for raw in (crossing, cfg_long, bad_be, read_be, short):
+        env.a.inject(raw)
+        bad.append(raw)
+    await wait_ends(env, bad)
+    last_end = max(raw.done_cycle for raw in bad)
+    await env.wait_for(lambda: env.a.outstanding_credits() == [0, 0, 0, 0]
+                       and env.b.outstanding_credits() == [0, 0, 0, 0], RETURN_CYCLES,
+                       "credits of the malformed TLPs within %d cycles" % RETURN_CYCLES)
+    env.log.info("all credits back %d cycles after the last malformed end", env.cycle - last_end)
+    await env.quiesce()
+    await read_counters(env)
+
+    env.log.info("good writes afterwards")
     env.a.inject(random_write(0, size=64))
     env.b.inject(random_write(1, size=64))
     await finish(env)
 
 
 @cocotb.test()
+async def test_error_log(dut):
+    """Which events reach the first and last error logs, and clearing them."""
+    env = Env(dut, watchdog=150000)
+    await bring_up(env)
+    bar0 = env.model.function[0].bar_base(0)
+
+    async def step(description, raw):
+        env.log.info("%s", description)
+        env.a.inject(raw)
+        await env.quiesce()
+        await read_counters(env)
+
+    # Raise events that are only counted
+    await step("Vendor_Defined Type 1 message", T.message(T.MSG_VENDOR1, 0x0000, 0x4))
+    nullified = random_write(0, size=64)
+    nullified.nullify = True
+    await step("nullified write", nullified)
+    await step("poisoned write to a window", T.mem_write(BAR2_BASE[0] + 0x600, b"\x5A" * 32, rid=0x0100, ep=1))
+
+    # Raise logged events
+    await step("malformed write", T.mem_write(BAR2_BASE[0] + 0xFF0, b"\x66" * 64, rid=0x0100))
+    await step("window miss (UR)", T.mem_write(0x7000_0000, b"\x11" * 16, rid=0x0100))
+    await step("allow-list miss (CA)", random_write(0, rids=(0x0A0B,)))
+    await step("BAR0 write of 3 DW (BAR0_DROP)", T.mem_write(bar0 + 0x500, b"\x33" * 12, rid=0x0100))
+    command = await config_read(env, 1, 0x04)
+    await config_write(env, 1, 0x04, command & ~0x4)
+    await step("peer Bus Master Enable clear (PEER_DROP)", random_write(0))
+    await config_write(env, 1, 0x04, command)
+
+    # Clear and log again
+    env.log.info("clearing the logs of side a")
+    await env.b.apb.write(0x0200, 0x8000_0000)
+    await read_counters(env)
+    await step("Vendor_Defined Type 0 message (UR)", T.message(T.MSG_VENDOR0, 0x0000, 0x4))
+    await finish(env)
+
+
+@cocotb.test()
 async def test_ecc_errors(dut):
-    """Single- and double-bit errors in the posted ring before and after the header left."""
+    """Single-bit errors corrected, double-bit errors before the header left poison the write."""
     env = Env(dut, watchdog=100000)
     await bring_up(env, mps=(2, 2))
     rams = find_ring_rams(env)
 
-    def block(side):
-        # Zero posted header headroom so the write waits in the ring before its header is read.
-        side.tx.mode[0] = "starve"
-        side.tx.release(0)
-        side.tx.limit[0] = side.tx.consumed[0]
-
-    def unblock(side):
-        side.tx.limit[0] = (side.tx.consumed[0] + side.tx_fc_init[0]) % 256
-        side.tx.mode[0] = "free"
-
     env.log.info("single-bit errors are corrected and counted")
-    block(env.b)
+    hold_posted(env.b)
     write = T.mem_write(BAR2_BASE[0] + 0x1000, bytes(range(256)), rid=0x0100)
     env.a.inject(write)
-    await env.wait_for(lambda: write.done_cycle is not None, 200, "the write to arrive")
+    await wait_ends(env, [write], 200)
     await env.cycles(20)
     await inject_all_lines(env, rams["a2b"], bits=1)
-    unblock(env.b)
+    release_posted(env.b)
     await env.quiesce()
     value, _ = await read_raw(env, 0x0280 + 4 * EVT_ECC_COR)
     env.check(value >= 1, "ECC_COR did not count the corrected errors (%d)" % value)
-    env.model.counters[0][EVT_ECC_COR] = value
+    for number in range(value):
+        env.model.event(0, EVT_ECC_COR)
 
     env.log.info("double-bit error before the header left poisons the write")
-    block(env.b)
+    hold_posted(env.b)
     write = T.mem_write(BAR2_BASE[0] + 0x2000, bytes(range(256)), rid=0x0100)
     env.a.inject(write)
-    await env.wait_for(lambda: write.done_cycle is not None, 200, "the write to arrive")
+    await wait_ends(env, [write], 200)
     await env.cycles(20)
     env.scoreboard.posted[1][0].expect_poison = True
     await inject_all_lines(env, rams["a2b"], bits=2)
-    unblock(env.b)
+    release_posted(env.b)
     await env.quiesce()
     value, _ = await read_raw(env, 0x0280 + 4 * EVT_ECC_UNCOR)
     env.check(value >= 1, "ECC_UNCOR did not count the uncorrectable error (%d)" % value)
-    env.model.counters[0][EVT_ECC_UNCOR] = value
-    value, _ = await read_raw(env, 0x0280 + 4 * EVT_ECC_COR)
-    env.model.counters[0][EVT_ECC_COR] = value
+    for number in range(value):
+        env.model.event(0, EVT_ECC_UNCOR)
+    await finish(env)
 
-    env.log.info("double-bit error after the header left nullifies the write")
+
+@cocotb.test()
+async def test_ecc_late_error(dut):
+    """Double-bit error written into a ring line of a slow cut-through write after its header left."""
+    env = Env(dut, watchdog=100000)
+    await bring_up(env, mps=(2, 2))
+    rams = find_ring_rams(env)
+    corrupter = WriteCorrupter(env, rams["b2a"], bits=2)
+
+    # Send a 512-byte write toward a whose last beat comes 60 cycles late
     write = T.mem_write(BAR2_BASE[1] + 0x2000, bytes(range(256)) * 2, rid=0x0100)
     write.tail_delay = 60
+
+    # Corrupt its second ring line as it is written
+    task = cocotb.start_soon(corrupter.run(lambda: write.done_cycle is not None and env.cycle > write.done_cycle + 8,
+                                           skip=1))
     env.b.inject(write)
-    await env.wait_for(lambda: env.a.tx.current is not None, 200, "the egress header")
-    # The line holding the last DW is read only once the ingress end is known, so it is still in the ring.
-    await inject_all_lines(env, rams["b2a"], bits=2)
-    await env.wait_for(lambda: write.done_cycle is not None, 200, "the ingress end")
-    env.check(env.scoreboard.posted[0], "the write was not predicted to reach side a")
-    env.scoreboard.posted[0][0].expect_nullify = True
+    await env.wait_for(lambda: env.a.tx.current is not None, 200, "the egress header on side a")
+    header_cycle = env.a.tx.current.first_beat_cycle
+
+    def first_read():
+        if not corrupter.writes:
+            return None
+        written = corrupter.writes[0][0]
+        reads = [cycle for cycle, address in corrupter.reads if address == corrupter.target and cycle > written]
+        return reads[0] if reads else None
+    await env.wait_for(lambda: first_read() is not None or write.done_cycle is not None, 200,
+                       "a read of the corrupted line")
+    read_cycle = first_read()
+    env.check(write.done_cycle is None, "the ingress end arrived before the case was decided")
+
+    # Expect nullify if the line was read from the ring after the header left, else poison
+    late = read_cycle is not None and read_cycle > header_cycle
+    write.expect_nullify = late
+    write.expect_poison = not late
+    env.log.info("ring line %s written in cycle %s, read from the ring in cycle %s, egress header in cycle %d: "
+                 "expecting %s", corrupter.target, corrupter.writes[0][0] if corrupter.writes else None, read_cycle,
+                 header_cycle, "nullify" if late else "poison")
+    line = await task
+    env.log.info("ring writes %s, reads %s, ingress end in cycle %s", corrupter.written[-6:], corrupter.reads[-6:],
+                 write.done_cycle)
+    env.check(line is not None, "no second ring line was written")
+    corrupter.close()
     await env.quiesce()
-    value, _ = await read_raw(env, 0x0380 + 4 * EVT_ECC_UNCOR)
-    env.check(value >= 1, "side b ECC_UNCOR did not count the uncorrectable error (%d)" % value)
-    env.model.counters[1][EVT_ECC_UNCOR] = value
+
+    # Check the counts on side b
+    env.check(env.scoreboard.nullified[0] == int(late), "side a saw %d nullified writes" % env.scoreboard.nullified[0])
+    env.model.event(1, EVT_ECC_UNCOR)
+    await read_counters(env)
+    env.check(late, "the corrupted line was read in cycle %s and the header left in cycle %d, so the case of an "
+              "error after the header left was not reached" % (read_cycle, header_cycle))
+
+    env.log.info("good traffic afterwards")
+    for number in range(10):
+        env.b.inject(random_write(1, max_bytes=512))
+    await finish(env)
+
+
+@cocotb.test()
+async def test_header_parity(dut):
+    """A stored header with a flipped bit is discarded and counted, never forwarded (review finding R17)."""
+    env = Env(dut, watchdog=100000)
+    await bring_up(env, mps=(2, 2))
+    rams = find_descriptor_rams(env)
+    env.check(rams["a2b"] is not None, "no descriptor RAM model with an injection port, so the case cannot be reached")
+
+    # Fill the posted queue toward b, so later descriptors wait in the RAM
+    hold_posted(env.b)
+    fillers = [env.a.inject(random_write(0, max_bytes=256)) for _ in range(12)]
+    await wait_ends(env, fillers)
+    await env.cycles(40)
+
+    # Flip a header bit of two writes as their descriptors are written
+    corrupters = []
+    for number, bit in enumerate((20, 8)):
+        write = T.mem_write(BAR2_BASE[0] + 0x4000 + 0x100 * number, bytes(range(64)), rid=0x0100)
+        corrupter = FieldCorrupter(env, rams["a2b"], write.dws[0], bit)
+        task = cocotb.start_soon(corrupter.run(400))
+        env.a.inject(write)
+        await wait_ends(env, [write], 400)
+        env.check(await task is not None, "the header DW0 of %r was never written to the descriptor RAM" % write)
+        corrupters.append(corrupter)
+
+        # Replace the predicted forward by a discard counted on side a.
+        # The log is left unchecked, because the header kept there may be the stored one.
+        board = env.scoreboard
+        board.posted[1] = [piece for piece in board.posted[1] if piece.source is not write]
+        env.model.event(0, EVT_HDR_PARITY)
+        env.model.log_open[0] = True
+        env.log.info("header DW0 bit %d flipped in stored descriptor %d: expecting a discard", bit,
+                     corrupter.done[1])
+
+    # Release the credits and check that each corrupted descriptor was read from the RAM
+    release_posted(env.b)
+    await env.quiesce()
+    for corrupter in corrupters:
+        cycle, address, position = corrupter.done
+        reads = [read for read, slot in corrupter.reads if slot == address and read > cycle]
+        env.check(reads, "descriptor %d was only read in the cycle it was written, so the case was missed" % address)
+        corrupter.close()
+    await read_counters(env)
+
+    env.log.info("good traffic afterwards")
+    for number in range(20):
+        env.a.inject(random_write(0, max_bytes=512))
+    await finish(env)
+
+
+@cocotb.test()
+async def test_nullify_credit_leak(dut):
+    """Many nullified cut-through writes toward a side with a posted header limit of 4."""
+    env = Env(dut, watchdog=150000)
+    env.b.tx_fc_init = [4, 1024, 32, 256, 0, 0]
+    await bring_up(env, mps=(2, 2))
+    count = 24
+
+    env.log.info("sending %d cut-through writes, each nullified after its header left", count)
+    writes = []
+    for number in range(count):
+        write = T.mem_write(BAR2_BASE[0] + 0x1000 * number + 0x80, bytes([number]) * 128, rid=0x0100)
+        write.tail_delay = 40
+        write.nullify = True
+        env.a.inject(write)
+        writes.append(write)
+    await wait_ends(env, writes, 20 * count * 10)
+    await env.quiesce()
+    seen = env.scoreboard.nullified[1]
+    env.log.info("side b saw %d nullified writes against a PH limit of 4", seen)
+    env.check(seen > 4, "only %d writes were nullified on egress, so the credit case was not reached" % seen)
+
+    env.log.info("posted traffic toward b must still flow")
+    for number in range(40):
+        env.a.inject(random_write(0, max_bytes=512))
+    await env.quiesce(max_cycles=8000)
     await finish(env)
 
 
@@ -453,6 +655,202 @@ async def test_credit_starvation(dut):
     await finish(env)
 
 
+def clamp(value, low, high):
+    return max(low, min(value, high))
+
+
+async def containment(env, down, hot):
+    """Take one side down under posted traffic both ways, bring it back and check what survives."""
+    up = 1 - down
+    sides = (env.a, env.b)
+    dside, uside = sides[down], sides[up]
+    dname, uname = dside.name, uside.name
+    apb_base = (0x4000, 0x8000)[down]
+    hold_posted_up = not hot
+
+    env.log.info("malformed write from side %s sets a sticky AER bit", dname)
+    dside.inject(T.mem_write(BAR2_BASE[down] + 0xFC0, b"\x66" * 128, rid=0x0100))
+    await env.quiesce()
+    await config_read(env, down, CAP_AER + 0x04)
+
+    # Queue writes both ways
+    env.log.info("queueing posted writes both ways")
+    hold_posted(dside)
+    if hold_posted_up:
+        hold_posted(uside)
+    toward = [uside.inject(random_write(up, max_bytes=256)) for _ in range(10)]
+    away = [dside.inject(random_write(down, max_bytes=256)) for _ in range(12)]
+    await wait_ends(env, toward + away)
+    await env.cycles(60)
+    env.check(len(env.scoreboard.posted[down]) > 0, "no write waited toward side %s" % dname)
+
+    # Leave a write half received
+    partial = T.mem_write(BAR2_BASE[down] + 0x3000, bytes(range(256)) * 2, rid=0x0100)
+    dside.rx.beat_gap = 40
+    dside.inject(partial)
+    await env.wait_for(lambda: getattr(partial, "header_accepted", False), 400, "the partial write's header")
+    await env.cycles(50)
+    env.check(partial.done_cycle is None, "the partial write ended before the link went down")
+    dside.rx.beat_gap = 0
+
+    # Take the side down
+    sources = []
+    for piece in env.scoreboard.posted[up]:
+        if piece.source not in sources:
+            sources.append(piece.source)
+    held_slots = len(sources) if hold_posted_up else 0
+    held_units = sum(source.data_credits() for source in sources) if hold_posted_up else 0
+    if hot:
+        env.log.info("hot reset of side %s at cycle %d", dname, env.cycle)
+        lost = dside.hot_reset()
+        await env.next_cycle()
+        dside.link_down()
+    else:
+        env.log.info("link-down of side %s at cycle %d", dname, env.cycle)
+        lost = dside.link_down()
+    env.check(lost is partial, "the shim lost %r instead of the partial write" % lost)
+    await env.cycles(80)
+
+    # Clear the logs first, because the specification leaves open whether a discarded queued write is logged.
+    await uside.apb.write(0x0200 + 0x100 * up, 0x8000_0000)
+    env.log.info("writes toward side %s while it is down are dropped", dname)
+    dropped = [uside.inject(random_write(up, max_bytes=128)) for _ in range(4)]
+    await wait_ends(env, dropped)
+    await env.cycles(40)
+    await read_counters(env)
+
+    # Predict the next advertisement
+    if hold_posted_up:
+        held_slots += 1
+        held_units += partial.data_credits()
+    expect = [clamp(64 - held_slots - PH_RES, PH_MIN, PH_MAX), clamp(1024 - held_units - PD_RES, PD_MIN, PD_MAX),
+              NPH_INIT, NPD_INIT, 0, 0]
+    env.log.info("side %s: %d slots and %d units held, expecting advertisement %s", dname, held_slots, held_units,
+                 expect)
+    if not hold_posted_up:
+        await env.cycles(200)
+
+    # Bring the side back and read its reset state
+    dside.tx.mode[0] = "free"
+    down_cycle = dside.link_down_cycle
+    await dside.link_up()
+    env.log.info("side %s link up at cycle %d, %d cycles after it went down, advertising %s", dname,
+                 dside.link_up_cycle, dside.link_up_cycle - down_cycle, dside.init_values)
+    env.check(dside.init_values == expect, "%s: advertisement %s after the link-down, expected %s" % (
+        dname, dside.init_values, expect))
+    for number, offset in enumerate((0x04, 0x18, CAP_AER + 0x04)):
+        dside.inject(config_read_raw(0, offset, RAW_TAG + number))
+    await dside.apb.read(apb_base + 0x004)
+
+    # Deliver the held writes
+    if hold_posted_up:
+        env.log.info("releasing side %s: %d writes from side %s still to deliver", uname,
+                     len(env.scoreboard.posted[up]), dname)
+        release_posted(uside)
+    await env.quiesce()
+    env.log.info("side %s: %d egress beats while down", dname, len(dside.down_egress))
+    if hot:
+        env.check(env.scoreboard.nullified[up] == 1, "side %s saw %d nullified writes, expected the partial one" % (
+            uname, env.scoreboard.nullified[up]))
+
+    # Measure from Bus Master Enable
+    env.log.info("enumerating side %s again", dname)
+    await dside.rc.enumerate(timeout=20, timeout_unit="us")
+    device = dside.rc.find_device(DEVICE)
+    env.check(device is not None, "%s: root complex did not find the function again" % dname)
+    await device.enable_device()
+    dside.device = device
+    uside.inject(random_write(up, max_bytes=64))
+    await env.quiesce()
+    await read_counters(env)
+    command = await config_read(env, down, 0x04)
+    await config_write(env, down, 0x04, command | 0x4)
+    bme = [raw for name, raw, outcome in env.model.outcomes if name == dname and raw.type == T.TYPE_CFG0
+           and raw.has_data][-1]
+    probe = uside.inject(T.mem_write(BAR2_BASE[up] + 0x100, bytes(range(64)), rid=0x0100))
+    await env.quiesce()
+    measured = probe.egress_first_beat - bme.done_cycle
+    env.log.info("MEASURED %d cycles from Bus Master Enable set on side %s to the first forwarded write "
+                 "(target %d)", measured, dname, BME_TARGET_CYCLES)
+    env.check(measured <= BME_TARGET_CYCLES, "traffic resumed %d cycles after Bus Master Enable, target %d" % (
+        measured, BME_TARGET_CYCLES))
+
+    # Run traffic both ways again
+    await open_windows(env, indices=(down,))
+    await config_read(env, down, CAP_AER + 0x04)
+    for number in range(20):
+        env.a.inject(random_write(0, max_bytes=256))
+        env.b.inject(random_write(1, max_bytes=256))
+    await finish(env)
+
+
+@cocotb.test()
+async def test_link_down(dut):
+    """Link-down of side b under posted traffic both ways, and its return."""
+    env = Env(dut, watchdog=150000)
+    await bring_up(env, mps=(2, 2))
+    await containment(env, down=1, hot=False)
+
+
+@cocotb.test()
+async def test_hot_reset(dut):
+    """Hot reset of side a under posted traffic, with a partial write cut through toward b."""
+    env = Env(dut, watchdog=150000)
+    await bring_up(env, mps=(2, 2))
+    await containment(env, down=0, hot=True)
+
+
+@cocotb.test()
+async def test_first_cycle_after_down(dut):
+    """Configuration reads, a write and APB reads in the first cycle after each side's link-down or hot reset."""
+    env = Env(dut, watchdog=150000)
+    await bring_up(env, mps=(2, 2))
+    for down, hot in ((1, False), (0, False), (1, True), (0, True)):
+        up = 1 - down
+        dside, uside = (env.a, env.b)[down], (env.a, env.b)[up]
+        env.log.info("side %s: %s, then accesses in the first cycle of the new link", dside.name,
+                     "hot reset" if hot else "link-down")
+        if hot:
+            dside.hot_reset()
+            await env.next_cycle()
+        dside.link_down()
+        await env.cycles(100)
+
+        # Queue first-cycle accesses
+        reads = [dside.inject(config_read_raw(0, offset, RAW_TAG + number))
+                 for number, offset in enumerate((0x04, 0x10, 0x18, CAP_EXP + 0x08))]
+        tasks = []
+
+        def first_cycle():
+            write = uside.inject(random_write(up, max_bytes=64))
+            reads.append(write)
+            tasks.append(cocotb.start_soon(dside.apb.read((0x4000, 0x8000)[down] + 0x004)))
+            tasks.append(cocotb.start_soon(uside.apb.read((0x4000, 0x8000)[up] + 0x004)))
+        dside.on_link_up = first_cycle
+        await dside.link_up()
+        dside.on_link_up = None
+        for task in tasks:
+            await task
+        await wait_ends(env, reads, 200)
+        first = dside.link_up_cycle
+        env.check(reads[0].first_beat_cycle == first and reads[-1].first_beat_cycle == first,
+                  "first TLPs entered in cycles %s and %s, link up in cycle %d" % (
+                      reads[0].first_beat_cycle, reads[-1].first_beat_cycle, first))
+        for apb in (dside.apb, uside.apb):
+            env.check(apb.last_start == first, "APB %s access started in cycle %s, link up in cycle %d" % (
+                apb.prefix, apb.last_start, first))
+        await env.quiesce()
+        await read_counters(env)
+
+        # Enumerate the side again
+        await dside.rc.enumerate(timeout=20, timeout_unit="us")
+        device = dside.rc.find_device(DEVICE)
+        await device.enable_device()
+        await device.set_master()
+        await open_windows(env, indices=(down,))
+    await finish(env)
+
+
 @cocotb.test()
 async def test_reset_mid_traffic(dut):
     """rst_n in mid-traffic, ports closed during reset, and accesses in the first cycle after it."""
@@ -465,12 +863,17 @@ async def test_reset_mid_traffic(dut):
     env.log.info("asserting rst_n in mid-traffic at cycle %d", env.cycle)
 
     closed = []
+    first = {}
 
     def watch(cycle):
         if env.in_reset:
             closed.append((int(dut.s_rx_a_ready.value), int(dut.s_rx_b_ready.value),
                            int(dut.s_apb_a_pready.value), int(dut.s_apb_b_pready.value),
                            int(dut.m_tx_a_valid.value), int(dut.m_tx_b_valid.value)))
+        elif not first:
+            first.update(cycle=cycle, ready=(int(dut.s_rx_a_ready.value), int(dut.s_rx_b_ready.value)))
+        elif "next" not in first:
+            first["next"] = (int(dut.s_rx_a_ready.value), int(dut.s_rx_b_ready.value))
     env.hooks.append(watch)
     task = cocotb.start_soon(env.reset(12))
     await env.next_cycle()
@@ -480,16 +883,21 @@ async def test_reset_mid_traffic(dut):
     reads = [cocotb.start_soon(env.a.apb.read(0x0010)), cocotb.start_soon(env.b.apb.read(0x0000))]
     await task
     release = env.cycle
-    env.hooks.remove(watch)
     busy = [entry for entry in closed[2:] if any(entry)]
     env.check(not busy, "ports active during reset (rx ready a/b, pready a/b, tx valid a/b): %s" % busy[:3])
 
     env.log.info("APB accesses start in the first cycle after reset (cycle %d)", release)
     for task in reads:
         await task
+    env.hooks.remove(watch)
     for apb in (env.a.apb, env.b.apb):
         env.check(apb.last_start == release, "APB %s access started in cycle %s, reset ended in %d" % (
             apb.prefix, apb.last_start, release))
+    env.log.info("receive ready (a, b) in cycle %d, the first after reset: %s", first["cycle"], first["ready"])
+    env.check(first["ready"] == (1, 1), "receive ready (a, b) %s in the first cycle after reset, %s in the next" % (
+        first["ready"], first.get("next")))
+    await env.wait_for(lambda: env.a.init_valid and env.b.init_valid, INIT_VALID_CYCLES - (env.cycle - release),
+                       "m_rxfc_init_valid within %d cycles of reset" % INIT_VALID_CYCLES)
     await program_ids(env)
     await env.link_up()
     for side in (env.a, env.b):

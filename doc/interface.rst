@@ -601,7 +601,12 @@ AER
 Each function has the AER extended capability. Its status bits are set by
 the errors of its own side and follow the PCIe masks and severities. Status
 bits are sticky: a link-down or hot reset keeps them, ``rst_n`` clears them.
-The header log holds the header of the first unmasked error.
+
+The First Error Pointer moves only while the status bit it points to is
+clear. It then takes the lowest unmasked status bit that goes from 0 to 1 in
+that cycle, from any source. The header log is updated only when that error
+comes with a logged header (malformed TLP, UR, CA, header parity) in the same
+or the previous cycle, and otherwise keeps its value.
 
 .. list-table:: Error sources
    :header-rows: 1
@@ -698,7 +703,10 @@ The first and last error logs of a side record malformed TLPs and requests
 answered or dropped with UR, CA, ``PEER_DROP``, ``BAR0_DROP`` or
 ``HDR_PARITY``, with the TLP's header as received. Dropped Vendor_Defined
 Type 1 messages, nullified TLPs and corrected errors are counted but not
-logged.
+logged. When several units log in one cycle, the first log takes the lowest
+source (receive side, then translation, then the splitter) and the last log
+the highest. Writing 1 to bit 31 of ``ERR_FIRST`` clears both logs, codes and
+headers included.
 
 Completion tracking
 -------------------
@@ -818,8 +826,8 @@ function.
 
 Reset values follow PCIe defaults where PCIe gives one. Device Control comes
 up with Enable Relaxed Ordering, Enable No Snoop and Extended Tag set and MRRS
-512 bytes. The AER Uncorrectable Internal Error and Corrected Internal Error
-masks come up set, and the severity bits of Data Link Protocol, Surprise Down,
+512 bytes. The AER Uncorrectable Internal Error, Advisory Non-Fatal and
+Corrected Internal Error masks come up set, and the severity bits of Data Link Protocol, Surprise Down,
 Flow Control Protocol, Receiver Overflow, Malformed TLP and Uncorrectable
 Internal Error come up set. The AER masks and severities are sticky like the
 status bits. An out-of-range BAR size in APB is clamped to the nearest
@@ -896,6 +904,17 @@ read 0 and ignore writes.
    * - 3000h-3007h
      - MSI-X PBA
      - 32 pending bits
+
+``XLAT2``, ``XLAT4`` and every ``LUT`` entry are 64-bit registers that take
+effect whole on their HI write. A LO write alone never changes the live
+value. It is held in a LO shadow that belongs to the writer (APB A, APB B or
+the function's own host) and is tagged with the register or entry it was
+written for. Each writer has one shadow, so a LO write to another register
+replaces it. A HI write commits the HI bytes and, if that writer's shadow is
+tagged with the same register, the shadow's LO bytes. Otherwise the live LO
+is kept. An aligned QW write commits both halves at once. When a side goes
+down, its host's shadow and every shadow of its ``XLAT2`` and ``XLAT4`` are
+dropped. Reads return the live value.
 
 APB registers
 -------------

@@ -32,7 +32,7 @@ OPERATORS = [
 ]
 
 CONTROL = re.compile(r"\bif\b|\bcase\b|valid|ready|state|_en\b|enable|done|full|empty|hold|pop|push|grant|\?")
-SKIP = re.compile(r"^\s*(//|`|input\b|output\b|inout\b|wire\b|reg\b|localparam\b|parameter\b|module\b|endmodule\b|integer\b|genvar\b|assert\b|\$)")
+SKIP = re.compile(r"^\s*(//|`|for\b|input\b|output\b|inout\b|wire\b|reg\b|localparam\b|parameter\b|module\b|endmodule\b|integer\b|genvar\b|assert\b|\$)")
 
 
 def logic_position(code, op):

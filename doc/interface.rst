@@ -305,9 +305,11 @@ Resets
 
 ``rst_n`` resets the whole bridge. While it is low, ``s_rx_x_ready`` and
 ``s_apb_x_pready`` are low and the transmit streams are idle. In the first
-cycle after ``rst_n`` rises, both receive streams may accept a beat and an APB
-access may start. An APB access that starts in that cycle sees the reset
-values.
+cycle after ``rst_n`` rises, a receive stream whose link is up may accept a
+beat and an APB access may start. An APB access that starts in that cycle
+sees the reset values. ``s_rx_x_ready`` is low while side X is down,
+including the cycle in which ``link_up_x`` rises, so a beat offered in that
+cycle is taken one cycle later.
 
 A down side resets only its own function and the state behind its own ports:
 the configuration space except sticky AER bits, BAR0 registers, window

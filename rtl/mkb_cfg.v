@@ -320,15 +320,18 @@ module mkb_cfg (
   wire down_a_next = !link_up_a || hot_reset_a;
   wire down_b_next = !link_up_b || hot_reset_b;
 
+  // Follow the link during reset too, so a side whose link is already up
+  // takes traffic in the first cycle after reset
+  always @(posedge clk) begin
+    down_a_reg <= down_a_next;
+    down_b_reg <= down_b_next;
+  end
+
   always @(posedge clk) begin
     if (!rst_n) begin
-      down_a_reg   <= 1'b1;
-      down_b_reg   <= 1'b1;
       usable_a_reg <= 1'b0;
       usable_b_reg <= 1'b0;
     end else begin
-      down_a_reg   <= down_a_next;
-      down_b_reg   <= down_b_next;
       usable_a_reg <= !down_a_next && func_a_fcfg[`MKB_FC_BME] && func_a_fcfg[`MKB_FC_BUS_VALID];
       usable_b_reg <= !down_b_next && func_b_fcfg[`MKB_FC_BME] && func_b_fcfg[`MKB_FC_BUS_VALID];
     end

@@ -871,7 +871,8 @@ async def test_reset_mid_traffic(dut):
                            int(dut.s_apb_a_pready.value), int(dut.s_apb_b_pready.value),
                            int(dut.m_tx_a_valid.value), int(dut.m_tx_b_valid.value)))
         elif not first:
-            first.update(cycle=cycle, ready=(int(dut.s_rx_a_ready.value), int(dut.s_rx_b_ready.value)))
+            first.update(cycle=cycle, ready=(int(dut.s_rx_a_ready.value), int(dut.s_rx_b_ready.value)),
+                         links=(int(env.a.link), int(env.b.link)))
         elif "next" not in first:
             first["next"] = (int(dut.s_rx_a_ready.value), int(dut.s_rx_b_ready.value))
     env.hooks.append(watch)
@@ -894,8 +895,10 @@ async def test_reset_mid_traffic(dut):
         env.check(apb.last_start == release, "APB %s access started in cycle %s, reset ended in %d" % (
             apb.prefix, apb.last_start, release))
     env.log.info("receive ready (a, b) in cycle %d, the first after reset: %s", first["cycle"], first["ready"])
-    env.check(first["ready"] == (1, 1), "receive ready (a, b) %s in the first cycle after reset, %s in the next" % (
-        first["ready"], first.get("next")))
+    # A receive stream takes beats from the first cycle after reset while its link is up
+    env.check(first["ready"] == first["links"],
+              "receive ready (a, b) %s in the first cycle after reset with links %s, %s in the next" % (
+                  first["ready"], first["links"], first.get("next")))
     await env.wait_for(lambda: env.a.init_valid and env.b.init_valid, INIT_VALID_CYCLES - (env.cycle - release),
                        "m_rxfc_init_valid within %d cycles of reset" % INIT_VALID_CYCLES)
     await program_ids(env)

@@ -567,7 +567,8 @@ module tb_mkb_cfg;
     ticks(3);
     @(negedge clk);
     check(!pready[0] && !pready[1], "PREADY low in reset");
-    check(down[0] && down[1] && !usable[0] && !usable[1], "down in reset");
+    check(down[0] == !link_up[0] && down[1] == !link_up[1] && !usable[0] && !usable[1],
+          "down follows the link in reset, nothing usable");
     tick();
     psel[0] = 1'b0;
     psel[1] = 1'b0;
@@ -1297,7 +1298,7 @@ module tb_mkb_cfg;
           check(fcfg[f] == expected[f], $sformatf(
                 "first cycle after reset: fcfg f%0d 0x%0h expected 0x%0h", f, fcfg[f], expected[f]
                 ));
-          check(down[f] && !usable[f], "down in the first cycle after reset");
+          check(down[f] == !link_up[f] && !usable[f], "down follows the link in the first cycle after reset");
         end
       end
       apb_check_read(0, 16'h0010);

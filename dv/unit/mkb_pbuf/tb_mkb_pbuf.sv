@@ -985,7 +985,9 @@ module tb_mkb_pbuf;
     rst_n = 1'b1;
     $display("tb_mkb_pbuf: reset released");
     check(free_slots == 7'(SLOTS) && free_units == 11'(UNITS), "free space after reset");
+    check(m_evt == '0, "no event in the first cycle after reset");
     step();
+    check(m_evt == '0, "no event in the second cycle after reset");
     check(!m_fc_init_valid, "init valid held low while the RAM is cleared");
 
     link_cycle(140, 1);

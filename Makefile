@@ -21,11 +21,11 @@ lint:
 	@echo "lint: verilator -Wall on mkb_top"
 	$(VERILATOR) --lint-only -Wall -Irtl rtl/lint.vlt -f rtl/mkb.f --top-module mkb_top
 	@echo "lint: verilator -Wall on the bound checkers"
-	$(VERILATOR) --lint-only -Wall -Wno-fatal --assert -Irtl rtl/lint.vlt -f rtl/mkb.f -f rtl/sva.f --top-module mkb_top
+	$(VERILATOR) --lint-only -Wall --assert -Irtl rtl/lint.vlt -f rtl/mkb.f -f rtl/sva.f --top-module mkb_top
 	@echo "lint: slang on mkb_top"
-	$(SLANG) -Irtl -f rtl/mkb.f --top mkb_top -Wextra
+	$(SLANG) -Irtl -f rtl/mkb.f --top mkb_top -Wextra -Werror
 	@echo "lint: slang on the design with checkers"
-	$(SLANG) -Irtl -f rtl/mkb.f -f rtl/sva.f --top mkb_top
+	$(SLANG) -Irtl -f rtl/mkb.f -f rtl/sva.f --top mkb_top -Werror
 
 # Self-checking unit and top-level tests
 test: test-unit test-top

@@ -166,22 +166,22 @@ module mkb_cfg_func (
   // Address bits at and above log2 size
   function [63:0] size_mask;
     input [5:0] size;
-    integer bit_index;
+    integer mask_bit;
     begin
       size_mask = 64'd0;
-      for (bit_index = 0; bit_index < 64; bit_index = bit_index + 1) begin
-        size_mask[bit_index] = (size != 6'd0) && (bit_index[5:0] >= size);
+      for (mask_bit = 0; mask_bit < 64; mask_bit = mask_bit + 1) begin
+        size_mask[mask_bit] = (size != 6'd0) && (mask_bit[5:0] >= size);
       end
     end
   endfunction
 
   function [31:0] size_mask32;
     input [5:0] size;
-    integer bit_index;
+    integer mask_bit;
     begin
       size_mask32 = 32'd0;
-      for (bit_index = 0; bit_index < 32; bit_index = bit_index + 1) begin
-        size_mask32[bit_index] = (size != 6'd0) && (bit_index[5:0] >= size);
+      for (mask_bit = 0; mask_bit < 32; mask_bit = mask_bit + 1) begin
+        size_mask32[mask_bit] = (size != 6'd0) && (mask_bit[5:0] >= size);
       end
     end
   endfunction

@@ -10,7 +10,10 @@ module mkb_rx_sva (
     input logic                           s_rx_valid,
     input logic                           s_rx_ready,
     input logic [                    1:0] s_rx_sop,
+    // Bound with .*, so some ports are taken without being checked
+    /* verilator lint_off UNUSEDSIGNAL */
     input logic [                    1:0] s_rx_eop,
+    /* verilator lint_on UNUSEDSIGNAL */
     input logic                           m_req_valid,
     input logic                           m_req_ready,
     input logic [         `MKB_REQ_W-1:0] m_req_rec,
@@ -31,7 +34,9 @@ module mkb_rx_sva (
     input logic [         `MKB_EVT_N-1:0] m_evt,
     input logic                           m_log_valid,
     input logic [                    1:0] m_drop_valid,
+    /* verilator lint_off UNUSEDSIGNAL */
     input logic [                    1:0] m_drop_posted,
+    /* verilator lint_on UNUSEDSIGNAL */
     input logic [2*`MKB_DROP_UNITS_W-1:0] m_drop_units,
     input logic                           jump_gen,
     input logic [                    2:0] req_count
@@ -61,7 +66,7 @@ module mkb_rx_sva (
 
   // FIFO bound
   a_req_depth :
-  assert property (@(posedge clk) disable iff (!rst_n) req_count <= FIFO_DEPTH);
+  assert property (@(posedge clk) disable iff (!rst_n) int'(req_count) <= FIFO_DEPTH);
 
   // Lanes are packed toward lane 0
   a_pa_packed :
@@ -197,7 +202,7 @@ module mkb_rx_sva (
 
   // Ready stays low with no room for another beat of starts
   a_ready_room :
-  assert property (@(posedge clk) disable iff (!rst_n) s_rx_ready |-> req_count <= FIFO_DEPTH - 2);
+  assert property (@(posedge clk) disable iff (!rst_n) s_rx_ready |-> int'(req_count) <= FIFO_DEPTH - 2);
 
   // Ring units are handed out back to back
   logic [`MKB_PB_UNIT_W-1:0] next_unit;

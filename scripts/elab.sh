@@ -9,7 +9,7 @@ files=$(grep -v -E '^\s*(#|//|$)' rtl/mkb.f | tr '\n' ' ')
 
 # Macros stay black boxes, read from their Liberty views
 libs=""
-for macro in fakeregfile_128x64 fakeram_256x64 fakeram7_256x256; do
+for macro in fakeregfile_128x64 fakeregfile_64x64 fakeram_256x64 fakeram7_256x256; do
   [[ -f $libdir/$macro.lib ]] || { echo "elab: missing $libdir/$macro.lib" >&2; exit 1; }
   libs+="read_liberty -lib $libdir/$macro.lib; "
 done
@@ -19,10 +19,10 @@ $libs
 read_slang -DSYNTHESIS -Irtl $files --top mkb_top
 hierarchy -check -top mkb_top
 proc
-flatten
-opt_clean
 tee -o $out/latches.txt select -list t:\$dlatch t:\$adlatch t:\$dlatchsr t:\$sr
 select -assert-none t:\$dlatch t:\$adlatch t:\$dlatchsr t:\$sr
+flatten
+opt_clean
 tee -o $out/check.txt check -assert
 stat
 YS

@@ -4,7 +4,8 @@ Design review
 The plan was reviewed before design work by reviewers who had no part in it
 and worked from the requirements and the plan alone. They ran concrete cases
 through it and reported the faults they could show. A second review of the
-plan added findings R14 to R19. Each finding below has its failing case, its
+plan added findings R14 to R19, and R20 was found while the posted buffer
+was designed. Each finding below has its failing case, its
 severity, the fix that is now in the specification, and the test or run that
 covers it. A finding whose test does not exist yet says so.
 
@@ -34,8 +35,8 @@ covers it. A finding whose test does not exist yet says so.
      - high
      - A write cuts through only when it leaves as one TLP, with its last
        beat held for the ingress end. A write that splits waits for its end.
-     - Unit tests of mkb_split and mkb_pbuf (hold reads); top-level nullify
-       test in the verification plan.
+     - Unit tests of mkb_split and mkb_pbuf (hold reads); top-level
+       ``ingress_nullify`` (a write that cuts through and one that splits).
    * - R3
      - Controller B reboots. Its function resets, the link comes up and A's
        mirror writes leave toward B as requests of a function that may not
@@ -45,7 +46,8 @@ covers it. A finding whose test does not exist yet says so.
        number captured. Otherwise writes are dropped and counted and reads
        answered locally. Queued writes toward it are discarded.
      - Unit tests of mkb_split and mkb_order (peer not usable); top-level
-       peer Bus Master Enable test.
+       ``posted_outcomes`` (peer Bus Master Enable clear), ``link_down`` and
+       ``hot_reset`` (writes dropped until Bus Master Enable is set again).
    * - R4
      - A root port broadcasts PME_Turn_Off and waits for PME_TO_Ack, which
        the bridge cannot send. Set_Slot_Power_Limit on every link up is
@@ -54,7 +56,7 @@ covers it. A finding whose test does not exist yet says so.
      - Messages are classified. PME_TO_Ack is sent, Set_Slot_Power_Limit is
        captured, Vendor_Defined Type 1 is dropped silently, and only the
        other messages get UR.
-     - Unit tests of mkb_xlat and mkb_edit; top-level message test.
+     - Unit tests of mkb_xlat and mkb_edit; top-level ``messages``.
    * - R5
      - With 1 KiB lookup-table segments, a 512-byte write at segment offset
        300h is translated by segment k alone and its last 256 bytes land past
@@ -109,7 +111,8 @@ covers it. A finding whose test does not exist yet says so.
        the reserve is whole holds flow-control initialization until old
        writes drain.
      - Unit test of mkb_pbuf (advertisement after link-down, second
-       link-down); top-level advertisement test.
+       link-down); top-level ``init_advertisement``, ``link_down``
+       (advertisement with writes held) and ``second_link_down``.
    * - R11
      - Cutting reads at 256-byte address boundaries makes a 512-byte read at
        offset 40h use three tags and 768 bytes of slots.
@@ -142,9 +145,9 @@ covers it. A finding whose test does not exist yet says so.
      - The transmitter reports every TLP it nullifies or discards after it
        was charged, and the ordering unit subtracts its credits from the
        consumed counts. A receiver returns no credit for a nullified TLP.
-     - Unit tests of mkb_tx (uncharge reports) and mkb_order (charge taken
-       back); top-level nullify test with a shim that returns no credit for
-       nullified TLPs.
+     - Unit tests of mkb_tx (take-back of the charged amount) and mkb_order
+       (charge taken back); top-level ``nullify_credit_leak`` (PH limit 4, 24
+       nullified writes, a shim that returns no credit for nullified TLPs).
    * - R15
      - A fence is a finite count. A requester posts one write and then only
        reads. After 2^31 more writes from others the wrapped comparison puts
@@ -174,7 +177,7 @@ covers it. A finding whose test does not exist yet says so.
        and returns its space and credits. Poison is used for payload errors
        only.
      - Unit tests of mkb_split, mkb_edit, mkb_order and mkb_tx (parity
-       errors injected).
+       errors injected); top-level ``header_parity``.
    * - R18
      - A host with a 128-byte RCB reads 512 bytes at 40h. Sub-requests cut at
        256-byte steps from 40h end at 140h, so a completion piece that is not
@@ -195,3 +198,16 @@ covers it. A finding whose test does not exist yet says so.
        Entries complete at the reset are freed once their queued output is
        discarded.
      - Completion model (``make model``); tracker tests not written yet.
+   * - R20
+     - A posted write arrives nullified after its header. The link partner
+       never counted it, so its credits are free again at once, but its slot
+       and ring units stay occupied until the slot is freed in arrival order.
+       With the oldest slot stalled (egress credits withheld), a second
+       nullified write can leave the partner holding more credits than the
+       buffer has room, and a good write is then dropped with
+       ``RX_OVERFLOW``.
+     - medium
+     - Open. The 1 PH / 32 PD reserve absorbs one such write. Rewinding the
+       ring for a nullified write that is still the last allocation would
+       cover the data credits; the slot side needs more thought.
+     - Not written yet.

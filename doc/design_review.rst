@@ -209,5 +209,5 @@ covers it. A finding whose test does not exist yet says so.
      - medium
      - Open. The 1 PH / 32 PD reserve absorbs one such write. Rewinding the
        ring for a nullified write that is still the last allocation would
-       cover the data credits; the slot side needs more thought.
+       cover the data credits, but the slot side has no fix yet.
      - Not written yet.

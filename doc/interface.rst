@@ -185,7 +185,9 @@ still low, and must not complete initialization while
 ``m_rxfc_x_init_valid`` is low. Once the link is up, the bridge returns
 credits on ``m_rxfc_x_*_ret``, as counts per cycle. After ``rst_n`` rises,
 ``m_rxfc_x_init_valid`` rises within 160 cycles, once the posted buffer has
-been cleared.
+been cleared. After ``link_up_x`` falls, the advertisement and
+``m_rxfc_x_init_valid`` take two cycles to settle, and the data link layer
+must not sample them earlier.
 
 .. list-table:: Receive credit advertisement
    :header-rows: 1

@@ -233,13 +233,22 @@ Tests
        (corrected, counted, data intact) and double-bit errors before the
        header left (EP set, counted)
    * - ``test_ecc_late_error``
+     - Side B grants 1 PH and 32 PD of headroom. A 512-byte write toward B
+       is fully received while B grants no posted header credit, so it
+       waits in the ring as one TLP. Two bits are flipped in the latest of
+       its payload DWs that is stored in the ring, and then one header
+       credit is granted. The egress TLP must end nullified with its header
+       unpoisoned, ``ECC_UNCOR`` and ``TX_NULLIFIED`` count once on A, no
+       good copy may arrive and A's credits return. Twelve writes must then
+       pass toward B, which they can only do if the egress charge of the
+       nullified TLP was taken back
+   * - ``test_ecc_cut_through_error``
      - A 512-byte write toward A leaves as one TLP with its last beat held
        60 cycles. Its second ring line gets a double-bit error as it is
        written. If that line is read from the ring after the header left,
        the egress TLP must be nullified and ``TX_NULLIFIED`` counted on B,
        otherwise it must be poisoned. ``ECC_UNCOR`` counts once on B, no good
-       copy may arrive and B's credits return. The test fails if the line
-       was not read after the header left
+       copy may arrive and B's credits return
    * - ``test_header_parity``
      - Twelve writes wait toward B, then two writes have one bit of header
        DW0 flipped as their descriptors are written into the slot RAM. Each
@@ -271,6 +280,18 @@ Tests
      - The same sequence for side A with a hot reset, with B's transmit side
        free, so the half-received write from A cuts through toward B and
        must be nullified there. The advertisement must be whole
+   * - ``test_second_link_down``
+     - Sixty writes wait toward B, leaving 4 slots and 33 units free in
+       A's posted buffer. A goes down and comes back advertising 3 PH and
+       32 PD, its host enumerates it again and spends the three header
+       credits on BAR0 writes, which wait behind the held writes. A then
+       goes down again with 30 units free, and B drains one write at a
+       time. ``m_rxfc_a_init_valid`` must stay low until both the free
+       slots and units reach the minimum (after the second drained write)
+       and the values must then follow clamp(free - reserve, minimum,
+       maximum). In every cycle while A is down from the third after
+       ``link_up_a`` falls, a valid advertisement must lie between the
+       minimum and the free space
    * - ``test_first_cycle_after_down``
      - Link-down and hot reset of each side in turn. In the cycle
        ``link_up_x`` rises, four configuration reads enter on that side, a
@@ -301,7 +322,14 @@ cycle that writes the line, so the model stores ``wdata ^ inj_mask``. If the
 stored word afterwards is not the corrupted one, the bench flips it directly
 through ``mem`` and logs a warning. Two bits among the first 64 of a line are
 flipped, so that a double error lands in one code word for any placement of
-the check bits.
+the check bits. For a write that already waits in the ring, the bench finds
+its payload DWs in the traced ring writes and flips two bits of one stored
+DW. Note that the tail of a TLP that does not fill a line is not in the
+RAM while the write waits, so the latest stored payload DW is used. The
+bench cannot see when the decoder flags an error. In ``test_ecc_late_error``
+the corrupted line is read from the RAM three cycles before the header beat
+leaves, and the outcome is checked through the unpoisoned header and the
+nullify, not through the read order.
 
 Cover points
 ------------
@@ -324,6 +352,8 @@ across tests is not built yet.
 - An access on each receive stream and each APB port in the first cycle
   after ``rst_n`` and after each side's link-down
 - An uncorrectable error written into a ring line of a cut-through write
+- An uncorrectable error in a stored write whose header leaves unpoisoned
+- A second link-down with the posted buffer below the minimum
 - A header parity error in a stored descriptor
 
 Measured results
@@ -356,17 +386,15 @@ Not tested yet
   path answers with CA in this release. NPH and NPD transmit credits are
   therefore never used by the bridge and are not starved. Steps 2 and 4 of
   the containment sequence are therefore not tested either.
-- The second link-down before the reserve is whole, and the peer-link event.
+- The peer-link event.
 - Doorbells, MSI-X writes, the vector map and the PBA.
 - AER masks, the header log, the First Error Pointer, the Device Status
   error bits and ERR messages.
 - Header parity errors on the egress side after the posted buffer, and on
   non-posted requests. The unit tests of mkb_split, mkb_edit, mkb_order and
   mkb_tx inject them.
-- An uncorrectable error in a ring line read after the header left. The
-  transmitter reads the first lines of a cut-through write from the ring
-  before the header leaves and takes each later line in the cycle it is
-  written, so an error injected into the ring cannot reach a read after the
-  header left. ``test_ecc_late_error`` reports this and checks the poisoned
-  outcome it does reach.
+- The advertisement in the first two cycles after ``link_up_x`` falls.
+  The bridge still shows the values of the previous link there with
+  ``init_valid`` high, so ``test_second_link_down`` starts its per-cycle
+  check in the third cycle.
 - Receiver overflow, lookup-table windows with valid entries, and D3hot.

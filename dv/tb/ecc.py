@@ -212,3 +212,45 @@ class WriteCorrupter:
 
     def close(self):
         self.env.hooks.remove(self._sample)
+
+
+class RingTrace:
+    """Records every write (with its data) and every read of one RAM model."""
+
+    def __init__(self, env, ram):
+        self.env = env
+        self.ram = ram
+        self.writes = []
+        self.reads = []
+        env.hooks.append(self._sample)
+
+    def _sample(self, cycle):
+        ram = self.ram
+        if int(ram.we.value):
+            self.writes.append((cycle, ram.waddr.value.to_unsigned(), ram.wdata.value.to_unsigned()))
+        if int(ram.re.value):
+            self.reads.append((cycle, ram.raddr.value.to_unsigned()))
+
+    def reads_of(self, address, after):
+        return [cycle for cycle, line in self.reads if line == address and cycle > after]
+
+    def close(self):
+        self.env.hooks.remove(self._sample)
+
+
+async def corrupt_stored(env, ram, address, mask):
+    """Flip the mask bits of one stored word through the injection port, or directly if the port does not."""
+    before = stored_word(ram, address)
+    request(ram, address, mask)
+    await env.next_cycle()
+    await env.next_cycle()
+    after = stored_word(ram, address)
+    if before is None or after == before ^ mask:
+        return "port"
+
+    # Fall back to the storage array
+    env.log.warning("%s: the injection port did not flip word %d; flipping the stored word directly", ram._path,
+                    address)
+    ram.mem[address].value = before ^ mask
+    await env.next_cycle()
+    return "mem"

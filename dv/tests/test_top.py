@@ -12,7 +12,8 @@ from tb.env import Env
 from tb.model import (swap32, INIT_ADVERTISEMENT, EVT_UR, EVT_CA, EVT_PEER_DROP, EVT_BAR0_DROP,
                       EVT_ECC_COR, EVT_ECC_UNCOR, EVT_HDR_PARITY, CAP_EXP, CAP_AER,
                       PH_MAX, PD_MAX, PH_RES, PD_RES, PH_MIN, PD_MIN, NPH_INIT, NPD_INIT)
-from tb.ecc import find_ring_rams, find_descriptor_rams, inject_all_lines, WriteCorrupter, FieldCorrupter
+from tb.ecc import (find_ring_rams, find_descriptor_rams, inject_all_lines, stored_word,
+                    corrupt_stored, WriteCorrupter, FieldCorrupter, RingTrace)
 
 RAW_TAG = 0x80
 INIT_VALID_CYCLES = 160
@@ -483,7 +484,87 @@ async def test_ecc_errors(dut):
 
 @cocotb.test()
 async def test_ecc_late_error(dut):
-    """Double-bit error written into a ring line of a slow cut-through write after its header left."""
+    """Double-bit error in the last ring line of a stored write, found after its header left."""
+    env = Env(dut, watchdog=100000)
+    env.b.tx_fc_init = [1, 32, 32, 256, 0, 0]
+    await bring_up(env, mps=(2, 2))
+    ram = find_ring_rams(env)["a2b"]
+    trace = RingTrace(env, ram)
+
+    # Store a 512-byte write toward b while b grants no posted header credit
+    board = env.scoreboard
+    delivered = board.matched[1]
+    hold_posted(env.b)
+    payload = b"".join(bytes([0xC0 | (number >> 8), number & 0xFF, 0x5A, 0xA5]) for number in range(128))
+    write = T.mem_write(BAR2_BASE[0] + 0x2000, payload, rid=0x0100)
+    env.a.inject(write)
+    await wait_ends(env, [write], 200)
+    await env.cycles(40)
+    env.check(len(board.posted[1]) == 1 and board.matched[1] == delivered and env.b.tx.current is None,
+              "the write did not wait in the ring (%d predicted, %d seen)" % (len(board.posted[1]),
+                                                                              board.matched[1] - delivered))
+
+    # Find the latest payload DW stored in the ring
+    # The tail that does not fill a line is not written to the RAM while the write waits, so the target is the
+    # latest DW that is.
+    width = len(ram.inj_mask)
+    env.check(len(ram.wdata) == width, "ring write data has %d bits and the injection mask %d" % (
+        len(ram.wdata), width))
+    hdr = write.hdr_dw
+    index_of = {value: number for number, value in enumerate(write.dws[hdr:])}
+    best = None
+    for cycle, address, data in trace.writes:
+        if cycle < write.first_beat_cycle:
+            continue
+        for position in range(width - 31):
+            number = index_of.get((data >> position) & 0xFFFFFFFF)
+            if number is not None and (best is None or number > best[0]):
+                best = (number, cycle, address, data, position)
+    env.check(best is not None, "no payload DW of the write was found in the ring writes")
+    number, written, address, data, position = best
+    env.check(number >= len(index_of) // 2, "the latest stored payload DW is %d of %d" % (number, len(index_of)))
+    env.check(stored_word(ram, address) in (None, data), "ring line %d does not hold what was written" % address)
+    env.log.info("payload DW %d of %d is the latest in the ring, line %d at bit %d, written in cycle %d", number,
+                 len(index_of), address, position, written)
+
+    # Flip two bits of that DW in the stored line
+    mask = (1 << (position + 3)) | (1 << (position + 21))
+    route = await corrupt_stored(env, ram, address, mask)
+    env.check(stored_word(ram, address) in (None, data ^ mask), "ring line %d was not corrupted" % address)
+    env.log.info("flipped bits %d and %d of ring line %d through %s", position + 3, position + 21, address,
+                 route)
+    board.posted[1][0].expect_nullify = True
+    env.model.event(0, EVT_ECC_UNCOR)
+
+    # Grant one header credit and wait for the egress end
+    inject_cycle = env.cycle
+    release_posted(env.b)
+    await env.wait_for(lambda: board.nullified[1] + board.matched[1] > delivered, 400, "the write on side b")
+    header_cycle = board.last_nullified.first_beat_cycle if board.last_nullified is not None else None
+    reads = trace.reads_of(address, inject_cycle)
+    env.log.info("egress header in cycle %s, corrupted line read in cycles %s, ring reads %s", header_cycle, reads,
+                 [entry for entry in trace.reads if entry[0] > inject_cycle][:8])
+    if header_cycle is not None and reads and reads[0] < header_cycle:
+        env.cover["ring line read before a nullified header left"] += 1
+    env.check(board.nullified[1] == 1, "side b saw %d nullified writes, expected 1" % board.nullified[1])
+    env.check(reads, "the corrupted ring line %d was never read" % address)
+    trace.close()
+    await env.quiesce()
+    await read_counters(env)
+
+    # Check that posted traffic still flows with one PH of headroom
+    env.log.info("good traffic afterwards with a PH limit of 1")
+    for number in range(12):
+        env.a.inject(random_write(0, max_bytes=512))
+    await env.quiesce(max_cycles=4000)
+    env.check(board.matched[1] - delivered >= 12, "only %d writes reached side b after the nullified one" % (
+        board.matched[1] - delivered))
+    await finish(env)
+
+
+@cocotb.test()
+async def test_ecc_cut_through_error(dut):
+    """Double-bit error written into a ring line of a slow cut-through write before its header left."""
     env = Env(dut, watchdog=100000)
     await bring_up(env, mps=(2, 2))
     rams = find_ring_rams(env)
@@ -529,8 +610,6 @@ async def test_ecc_late_error(dut):
     env.check(env.scoreboard.nullified[0] == int(late), "side a saw %d nullified writes" % env.scoreboard.nullified[0])
     env.model.event(1, EVT_ECC_UNCOR)
     await read_counters(env)
-    env.check(late, "the corrupted line was read in cycle %s and the header left in cycle %d, so the case of an "
-              "error after the header left was not reached" % (read_cycle, header_cycle))
 
     env.log.info("good traffic afterwards")
     for number in range(10):
@@ -798,6 +877,151 @@ async def test_hot_reset(dut):
     env = Env(dut, watchdog=150000)
     await bring_up(env, mps=(2, 2))
     await containment(env, down=0, hot=True)
+
+
+@cocotb.test()
+async def test_second_link_down(dut):
+    """Second link-down of side a before its reserve is whole; init_valid waits for old writes to drain."""
+    env = Env(dut, watchdog=150000)
+    await bring_up(env, mps=(2, 2))
+    board = env.scoreboard
+    side = env.a
+
+    def held():
+        """Writes from a still waiting toward b, and how many of them b has been granted."""
+        sources = []
+        for piece in board.posted[1]:
+            if piece.source not in sources:
+                sources.append(piece.source)
+        granted = (env.b.tx.limit[0] - env.b.tx.consumed[0]) % 256 if env.b.tx.mode[0] == "starve" else len(sources)
+        return sources, min(granted, len(sources))
+
+    occupied = [0, 0]
+
+    def bounds():
+        """Free slots and units, counting a granted write as waiting (low) or as freed (high)."""
+        sources, granted = held()
+        slots = len(sources)
+        data = sum(source.data_credits() for source in sources)
+        freed = sum(source.data_credits() for source in sources[:granted])
+        slots += occupied[0]
+        data += occupied[1]
+        return (64 - slots, 1024 - data), (64 - slots + granted, 1024 - data + freed)
+
+    # Watch every advertisement while side a is down
+    samples = {"valid": 0, "low": 0}
+    violations = []
+
+    def watch(cycle):
+        # The advertisement follows link_up two edges after it falls, so the first two cycles are skipped.
+        if side.link or not watching or cycle < side.link_down_cycle + 3:
+            return
+        low, high = bounds()
+        if not side.init_valid:
+            samples["low"] += 1
+            return
+        samples["valid"] += 1
+        ph, pd = side.last_init[:2]
+        if high[0] < PH_MIN or high[1] < PD_MIN:
+            violations.append("cycle %d: init_valid high with at most %d slots and %d units free, advertising "
+                              "%d PH %d PD" % (cycle, high[0], high[1], ph, pd))
+        elif not (PH_MIN <= ph <= high[0] and PD_MIN <= pd <= high[1]):
+            violations.append("cycle %d: advertisement %d PH %d PD, allowed %d..%d PH and %d..%d PD" % (
+                cycle, ph, pd, PH_MIN, high[0], PD_MIN, high[1]))
+    watching = False
+    env.hooks.append(watch)
+
+    def expect_steady(what):
+        """At a quiet point the advertisement follows clamp(free - reserve, minimum, maximum) exactly."""
+        low, high = bounds()
+        env.check(low == high, "%s: a granted write has not left yet" % what)
+        room_ph, room_pd = low[0] - PH_RES, low[1] - PD_RES
+        valid = low[0] >= PH_MIN and low[1] >= PD_MIN
+        env.log.info("%s: %d slots and %d units free, init_valid %d, advertising %s", what, low[0], low[1],
+                     side.init_valid, side.last_init[:4])
+        env.check(side.init_valid == valid, "%s: init_valid %d with %d slots and %d units free" % (
+            what, side.init_valid, low[0], low[1]))
+        if valid:
+            expect = [clamp(room_ph, PH_MIN, PH_MAX), clamp(room_pd, PD_MIN, PD_MAX), NPH_INIT, NPD_INIT, 0, 0]
+            env.check(side.last_init == expect, "%s: advertisement %s, expected %s" % (what, side.last_init, expect))
+
+    # Fill the ring toward b, leaving 4 slots and 33 units free
+    # The first write is one unit, so the second down needs two drained writes before init_valid may rise.
+    hold_posted(env.b)
+    sizes = [16] + [256] * 56 + [512, 496, 496]
+    fillers = [side.inject(T.mem_write(BAR2_BASE[0] + 0x200 * number, bytes([number]) * size, rid=0x0100))
+               for number, size in enumerate(sizes)]
+    await wait_ends(env, fillers)
+    await env.cycles(60)
+    env.check(len(held()[0]) == len(sizes), "%d of %d writes wait toward b" % (len(held()[0]), len(sizes)))
+
+    # Take side a down and up once
+    env.log.info("first link-down of side a at cycle %d", env.cycle)
+    side.link_down()
+    watching = True
+    await env.cycles(200)
+    expect_steady("after the first link-down")
+    await side.link_up()
+    watching = False
+    env.log.info("side a up again, advertising %s", side.init_values)
+
+    # Enumerate side a again
+    await side.rc.enumerate(timeout=20, timeout_unit="us")
+    device = side.rc.find_device(DEVICE)
+    env.check(device is not None, "a: root complex did not find the function again")
+    await device.enable_device()
+    side.device = device
+    await env.cycles(100)
+
+    # Spend every posted header credit the partner holds
+    # The window enables were reset with the link, so the credits are spent on BAR0 scratchpad writes. They
+    # wait in the ring behind the held writes, because posted writes keep their order.
+    held_ph = (side.rx.limit[0] - side.rx.consumed[0]) % 256
+    held_pd = (side.rx.limit[1] - side.rx.consumed[1]) % 4096
+    env.log.info("partner of side a holds %d PH and %d PD", held_ph, held_pd)
+    env.check((held_ph, held_pd) == (side.init_values[0], side.init_values[1]),
+              "partner holds %d PH %d PD after enumeration, advertised %s" % (held_ph, held_pd,
+                                                                              side.init_values[:2]))
+    base = env.model.function[0].bar_base(0)
+    spend = [side.inject(T.mem_write(base + 0x500 + 4 * number, bytes([0xE0 + number]) * 4, rid=0x0100))
+             for number in range(held_ph)]
+    await wait_ends(env, spend)
+    await env.cycles(60)
+    occupied[:] = [len(spend), len(spend)]
+    low, high = bounds()
+    env.log.info("%d writes wait toward b and %d BAR0 writes behind them, %d slots and %d units free",
+                 len(held()[0]), len(spend), low[0], low[1])
+
+    # Take side a down before its reserve is whole
+    env.log.info("second link-down of side a at cycle %d", env.cycle)
+    side.link_down()
+    watching = True
+    await env.cycles(200)
+    low, high = bounds()
+    env.check(low[1] < PD_MIN, "the second link-down left %d slots and %d units free, so the buffer was not below "
+              "the minimum" % low)
+    expect_steady("after the second link-down")
+
+    # Drain the old writes one at a time
+    for step in range(5):
+        before = board.matched[1]
+        env.b.tx.limit[0] = (env.b.tx.limit[0] + 1) % 256
+        await env.wait_for(lambda: board.matched[1] > before, 400, "a drained write on side b")
+        await env.cycles(60)
+        expect_steady("after %d drained writes" % (step + 1))
+    env.log.info("side a down for %d cycles, init_valid low in %d and high in %d", env.cycle - side.link_down_cycle,
+                 samples["low"], samples["valid"])
+    env.check(samples["low"] > 0 and samples["valid"] > 0, "init_valid did not go from low to high while down")
+    env.check(not violations, "%d advertisement violations while side a was down, first %s" % (
+        len(violations), "; ".join(violations[:3])))
+
+    # Bring side a up and deliver the rest
+    await side.link_up()
+    watching = False
+    env.hooks.remove(watch)
+    env.log.info("side a up again, advertising %s", side.init_values)
+    release_posted(env.b)
+    await finish(env)
 
 
 @cocotb.test()

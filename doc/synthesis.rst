@@ -118,52 +118,50 @@ unplaced netlist. Slack and TNS are in picoseconds.
      - Worst setup slack
      - TNS
      - Measured by
-   * - mkb_cfg
-     - 29,890
-     - 1178.3
-     - 0.0
-     - ``make synth``
-   * - mkb_order
-     - 53,545
-     - 683.5
-     - 0.0
-     - ``make synth``
    * - mkb_rx
-     - 39,862
-     - 893.0
+     - 37,756
+     - 883.5
      - 0.0
      - ``make synth``
    * - mkb_xlat
-     - 23,667
-     - 874.1
-     - 0.0
-     - ``make synth``
-   * - mkb_split
-     - 2,377
-     - 794.2
-     - 0.0
-     - ``make synth``
-   * - mkb_edit
-     - 1,659
-     - 1383.7
+     - 24,319
+     - 782.0
      - 0.0
      - ``make synth``
    * - mkb_pbuf
-     - not timed
-     -
-     -
-     - ``make synth`` stops in synthesis
+     - 79,329
+     - 353.0
+     - 0.0
+     - ``make synth``
+   * - mkb_split
+     - 2,361
+     - 820.7
+     - 0.0
+     - ``make synth``
+   * - mkb_edit
+     - 1,598
+     - 1385.2
+     - 0.0
+     - ``make synth``
+   * - mkb_order
+     - 52,973
+     - 710.7
+     - 0.0
+     - ``make synth``
    * - mkb_tx
-     - not timed
-     -
-     -
-     - ``make synth`` stops in synthesis
+     - 73,521
+     - 625.3
+     - 0.0
+     - ``make synth``
+   * - mkb_cfg
+     - 33,691
+     - 1137.2
+     - 0.0
+     - ``make synth``
 
-Synthesis of mkb_pbuf and mkb_tx stops at the flow's memory check because
-each holds a register array over 4,096 bits. In mkb_pbuf it is the slot
-descriptor array (64 entries of 202 bits, 12,928 bits). In mkb_tx it is the
-beat queue of the packer (8 beats of 1024 bits, 8,192 bits). Neither unit has
-a timing result until that array is split or moved behind a RAM wrapper.
+Every unit meets the 2.5 ns clock at the slow corner before placement. The
+posted buffer has the least margin, on the path from ``s_rd_slot`` through
+the read admission compare to ``s_rd_ready``.
 
 What was not run
 ----------------
@@ -175,4 +173,3 @@ The following has not been run, so its results are not known:
 * hold checks, and setup checks at the fast corner
 * synthesis of ``mkb_top`` as a whole
 * gate-level simulation of the netlists
-* timing of mkb_pbuf and mkb_tx, whose synthesis stops as described above

@@ -131,6 +131,15 @@ def parse_results(path, name):
     return "not run"
 
 
+def measured_lines(log_file):
+    """The MEASURED lines a test wrote to its log."""
+    try:
+        text = Path(log_file).read_text(errors="replace")
+    except OSError:
+        return []
+    return [line[line.index("MEASURED"):].strip() for line in text.splitlines() if "MEASURED" in line]
+
+
 def main():
     parser = argparse.ArgumentParser(description="Build and run the top-level tests.")
     parser.add_argument("tests", nargs="*", help="test names, as test_x or top/x (default: all)")
@@ -183,7 +192,7 @@ def main():
 
     # Sort each result against the known-failure list
     passed = failed = 0
-    known_failed, unexpected_passes, not_run = [], [], []
+    known_failed, unexpected_passes, not_run, measured = [], [], [], []
     print("running %d tests, %d at a time, seed %d" % (len(names), args.jobs, args.seed), flush=True)
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         futures = [pool.submit(run_one, built, args.build_dir, module, name, args.seed, args.verbose, args.keep_going)
@@ -205,6 +214,11 @@ def main():
                 if result != "failed":
                     not_run.append(label)
             print("%-36s %-14s %6.1f s  %s" % (label, result, elapsed, log_file), flush=True)
+            measured.extend(measured_lines(log_file))
+
+    # Repeat the measured figures
+    for line in measured:
+        print(line)
 
     # Report known failures and unexpected passes apart from the count
     for label in sorted(known_failed):

@@ -117,9 +117,12 @@ covers it. A finding whose test does not exist yet says so.
      - Cutting reads at 256-byte address boundaries makes a 512-byte read at
        offset 40h use three tags and 768 bytes of slots.
      - medium
-     - Reads are cut in 256-byte steps from the start address rounded down
-       (now to 128 bytes, see R18).
-     - Not written yet: needs the read path.
+     - Partly fixed. Reads are cut in 256-byte steps from the start address
+       rounded down to 128 bytes, which R18 requires, so a read that starts
+       on a 128-byte boundary takes ceil(length / 256) tags. A 512-byte read
+       at 40h still takes three tags, because the Read Completion Boundary
+       rule of R18 takes precedence over slot use.
+     - Not written yet: needs the read path (planned test in the test plan).
    * - R12
      - 256 outstanding 32-byte reads return two completions per beat, but
        completions pass xlat at one per cycle, so ingress backs up without

@@ -157,6 +157,14 @@ unpredicted until the log is cleared over APB. The model keeps the AER
 Uncorrectable and Correctable Error Status bits of each event, but not the
 header log, the First Error Pointer or the error bits of Device Status.
 
+The model keeps one LO shadow per writer of each function (APB A, APB B and
+the function's own host), each tagged with its register, as the
+specification's LO shadow rule requires. It applies accesses in the order it
+sees them complete, which need not be the order of the register arbiter. When
+several writers hit one register at once, ``test_same_register`` therefore
+reads the result, accepts it only if it is exactly one writer's value, and then
+replays that writer's access in the model.
+
 Tests
 -----
 
@@ -309,6 +317,16 @@ Tests
    * - ``test_throughput``
      - 240 writes of 256 bytes each way at once, credits granted freely, MPS
        256. Target 32 GB/s or more each way at 400 MHz
+   * - ``test_same_register``
+     - APB A, APB B and side A's host write different values to ALLOW2[3] of
+       function A in one round, to ``WIN_CTRL`` in the next, and to
+       ``XLAT2_LO`` then ``XLAT2_HI`` from each writer in the last. The host's
+       BAR0 write is swept from 4 cycles before to 24 cycles after both APB
+       writes start. The register must end with the value of exactly one
+       writer, and ``XLAT2`` with one writer's LO and HI together. Both APB
+       ports must read it back in the same cycle with equal values, the host
+       must read the same, and a write through BAR2 after each ``XLAT2``
+       round must use the whole new base
 
 ECC errors are injected through the ring RAM model of ``u_pbuf_a2b`` and
 ``u_pbuf_b2a`` (``u_ring.u_ram``, 128 lines of 1,152 bits), and header bits
@@ -398,3 +416,142 @@ Not tested yet
   ``init_valid`` high, so ``test_second_link_down`` starts its per-cycle
   check in the third cycle.
 - Receiver overflow, lookup-table windows with valid entries, and D3hot.
+
+Planned tests
+-------------
+
+These tests need the read path, the tag tracker (mkb_tag) or the completion
+buffer (mkb_cplbuf), which are not built yet. The first group runs at the
+top level and covers the review findings that have no test. Unless a row says
+otherwise, ``CPL_TIMEOUT`` is set to 10 us and ``QUARANTINE`` to 20 us to keep
+the runs short, and B answers every read at once with 256-byte completions.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 39 39
+
+   * - Planned test
+     - Stimulus
+     - Expected outcome
+   * - ``test_read_byte_enables`` (R1)
+     - A forwards a flush read (Length 1, byte enables 0000), a one-DW read
+       with First BE 0110, and a 3-DW read with First BE 1100 and Last BE
+       0011 toward B
+     - The sub-requests on B carry the original byte enables. A gets one DW
+       with Byte Count 1 for the flush read, Byte Count 2 and Lower Address
+       bits 01 for the 0110 read, and Byte Count 8 for the last, all with
+       status SC. No read times out or ends in CA
+   * - ``test_cancelled_tag`` (R6)
+     - B grants no NPH credit. A read from A times out while its sub-request
+       waits, a second read from A arrives, and NPH credits are then
+       released
+     - The first read is answered with CA between 10 and 12 us after its
+       arrival, and its sub-request never leaves on B. Two requests with one
+       tag are never outstanding on B, and the second read returns B's data
+   * - ``test_orphan_quarantine`` (R7)
+     - Completer-abort mode. B leaves both sub-requests of a 512-byte read
+       unanswered, so the first times out and the second becomes an orphan.
+       A issues a new read, and B then answers the old second sub-request
+     - The old read ends with one CA carrying the full Byte Count. The late
+       completion is dropped and logged as an Unexpected Completion, and the
+       new read returns its own data. No tag of the old read serves a new
+       sub-request before 20 us have passed after its timeout
+   * - ``test_completion_ecc`` (R8)
+     - A 512-byte read returns as two 256-byte pieces. Two bits are flipped
+       in the second line of the second slot while the first piece is
+       leaving
+     - The second piece leaves poisoned and not nullified. Byte Count and
+       Lower Address of both pieces add up to the read, ``ECC_UNCOR`` counts
+       once on A, and the slots and tags are freed
+   * - ``test_completion_rate`` (R9)
+     - B answers 256-byte reads from A as four 64-byte completions each,
+       back to back with free credits. One read with a withheld answer times
+       out during the burst
+     - Read data reaches A at more than 17 GB/s, and the withheld read is
+       answered with CA between 10 and 12 us after its arrival
+   * - ``test_read_split`` (R11)
+     - A forwards 512-byte reads at offsets 0h, 80h and 40h of a 4 KiB page
+     - The reads at 0h and 80h leave on B as two 256-byte sub-requests and
+       take two tags. The read at 40h leaves as three sub-requests (40h,
+       100h, 200h)
+   * - ``test_completion_columns`` (R13)
+     - 256 back-to-back 64-byte reads from A, answered at once by B
+     - Granule g of slot s is written in column (g + s) mod 4 of the
+       completion buffer, and read data reaches A at more than 12.8 GB/s
+   * - ``test_read_waits_for_tags`` (R16)
+     - B keeps its link up and answers nothing. A issues 257 reads, so the
+       last one waits for a tag
+     - Every read, the 257th included, is answered between its timeout and
+       its timeout plus 2 us, counted from its arrival. The 257th is answered
+       without a tag
+   * - ``test_read_rcb`` (R18)
+     - A sets RCB to 128 bytes and MPS to 256 bytes and reads 512 bytes at
+       offset 40h through BAR2
+     - Every completion piece toward A except the last ends on a 128-byte
+       boundary, no piece is longer than 256 bytes, and Byte Count and Lower
+       Address follow the PCIe rules
+   * - ``test_orphan_completions`` (R19)
+     - B issues 256 reads toward A, and B's link goes down before A answers
+       them. A then answers every read, and B comes up and issues 256 new
+       reads
+     - The late completions are checked and dropped without error, so
+       ``CPL_UNEXP`` stays 0 and A's AER status stays clear. Each tag is freed
+       at its last byte, and the new reads from B are answered well before
+       their timeout
+
+The directed tracker cases of the protocol models run as unit tests of
+mkb_tag and mkb_cplbuf, whose ports give the cycle control they need.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 39 39
+
+   * - Planned test
+     - Stimulus
+     - Expected outcome
+   * - ``tag_originator_down`` (case 1)
+     - A 256-byte read from A has left on B. A's link goes down, B returns
+       the completion, A comes up and issues a new read
+     - The tag becomes an orphan at the link-down and is freed by the
+       completion, whose data is dropped without error. The new read gets the
+       tag only afterwards. Without the completion the orphan times out and
+       is quarantined
+   * - ``tag_blocked_answer`` (case 2)
+     - A two-step read has its first sub-request complete behind a full
+       completion queue toward A and its second pending. B goes down, comes
+       up and sets Bus Master Enable
+     - The second tag is not handed out again before the emitter has sent
+       the first piece and the CA (or all-ones) answer for the second
+       sub-request
+   * - ``tag_back_to_back`` (case 3)
+     - (a) Two half completions for one tag one cycle apart. (b) A completion
+       finishes a sub-request and the sweep visits its tag in the next cycle.
+       (c) The sweep visits a reserved tag in two consecutive cycles
+     - (a) The tag is complete after the second. (b) It stays complete. (c)
+       The second visit finds it failed and changes nothing
+   * - ``tag_idle_reuse`` (case 4)
+     - A flush or sweep for an idle tag is taken on the second port, and the
+       tag is handed to a new read while that operation is in the pipeline
+     - The tag stays reserved by the new read, enters the free list once and
+       is not handed out again
+   * - ``tag_fast_rearm`` (case 5)
+     - A read's tag is reserved and its sub-request queued in order[B] when
+       B goes down. B comes up with Bus Master Enable set before the flush has
+       finished
+     - No read toward B is served until the flush has committed and order[B]
+       is empty. The queued sub-request never leaves on B, and the read gets
+       CA (or all ones)
+   * - ``tag_queued_timeout`` (case 6)
+     - B withholds non-posted credits, a read's tag times out while its
+       sub-request waits in order[B], and a new read arrives. In a variant
+       the sub-request leaves in the cycle it is cancelled
+     - The new read does not get the tag until the sub-request has been
+       dropped at the head of order[B]. In the variant the tag ends
+       quarantined
+   * - ``tag_orphan_timeout`` (case 7)
+     - Completer-abort mode. A two-step read's first tag times out, so the
+       second becomes an orphan and times out too. B answers the second
+       sub-request after a new read was issued
+     - The orphan is quarantined, the new read gets a different tag, and the
+       late completion is dropped as an Unexpected Completion
+

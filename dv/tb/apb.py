@@ -74,6 +74,7 @@ class ApbDriver:
             self.penable.value = 0
             self.phase = "setup"
             self.last_start = cycle
+            item["start"] = cycle
         elif self.phase == "setup":
             self.penable.value = 1
             self.phase = "access"

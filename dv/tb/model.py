@@ -65,7 +65,8 @@ class Function:
         self.index = index
         self.allow = [[0] * 32 for _ in range(3)]
         self.lut = [(0, 0)] * 256
-        self.lut_shadow = [0] * 256
+        # LO shadows by writer (apb_a, apb_b, host), each tagged with its register
+        self.shadow = {}
         self.spad = [0] * 16
         self.aer_uncor = 0
         self.aer_cor = 0
@@ -87,7 +88,8 @@ class Function:
         self.slot_power = 0
         self.win_ctrl = 0
         self.xlat = {2: 0, 4: 0}
-        self.xlat_shadow = {2: 0, 4: 0}
+        self.shadow = {writer: entry for writer, entry in self.shadow.items()
+                       if writer != "host" and entry[0][0] != "xlat"}
         self.db_status = 0
         self.db_mask = 0
         self.vector_map = [0] * 34
@@ -265,7 +267,7 @@ class Function:
             return self.msix_table[entry][(offset >> 2) & 3]
         return 0
 
-    def bar0_write(self, offset, value):
+    def bar0_write(self, offset, value, writer="host"):
         peer = self.model.function[1 - self.index]
         # A down side holds its BAR0 state at reset values; only the tables survive.
         table = 0x100 <= offset < 0x280 or 0x800 <= offset < 0x1000
@@ -276,10 +278,10 @@ class Function:
         if offset == 0x0004:
             self.win_ctrl = value & 7
         elif offset in (0x10, 0x18):
-            self.xlat_shadow[2 if offset == 0x10 else 4] = value
+            self.shadow[writer] = (("xlat", 2 if offset == 0x10 else 4), value)
         elif offset in (0x14, 0x1C):
             number = 2 if offset == 0x14 else 4
-            self.xlat[number] = (value << 32) | self.xlat_shadow[number]
+            self.xlat[number] = (value << 32) | self.shadow_low(writer, ("xlat", number), self.xlat[number])
         elif 0x100 <= offset < 0x280:
             window = (offset - 0x100) // 0x80
             self.allow[window][(offset - 0x100) % 0x80 // 4] = value & 0x8000FFFF
@@ -298,13 +300,18 @@ class Function:
         elif 0x800 <= offset < 0x1000:
             entry = (offset - 0x800) // 8
             if offset & 4:
-                self.lut[entry] = (self.lut_shadow[entry], value)
+                self.lut[entry] = (self.shadow_low(writer, ("lut", entry), self.lut[entry][0]), value)
             else:
-                self.lut_shadow[entry] = value & 0xFFFFF001
+                self.shadow[writer] = (("lut", entry), value & 0xFFFFF001)
         elif 0x2000 <= offset < 0x2200:
             entry = (offset - 0x2000) // 16
             word = (offset >> 2) & 3
             self.msix_table[entry][word] = value & (1 if word == 3 else 0xFFFFFFFF)
+
+    def shadow_low(self, writer, register, live):
+        """LO half that a HI write commits: the writer's shadow if it holds this register, else the live LO."""
+        tag, value = self.shadow.get(writer, (None, 0))
+        return value if tag == register else live & 0xFFFFFFFF
 
     # Address decode
     def decode(self, address):
@@ -453,7 +460,7 @@ class BridgeModel:
                 return (self.counters[index][event] if event < 15 else 0), 0
         return 0, 1
 
-    def apb_write(self, address, data, strb):
+    def apb_write(self, address, data, strb, writer="apb_a"):
         mask = sum(0xFF << (8 * i) for i in range(4) if strb >> i & 1)
         old, slverr = self.apb_read(address)
         if slverr:
@@ -461,7 +468,7 @@ class BridgeModel:
         value = (old & ~mask) | (data & mask)
         if 0x4000 <= address < 0xC000:
             index = 0 if address < 0x8000 else 1
-            self.function[index].bar0_write(address & 0x3FFC, value)
+            self.function[index].bar0_write(address & 0x3FFC, value, writer)
             return 0
         for index in range(2):
             offset = address - 0x40 * index
@@ -490,7 +497,7 @@ class BridgeModel:
         """Check a finished APB access and apply it."""
         address = item["addr"]
         if item["write"]:
-            slverr = self.apb_write(address, item["data"], item["strb"])
+            slverr = self.apb_write(address, item["data"], item["strb"], "apb_" + name)
             item["expect"] = (None, slverr)
             self.env.check(item["slverr"] == slverr, "APB %s write 0x%04x: pslverr %d, expected %d" % (
                 name, address, item["slverr"], slverr))
@@ -681,7 +688,7 @@ class BridgeModel:
                 address = offset + 4 * k
                 old = function.bar0_read(address) if address not in (0x400, 0x408) else 0
                 mask = sum(0xFF << (8 * i) for i in range(4) if be >> i & 1)
-                function.bar0_write(address, (old & ~mask) | (value & mask))
+                function.bar0_write(address, (old & ~mask) | (value & mask), "host")
             return ("bar0_write",)
         if not proper:
             self.event(index, EVT_CA, raw.dws[:raw.hdr_dw])

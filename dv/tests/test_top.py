@@ -3,9 +3,10 @@
 import random
 
 import cocotb
+from cocotb.triggers import Event
 
 from tb import tlp as T
-from tb.bringup import (bring_up, program_ids, config_read, config_write, bar0_read, bar0_write,
+from tb.bringup import (bar0, bring_up, program_ids, config_read, config_write, bar0_read, bar0_write,
                         random_write, read_counters, read_raw, finish, counter, open_windows, DEVICE,
                         ALLOWED_RIDS, BAR2_BASE, BAR4_BASE)
 from tb.env import Env
@@ -1170,4 +1171,152 @@ async def test_throughput(dut):
         env.log.info("MEASURED %s: %d bytes in %d cycles, %.1f GB/s (target 32)", name,
                      board.payload_bytes[index], cycles, rate)
         env.check(rate >= 32.0, "%s throughput %.1f GB/s is below 32 GB/s" % (name, rate))
+    await finish(env)
+
+
+WIN_CTRL = 0x004
+XLAT2_LO = 0x010
+XLAT2_HI = 0x014
+ALLOW2_SLOT3 = 0x18C
+RACE_OFFSETS = range(-4, 25)
+SETTLE_CYCLES = 64
+
+
+def queue_apb(driver, address, data=None, check=True):
+    """Queue an APB access without waiting, so that both ports can start in one cycle."""
+    item = {"write": data is not None, "addr": address, "data": data or 0, "strb": 0xF if data is not None else 0,
+            "event": Event(), "rdata": None, "slverr": None}
+    if not check:
+        item["nocheck"] = True
+    driver.queue.append(item)
+    return item
+
+
+def host_write(env, offset, value):
+    """BAR0 write of one DW from side A's host, register byte 0 first on the wire."""
+    return T.mem_write(bar0(env, 0) + offset, value.to_bytes(4, "little"), rid=0x0000)
+
+
+async def read_both_ports(env, offsets, check):
+    """Read each register through both APB ports, starting in the same cycle."""
+    values = []
+    for offset in offsets:
+        items = [queue_apb(apb, 0x4000 + offset, check=check) for apb in (env.a.apb, env.b.apb)]
+        for item in items:
+            await item["event"].wait()
+        env.check(items[0]["start"] == items[1]["start"], "APB reads of 0x%03x started in cycles %d and %d" % (
+            offset, items[0]["start"], items[1]["start"]))
+        env.check(items[0]["rdata"] == items[1]["rdata"], "APB A reads 0x%08x and APB B 0x%08x at 0x%03x" % (
+            items[0]["rdata"], items[1]["rdata"], offset))
+        values.append(items[0]["rdata"])
+    return tuple(values)
+
+
+async def race(env, writes, offset, host_gap=0):
+    """Start both APB writers offset cycles after the host's first beat and return the writer that ended last."""
+    host = [host_write(env, register, value) for register, value in writes["host"]]
+    apb_items = []
+
+    def start_apb():
+        for name in ("a", "b"):
+            driver = env.sides[name].apb
+            apb_items.extend(queue_apb(driver, 0x4000 + register, value) for register, value in writes["apb_" + name])
+
+    async def start_host():
+        for number, raw in enumerate(host):
+            if number and host_gap:
+                await env.cycles(host_gap)
+            env.a.inject(raw)
+
+    # Launch the three writers
+    if offset >= 0:
+        task = cocotb.start_soon(start_host())
+        await env.cycles(offset)
+        start_apb()
+    else:
+        start_apb()
+        await env.cycles(-offset)
+        task = cocotb.start_soon(start_host())
+    await task
+    for item in apb_items:
+        await item["event"].wait()
+    await wait_ends(env, host, 200)
+    await env.cycles(SETTLE_CYCLES)
+    seen_offset = apb_items[0]["start"] - host[0].done_cycle
+    latency = [item["cycle"] - item["start"] for item in apb_items]
+
+    # Judge the outcome against the model
+    registers = [register for register, _ in writes["host"]]
+    observed = await read_both_ports(env, registers, check=False)
+    function = env.model.function[0]
+    candidates = {}
+    for writer, items in writes.items():
+        for register, value in items:
+            function.bar0_write(register, value, writer)
+        candidates[writer] = tuple(function.bar0_read(register) for register in registers)
+    winners = [writer for writer, values in candidates.items() if values == observed]
+    env.check(len(winners) == 1, "offset %d: registers %s hold %s, expected one writer's values of %s" % (
+        seen_offset, ["0x%03x" % r for r in registers], ["0x%08x" % v for v in observed],
+        {w: ["0x%08x" % v for v in c] for w, c in candidates.items()}))
+    winner = winners[0]
+    for register, value in writes[winner]:
+        function.bar0_write(register, value, winner)
+    env.log.info("offset %3d: %s last, APB latency %s", seen_offset, winner, latency)
+    env.cover["same-register race, %s last" % winner] += 1
+
+    # Read back through every port
+    await read_both_ports(env, registers, check=True)
+    for register in registers:
+        await bar0_read(env, 0, register)
+    return winner, sum(latency)
+
+
+@cocotb.test()
+async def test_same_register(dut):
+    """APB A, APB B and host A write one register at once; one value wins and every port agrees."""
+    env = Env(dut, watchdog=150000)
+    await bring_up(env)
+    outcomes = {}
+    delayed = []
+
+    async def sweep(make_writes, host_gap=lambda number: 0, after=None):
+        latencies = []
+        for number, offset in enumerate(RACE_OFFSETS):
+            winner, latency = await race(env, make_writes(number), offset, host_gap(number))
+            outcomes.setdefault(winner, []).append(offset)
+            latencies.append((offset, latency))
+            if after is not None:
+                await after(number)
+        fastest = min(latency for _, latency in latencies)
+        delayed.extend(offset for offset, latency in latencies if latency > fastest)
+
+    def allow_writes(number):
+        return {writer: [(ALLOW2_SLOT3, 0x8000_0000 | (tag << 12) | number)]
+                for tag, writer in enumerate(("apb_a", "apb_b", "host"), 1)}
+
+    def win_ctrl_writes(number):
+        return {writer: [(WIN_CTRL, (number + tag) % 8)] for tag, writer in enumerate(("apb_a", "apb_b", "host"))}
+
+    def xlat_writes(number):
+        return {writer: [(XLAT2_LO, (tag << 28) | (number << 20)), (XLAT2_HI, (tag << 8) | number)]
+                for tag, writer in enumerate(("apb_a", "apb_b", "host"), 1)}
+
+    async def forward_through_bar2(number):
+        env.a.inject(T.mem_write(BAR2_BASE[0] + 0x100 * number, bytes(range(32)), rid=ALLOWED_RIDS[0]))
+        await env.quiesce()
+
+    env.log.info("ALLOW2[3] of function A")
+    await sweep(allow_writes)
+
+    env.log.info("WIN_CTRL of function A")
+    await sweep(win_ctrl_writes)
+    await env.a.apb.write(0x4000 + WIN_CTRL, 0x6)
+
+    # Interleave LO and HI of three writers, then forward a write through the new base
+    env.log.info("XLAT2 of function A, LO then HI from each writer")
+    await sweep(xlat_writes, host_gap=lambda number: number % 4, after=forward_through_bar2)
+
+    for writer, offsets in sorted(outcomes.items()):
+        env.log.info("%s was last in %d rounds, offsets %s", writer, len(offsets), offsets)
+    env.log.info("APB writes delayed by the host access at offsets %s", delayed)
     await finish(env)

@@ -915,8 +915,9 @@ value. It is held in a LO shadow that belongs to the writer (APB A, APB B or
 the function's own host) and is tagged with the register or entry it was
 written for. Each writer has one shadow, so a LO write to another register
 replaces it. A HI write commits the HI bytes and, if that writer's shadow is
-tagged with the same register, the shadow's LO bytes. Otherwise the live LO
-is kept. An aligned QW write commits both halves at once. When a side goes
+tagged with the same register, the shadow's LO bytes, and frees the shadow.
+Otherwise the live LO is kept, so a second HI write without a new LO write
+keeps the LO now in effect. An aligned QW write commits both halves at once. When a side goes
 down, its host's shadow and every shadow of its ``XLAT2`` and ``XLAT4`` are
 dropped. Reads return the live value.
 

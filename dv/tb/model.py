@@ -311,7 +311,12 @@ class Function:
     def shadow_low(self, writer, register, live):
         """LO half that a HI write commits: the writer's shadow if it holds this register, else the live LO."""
         tag, value = self.shadow.get(writer, (None, 0))
-        return value if tag == register else live & 0xFFFFFFFF
+        if tag != register:
+            return live & 0xFFFFFFFF
+
+        # The matching HI write frees the shadow
+        del self.shadow[writer]
+        return value
 
     # Address decode
     def decode(self, address):

@@ -372,7 +372,9 @@ Requests
    * - Memory write hitting an enabled window, requester allowed, peer not usable
      - Dropped, ``PEER_DROP``
    * - Memory read hitting an enabled window, requester allowed
-     - Forwarded to the peer. In this release: completed with CA (known issue)
+     - Forwarded to the peer. If the peer is not usable when the read leaves
+       the read queue, answered without tags in the direction's completion
+       mode (see `Completion tracking`_)
    * - Memory request hitting a window, requester not allowed
      - CA. A write is dropped and logged
    * - Memory request missing every BAR, hitting a disabled window or an
@@ -481,20 +483,34 @@ leaves, so no piece of a bad write ever leaves as good.
 Reads
 ~~~~~
 
-A forwarded read is cut in 256-byte steps and at the egress Max Read Request
-Size, counted from its start address rounded down to 128 bytes. Every
-sub-request therefore starts on a 128-byte boundary except the first, and
-fits a 256-byte completion slot. Each sub-request takes one tag. The first
-sub-request carries the original First BE and the last one the original Last
-BE. Egress tags are 8-bit.
+A forwarded read waits in the read queue of its direction, which is as deep
+as the NPH credits of its side, so reads never hold up other requests. It is
+cut into sub-requests at the addresses base + k * step, where base is its
+start address rounded down to 128 bytes and step is the smaller of 256 bytes
+and the egress Max Read Request Size. Every sub-request except the first
+therefore starts on a 128-byte boundary, and each fits a 256-byte completion
+slot. Each sub-request takes one tag. The read leaves the queue, and returns
+its NPH credit, once all its tags are reserved, and its sub-requests then
+leave in address order.
 
-Completions are returned to the requester in address order, cut at
-min(requester's MPS, 256 bytes) on naturally aligned addresses, so every piece
-except the last ends on a 128-byte boundary and so meets either Read
-Completion Boundary. Byte Count and Lower Address follow the PCIe rules for
-the original request, including partial byte enables and zero-length reads (a
-read of Length 1 with both byte enables 0000 is answered with one DW, Byte
-Count 1). Completions are store-and-forward and are never nullified.
+A sub-request leaves as a memory read of the egress function, with the
+address, requester ID and attribute rules of a forwarded write and an 8-bit
+tag. The first sub-request carries the original First BE and the last one
+the original Last BE, and every other DW is enabled. A one-DW sub-request
+carries its byte enables in First BE and has Last BE 0000.
+
+Completions are returned to the requester in address order. They are cut at
+every multiple of min(requester's MPS, 256 bytes) and at every sub-request
+boundary, so every piece except the last ends on a 128-byte boundary and so
+meets either Read Completion Boundary. A piece carries the original requester
+ID and 10-bit tag, the ingress function as completer, the original TC, Relaxed
+Ordering and No Snoop, and ID-based Ordering when the ingress function's IDO
+Completion Enable is set. Byte Count and Lower Address follow the PCIe rules
+for the original request, including partial byte enables and zero-length
+reads (a read of Length 1 with both byte enables 0000 is answered with one DW,
+Byte Count 1). A piece is poisoned when it overlaps the data of a poisoned
+completion from the peer or a completion buffer line with an uncorrectable
+error. Completions are store-and-forward and are never nullified.
 
 Ordering
 --------
@@ -643,7 +659,9 @@ Counters
 ~~~~~~~~
 
 Each side has 16 counters, one per event, readable and clearable over APB.
-An event is counted on the side where the TLP entered.
+An event is counted on the side where the TLP entered. Errors found in a
+completion or in its completion buffer lines are counted on the side where
+the completion entered.
 
 .. list-table::
    :header-rows: 1
@@ -703,9 +721,9 @@ An event is counted on the side where the TLP entered.
 Counters are 32 bits and saturate. A write of any value clears a counter. An
 increment in the same cycle as the clear is kept.
 
-The first and last error logs of a side record malformed TLPs and requests
-answered or dropped with UR, CA, ``PEER_DROP``, ``BAR0_DROP`` or
-``HDR_PARITY``, with the TLP's header as received. Dropped Vendor_Defined
+The first and last error logs of a side record malformed TLPs, unexpected
+completions and requests answered or dropped with UR, CA, ``PEER_DROP``,
+``BAR0_DROP`` or ``HDR_PARITY``, with the TLP's header as received. Dropped Vendor_Defined
 Type 1 messages, nullified TLPs and corrected errors are counted but not
 logged. When several units log in one cycle, the first log takes the lowest
 source (receive side, then translation, then the splitter) and the last log
@@ -717,8 +735,23 @@ Completion tracking
 
 Each direction has 256 tags. A forwarded read reserves one tag per
 sub-request, all at once, before its first sub-request is issued, and each
-tag owns a 256-byte completion slot. You see the tracker at the ports through
-these rules:
+tag owns a 256-byte completion slot.
+
+A completion received on side Y belongs to direction X2Y and is matched by
+its tag. It is accepted when the tag is pending or orphaned, its requester ID
+is function Y's ID, and its completer ID equals that of the first completion
+accepted for the sub-request. A completion with status SC must also carry a
+Byte Count equal to the bytes the sub-request still lacks and a Lower Address
+equal to the low 7 bits of the first byte it lacks, bring no more bytes than
+that, and end either with the sub-request's last byte or on a 64-byte
+boundary. A sub-request's bytes are counted when the completion ends without
+nullify and is not malformed. Status UR or CA fails the sub-request. Status
+CRS and the reserved values, which a memory read cannot receive, are handled
+as CA. Any other completion is an Unexpected Completion. It is dropped,
+counted in ``CPL_UNEXP`` and logged with its header on the side where it
+entered.
+
+You see the tracker at the ports through these rules:
 
 - A read is stamped with its arrival time when it enters the read queue, and
   its tags carry that stamp. A read is completed between its programmed
@@ -1024,3 +1057,11 @@ Performance
    * - Timed-out read
      - completed between the timeout and the timeout plus 2 us
      - from the read's arrival to its completion's first beat
+   * - 64-byte read, empty queues
+     - reported, no target
+     - from the first ingress beat of the read to the first egress beat of
+       its sub-request, in ``make test``
+   * - 512-byte reads, 128 outstanding, the peer answers after 2 us
+     - link rate, about 31.5 GB/s of completion data
+     - completion payload bytes delivered per second at 400 MHz, in ``make
+       test``

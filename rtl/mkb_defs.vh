@@ -194,6 +194,7 @@
 `define MKB_SRC_NONE      2'd0
 `define MKB_SRC_INLINE    2'd1
 `define MKB_SRC_PBUF      2'd2
+`define MKB_SRC_CPLBUF    2'd3
 `define MKB_Q_HDR         127:0
 `define MKB_Q_HPAR        131:128
 `define MKB_Q_DATA        195:132
@@ -206,14 +207,17 @@
 `define MKB_Q_RDW         225:214
 `define MKB_Q_FENCE       241:226
 `define MKB_Q_FDONE       242
-`define MKB_Q_W           243
-
-// Charge of a record from mkb_order to mkb_tx, carried in the fence bits,
-// which are spent once the record is selected
-`define MKB_Q_CHG_CLS     227:226
-`define MKB_Q_CHG_DATA    236:228
-`define MKB_Q_CHG_HDR     237
+`define MKB_Q_CHG_CLS     244:243
+`define MKB_Q_CHG_DATA    253:245
+`define MKB_Q_CHG_HDR     254
+`define MKB_Q_W           255
 `define MKB_CHG_DATA_W    9
+
+// Credit classes
+`define MKB_CLASS_W       2
+`define MKB_CLASS_P       2'd0
+`define MKB_CLASS_NP      2'd1
+`define MKB_CLASS_CPL     2'd2
 
 // Local record, mkb_xlat to mkb_edit
 `define MKB_LK_W          2
@@ -234,6 +238,91 @@
 `define MKB_LR_FDONE      146
 `define MKB_LR_PAR        147
 `define MKB_LR_W          148
+
+// Tracker and completion buffer
+`define MKB_TAGS          256
+`define MKB_TAG_W         8
+`define MKB_OTAG_W        10
+`define MKB_BCNT_W        12
+`define MKB_SBYTES_W      13
+`define MKB_STAMP_W       18
+`define MKB_TICK_CYCLES   128
+`define MKB_TAG_VLAT      3
+`define MKB_SLOT_DW_W     6
+
+// Read record, mkb_xlat to mkb_split
+`define MKB_RR_HDR        127:0
+`define MKB_RR_HPAR       131:128
+`define MKB_RR_ADDR       193:132
+`define MKB_RR_APAR       195:194
+`define MKB_RR_FENCE      211:196
+`define MKB_RR_FDONE      212
+`define MKB_RR_W          213
+
+// Read item, mkb_split to mkb_edit
+`define MKB_RI_HDR        127:0
+`define MKB_RI_HPAR       131:128
+`define MKB_RI_EADDR      193:132
+`define MKB_RI_ELEN       203:194
+`define MKB_RI_EFBE       207:204
+`define MKB_RI_ELBE       211:208
+`define MKB_RI_EPAR       214:212
+`define MKB_RI_TAG        222:215
+`define MKB_RI_FENCE      238:223
+`define MKB_RI_FDONE      239
+`define MKB_RI_W          240
+
+// Tag allocation, mkb_split to mkb_tag
+`define MKB_TA_RID        15:0
+`define MKB_TA_OTAG       25:16
+`define MKB_TA_TC         28:26
+`define MKB_TA_ATTR       31:29
+`define MKB_TA_FADDR      43:32
+`define MKB_TA_SBYTES     56:44
+`define MKB_TA_BCREM      68:57
+`define MKB_TA_FIRST      69
+`define MKB_TA_LAST       70
+`define MKB_TA_ZERO       71
+`define MKB_TA_PREV       79:72
+`define MKB_TA_STAMP      97:80
+`define MKB_TA_NOTAG      98
+`define MKB_TA_W          99
+
+// Emitter work, mkb_tag to mkb_cplbuf
+`define MKB_EMK_W         2
+`define MKB_EMK_DATA      2'd0
+`define MKB_EMK_FAIL      2'd1
+`define MKB_EMK_ONES      2'd2
+`define MKB_EM_SLOT       7:0
+`define MKB_EM_KIND       9:8
+`define MKB_EM_STATUS     12:10
+`define MKB_EM_RID        28:13
+`define MKB_EM_OTAG       38:29
+`define MKB_EM_TC         41:39
+`define MKB_EM_ATTR       44:42
+`define MKB_EM_FADDR      56:45
+`define MKB_EM_SBYTES     69:57
+`define MKB_EM_BCREM      81:70
+`define MKB_EM_ZERO       82
+`define MKB_EM_NOSLOT     83
+`define MKB_EM_FENCE      99:84
+`define MKB_EM_FDONE      100
+`define MKB_EM_W          101
+
+// Completion piece, mkb_cplbuf to mkb_edit
+`define MKB_CP_RID        15:0
+`define MKB_CP_OTAG       25:16
+`define MKB_CP_TC         28:26
+`define MKB_CP_ATTR       31:29
+`define MKB_CP_STATUS     34:32
+`define MKB_CP_BCNT       46:35
+`define MKB_CP_LADDR      53:47
+`define MKB_CP_LEN        63:54
+`define MKB_CP_DATA       64
+`define MKB_CP_POISON     65
+`define MKB_CP_FENCE      81:66
+`define MKB_CP_FDONE      82
+`define MKB_CP_W          83
 
 // Attribute vector {IDO, RO, NS}
 `define MKB_ATTR_IDO      2
@@ -303,8 +392,8 @@
 `define MKB_EVT_MSG_DROPPED   13
 `define MKB_EVT_RX_POISONED   14
 `define MKB_EVT_SPARE         15
-`define MKB_EVT_SRC           8
-`define MKB_LOG_SRC           4
+`define MKB_EVT_SRC           12
+`define MKB_LOG_SRC           11
 `define MKB_LOG_CODE_W        4
 
 `endif

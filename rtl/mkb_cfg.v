@@ -90,7 +90,10 @@ module mkb_cfg (
     input  wire [     `MKB_EVT_SRC*`MKB_EVT_N-1:0] s_evt_b,
     input  wire [                `MKB_LOG_SRC-1:0] s_log_b_valid,
     input  wire [`MKB_LOG_SRC*`MKB_LOG_CODE_W-1:0] s_log_b_code,
-    input  wire [     `MKB_LOG_SRC*`MKB_HDR_W-1:0] s_log_b_hdr
+    input  wire [     `MKB_LOG_SRC*`MKB_HDR_W-1:0] s_log_b_hdr,
+    output wire [                            15:0] cpl_timeout_us,
+    output wire [                            31:0] quarantine_us,
+    output wire [                             1:0] cpl_mode
 );
 
   // Access sources in round-robin order
@@ -383,7 +386,10 @@ module mkb_cfg (
       .bar1_size_b(bar1_size_b),
       .bar2_size_b(bar2_size_b),
       .bar4_size_b(bar4_size_b),
-      .link_status_b(link_status_b)
+      .link_status_b(link_status_b),
+      .cpl_timeout_us(cpl_timeout_us),
+      .quarantine_us(quarantine_us),
+      .cpl_mode(cpl_mode)
   );
 
   // Counters and error logs

@@ -25,7 +25,10 @@ module mkb_cfg_glob (
     output wire [ 5:0] bar1_size_b,
     output wire [ 5:0] bar2_size_b,
     output wire [ 5:0] bar4_size_b,
-    output wire [ 9:0] link_status_b
+    output wire [ 9:0] link_status_b,
+    output wire [15:0] cpl_timeout_us,
+    output wire [31:0] quarantine_us,
+    output wire [ 1:0] cpl_mode
 );
 
   // Register DW addresses, side registers repeat every 0x10 DW
@@ -202,5 +205,10 @@ module mkb_cfg_glob (
   assign bar2_size_b = bar2_size_reg[1];
   assign bar4_size_b = bar4_size_reg[1];
   assign link_status_b = link_status_reg[1];
+
+  // Completion policy
+  assign cpl_timeout_us = cpl_timeout_reg;
+  assign quarantine_us  = quarantine_reg;
+  assign cpl_mode       = cpl_mode_reg;
 
 endmodule

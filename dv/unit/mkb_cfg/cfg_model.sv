@@ -431,8 +431,10 @@ package mkb_cfg_model_pkg;
     endfunction
 
     // One cycle of events and logs on side f
-    function void event_cycle(int f, bit [127:0] events, bit [3:0] log_valid, bit [15:0] log_code,
-                              bit [511:0] log_hdr, bit clear_counter, int clear_index,
+    function void event_cycle(int f, bit [`MKB_EVT_SRC*16-1:0] events,
+                              bit [`MKB_LOG_SRC-1:0] log_valid,
+                              bit [`MKB_LOG_SRC*4-1:0] log_code,
+                              bit [`MKB_LOG_SRC*128-1:0] log_hdr, bit clear_counter, int clear_index,
                               bit clear_log);
       bit [31:0] uncor_set = 0;
       bit corr = 0;
@@ -442,7 +444,7 @@ package mkb_cfg_model_pkg;
       for (int e = 0; e < 16; e++) begin
         int unsigned count = 0;
         longint unsigned sum;
-        for (int s = 0; s < 8; s++) count += events[16*s+e];
+        for (int s = 0; s < `MKB_EVT_SRC; s++) count += events[16*s+e];
         if (clear_counter && clear_index == e) counter[f][e] = 0;
         sum = longint'(counter[f][e]) + count;
         counter[f][e] = (sum > 32'hffff_ffff) ? 32'hffff_ffff : sum[31:0];
@@ -457,8 +459,8 @@ package mkb_cfg_model_pkg;
       if (uncor_set & uncor_severity[f]) dev_status[f][2] = link_up[f];
 
       // Lowest source goes to the first log, highest to the last
-      for (int s = 3; s >= 0; s--) if (log_valid[s]) winner = s;
-      for (int s = 0; s < 4; s++) if (log_valid[s]) highest = s;
+      for (int s = `MKB_LOG_SRC - 1; s >= 0; s--) if (log_valid[s]) winner = s;
+      for (int s = 0; s < `MKB_LOG_SRC; s++) if (log_valid[s]) highest = s;
       if (clear_log) begin
         first_valid[f] = 0;
         first_code[f]  = 0;

@@ -12,7 +12,7 @@ VERILATOR  ?= verilator
 SLANG      ?= slang
 YOSYS      ?= yosys
 
-.PHONY: all lint test test-unit test-top elab model synth pnr mutants venv clean
+.PHONY: all lint test test-unit test-top elab model synth synth-top pnr mutants venv clean
 
 all: lint test elab
 
@@ -54,6 +54,10 @@ model:
 # Synthesis and timing per unit at the slow corner
 synth:
 	scripts/synth.sh $(BUILD)/synth
+
+# Synthesis and timing of the whole design at the slow corner
+synth-top:
+	scripts/synth.sh $(BUILD)/synth-top mkb_top
 
 pnr:
 	@echo "pnr: no layout flow is set up yet" >&2; exit 1

@@ -16,7 +16,11 @@ export DESIGN_NAME
 # Take the unit's files from the shipped file list once it exists, else from the tree.
 ifneq ($(wildcard $(RTL_DIR)/mkb.f),)
   LISTED_FILES := $(notdir $(shell grep -v -E '^[[:space:]]*(\#|//|$$)' $(RTL_DIR)/mkb.f))
-  UNIT_FILES   := $(filter $(DESIGN_NAME).v $(DESIGN_NAME)_%.v $(WRAPPERS),$(LISTED_FILES))
+  ifeq ($(DESIGN_NAME),mkb_top)
+    UNIT_FILES := $(LISTED_FILES)
+  else
+    UNIT_FILES := $(filter $(DESIGN_NAME).v $(DESIGN_NAME)_%.v $(WRAPPERS),$(LISTED_FILES))
+  endif
 else
   UNIT_FILES   := $(notdir $(wildcard $(RTL_DIR)/$(DESIGN_NAME).v $(RTL_DIR)/$(DESIGN_NAME)_*.v)) $(WRAPPERS)
 endif
@@ -28,6 +32,11 @@ export SDC_FILE             = $(SYN_DIR)/constraint.sdc
 # Synthesis
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS         = -noabc
+
+# Keep the units apart in the whole design so that cells can be counted per unit
+ifeq ($(DESIGN_NAME),mkb_top)
+  export SYNTH_HIERARCHICAL = 1
+endif
 export ADDER_MAP_FILE     =
 
 # RAM macros behind the wrappers

@@ -23,6 +23,7 @@ rtl/mkb_rx_ido.v
 rtl/mkb_secded_dec.v
 rtl/mkb_secded_enc.v
 rtl/mkb_split.v
+rtl/mkb_split_read.v
 rtl/mkb_tx.v
 rtl/mkb_tx_pack.v
 rtl/mkb_xlat.v

@@ -210,7 +210,8 @@
 `define MKB_Q_CHG_CLS     244:243
 `define MKB_Q_CHG_DATA    253:245
 `define MKB_Q_CHG_HDR     254
-`define MKB_Q_W           255
+`define MKB_Q_REPORTED    255
+`define MKB_Q_W           256
 `define MKB_CHG_DATA_W    9
 
 // Credit classes

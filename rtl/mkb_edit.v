@@ -19,13 +19,36 @@ module mkb_edit (
     output wire m_lq_valid,
     input wire m_lq_ready,
     output wire [`MKB_Q_W-1:0] m_lq_rec,
-    output wire [`MKB_EVT_N-1:0] m_evt
+    input wire s_ri_valid,
+    output wire s_ri_ready,
+    input wire [`MKB_RI_W-1:0] s_ri_rec,
+    input wire s_cp_valid,
+    output wire s_cp_ready,
+    input wire [`MKB_CP_W-1:0] s_cp_rec,
+    output wire m_nq_valid,
+    input wire m_nq_ready,
+    output wire [`MKB_Q_W-1:0] m_nq_rec,
+    output wire m_cq_valid,
+    input wire m_cq_ready,
+    output wire [`MKB_Q_W-1:0] m_cq_rec,
+    output wire [`MKB_EVT_N-1:0] m_evt,
+    output wire [`MKB_EVT_N-1:0] m_evt_local,
+    output wire m_log_valid,
+    output wire m_log_local,
+    output wire [`MKB_LOG_CODE_W-1:0] m_log_code,
+    output wire [`MKB_HDR_W-1:0] m_log_hdr
 );
 
   // Order flushes its queues while the side is down, so edit keeps passing entries through.
-  // The rest of the function vector and the original DW1-DW3 are replaced, never read.
+  // The rest of the function vector is not needed here.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire unused_inputs = ^{down, fcfg[`MKB_FCFG_W-1:27], fcfg[22:13], s_pi_rec[131:129], s_pi_rec[127:32]};
+  wire unused_inputs = ^{
+    down,
+    fcfg[`MKB_FCFG_W-1:27],
+    fcfg[22:13],
+    s_pi_rec[131:129],
+    s_ri_rec[131:129]
+  };
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Function identity
@@ -67,8 +90,7 @@ module mkb_edit (
   wire [31:0] pw_dw2 = pi_wide ? pi_addr[61:30] : {pi_addr[29:0], 2'b00};
   wire [31:0] pw_dw3 = pi_wide ? {pi_addr[29:0], 2'b00} : 32'd0;
 
-  // A bad item keeps its slot and retire count and leaves with DW0 parity inverted. The unit
-  // that discards it downstream counts HDR_PARITY and releases the slot, so it is counted once.
+  // A bad item keeps its slot and retire count and leaves with DW0 parity inverted
   wire [3:0] pw_hpar = {^pw_dw3, ^pw_dw2, ^pw_dw1, (^pw_dw0) ^ pi_bad};
 
   // Assemble posted queue entry
@@ -83,6 +105,7 @@ module mkb_edit (
     end else begin
       pi_entry[`MKB_Q_HDR]  = {pw_dw3, pw_dw2, pw_dw1, pw_dw0};
       pi_entry[`MKB_Q_HPAR] = pw_hpar;
+      pi_entry[`MKB_Q_REPORTED] = pi_bad;
       pi_entry[`MKB_Q_KIND] = `MKB_KIND_TLP;
       pi_entry[`MKB_Q_SRC]  = `MKB_SRC_PBUF;
       pi_entry[`MKB_Q_SLOT] = s_pi_rec[`MKB_PI_SLOT];
@@ -104,6 +127,7 @@ module mkb_edit (
     msg_entry = {`MKB_Q_W{1'b0}};
     msg_entry[`MKB_Q_HDR] = {64'd0, msg_dw1, msg_dw0};
     msg_entry[`MKB_Q_HPAR] = {2'b00, ^msg_dw1, (^msg_dw0) ^ msg_bad_reg};
+    msg_entry[`MKB_Q_REPORTED] = msg_bad_reg;
     msg_entry[`MKB_Q_KIND] = `MKB_KIND_TLP;
     msg_entry[`MKB_Q_SRC] = `MKB_SRC_NONE;
     msg_entry[`MKB_Q_FDONE] = 1'b1;
@@ -142,11 +166,92 @@ module mkb_edit (
     cpl_entry = {`MKB_Q_W{1'b0}};
     cpl_entry[`MKB_Q_HDR] = {32'd0, cpl_dw2, cpl_dw1, cpl_dw0};
     cpl_entry[`MKB_Q_HPAR] = {1'b0, ^cpl_dw2, ^cpl_dw1, (^cpl_dw0) ^ lr_bad};
+    cpl_entry[`MKB_Q_REPORTED] = lr_bad;
     cpl_entry[`MKB_Q_DATA] = s_lr_rec[`MKB_LR_DATA];
     cpl_entry[`MKB_Q_KIND] = `MKB_KIND_TLP;
     cpl_entry[`MKB_Q_SRC] = lr_with_data ? `MKB_SRC_INLINE : `MKB_SRC_NONE;
     cpl_entry[`MKB_Q_FENCE] = s_lr_rec[`MKB_LR_FENCE];
     cpl_entry[`MKB_Q_FDONE] = s_lr_rec[`MKB_LR_FDONE];
+  end
+
+  // Read item fields
+  wire [31:0] ri_hdr = s_ri_rec[31:0];
+  wire ri_hpar0 = s_ri_rec[128];
+  wire [61:0] ri_addr = s_ri_rec[`MKB_RI_EADDR];
+  wire [9:0] ri_len = s_ri_rec[`MKB_RI_ELEN];
+  wire [3:0] ri_fbe = s_ri_rec[`MKB_RI_EFBE];
+  wire [3:0] ri_lbe = s_ri_rec[`MKB_RI_ELBE];
+  wire [2:0] ri_epar = s_ri_rec[`MKB_RI_EPAR];
+
+  // Check read item parity
+  wire ri_bad = (^{ri_hdr, ri_hpar0}) |
+                (^{ri_addr[29:0], ri_epar[0]}) |
+                (^{ri_addr[61:30], ri_epar[1]}) |
+                (^{ri_len, ri_fbe, ri_lbe, ri_epar[2]});
+
+  // Build memory read header
+  wire ri_wide = |ri_addr[61:30];
+  reg [31:0] rd_dw0;
+  always @(*) begin
+    rd_dw0 = 32'd0;
+    rd_dw0[`MKB_H_FMT] = ri_wide ? `MKB_FMT_4DW : `MKB_FMT_3DW;
+    rd_dw0[`MKB_H_TYPE] = `MKB_TYPE_MEM;
+    rd_dw0[`MKB_H_TC] = ri_hdr[`MKB_H_TC];
+    rd_dw0[`MKB_H_IDO] = ri_hdr[`MKB_H_IDO] & fcfg[`MKB_FC_IDO_REQ_EN];
+    rd_dw0[`MKB_H_RO] = ri_hdr[`MKB_H_RO] & fcfg[`MKB_FC_RO_EN];
+    rd_dw0[`MKB_H_NS] = ri_hdr[`MKB_H_NS] & fcfg[`MKB_FC_NS_EN];
+    rd_dw0[`MKB_H_LEN] = ri_len;
+  end
+
+  wire [31:0] rd_dw1 = {own_id, s_ri_rec[`MKB_RI_TAG], ri_lbe, ri_fbe};
+  wire [31:0] rd_dw2 = ri_wide ? ri_addr[61:30] : {ri_addr[29:0], 2'b00};
+  wire [31:0] rd_dw3 = ri_wide ? {ri_addr[29:0], 2'b00} : 32'd0;
+
+  reg [`MKB_Q_W-1:0] ri_entry;
+  always @(*) begin
+    ri_entry = {`MKB_Q_W{1'b0}};
+    ri_entry[`MKB_Q_HDR] = {rd_dw3, rd_dw2, rd_dw1, rd_dw0};
+    ri_entry[`MKB_Q_HPAR] = {^rd_dw3, ^rd_dw2, ^rd_dw1, (^rd_dw0) ^ ri_bad};
+    ri_entry[`MKB_Q_REPORTED] = ri_bad;
+    ri_entry[`MKB_Q_KIND] = `MKB_KIND_TLP;
+    ri_entry[`MKB_Q_SRC] = `MKB_SRC_NONE;
+    ri_entry[`MKB_Q_FENCE] = s_ri_rec[`MKB_RI_FENCE];
+    ri_entry[`MKB_Q_FDONE] = s_ri_rec[`MKB_RI_FDONE];
+  end
+
+  // Completion piece fields
+  wire [9:0] cp_tag = s_cp_rec[`MKB_CP_OTAG];
+  wire [2:0] cp_attr = s_cp_rec[`MKB_CP_ATTR];
+  wire cp_with_data = s_cp_rec[`MKB_CP_DATA];
+
+  // Build forwarded completion header
+  reg [31:0] fc_dw0;
+  always @(*) begin
+    fc_dw0 = 32'd0;
+    fc_dw0[`MKB_H_FMT] = cp_with_data ? `MKB_FMT_3DW_D : `MKB_FMT_3DW;
+    fc_dw0[`MKB_H_TYPE] = `MKB_TYPE_CPL;
+    fc_dw0[`MKB_H_T9] = cp_tag[9];
+    fc_dw0[`MKB_H_TC] = s_cp_rec[`MKB_CP_TC];
+    fc_dw0[`MKB_H_T8] = cp_tag[8];
+    fc_dw0[`MKB_H_IDO] = cp_attr[`MKB_ATTR_IDO] & fcfg[`MKB_FC_IDO_CPL_EN];
+    fc_dw0[`MKB_H_EP] = s_cp_rec[`MKB_CP_POISON];
+    fc_dw0[`MKB_H_RO] = cp_attr[`MKB_ATTR_RO];
+    fc_dw0[`MKB_H_NS] = cp_attr[`MKB_ATTR_NS];
+    fc_dw0[`MKB_H_LEN] = cp_with_data ? s_cp_rec[`MKB_CP_LEN] : 10'd0;
+  end
+
+  wire [31:0] fc_dw1 = {own_id, s_cp_rec[`MKB_CP_STATUS], 1'b0, s_cp_rec[`MKB_CP_BCNT]};
+  wire [31:0] fc_dw2 = {s_cp_rec[`MKB_CP_RID], cp_tag[7:0], 1'b0, s_cp_rec[`MKB_CP_LADDR]};
+
+  reg [`MKB_Q_W-1:0] cp_entry;
+  always @(*) begin
+    cp_entry = {`MKB_Q_W{1'b0}};
+    cp_entry[`MKB_Q_HDR] = {32'd0, fc_dw2, fc_dw1, fc_dw0};
+    cp_entry[`MKB_Q_HPAR] = {1'b0, ^fc_dw2, ^fc_dw1, ^fc_dw0};
+    cp_entry[`MKB_Q_KIND] = `MKB_KIND_TLP;
+    cp_entry[`MKB_Q_SRC] = cp_with_data ? `MKB_SRC_CPLBUF : `MKB_SRC_NONE;
+    cp_entry[`MKB_Q_FENCE] = s_cp_rec[`MKB_CP_FENCE];
+    cp_entry[`MKB_Q_FDONE] = s_cp_rec[`MKB_CP_FDONE];
   end
 
   // Output and message registers
@@ -156,30 +261,51 @@ module mkb_edit (
   reg lq_valid_reg;
   reg lq_valid_next;
   reg [`MKB_Q_W-1:0] lq_rec_reg;
+  reg nq_valid_reg;
+  reg [`MKB_Q_W-1:0] nq_rec_reg;
+  reg cq_valid_reg;
+  reg [`MKB_Q_W-1:0] cq_rec_reg;
   reg msg_valid_reg;
   reg msg_valid_next;
   reg msg_wait_reg;
   reg msg_wait_next;
-  reg [`MKB_EVT_N-1:0] evt_vector;
+
+  // Parity reports waiting for the log port, one per input
+  reg pi_report_reg;
+  reg ri_report_reg;
+  reg lr_report_reg;
+  reg [`MKB_HDR_W-1:0] pi_report_hdr_reg;
+  reg [`MKB_HDR_W-1:0] ri_report_hdr_reg;
+  reg [`MKB_HDR_W-1:0] lr_report_hdr_reg;
 
   // Arbitrate the posted output
   wire pq_free = !pq_valid_reg || m_pq_ready;
   wire msg_first = msg_valid_reg && msg_wait_reg;
-  wire take_pi = pq_free && s_pi_valid && !msg_first;
-  wire take_msg = pq_free && msg_valid_reg && (msg_first || !s_pi_valid);
+  wire pi_open = !pi_report_reg;
+  wire take_pi = pq_free && s_pi_valid && !msg_first && pi_open;
+  wire take_msg = pq_free && msg_valid_reg && (msg_first || !(s_pi_valid && pi_open));
 
-  assign s_pi_ready = pq_free && !msg_first;
+  assign s_pi_ready = pq_free && !msg_first && pi_open;
 
   // Accept local records
   wire lq_free = !lq_valid_reg || m_lq_ready;
 
-  assign s_lr_ready = lq_free && !msg_valid_reg;
+  assign s_lr_ready = lq_free && !msg_valid_reg && !lr_report_reg;
 
   // Route every record by its kind, bad ones too. mkb_xlat queues a credit return for each
   // completion but none for PME_TO_Ack, so a bad message goes to the posted queue.
   wire lr_fire = s_lr_valid && s_lr_ready;
   wire take_cpl = lr_fire && !lr_msg;
   wire hold_msg = lr_fire && lr_msg;
+
+  // Accept read items and completion pieces
+  wire nq_free = !nq_valid_reg || m_nq_ready;
+  wire cq_free = !cq_valid_reg || m_cq_ready;
+  wire take_ri = s_ri_valid && nq_free && !ri_report_reg;
+  wire take_cp = s_cp_valid && cq_free;
+
+  assign s_ri_ready = nq_free && !ri_report_reg;
+  assign s_cp_ready = cq_free;
 
   // Next state
   always @(*) begin
@@ -195,11 +321,6 @@ module mkb_edit (
     msg_wait_next = msg_wait_reg;
     if (take_msg) msg_wait_next = 1'b0;
     else if (take_pi && msg_valid_reg) msg_wait_next = 1'b1;
-
-    // Raise no events
-    // Edit drops nothing. A bad record leaves with bad parity, and the unit that discards it
-    // counts HDR_PARITY, so each discard is counted once.
-    evt_vector = {`MKB_EVT_N{1'b0}};
   end
 
   // Control registers
@@ -207,11 +328,15 @@ module mkb_edit (
     if (!rst_n) begin
       pq_valid_reg  <= 1'b0;
       lq_valid_reg  <= 1'b0;
+      nq_valid_reg  <= 1'b0;
+      cq_valid_reg  <= 1'b0;
       msg_valid_reg <= 1'b0;
       msg_wait_reg  <= 1'b0;
     end else begin
       pq_valid_reg  <= pq_valid_next;
       lq_valid_reg  <= lq_valid_next;
+      nq_valid_reg  <= take_ri || (nq_valid_reg && !m_nq_ready);
+      cq_valid_reg  <= take_cp || (cq_valid_reg && !m_cq_ready);
       msg_valid_reg <= msg_valid_next;
       msg_wait_reg  <= msg_wait_next;
     end
@@ -227,13 +352,83 @@ module mkb_edit (
     if (take_pi) pq_rec_reg <= pi_entry;
     else if (take_msg) pq_rec_reg <= msg_entry;
     if (take_cpl) lq_rec_reg <= cpl_entry;
+    if (take_ri) nq_rec_reg <= ri_entry;
+    if (take_cp) cq_rec_reg <= cp_entry;
   end
+
+  // Report header parity errors on the side that owns the TLP
+  // A bad record still leaves with DW0 parity inverted, so that the queue behind drops it and
+  // releases its slot, credit or tag. Forwarded writes and read sub-requests belong to the
+  // other side, local completions and messages to this side.
+  wire report_lr = lr_report_reg;
+  wire report_pi = pi_report_reg && !lr_report_reg;
+  wire report_ri = ri_report_reg && !lr_report_reg && !pi_report_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      pi_report_reg <= 1'b0;
+      ri_report_reg <= 1'b0;
+      lr_report_reg <= 1'b0;
+    end else begin
+      pi_report_reg <= (take_pi && !pi_retire && pi_bad) || (pi_report_reg && !report_pi);
+      ri_report_reg <= (take_ri && ri_bad) || (ri_report_reg && !report_ri);
+      lr_report_reg <= (lr_fire && lr_bad) || (lr_report_reg && !report_lr);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (take_pi) pi_report_hdr_reg <= s_pi_rec[`MKB_PI_HDR];
+    if (take_ri) ri_report_hdr_reg <= s_ri_rec[`MKB_RI_HDR];
+    if (take_cpl) lr_report_hdr_reg <= {32'd0, cpl_dw2, cpl_dw1, cpl_dw0};
+    else if (hold_msg) lr_report_hdr_reg <= {64'd0, msg_dw1, msg_dw0};
+  end
+
+  // Log and event registers
+  reg log_valid_reg;
+  reg log_local_reg;
+  reg [`MKB_HDR_W-1:0] log_hdr_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      log_valid_reg <= 1'b0;
+      log_local_reg <= 1'b0;
+    end else begin
+      log_valid_reg <= report_lr || report_pi || report_ri;
+      log_local_reg <= report_lr;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (report_lr) log_hdr_reg <= lr_report_hdr_reg;
+    else if (report_pi) log_hdr_reg <= pi_report_hdr_reg;
+    else if (report_ri) log_hdr_reg <= ri_report_hdr_reg;
+  end
+
+  // Event vectors
+  genvar event_index;
+  generate
+    for (event_index = 0; event_index < `MKB_EVT_N; event_index = event_index + 1) begin : g_evt
+      if (event_index == `MKB_EVT_HDR_PARITY) begin : g_parity
+        assign m_evt[event_index] = log_valid_reg && !log_local_reg;
+        assign m_evt_local[event_index] = log_valid_reg && log_local_reg;
+      end else begin : g_none
+        assign m_evt[event_index] = 1'b0;
+        assign m_evt_local[event_index] = 1'b0;
+      end
+    end
+  endgenerate
 
   assign m_pq_valid = pq_valid_reg;
   assign m_pq_rec = pq_rec_reg;
   assign m_lq_valid = lq_valid_reg;
   assign m_lq_rec = lq_rec_reg;
-
-  assign m_evt = evt_vector;
+  assign m_nq_valid = nq_valid_reg;
+  assign m_nq_rec = nq_rec_reg;
+  assign m_cq_valid = cq_valid_reg;
+  assign m_cq_rec = cq_rec_reg;
+  assign m_log_valid = log_valid_reg;
+  assign m_log_local = log_local_reg;
+  assign m_log_code = `MKB_EVT_HDR_PARITY;
+  assign m_log_hdr = log_hdr_reg;
 
 endmodule

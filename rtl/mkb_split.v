@@ -1,4 +1,4 @@
-// Markab-NTB posted write splitter
+// Markab-NTB request splitter
 
 `include "mkb_defs.vh"
 
@@ -6,7 +6,7 @@ module mkb_split (
     input  wire                       clk,
     input  wire                       rst_n,
     input  wire                       peer_usable,
-    // Only the MPS field of the egress function is used
+    // Only the MPS and MRRS fields of the egress function are used
     /* verilator lint_off UNUSEDSIGNAL */
     input  wire [    `MKB_FCFG_W-1:0] egress_fcfg,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -21,6 +21,18 @@ module mkb_split (
     output wire                       m_pi_valid,
     input  wire                       m_pi_ready,
     output wire [      `MKB_PI_W-1:0] m_pi_rec,
+    input  wire                       s_rr_valid,
+    input  wire [      `MKB_RR_W-1:0] s_rr_rec,
+    output wire                       m_npret_valid,
+    input  wire [                8:0] tag_free_count,
+    output wire                       m_alloc_valid,
+    input  wire                       m_alloc_ready,
+    output wire [      `MKB_TA_W-1:0] m_alloc_rec,
+    input  wire [     `MKB_TAG_W-1:0] m_alloc_tag,
+    input  wire [   `MKB_STAMP_W-1:0] now_stamp,
+    output wire                       m_ri_valid,
+    input  wire                       m_ri_ready,
+    output wire [      `MKB_RI_W-1:0] m_ri_rec,
     output wire [     `MKB_EVT_N-1:0] m_evt,
     output wire                       m_log_valid,
     output wire [`MKB_LOG_CODE_W-1:0] m_log_code,
@@ -218,6 +230,13 @@ module mkb_split (
     end
   end
 
+  // Posted reports go first. A read with a header parity error waits in the read path while
+  // a posted record reports, so two reports never share a cycle.
+  wire posted_report = (take && !send && drop_counted) || (take && poisoned && end_ok) ||
+      (hold_done && end_ok);
+  wire read_report;
+  wire [`MKB_HDR_W-1:0] read_report_hdr;
+
   always @(posedge clk) begin
     if (!rst_n) begin
       disc_valid_reg <= 1'b0;
@@ -234,16 +253,48 @@ module mkb_split (
       if ((take && poisoned && end_ok) || (hold_done && end_ok)) begin
         evt_reg[`MKB_EVT_RX_POISONED] <= 1'b1;
       end
+      if (read_report) begin
+        evt_reg[`MKB_EVT_HDR_PARITY] <= 1'b1;
+        log_valid_reg                <= 1'b1;
+      end
     end
   end
 
   always @(posedge clk) begin
     if (take) begin
       disc_slot_reg <= s_slot_idx;
-      log_code_reg  <= drop_code;
-      log_hdr_reg   <= hdr;
+    end
+    if (read_report) begin
+      log_code_reg <= `MKB_EVT_HDR_PARITY;
+      log_hdr_reg  <= read_report_hdr;
+    end else if (take) begin
+      log_code_reg <= drop_code;
+      log_hdr_reg  <= hdr;
     end
   end
+
+  // Read queue and cutter
+  mkb_split_read u_read (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .peer_usable   (peer_usable),
+      .mrrs          (egress_fcfg[`MKB_FC_MRRS]),
+      .s_rr_valid    (s_rr_valid),
+      .s_rr_rec      (s_rr_rec),
+      .now_stamp     (now_stamp),
+      .m_npret_valid (m_npret_valid),
+      .tag_free_count(tag_free_count),
+      .m_alloc_valid (m_alloc_valid),
+      .m_alloc_ready (m_alloc_ready),
+      .m_alloc_rec   (m_alloc_rec),
+      .m_alloc_tag   (m_alloc_tag),
+      .m_ri_valid    (m_ri_valid),
+      .m_ri_ready    (m_ri_ready),
+      .m_ri_rec      (m_ri_rec),
+      .report_busy   (posted_report),
+      .m_parity_valid(read_report),
+      .m_parity_hdr  (read_report_hdr)
+  );
 
   assign s_slot_pop = (take && !hold_end) || hold_done;
   assign m_disc_valid = disc_valid_reg;

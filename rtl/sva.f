@@ -5,6 +5,7 @@ rtl/sva/mkb_edit_sva.sv
 rtl/sva/mkb_order_sva.sv
 rtl/sva/mkb_pbuf_sva.sv
 rtl/sva/mkb_rx_sva.sv
+rtl/sva/mkb_split_read_sva.sv
 rtl/sva/mkb_split_sva.sv
 rtl/sva/mkb_tx_sva.sv
 rtl/sva/mkb_xlat_sva.sv

@@ -19,7 +19,27 @@ module mkb_edit_sva (
     input logic                 m_lq_valid,
     input logic                 m_lq_ready,
     input logic [ `MKB_Q_W-1:0] m_lq_rec,
+    input logic                 s_ri_valid,
+    input logic                 s_ri_ready,
+    input logic [`MKB_RI_W-1:0] s_ri_rec,
+    input logic                 s_cp_valid,
+    input logic                 s_cp_ready,
+    input logic [`MKB_CP_W-1:0] s_cp_rec,
+    input logic                 m_nq_valid,
+    input logic                 m_nq_ready,
+    input logic [ `MKB_Q_W-1:0] m_nq_rec,
+    input logic                 m_cq_valid,
+    input logic                 m_cq_ready,
+    input logic [ `MKB_Q_W-1:0] m_cq_rec,
+    input logic                 m_log_valid,
+    input logic                 m_log_local,
     input logic                 pi_bad,
+    input logic                 ri_bad,
+    input logic                 take_ri,
+    input logic                 take_cp,
+    input logic                 pi_report_reg,
+    input logic                 ri_report_reg,
+    input logic                 lr_report_reg,
     input logic                 pi_retire,
     input logic                 take_pi,
     input logic                 take_msg,
@@ -105,6 +125,64 @@ module mkb_edit_sva (
   assert property (@(posedge clk) disable iff (!rst_n)
       s_lr_valid && !s_lr_ready |=> s_lr_valid && $stable(
       s_lr_rec
+  ));
+
+  // Read items and completion pieces leave one cycle after they are taken
+  a_nq_next_cycle :
+  assert property (@(posedge clk) disable iff (!rst_n) take_ri |=> m_nq_valid);
+  a_cq_next_cycle :
+  assert property (@(posedge clk) disable iff (!rst_n) take_cp |=> m_cq_valid);
+  a_nq_parity :
+  assert property (@(posedge clk) disable iff (!rst_n) take_ri |=> parity_ok(
+      m_nq_rec
+  ) == !$past(
+      ri_bad
+  ));
+  a_cq_parity :
+  assert property (@(posedge clk) disable iff (!rst_n) take_cp |=> parity_ok(m_cq_rec));
+  a_cq_source :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_cq_valid |-> m_cq_rec[`MKB_Q_SRC] == `MKB_SRC_CPLBUF || m_cq_rec[`MKB_Q_SRC] == `MKB_SRC_NONE);
+  a_nq_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_nq_valid && !m_nq_ready |=> m_nq_valid && $stable(
+      m_nq_rec
+  ));
+  a_cq_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_cq_valid && !m_cq_ready |=> m_cq_valid && $stable(
+      m_cq_rec
+  ));
+  a_ri_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_ri_valid && !s_ri_ready |=> s_ri_valid && $stable(
+      s_ri_rec
+  ));
+  a_cp_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_cp_valid && !s_cp_ready |=> s_cp_valid && $stable(
+      s_cp_rec
+  ));
+
+  // Every bad record is reported exactly once, on the side that owns it
+  int reports_owed;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      reports_owed <= 0;
+    end else begin
+      reports_owed <= reports_owed + int'(take_pi && !pi_retire && pi_bad) +
+          int'(take_ri && ri_bad) + int'(lr_take && ^s_lr_rec) - int'(m_log_valid);
+    end
+  end
+
+  a_reports_owed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      reports_owed == int'(pi_report_reg) + int'(ri_report_reg) + int'(lr_report_reg) +
+      int'(m_log_valid));
+  a_local_log_kind :
+  assert property (@(posedge clk) disable iff (!rst_n) m_log_valid && m_log_local |-> $past(
+      lr_report_reg
   ));
 
   // Local record kinds

@@ -1,11 +1,13 @@
-// Markab-NTB posted write splitter testbench
+// Markab-NTB request splitter testbench
 
 `timescale 1ns / 1ps
 `include "mkb_defs.vh"
 
 module tb_mkb_split;
 
-  localparam WATCHDOG = 300000;
+  `include "read_model.svh"
+
+  localparam WATCHDOG = 1500000;
 
   // Clock and reset
   logic clk = 1'b0;
@@ -26,6 +28,18 @@ module tb_mkb_split;
   logic                       m_pi_valid;
   logic                       m_pi_ready;
   logic [      `MKB_PI_W-1:0] m_pi_rec;
+  logic                       s_rr_valid;
+  logic [      `MKB_RR_W-1:0] s_rr_rec;
+  logic                       m_npret_valid;
+  logic [                8:0] tag_free_count;
+  logic                       m_alloc_valid;
+  logic                       m_alloc_ready;
+  logic [      `MKB_TA_W-1:0] m_alloc_rec;
+  logic [     `MKB_TAG_W-1:0] m_alloc_tag;
+  logic [   `MKB_STAMP_W-1:0] now_stamp;
+  logic                       m_ri_valid;
+  logic                       m_ri_ready;
+  logic [      `MKB_RI_W-1:0] m_ri_rec;
   logic [     `MKB_EVT_N-1:0] m_evt;
   logic                       m_log_valid;
   logic [`MKB_LOG_CODE_W-1:0] m_log_code;
@@ -47,6 +61,18 @@ module tb_mkb_split;
       .m_pi_valid  (m_pi_valid),
       .m_pi_ready  (m_pi_ready),
       .m_pi_rec    (m_pi_rec),
+      .s_rr_valid    (s_rr_valid),
+      .s_rr_rec      (s_rr_rec),
+      .m_npret_valid (m_npret_valid),
+      .tag_free_count(tag_free_count),
+      .m_alloc_valid (m_alloc_valid),
+      .m_alloc_ready (m_alloc_ready),
+      .m_alloc_rec   (m_alloc_rec),
+      .m_alloc_tag   (m_alloc_tag),
+      .now_stamp     (now_stamp),
+      .m_ri_valid    (m_ri_valid),
+      .m_ri_ready    (m_ri_ready),
+      .m_ri_rec      (m_ri_rec),
       .m_evt       (m_evt),
       .m_log_valid (m_log_valid),
       .m_log_code  (m_log_code),
@@ -369,7 +395,12 @@ module tb_mkb_split;
       if (exp_disc.size() == 0) check(0, "release with nothing expected");
       else check(int'(m_disc_slot) == exp_disc.pop_front(), "released slot");
     end
-    if (m_evt != 0) begin
+    if (m_evt == (1 << `MKB_EVT_HDR_PARITY) && m_log_valid &&
+        m_log_code == `MKB_EVT_HDR_PARITY && read_parity_hdr.size() > 0 &&
+        m_log_hdr == read_parity_hdr[0]) begin
+      void'(read_parity_hdr.pop_front());
+      n_read_parity_seen++;
+    end else if (m_evt != 0) begin
       if (exp_evt_code.size() == 0) begin
         check(0, $sformatf("event %h with nothing expected", m_evt));
       end else begin
@@ -394,6 +425,297 @@ module tb_mkb_split;
     end
   endtask
 
+  // Read traffic controls
+  int want_reads = 0;
+  int rr_pct = 50;
+  int alloc_ready_pct = 80;
+  int ri_ready_pct = 80;
+  int read_parity_pct = 0;
+  int free_pct = 30;
+  int read_mrrs = 2;
+  int read_shape = 0;  // 0 random, 1 to the end of the 4 KiB page
+  int read_offset = 0;
+
+  // Read environment state
+  read_t read_pending[$];
+  read_t read_model[$];
+  logic [`MKB_HDR_W-1:0] read_parity_hdr[$];
+  logic [`MKB_RI_W-1:0] exp_ri[$];
+  read_t read_now;
+  bit read_active = 0;
+  int read_index = 0;
+  logic [`MKB_TAG_W-1:0] read_prev_tag;
+  int read_credits = 0;
+  int tags_free = 256;
+  int tags_held = 0;
+  logic [`MKB_TAG_W-1:0] next_tag = 0;
+  bit npret_due = 0;
+  bit usable_since = 0;
+  bit usable_prev = 1;
+  bit alloc_waiting = 0;
+
+  // Counts for the report
+  int n_reads = 0;
+  int n_reads_bad = 0;
+  int n_reads_notag = 0;
+  int n_subs = 0;
+  int n_npret = 0;
+  int n_npret_discard = 0;
+  int n_read_parity_seen = 0;
+  int n_tag_waits = 0;
+  int max_subs = 0;
+  int n_zero = 0;
+
+  // Build a random read that keeps inside its 4 KiB page
+  task automatic make_read();
+    read_t r;
+    logic [127:0] hdr;
+    logic [63:0] addr;
+    logic [3:0] hpar;
+    logic [1:0] apar;
+    logic [3:0] fbe;
+    logic [3:0] lbe;
+    int len;
+    int page_dw;
+    hdr  = {$urandom, $urandom, $urandom, $urandom};
+    addr = {$urandom, $urandom};
+    addr[1:0] = 2'b00;
+    if (chance(30)) addr[63:32] = 32'd0;
+    if (read_shape == 1) begin
+      addr[11:2] = 10'(read_offset);
+      len = 1024 - read_offset;
+    end else begin
+      case (rnd(0, 5))
+        0: len = 1;
+        1: len = rnd(2, 4);
+        2: len = rnd(1, 64);
+        3: len = rnd(60, 260);
+        4: len = rnd(1, 1024);
+        default: len = rnd(1, 40);
+      endcase
+      page_dw = int'(addr[11:2]);
+      if (page_dw + len > 1024) addr[11:2] = 10'(1024 - len);
+    end
+    legal_bes(len, addr[2] == 1'b0, fbe, lbe);
+    hdr[`MKB_H_FMT] = (addr[63:32] == 0) ? `MKB_FMT_3DW : `MKB_FMT_4DW;
+    hdr[`MKB_H_TYPE] = `MKB_TYPE_MEM;
+    hdr[`MKB_H_LEN] = 10'(len);
+    hdr[`MKB_H_FBE] = fbe;
+    hdr[`MKB_H_LBE] = lbe;
+    hpar = {^hdr[127:96], ^hdr[95:64], ^hdr[63:32], ^hdr[31:0]};
+    apar = {^addr[63:32], ^addr[31:2]};
+    r.bad = 0;
+    if (chance(read_parity_pct)) begin
+      r.bad = 1;
+      case (rnd(0, 3))
+        0: hpar[0] = ~hpar[0];
+        1: hpar[1] = ~hpar[1];
+        2: apar[0] = ~apar[0];
+        default: apar[1] = ~apar[1];
+      endcase
+    end
+    r.rec = '0;
+    r.rec[`MKB_RR_HDR] = hdr;
+    r.rec[`MKB_RR_HPAR] = hpar;
+    r.rec[`MKB_RR_ADDR] = addr[63:2];
+    r.rec[`MKB_RR_APAR] = apar;
+    r.rec[`MKB_RR_FENCE] = 16'($urandom);
+    r.rec[`MKB_RR_FDONE] = 1'($urandom);
+    r.mrrs = read_mrrs;
+    model_cut(r);
+    read_pending.push_back(r);
+    n_reads++;
+    if (r.bad) n_reads_bad++;
+  endtask
+
+  // Drive the read inputs for the next edge
+  task automatic drive_reads();
+    s_rr_valid = 1'b0;
+    s_rr_rec = '0;
+    if (want_reads > 0 && read_pending.size() < 2) begin
+      make_read();
+      want_reads--;
+    end
+    if (read_pending.size() > 0 && read_credits < 32 && chance(rr_pct)) begin
+      s_rr_valid = 1'b1;
+      s_rr_rec = read_pending[0].rec;
+      read_credits++;
+    end
+    if (chance(40)) now_stamp = now_stamp + 1'b1;
+    m_alloc_ready = chance(alloc_ready_pct);
+    m_alloc_tag = next_tag;
+    m_ri_ready = chance(ri_ready_pct);
+    if (tags_held > 0 && chance(free_pct)) begin
+      int n;
+      n = rnd(1, (tags_held < 4) ? tags_held : 4);
+      tags_held -= n;
+      tags_free += n;
+    end
+  endtask
+
+  // Expected read item of one sub-request
+  function automatic logic [`MKB_RI_W-1:0] expect_ri(input read_t r, input sub_t s,
+                                                     input logic [`MKB_TAG_W-1:0] tag);
+    logic [`MKB_RI_W-1:0] ri;
+    ri = '0;
+    ri[`MKB_RI_HDR] = r.rec[`MKB_RR_HDR];
+    ri[`MKB_RI_HPAR] = r.rec[`MKB_RR_HPAR];
+    ri[`MKB_RI_EADDR] = s.addr;
+    ri[`MKB_RI_ELEN] = 10'(s.len);
+    ri[`MKB_RI_EFBE] = s.fbe;
+    ri[`MKB_RI_ELBE] = s.lbe;
+    ri[`MKB_RI_EPAR] = {^{10'(s.len), s.fbe, s.lbe}, ^s.addr[61:30], ^s.addr[29:0]};
+    ri[`MKB_RI_TAG] = tag;
+    ri[`MKB_RI_FENCE] = r.rec[`MKB_RR_FENCE];
+    ri[`MKB_RI_FDONE] = r.rec[`MKB_RR_FDONE];
+    return ri;
+  endfunction
+
+  // Check one allocation record against the model
+  task automatic check_alloc(input logic [`MKB_TA_W-1:0] rec, input logic [`MKB_TAG_W-1:0] tag);
+    logic [127:0] hdr;
+    sub_t s;
+    if (!read_active) begin
+      while (read_model.size() > 0 && read_model[0].bad) void'(read_model.pop_front());
+      if (read_model.size() == 0) begin
+        check(0, "allocation with no read expected");
+        return;
+      end
+      read_now = read_model.pop_front();
+      read_active = 1;
+      read_index = 0;
+    end
+    hdr = read_now.rec[`MKB_RR_HDR];
+    check(rec[`MKB_TA_RID] == hdr[`MKB_H_RID], "TA_RID");
+    check(rec[`MKB_TA_OTAG] == {hdr[`MKB_H_T9], hdr[`MKB_H_T8], hdr[`MKB_H_TAG]}, "TA_OTAG");
+    check(rec[`MKB_TA_TC] == hdr[`MKB_H_TC], "TA_TC");
+    check(rec[`MKB_TA_ATTR] == {hdr[`MKB_H_IDO], hdr[`MKB_H_RO], hdr[`MKB_H_NS]}, "TA_ATTR");
+    check(rec[`MKB_TA_STAMP] == read_now.stamp, "TA_STAMP is the stamp at entry");
+    check(rec[`MKB_TA_ZERO] == read_now.zero, "TA_ZERO");
+    if (rec[`MKB_TA_NOTAG]) begin
+      check(read_index == 0, "NOTAG in the middle of a read");
+      check(rec[`MKB_TA_FADDR] == read_now.faddr, "NOTAG FADDR");
+      check(int'(rec[`MKB_TA_SBYTES]) == read_now.total, $sformatf(
+            "NOTAG SBYTES %0d expected %0d", rec[`MKB_TA_SBYTES], read_now.total));
+      check(int'(rec[`MKB_TA_BCREM]) == read_now.total % 4096, "NOTAG BCREM");
+      check(rec[`MKB_TA_FIRST] && rec[`MKB_TA_LAST], "NOTAG is first and last");
+      n_reads_notag++;
+      read_active = 0;
+      npret_due = 1;
+      return;
+    end
+    if (read_index >= read_now.subs.size()) begin
+      check(0, "more sub-requests than the cut");
+      read_active = 0;
+      return;
+    end
+    s = read_now.subs[read_index];
+    if (read_index == 0) begin
+      if (tags_free < read_now.subs.size()) begin
+        check(0, $sformatf("read of %0d sub-requests started with %0d free tags",
+                           read_now.subs.size(), tags_free));
+      end
+      if (read_now.subs.size() > max_subs) max_subs = read_now.subs.size();
+    end
+    check(rec[`MKB_TA_FADDR] == s.faddr, $sformatf(
+          "TA_FADDR %h expected %h (sub %0d)", rec[`MKB_TA_FADDR], s.faddr, read_index));
+    check(int'(rec[`MKB_TA_SBYTES]) == s.bytes, $sformatf(
+          "TA_SBYTES %0d expected %0d (sub %0d of %0d, len %0d)", rec[`MKB_TA_SBYTES], s.bytes,
+          read_index, read_now.subs.size(), s.len));
+    check(int'(rec[`MKB_TA_BCREM]) == s.bcrem, $sformatf(
+          "TA_BCREM %0d expected %0d (sub %0d)", rec[`MKB_TA_BCREM], s.bcrem, read_index));
+    check(rec[`MKB_TA_FIRST] == s.first && rec[`MKB_TA_LAST] == s.last, "TA_FIRST and TA_LAST");
+    if (read_index > 0) check(rec[`MKB_TA_PREV] == read_prev_tag, "TA_PREV is the previous tag");
+    exp_ri.push_back(expect_ri(read_now, s, tag));
+    read_prev_tag = tag;
+    tags_free--;
+    tags_held++;
+    n_subs++;
+    read_index++;
+    if (read_now.zero) n_zero++;
+    if (s.last) begin
+      check(read_index == read_now.subs.size(), "last flag on the last sub-request");
+      read_active = 0;
+      npret_due = 1;
+    end
+  endtask
+
+  // Watch the read ports at every edge
+  always @(posedge clk) begin
+    if (rst_n) begin
+      bit done_now;
+      done_now = 0;
+
+      // Queue entry and stamp
+      if (s_rr_valid) begin
+        read_t r;
+        r = read_pending.pop_front();
+        r.stamp = now_stamp;
+        read_model.push_back(r);
+        if (r.bad) read_parity_hdr.push_back(r.rec[`MKB_RR_HDR]);
+      end
+
+      // NPH returns: one cycle after the last allocation, or for a discarded read
+      if (m_npret_valid) begin
+        n_npret++;
+        read_credits--;
+        if (!npret_due) n_npret_discard++;
+      end else if (npret_due) begin
+        check(0, "NPH credit not returned after the last allocation");
+      end
+      npret_due = 0;
+
+      // Peer state when a new read shows its first record
+      if (m_alloc_valid && !alloc_waiting && !read_active) begin
+        if (m_alloc_rec[`MKB_TA_NOTAG]) check(!usable_prev, "NOTAG record for a usable peer");
+        else check(usable_since, "tagged read started while the peer was not usable");
+      end
+      if (!m_alloc_valid && !read_active && read_model.size() > 0 && !read_model[0].bad &&
+          read_model[0].subs.size() > tags_free)
+        n_tag_waits++;
+
+      // Tag handshakes
+      if (m_alloc_valid && m_alloc_ready) begin
+        check_alloc(m_alloc_rec, m_alloc_tag);
+        next_tag = next_tag + 8'd37;
+        done_now = !read_active;
+      end
+      alloc_waiting = m_alloc_valid && !m_alloc_ready;
+
+      // Read items in address order with their tags
+      if (m_ri_valid && m_ri_ready) begin
+        if (exp_ri.size() == 0) begin
+          check(0, "read item before its tag");
+        end else begin
+          logic [`MKB_RI_W-1:0] e;
+          e = exp_ri.pop_front();
+          check(m_ri_rec == e, $sformatf("read item got %h expected %h", m_ri_rec[239:132],
+                                         e[239:132]));
+        end
+      end
+
+      usable_since = done_now ? peer_usable : (usable_since || peer_usable);
+      usable_prev = peer_usable;
+      tag_free_count <= 9'(tags_free);
+    end
+  end
+
+  task automatic run_reads_until_idle(input int limit);
+    int waited;
+    waited = 0;
+    while ((want_reads > 0 || read_pending.size() > 0 || read_credits > 0 || exp_ri.size() > 0 ||
+            records.size() > 0 || exp_items.size() > 0) && waited < limit) begin
+      step();
+      waited++;
+    end
+    repeat (5) step();
+    check(read_credits == 0 && exp_ri.size() == 0 && !read_active,
+          $sformatf("reads drained (%0d credits out, %0d items owed)", read_credits, exp_ri.size()));
+    while (read_model.size() > 0 && read_model[0].bad) void'(read_model.pop_front());
+    check(read_model.size() == 0, "every read started");
+    check(read_parity_hdr.size() == 0, "every discarded read counted and logged");
+  endtask
+
   // One clock of the whole environment
   int want_records = 0;
 
@@ -406,6 +728,7 @@ module tb_mkb_split;
       $fatal(1, "watchdog expired");
     end
     check_outputs();
+    drive_reads();
     if (want_records > 0 && records.size() < 3 && chance(60)) begin
       make_record();
       want_records--;
@@ -475,13 +798,23 @@ module tb_mkb_split;
     rst_n = 1'b0;
     peer_usable = 1'b1;
     egress_fcfg = '0;
+    egress_fcfg[`MKB_FC_MRRS] = 3'(read_mrrs);
     m_pi_ready = 1'b0;
+    s_rr_valid = 1'b0;
+    s_rr_rec = '0;
+    now_stamp = 18'($urandom);
+    tag_free_count = 9'd256;
+    m_alloc_ready = 1'b0;
+    m_alloc_tag = '0;
+    m_ri_ready = 1'b0;
     drive_offer();
     repeat (4) @(negedge clk);
     check(!s_slot_pop && !m_pi_valid, "idle in reset");
+    check(!m_alloc_valid && !m_ri_valid && !m_npret_valid, "read side idle in reset");
     rst_n = 1'b1;
 
-    $display("tb_mkb_split: single-piece latency");
+    $display("tb_mkb_split: single-piece latency with reads alongside");
+    want_reads = 300;
     single_only = 1;
     ready_pct = 100;
     usable_pct = 100;
@@ -553,6 +886,99 @@ module tb_mkb_split;
       check(last_cycle - first_cycle == 7, "pieces leave one per cycle");
       run_until_idle(100);
     end
+    run_reads_until_idle(50000);
+    $display("tb_mkb_split: %0d reads alongside posted traffic, %0d sub-requests", n_reads, n_subs);
+
+    // Latency of one read through an idle splitter
+    begin
+      int sent;
+      int alloc_at;
+      int item_at;
+      alloc_ready_pct = 100;
+      ri_ready_pct = 100;
+      rr_pct = 100;
+      want_reads = 1;
+      sent = -1;
+      alloc_at = -1;
+      item_at = -1;
+      for (int k = 0; k < 40; k++) begin
+        step();
+        #2;
+        if (s_rr_valid && sent < 0) sent = cycle;
+        if (m_alloc_valid && alloc_at < 0) alloc_at = cycle;
+        if (m_ri_valid && item_at < 0) item_at = cycle;
+      end
+      $display("tb_mkb_split: read latency %0d cycles to the first allocation, %0d to its read item",
+               alloc_at - sent, item_at - sent);
+      check(sent >= 0 && alloc_at - sent >= 1 && alloc_at - sent <= 4 && item_at - sent <= 5,
+            "read latency within 4 cycles to the allocation and 5 to the read item");
+      run_reads_until_idle(1000);
+    end
+
+    // Reads alone over every MRRS
+    for (int mrrs = 0; mrrs < 8; mrrs++) begin
+      read_mrrs = mrrs;
+      egress_fcfg[`MKB_FC_MRRS] = 3'(mrrs);
+      want_reads = 400;
+      rr_pct = 30 + rnd(0, 70);
+      alloc_ready_pct = 30 + rnd(0, 70);
+      ri_ready_pct = 30 + rnd(0, 70);
+      $display("tb_mkb_split: random reads, MRRS field %0d, ready %0d%%/%0d%%", mrrs,
+               alloc_ready_pct, ri_ready_pct);
+      run_reads_until_idle(100000);
+    end
+
+    // Reads to the end of the page from every DW offset, 4 KiB at offset 0
+    $display("tb_mkb_split: reads to the end of a 4 KiB page from every DW offset");
+    read_shape = 1;
+    alloc_ready_pct = 90;
+    ri_ready_pct = 90;
+    for (int mrrs = 0; mrrs < 3; mrrs++) begin
+      read_mrrs = (mrrs == 2) ? 5 : mrrs;
+      egress_fcfg[`MKB_FC_MRRS] = 3'(read_mrrs);
+      for (int offset = 0; offset < 1024; offset++) begin
+        read_offset = offset;
+        want_reads  = 1;
+        while (want_reads > 0) step();
+      end
+      run_reads_until_idle(200000);
+    end
+    read_shape = 0;
+    check(max_subs == 32, $sformatf("a 4 KiB read at MRRS 128 bytes takes 32 tags (most seen %0d)",
+                                    max_subs));
+
+    // Tags scarce, peer state changing, parity errors on both paths
+    $display("tb_mkb_split: scarce tags");
+    tags_held = 250;
+    tags_free = 6;
+    free_pct = 4;
+    read_mrrs = 0;
+    egress_fcfg[`MKB_FC_MRRS] = 3'd0;
+    want_reads = 300;
+    run_reads_until_idle(200000);
+    $display("tb_mkb_split: %0d cycles with the head read waiting for tags", n_tag_waits);
+    check(n_tag_waits > 100, "reads waited for tags");
+    free_pct = 30;
+
+    $display("tb_mkb_split: reads with parity errors and an unusable peer");
+    read_mrrs = 1;
+    egress_fcfg[`MKB_FC_MRRS] = 3'd1;
+    read_parity_pct = 8;
+    usable_pct = 70;
+    parity_pct = 6;
+    want_reads = 1500;
+    want_records = 1500;
+    fixed_mps = -1;
+    run_reads_until_idle(300000);
+    read_parity_pct = 0;
+    usable_pct = 97;
+    $display("tb_mkb_split: %0d reads, %0d sub-requests, %0d NOTAG, %0d zero-length, %0d parity",
+             n_reads, n_subs, n_reads_notag, n_zero, n_reads_bad);
+    check(n_reads_notag > 20 && n_zero > 20 && n_reads_bad > 20, "every read case was reached");
+    check(n_npret == n_reads && n_npret_discard == n_reads_bad, $sformatf(
+          "NPH returns: %0d for %0d reads, %0d for %0d discarded", n_npret, n_reads,
+          n_npret_discard, n_reads_bad));
+    check(n_read_parity_seen == n_reads_bad, "every discarded read counted");
 
     $display("tb_mkb_split: random records, MPS, ends, peer state and parity errors");
     poison_pct = 10;

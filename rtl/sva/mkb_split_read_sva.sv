@@ -1,0 +1,110 @@
+// Markab-NTB read queue checker
+
+`include "mkb_defs.vh"
+
+module mkb_split_read_sva (
+    input logic                 clk,
+    input logic                 rst_n,
+    input logic                 peer_usable,
+    input logic                 s_rr_valid,
+    input logic                 m_npret_valid,
+    input logic [          8:0] tag_free_count,
+    input logic                 m_alloc_valid,
+    input logic                 m_alloc_ready,
+    input logic [`MKB_TA_W-1:0] m_alloc_rec,
+    input logic                 m_ri_valid,
+    input logic                 m_ri_ready,
+    input logic [`MKB_RI_W-1:0] m_ri_rec,
+    input logic [          5:0] queue_level_reg,
+    input logic                 queue_push,
+    input logic                 launch,
+    input logic                 discard,
+    input logic                 setup_bad_reg,
+    input logic [          5:0] setup_last_k_reg,
+    input logic                 alloc_fire,
+    input logic                 cut_notag_reg,
+    input logic                 cut_last_reg,
+    input logic                 cut_first_reg,
+    input logic [          5:0] cut_k_reg,
+    input logic [          5:0] cut_last_k_reg,
+    input logic [          6:0] cut_len_reg,
+    input logic [         12:0] cut_bytes_reg,
+    input logic [         11:0] cut_bcrem_reg,
+    input logic [          1:0] ri_count_reg
+);
+
+  // Reads owed an NPH credit
+  int outstanding;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) outstanding <= 0;
+    else outstanding <= outstanding + int'(s_rr_valid) - int'(m_npret_valid);
+  end
+
+  // The queue never overflows while the requester keeps to its 32 NPH credits
+  a_queue_room :
+  assert property (@(posedge clk) disable iff (!rst_n) queue_push |-> queue_level_reg < 6'd32)
+  else $error("read queue overflow");
+
+  a_credit_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) outstanding >= 0 && outstanding <= 32)
+  else $error("read credits out of range: %0d", outstanding);
+
+  // A read starts only with enough free tags, one tag per sub-request
+  a_tags_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      launch && peer_usable |-> {1'b0, tag_free_count} > {4'd0, setup_last_k_reg})
+  else $error("read started without its tags");
+
+  a_discard_bad :
+  assert property (@(posedge clk) disable iff (!rst_n) discard |-> setup_bad_reg && !launch)
+  else $error("discarded a good read");
+
+  a_chain_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      alloc_fire && !cut_notag_reg |-> (cut_last_reg == (cut_k_reg == cut_last_k_reg)) &&
+      cut_k_reg <= cut_last_k_reg)
+  else $error("sub-request count does not match the cut");
+
+  a_notag_single :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_alloc_valid && cut_notag_reg |-> cut_first_reg && cut_last_reg)
+  else $error("NOTAG record is not a whole read");
+
+  // The last sub-request holds exactly the bytes that remain
+  a_bytes_close :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      alloc_fire && cut_last_reg |-> {cut_bcrem_reg == 12'd0, cut_bcrem_reg} == cut_bytes_reg)
+  else $error("byte counts of the chain do not add up");
+
+  a_sub_len :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      alloc_fire && !cut_notag_reg |-> cut_len_reg >= 7'd1 && cut_len_reg <= 7'd64)
+  else $error("sub-request length out of range");
+
+  // Handshakes
+  a_alloc_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_alloc_valid && !m_alloc_ready |=> m_alloc_valid && $stable(
+      m_alloc_rec
+  ))
+  else $error("allocation record changed while stalled");
+
+  a_ri_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_ri_valid && !m_ri_ready |=> m_ri_valid && $stable(
+      m_ri_rec
+  ))
+  else $error("read item changed while stalled");
+
+  a_ri_depth :
+  assert property (@(posedge clk) disable iff (!rst_n) ri_count_reg <= 2'd2)
+  else $error("read item FIFO overflow");
+
+  a_npret_once :
+  assert property (@(posedge clk) disable iff (!rst_n) m_npret_valid |-> outstanding > 0)
+  else $error("NPH credit returned without a read");
+
+endmodule
+
+bind mkb_split_read mkb_split_read_sva u_mkb_split_read_sva (.*);

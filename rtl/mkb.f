@@ -17,6 +17,7 @@ rtl/mkb_ram_1r1w.v
 rtl/mkb_ram_1rw.v
 rtl/mkb_rx.v
 rtl/mkb_rx_align.v
+rtl/mkb_rx_cpl.v
 rtl/mkb_rx_dec.v
 rtl/mkb_rx_fifo.v
 rtl/mkb_rx_ido.v
@@ -27,6 +28,9 @@ rtl/mkb_split_read.v
 rtl/mkb_tx.v
 rtl/mkb_tx_pack.v
 rtl/mkb_xlat.v
+rtl/mkb_xlat_class.v
+rtl/mkb_xlat_lrec.v
 rtl/mkb_xlat_npc.v
 rtl/mkb_xlat_tbl.v
+rtl/mkb_xlat_win.v
 rtl/mkb_top.v

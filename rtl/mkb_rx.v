@@ -38,21 +38,27 @@ module mkb_rx (
     output wire [                    1:0] m_drop_valid,
     output wire [                    1:0] m_drop_posted,
     output wire [2*`MKB_DROP_UNITS_W-1:0] m_drop_units,
-    output wire [                    1:0] m_cpl_valid,
-    output wire [       2*`MKB_HDR_W-1:0] m_cpl_hdr,
-    output wire [      2*`MKB_HPAR_W-1:0] m_cpl_hpar,
-    output wire [     2*`MKB_FENCE_W-1:0] m_cpl_fence,
-    output wire [                    1:0] m_cpl_fdone,
-    output wire [                    1:0] m_cpl_ok,
+    output wire [                    1:0] m_cs_valid,
+    output wire [       2*`MKB_HDR_W-1:0] m_cs_hdr,
+    output wire [                    1:0] m_cd_valid,
+    output wire [    2*`MKB_LASTDW_W-1:0] m_cd_first,
+    output wire [    2*`MKB_LASTDW_W-1:0] m_cd_last,
+    output wire [        `MKB_DATA_W-1:0] m_cd_data,
+    output wire [                    1:0] m_ce_valid,
+    output wire [                    1:0] m_ce_ok,
+    output wire [     2*`MKB_FENCE_W-1:0] m_ce_fence,
+    output wire [                    1:0] m_ce_fdone,
+    input  wire                           pbuf_hold,
     output wire [         `MKB_EVT_N-1:0] m_evt,
-    output wire                           m_log_valid,
-    output wire [    `MKB_LOG_CODE_W-1:0] m_log_code,
-    output wire [         `MKB_HDR_W-1:0] m_log_hdr
+    output wire [                    1:0] m_log_valid,
+    output wire [  2*`MKB_LOG_CODE_W-1:0] m_log_code,
+    output wire [       2*`MKB_HDR_W-1:0] m_log_hdr
 );
 
   localparam FIFO_DEPTH = 6;
   localparam FIFO_CNT_W = 3;
   localparam [3:0] EVT_LIMIT = 4'd8;
+  localparam [`MKB_LOG_CODE_W-1:0] LOG_MALFORMED = `MKB_EVT_RX_MALFORMED;
 
   localparam [1:0] KIND_DROP = 2'd0;
   localparam [1:0] KIND_POST = 2'd1;
@@ -123,7 +129,7 @@ module mkb_rx (
   wire [63:0] a_data, b_data;
   wire a_four, b_four, a_has_data, b_has_data;
   wire [7:0] a_len, b_len;
-  wire [10:0] a_expect, b_expect;
+  wire [10:0] a_expect, b_expect, a_pay, b_pay;
   wire [`MKB_PB_UNITS_W-1:0] a_units, b_units;
   wire [`MKB_DROP_UNITS_W-1:0] a_credits, b_credits;
   wire a_cpl_type, b_cpl_type;
@@ -142,6 +148,7 @@ module mkb_rx (
       .has_data(a_has_data),
       .len_short(a_len),
       .expect_dw(a_expect),
+      .pay_dw(a_pay),
       .unit_count(a_units),
       .credit_units(a_credits),
       .malformed(a_hmalf),
@@ -165,6 +172,7 @@ module mkb_rx (
       .has_data(b_has_data),
       .len_short(b_len),
       .expect_dw(b_expect),
+      .pay_dw(b_pay),
       .unit_count(b_units),
       .credit_units(b_credits),
       .malformed(b_hmalf),
@@ -387,55 +395,45 @@ module mkb_rx (
     end
   end
 
-  // Send completions at their end
-  wire a_cpl_cont = a_cont & a_end & act_kind_reg == KIND_CPL;
-  wire a_cpl_new = a_new & a_cpl & a_end;
-  wire a_cpl_out = a_cpl_cont | a_cpl_new;
-  wire b_cpl_out = b_new & b_cpl & b_end;
-  wire [`MKB_HDR_W-1:0] act_hdr_rec = {act_hdr_reg[127:16], 1'b0, act_hdr_reg[14:0]};
-  wire [`MKB_HDR_W-1:0] a_cpl_hdr = a_cpl_cont ? act_hdr_rec : a_hdr_rec;
-  wire [`MKB_HPAR_W-1:0] a_cpl_hpar = {
-    ^a_cpl_hdr[127:96], ^a_cpl_hdr[95:64], ^a_cpl_hdr[63:32], ^a_cpl_hdr[31:0]
-  };
-  wire [`MKB_FENCE_W-1:0] a_cpl_fence = a_cpl_cont ? act_fence_reg : a_fence;
-  wire a_cpl_fdone = a_cpl_cont ? act_fdone_reg : a_fdone;
-  wire a_cpl_ok = ~a_null & ~a_fin_malf;
-  wire b_cpl_ok = ~b_null & ~b_malf_now;
+  // Send completion starts, payload and ends
+  wire a_cpl_cont = a_cont & act_kind_reg == KIND_CPL;
+  wire a_cpl_new = a_new & a_cpl;
+  wire [`MKB_FENCE_W-1:0] a_cpl_fence = a_cont ? act_fence_reg : a_fence;
+  wire a_cpl_fdone = a_cont ? act_fdone_reg : a_fdone;
 
-  reg [1:0] cpl_valid_reg;
-  reg [2*`MKB_HDR_W-1:0] cpl_hdr_reg;
-  reg [2*`MKB_HPAR_W-1:0] cpl_hpar_reg;
-  reg [2*`MKB_FENCE_W-1:0] cpl_fence_reg;
-  reg [1:0] cpl_fdone_reg;
-  reg [1:0] cpl_ok_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) cpl_valid_reg <= 2'b00;
-    else cpl_valid_reg <= a_cpl_out ? {b_cpl_out, 1'b1} : {1'b0, b_cpl_out};
-  end
-
-  always @(posedge clk) begin
-    if (a_cpl_out) begin
-      cpl_hdr_reg <= {b_hdr_rec, a_cpl_hdr};
-      cpl_hpar_reg <= {b_hpar, a_cpl_hpar};
-      cpl_fence_reg <= {b_fence, a_cpl_fence};
-      cpl_fdone_reg <= {b_fdone, a_cpl_fdone};
-      cpl_ok_reg <= {b_cpl_ok, a_cpl_ok};
-    end else begin
-      cpl_hdr_reg <= {b_hdr_rec, b_hdr_rec};
-      cpl_hpar_reg <= {b_hpar, b_hpar};
-      cpl_fence_reg <= {b_fence, b_fence};
-      cpl_fdone_reg <= {b_fdone, b_fdone};
-      cpl_ok_reg <= {b_cpl_ok, b_cpl_ok};
-    end
-  end
-
-  assign m_cpl_valid = cpl_valid_reg & {2{rst_n}};
-  assign m_cpl_hdr = cpl_hdr_reg;
-  assign m_cpl_hpar = cpl_hpar_reg;
-  assign m_cpl_fence = cpl_fence_reg;
-  assign m_cpl_fdone = cpl_fdone_reg;
-  assign m_cpl_ok = cpl_ok_reg;
+  mkb_rx_cpl u_cpl (
+      .clk(clk),
+      .rst_n(rst_n),
+      .beat_data(s1_data_reg),
+      .beat_eop(s1_eop_reg),
+      .beat_last(s1_last_reg),
+      .a_cont(a_cpl_cont),
+      .a_new(a_cpl_new),
+      .a_hdr(a_hdr_raw),
+      .a_pay(a_pay),
+      .a_data_ok(~a_malf_now),
+      .a_ok(~a_null & ~a_fin_malf),
+      .a_fence(a_cpl_fence),
+      .a_fdone(a_cpl_fdone),
+      .b_new(b_new & b_cpl),
+      .b_hdr(b_hdr_raw),
+      .b_pay(b_pay),
+      .b_data_ok(~b_malf_now),
+      .b_ok(~b_null & ~b_malf_now),
+      .b_fence(b_fence),
+      .b_fdone(b_fdone),
+      .abort(abort & act_kind_reg == KIND_CPL),
+      .m_cs_valid(m_cs_valid),
+      .m_cs_hdr(m_cs_hdr),
+      .m_cd_valid(m_cd_valid),
+      .m_cd_first(m_cd_first),
+      .m_cd_last(m_cd_last),
+      .m_cd_data(m_cd_data),
+      .m_ce_valid(m_ce_valid),
+      .m_ce_ok(m_ce_ok),
+      .m_ce_fence(m_ce_fence),
+      .m_ce_fdone(m_ce_fdone)
+  );
 
   // Cut the payload segments of the beat
   wire a_post_cont = a_cont & act_kind_reg == KIND_POST;
@@ -615,36 +613,23 @@ module mkb_rx (
   end
   assign m_evt = evt & {`MKB_EVT_N{rst_n}};
 
-  // Queue logs
-  // A burst of more than two logs keeps its first and last entries and drops the middle ones,
-  // which is all the first and last error registers can show.
-  reg log_head_valid_reg;
-  reg log_tail_valid_reg;
-  reg [`MKB_HDR_W-1:0] log_head_reg;
-  reg [`MKB_HDR_W-1:0] log_tail_reg;
-  wire [1:0] log_new = {1'b0, a_ev_malf} + {1'b0, b_ev_malf};
-  wire [`MKB_HDR_W-1:0] log_new0 = a_ev_malf ? a_log_hdr : b_hdr_raw;
-  wire [2:0] log_items = {1'b0, log_new} + {2'b00, log_tail_valid_reg};
+  // Send logs, the earlier TLP in lane 0
+  // At most two TLPs end in a beat, so two lanes carry every entry and none is merged away.
+  reg [1:0] log_valid_reg;
+  reg [2*`MKB_HDR_W-1:0] log_hdr_reg;
 
   always @(posedge clk) begin
-    if (!rst_n) begin
-      log_head_valid_reg <= 1'b0;
-      log_tail_valid_reg <= 1'b0;
-    end else begin
-      log_head_valid_reg <= log_items != 3'd0;
-      log_tail_valid_reg <= log_items > 3'd1;
-    end
+    if (!rst_n) log_valid_reg <= 2'b00;
+    else log_valid_reg <= {a_ev_malf & b_ev_malf, a_ev_malf | b_ev_malf};
   end
 
   always @(posedge clk) begin
-    log_head_reg <= log_tail_valid_reg ? log_tail_reg : log_new0;
-    if (log_new == 2'd2) log_tail_reg <= b_hdr_raw;
-    else if (log_new == 2'd1 && log_tail_valid_reg) log_tail_reg <= log_new0;
+    log_hdr_reg <= {b_hdr_raw, a_ev_malf ? a_log_hdr : b_hdr_raw};
   end
 
-  assign m_log_valid = log_head_valid_reg & rst_n;
-  assign m_log_code  = `MKB_EVT_RX_MALFORMED;
-  assign m_log_hdr   = log_head_reg;
+  assign m_log_valid = log_valid_reg & {2{rst_n}};
+  assign m_log_code  = {2{LOG_MALFORMED}};
+  assign m_log_hdr   = log_hdr_reg;
 
   // Hold ready while the FIFO or an event counter lacks room for two more beats
   wire [FIFO_CNT_W:0] req_count_next = {1'b0, req_count} - {{FIFO_CNT_W{1'b0}}, req_pop} +
@@ -660,6 +645,7 @@ module mkb_rx (
 
   // Refuse beats while the side is down, so a beat offered as the link comes
   // up waits one cycle instead of being discarded with the old link's state.
-  assign s_rx_ready = ready_reg & rst_n & ~down;
+  // The posted buffer hold comes straight from a register there and is only ANDed in.
+  assign s_rx_ready = ready_reg & rst_n & ~down & ~pbuf_hold;
 
 endmodule

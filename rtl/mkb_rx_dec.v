@@ -13,6 +13,7 @@ module mkb_rx_dec (
     output wire                         has_data,
     output wire [                  7:0] len_short,
     output wire [                 10:0] expect_dw,
+    output wire [                 10:0] pay_dw,
     output wire [  `MKB_PB_UNITS_W-1:0] unit_count,
     output wire [`MKB_DROP_UNITS_W-1:0] credit_units,
     output wire                         malformed,
@@ -50,7 +51,8 @@ module mkb_rx_dec (
   // Size the TLP
   wire [10:0] len_dw = {length == 10'd0, length};
   assign len_short = len_dw[7:0];
-  assign expect_dw = {8'd0, four_dw ? 3'd4 : 3'd3} + (has_data ? len_dw : 11'd0) + {10'd0, td};
+  assign pay_dw = has_data ? len_dw : 11'd0;
+  assign expect_dw = {8'd0, four_dw ? 3'd4 : 3'd3} + pay_dw + {10'd0, td};
   wire [5:0] units_round = len_dw[7:2] + {5'd0, len_dw[1:0] != 2'd0};
   assign unit_count = has_data ? units_round : {`MKB_PB_UNITS_W{1'b0}};
 

@@ -15,6 +15,9 @@ module mkb_xlat (
     output wire                           m_pd_valid,
     output wire [     `MKB_PB_SLOT_W-1:0] m_pd_slot,
     output wire [          `MKB_PD_W-1:0] m_pd_desc,
+    output wire                           m_rr_valid,
+    output wire [          `MKB_RR_W-1:0] m_rr_rec,
+    input  wire                           s_npret_valid,
     output wire                           m_lr_valid,
     input  wire                           m_lr_ready,
     output wire [          `MKB_LR_W-1:0] m_lr_rec,
@@ -71,17 +74,9 @@ module mkb_xlat (
   localparam [1:0] ACC_WAIT = 2'd2;
   localparam [1:0] ACC_DONE = 2'd3;
 
-  // Windows
-  localparam [1:0] WIN_LUT = 2'd0;
-  localparam [1:0] WIN_2 = 2'd1;
-  localparam [1:0] WIN_4 = 2'd2;
-
   localparam [3:0] EVT_UR = `MKB_EVT_UR;
   localparam [3:0] EVT_CA = `MKB_EVT_CA;
   localparam [3:0] EVT_PARITY = `MKB_EVT_HDR_PARITY;
-  localparam [3:0] EVT_POISONED = `MKB_EVT_RX_POISONED;
-  localparam [3:0] EVT_BAR0_DROP = `MKB_EVT_BAR0_DROP;
-  localparam [3:0] EVT_MSG_DROPPED = `MKB_EVT_MSG_DROPPED;
 
   function automatic [31:0] byte_swap;
     input [31:0] value;
@@ -90,57 +85,6 @@ module mkb_xlat (
     end
   endfunction
 
-  // Match an address against a base above a log2 size, size 0 disabled
-  function automatic bar_match;
-    input [63:0] address;
-    input [63:0] base;
-    input [5:0] size;
-    integer b;
-    begin
-      bar_match = (size != 6'd0);
-      for (b = 0; b < 64; b = b + 1) begin
-        if (b >= size && address[b] != base[b]) begin
-          bar_match = 1'b0;
-        end
-      end
-    end
-  endfunction
-
-  // Keep the offset below a log2 size and take the rest from a base
-  function automatic [63:0] replace_low;
-    input [63:0] base;
-    input [63:0] address;
-    input [5:0] size;
-    integer b;
-    begin
-      for (b = 0; b < 64; b = b + 1) begin
-        replace_low[b] = (b < size) ? address[b] : base[b];
-      end
-    end
-  endfunction
-
-  // Offset of the lowest enabled byte
-  function automatic [1:0] first_byte;
-    input [3:0] be;
-    begin
-      first_byte = be[0] ? 2'd0 : be[1] ? 2'd1 : be[2] ? 2'd2 : be[3] ? 2'd3 : 2'd0;
-    end
-  endfunction
-
-  // Offset of the highest enabled byte
-  function automatic [1:0] last_byte;
-    input [3:1] be;
-    begin
-      last_byte = be[3] ? 2'd3 : be[2] ? 2'd2 : be[1] ? 2'd1 : 2'd0;
-    end
-  endfunction
-
-  wire [5:0] sz0 = fcfg[`MKB_FC_SZ0];
-  wire [5:0] sz1 = fcfg[`MKB_FC_SZ1];
-  wire [5:0] sz2 = fcfg[`MKB_FC_SZ2];
-  wire [5:0] sz4 = fcfg[`MKB_FC_SZ4];
-  wire [5:0] seg_size = sz1 - 6'd8;
-
   // ---------------------------------------------------------------------------
   // Stage 1, BAR match and classification
 
@@ -148,158 +92,53 @@ module mkb_xlat (
   reg s1_kill_reg;
   reg [`MKB_REQ_W-1:0] s1_rec_reg;
 
-  wire [127:0] s1_hdr = s1_rec_reg[`MKB_REQ_HDR];
-  wire [3:0] s1_hpar = s1_rec_reg[`MKB_REQ_HPAR];
-  wire [63:0] s1_data = s1_rec_reg[`MKB_REQ_DATA];
-  wire [3:0] s1_cls = s1_rec_reg[`MKB_REQ_CLS];
-  wire s1_end_good = s1_rec_reg[`MKB_REQ_END_KNOWN] & s1_rec_reg[`MKB_REQ_END_OK];
-  wire [1:0] s1_fmt = s1_hdr[30:29];
-  wire [4:0] s1_type = s1_hdr[`MKB_H_TYPE];
-  wire [9:0] s1_len = s1_hdr[`MKB_H_LEN];
-  wire [3:0] s1_fbe = s1_hdr[`MKB_H_FBE];
-  wire [3:1] s1_lbe = s1_hdr[39:37];
-  wire [7:0] s1_code = s1_hdr[`MKB_H_MSGCODE];
-  wire s1_ep = s1_hdr[`MKB_H_EP];
-  wire [63:0] s1_addr = s1_fmt[0] ? {s1_hdr[95:64], s1_hdr[127:98], 2'b00} :
-      {32'd0, s1_hdr[95:66], 2'b00};
+  wire [63:0] s1_addr;
+  wire s1_posted;
+  wire s1_par_err;
+  wire s1_win;
+  wire [1:0] s1_win_idx;
+  wire s1_lut_need;
+  wire [7:0] s1_lut_index;
+  wire [11:0] s1_bc;
+  wire [6:0] s1_la;
+  wire [1:0] s1_npd;
+  wire s1_reg;
+  wire s1_reg_space;
+  wire s1_reg_write;
+  wire s1_rd;
+  wire s1_drop;
+  wire s1_pme;
+  wire s1_spl;
+  wire s1_poison;
+  wire [`MKB_DEC_W-1:0] s1_dec;
+  wire [3:0] s1_reason;
+  wire [2:0] s1_status;
 
-  wire s1_posted = (s1_cls == `MKB_CLS_MWR) | (s1_cls == `MKB_CLS_MSG) |
-      (s1_cls == `MKB_CLS_MSGD) | (s1_cls == `MKB_CLS_UNSUP_P);
-  wire s1_par_err = (^{s1_hdr[31:0], s1_hpar[0]}) | (^{s1_hdr[63:32], s1_hpar[1]}) |
-      (^{s1_hdr[95:64], s1_hpar[2]}) | (^{s1_hdr[127:96], s1_hpar[3]});
-
-  // Match memory requests against the BARs in priority order
-  wire s1_mem = (s1_cls == `MKB_CLS_MWR) | (s1_cls == `MKB_CLS_MRD);
-  wire s1_mem_en = fcfg[`MKB_FC_MSE] & ~fcfg[`MKB_FC_D3HOT] & s1_mem;
-  wire s1_in_bar0 = bar_match(s1_addr, {32'd0, fcfg[`MKB_FC_BAR0]}, sz0);
-  wire s1_in_bar1 = bar_match(s1_addr, {32'd0, fcfg[`MKB_FC_BAR1]}, sz1);
-  wire s1_in_bar2 = bar_match(s1_addr, fcfg[`MKB_FC_BAR2], sz2);
-  wire s1_in_bar4 = bar_match(s1_addr, fcfg[`MKB_FC_BAR4], sz4);
-  wire s1_hit0 = s1_mem_en & s1_in_bar0;
-  wire s1_hit1 = s1_mem_en & ~s1_in_bar0 & s1_in_bar1;
-  wire s1_hit2 = s1_mem_en & ~s1_in_bar0 & ~s1_in_bar1 & s1_in_bar2;
-  wire s1_hit4 = s1_mem_en & ~s1_in_bar0 & ~s1_in_bar1 & ~s1_in_bar2 & s1_in_bar4;
-  wire s1_win = s1_hit1 | s1_hit2 | s1_hit4;
-  wire [1:0] s1_win_idx = s1_hit1 ? WIN_LUT : s1_hit2 ? WIN_2 : WIN_4;
-
-  // Pick the lookup-table segment
-  reg [7:0] s1_lut_index;
-  integer k;
-  always @(*) begin
-    s1_lut_index = 8'd0;
-    for (k = 12; k < 24; k = k + 1) begin
-      if (seg_size == k[5:0]) begin
-        s1_lut_index = s1_addr[k+:8];
-      end
-    end
-  end
-
-  // Work out byte count and lower address of a read completion
-  wire s1_mrd_rule = ((s1_type == `MKB_TYPE_MEM) | (s1_type == `MKB_TYPE_MEMLK)) & ~s1_fmt[1];
-  wire [1:0] s1_first = first_byte(s1_fbe);
-  // A length of 1024 DW gives 4096 bytes, which the 12-bit field carries as 0.
-  wire [11:0] s1_multi_bc = {s1_len, 2'b00} - {10'd0, s1_first} - {10'd0, 2'd3 - last_byte(s1_lbe)};
-  wire [11:0] s1_single_bc = (s1_fbe == 4'd0) ? 12'd1 : {10'd0, last_byte(
-      s1_fbe[3:1]
-  )} - {10'd0, s1_first} + 12'd1;
-  wire [11:0] s1_bc = !s1_mrd_rule ? 12'd4 : (s1_len == 10'd1) ? s1_single_bc : s1_multi_bc;
-  wire [6:0] s1_la = s1_mrd_rule ? {s1_addr[6:2], s1_first} : 7'd0;
-
-  // Count the data credits a non-posted request consumed
-  wire [1:0] s1_npd = !s1_fmt[1] ? 2'd0 : (s1_len > 10'd8 || s1_len == 10'd0) ? 2'd3 :
-      (s1_len > 10'd4) ? 2'd2 : 2'd1;
-
-  // Classify everything that does not need a window
-  wire s1_bar0_size_ok = (s1_len == 10'd1) | ((s1_len == 10'd2) & ~s1_addr[2]);
-  wire s1_cfg_ok = (s1_type == `MKB_TYPE_CFG0) & (s1_hdr[`MKB_H_CFG_FUNC] == 3'd0);
-
-  reg s1_reg;
-  reg s1_reg_space;
-  reg s1_reg_write;
-  reg s1_rd;
-  reg s1_drop;
-  reg s1_pme;
-  reg s1_spl;
-  reg s1_poison;
-  reg [`MKB_DEC_W-1:0] s1_dec;
-  reg [3:0] s1_reason;
-  reg [2:0] s1_status;
-
-  always @(*) begin
-    s1_reg = 1'b0;
-    s1_reg_space = 1'b0;
-    s1_reg_write = 1'b0;
-    s1_rd = 1'b0;
-    s1_drop = 1'b0;
-    s1_pme = 1'b0;
-    s1_spl = 1'b0;
-    s1_poison = 1'b0;
-    s1_dec = `MKB_DEC_DISCARD;
-    s1_reason = EVT_UR;
-    s1_status = `MKB_CPL_UR;
-    if (s1_par_err) begin
-      s1_drop   = ~s1_posted;
-      s1_reason = EVT_PARITY;
-    end else begin
-      case (s1_cls)
-        `MKB_CLS_MWR: begin
-          if (s1_hit0) begin
-            if (s1_ep) begin
-              s1_reason = EVT_POISONED;
-            end else if (!s1_bar0_size_ok || !s1_end_good) begin
-              s1_reason = EVT_BAR0_DROP;
-            end else begin
-              s1_reg = 1'b1;
-              s1_reg_write = 1'b1;
-              s1_dec = `MKB_DEC_LOCAL;
-              s1_reason = 4'd0;
-            end
-          end
-        end
-        `MKB_CLS_MRD: begin
-          if (s1_hit0) begin
-            if (s1_bar0_size_ok) begin
-              s1_reg = 1'b1;
-              s1_rd  = 1'b1;
-            end else begin
-              s1_status = `MKB_CPL_CA;
-            end
-          end
-        end
-        `MKB_CLS_CFGRD: begin
-          if (s1_cfg_ok) begin
-            s1_reg = 1'b1;
-            s1_reg_space = 1'b1;
-            s1_rd = 1'b1;
-          end
-        end
-        `MKB_CLS_CFGWR: begin
-          s1_poison = s1_ep;
-          if (s1_cfg_ok && !s1_ep) begin
-            s1_reg = 1'b1;
-            s1_reg_space = 1'b1;
-            s1_reg_write = 1'b1;
-          end
-        end
-        `MKB_CLS_MSG, `MKB_CLS_MSGD: begin
-          if (s1_code == `MKB_MSG_PME_TURN_OFF || s1_code == `MKB_MSG_SET_SLOT_PWR) begin
-            if (s1_end_good) begin
-              s1_pme = (s1_code == `MKB_MSG_PME_TURN_OFF);
-              s1_spl = (s1_code == `MKB_MSG_SET_SLOT_PWR);
-              s1_dec = `MKB_DEC_LOCAL;
-              s1_reason = 4'd0;
-            end else begin
-              s1_reason = EVT_MSG_DROPPED;
-            end
-          end else if (s1_code == `MKB_MSG_VENDOR1) begin
-            s1_reason = EVT_MSG_DROPPED;
-          end
-        end
-        default: begin
-        end
-      endcase
-    end
-  end
+  mkb_xlat_class u_class (
+      .rec      (s1_rec_reg),
+      .fcfg     (fcfg),
+      .addr     (s1_addr),
+      .posted   (s1_posted),
+      .par_err  (s1_par_err),
+      .win      (s1_win),
+      .win_idx  (s1_win_idx),
+      .lut_need (s1_lut_need),
+      .lut_index(s1_lut_index),
+      .bc       (s1_bc),
+      .la       (s1_la),
+      .npd      (s1_npd),
+      .acc      (s1_reg),
+      .acc_space(s1_reg_space),
+      .acc_write(s1_reg_write),
+      .rd       (s1_rd),
+      .drop     (s1_drop),
+      .pme      (s1_pme),
+      .spl      (s1_spl),
+      .poison   (s1_poison),
+      .dec      (s1_dec),
+      .reason   (s1_reason),
+      .status   (s1_status)
+  );
 
   // ---------------------------------------------------------------------------
   // Stage 2, window, allow list and translation
@@ -330,76 +169,48 @@ module mkb_xlat (
   reg [1:0] s2_npd_reg;
   reg s2_lut_first_reg;
   reg [63:0] s2_lut_hold_reg;
+  reg [`MKB_FENCE_W-1:0] s2_fence_reg;
+  reg s2_fdone_reg;
 
   wire [63:0] lut_entry;
   wire lut_yield;
   wire [`MKB_WIN_N-1:0] allow_hit;
 
-  wire s2_ep = s2_hdr_reg[`MKB_H_EP];
   wire [63:0] s2_lut = s2_lut_first_reg ? lut_entry : s2_lut_hold_reg;
-  wire [5:0] s2_win_size = (s2_win_idx_reg == WIN_LUT) ? seg_size :
-      (s2_win_idx_reg == WIN_2) ? sz2 : sz4;
-  wire [63:0] s2_win_base = (s2_win_idx_reg == WIN_LUT) ? s2_lut :
-      (s2_win_idx_reg == WIN_2) ? fcfg[`MKB_FC_XLAT2] : fcfg[`MKB_FC_XLAT4];
-  wire [63:0] s2_xlat_addr = replace_low(s2_win_base, s2_addr_reg, s2_win_size);
-  wire s2_win_en = (s2_win_idx_reg == WIN_LUT) ? (fcfg[`MKB_FC_WIN1_EN] & s2_lut[0]) :
-      (s2_win_idx_reg == WIN_2) ? fcfg[`MKB_FC_WIN2_EN] : fcfg[`MKB_FC_WIN4_EN];
-  wire s2_allowed = allow_hit[s2_win_idx_reg];
 
   // Decide the window outcome
-  reg [`MKB_DEC_W-1:0] s2_dec;
-  reg [3:0] s2_reason;
-  reg [2:0] s2_status;
-  reg s2_quiet;
-  reg s2_fwd;
+  wire [2:0] s2_status;
+  wire s2_fwd;
+  wire s2_rd_fwd;
+  wire [`MKB_PD_W-1:0] s2_desc;
+  wire [`MKB_RR_W-1:0] s2_rr;
+  wire [`MKB_EVT_N-1:0] s2_evt;
 
-  always @(*) begin
-    s2_dec = s2_dec_reg;
-    s2_reason = s2_reason_reg;
-    s2_status = s2_status_reg;
-    s2_quiet = 1'b0;
-    s2_fwd = 1'b0;
-    if (s2_win_reg) begin
-      if (!s2_win_en) begin
-        s2_dec = `MKB_DEC_DISCARD;
-        s2_reason = EVT_UR;
-        s2_status = `MKB_CPL_UR;
-      end else if (!s2_allowed) begin
-        s2_dec = `MKB_DEC_DISCARD;
-        s2_reason = EVT_CA;
-        s2_status = `MKB_CPL_CA;
-      end else if (s2_posted_reg) begin
-        // split counts a poisoned write once its end is known to be good
-        s2_dec = `MKB_DEC_FORWARD;
-        s2_reason = s2_ep ? EVT_POISONED : 4'd0;
-        s2_fwd = 1'b1;
-      end else begin
-        // Reads are answered here until the read path exists, as for a peer
-        // that cannot be used, so no error event is raised.
-        s2_status = `MKB_CPL_CA;
-        s2_quiet  = 1'b1;
-      end
-    end
-  end
-
-  // Build the posted descriptor
-  wire [61:0] s2_pd_addr = s2_fwd ? s2_xlat_addr[63:2] : 62'd0;
-  wire [`MKB_PD_W-1:0] s2_desc = {
-    s2_reason, s2_dec, ^s2_pd_addr[61:30], ^s2_pd_addr[29:0], s2_pd_addr, s2_hpar_reg, s2_hdr_reg
-  };
-
-  // Collect the events of a non-posted outcome
-  reg [`MKB_EVT_N-1:0] s2_evt;
-  always @(*) begin
-    s2_evt = {`MKB_EVT_N{1'b0}};
-    if (s2_drop_reg) begin
-      s2_evt[`MKB_EVT_HDR_PARITY] = 1'b1;
-    end else if (!s2_posted_reg && !s2_reg_reg && !s2_quiet) begin
-      s2_evt[`MKB_EVT_UR] = (s2_status == `MKB_CPL_UR);
-      s2_evt[`MKB_EVT_CA] = (s2_status == `MKB_CPL_CA);
-      s2_evt[`MKB_EVT_RX_POISONED] = s2_poison_reg;
-    end
-  end
+  mkb_xlat_win u_win (
+      .fcfg     (fcfg),
+      .hdr      (s2_hdr_reg),
+      .hpar     (s2_hpar_reg),
+      .addr     (s2_addr_reg),
+      .fence    (s2_fence_reg),
+      .fdone    (s2_fdone_reg),
+      .posted   (s2_posted_reg),
+      .win      (s2_win_reg),
+      .win_idx  (s2_win_idx_reg),
+      .lut      (s2_lut),
+      .allow_hit(allow_hit),
+      .acc      (s2_reg_reg),
+      .drop     (s2_drop_reg),
+      .poison   (s2_poison_reg),
+      .dec_in   (s2_dec_reg),
+      .reason_in(s2_reason_reg),
+      .status_in(s2_status_reg),
+      .status   (s2_status),
+      .fwd      (s2_fwd),
+      .rd_fwd   (s2_rd_fwd),
+      .desc     (s2_desc),
+      .rr_rec   (s2_rr),
+      .evt      (s2_evt)
+  );
 
   // Register access fields
   wire [`MKB_REG_ADDR_W-1:0] s2_acc_addr = s2_reg_space_reg ?
@@ -419,6 +230,7 @@ module mkb_xlat (
   reg [`MKB_PB_SLOT_W-1:0] s3_slot_reg;
   reg [`MKB_PD_W-1:0] s3_desc_reg;
   reg s3_posted_reg;
+  reg s3_rr_reg;
   reg s3_late_pd_reg;
   reg s3_reg_reg;
   reg s3_rd_reg;
@@ -450,6 +262,8 @@ module mkb_xlat (
   reg pd_valid_reg;
   reg [`MKB_PB_SLOT_W-1:0] pd_slot_reg;
   reg [`MKB_PD_W-1:0] pd_desc_reg;
+  reg rr_valid_reg;
+  reg [`MKB_RR_W-1:0] rr_rec_reg;
   reg [`MKB_EVT_N-1:0] evt_reg;
   reg log_valid_reg;
   reg [`MKB_LOG_CODE_W-1:0] log_code_reg;
@@ -467,7 +281,7 @@ module mkb_xlat (
   // but it makes no register access, local record, event or capture.
   wire s3_kill_now = s3_kill_reg | down;
   wire s3_acc_idle = (acc_state_reg == ACC_NONE) | (acc_state_reg == ACC_DONE);
-  wire s3_lr_need = ~s3_kill_now & ((~s3_posted_reg & ~s3_drop_reg) | s3_pme_reg);
+  wire s3_lr_need = ~s3_kill_now & ((~s3_posted_reg & ~s3_drop_reg & ~s3_rr_reg) | s3_pme_reg);
   wire lr_space = (lr_count_reg != 2'd2);
   wire s3_retire = s3_valid_reg & s3_acc_idle & (~s3_lr_need | lr_space);
   wire s3_free = ~s3_valid_reg | s3_retire;
@@ -478,7 +292,6 @@ module mkb_xlat (
   // It is matched again once the access has answered, so a write to a BAR,
   // window or table register applies to every later request.
   wire reg_hold = (s2_valid_reg & s2_reg_reg) | (s3_valid_reg & s3_reg_reg);
-  wire s1_lut_need = s1_hit1;
   wire s1_move = s1_valid_reg & s2_free & ~reg_hold & ~(lut_yield & s1_lut_need);
   wire lut_read = s1_move & s1_lut_need;
 
@@ -533,9 +346,11 @@ module mkb_xlat (
   always @(posedge clk) begin
     s2_lut_hold_reg <= s2_lut;
     if (s1_move) begin
-      s2_hdr_reg <= s1_hdr;
-      s2_hpar_reg <= s1_hpar;
-      s2_data_reg <= s1_data;
+      s2_hdr_reg <= s1_rec_reg[`MKB_REQ_HDR];
+      s2_hpar_reg <= s1_rec_reg[`MKB_REQ_HPAR];
+      s2_data_reg <= s1_rec_reg[`MKB_REQ_DATA];
+      s2_fence_reg <= s1_rec_reg[`MKB_REQ_FENCE];
+      s2_fdone_reg <= s1_rec_reg[`MKB_REQ_FDONE];
       s2_slot_reg <= s1_rec_reg[`MKB_REQ_SLOT];
       s2_addr_reg <= s1_addr;
       s2_posted_reg <= s1_posted;
@@ -593,6 +408,7 @@ module mkb_xlat (
       s3_slot_reg <= s2_slot_reg;
       s3_desc_reg <= s2_desc;
       s3_posted_reg <= s2_posted_reg;
+      s3_rr_reg <= s2_rd_fwd;
       s3_late_pd_reg <= s2_reg_reg;
       s3_rd_reg <= s2_rd_reg;
       s3_drop_reg <= s2_drop_reg;
@@ -634,46 +450,28 @@ module mkb_xlat (
   assign m_reg_wdata  = s3_acc_wdata_reg;
   assign m_reg_cfg_id = s3_acc_cfg_id_reg;
 
-  // Resolve the completion of a register access
-  wire [2:0] rsp_cpl_status = (rsp_status_reg == `MKB_RSP_OK) ? `MKB_CPL_SC :
-      (rsp_status_reg == `MKB_RSP_UR) ? `MKB_CPL_UR : `MKB_CPL_CA;
-  wire s3_acc_done = s3_reg_reg & (acc_state_reg == ACC_DONE);
-  wire [2:0] s3_status = s3_acc_done ? rsp_cpl_status : s3_status_reg;
-  wire s3_with_data = s3_acc_done & s3_rd_reg & (s3_status == `MKB_CPL_SC);
-  wire [63:0] s3_rsp_wire = {
-    (s3_len_reg == 2'd2) ? byte_swap(rsp_data_reg[63:32]) : 32'd0, byte_swap(rsp_data_reg[31:0])
-  };
-
-  reg [`MKB_EVT_N-1:0] s3_evt;
-  always @(*) begin
-    s3_evt = s3_evt_reg;
-    if (s3_acc_done && !s3_posted_reg) begin
-      s3_evt[`MKB_EVT_UR] = (s3_status == `MKB_CPL_UR);
-      s3_evt[`MKB_EVT_CA] = (s3_status == `MKB_CPL_CA);
-    end
-  end
-
   // Build the local record
-  reg [`MKB_LR_W-1:0] s3_lr;
-  always @(*) begin
-    s3_lr = {`MKB_LR_W{1'b0}};
-    if (s3_pme_reg) begin
-      s3_lr[`MKB_LR_KIND] = `MKB_LK_PME_TO_ACK;
-    end else begin
-      s3_lr[`MKB_LR_KIND] = s3_with_data ? `MKB_LK_CPLD : `MKB_LK_CPL;
-      s3_lr[`MKB_LR_STATUS] = s3_status;
-      s3_lr[`MKB_LR_RID] = s3_hdr_reg[`MKB_H_RID];
-      s3_lr[`MKB_LR_TAG] = {s3_hdr_reg[`MKB_H_T9], s3_hdr_reg[`MKB_H_T8], s3_hdr_reg[`MKB_H_TAG]};
-      s3_lr[`MKB_LR_TC] = s3_hdr_reg[`MKB_H_TC];
-      s3_lr[`MKB_LR_ATTR] = {s3_hdr_reg[`MKB_H_IDO], s3_hdr_reg[`MKB_H_RO], s3_hdr_reg[`MKB_H_NS]};
-      s3_lr[`MKB_LR_LADDR] = s3_la_reg;
-      s3_lr[`MKB_LR_BCNT] = s3_bc_reg;
-      s3_lr[`MKB_LR_LEN] = s3_with_data ? {8'd0, s3_len_reg} : 10'd0;
-      s3_lr[`MKB_LR_DATA] = s3_with_data ? s3_rsp_wire : 64'd0;
-    end
-    s3_lr[`MKB_LR_FENCE] = peer_posted_cnt;
-    s3_lr[`MKB_LR_PAR]   = ^s3_lr[`MKB_LR_PAR-1:0];
-  end
+  wire s3_acc_done = s3_reg_reg & (acc_state_reg == ACC_DONE);
+  wire [`MKB_LR_W-1:0] s3_lr;
+  wire [`MKB_EVT_N-1:0] s3_evt;
+
+  mkb_xlat_lrec u_lrec (
+      .hdr       (s3_hdr_reg),
+      .pme       (s3_pme_reg),
+      .posted    (s3_posted_reg),
+      .acc_done  (s3_acc_done),
+      .rd        (s3_rd_reg),
+      .len       (s3_len_reg),
+      .status_in (s3_status_reg),
+      .evt_in    (s3_evt_reg),
+      .rsp_status(rsp_status_reg),
+      .rsp_data  (rsp_data_reg),
+      .bc        (s3_bc_reg),
+      .la        (s3_la_reg),
+      .fence     (peer_posted_cnt),
+      .lr        (s3_lr),
+      .evt       (s3_evt)
+  );
 
   // Queue local records toward edit
   // Side bits travel with each record, and its credit entry is made only when
@@ -734,6 +532,28 @@ module mkb_xlat (
   assign m_pd_valid = pd_valid_reg;
   assign m_pd_slot  = pd_slot_reg;
   assign m_pd_desc  = pd_desc_reg;
+
+  // Forward reads to the read queue
+  // A read still in the pipeline when the side goes down is dropped here, because its requester
+  // went with the link.
+  wire rr_load = s2_move & s2_rd_fwd & ~s3_load_kill;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rr_valid_reg <= 1'b0;
+    end else begin
+      rr_valid_reg <= rr_load;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rr_load) begin
+      rr_rec_reg <= s2_rr;
+    end
+  end
+
+  assign m_rr_valid = rr_valid_reg & rst_n;
+  assign m_rr_rec   = rr_rec_reg;
 
   // Raise events, logs and the slot power capture
   wire s3_effect = s3_retire & ~s3_kill_now;
@@ -812,6 +632,7 @@ module mkb_xlat (
       .push_valid  (lr_take & lr_side_reg[0][2]),
       .push_npd    (lr_side_reg[0][1:0]),
       .lcpl_done   (lcpl_done),
+      .npret_valid (s_npret_valid),
       .direct_valid(direct_ret),
       .direct_npd  (s3_npd_reg),
       .drop_valid  (s_drop_valid),
@@ -847,21 +668,10 @@ module mkb_xlat (
   end
 
   // Inputs and flags this unit does not use
-  // The peer usable gate is applied in split, the record fence and ring unit
-  // are not needed to commit a request, and the credit queue full flag is
-  // watched by the bound assertions.
+  // The peer usable gate is applied in split, and the credit queue full flag
+  // and the write forward flag are watched by the bound assertions.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire unused_ok = &{
-    1'b0,
-    peer_usable,
-    fcfg[13:0],
-    fcfg[28:15],
-    s1_rec_reg[`MKB_REQ_FENCE],
-    s1_rec_reg[`MKB_REQ_FDONE],
-    s1_rec_reg[`MKB_REQ_UNIT],
-    npc_full,
-    s2_xlat_addr[1:0]
-  };
+  wire unused_ok = &{1'b0, peer_usable, npc_full, s2_fwd};
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

@@ -9,6 +9,7 @@ module mkb_xlat_npc (
     input  wire                           push_valid,
     input  wire [                    1:0] push_npd,
     input  wire                           lcpl_done,
+    input  wire                           npret_valid,
     input  wire                           direct_valid,
     input  wire [                    1:0] direct_npd,
     input  wire [                    1:0] drop_valid,
@@ -66,9 +67,10 @@ module mkb_xlat_npc (
   // Add up what is owed this cycle
   wire drop0 = drop_valid[0] & ~drop_posted[0];
   wire drop1 = drop_valid[1] & ~drop_posted[1];
+  // A forwarded read returns its header credit when it leaves the read queue, and it has no data
   wire [OWED_H_W-1:0] add_nph = {{(OWED_H_W - 1) {1'b0}}, pop} +
       {{(OWED_H_W - 1) {1'b0}}, direct_valid} + {{(OWED_H_W - 1) {1'b0}}, drop0} +
-      {{(OWED_H_W - 1) {1'b0}}, drop1};
+      {{(OWED_H_W - 1) {1'b0}}, drop1} + {{(OWED_H_W - 1) {1'b0}}, npret_valid};
   wire [OWED_D_W-1:0] add_npd = {{(OWED_D_W - 2) {1'b0}}, pop ? pop_npd : 2'd0} +
       {{(OWED_D_W - 2) {1'b0}}, direct_valid ? direct_npd : 2'd0} +
       {{(OWED_D_W - `MKB_DROP_UNITS_W) {1'b0}}, drop0 ? drop_units[`MKB_DROP_UNITS_W-1:0] :

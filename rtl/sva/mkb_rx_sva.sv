@@ -28,11 +28,18 @@ module mkb_rx_sva (
     input logic [       2*`MKB_END_W-1:0] m_pe_status,
     input logic [       `MKB_PB_SLOT_W:0] pfree_slots,
     input logic [       `MKB_PB_UNIT_W:0] pfree_units,
-    input logic [                    1:0] m_cpl_valid,
-    input logic [       2*`MKB_HDR_W-1:0] m_cpl_hdr,
-    input logic [      2*`MKB_HPAR_W-1:0] m_cpl_hpar,
+    input logic [                    1:0] m_cs_valid,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic [       2*`MKB_HDR_W-1:0] m_cs_hdr,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic [                    1:0] m_cd_valid,
+    input logic [    2*`MKB_LASTDW_W-1:0] m_cd_first,
+    input logic [    2*`MKB_LASTDW_W-1:0] m_cd_last,
+    input logic [                    1:0] m_ce_valid,
+    input logic                           pbuf_hold,
     input logic [         `MKB_EVT_N-1:0] m_evt,
-    input logic                           m_log_valid,
+    input logic [                    1:0] m_log_valid,
+    input logic [  2*`MKB_LOG_CODE_W-1:0] m_log_code,
     input logic [                    1:0] m_drop_valid,
     /* verilator lint_off UNUSEDSIGNAL */
     input logic [                    1:0] m_drop_posted,
@@ -54,8 +61,9 @@ module mkb_rx_sva (
   // Nothing leaves or enters in reset
   a_reset_quiet :
   assert property (@(posedge clk) !rst_n |-> !s_rx_ready && !m_req_valid && !m_pw_valid &&
-                   m_pa_valid == 2'b00 && m_pe_valid == 2'b00 && m_cpl_valid == 2'b00 &&
-                   m_evt == '0 && !m_log_valid && m_drop_valid == 2'b00);
+                   m_pa_valid == 2'b00 && m_pe_valid == 2'b00 && m_cs_valid == 2'b00 &&
+                   m_cd_valid == 2'b00 && m_ce_valid == 2'b00 && m_evt == '0 &&
+                   m_log_valid == 2'b00 && m_drop_valid == 2'b00);
 
   // Record handshake
   a_req_stable :
@@ -75,8 +83,8 @@ module mkb_rx_sva (
   assert property (@(posedge clk) disable iff (!rst_n) m_pe_valid[1] |-> m_pe_valid[0]);
   a_drop_packed :
   assert property (@(posedge clk) disable iff (!rst_n) m_drop_valid[1] |-> m_drop_valid[0]);
-  a_cpl_packed :
-  assert property (@(posedge clk) disable iff (!rst_n) m_cpl_valid[1] |-> m_cpl_valid[0]);
+  a_log_packed :
+  assert property (@(posedge clk) disable iff (!rst_n) m_log_valid[1] |-> m_log_valid[0]);
 
   // Write size
   a_pw_count :
@@ -121,12 +129,67 @@ module mkb_rx_sva (
   assert property (@(posedge clk) disable iff (!rst_n) m_req_valid |-> par_ok(
       m_req_rec[`MKB_REQ_HDR], m_req_rec[`MKB_REQ_HPAR]
   ));
-  a_cpl_parity :
-  assert property (@(posedge clk) disable iff (!rst_n) (m_cpl_valid[0] |-> par_ok(
-      m_cpl_hdr[127:0], m_cpl_hpar[3:0]
-  )) and(m_cpl_valid[1] |-> par_ok(
-      m_cpl_hdr[255:128], m_cpl_hpar[7:4]
+  // Completion lanes: start, data, end in that order within a half, one completion open at a time
+  logic cpl_open;
+  logic cpl_open_next;
+  logic [2:0] lane_bad;
+  always_comb begin
+    cpl_open_next = cpl_open;
+    lane_bad = '0;
+    for (int h = 0; h < 2; h++) begin
+      if (m_cs_valid[h]) begin
+        if (cpl_open_next) lane_bad[0] = 1'b1;
+        cpl_open_next = 1'b1;
+      end
+      if (m_cd_valid[h] && !cpl_open_next) lane_bad[1] = 1'b1;
+      if (m_ce_valid[h]) begin
+        if (!cpl_open_next) lane_bad[2] = 1'b1;
+        cpl_open_next = 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) cpl_open <= 1'b0;
+    else cpl_open <= cpl_open_next;
+  end
+
+  a_cs_closed :
+  assert property (@(posedge clk) disable iff (!rst_n) !lane_bad[0]);
+  a_cd_open :
+  assert property (@(posedge clk) disable iff (!rst_n) !lane_bad[1]);
+  a_ce_open :
+  assert property (@(posedge clk) disable iff (!rst_n) !lane_bad[2]);
+
+  // Completion headers are 3-DW completions
+  function automatic logic cpl_hdr_ok(input logic [7:0] fmt_type, input logic [31:0] dw3);
+    return dw3 == 32'd0 && fmt_type inside {8'h0A, 8'h0B, 8'h4A, 8'h4B};
+  endfunction
+
+  a_cs_hdr :
+  assert property (@(posedge clk) disable iff (!rst_n) (m_cs_valid[0] |-> cpl_hdr_ok(
+      m_cs_hdr[31:24], m_cs_hdr[127:96]
+  )) and(m_cs_valid[1] |-> cpl_hdr_ok(
+      m_cs_hdr[159:152], m_cs_hdr[255:224]
   )));
+
+  // Payload ranges stay inside the half and after a header that starts there
+  a_cd_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   (m_cd_valid[0] |-> m_cd_first[3:0] <= m_cd_last[3:0] &&
+                    (!m_cs_valid[0] || m_cd_first[3:0] == 4'd3)) and
+                   (m_cd_valid[1] |-> m_cd_first[7:4] <= m_cd_last[7:4] &&
+                    (!m_cs_valid[1] || m_cd_first[7:4] == 4'd3)));
+
+  // Logs carry the malformed code
+  a_log_code :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   (m_log_valid[0] |-> m_log_code[3:0] == 4'(`MKB_EVT_RX_MALFORMED)) and
+                   (m_log_valid[1] |-> m_log_code[7:4] == 4'(`MKB_EVT_RX_MALFORMED)));
+
+  // The posted buffer hold stops the stream in the same cycle
+  a_pbuf_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) pbuf_hold |-> !s_rx_ready);
 
   // Digest is stripped
   a_req_no_td :
@@ -229,7 +292,7 @@ module mkb_rx_sva (
 
   // No log entry in the first cycle out of reset
   a_log_after_reset :
-  assert property (@(posedge clk) disable iff (!rst_n) m_log_valid |-> $past(rst_n));
+  assert property (@(posedge clk) disable iff (!rst_n) m_log_valid != 2'b00 |-> $past(rst_n));
 
   // A jumping write stops the next beat, so the align stage parks at most one
   a_jump_stall :

@@ -18,6 +18,10 @@ module mkb_xlat_sva (
     /* verilator lint_off UNUSEDSIGNAL */
     input logic [      `MKB_PD_W-1:0] m_pd_desc,
     /* verilator lint_on UNUSEDSIGNAL */
+    input logic                       m_rr_valid,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic [      `MKB_RR_W-1:0] m_rr_rec,
+    /* verilator lint_on UNUSEDSIGNAL */
     input logic                       m_lr_valid,
     input logic                       m_lr_ready,
     input logic [      `MKB_LR_W-1:0] m_lr_rec,
@@ -53,6 +57,7 @@ module mkb_xlat_sva (
     input logic                       s2_reg_reg,
     input logic                       s3_reg_reg,
     input logic                       s2_fwd,
+    input logic                       s2_rd_fwd,
     input logic [                1:0] s2_win_idx_reg,
     /* verilator lint_off UNUSEDSIGNAL */
     input logic [     `MKB_HDR_W-1:0] s2_hdr_reg,
@@ -98,7 +103,7 @@ module mkb_xlat_sva (
 
   // Forward only allowed requesters through enabled windows
   always_ff @(posedge clk) begin
-    if (rst_n && s2_move && s2_fwd) begin
+    if (rst_n && s2_move && (s2_fwd || s2_rd_fwd)) begin
       assert (shadow_allows(s2_win_idx_reg, s2_hdr_reg[`MKB_H_RID]))
       else $error("mkb_xlat_sva: forwarded a requester missing from the allow list");
       assert ((s2_win_idx_reg == 2'd0 && fcfg[`MKB_FC_WIN1_EN]) ||
@@ -246,6 +251,23 @@ module mkb_xlat_sva (
   assert property (@(posedge clk) disable iff (!rst_n)
       m_pd_valid && m_pd_desc[`MKB_PD_DEC] == `MKB_DEC_FORWARD |->
       m_pd_desc[28:24] == `MKB_TYPE_MEM);
+
+  // Forwarded reads
+  a_rr_read :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_rr_valid |-> m_rr_rec[31:29] inside {3'b000, 3'b001} && m_rr_rec[28:24] == `MKB_TYPE_MEM);
+  a_rr_apar :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_rr_valid |-> m_rr_rec[195] == ^m_rr_rec[193:162] && m_rr_rec[194] == ^m_rr_rec[161:132]);
+  a_rr_hpar :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_rr_valid |-> (^{m_rr_rec[31:0], m_rr_rec[128]}) == 1'b0 &&
+      (^{m_rr_rec[63:32], m_rr_rec[129]}) == 1'b0 && (^{m_rr_rec[95:64], m_rr_rec[130]}) == 1'b0 &&
+      (^{m_rr_rec[127:96], m_rr_rec[131]}) == 1'b0);
+  a_rr_not_down :
+  assert property (@(posedge clk) disable iff (!rst_n) m_rr_valid |-> !$past(down));
+  a_rr_alone :
+  assert property (@(posedge clk) disable iff (!rst_n) !(s2_fwd && s2_rd_fwd));
 
   // Credits and flow control
   m_lcpl_owed :

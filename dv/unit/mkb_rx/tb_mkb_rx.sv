@@ -60,16 +60,21 @@ module tb_mkb_rx;
   wire [3:0] m_pe_status;
   logic [6:0] pfree_slots = 7'd64;
   logic [10:0] pfree_units = 11'd1024;
-  wire [1:0] m_cpl_valid;
-  wire [255:0] m_cpl_hdr;
-  wire [7:0] m_cpl_hpar;
-  wire [31:0] m_cpl_fence;
-  wire [1:0] m_cpl_fdone;
-  wire [1:0] m_cpl_ok;
+  wire [1:0] m_cs_valid;
+  wire [255:0] m_cs_hdr;
+  wire [1:0] m_cd_valid;
+  wire [7:0] m_cd_first;
+  wire [7:0] m_cd_last;
+  wire [`MKB_DATA_W-1:0] m_cd_data;
+  wire [1:0] m_ce_valid;
+  wire [1:0] m_ce_ok;
+  wire [31:0] m_ce_fence;
+  wire [1:0] m_ce_fdone;
+  logic pbuf_hold = 1'b0;
   wire [`MKB_EVT_N-1:0] m_evt;
-  wire m_log_valid;
-  wire [3:0] m_log_code;
-  wire [127:0] m_log_hdr;
+  wire [1:0] m_log_valid;
+  wire [7:0] m_log_code;
+  wire [255:0] m_log_hdr;
   wire [1:0] m_drop_valid;
   wire [1:0] m_drop_posted;
   wire [17:0] m_drop_units;
@@ -109,12 +114,17 @@ module tb_mkb_rx;
       .m_drop_valid(m_drop_valid),
       .m_drop_posted(m_drop_posted),
       .m_drop_units(m_drop_units),
-      .m_cpl_valid(m_cpl_valid),
-      .m_cpl_hdr(m_cpl_hdr),
-      .m_cpl_hpar(m_cpl_hpar),
-      .m_cpl_fence(m_cpl_fence),
-      .m_cpl_fdone(m_cpl_fdone),
-      .m_cpl_ok(m_cpl_ok),
+      .m_cs_valid(m_cs_valid),
+      .m_cs_hdr(m_cs_hdr),
+      .m_cd_valid(m_cd_valid),
+      .m_cd_first(m_cd_first),
+      .m_cd_last(m_cd_last),
+      .m_cd_data(m_cd_data),
+      .m_ce_valid(m_ce_valid),
+      .m_ce_ok(m_ce_ok),
+      .m_ce_fence(m_ce_fence),
+      .m_ce_fdone(m_ce_fdone),
+      .pbuf_hold(pbuf_hold),
       .m_evt(m_evt),
       .m_log_valid(m_log_valid),
       .m_log_code(m_log_code),
@@ -137,6 +147,14 @@ module tb_mkb_rx;
     bit end_in_hdr_beat;
     bit has_slot;
     int written;
+    // completion end as the model sees it at the header
+    int cpl_epoch;
+    bit cpl_data_ok;
+    bit cpl_ok;
+    logic [15:0] cpl_fence;
+    bit cpl_ido;
+    int cpl_lookup;
+    int cpl_bucket;
     function int total();
       return hlen + pay.size() + (td ? 1 : 0);
     endfunction
@@ -158,6 +176,10 @@ module tb_mkb_rx;
     int cont_count;
     bit cont_ends;
     Tlp aborted;
+    // TLP words held by each half
+    Tlp htlp[2];
+    int hw0[2];
+    int hw1[2];
   endclass
 
   // Header fields
@@ -308,13 +330,21 @@ module tb_mkb_rx;
     int tlp_id;
     int due;
   } exp_pe_t;
+  // One completion lane event: kind 0 start, 1 payload, 2 end
   typedef struct {
+    int kind;
+    int half;
+    int tlp_id;
     logic [127:0] hdr;
+    int first;
+    int last;
+    int word0;
+    bit ok;
     logic [15:0] fence;
     bit ido;
     int lookup_cycle;
     int bucket_cycle;
-    bit ok;
+    int due;
   } exp_cpl_t;
 
   exp_req_t exp_req[$];
@@ -387,9 +417,14 @@ module tb_mkb_rx;
 
     // Completions go to the completion lanes at their end
     if (is_cpl_name(n)) begin
+      t.cpl_epoch = lane_epoch;
+      t.cpl_data_ok = !malf_hdr;
+      t.cpl_ok = !t.nullify && !malf_end;
+      t.cpl_fence = fence;
+      t.cpl_ido = ido;
+      t.cpl_lookup = cycle;
+      t.cpl_bucket = bucket_cycle[h];
       if (t.abort) return;
-      exp_cpl.push_back('{rec_header(t), fence, ido, cycle, bucket_cycle[h], !t.nullify && !malf_end
-                        });
       if (t.nullify) exp_evt[1]++;
       else if (malf_end) begin
         exp_evt[0]++;
@@ -871,6 +906,11 @@ module tb_mkb_rx;
       b.starts.push_back(t);
       for (int i = 0; i < n; i++) begin
         b.dw[pos] = t.word(i);
+        if (b.htlp[pos/16] == null) begin
+          b.htlp[pos/16] = t;
+          b.hw0[pos/16]  = i;
+        end
+        b.hw1[pos/16] = i;
         if (beat_no != t.hdr_beat) begin
           b.cont = t;
           b.cont_count++;
@@ -937,6 +977,11 @@ module tb_mkb_rx;
     end
   endtask
 
+  // Posted buffer hold, a register on the pbuf side
+  int hold_pct = 0;
+  int cov_hold = 0;
+  always @(posedge clk) pbuf_hold <= rst_n && chance(hold_pct);
+
   // Coverage tallies
   int cov_status[4];
   int cov_evt[3];
@@ -944,7 +989,6 @@ module tb_mkb_rx;
   int cov_ido = 0;
   int cov_split_writes = 0;
   int cov_aborts = 0;
-  int cov_cpl_bad = 0;
   int cov_end_unknown = 0;
 
   // Monitors
@@ -1076,22 +1120,91 @@ module tb_mkb_rx;
                 e.bucket_cycle);
   endtask
 
+  // Completion lanes of one beat: start at DW0 of the header half, payload up to Length and
+  // never the digest, end in the half of the last DW
+  int lane_epoch = 1;
+
+  function automatic void expect_cpl_lanes(Beat b);
+    for (int h = 0; h < 2; h++) begin
+      Tlp t = b.htlp[h];
+      int pay;
+      int w_lo;
+      int w_hi;
+      if (t == null || !is_cpl_name(tlp_name(t)) || t.cpl_epoch != lane_epoch) continue;
+      if (b.hw0[h] == 0)
+        exp_cpl.push_back('{0, h, t.id, raw_header(t), 0, 0, 0, 1'b0, '0, 1'b0, 0, 0, cycle + 1});
+      pay  = fmt_of(t) [1] ? length_of(t) : 0;
+      w_lo = (b.hw0[h] > t.hlen) ? b.hw0[h] : t.hlen;
+      w_hi = (b.hw1[h] < t.hlen + pay - 1) ? b.hw1[h] : t.hlen + pay - 1;
+      if (t.cpl_data_ok && w_hi >= w_lo)
+        exp_cpl.push_back('{1, h, t.id, '0, w_lo - b.hw0[h], w_hi - b.hw0[h], w_lo, 1'b0, '0, 1'b0,
+                          0, 0, cycle + 1});
+      if (b.hw1[h] == t.total() - 1)
+        exp_cpl.push_back('{2, h, t.id, '0, 0, 0, 0, t.cpl_ok, t.cpl_fence, t.cpl_ido, t.cpl_lookup,
+                          t.cpl_bucket, cycle + 1});
+    end
+  endfunction
+
+  int cov_cs_two = 0;
+  int cov_cd_both = 0;
+  int cov_cd_multi = 0;
+  int cov_ce_null = 0;
+  int cov_ce_malf = 0;
+  int cov_ce_abort = 0;
+  int cov_cpl_digest = 0;
+
   task automatic mon_cpl();
-    for (int l = 0; l < 2; l++) begin
-      if (m_cpl_valid[l]) begin
+    bit [1:0] lane_valid[3];
+    lane_valid[0] = m_cs_valid;
+    lane_valid[1] = m_cd_valid;
+    lane_valid[2] = m_ce_valid;
+    if (m_cs_valid == 2'b11) cov_cs_two++;
+    if (m_cd_valid == 2'b11) cov_cd_both++;
+    for (int h = 0; h < 2; h++) begin
+      for (int k = 0; k < 3; k++) begin
         exp_cpl_t e;
+        Tlp t;
+        if (!lane_valid[k][h]) continue;
         if (exp_cpl.size() == 0) begin
-          check(0, "unexpected completion");
+          check(0, $sformatf("unexpected completion lane %0d in half %0d", k, h));
           continue;
         end
         e = exp_cpl.pop_front();
-        check(m_cpl_hdr[128*l+:128] == e.hdr, $sformatf(
-              "cpl hdr %h exp %h", m_cpl_hdr[128*l+:128], e.hdr));
-        check(m_cpl_hpar[4*l+:4] == parity4(e.hdr), "cpl hpar");
-        if (!e.ok) cov_cpl_bad++;
-        check(m_cpl_ok[l] == e.ok, $sformatf("cpl ok %0d exp %0d", m_cpl_ok[l], e.ok));
-        check_fence("cpl", m_cpl_fence[16*l+:16], m_cpl_fdone[l], e.fence, e.ido, e.lookup_cycle,
-                    e.bucket_cycle);
+        check(e.kind == k && e.half == h, $sformatf(
+              "completion lane %0d half %0d, expected lane %0d half %0d (tlp %0d)", k, h, e.kind,
+              e.half, e.tlp_id));
+        if (e.due >= 0)
+          check(cycle == e.due, $sformatf("completion lane latency, cycle %0d exp %0d", cycle, e.due
+                ));
+        t = tlp_by_id.exists(e.tlp_id) ? tlp_by_id[e.tlp_id] : null;
+        case (k)
+          0:
+          check(m_cs_hdr[128*h+:128] == e.hdr, $sformatf(
+                "cs hdr %h exp %h", m_cs_hdr[128*h+:128], e.hdr));
+          1: begin
+            int first = int'(m_cd_first[4*h+:4]);
+            int last = int'(m_cd_last[4*h+:4]);
+            bit same = 1'b1;
+            check(first == e.first && last == e.last, $sformatf(
+                  "cd range %0d..%0d exp %0d..%0d (tlp %0d)", first, last, e.first, e.last,
+                  e.tlp_id));
+            for (int d = e.first; d <= e.last; d++)
+            if (m_cd_data[32*(16*h+d)+:32] !== t.word(e.word0 + d - e.first)) same = 1'b0;
+            check(same, $sformatf("cd payload (tlp %0d)", e.tlp_id));
+            if (e.last > e.first) cov_cd_multi++;
+          end
+          default: begin
+            check(m_ce_ok[h] == e.ok, $sformatf(
+                  "ce ok %0d exp %0d (tlp %0d)", m_ce_ok[h], e.ok, e.tlp_id));
+            if (e.due < 0) cov_ce_abort++;
+            else
+              check_fence("cpl", m_ce_fence[16*h+:16], m_ce_fdone[h], e.fence, e.ido,
+                          e.lookup_cycle, e.bucket_cycle);
+            if (!e.ok && e.due >= 0 && t != null && t.nullify) cov_ce_null++;
+            else if (!e.ok && e.due >= 0) cov_ce_malf++;
+            else if (t != null && t.td && t.pay.size() > 0) cov_cpl_digest++;
+          end
+        endcase
       end
     end
   endtask
@@ -1119,12 +1232,17 @@ module tb_mkb_rx;
 
   // No log entry may leave unless a malformed TLP ended since reset
   always @(posedge clk) begin
-    if (rst_n && m_log_valid) begin
-      check(log_seen_total < log_exp_total, $sformatf(
-            "log entry %0d with %0d malformed TLPs since reset", log_seen_total + 1, log_exp_total));
-      log_seen_total++;
+    for (int l = 0; l < 2; l++) begin
+      if (rst_n && m_log_valid[l]) begin
+        check(log_seen_total < log_exp_total, $sformatf(
+              "log entry %0d with %0d malformed TLPs since reset", log_seen_total + 1, log_exp_total
+              ));
+        log_seen_total++;
+      end
     end
   end
+
+  int cov_log_two = 0;
 
   task automatic mon_evt();
     if (m_evt[`MKB_EVT_RX_MALFORMED]) got_evt[0]++;
@@ -1132,9 +1250,13 @@ module tb_mkb_rx;
     if (m_evt[`MKB_EVT_RX_OVERFLOW]) got_evt[2]++;
     for (int e = 0; e < `MKB_EVT_N; e++)
       if (e > 2 && m_evt[e]) check(0, $sformatf("unexpected event %0d", e));
-    if (m_log_valid) begin
-      check(m_log_code == 4'(`MKB_EVT_RX_MALFORMED), "log code");
-      got_log.push_back(m_log_hdr);
+    check(m_log_valid != 2'b10, "log lanes packed toward lane 0");
+    if (m_log_valid == 2'b11) cov_log_two++;
+    for (int l = 0; l < 2; l++) begin
+      if (m_log_valid[l]) begin
+        check(m_log_code[4*l+:4] == 4'(`MKB_EVT_RX_MALFORMED), "log code");
+        got_log.push_back(m_log_hdr[128*l+:128]);
+      end
     end
   endtask
 
@@ -1171,6 +1293,7 @@ module tb_mkb_rx;
     exp_pa.delete();
     exp_pe.delete();
     exp_cpl.delete();
+    lane_epoch++;
     exp_drop_posted.delete();
     exp_drop_units.delete();
     log_exp_total = 0;
@@ -1284,6 +1407,7 @@ module tb_mkb_rx;
       end
       alloc_slots_of_beat[pending_cycle] = used_slots;
       alloc_units_of_beat[pending_cycle] = used_units;
+      expect_cpl_lanes(pending_model);
       // A write right after a jumping write waits one cycle, and its end statuses with it
       parked = beat_writes && cycle == last_jump_issue + 1;
       if (beat_writes && (diverged || cut_now)) begin
@@ -1299,6 +1423,10 @@ module tb_mkb_rx;
     end
 
     // Outputs of this cycle
+    if (pbuf_hold) begin
+      check(!s_rx_ready, "ready low while pbuf holds the stream");
+      cov_hold++;
+    end
     mon_pa();
     mon_pw();
     mon_pe();
@@ -1327,6 +1455,9 @@ module tb_mkb_rx;
       cur = script.pop_front();
       if (cur.marker_down) begin
         if (cur.aborted != null && cur.aborted.has_slot) diverged = 1'b1;
+        if (cur.aborted != null && is_cpl_name(tlp_name(cur.aborted)) &&
+            cur.aborted.cpl_epoch == lane_epoch)
+          exp_cpl.push_back('{2, 0, cur.aborted.id, '0, 0, 0, 0, 1'b0, '0, 1'b0, 0, 0, -1});
         in_down_seq = 1;
         quiet = 0;
         post_down = 0;
@@ -1394,32 +1525,20 @@ module tb_mkb_rx;
              cycle, gen.next_id, passed, failed);
   endtask
 
-  // Logs: in order, first and last kept, middle ones of a burst may be merged away
+  // Logs: every malformed TLP once, in arrival order
   task automatic check_logs(string phase);
-    int j = 0;
     bit order_ok = 1'b1;
     $display("tb_mkb_rx: %s logged %0d of %0d malformed", phase, got_log.size(), exp_log.size());
-    if (exp_log.size() == 0) begin
-      check(got_log.size() == 0, $sformatf("%s: unexpected log", phase));
-      return;
-    end
-    check(got_log.size() > 0 && (got_log[0] & exp_log_mask[0]) == exp_log[0], $sformatf(
-          "%s: first log", phase));
-    check(got_log.size() > 0 && (got_log[$] & exp_log_mask[$]) == exp_log[$], $sformatf(
-          "%s: last log", phase));
-    foreach (got_log[i]) begin
-      while (j < exp_log.size() && exp_log[j] != (got_log[i] & exp_log_mask[j])) j++;
-      if (j >= exp_log.size() && order_ok) begin
-        order_ok = 1'b0;
-        $display("log %0d of %0d not matched: %h", i, got_log.size(), got_log[i]);
-        foreach (exp_log[k]) $display("  exp %0d %h", k, exp_log[k]);
-        foreach (got_log[k]) $display("  got %0d %h", k, got_log[k]);
-      end
-      j++;
-    end
-    check(order_ok, $sformatf("%s: log order", phase));
-    check(got_log.size() * 2 >= exp_log.size(), $sformatf(
+    check(got_log.size() == exp_log.size(), $sformatf(
           "%s: %0d logs for %0d malformed", phase, got_log.size(), exp_log.size()));
+    foreach (got_log[i]) begin
+      if (i < exp_log.size() && (got_log[i] & exp_log_mask[i]) != exp_log[i] && order_ok) begin
+        order_ok = 1'b0;
+        $display("log %0d of %0d not matched: %h exp %h", i, got_log.size(), got_log[i],
+                 exp_log[i]);
+      end
+    end
+    check(order_ok, $sformatf("%s: log entries in order", phase));
     exp_log.delete();
     exp_log_mask.delete();
     got_log.delete();
@@ -1501,6 +1620,11 @@ module tb_mkb_rx;
     // Dense small TLPs with nullify and malformed bursts
     phases.push_back('{"bursts", 800, '{20, 10, 5, 5, 10, 0, 50, 40, 0, 1}, 0, 2, 0, 0, 64, 1024, 0,
                      -1});
+    // Completions two per beat while xlat stalls, then long ones cut by link-downs
+    phases.push_back('{"cpl-dense", 1000, '{10, 5, 0, 0, 75, 0, 10, 10, 0, 1}, 0, 2, 0, 60, 64, 1024,
+                     0, -1});
+    phases.push_back('{"cpl-long", 600, '{10, 5, 0, 0, 75, 0, 10, 10, 15, 0}, 1, 2, 10, 30, 64, 1024,
+                     0, -1});
 
     // Reset
     fcfg[`MKB_FC_MPS] = 3'(mps);
@@ -1519,6 +1643,8 @@ module tb_mkb_rx;
       cap_units = phases[i].cap_units;
       free_hold = phases[i].free_hold;
       reset_after = phases[i].reset_after;
+      hold_pct = (phases[i].name == "mix" || phases[i].name == "dense" ||
+                  phases[i].name == "cpl-dense") ? 10 : 0;
       run_phase(phases[i].name, phases[i].count, phases[i].mix, phases[i].skip_halves);
     end
 
@@ -1528,19 +1654,28 @@ module tb_mkb_rx;
     $display("tb_mkb_rx: end status OK %0d, NULL %0d, MALF %0d, posted aborted by down %0d",
              cov_status[`MKB_END_OK], cov_status[`MKB_END_NULL], cov_status[`MKB_END_MALF],
              cov_aborts);
-    $display("tb_mkb_rx: IDO records %0d (fence done %0d), end unknown %0d, bad completions %0d",
-             cov_ido, cov_fdone, cov_end_unknown, cov_cpl_bad);
+    $display("tb_mkb_rx: IDO records %0d (fence done %0d), end unknown %0d", cov_ido, cov_fdone,
+             cov_end_unknown);
     $display("tb_mkb_rx: credit returns of dropped TLPs: %0d posted, %0d non-posted, %0d above 64 units",
              cov_drop_posted, cov_drop_np, cov_drop_big);
     check(cov_drop_posted > 50 && cov_drop_np > 50, "credit returns of dropped TLPs exercised");
     $display("tb_mkb_rx: %0d jumping writes, %0d writes held back behind one", cov_jumps, cov_parked);
     check(cov_jumps > 20 && cov_parked > 5, "jumping writes exercised");
     check(two_start_beats > 100, "two-start beats exercised");
+    $display("tb_mkb_rx: completion cycles with two starts %0d, payload in both halves %0d, multi-DW payload %0d",
+             cov_cs_two, cov_cd_both, cov_cd_multi);
+    $display("tb_mkb_rx: completion ends nullified %0d, malformed %0d, cut by link-down %0d, good with digest %0d",
+             cov_ce_null, cov_ce_malf, cov_ce_abort, cov_cpl_digest);
+    $display("tb_mkb_rx: cycles with two logs %0d, cycles held by pbuf %0d", cov_log_two, cov_hold);
+    check(cov_cs_two > 20 && cov_cd_both > 20 && cov_cd_multi > 100, "completion lanes exercised");
+    check(cov_ce_null > 20 && cov_ce_malf > 20 && cov_ce_abort > 3 && cov_cpl_digest > 20,
+          "completion ends exercised");
+    check(cov_log_two > 5 && cov_hold > 100, "two logs in a cycle and pbuf hold exercised");
     check(resets_done == 2, "resets in traffic done");
     check(cov_evt[0] > 100 && cov_evt[1] > 100 && cov_evt[2] > 20, "events exercised");
     check(cov_status[`MKB_END_NULL] > 20 && cov_status[`MKB_END_MALF] > 20 && cov_aborts > 5,
           "end statuses exercised");
-    check(cov_fdone > 20 && cov_ido - cov_fdone > 20 && cov_end_unknown > 100 && cov_cpl_bad > 20,
+    check(cov_fdone > 20 && cov_ido - cov_fdone > 20 && cov_end_unknown > 100,
           "fences and completions exercised");
     $display("tb_mkb_rx: %0d passed, %0d failed", passed, failed);
     if (failed > 0) $fatal(1, "tb_mkb_rx: FAILED");

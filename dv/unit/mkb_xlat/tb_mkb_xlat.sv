@@ -34,6 +34,9 @@ module tb_mkb_xlat;
   logic m_pd_valid;
   logic [`MKB_PB_SLOT_W-1:0] m_pd_slot;
   logic [`MKB_PD_W-1:0] m_pd_desc;
+  logic m_rr_valid;
+  logic [`MKB_RR_W-1:0] m_rr_rec;
+  logic s_npret_valid;
   logic m_lr_valid;
   logic m_lr_ready;
   logic [`MKB_LR_W-1:0] m_lr_rec;
@@ -96,6 +99,9 @@ module tb_mkb_xlat;
       .m_pd_valid       (m_pd_valid),
       .m_pd_slot        (m_pd_slot),
       .m_pd_desc        (m_pd_desc),
+      .m_rr_valid       (m_rr_valid),
+      .m_rr_rec         (m_rr_rec),
+      .s_npret_valid    (s_npret_valid),
       .m_lr_valid       (m_lr_valid),
       .m_lr_ready       (m_lr_ready),
       .m_lr_rec         (m_lr_rec),
@@ -651,6 +657,7 @@ module tb_mkb_xlat;
   int lat_idx;
 
   int q_pd[$];
+  int q_rr[$];
   int q_reg[$];
   int q_lr[$];
   int q_log[$];
@@ -700,6 +707,10 @@ module tb_mkb_xlat;
     certain = !ent[idx].killed;
     if (p.posted) begin
       q_pd.push_back(idx);
+      ent[idx].items++;
+    end
+    if (p.rr) begin
+      q_rr.push_back(idx);
       ent[idx].items++;
     end
     if (p.acc) begin
@@ -919,6 +930,20 @@ module tb_mkb_xlat;
   lcpl_t lcpl_q[$];
   int lcpl_cur;
 
+  // Read credits the splitter gives back once a forwarded read leaves its queue
+  typedef struct {
+    int due;
+    int ep;
+  } npret_t;
+  npret_t npret_q[$];
+  int rr_seen;
+  int rr_win[3];
+  int rr_unusable;
+  int npret_sent;
+  int npret_old;
+  int npret_cur_ep;
+  int rd_lat_idx;
+
   bit gen_on;
   int gen_left;
   int req_gap_pct;
@@ -951,6 +976,8 @@ module tb_mkb_xlat;
 
   function automatic void model_reset();
     q_pd.delete();
+    q_rr.delete();
+    npret_q.delete();
     q_reg.delete();
     q_lr.delete();
     q_log.delete();
@@ -1015,6 +1042,7 @@ module tb_mkb_xlat;
       m_reg_ready <= 1'b0;
       s_rsp_valid <= 1'b0;
       lcpl_done <= 1'b0;
+      s_npret_valid <= 1'b0;
       s_drop_valid <= 2'b00;
       pfc_ph_ret <= '0;
       pfc_pd_ret <= '0;
@@ -1032,6 +1060,7 @@ module tb_mkb_xlat;
 
       // Link down
       if (down && !down_prev) begin
+        foreach (npret_q[i]) npret_q[i].due = cyc;
         epoch++;
         kill_in_flight();
         function_reset();
@@ -1162,6 +1191,74 @@ module tb_mkb_xlat;
             `MKB_DEC_LOCAL: desc_local++;
             default: desc_discard++;
           endcase
+        end
+      end
+
+      // Forwarded reads, in order, never stalled
+      if (m_rr_valid) begin
+        bit matched;
+        matched = 0;
+        rr_seen++;
+        while (!matched && q_rr.size() != 0) begin
+          int idx;
+          pred_t p;
+          logic [`MKB_RR_W-1:0] exp;
+          bit ok;
+          idx = q_rr[0];
+          p = ent[idx].p;
+          exp = '0;
+          exp[`MKB_RR_HDR] = ent[idx].rec[`MKB_REQ_HDR];
+          exp[`MKB_RR_HPAR] = ent[idx].rec[`MKB_REQ_HPAR];
+          exp[`MKB_RR_ADDR] = p.xaddr[63:2];
+          exp[`MKB_RR_APAR] = {^p.xaddr[63:32], ^p.xaddr[31:2]};
+          exp[`MKB_RR_FENCE] = ent[idx].rec[`MKB_REQ_FENCE];
+          exp[`MKB_RR_FDONE] = ent[idx].rec[`MKB_REQ_FDONE];
+          ok = (m_rr_rec == exp) && !expired(idx);
+          void'(q_rr.pop_front());
+          item_done(idx);
+          if (ok || !ent[idx].killed) begin
+            check(ok, $sformatf("read record of request %0d: got %h expected %h", idx, m_rr_rec, exp
+                  ));
+            matched = 1;
+            rr_win[p.win]++;
+            if (!peer_usable) rr_unusable++;
+            if (idx == rd_lat_idx) begin
+              check(cyc - ent[idx].acc_cyc == 3, $sformatf(
+                    "forwarded read latency %0d cycles, expected 3", cyc - ent[idx].acc_cyc));
+              $display("tb_mkb_xlat: forwarded read record %0d cycles after acceptance",
+                       cyc - ent[idx].acc_cyc);
+            end
+            begin
+              npret_t n;
+              n.due = cyc + rnd(1, 40);
+              n.ep  = ent[idx].epoch;
+              npret_q.push_back(n);
+            end
+          end
+        end
+        if (!matched) check(0, "read record with none expected");
+      end
+
+      // Read credits back from the splitter, counted in the cycle the unit takes them
+      // One of an old link is only given while the side is still down, where it must be swallowed.
+      if (s_npret_valid && npret_cur_ep == epoch && !down) begin
+        nph_min++;
+        nph_max++;
+        npret_sent++;
+      end
+      s_npret_valid <= 1'b0;
+      if (npret_q.size() != 0 && npret_q[0].due <= cyc) begin
+        if (npret_q[0].ep == epoch && !down) begin
+          s_npret_valid <= 1'b1;
+          npret_cur_ep = npret_q[0].ep;
+          void'(npret_q.pop_front());
+        end else if (npret_q[0].ep != epoch && down) begin
+          s_npret_valid <= 1'b1;
+          npret_cur_ep = npret_q[0].ep;
+          npret_old++;
+          void'(npret_q.pop_front());
+        end else if (npret_q[0].ep != epoch) begin
+          void'(npret_q.pop_front());
         end
       end
 
@@ -1425,6 +1522,7 @@ module tb_mkb_xlat;
         pfc_init_valid <= chance(70);
       end
       if (chance(15)) peer_posted_cnt <= peer_posted_cnt + 16'd1;
+      if (chance(10)) peer_usable <= chance(70);
 
       // Table port: accepted operations and read answers
       if (m_tbl_rvalid) begin
@@ -1539,6 +1637,7 @@ module tb_mkb_xlat;
   function automatic int live_items();
     int n;
     n = q_pd.size();
+    foreach (q_rr[i]) if (!ent[q_rr[i]].killed) n++;
     foreach (q_reg[i]) if (!ent[q_reg[i]].killed) n++;
     foreach (q_lr[i]) if (!ent[q_lr[i]].killed) n++;
     foreach (q_log[i]) if (!ent[q_log[i]].killed) n++;
@@ -1548,7 +1647,8 @@ module tb_mkb_xlat;
 
   function automatic bit quiet();
     return dir_q.size() == 0 && !(gen_on && gen_left > 0) && !s_req_valid &&
-        pred_idx == n_acc && live_items() == 0 && lcpl_q.size() == 0 && cfg_state == 0 &&
+        pred_idx == n_acc && live_items() == 0 && lcpl_q.size() == 0 && npret_q.size() == 0 &&
+        cfg_state == 0 &&
         tbl_q.size() == 0 && !s_tbl_valid && q_trd.size() == 0 && !m_lr_valid && !down &&
         !lcpl_done;
   endfunction
@@ -1562,6 +1662,7 @@ module tb_mkb_xlat;
       else n = 0;
     end
     // Drop what requests killed by a link down left behind
+    q_rr.delete();
     q_reg.delete();
     q_lr.delete();
     q_log.delete();
@@ -1666,6 +1767,12 @@ module tb_mkb_xlat;
     block_idx = -1;
     epoch = 0;
     lat_idx = -1;
+    rd_lat_idx = -1;
+    rr_seen = 0;
+    rr_unusable = 0;
+    npret_sent = 0;
+    npret_old = 0;
+    for (int w = 0; w < 3; w++) rr_win[w] = 0;
     posted_slot = 0;
     gen_on = 0;
     gen_left = 0;
@@ -1714,6 +1821,13 @@ module tb_mkb_xlat;
       dir_q.push_back(r);
     end
     wait_quiet("latency");
+    begin
+      logic [`MKB_REQ_W-1:0] r;
+      r = make_mem(0, bar_address(4), 16, 4'hF, 4'hF, rids[2], 0, rnd64());
+      rd_lat_idx = n_acc;
+      dir_q.push_back(r);
+    end
+    wait_quiet("read latency");
     req_gap_pct = 20;
 
     // Random traffic with back-pressure on every port
@@ -1855,6 +1969,14 @@ module tb_mkb_xlat;
     $display("tb_mkb_xlat: events UR %0d CA %0d parity %0d poisoned %0d", evt_seen[`MKB_EVT_UR],
              evt_seen[`MKB_EVT_CA], evt_seen[`MKB_EVT_HDR_PARITY], evt_seen[`MKB_EVT_RX_POISONED]);
     $display("tb_mkb_xlat: %0d forwarded writes marked poisoned", desc_fwd_poisoned);
+    $display(
+        "tb_mkb_xlat: forwarded reads %0d (lookup table %0d, BAR2 %0d, BAR4 %0d), %0d with the peer unusable",
+        rr_seen, rr_win[0], rr_win[1], rr_win[2], rr_unusable);
+    $display("tb_mkb_xlat: read credits returned %0d, %0d of an old link swallowed", npret_sent,
+             npret_old);
+    check(rr_win[0] > 50 && rr_win[1] > 50 && rr_win[2] > 50,
+          "reads forwarded through every window");
+    check(rr_unusable > 20 && npret_sent > 500 && npret_old > 0, "read credits exercised");
     check(desc_fwd > 500 && desc_local > 200 && desc_discard > 200, "descriptor mix");
     check(desc_fwd_poisoned > 5, "poisoned forwards marked in the descriptor");
     check(lr_seen > 1000 && reg_seen > 500 && trd_seen > 200, "local traffic mix");

@@ -32,6 +32,8 @@ typedef struct {
   bit [1:0] dec;
   bit [3:0] reason;
   bit [63:0] xaddr;
+  bit rr;
+  int win;
   bit acc;
   bit acc_write;
   bit acc_space;
@@ -126,13 +128,11 @@ function automatic pred_t model_predict(input logic [`MKB_REQ_W-1:0] rec, input 
   logic [63:0] data;
   bit parity_bad;
   bit good_end;
-  bit stand_in;
   bit ep;
   bit mem_on;
   int target;
   logic [7:0] code;
   p = '{default: 0};
-  stand_in = 0;
   h = rec[`MKB_REQ_HDR];
   hp = rec[`MKB_REQ_HPAR];
   cls = rec[`MKB_REQ_CLS];
@@ -208,6 +208,7 @@ function automatic pred_t model_predict(input logic [`MKB_REQ_W-1:0] rec, input 
       logic [63:0] base;
       int size;
       win = (target == 1) ? 0 : (target == 2) ? 1 : 2;
+      p.win = win;
       enabled = c.win_ctrl[win];
       if (target == 1) begin
         int seg;
@@ -237,9 +238,9 @@ function automatic pred_t model_predict(input logic [`MKB_REQ_W-1:0] rec, input 
         p.reason = ep ? 4'(`MKB_EVT_RX_POISONED) : 4'd0;
         p.xaddr = (base & ~low_mask(size)) | (addr & low_mask(size));
       end else begin
-        // stand-in answer for a read that would be forwarded, no event
-        p.status = `MKB_CPL_CA;
-        stand_in = 1;
+        // a read goes to the read queue with its translated address, whatever the peer's state
+        p.rr = 1;
+        p.xaddr = (base & ~low_mask(size)) | (addr & low_mask(size));
       end
     end
   end else if (cls == `MKB_CLS_CFGRD || cls == `MKB_CLS_CFGWR) begin
@@ -280,14 +281,12 @@ function automatic pred_t model_predict(input logic [`MKB_REQ_W-1:0] rec, input 
   end
 
   // Non-posted outcome without a register access
-  if (!p.posted && !p.drop && !p.acc) begin
-    p.lr   = 1;
+  if (!p.posted && !p.drop && !p.acc && !p.rr) begin
+    p.lr = 1;
     p.kind = `MKB_LK_CPL;
-    if (!stand_in) begin
-      p.evt[(p.status==`MKB_CPL_CA)?`MKB_EVT_CA : `MKB_EVT_UR] = 1;
-      p.log = 1;
-      p.log_code = (p.status == `MKB_CPL_CA) ? `MKB_EVT_CA : `MKB_EVT_UR;
-    end
+    p.evt[(p.status==`MKB_CPL_CA)?`MKB_EVT_CA : `MKB_EVT_UR] = 1;
+    p.log = 1;
+    p.log_code = (p.status == `MKB_CPL_CA) ? `MKB_EVT_CA : `MKB_EVT_UR;
   end
   if (!p.posted && p.acc) p.lr = 1;
   if (p.drop) begin

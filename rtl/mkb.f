@@ -5,6 +5,10 @@ rtl/mkb_cfg_bar0.v
 rtl/mkb_cfg_count.v
 rtl/mkb_cfg_func.v
 rtl/mkb_cfg_glob.v
+rtl/mkb_cplbuf.v
+rtl/mkb_cplbuf_column.v
+rtl/mkb_cplbuf_emit.v
+rtl/mkb_cplbuf_fill.v
 rtl/mkb_edit.v
 rtl/mkb_order.v
 rtl/mkb_order_arb.v

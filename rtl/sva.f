@@ -1,6 +1,7 @@
 rtl/sva/mkb_cfg_apb_sva.sv
 rtl/sva/mkb_cfg_count_sva.sv
 rtl/sva/mkb_cfg_sva.sv
+rtl/sva/mkb_cplbuf_sva.sv
 rtl/sva/mkb_edit_sva.sv
 rtl/sva/mkb_order_sva.sv
 rtl/sva/mkb_pbuf_sva.sv

@@ -1,0 +1,1056 @@
+// Completion buffer unit testbench
+
+`include "mkb_defs.vh"
+
+module tb_mkb_cplbuf;
+
+  localparam int SLOTS = 256;
+  localparam int VLAT = `MKB_TAG_VLAT;
+  localparam longint WATCHDOG = 400000;
+  localparam int MAX_ERRORS_SHOWN = 20;
+  localparam int ECC_W = 576;
+
+  localparam int KIND_DATA = 0;
+  localparam int KIND_FAIL = 1;
+  localparam int KIND_ONES = 2;
+
+  localparam int INJ_NONE = 0;
+  localparam int INJ_ARMED = 1;
+  localparam int INJ_WRITTEN = 2;
+  localparam int INJ_DONE = 3;
+
+  typedef struct {
+    bit           idle;
+    bit           start;
+    bit           accept;
+    int           slot;
+    int           offset;
+    bit           poison;
+    bit           cd;
+    int           first;
+    int           last;
+    bit           ce;
+    logic [511:0] data;
+    int           ends_slot;
+  } half_t;
+
+  typedef struct {
+    logic [`MKB_EM_W-1:0] rec;
+    longint               ready;
+    int                   wait_slot;
+  } em_item_t;
+
+  typedef struct {
+    logic [1023:0] data;
+    int            dws;
+    bit            last;
+    bit            check_data;
+  } line_t;
+
+  // Clock and reset
+  logic clk = 1'b0;
+  logic rst_n;
+  always #5 clk = ~clk;
+
+  // DUT ports
+  logic [     `MKB_FCFG_W-1:0] ingress_fcfg;
+  logic [                 1:0] s_cd_valid;
+  logic [ 2*`MKB_LASTDW_W-1:0] s_cd_first;
+  logic [ 2*`MKB_LASTDW_W-1:0] s_cd_last;
+  logic [     `MKB_DATA_W-1:0] s_cd_data;
+  logic [                 1:0] s_ce_valid;
+  logic [                 1:0] s_cv_valid;
+  logic [                 1:0] s_cv_accept;
+  logic [    2*`MKB_TAG_W-1:0] s_cv_slot;
+  logic [2*`MKB_SLOT_DW_W-1:0] s_cv_offset;
+  logic [                 1:0] s_cv_poison;
+  logic                        s_em_valid;
+  logic                        s_em_ready;
+  logic [       `MKB_EM_W-1:0] s_em_rec;
+  logic                        m_free_valid;
+  logic [      `MKB_TAG_W-1:0] m_free_slot;
+  logic                        m_cp_valid;
+  logic                        m_cp_ready;
+  logic [       `MKB_CP_W-1:0] m_cp_rec;
+  logic                        m_pl_valid;
+  logic                        m_pl_ready;
+  logic [     `MKB_DATA_W-1:0] m_pl_data;
+  logic                        m_pl_last;
+  logic [      `MKB_EVT_N-1:0] m_evt;
+
+  mkb_cplbuf dut (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .ingress_fcfg(ingress_fcfg),
+      .s_cd_valid  (s_cd_valid),
+      .s_cd_first  (s_cd_first),
+      .s_cd_last   (s_cd_last),
+      .s_cd_data   (s_cd_data),
+      .s_ce_valid  (s_ce_valid),
+      .s_cv_valid  (s_cv_valid),
+      .s_cv_accept (s_cv_accept),
+      .s_cv_slot   (s_cv_slot),
+      .s_cv_offset (s_cv_offset),
+      .s_cv_poison (s_cv_poison),
+      .s_em_valid  (s_em_valid),
+      .s_em_ready  (s_em_ready),
+      .s_em_rec    (s_em_rec),
+      .m_free_valid(m_free_valid),
+      .m_free_slot (m_free_slot),
+      .m_cp_valid  (m_cp_valid),
+      .m_cp_ready  (m_cp_ready),
+      .m_cp_rec    (m_cp_rec),
+      .m_pl_valid  (m_pl_valid),
+      .m_pl_ready  (m_pl_ready),
+      .m_pl_data   (m_pl_data),
+      .m_pl_last   (m_pl_last),
+      .m_evt       (m_evt)
+  );
+
+  // Results
+  int passed = 0;
+  int failed = 0;
+  longint cycle = 0;
+
+  function automatic void check(bit condition, string what);
+    if (condition) begin
+      passed++;
+    end else begin
+      failed++;
+      if (failed <= MAX_ERRORS_SHOWN) $display("tb_mkb_cplbuf: ERROR cycle %0d: %s", cycle, what);
+    end
+  endfunction
+
+  function automatic int rnd(int lo, int hi);
+    return lo + int'($urandom_range(hi - lo));
+  endfunction
+
+  function automatic bit chance(int percent);
+    return int'($urandom_range(99)) < percent;
+  endfunction
+
+  // Reference state of every slot
+  logic [31:0] slot_mem[SLOTS][64];
+  bit gran_poison[SLOTS][4];
+  int gran_err[SLOTS][4];
+
+  // Sub-request of each slot
+  bit sr_busy[SLOTS];
+  int sr_kind[SLOTS];
+  bit sr_zero[SLOTS];
+  int sr_addr[SLOTS];
+  int sr_bytes[SLOTS];
+  int sr_cpl_first[SLOTS][$];
+  int sr_cpl_count[SLOTS][$];
+  int sr_cpl_left[SLOTS];
+  logic [`MKB_EM_W-1:0] sr_rec[SLOTS];
+  int free_pool[$];
+
+  // Injection plan of each slot
+  int inj_state[SLOTS];
+  int inj_gran[SLOTS];
+  bit inj_at_write[SLOTS];
+  logic [ECC_W-1:0] inj_mask[SLOTS];
+  longint inj_cycle[SLOTS];
+
+  // Traffic knobs of the running phase
+  int mps_code = 1;
+  int max_live = 64;
+  int small_pct = 30;
+  int reject_pct = 8;
+  int poison_pct = 8;
+  int inj_pct = 20;
+  int cp_ready_pct = 70;
+  int pl_ready_pct = 70;
+  int idle_pct = 10;
+  int noslot_pct = 5;
+  int fail_pct = 5;
+  int ones_pct = 5;
+  int zero_pct = 4;
+  int cut_pct = 45;
+  int whole_pct = 0;
+  int records_left = 0;
+
+  // Queues between generator, drivers and monitors
+  half_t halfq[$];
+  em_item_t emq[$];
+  logic [`MKB_CP_W-1:0] exp_cp[$];
+  longint exp_accept[$];
+  line_t exp_line[$];
+  int exp_free[$];
+  longint exp_cor = 0;
+  longint exp_uncor = 0;
+  longint seen_cor = 0;
+  longint seen_uncor = 0;
+  int live = 0;
+
+  // Statistics
+  int n_records = 0;
+  int n_pieces = 0;
+  int n_lines = 0;
+  int n_cpl = 0;
+  int n_rejected = 0;
+  int n_inj_single = 0;
+  int n_inj_double = 0;
+  int n_inj_write = 0;
+  int n_inj_read = 0;
+  int n_poison_pieces = 0;
+  int n_kind[4];
+  int n_wrap = 0;
+  longint pl_bytes = 0;
+  longint min_latency = 1000;
+  int max_queue = 0;
+  longint cd_dws = 0;
+
+  // Verdicts in flight for MKB_TAG_VLAT cycles
+  logic [1:0] cv_valid_pipe[VLAT];
+  logic [1:0] cv_accept_pipe[VLAT];
+  logic [2*`MKB_TAG_W-1:0] cv_slot_pipe[VLAT];
+  logic [2*`MKB_SLOT_DW_W-1:0] cv_offset_pipe[VLAT];
+  logic [1:0] cv_poison_pipe[VLAT];
+
+  // Build one completion of a sub-request as halves of the lane stream
+  task automatic push_tlp(input int slot, input bit accept, input int first_dw, input int count,
+                          input bit poison, input int ends_slot);
+    int total;
+    int halves;
+    bit digest;
+    logic [31:0] dws[$];
+    digest = chance(15);
+    dws.push_back(32'h4a00_0000 | 32'(count));
+    dws.push_back($urandom);
+    dws.push_back($urandom);
+    for (int i = 0; i < count; i++) begin
+      logic [31:0] value = $urandom;
+      dws.push_back(value);
+      if (accept) slot_mem[slot][(first_dw+i)%64] = value;
+    end
+    if (digest) dws.push_back(32'hd16e_57ed);
+    if (accept) begin
+      for (int i = 0; i < count; i++) gran_poison[slot][((first_dw+i)%64)/16] = poison;
+    end
+    total  = dws.size();
+    halves = (total + 15) / 16;
+    for (int k = 0; k < halves; k++) begin
+      half_t h;
+      int lo;
+      int hi;
+      h.idle = 0;
+      h.start = k == 0;
+      h.accept = accept;
+      h.slot = slot;
+      h.offset = first_dw % 64;
+      h.poison = poison;
+      lo = 16 * k;
+      hi = 16 * k + 15;
+      h.first = lo < 3 ? 3 - lo : 0;
+      h.last = 3 + count - 1 - lo;
+      if (h.last > 15) h.last = 15;
+      h.cd = h.last >= h.first;
+      if (!h.cd) begin
+        h.first = 0;
+        h.last  = 0;
+      end
+      h.ce = k == halves - 1;
+      for (int j = 0; j < 16; j++) h.data[32*j+:32] = (lo + j < total) ? dws[lo+j] : $urandom;
+      h.ends_slot = h.ce ? ends_slot : -1;
+      halfq.push_back(h);
+    end
+    cd_dws += longint'(count);
+    n_cpl++;
+  endtask
+
+  // Cut the DW range of a sub-request at random 64- and 128-byte boundaries
+  task automatic plan_completions(input int slot);
+    int dw0;
+    int dw1;
+    int start;
+    bit rcb128;
+    dw0 = sr_addr[slot] / 4;
+    dw1 = (sr_addr[slot] + sr_bytes[slot] - 1) / 4;
+    if (sr_zero[slot]) dw1 = dw0;
+    rcb128 = chance(40);
+    sr_cpl_first[slot].delete();
+    sr_cpl_count[slot].delete();
+    start = dw0;
+    for (int d = dw0 + 1; d <= dw1; d++) begin
+      if ((rcb128 ? d % 32 : d % 16) == 0 && chance(cut_pct)) begin
+        sr_cpl_first[slot].push_back(start);
+        sr_cpl_count[slot].push_back(d - start);
+        start = d;
+      end
+    end
+    sr_cpl_first[slot].push_back(start);
+    sr_cpl_count[slot].push_back(dw1 - start + 1);
+  endtask
+
+  // Every granule that the pieces of a slot record touch
+  function automatic bit [3:0] touched_granules(input int slot);
+    bit [3:0] g;
+    int dw0;
+    int dw1;
+    dw0 = sr_addr[slot] / 4;
+    dw1 = sr_zero[slot] ? dw0 : (sr_addr[slot] + sr_bytes[slot] - 1) / 4;
+    g   = 4'd0;
+    for (int d = dw0; d <= dw1; d++) g[(d%64)/16] = 1'b1;
+    return g;
+  endfunction
+
+  // Pick an ECC error for one granule of the slot
+  task automatic plan_injection(input int slot);
+    bit [3:0] g;
+    int pick;
+    int word;
+    int bit_a;
+    int bit_b;
+    g = touched_granules(slot);
+    do pick = rnd(0, 3); while (!g[pick]);
+    inj_gran[slot] = pick;
+    inj_mask[slot] = '0;
+    inj_at_write[slot] = chance(50);
+    word = rnd(0, 7);
+    bit_a = rnd(0, 71);
+    if (chance(50)) begin
+      inj_mask[slot][bit_a<64?64*word+bit_a : 512+8*word+bit_a-64] = 1'b1;
+      gran_err[slot][pick] = 1;
+      n_inj_single++;
+    end else begin
+      bit_b = (bit_a + rnd(1, 71)) % 72;
+      inj_mask[slot][bit_a<64?64*word+bit_a : 512+8*word+bit_a-64] = 1'b1;
+      inj_mask[slot][bit_b<64?64*word+bit_b : 512+8*word+bit_b-64] = 1'b1;
+      gran_err[slot][pick] = 2;
+      n_inj_double++;
+    end
+    inj_state[slot] = INJ_ARMED;
+  endtask
+
+  // Fill the emitter record of a slot or of a read without tags
+  function automatic logic [`MKB_EM_W-1:0] make_rec(input int slot, input int kind, input bit zero,
+                                                    input bit noslot, input int addr,
+                                                    input int bytes);
+    logic [`MKB_EM_W-1:0] rec;
+    int bcrem;
+    rec = '0;
+    rec[`MKB_EM_SLOT] = noslot ? 8'($urandom) : 8'(slot);
+    rec[`MKB_EM_KIND] = 2'(kind);
+    rec[`MKB_EM_STATUS] = chance(50) ? `MKB_CPL_CA : `MKB_CPL_UR;
+    rec[`MKB_EM_RID] = 16'($urandom);
+    rec[`MKB_EM_OTAG] = 10'($urandom);
+    rec[`MKB_EM_TC] = 3'($urandom);
+    rec[`MKB_EM_ATTR] = 3'($urandom);
+    rec[`MKB_EM_FADDR] = 12'(addr);
+    rec[`MKB_EM_SBYTES] = 13'(bytes);
+    bcrem = noslot ? bytes : bytes + (chance(50) ? 0 : rnd(0, 4096 - bytes));
+    rec[`MKB_EM_BCREM] = 12'(bcrem);
+    rec[`MKB_EM_ZERO] = zero;
+    rec[`MKB_EM_NOSLOT] = noslot;
+    rec[`MKB_EM_FENCE] = 16'($urandom);
+    rec[`MKB_EM_FDONE] = 1'($urandom);
+    return rec;
+  endfunction
+
+  // Start a new sub-request or a read without tags
+  task automatic new_work();
+    int slot;
+    int kind;
+    int addr;
+    int bytes;
+    bit zero;
+    em_item_t item;
+    if (records_left == 0) return;
+    if (chance(noslot_pct)) begin
+      kind = chance(50) ? KIND_FAIL : KIND_ONES;
+      zero = chance(zero_pct * 3);
+      addr = zero ? 4 * rnd(0, 1023) : rnd(0, 4095);
+      bytes = zero ? 1 : rnd(1, 4096 - addr);
+      item.rec = make_rec(0, kind, zero, 1, addr, bytes);
+      item.ready = cycle;
+      item.wait_slot = -1;
+      emq.push_back(item);
+      records_left--;
+      n_kind[kind]++;
+      return;
+    end
+    if (live >= max_live || free_pool.size() == 0) return;
+    slot = free_pool[rnd(0, free_pool.size()-1)];
+    foreach (free_pool[i]) begin
+      if (free_pool[i] == slot) begin
+        free_pool.delete(i);
+        break;
+      end
+    end
+    kind = chance(fail_pct) ? KIND_FAIL : chance(ones_pct) ? KIND_ONES : KIND_DATA;
+    zero = chance(zero_pct);
+    if (zero) begin
+      addr  = 4 * rnd(0, 1023);
+      bytes = 1;
+    end else if (chance(whole_pct)) begin
+      addr  = 128 * rnd(0, 30);
+      bytes = 256;
+    end else if (chance(small_pct)) begin
+      addr  = chance(50) ? 128 * rnd(0, 31) : 4 * rnd(0, 1023) + rnd(0, 3);
+      bytes = rnd(1, 32);
+      if (addr % 128 + bytes > 256) bytes = 256 - addr % 128;
+    end else if (chance(50)) begin
+      addr  = 128 * rnd(0, 31);
+      bytes = chance(50) ? 256 : rnd(1, 256);
+    end else begin
+      addr  = rnd(0, 4095);
+      bytes = rnd(1, 256 - addr % 128);
+    end
+    if (addr + bytes > 4096) bytes = 4096 - addr;
+    if (!zero && (addr % 256) + bytes > 256) n_wrap++;
+    sr_busy[slot]  = 1;
+    sr_kind[slot]  = kind;
+    sr_zero[slot]  = zero;
+    sr_addr[slot]  = addr;
+    sr_bytes[slot] = bytes;
+    sr_rec[slot]   = make_rec(slot, kind, zero, 0, addr, bytes);
+    for (int g = 0; g < 4; g++) gran_err[slot][g] = 0;
+    inj_state[slot] = INJ_NONE;
+    plan_completions(slot);
+    if (kind == KIND_DATA) begin
+      sr_cpl_left[slot] = sr_cpl_first[slot].size();
+      if (chance(inj_pct)) plan_injection(slot);
+    end else begin
+      sr_cpl_left[slot] = rnd(0, sr_cpl_first[slot].size() - 1);
+    end
+    live++;
+    records_left--;
+    n_kind[kind]++;
+    if (sr_cpl_left[slot] == 0) begin
+      item.rec = sr_rec[slot];
+      item.ready = cycle + longint'(rnd(0, 3));
+      item.wait_slot = -1;
+      emq.push_back(item);
+    end
+  endtask
+
+  // Send the next completion of a random live sub-request, or a rejected one
+  task automatic next_completion();
+    int candidates[$];
+    int slot;
+    int first_dw;
+    int count;
+    bit last;
+    if (halfq.size() > 8) return;
+    if (chance(reject_pct)) begin
+      push_tlp(rnd(0, SLOTS - 1), 0, rnd(0, 1023), rnd(1, 40), chance(50), -1);
+      n_rejected++;
+      return;
+    end
+    for (int s = 0; s < SLOTS; s++) if (sr_busy[s] && sr_cpl_left[s] > 0) candidates.push_back(s);
+    if (candidates.size() == 0) return;
+    slot = candidates[rnd(0, candidates.size()-1)];
+    first_dw = sr_cpl_first[slot].pop_front();
+    count = sr_cpl_count[slot].pop_front();
+    sr_cpl_left[slot]--;
+    last = sr_cpl_left[slot] == 0;
+    push_tlp(slot, 1, first_dw, count, chance(poison_pct), last ? slot : -1);
+  endtask
+
+  // Drive one beat of lanes and the verdicts of three beats ago
+  task automatic drive_lanes();
+    half_t beat[2];
+    int ended[2];
+    for (int h = 0; h < 2; h++) begin
+      beat[h].idle = 1;
+      ended[h] = -1;
+    end
+    if (!chance(idle_pct)) begin
+      for (int h = 0; h < 2; h++) begin
+        if (halfq.size() == 0) break;
+        if (halfq[0].start && chance(idle_pct)) continue;
+        beat[h] = halfq.pop_front();
+      end
+    end
+    s_cv_valid  = cv_valid_pipe[VLAT-1];
+    s_cv_accept = cv_accept_pipe[VLAT-1];
+    s_cv_slot   = cv_slot_pipe[VLAT-1];
+    s_cv_offset = cv_offset_pipe[VLAT-1];
+    s_cv_poison = cv_poison_pipe[VLAT-1];
+    for (int p = VLAT - 1; p > 0; p--) begin
+      cv_valid_pipe[p]  = cv_valid_pipe[p-1];
+      cv_accept_pipe[p] = cv_accept_pipe[p-1];
+      cv_slot_pipe[p]   = cv_slot_pipe[p-1];
+      cv_offset_pipe[p] = cv_offset_pipe[p-1];
+      cv_poison_pipe[p] = cv_poison_pipe[p-1];
+    end
+    for (int h = 0; h < 2; h++) begin
+      bit live_half = !beat[h].idle;
+      s_cd_valid[h] = live_half && beat[h].cd;
+      s_cd_first[4*h+:4] = live_half ? 4'(beat[h].first) : 4'($urandom);
+      s_cd_last[4*h+:4] = live_half ? 4'(beat[h].last) : 4'($urandom);
+      s_cd_data[512*h+:512] = live_half ? beat[h].data : {16{$urandom}};
+      s_ce_valid[h] = live_half && beat[h].ce;
+      cv_valid_pipe[0][h] = live_half && beat[h].start;
+      cv_accept_pipe[0][h] = live_half ? beat[h].accept : 1'($urandom);
+      cv_slot_pipe[0][8*h+:8] = live_half ? 8'(beat[h].slot) : 8'($urandom);
+      cv_offset_pipe[0][6*h+:6] = live_half ? 6'(beat[h].offset) : 6'($urandom);
+      cv_poison_pipe[0][h] = live_half ? beat[h].poison : 1'($urandom);
+      if (live_half && beat[h].ce && beat[h].ends_slot >= 0) ended[h] = beat[h].ends_slot;
+    end
+    // Hand finished sub-requests to the record queue, as the tracker would
+    for (int h = 0; h < 2; h++) begin
+      if (ended[h] >= 0) begin
+        em_item_t item;
+        int s = ended[h];
+        item.rec = sr_rec[s];
+        item.ready = cycle + 1 + (chance(60) ? 64'd0 : longint'(rnd(1, 12)));
+        item.wait_slot = (inj_state[s] != INJ_NONE && !inj_at_write[s]) ? s : -1;
+        emq.push_back(item);
+      end
+    end
+  endtask
+
+  // Column RAM access for injection
+  function automatic bit column_writes(input int col, input int row);
+    case (col)
+      0: return dut.g_col[0].u_col.q_pop && int'(dut.g_col[0].u_col.head_row) == row;
+      1: return dut.g_col[1].u_col.q_pop && int'(dut.g_col[1].u_col.head_row) == row;
+      2: return dut.g_col[2].u_col.q_pop && int'(dut.g_col[2].u_col.head_row) == row;
+      default: return dut.g_col[3].u_col.q_pop && int'(dut.g_col[3].u_col.head_row) == row;
+    endcase
+  endfunction
+
+  task automatic ram_inject(input int col, input int row, input logic [ECC_W-1:0] mask);
+    case (col)
+      0: begin
+        dut.g_col[0].u_col.u_ram.inj_addr  = 8'(row);
+        dut.g_col[0].u_col.u_ram.inj_mask  = mask;
+        dut.g_col[0].u_col.u_ram.inj_valid = 1'b1;
+      end
+      1: begin
+        dut.g_col[1].u_col.u_ram.inj_addr  = 8'(row);
+        dut.g_col[1].u_col.u_ram.inj_mask  = mask;
+        dut.g_col[1].u_col.u_ram.inj_valid = 1'b1;
+      end
+      2: begin
+        dut.g_col[2].u_col.u_ram.inj_addr  = 8'(row);
+        dut.g_col[2].u_col.u_ram.inj_mask  = mask;
+        dut.g_col[2].u_col.u_ram.inj_valid = 1'b1;
+      end
+      default: begin
+        dut.g_col[3].u_col.u_ram.inj_addr  = 8'(row);
+        dut.g_col[3].u_col.u_ram.inj_mask  = mask;
+        dut.g_col[3].u_col.u_ram.inj_valid = 1'b1;
+      end
+    endcase
+  endtask
+
+  // Flip bits as a granule is written, or in the stored granule afterwards
+  task automatic do_inject();
+    bit used[4];
+    for (int c = 0; c < 4; c++) used[c] = 0;
+    for (int s = 0; s < SLOTS; s++) begin
+      int col;
+      if (inj_state[s] != INJ_ARMED) continue;
+      col = (inj_gran[s] + s) % 4;
+      if (column_writes(col, s)) begin
+        if (inj_at_write[s]) begin
+          ram_inject(col, s, inj_mask[s]);
+          used[col] = 1;
+          inj_state[s] = INJ_DONE;
+          n_inj_write++;
+        end else begin
+          inj_state[s] = INJ_WRITTEN;
+          inj_cycle[s] = cycle;
+        end
+      end
+    end
+    for (int s = 0; s < SLOTS; s++) begin
+      int col;
+      if (inj_state[s] != INJ_WRITTEN) continue;
+      col = (inj_gran[s] + s) % 4;
+      if (!used[col] && cycle > inj_cycle[s] + 1) begin
+        ram_inject(col, s, inj_mask[s]);
+        used[col] = 1;
+        inj_state[s] = INJ_DONE;
+        inj_cycle[s] = cycle;
+        n_inj_read++;
+      end
+    end
+  endtask
+
+  // Offer the head record once the tracker could have issued it
+  task automatic drive_em();
+    if (em_taken) begin
+      s_em_valid = 1'b0;
+      em_taken   = 0;
+    end
+    if (s_em_valid) return;
+    if (emq.size() == 0 || emq[0].ready > cycle) return;
+    if (emq[0].wait_slot >= 0) begin
+      int s = emq[0].wait_slot;
+      if (inj_state[s] != INJ_DONE || cycle <= inj_cycle[s] + 1) return;
+    end
+    s_em_valid = 1'b1;
+    s_em_rec   = emq[0].rec;
+  endtask
+
+  // Expected pieces of an accepted record, cut as the specification says
+  task automatic expect_record(input logic [`MKB_EM_W-1:0] rec);
+    int kind;
+    bit zero;
+    bit noslot;
+    int slot;
+    int addr;
+    int bytes;
+    int bcrem;
+    int cut;
+    logic [`MKB_CP_W-1:0] cp;
+    kind = int'(rec[`MKB_EM_KIND]);
+    zero = rec[`MKB_EM_ZERO];
+    noslot = rec[`MKB_EM_NOSLOT];
+    slot = int'(rec[`MKB_EM_SLOT]);
+    addr = int'(rec[`MKB_EM_FADDR]);
+    bytes = int'(rec[`MKB_EM_SBYTES]);
+    bcrem = int'(rec[`MKB_EM_BCREM]);
+    cut = mps_code == 0 ? 128 : 256;
+    n_records++;
+    cp = '0;
+    cp[`MKB_CP_RID] = rec[`MKB_EM_RID];
+    cp[`MKB_CP_OTAG] = rec[`MKB_EM_OTAG];
+    cp[`MKB_CP_TC] = rec[`MKB_EM_TC];
+    cp[`MKB_CP_ATTR] = rec[`MKB_EM_ATTR];
+    cp[`MKB_CP_FENCE] = rec[`MKB_EM_FENCE];
+    cp[`MKB_CP_FDONE] = rec[`MKB_EM_FDONE];
+    if (!noslot) exp_free.push_back(slot);
+    if (kind == KIND_FAIL) begin
+      cp[`MKB_CP_STATUS] = rec[`MKB_EM_STATUS];
+      cp[`MKB_CP_BCNT] = 12'(bcrem);
+      cp[`MKB_CP_LADDR] = 7'(addr);
+      cp[`MKB_CP_LEN] = 10'd0;
+      cp[`MKB_CP_DATA] = 1'b0;
+      exp_cp.push_back(cp);
+      exp_accept.push_back(cycle);
+      return;
+    end
+    if (kind == KIND_DATA && !noslot) begin
+      bit [3:0] read_set = touched_granules(slot);
+      for (int g = 0; g < 4; g++) begin
+        if (read_set[g]) begin
+          if (gran_err[slot][g] == 1) exp_cor++;
+          if (gran_err[slot][g] == 2) exp_uncor++;
+        end
+      end
+    end
+    cp[`MKB_CP_STATUS] = `MKB_CPL_SC;
+    cp[`MKB_CP_DATA]   = 1'b1;
+    begin
+      int a = addr;
+      int stop = zero ? addr + 1 : addr + bytes;
+      while (a < stop) begin
+        int next = (a / cut + 1) * cut;
+        int nb = (next < stop ? next : stop) - a;
+        int len = zero ? 1 : (a + nb - 1) / 4 - a / 4 + 1;
+        bit bad = 0;
+        bit corrupt = 0;
+        logic [31:0] dws[64];
+        cp[`MKB_CP_BCNT]  = zero ? 12'd1 : 12'(bcrem - (a - addr));
+        cp[`MKB_CP_LADDR] = 7'(a);
+        cp[`MKB_CP_LEN]   = 10'(len);
+        for (int i = 0; i < len; i++) begin
+          int sdw = (a / 4 + i) % 64;
+          if (kind == KIND_ONES) begin
+            dws[i] = 32'hffff_ffff;
+          end else begin
+            dws[i] = slot_mem[slot][sdw];
+            if (gran_poison[slot][sdw/16]) bad = 1;
+            if (gran_err[slot][sdw/16] == 2) begin
+              bad = 1;
+              corrupt = 1;
+            end
+          end
+        end
+        cp[`MKB_CP_POISON] = bad;
+        if (bad) n_poison_pieces++;
+        exp_cp.push_back(cp);
+        exp_accept.push_back(a == addr ? cycle : -1);
+        for (int l = 0; l < (len + 31) / 32; l++) begin
+          line_t ln;
+          ln.data = '0;
+          ln.dws  = len - 32 * l > 32 ? 32 : len - 32 * l;
+          for (int i = 0; i < ln.dws; i++) ln.data[32*i+:32] = dws[32*l+i];
+          ln.last = (l == (len + 31) / 32 - 1);
+          ln.check_data = !corrupt;
+          exp_line.push_back(ln);
+        end
+        a += nb;
+      end
+    end
+  endtask
+
+  // Release a slot after its free pulse
+  task automatic release_slot(input int slot);
+    if (!sr_busy[slot]) return;
+    sr_busy[slot] = 0;
+    live--;
+    free_pool.push_back(slot);
+  endtask
+
+  // Watch the outputs at every rising edge
+  logic [`MKB_CP_W-1:0] exp_rec;
+  line_t exp_ln;
+  bit same;
+  int exp_slot;
+  bit em_taken = 0;
+  longint exp_cycle;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (s_em_valid && s_em_ready) begin
+        expect_record(s_em_rec);
+        void'(emq.pop_front());
+        em_taken = 1;
+      end
+      if (m_cp_valid && m_cp_ready) begin
+        n_pieces++;
+        if (exp_cp.size() == 0) begin
+          check(0, $sformatf("unexpected piece %h", m_cp_rec));
+        end else begin
+          exp_rec   = exp_cp.pop_front();
+          exp_cycle = exp_accept.pop_front();
+          if (exp_cycle >= 0 && cycle - exp_cycle < min_latency) min_latency = cycle - exp_cycle;
+          check(m_cp_rec == exp_rec, $sformatf(
+                "piece %0d: got BCNT %0d LADDR %h LEN %0d ST %0d DATA %0d EP %0d, expected BCNT %0d LADDR %h LEN %0d ST %0d DATA %0d EP %0d (got %h exp %h)",
+                n_pieces,
+                m_cp_rec[`MKB_CP_BCNT],
+                m_cp_rec[`MKB_CP_LADDR],
+                m_cp_rec[`MKB_CP_LEN],
+                m_cp_rec[`MKB_CP_STATUS],
+                m_cp_rec[`MKB_CP_DATA],
+                m_cp_rec[`MKB_CP_POISON],
+                exp_rec[`MKB_CP_BCNT],
+                exp_rec[`MKB_CP_LADDR],
+                exp_rec[`MKB_CP_LEN],
+                exp_rec[`MKB_CP_STATUS],
+                exp_rec[`MKB_CP_DATA],
+                exp_rec[`MKB_CP_POISON],
+                m_cp_rec,
+                exp_rec
+                ));
+        end
+      end
+      if (m_pl_valid && m_pl_ready) begin
+        n_lines++;
+        if (exp_line.size() == 0) begin
+          check(0, "unexpected payload line");
+        end else begin
+          exp_ln = exp_line.pop_front();
+          same   = 1;
+          pl_bytes += 4 * exp_ln.dws;
+          if (exp_ln.check_data) begin
+            for (int i = 0; i < exp_ln.dws; i++) begin
+              if (m_pl_data[32*i+:32] !== exp_ln.data[32*i+:32]) same = 0;
+            end
+          end
+          check(same, $sformatf("payload line %0d differs in its first %0d DWs", n_lines, exp_ln.dws
+                ));
+          check(m_pl_last == exp_ln.last, $sformatf(
+                "payload line %0d last %0d expected %0d", n_lines, m_pl_last, exp_ln.last));
+        end
+      end
+      if (m_free_valid) begin
+        if (exp_free.size() == 0) begin
+          check(0, $sformatf("unexpected free of slot %0d", m_free_slot));
+        end else begin
+          exp_slot = exp_free.pop_front();
+          check(int'(m_free_slot) == exp_slot, $sformatf(
+                "free of slot %0d, expected %0d", m_free_slot, exp_slot));
+          release_slot(exp_slot);
+        end
+      end
+      if (m_evt[`MKB_EVT_ECC_COR]) seen_cor++;
+      if (m_evt[`MKB_EVT_ECC_UNCOR]) seen_uncor++;
+      check((m_evt & ~((1 << `MKB_EVT_ECC_COR) | (1 << `MKB_EVT_ECC_UNCOR))) == 0,
+            "event other than ECC_COR or ECC_UNCOR");
+    end
+  end
+
+  // One clock of the environment
+  task automatic step();
+    @(negedge clk);
+    cycle++;
+    if (cycle > WATCHDOG) begin
+      $display("tb_mkb_cplbuf: %0d passed, %0d failed", passed, failed + 1);
+      $fatal(1, "watchdog expired");
+    end
+    for (int c = 0; c < 4; c++) begin
+      int depth;
+      case (c)
+        0: depth = int'(dut.g_col[0].u_col.q_count_reg);
+        1: depth = int'(dut.g_col[1].u_col.q_count_reg);
+        2: depth = int'(dut.g_col[2].u_col.q_count_reg);
+        default: depth = int'(dut.g_col[3].u_col.q_count_reg);
+      endcase
+      if (depth > max_queue) max_queue = depth;
+    end
+    m_cp_ready = chance(cp_ready_pct);
+    m_pl_ready = chance(pl_ready_pct);
+    do_inject();
+    new_work();
+    next_completion();
+    next_completion();
+    drive_lanes();
+    drive_em();
+  endtask
+
+  // Send seven beats of 32-byte completions whose granules all sit in column 0
+  task automatic hot_column_phase();
+    int picked[$];
+    int peak;
+    knobs(0, 0, 100);
+    inj_pct = 0;
+    records_left = 14;
+    $display("tb_mkb_cplbuf: 14 completions of 32 bytes into one column, two per beat");
+    foreach (free_pool[i]) if (picked.size() < 14) picked.push_back(free_pool[i]);
+    foreach (picked[i]) begin
+      int slot = picked[i];
+      foreach (free_pool[j]) begin
+        if (free_pool[j] == slot) begin
+          free_pool.delete(j);
+          break;
+        end
+      end
+      sr_busy[slot]  = 1;
+      sr_kind[slot]  = KIND_DATA;
+      sr_zero[slot]  = 0;
+      sr_addr[slot]  = 256 * rnd(0, 15) + 64 * ((4 - slot % 4) % 4) + 4 * rnd(0, 8);
+      sr_bytes[slot] = 32;
+      sr_rec[slot]   = make_rec(slot, KIND_DATA, 0, 0, sr_addr[slot], 32);
+      for (int g = 0; g < 4; g++) gran_err[slot][g] = 0;
+      inj_state[slot]   = INJ_NONE;
+      sr_cpl_left[slot] = 0;
+      live++;
+      records_left--;
+      n_kind[KIND_DATA]++;
+      push_tlp(slot, 1, sr_addr[slot] / 4, (sr_addr[slot] + 31) / 4 - sr_addr[slot] / 4 + 1, 0,
+               slot);
+    end
+    peak = 0;
+    repeat (20) begin
+      step();
+      if (int'(dut.g_col[0].u_col.q_count_reg) > peak) peak = int'(dut.g_col[0].u_col.q_count_reg);
+    end
+    $display("tb_mkb_cplbuf: column 0 queue peaked at %0d entries", peak);
+    check(peak >= 7, $sformatf("hot column burst reached only %0d queue entries", peak));
+    drain("hot column");
+  endtask
+
+  // Reset the DUT in mid-traffic and restart the reference state
+  task automatic reset_phase();
+    knobs(30, 96, 70);
+    mps_code = 1;
+    ingress_fcfg[`MKB_FC_MPS] = 3'd1;
+    records_left = 400;
+    $display("tb_mkb_cplbuf: reset in mid-traffic");
+    repeat (700) step();
+    @(negedge clk);
+    rst_n = 1'b0;
+    s_em_valid = 1'b0;
+    em_taken = 0;
+    s_cd_valid = 2'b00;
+    s_ce_valid = 2'b00;
+    s_cv_valid = 2'b00;
+    halfq.delete();
+    emq.delete();
+    exp_cp.delete();
+    exp_accept.delete();
+    exp_line.delete();
+    exp_free.delete();
+    free_pool.delete();
+    for (int s = 0; s < SLOTS; s++) begin
+      sr_busy[s]   = 0;
+      inj_state[s] = INJ_NONE;
+      free_pool.push_back(s);
+    end
+    for (int p = 0; p < VLAT; p++) cv_valid_pipe[p] = 2'b00;
+    live = 0;
+    repeat (6) begin
+      @(negedge clk);
+      check(!s_em_ready, "record port ready in reset");
+    end
+    rst_n = 1'b1;
+    exp_cor = seen_cor;
+    exp_uncor = seen_uncor;
+    // Offer a record and lanes in the first cycle after reset
+    records_left = 300;
+    new_work();
+    next_completion();
+    drive_lanes();
+    if (emq.size() > 0) emq[0].ready = cycle;
+    drive_em();
+    drain("reset");
+  endtask
+
+  // Run until every record has left and every slot is back
+  task automatic drain(input string name);
+    longint start = cycle;
+    while ((records_left > 0 || live > 0 || emq.size() > 0 || halfq.size() > 0 ||
+            exp_cp.size() > 0 || exp_line.size() > 0 || exp_free.size() > 0 || s_em_valid) &&
+           cycle - start < 100000)
+      step();
+    repeat (40) step();
+    check(
+        records_left == 0 && live == 0 && emq.size() == 0 && exp_cp.size() == 0 &&
+          exp_line.size() == 0 && exp_free.size() == 0,
+        $sformatf(
+        "%s: not drained (records %0d live %0d queued %0d pieces %0d lines %0d frees %0d)",
+        name,
+        records_left,
+        live,
+        emq.size(),
+        exp_cp.size(),
+        exp_line.size(),
+        exp_free.size()
+        ));
+    check(seen_cor == exp_cor, $sformatf("%s: ECC_COR %0d expected %0d", name, seen_cor, exp_cor));
+    check(seen_uncor == exp_uncor, $sformatf(
+          "%s: ECC_UNCOR %0d expected %0d", name, seen_uncor, exp_uncor));
+    $display(
+        "tb_mkb_cplbuf: %s done at cycle %0d, %0d records, %0d pieces, %0d lines, %0d passed, %0d failed",
+        name, cycle, n_records, n_pieces, n_lines, passed, failed);
+  endtask
+
+  // One phase of random traffic
+  task automatic phase(input string name, input int records, input int mps);
+    mps_code = mps;
+    ingress_fcfg[`MKB_FC_MPS] = 3'(mps);
+    records_left = records;
+    $display("tb_mkb_cplbuf: %s, %0d records, MPS %0d bytes", name, records, 128 << mps);
+    drain(name);
+  endtask
+
+  // Completion data at link rate, no backpressure
+  task automatic rate_phase();
+    longint start_cycle;
+    longint start_bytes;
+    longint start_dws;
+    real emit_rate;
+    real fill_rate;
+    mps_code = 1;
+    ingress_fcfg[`MKB_FC_MPS] = 3'd1;
+    small_pct = 0;
+    reject_pct = 0;
+    idle_pct = 0;
+    inj_pct = 0;
+    noslot_pct = 0;
+    fail_pct = 0;
+    ones_pct = 0;
+    zero_pct = 0;
+    poison_pct = 0;
+    cut_pct = 0;
+    whole_pct = 100;
+    cp_ready_pct = 100;
+    pl_ready_pct = 100;
+    max_live = 128;
+    records_left = 1200;
+    repeat (300) step();
+    start_cycle = cycle;
+    start_bytes = pl_bytes;
+    start_dws   = cd_dws;
+    repeat (2000) step();
+    emit_rate = real'(pl_bytes - start_bytes) / real'(cycle - start_cycle);
+    fill_rate = 4.0 * real'(cd_dws - start_dws) / real'(cycle - start_cycle);
+    $display("tb_mkb_cplbuf: rate phase wrote %0.1f and emitted %0.1f bytes per cycle", fill_rate,
+             emit_rate);
+    check(fill_rate >= 78.75 && emit_rate >= 78.75, $sformatf(
+          "completion data below link rate (write %0.1f, emit %0.1f bytes per cycle)",
+          fill_rate,
+          emit_rate
+          ));
+    drain("rate");
+  endtask
+
+  // Reset the traffic knobs between phases
+  task automatic knobs(input int small_share, input int live_max, input int ready);
+    small_pct = small_share;
+    cut_pct = small_share > 50 ? 90 : 45;
+    max_live = live_max;
+    reject_pct = 8;
+    poison_pct = 8;
+    inj_pct = 20;
+    idle_pct = 10;
+    noslot_pct = 5;
+    fail_pct = 5;
+    ones_pct = 5;
+    zero_pct = 4;
+    cp_ready_pct = ready;
+    pl_ready_pct = ready;
+  endtask
+
+  int unsigned seed;
+
+  initial begin
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    $display("tb_mkb_cplbuf: seed %0d", seed);
+    for (int s = 0; s < SLOTS; s++) begin
+      sr_busy[s]   = 0;
+      inj_state[s] = INJ_NONE;
+      free_pool.push_back(s);
+      for (int g = 0; g < 4; g++) begin
+        gran_poison[s][g] = 0;
+        gran_err[s][g] = 0;
+      end
+    end
+    for (int k = 0; k < 4; k++) n_kind[k] = 0;
+    for (int p = 0; p < VLAT; p++) begin
+      cv_valid_pipe[p]  = 2'b00;
+      cv_accept_pipe[p] = 2'b00;
+      cv_slot_pipe[p]   = '0;
+      cv_offset_pipe[p] = '0;
+      cv_poison_pipe[p] = 2'b00;
+    end
+    ingress_fcfg = '0;
+    s_cd_valid = 2'b00;
+    s_cd_first = '0;
+    s_cd_last = '0;
+    s_cd_data = '0;
+    s_ce_valid = 2'b00;
+    s_cv_valid = 2'b00;
+    s_cv_accept = 2'b00;
+    s_cv_slot = '0;
+    s_cv_offset = '0;
+    s_cv_poison = 2'b00;
+    s_em_valid = 1'b0;
+    s_em_rec = '0;
+    m_cp_ready = 1'b0;
+    m_pl_ready = 1'b0;
+    rst_n = 1'b0;
+    repeat (8) @(negedge clk);
+    rst_n = 1'b1;
+
+    knobs(30, 64, 70);
+    phase("mixed traffic", 600, rnd(0, 2));
+    knobs(80, 200, 60);
+    phase("small completions", 800, rnd(0, 2));
+    knobs(10, 48, 30);
+    phase("heavy backpressure", 400, rnd(0, 2));
+    knobs(30, 128, 90);
+    phase("MPS 128", 500, 0);
+    knobs(30, 128, 90);
+    phase("MPS 512", 500, 2);
+    hot_column_phase();
+    reset_phase();
+    rate_phase();
+
+    $display(
+        "tb_mkb_cplbuf: %0d completions (%0d rejected), records DATA %0d FAIL %0d ONES %0d, %0d wrapping",
+        n_cpl, n_rejected, n_kind[KIND_DATA], n_kind[KIND_FAIL], n_kind[KIND_ONES], n_wrap);
+    $display(
+        "tb_mkb_cplbuf: injected %0d single and %0d double errors (%0d at write, %0d later), %0d poisoned pieces",
+        n_inj_single, n_inj_double, n_inj_write, n_inj_read, n_poison_pieces);
+    $display("tb_mkb_cplbuf: deepest column write queue %0d entries", max_queue);
+    $display(
+        "tb_mkb_cplbuf: shortest time from record accepted to its first piece taken %0d cycles",
+        min_latency);
+    check(n_inj_write > 5 && n_inj_read > 5, "too few injections at write and read time");
+    check(n_poison_pieces > 5 && n_wrap > 5 && n_rejected > 5,
+          "too few poisoned, wrapping or rejected cases");
+    $display("tb_mkb_cplbuf: %0d passed, %0d failed", passed, failed);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,164 @@
+// Markab-NTB completion reassembly buffer
+
+`include "mkb_defs.vh"
+
+module mkb_cplbuf (
+    input  wire                        clk,
+    input  wire                        rst_n,
+    input  wire [     `MKB_FCFG_W-1:0] ingress_fcfg,
+    input  wire [                 1:0] s_cd_valid,
+    input  wire [ 2*`MKB_LASTDW_W-1:0] s_cd_first,
+    input  wire [ 2*`MKB_LASTDW_W-1:0] s_cd_last,
+    input  wire [     `MKB_DATA_W-1:0] s_cd_data,
+    input  wire [                 1:0] s_ce_valid,
+    input  wire [                 1:0] s_cv_valid,
+    input  wire [                 1:0] s_cv_accept,
+    input  wire [    2*`MKB_TAG_W-1:0] s_cv_slot,
+    input  wire [2*`MKB_SLOT_DW_W-1:0] s_cv_offset,
+    input  wire [                 1:0] s_cv_poison,
+    input  wire                        s_em_valid,
+    output wire                        s_em_ready,
+    input  wire [       `MKB_EM_W-1:0] s_em_rec,
+    output wire                        m_free_valid,
+    output wire [      `MKB_TAG_W-1:0] m_free_slot,
+    output wire                        m_cp_valid,
+    input  wire                        m_cp_ready,
+    output wire [       `MKB_CP_W-1:0] m_cp_rec,
+    output wire                        m_pl_valid,
+    input  wire                        m_pl_ready,
+    output wire [     `MKB_DATA_W-1:0] m_pl_data,
+    output wire                        m_pl_last,
+    output wire [      `MKB_EVT_N-1:0] m_evt
+);
+
+  localparam TW = `MKB_TAG_W;
+  localparam HW = `MKB_HALF_W;
+
+  wire            unused_fcfg = ^ingress_fcfg;
+
+  // Granule writes from the lanes
+  wire [     3:0] wr_valid;
+  wire [4*TW-1:0] wr_slot;
+  wire [     7:0] wr_granule;
+  wire [4*HW-1:0] wr_data;
+  wire [     3:0] wr_poison;
+
+  mkb_cplbuf_fill u_fill (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .s_cd_valid  (s_cd_valid),
+      .s_cd_first  (s_cd_first),
+      .s_cd_last   (s_cd_last),
+      .s_cd_data   (s_cd_data),
+      .s_ce_valid  (s_ce_valid),
+      .s_cv_valid  (s_cv_valid),
+      .s_cv_accept (s_cv_accept),
+      .s_cv_slot   (s_cv_slot),
+      .s_cv_offset (s_cv_offset),
+      .s_cv_poison (s_cv_poison),
+      .m_wr_valid  (wr_valid),
+      .m_wr_slot   (wr_slot),
+      .m_wr_granule(wr_granule),
+      .m_wr_data   (wr_data),
+      .m_wr_poison (wr_poison)
+  );
+
+  // Granule columns
+  wire [      3:0] col_busy;
+  wire [      3:0] rd_valid;
+  wire [   TW-1:0] rd_row;
+  wire [ 4*HW-1:0] col_rd_data;
+  wire [      3:0] col_rd_cor;
+  wire [      3:0] col_rd_uncor;
+  wire [      3:0] col_rd_poison;
+  // The queue state is read only by the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [      3:0] col_rd_valid;
+  wire [      7:0] col_push_count;
+  wire [      3:0] col_overflow;
+  wire [     31:0] col_queue_valid;
+  wire [32*TW-1:0] col_queue_row;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  genvar c;
+  generate
+    for (c = 0; c < 4; c = c + 1) begin : g_col
+      mkb_cplbuf_column #(
+          .COLUMN(c)
+      ) u_col (
+          .clk           (clk),
+          .rst_n         (rst_n),
+          .s_wr_valid    (wr_valid),
+          .s_wr_slot     (wr_slot),
+          .s_wr_granule  (wr_granule),
+          .s_wr_data     (wr_data),
+          .s_wr_poison   (wr_poison),
+          .rd_valid      (rd_valid[c]),
+          .rd_row        (rd_row),
+          .busy          (col_busy[c]),
+          .m_rd_valid    (col_rd_valid[c]),
+          .m_rd_data     (col_rd_data[HW*c+:HW]),
+          .m_rd_cor      (col_rd_cor[c]),
+          .m_rd_uncor    (col_rd_uncor[c]),
+          .m_rd_poison   (col_rd_poison[c]),
+          .push_count    (col_push_count[2*c+:2]),
+          .queue_overflow(col_overflow[c]),
+          .queue_valid   (col_queue_valid[8*c+:8]),
+          .queue_row     (col_queue_row[8*TW*c+:8*TW])
+      );
+    end
+  endgenerate
+
+  // Emitter
+  wire       ecc_cor;
+  wire       ecc_uncor;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire       push_valid;
+  wire [1:0] push_lines;
+  wire       push_data;
+  wire [9:0] push_len;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  mkb_cplbuf_emit u_emit (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .mps          (ingress_fcfg[`MKB_FC_MPS]),
+      .s_em_valid   (s_em_valid),
+      .s_em_ready   (s_em_ready),
+      .s_em_rec     (s_em_rec),
+      .col_busy     (col_busy),
+      .rd_valid     (rd_valid),
+      .rd_row       (rd_row),
+      .col_rd_data  (col_rd_data),
+      .col_rd_cor   (col_rd_cor),
+      .col_rd_uncor (col_rd_uncor),
+      .col_rd_poison(col_rd_poison),
+      .m_free_valid (m_free_valid),
+      .m_free_slot  (m_free_slot),
+      .m_cp_valid   (m_cp_valid),
+      .m_cp_ready   (m_cp_ready),
+      .m_cp_rec     (m_cp_rec),
+      .m_pl_valid   (m_pl_valid),
+      .m_pl_ready   (m_pl_ready),
+      .m_pl_data    (m_pl_data),
+      .m_pl_last    (m_pl_last),
+      .ecc_cor      (ecc_cor),
+      .ecc_uncor    (ecc_uncor),
+      .push_valid   (push_valid),
+      .push_lines   (push_lines),
+      .push_data    (push_data),
+      .push_len     (push_len)
+  );
+
+  // Events
+  reg [`MKB_EVT_N-1:0] evt;
+
+  always @(*) begin
+    evt = {`MKB_EVT_N{1'b0}};
+    evt[`MKB_EVT_ECC_COR] = ecc_cor;
+    evt[`MKB_EVT_ECC_UNCOR] = ecc_uncor;
+  end
+
+  assign m_evt = evt;
+
+endmodule

@@ -55,19 +55,20 @@ module mkb_pbuf (
     output wire [      `MKB_FC_HDR_W-1:0] m_fc_init_ph,
     output wire [     `MKB_FC_DATA_W-1:0] m_fc_init_pd,
     output wire                           m_fc_init_valid,
+    output wire                           m_hold,
     output wire [         `MKB_EVT_N-1:0] m_evt
 );
 
-  localparam SW = `MKB_PB_SLOT_W;
-  localparam UW = `MKB_PB_UNIT_W;
-  localparam DW = `MKB_PB_DWP_W;
+  localparam SLOT_W = `MKB_PB_SLOT_W;
+  localparam UNIT_W = `MKB_PB_UNIT_W;
+  localparam PTR_W = `MKB_PB_DWP_W;
 
   // Delay end status to match the write pipeline, so an end is never seen
   // before the payload written with it has reached the tail register.
   reg [             1:0] pe_valid_d1_reg;
   reg [             1:0] pe_valid_d2_reg;
-  reg [        2*SW-1:0] pe_slot_d1_reg;
-  reg [        2*SW-1:0] pe_slot_d2_reg;
+  reg [    2*SLOT_W-1:0] pe_slot_d1_reg;
+  reg [    2*SLOT_W-1:0] pe_slot_d2_reg;
   reg [2*`MKB_END_W-1:0] pe_status_d1_reg;
   reg [2*`MKB_END_W-1:0] pe_status_d2_reg;
 
@@ -91,79 +92,84 @@ module mkb_pbuf (
   // Slot records
   /* verilator lint_off UNUSEDSIGNAL */
   // Counters and flags below are read only by the bound checker
-  wire [             UW+1:0] rd_start;
+  wire [         UNIT_W+1:0] rd_start;
   wire [     `MKB_END_W-1:0] rd_end;
-  wire [               SW:0] alloc_cnt;
-  wire [               SW:0] take_cnt;
-  wire [               SW:0] head_cnt;
-  wire [             UW+1:0] unit_tail;
-  wire [             UW+1:0] unit_head;
+  wire [           SLOT_W:0] alloc_cnt;
+  wire [           SLOT_W:0] take_cnt;
+  wire [           SLOT_W:0] head_cnt;
+  wire [         UNIT_W+1:0] unit_tail;
+  wire [         UNIT_W+1:0] unit_head;
   wire [  `MKB_PB_SLOTS-1:0] done_flags;
   wire                       free_valid;
   wire [`MKB_PB_UNITS_W-1:0] freed_units;
   wire [                1:0] alloc_slots;
-  wire [               UW:0] alloc_units;
+  wire [           UNIT_W:0] alloc_units;
   wire [                1:0] null_slots;
-  wire [               UW:0] null_units;
+  wire [           UNIT_W:0] null_units;
   wire [                1:0] end_slots;
-  wire [               UW:0] end_units;
+  wire [           UNIT_W:0] end_units;
+  wire [           SLOT_W:0] null_held;
   /* verilator lint_on UNUSEDSIGNAL */
 
   mkb_pbuf_slots u_slots (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .s_pa_valid   (s_pa_valid),
-      .s_pa_slot    (s_pa_slot),
-      .s_pa_units   (s_pa_units),
-      .end_valid    (pe_valid_d2_reg),
-      .end_slot     (pe_slot_d2_reg),
-      .end_status   (pe_status_d2_reg),
-      .s_pd_valid   (s_pd_valid),
-      .s_pd_slot    (s_pd_slot),
-      .s_pd_desc    (s_pd_desc),
-      .m_slot_pop   (m_slot_pop),
-      .s_disc_valid (s_disc_valid),
-      .s_disc_slot  (s_disc_slot),
-      .s_odisc_valid(s_odisc_valid),
-      .s_odisc_slot (s_odisc_slot),
-      .s_rel_valid  (s_rel_valid),
-      .s_rel_slot   (s_rel_slot),
-      .rd_slot      (s_rd_slot),
-      .rd_start     (rd_start),
-      .rd_end       (rd_end),
-      .m_slot_valid (m_slot_valid),
-      .m_slot_idx   (m_slot_idx),
-      .m_slot_desc  (m_slot_desc),
-      .m_slot_unit  (m_slot_unit),
-      .m_slot_end   (m_slot_end),
-      .alloc_cnt    (alloc_cnt),
-      .take_cnt     (take_cnt),
-      .head_cnt     (head_cnt),
-      .unit_tail    (unit_tail),
-      .unit_head    (unit_head),
-      .done_flags   (done_flags),
-      .free_valid   (free_valid),
-      .free_units   (freed_units),
-      .alloc_slots  (alloc_slots),
-      .alloc_units  (alloc_units),
-      .null_slots   (null_slots),
-      .null_units   (null_units),
-      .end_slots    (end_slots),
-      .end_units    (end_units)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .s_pa_valid      (s_pa_valid),
+      .s_pa_slot       (s_pa_slot),
+      .s_pa_units      (s_pa_units),
+      .end_valid       (pe_valid_d2_reg),
+      .end_slot        (pe_slot_d2_reg),
+      .end_status      (pe_status_d2_reg),
+      .early_end_valid (s_pe_valid),
+      .early_end_slot  (s_pe_slot),
+      .early_end_status(s_pe_status),
+      .s_pd_valid      (s_pd_valid),
+      .s_pd_slot       (s_pd_slot),
+      .s_pd_desc       (s_pd_desc),
+      .m_slot_pop      (m_slot_pop),
+      .s_disc_valid    (s_disc_valid),
+      .s_disc_slot     (s_disc_slot),
+      .s_odisc_valid   (s_odisc_valid),
+      .s_odisc_slot    (s_odisc_slot),
+      .s_rel_valid     (s_rel_valid),
+      .s_rel_slot      (s_rel_slot),
+      .rd_slot         (s_rd_slot),
+      .rd_start        (rd_start),
+      .rd_end          (rd_end),
+      .m_slot_valid    (m_slot_valid),
+      .m_slot_idx      (m_slot_idx),
+      .m_slot_desc     (m_slot_desc),
+      .m_slot_unit     (m_slot_unit),
+      .m_slot_end      (m_slot_end),
+      .alloc_cnt       (alloc_cnt),
+      .take_cnt        (take_cnt),
+      .head_cnt        (head_cnt),
+      .unit_tail       (unit_tail),
+      .unit_head       (unit_head),
+      .done_flags      (done_flags),
+      .free_valid      (free_valid),
+      .free_units      (freed_units),
+      .alloc_slots     (alloc_slots),
+      .alloc_units     (alloc_units),
+      .null_slots      (null_slots),
+      .null_units      (null_units),
+      .end_slots       (end_slots),
+      .end_units       (end_units),
+      .null_held       (null_held)
   );
 
   // Free space
-  reg [SW:0] free_slots_reg;
-  reg [UW:0] free_units_reg;
+  reg [SLOT_W:0] free_slots_reg;
+  reg [UNIT_W:0] free_units_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       free_slots_reg <= `MKB_PB_SLOTS;
       free_units_reg <= `MKB_PB_UNITS;
     end else begin
-      free_slots_reg <= free_slots_reg + {{SW{1'b0}}, free_valid} - {{(SW - 1) {1'b0}}, alloc_slots};
+      free_slots_reg <= free_slots_reg + {{SLOT_W{1'b0}}, free_valid} - {{(SLOT_W - 1) {1'b0}}, alloc_slots};
       free_units_reg <= free_units_reg
-          + (free_valid ? {{(UW + 1 - `MKB_PB_UNITS_W) {1'b0}}, freed_units} : {(UW + 1) {1'b0}})
+          + (free_valid ? {{(UNIT_W + 1 - `MKB_PB_UNITS_W) {1'b0}}, freed_units} : {(UNIT_W + 1) {1'b0}})
           - alloc_units;
     end
   end
@@ -172,19 +178,19 @@ module mkb_pbuf (
   assign free_units = free_units_reg;
 
   // Payload ring
-  wire [DW+1:0] wpos;
+  wire [PTR_W+1:0] write_pos;
   // The merge and queue state is read only by the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
-  wire          merge_valid;
-  wire [DW-1:0] merge_ptr;
-  wire [   5:0] merge_count;
-  wire          queue_overflow;
+  wire             merge_valid;
+  wire [PTR_W-1:0] merge_ptr;
+  wire [      5:0] merge_count;
+  wire             queue_overflow;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire          rd_accept;
-  wire          rd_bad;
-  wire          ring_ready;
-  wire          ecc_cor;
-  wire          ecc_uncor;
+  wire             rd_accept;
+  wire             rd_bad;
+  wire             ring_ready;
+  wire             ecc_cor;
+  wire             ecc_uncor;
 
   mkb_pbuf_ring u_ring (
       .clk           (clk),
@@ -193,7 +199,7 @@ module mkb_pbuf (
       .s_pw_ptr      (s_pw_ptr),
       .s_pw_count    (s_pw_count),
       .s_pw_data     (s_pw_data),
-      .wpos          (wpos),
+      .write_pos     (write_pos),
       .merge_valid   (merge_valid),
       .merge_ptr     (merge_ptr),
       .merge_count   (merge_count),
@@ -213,14 +219,14 @@ module mkb_pbuf (
   // Read admission: the needed DW lies below the write position. Both are
   // counted from the slot start, and a slot that starts ahead of the write
   // position gives a negative distance.
-  wire [DW+1:0] start_dw = {rd_start, 2'b00};
-  wire [DW-1:0] need_dw = {s_rd_line, s_rd_last_dw};
-  wire [DW-1:0] need_dist = need_dw - start_dw[DW-1:0];
-  wire [DW+1:0] written_dist = wpos - start_dw;
-  wire          rd_written = !written_dist[DW+1] && (written_dist > {2'b00, need_dist});
-  wire          rd_end_known = rd_end != `MKB_END_PENDING;
-  wire          rd_end_bad = rd_end == `MKB_END_NULL || rd_end == `MKB_END_MALF;
-  wire          rd_ok = rd_written || rd_end_bad;
+  wire [PTR_W+1:0] start_dw = {rd_start, 2'b00};
+  wire [PTR_W-1:0] need_dw = {s_rd_line, s_rd_last_dw};
+  wire [PTR_W-1:0] need_dist = need_dw - start_dw[PTR_W-1:0];
+  wire [PTR_W+1:0] written_dist = write_pos - start_dw;
+  wire             rd_written = !written_dist[PTR_W+1] && (written_dist > {2'b00, need_dist});
+  wire             rd_end_known = rd_end != `MKB_END_PENDING;
+  wire             rd_end_bad = rd_end == `MKB_END_NULL || rd_end == `MKB_END_MALF;
+  wire             rd_ok = rd_written || rd_end_bad;
 
   // A bad end admits a line rx never wrote, and its data is dropped by the reader
   assign s_rd_ready = rst_n && (s_rd_hold ? (rd_end_known && rd_ok) : rd_ok);
@@ -228,15 +234,15 @@ module mkb_pbuf (
   assign rd_bad = s_rd_hold && rd_end_bad;
 
   // Consumption of slots whose end is still pending
-  reg [SW:0] pending_slots_reg;
-  reg [UW:0] pending_units_reg;
+  reg [SLOT_W:0] pending_slots_reg;
+  reg [UNIT_W:0] pending_units_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      pending_slots_reg <= {(SW + 1) {1'b0}};
-      pending_units_reg <= {(UW + 1) {1'b0}};
+      pending_slots_reg <= {(SLOT_W + 1) {1'b0}};
+      pending_units_reg <= {(UNIT_W + 1) {1'b0}};
     end else begin
-      pending_slots_reg <= pending_slots_reg + {{(SW - 1) {1'b0}}, alloc_slots} - {{(SW - 1) {1'b0}}, end_slots};
+      pending_slots_reg <= pending_slots_reg + {{(SLOT_W - 1) {1'b0}}, alloc_slots} - {{(SLOT_W - 1) {1'b0}}, end_slots};
       pending_units_reg <= pending_units_reg + alloc_units - end_units;
     end
   end
@@ -244,11 +250,11 @@ module mkb_pbuf (
   // Posted TLPs dropped at ingress
   wire [1:0] drop_lane = s_drop_valid & s_drop_posted;
   wire [1:0] drop_slots = {1'b0, drop_lane[0]} + {1'b0, drop_lane[1]};
-  wire [UW:0] drop_units =
-      (drop_lane[0] ? {{(UW + 1 - `MKB_DROP_UNITS_W) {1'b0}}, s_drop_units[`MKB_DROP_UNITS_W-1:0]} :
-      {(UW + 1) {1'b0}}) +
-      (drop_lane[1] ? {{(UW + 1 - `MKB_DROP_UNITS_W) {1'b0}},
-      s_drop_units[2*`MKB_DROP_UNITS_W-1:`MKB_DROP_UNITS_W]} : {(UW + 1) {1'b0}});
+  wire [UNIT_W:0] drop_units =
+      (drop_lane[0] ? {{(UNIT_W + 1 - `MKB_DROP_UNITS_W) {1'b0}}, s_drop_units[`MKB_DROP_UNITS_W-1:0]} :
+      {(UNIT_W + 1) {1'b0}}) +
+      (drop_lane[1] ? {{(UNIT_W + 1 - `MKB_DROP_UNITS_W) {1'b0}},
+      s_drop_units[2*`MKB_DROP_UNITS_W-1:`MKB_DROP_UNITS_W]} : {(UNIT_W + 1) {1'b0}});
 
   // Posted header and data credits. Owed and allowed go to the bound checker.
   /* verilator lint_off UNUSEDSIGNAL */
@@ -258,10 +264,12 @@ module mkb_pbuf (
   wire [13:0] allowed_pd;
   wire credit_init;
   wire credit_init_pd;
+  wire exposed_ph;
+  wire exposed_pd;
   /* verilator lint_on UNUSEDSIGNAL */
 
   mkb_pbuf_credit #(
-      .FREE_W (SW + 1),
+      .FREE_W (SLOT_W + 1),
       .ADV_W  (`MKB_FC_HDR_W),
       .RET_W  (`MKB_FC_HRET_W),
       .RESERVE(1),
@@ -272,19 +280,20 @@ module mkb_pbuf (
       .rst_n    (rst_n),
       .down     (down),
       .free     (free_slots_reg),
-      .consume  ({{(SW - 1) {1'b0}}, alloc_slots}),
-      .give_back({{(SW - 1) {1'b0}}, null_slots}),
+      .consume  ({{(SLOT_W - 1) {1'b0}}, alloc_slots}),
+      .give_back({{(SLOT_W - 1) {1'b0}}, null_slots}),
       .withheld (pending_slots_reg),
-      .dropped  ({{(SW - 1) {1'b0}}, drop_slots}),
+      .dropped  ({{(SLOT_W - 1) {1'b0}}, drop_slots}),
       .ret      (m_fc_ph_ret),
       .adv      (m_fc_init_ph),
       .owed     (owed_ph),
       .allowed  (allowed_ph),
+      .exposed  (exposed_ph),
       .init     (credit_init)
   );
 
   mkb_pbuf_credit #(
-      .FREE_W (UW + 1),
+      .FREE_W (UNIT_W + 1),
       .ADV_W  (`MKB_FC_DATA_W),
       .RET_W  (`MKB_FC_DRET_W),
       .RESERVE(32),
@@ -303,8 +312,25 @@ module mkb_pbuf (
       .adv      (m_fc_init_pd),
       .owed     (owed_pd),
       .allowed  (allowed_pd),
+      .exposed  (exposed_pd),
       .init     (credit_init_pd)
   );
+
+  // Hold the receive stream while nullified writes use the reserve
+  // The hold starts as soon as owed reaches into the reserve, not once it exceeds the free space.
+  // Ends arrive here several cycles after rx has let the partner reuse their credits, and the
+  // reserve has to cover one more nullified write in that time.
+  reg hold_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      hold_reg <= 1'b0;
+    end else begin
+      hold_reg <= null_held != 0 && (exposed_ph || exposed_pd);
+    end
+  end
+
+  assign m_hold = hold_reg;
 
   // Initialization is allowed while the minimum is free and the RAM is cleared
   reg init_valid_reg;

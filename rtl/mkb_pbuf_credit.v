@@ -20,48 +20,50 @@ module mkb_pbuf_credit #(
     output wire [ ADV_W-1:0] adv,
     output wire [      13:0] owed,
     output wire [      13:0] allowed,
+    output wire              exposed,
     output wire              init
 );
 
-  localparam SW = 14;
-  localparam signed [SW-1:0] RES = RESERVE;
-  localparam signed [SW-1:0] MIN = MINIMUM;
-  localparam signed [SW-1:0] MAX = MAXIMUM;
-  localparam signed [SW-1:0] PORT_MAX = (1 << RET_W) - 1;
+  localparam VALUE_W = 14;
+  localparam signed [VALUE_W-1:0] RESERVE_VALUE = RESERVE;
+  localparam signed [VALUE_W-1:0] MIN = MINIMUM;
+  localparam signed [VALUE_W-1:0] MAX = MAXIMUM;
+  localparam signed [VALUE_W-1:0] PORT_MAX = (1 << RET_W) - 1;
 
   reg down_prev_reg;
-  reg signed [SW-1:0] owed_reg;
+  reg signed [VALUE_W-1:0] owed_reg;
   reg [ADV_W-1:0] adv_reg;
   reg [RET_W-1:0] ret_reg;
-  reg signed [SW-1:0] debt_reg;
+  reg signed [VALUE_W-1:0] debt_reg;
 
   // Space above the reserve, then the clamped advertisement
-  wire signed [SW-1:0] spare = $signed({{(SW - FREE_W) {1'b0}}, free}) - RES;
-  wire signed [SW-1:0] spare_capped = (spare > MAX) ? MAX : spare;
-  wire signed [SW-1:0] clamped = (spare_capped < MIN) ? MIN : spare_capped;
+  wire signed [VALUE_W-1:0] free_ext = $signed({{(VALUE_W - FREE_W) {1'b0}}, free});
+  wire signed [VALUE_W-1:0] spare = free_ext - RESERVE_VALUE;
+  wire signed [VALUE_W-1:0] spare_capped = (spare > MAX) ? MAX : spare;
+  wire signed [VALUE_W-1:0] clamped = (spare_capped < MIN) ? MIN : spare_capped;
 
   // Returns also hold back what TLPs with a pending end consumed. A nullified
   // end hands that consumption back to the partner while its space stays
   // occupied until the slot is freed, so it must not be granted twice.
-  wire signed [SW-1:0] withheld_ext = $signed({{(SW - FREE_W) {1'b0}}, withheld});
-  wire signed [SW-1:0] usable = spare - withheld_ext;
-  wire signed [SW-1:0] capped = (usable > MAX) ? MAX : usable;
+  wire signed [VALUE_W-1:0] withheld_ext = $signed({{(VALUE_W - FREE_W) {1'b0}}, withheld});
+  wire signed [VALUE_W-1:0] usable = spare - withheld_ext;
+  wire signed [VALUE_W-1:0] capped = (usable > MAX) ? MAX : usable;
 
   // Return what the cap allows above what the partner already holds
-  wire signed [SW-1:0] headroom = capped - owed_reg;
-  wire signed [SW-1:0] give = (headroom <= 0) ? {SW{1'b0}} : ((headroom > PORT_MAX) ? PORT_MAX : headroom);
+  wire signed [VALUE_W-1:0] headroom = capped - owed_reg;
+  wire signed [VALUE_W-1:0] give = (headroom <= 0) ? {VALUE_W{1'b0}} : ((headroom > PORT_MAX) ? PORT_MAX : headroom);
 
-  wire signed [SW-1:0] consume_ext = $signed({{(SW - FREE_W) {1'b0}}, consume});
-  wire signed [SW-1:0] give_back_ext = $signed({{(SW - FREE_W) {1'b0}}, give_back});
+  wire signed [VALUE_W-1:0] consume_ext = $signed({{(VALUE_W - FREE_W) {1'b0}}, consume});
+  wire signed [VALUE_W-1:0] give_back_ext = $signed({{(VALUE_W - FREE_W) {1'b0}}, give_back});
 
   // Charge TLPs dropped at ingress
   // The partner counted them, so owed falls by their credits. The charge is taken only down to
   // zero and the rest waits as debt, because owed can dip below zero for a few cycles after a
   // nullified TLP until its give-back arrives.
-  wire signed [SW-1:0] dropped_ext = $signed({{(SW - FREE_W) {1'b0}}, dropped});
-  wire signed [SW-1:0] debt_total = debt_reg + dropped_ext;
-  wire signed [SW-1:0] owed_floor = (owed_reg < 0) ? {SW{1'b0}} : owed_reg;
-  wire signed [SW-1:0] charge = (debt_reg > owed_floor) ? owed_floor : debt_reg;
+  wire signed [VALUE_W-1:0] dropped_ext = $signed({{(VALUE_W - FREE_W) {1'b0}}, dropped});
+  wire signed [VALUE_W-1:0] debt_total = debt_reg + dropped_ext;
+  wire signed [VALUE_W-1:0] owed_floor = (owed_reg < 0) ? {VALUE_W{1'b0}} : owed_reg;
+  wire signed [VALUE_W-1:0] charge = (debt_reg > owed_floor) ? owed_floor : debt_reg;
 
   // Recompute the advertisement while down and in the cycle down falls
   assign init = down || down_prev_reg;
@@ -69,8 +71,8 @@ module mkb_pbuf_credit #(
   always @(posedge clk) begin
     if (!rst_n) begin
       down_prev_reg <= 1'b1;
-      owed_reg      <= {SW{1'b0}};
-      debt_reg      <= {SW{1'b0}};
+      owed_reg      <= {VALUE_W{1'b0}};
+      debt_reg      <= {VALUE_W{1'b0}};
       adv_reg       <= MIN[ADV_W-1:0];
       ret_reg       <= {RET_W{1'b0}};
     end else begin
@@ -79,7 +81,7 @@ module mkb_pbuf_credit #(
         owed_reg <= clamped - consume_ext;
         adv_reg  <= clamped[ADV_W-1:0];
         ret_reg  <= {RET_W{1'b0}};
-        debt_reg <= {SW{1'b0}};
+        debt_reg <= {VALUE_W{1'b0}};
       end else begin
         owed_reg <= owed_reg + give - consume_ext + give_back_ext - charge;
         ret_reg  <= give[RET_W-1:0];
@@ -87,6 +89,11 @@ module mkb_pbuf_credit #(
       end
     end
   end
+
+  // Flag credits that reach into the reserve
+  // Returns keep owed within the free space less the reserve. A nullified TLP breaks that, because
+  // its space stays held while its credits go back to the partner.
+  assign exposed = !init && owed_reg > spare;
 
   // Returns leave a cycle late and never while down
   assign ret = down ? {RET_W{1'b0}} : ret_reg;

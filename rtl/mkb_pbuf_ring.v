@@ -9,7 +9,7 @@ module mkb_pbuf_ring (
     input  wire [ `MKB_PB_DWP_W-1:0] s_pw_ptr,
     input  wire [               5:0] s_pw_count,
     input  wire [   `MKB_DATA_W-1:0] s_pw_data,
-    output wire [ `MKB_PB_DWP_W+1:0] wpos,
+    output wire [ `MKB_PB_DWP_W+1:0] write_pos,
     output wire                      merge_valid,
     output wire [ `MKB_PB_DWP_W-1:0] merge_ptr,
     output wire [               5:0] merge_count,
@@ -28,7 +28,7 @@ module mkb_pbuf_ring (
 
   localparam LINE_DW = 32;
   localparam WORDS = 16;
-  localparam QDEPTH = 3;
+  localparam QUEUE_DEPTH = 3;
 
   // Write pipeline, first rotate stage (by eight DWs)
   reg                     a_valid_reg;
@@ -118,7 +118,7 @@ module mkb_pbuf_ring (
   reg                       tail_dirty_reg;
   reg  [`MKB_PB_LINE_W-1:0] tail_line_reg;
   reg  [   `MKB_DATA_W-1:0] tail_data_reg;
-  reg  [ `MKB_PB_DWP_W+1:0] wpos_reg;
+  reg  [ `MKB_PB_DWP_W+1:0] write_pos_reg;
 
   wire                      jump;
   wire                      span;
@@ -142,20 +142,20 @@ module mkb_pbuf_ring (
 
   // Write position with two lap bits, so a slot start ahead of it compares as negative
   wire [`MKB_PB_DWP_W-1:0] skip;
-  wire [`MKB_PB_DWP_W+1:0] wpos_next;
+  wire [`MKB_PB_DWP_W+1:0] write_pos_next;
 
-  assign skip = b_ptr_reg - wpos_reg[`MKB_PB_DWP_W-1:0];
-  assign wpos_next = wpos_reg + {2'b00, skip} + {8'd0, b_count_reg};
+  assign skip = b_ptr_reg - write_pos_reg[`MKB_PB_DWP_W-1:0];
+  assign write_pos_next = write_pos_reg + {2'b00, skip} + {8'd0, b_count_reg};
 
   always @(posedge clk) begin
     if (!rst_n) begin
       tail_valid_reg <= 1'b0;
       tail_dirty_reg <= 1'b0;
-      wpos_reg       <= {(`MKB_PB_DWP_W + 2) {1'b0}};
+      write_pos_reg  <= {(`MKB_PB_DWP_W + 2) {1'b0}};
     end else if (b_valid_reg) begin
       tail_valid_reg <= 1'b1;
       tail_dirty_reg <= 1'b1;
-      wpos_reg       <= wpos_next;
+      write_pos_reg  <= write_pos_next;
     end
   end
 
@@ -181,40 +181,40 @@ module mkb_pbuf_ring (
 
   // Queue of lines waiting for the RAM write port
   // Entries are flat vectors rather than an array, so synthesis builds flops, not a memory.
-  reg     [QDEPTH*`MKB_PB_LINE_W-1:0] q_line_reg;
-  reg     [   QDEPTH*`MKB_DATA_W-1:0] q_data_reg;
-  reg     [                      1:0] q_count_reg;
-  wire                                q_pop;
-  wire    [                      1:0] q_kept;
-  wire    [                      1:0] q_pushes;
-  integer                             i;
+  reg     [QUEUE_DEPTH*`MKB_PB_LINE_W-1:0] queue_line_reg;
+  reg     [   QUEUE_DEPTH*`MKB_DATA_W-1:0] queue_data_reg;
+  reg     [                           1:0] queue_count_reg;
+  wire                                     queue_pop;
+  wire    [                           1:0] queue_kept;
+  wire    [                           1:0] queue_pushes;
+  integer                                  i;
 
-  assign q_pop = (q_count_reg != 2'd0) && !sweeping;
-  assign q_kept = q_count_reg - {1'b0, q_pop};
-  assign q_pushes = {1'b0, push_old} + {1'b0, push_merged};
-  assign queue_overflow = ({1'b0, q_kept} + {1'b0, q_pushes}) > QDEPTH;
+  assign queue_pop = (queue_count_reg != 2'd0) && !sweeping;
+  assign queue_kept = queue_count_reg - {1'b0, queue_pop};
+  assign queue_pushes = {1'b0, push_old} + {1'b0, push_merged};
+  assign queue_overflow = ({1'b0, queue_kept} + {1'b0, queue_pushes}) > QUEUE_DEPTH;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      q_count_reg <= 2'd0;
+      queue_count_reg <= 2'd0;
     end else begin
-      q_count_reg <= q_kept + q_pushes;
+      queue_count_reg <= queue_kept + queue_pushes;
     end
   end
 
   always @(posedge clk) begin
-    for (i = 0; i < QDEPTH; i = i + 1) begin
-      if (i < q_kept) begin
-        if (q_pop && i < QDEPTH - 1) begin
-          q_line_reg[`MKB_PB_LINE_W*i+:`MKB_PB_LINE_W] <= q_line_reg[`MKB_PB_LINE_W*(i+1)+:`MKB_PB_LINE_W];
-          q_data_reg[`MKB_DATA_W*i+:`MKB_DATA_W] <= q_data_reg[`MKB_DATA_W*(i+1)+:`MKB_DATA_W];
+    for (i = 0; i < QUEUE_DEPTH; i = i + 1) begin
+      if (i < queue_kept) begin
+        if (queue_pop && i < QUEUE_DEPTH - 1) begin
+          queue_line_reg[`MKB_PB_LINE_W*i+:`MKB_PB_LINE_W] <= queue_line_reg[`MKB_PB_LINE_W*(i+1)+:`MKB_PB_LINE_W];
+          queue_data_reg[`MKB_DATA_W*i+:`MKB_DATA_W] <= queue_data_reg[`MKB_DATA_W*(i+1)+:`MKB_DATA_W];
         end
-      end else if (i == {30'd0, q_kept} && push_old) begin
-        q_line_reg[`MKB_PB_LINE_W*i+:`MKB_PB_LINE_W] <= tail_line_reg;
-        q_data_reg[`MKB_DATA_W*i+:`MKB_DATA_W] <= tail_data_reg;
-      end else if (i == {30'd0, q_kept} + {31'd0, push_old} && push_merged) begin
-        q_line_reg[`MKB_PB_LINE_W*i+:`MKB_PB_LINE_W] <= line;
-        q_data_reg[`MKB_DATA_W*i+:`MKB_DATA_W] <= merged;
+      end else if (i == {30'd0, queue_kept} && push_old) begin
+        queue_line_reg[`MKB_PB_LINE_W*i+:`MKB_PB_LINE_W] <= tail_line_reg;
+        queue_data_reg[`MKB_DATA_W*i+:`MKB_DATA_W] <= tail_data_reg;
+      end else if (i == {30'd0, queue_kept} + {31'd0, push_old} && push_merged) begin
+        queue_line_reg[`MKB_PB_LINE_W*i+:`MKB_PB_LINE_W] <= line;
+        queue_data_reg[`MKB_DATA_W*i+:`MKB_DATA_W] <= merged;
       end
     end
   end
@@ -228,10 +228,10 @@ module mkb_pbuf_ring (
     for (w = 0; w < WORDS; w = w + 1) begin : g_enc
       wire [7:0] check;
       mkb_secded_enc u_enc (
-          .data (q_data_reg[64*w+63:64*w]),
+          .data (queue_data_reg[64*w+63:64*w]),
           .check(check)
       );
-      assign ram_wdata[72*w+71:72*w] = {check, q_data_reg[64*w+63:64*w]};
+      assign ram_wdata[72*w+71:72*w] = {check, queue_data_reg[64*w+63:64*w]};
     end
   endgenerate
 
@@ -240,8 +240,8 @@ module mkb_pbuf_ring (
       .WIDTH(`MKB_PB_ECC_W)
   ) u_ram (
       .clk  (clk),
-      .we   (q_pop || sweeping),
-      .waddr(sweeping ? sweep_reg[`MKB_PB_LINE_W-1:0] : q_line_reg[`MKB_PB_LINE_W-1:0]),
+      .we   (queue_pop || sweeping),
+      .waddr(sweeping ? sweep_reg[`MKB_PB_LINE_W-1:0] : queue_line_reg[`MKB_PB_LINE_W-1:0]),
       .wdata(sweeping ? {`MKB_PB_ECC_W{1'b0}} : ram_wdata),
       .re   (rd_accept),
       .raddr(rd_line),
@@ -249,21 +249,21 @@ module mkb_pbuf_ring (
   );
 
   // Read bypass from the tail and the queue, newest first
-  reg                   byp_hit;
-  reg [`MKB_DATA_W-1:0] byp_data;
+  reg                   bypass_hit;
+  reg [`MKB_DATA_W-1:0] bypass_data;
 
   always @(*) begin
-    byp_hit  = 1'b0;
-    byp_data = tail_data_reg;
-    for (i = 0; i < QDEPTH; i = i + 1) begin
-      if (i < q_count_reg && q_line_reg[`MKB_PB_LINE_W*i+:`MKB_PB_LINE_W] == rd_line) begin
-        byp_hit  = 1'b1;
-        byp_data = q_data_reg[`MKB_DATA_W*i+:`MKB_DATA_W];
+    bypass_hit  = 1'b0;
+    bypass_data = tail_data_reg;
+    for (i = 0; i < QUEUE_DEPTH; i = i + 1) begin
+      if (i < queue_count_reg && queue_line_reg[`MKB_PB_LINE_W*i+:`MKB_PB_LINE_W] == rd_line) begin
+        bypass_hit  = 1'b1;
+        bypass_data = queue_data_reg[`MKB_DATA_W*i+:`MKB_DATA_W];
       end
     end
     if (tail_valid_reg && tail_line_reg == rd_line) begin
-      byp_hit  = 1'b1;
-      byp_data = tail_data_reg;
+      bypass_hit  = 1'b1;
+      bypass_data = tail_data_reg;
     end
   end
 
@@ -283,9 +283,9 @@ module mkb_pbuf_ring (
 
   always @(posedge clk) begin
     if (rd_accept) begin
-      r1_bypass_reg <= byp_hit;
+      r1_bypass_reg <= bypass_hit;
       r1_bad_reg    <= rd_bad;
-      r1_data_reg   <= byp_data;
+      r1_data_reg   <= bypass_data;
     end
   end
 
@@ -333,7 +333,7 @@ module mkb_pbuf_ring (
     end
   end
 
-  assign wpos = wpos_reg;
+  assign write_pos = write_pos_reg;
   assign ready = !sweeping;
   assign merge_valid = b_valid_reg;
   assign merge_ptr = b_ptr_reg;

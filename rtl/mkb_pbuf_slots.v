@@ -11,6 +11,9 @@ module mkb_pbuf_slots (
     input  wire [                  1:0] end_valid,
     input  wire [ 2*`MKB_PB_SLOT_W-1:0] end_slot,
     input  wire [     2*`MKB_END_W-1:0] end_status,
+    input  wire [                  1:0] early_end_valid,
+    input  wire [ 2*`MKB_PB_SLOT_W-1:0] early_end_slot,
+    input  wire [     2*`MKB_END_W-1:0] early_end_status,
     input  wire                         s_pd_valid,
     input  wire [   `MKB_PB_SLOT_W-1:0] s_pd_slot,
     input  wire [        `MKB_PD_W-1:0] s_pd_desc,
@@ -42,91 +45,112 @@ module mkb_pbuf_slots (
     output wire [                  1:0] null_slots,
     output wire [                  1:0] end_slots,
     output wire [     `MKB_PB_UNIT_W:0] end_units,
-    output wire [     `MKB_PB_UNIT_W:0] null_units
+    output wire [     `MKB_PB_UNIT_W:0] null_units,
+    output wire [     `MKB_PB_SLOT_W:0] null_held
 );
 
   localparam SLOTS = `MKB_PB_SLOTS;
-  localparam SW = `MKB_PB_SLOT_W;
-  localparam UW = `MKB_PB_UNIT_W;
-  localparam NW = `MKB_PB_UNITS_W;
-  localparam EW = `MKB_END_W;
+  localparam SLOT_W = `MKB_PB_SLOT_W;
+  localparam UNIT_W = `MKB_PB_UNIT_W;
+  localparam COUNT_W = `MKB_PB_UNITS_W;
+  localparam END_W = `MKB_END_W;
 
   // Record fields
-  reg  [   UW+1:0] start_reg                                                      [0:SLOTS-1];
-  reg  [   NW-1:0] units_reg                                                      [0:SLOTS-1];
-  reg  [   EW-1:0] end_reg                                                        [0:SLOTS-1];
-  reg  [SLOTS-1:0] dvalid_reg;
-  reg  [SLOTS-1:0] done_reg;
+  reg [UNIT_W+1:0] start_reg[0:SLOTS-1];
+  reg [COUNT_W-1:0] units_reg[0:SLOTS-1];
+  reg [END_W-1:0] end_reg[0:SLOTS-1];
+  reg [SLOTS-1:0] desc_valid_reg;
+  reg [SLOTS-1:0] done_reg;
 
   // Counters with lap bits
-  reg  [     SW:0] alloc_reg;
-  reg  [     SW:0] take_reg;
-  reg  [     SW:0] head_reg;
-  reg  [   UW+1:0] utail_reg;
-  reg  [   UW+1:0] uhead_reg;
+  reg [SLOT_W:0] alloc_reg;
+  reg [SLOT_W:0] take_reg;
+  reg [SLOT_W:0] head_reg;
+  reg [UNIT_W+1:0] unit_tail_reg;
+  reg [UNIT_W+1:0] unit_head_reg;
 
   // Allocation lanes
-  wire [   SW-1:0] pa_slot0 = s_pa_slot[SW-1:0];
-  wire [   SW-1:0] pa_slot1 = s_pa_slot[2*SW-1:SW];
-  wire [   NW-1:0] pa_units0 = s_pa_valid[0] ? s_pa_units[NW-1:0] : {NW{1'b0}};
-  wire [   NW-1:0] pa_units1 = s_pa_valid[1] ? s_pa_units[2*NW-1:NW] : {NW{1'b0}};
-  wire [   UW+1:0] start1 = utail_reg + {{(UW + 2 - NW) {1'b0}}, pa_units0};
+  wire [SLOT_W-1:0] pa_slot0 = s_pa_slot[SLOT_W-1:0];
+  wire [SLOT_W-1:0] pa_slot1 = s_pa_slot[2*SLOT_W-1:SLOT_W];
+  wire [COUNT_W-1:0] pa_units0 = s_pa_valid[0] ? s_pa_units[COUNT_W-1:0] : {COUNT_W{1'b0}};
+  wire [COUNT_W-1:0] pa_units1 = s_pa_valid[1] ? s_pa_units[2*COUNT_W-1:COUNT_W] : {COUNT_W{1'b0}};
+  wire [UNIT_W+1:0] start1 = unit_tail_reg + {{(UNIT_W + 2 - COUNT_W) {1'b0}}, pa_units0};
 
   assign alloc_slots = {1'b0, s_pa_valid[0]} + {1'b0, s_pa_valid[1]};
-  assign alloc_units = {{(UW + 1 - NW) {1'b0}}, pa_units0} + {{(UW + 1 - NW) {1'b0}}, pa_units1};
+  assign alloc_units = {{(UNIT_W + 1 - COUNT_W) {1'b0}}, pa_units0} + {{(UNIT_W + 1 - COUNT_W) {1'b0}}, pa_units1};
 
   // End status lanes
-  wire [SW-1:0] end_slot0 = end_slot[SW-1:0];
-  wire [SW-1:0] end_slot1 = end_slot[2*SW-1:SW];
-  wire [EW-1:0] end_status0 = end_status[EW-1:0];
-  wire [EW-1:0] end_status1 = end_status[2*EW-1:EW];
-  wire          null0 = end_valid[0] && end_status0 == `MKB_END_NULL;
-  wire          null1 = end_valid[1] && end_status1 == `MKB_END_NULL;
-  wire [NW-1:0] null_units0 = null0 ? units_reg[end_slot0] : {NW{1'b0}};
-  wire [NW-1:0] null_units1 = null1 ? units_reg[end_slot1] : {NW{1'b0}};
+  wire [SLOT_W-1:0] end_slot0 = end_slot[SLOT_W-1:0];
+  wire [SLOT_W-1:0] end_slot1 = end_slot[2*SLOT_W-1:SLOT_W];
+  wire [END_W-1:0] end_status0 = end_status[END_W-1:0];
+  wire [END_W-1:0] end_status1 = end_status[2*END_W-1:END_W];
 
-  wire [NW-1:0] end_units0 = end_valid[0] ? units_reg[end_slot0] : {NW{1'b0}};
-  wire [NW-1:0] end_units1 = end_valid[1] ? units_reg[end_slot1] : {NW{1'b0}};
+  // Count ends for the credits as soon as rx reports them
+  // The end register waits for the payload to reach the ring, but credits only need the status,
+  // and an early give-back shortens the time the partner holds credits that owed does not show.
+  wire [SLOT_W-1:0] early_slot0 = early_end_slot[SLOT_W-1:0];
+  wire [SLOT_W-1:0] early_slot1 = early_end_slot[2*SLOT_W-1:SLOT_W];
+  wire null0 = early_end_valid[0] && early_end_status[END_W-1:0] == `MKB_END_NULL;
+  wire null1 = early_end_valid[1] && early_end_status[2*END_W-1:END_W] == `MKB_END_NULL;
+  wire [COUNT_W-1:0] null_units0 = null0 ? units_reg[early_slot0] : {COUNT_W{1'b0}};
+  wire [COUNT_W-1:0] null_units1 = null1 ? units_reg[early_slot1] : {COUNT_W{1'b0}};
 
-  assign end_slots = {1'b0, end_valid[0]} + {1'b0, end_valid[1]};
-  assign end_units = {{(UW + 1 - NW) {1'b0}}, end_units0} + {{(UW + 1 - NW) {1'b0}}, end_units1};
+  wire [COUNT_W-1:0] end_units0 = early_end_valid[0] ? units_reg[early_slot0] : {COUNT_W{1'b0}};
+  wire [COUNT_W-1:0] end_units1 = early_end_valid[1] ? units_reg[early_slot1] : {COUNT_W{1'b0}};
+
+  assign end_slots = {1'b0, early_end_valid[0]} + {1'b0, early_end_valid[1]};
+  assign end_units = {{(UNIT_W + 1 - COUNT_W) {1'b0}}, end_units0} + {{(UNIT_W + 1 - COUNT_W) {1'b0}}, end_units1};
   assign null_slots = {1'b0, null0} + {1'b0, null1};
-  assign null_units = {{(UW + 1 - NW) {1'b0}}, null_units0} + {{(UW + 1 - NW) {1'b0}}, null_units1};
+  assign null_units = {{(UNIT_W + 1 - COUNT_W) {1'b0}}, null_units0} + {{(UNIT_W + 1 - COUNT_W) {1'b0}}, null_units1};
 
   // Free the head slot once it is done and its end is known
-  wire [SW-1:0] head_slot = head_reg[SW-1:0];
-  wire          head_live = head_reg != take_reg;
+  wire [SLOT_W-1:0] head_slot = head_reg[SLOT_W-1:0];
+  wire              head_live = head_reg != take_reg;
 
   assign free_valid = head_live && done_reg[head_slot] && end_reg[head_slot] != `MKB_END_PENDING;
   assign free_units = units_reg[head_slot];
 
-  // Slot offered to split
-  wire [SW-1:0] take_slot = take_reg[SW-1:0];
-  wire [SW-1:0] next_slot = take_slot + 1'b1;
-  wire          offer_live = take_reg != alloc_reg;
+  // Count nullified slots not yet freed
+  reg  [SLOT_W:0] null_held_reg;
+  wire            free_null = free_valid && end_reg[head_slot] == `MKB_END_NULL;
 
-  assign m_slot_valid = offer_live && dvalid_reg[take_slot];
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      null_held_reg <= {(SLOT_W + 1) {1'b0}};
+    end else begin
+      null_held_reg <= null_held_reg + {{(SLOT_W - 1) {1'b0}}, null_slots} - {{SLOT_W{1'b0}}, free_null};
+    end
+  end
+
+  assign null_held = null_held_reg;
+
+  // Slot offered to split
+  wire [SLOT_W-1:0] take_slot = take_reg[SLOT_W-1:0];
+  wire [SLOT_W-1:0] next_slot = take_slot + 1'b1;
+  wire              offer_live = take_reg != alloc_reg;
+
+  assign m_slot_valid = offer_live && desc_valid_reg[take_slot];
   assign m_slot_idx   = take_slot;
-  assign m_slot_unit  = start_reg[take_slot][UW-1:0];
+  assign m_slot_unit  = start_reg[take_slot][UNIT_W-1:0];
   assign m_slot_end   = end_reg[take_slot];
 
   // Counter updates
   always @(posedge clk) begin
     if (!rst_n) begin
-      alloc_reg <= {(SW + 1) {1'b0}};
-      take_reg  <= {(SW + 1) {1'b0}};
-      head_reg  <= {(SW + 1) {1'b0}};
-      utail_reg <= {(UW + 2) {1'b0}};
-      uhead_reg <= {(UW + 2) {1'b0}};
+      alloc_reg <= {(SLOT_W + 1) {1'b0}};
+      take_reg <= {(SLOT_W + 1) {1'b0}};
+      head_reg <= {(SLOT_W + 1) {1'b0}};
+      unit_tail_reg <= {(UNIT_W + 2) {1'b0}};
+      unit_head_reg <= {(UNIT_W + 2) {1'b0}};
     end else begin
-      alloc_reg <= alloc_reg + {{(SW - 1) {1'b0}}, alloc_slots};
-      utail_reg <= utail_reg + {1'b0, alloc_units};
+      alloc_reg <= alloc_reg + {{(SLOT_W - 1) {1'b0}}, alloc_slots};
+      unit_tail_reg <= unit_tail_reg + {1'b0, alloc_units};
       if (m_slot_pop) begin
         take_reg <= take_reg + 1'b1;
       end
       if (free_valid) begin
-        head_reg  <= head_reg + 1'b1;
-        uhead_reg <= uhead_reg + {{(UW + 2 - NW) {1'b0}}, free_units};
+        head_reg <= head_reg + 1'b1;
+        unit_head_reg <= unit_head_reg + {{(UNIT_W + 2 - COUNT_W) {1'b0}}, free_units};
       end
     end
   end
@@ -137,13 +161,13 @@ module mkb_pbuf_slots (
   // in one cycle is offered in the next.
   localparam DESC_RAM_W = 256;
 
-  wire [        SW-1:0] desc_raddr = m_slot_pop ? next_slot : take_slot;
+  wire [    SLOT_W-1:0] desc_raddr = m_slot_pop ? next_slot : take_slot;
   // The macro tiling rounds the width up to 256, and the pad bits are never read
   /* verilator lint_off UNUSEDSIGNAL */
   wire [DESC_RAM_W-1:0] desc_rdata;
   /* verilator lint_on UNUSEDSIGNAL */
-  reg                   desc_byp_valid_reg;
-  reg  [ `MKB_PD_W-1:0] desc_byp_reg;
+  reg                   desc_bypass_valid_reg;
+  reg  [ `MKB_PD_W-1:0] desc_bypass_reg;
 
   mkb_ram_1r1w #(
       .DEPTH(SLOTS),
@@ -160,24 +184,24 @@ module mkb_pbuf_slots (
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      desc_byp_valid_reg <= 1'b0;
+      desc_bypass_valid_reg <= 1'b0;
     end else begin
-      desc_byp_valid_reg <= s_pd_valid && s_pd_slot == desc_raddr;
+      desc_bypass_valid_reg <= s_pd_valid && s_pd_slot == desc_raddr;
     end
   end
 
   always @(posedge clk) begin
     if (s_pd_valid) begin
-      desc_byp_reg <= s_pd_desc;
+      desc_bypass_reg <= s_pd_desc;
     end
   end
 
-  assign m_slot_desc = desc_byp_valid_reg ? desc_byp_reg : desc_rdata[`MKB_PD_W-1:0];
+  assign m_slot_desc = desc_bypass_valid_reg ? desc_bypass_reg : desc_rdata[`MKB_PD_W-1:0];
 
   // Record writes
   always @(posedge clk) begin
     if (s_pa_valid[0]) begin
-      start_reg[pa_slot0] <= utail_reg;
+      start_reg[pa_slot0] <= unit_tail_reg;
       units_reg[pa_slot0] <= pa_units0;
     end
     if (s_pa_valid[1]) begin
@@ -190,19 +214,19 @@ module mkb_pbuf_slots (
   integer s;
   always @(posedge clk) begin
     if (!rst_n) begin
-      dvalid_reg <= {SLOTS{1'b0}};
-      done_reg   <= {SLOTS{1'b0}};
+      desc_valid_reg <= {SLOTS{1'b0}};
+      done_reg <= {SLOTS{1'b0}};
       for (s = 0; s < SLOTS; s = s + 1) begin
         end_reg[s] <= `MKB_END_PENDING;
       end
     end else begin
       if (free_valid) begin
-        dvalid_reg[head_slot] <= 1'b0;
+        desc_valid_reg[head_slot] <= 1'b0;
         done_reg[head_slot]   <= 1'b0;
         end_reg[head_slot]    <= `MKB_END_PENDING;
       end
       if (s_pd_valid) begin
-        dvalid_reg[s_pd_slot] <= 1'b1;
+        desc_valid_reg[s_pd_slot] <= 1'b1;
       end
       if (end_valid[0]) begin
         end_reg[end_slot0] <= end_status0;
@@ -227,8 +251,8 @@ module mkb_pbuf_slots (
   assign alloc_cnt = alloc_reg;
   assign take_cnt = take_reg;
   assign head_cnt = head_reg;
-  assign unit_tail = utail_reg;
-  assign unit_head = uhead_reg;
+  assign unit_tail = unit_tail_reg;
+  assign unit_head = unit_head_reg;
   assign done_flags = done_reg;
 
 endmodule

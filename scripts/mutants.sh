@@ -2,6 +2,11 @@
 # Apply each mutant of the enabled units to a copy and run its test
 set -u
 out=${1:-build/mutants}
+shift $(($# > 0 ? 1 : 0))
+
+# Take optional mutant ids and a wall-clock limit in seconds
+only=" $* "
+limit=${MUTANT_TIMEOUT:-600}
 table=dv/mutants/table.tsv
 enabled=dv/mutants/enabled.txt
 waivers=dv/mutants/waivers.tsv
@@ -9,8 +14,10 @@ mkdir -p "$out"
 [[ -f $table ]] || { echo "mutants: $table missing"; exit 1; }
 [[ -f $enabled ]] || { echo "mutants: $enabled missing"; exit 1; }
 
+# Only a failed check or the testbench's own watchdog kills a mutant. A wall-clock
+# time-out, a crash or a build failure is an error, because it shows nothing the test caught.
 run_one() {
-  local id=$1 unit=$2 file=$3 line=$4 old=$5 new=$6 out=$7
+  local id=$1 unit=$2 file=$3 line=$4 old=$5 new=$6 out=$7 limit=$8
   local dir=$out/$id
   rm -rf "$dir"; mkdir -p "$dir/dv/unit"
   cp -r rtl "$dir/rtl"; cp -r "dv/unit/$unit" "$dir/dv/unit/$unit"
@@ -19,45 +26,76 @@ run_one() {
   fi
   if ! (cd "$dir" && verilator --binary --assert --timing -Wno-fatal --x-initial unique --x-assign unique \
         -Irtl -f "dv/unit/$unit/tb.f" --top-module "tb_$unit" -Mdir obj >build.log 2>&1); then
-    echo "$id ERROR build failed"; return
+    echo "$id ERROR build failed (see $dir/build.log)"; return
   fi
-  (cd "$dir" && timeout 600 "obj/Vtb_$unit" +verilator+rand+reset+2 +verilator+seed+1 +seed=1 >run.log 2>&1)
+  (cd "$dir" && timeout "$limit" "obj/Vtb_$unit" +verilator+rand+reset+2 +verilator+seed+1 +seed=1 >run.log 2>&1)
   local rc=$?
-  if [[ $rc -eq 0 ]] && grep -q -E "^tb_$unit: [0-9]+ passed, 0 failed" "$dir/run.log"; then
+  local log=$dir/run.log
+  if [[ $rc -eq 124 ]]; then
+    echo "$id ERROR time-out after ${limit}s"
+  elif [[ $rc -eq 0 ]] && grep -q -E "^tb_$unit: [0-9]+ passed, 0 failed" "$log"; then
     echo "$id SURVIVED"
+  elif grep -q -E "^tb_$unit: [0-9]+ passed, [1-9][0-9]* failed" "$log"; then
+    echo "$id KILLED (failed checks, rc $rc)"
+  elif grep -q -E "Assertion failed in [^ ]*_sva\.|%(Error|Fatal).*watchdog" "$log"; then
+    echo "$id KILLED (assertion or watchdog, rc $rc)"
   else
-    echo "$id KILLED (rc $rc)"
+    echo "$id ERROR no verdict (rc $rc, see $log)"
   fi
 }
 export -f run_one
 
-# Select the rows of the enabled units
+# Select the rows of the enabled units, or the ids given
+pick() {
+  local id=$1 unit=$2
+  if [[ $only != "  " ]]; then [[ $only == *" $id "* ]]; else grep -q -x "$unit" "$enabled"; fi
+}
+
 rows=$out/rows.txt
 tail -n +2 "$table" | while IFS=$'\t' read -r id unit file line kind old new test; do
-  grep -q -x "$unit" "$enabled" && printf '%s\n' "$id"
+  pick "$id" "$unit" && printf '%s\n' "$id"
 done >"$rows"
-echo "mutants: running $(wc -l <"$rows") rows of $(paste -s -d' ' "$enabled")"
+echo "mutants: running $(wc -l <"$rows") rows, limit ${limit}s each"
 
 # Run them in parallel
 tail -n +2 "$table" | while IFS=$'\t' read -r id unit file line kind old new test; do
-  grep -q -x "$unit" "$enabled" || continue
-  printf '%s\0%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$unit" "$file" "$line" "$old" "$new" "$out"
-done | xargs -0 -n 7 -P "$(( $(nproc) / 2 > 0 ? $(nproc) / 2 : 1 ))" bash -c 'run_one "$@"' _ | sort | tee "$out/results.txt"
+  pick "$id" "$unit" || continue
+  printf '%s\0%s\0%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$unit" "$file" "$line" "$old" "$new" "$out" "$limit"
+done | xargs -0 -n 8 -P "$(( $(nproc) / 2 > 0 ? $(nproc) / 2 : 1 ))" bash -c 'run_one "$@"' _ | tee "$out/results.log"
+sort "$out/results.log" >"$out/results.txt"
 
-# Every selected row needs a verdict
+# Every selected row needs a verdict, and only a waiver excuses a survivor or an error
+# A waiver row without a third column covers a survivor, and one whose third column is "error"
+# covers an error, so a mutant waived as equivalent still fails when its run times out.
+waiver() {
+  local id=$1 kind=$2
+  awk -F'\t' -v id="$id" -v kind="$kind" \
+    '$1 == id && ($3 == kind || ($3 == "" && kind == "survived")) { print $2; exit }' "$waivers" 2>/dev/null
+}
+
 killed=0; survived=0; errors=0
 while read -r id; do
-  verdict=$(grep -E "^$id " "$out/results.txt" | head -1 | cut -d' ' -f2)
+  result=$(grep -E "^$id " "$out/results.txt" | head -1)
+  verdict=$(cut -d' ' -f2 <<<"$result")
   case $verdict in
     KILLED) killed=$((killed + 1)) ;;
     SURVIVED)
-      if grep -q -P "^$id\t" "$waivers" 2>/dev/null; then
-        echo "$id survived, waived: $(grep -P "^$id\t" "$waivers" | cut -f2)"
+      reason=$(waiver "$id" survived)
+      if [[ -n $reason ]]; then
+        echo "$id survived, waived: $reason"
       else
         echo "$id survived"; survived=$((survived + 1))
       fi ;;
-    *) echo "$id: no verdict or error"; errors=$((errors + 1)) ;;
+    *)
+      reason=$(waiver "$id" error)
+      if [[ -n $reason ]]; then
+        echo "$id error, waived: $reason"
+      else
+        detail=${result#"$id ERROR "}
+        echo "$id error: ${detail:-no result}"; errors=$((errors + 1))
+      fi ;;
   esac
 done <"$rows"
+echo "mutant survivors $survived, errors $errors"
 echo "mutants: $killed passed, $((survived + errors)) failed"
 [[ $survived -eq 0 && $errors -eq 0 && -s $rows ]]

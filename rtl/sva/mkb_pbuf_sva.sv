@@ -29,6 +29,8 @@ module mkb_pbuf_sva (
     input logic                         m_rd_valid,
     input logic [   `MKB_FC_HRET_W-1:0] m_fc_ph_ret,
     input logic [   `MKB_FC_DRET_W-1:0] m_fc_pd_ret,
+    input logic                         m_hold,
+    input logic [     `MKB_PB_SLOT_W:0] null_held,
     input logic [     `MKB_PB_SLOT_W:0] free_slots,
     input logic [     `MKB_PB_UNIT_W:0] free_units,
     input logic                         merge_valid,
@@ -52,20 +54,20 @@ module mkb_pbuf_sva (
     input logic [     `MKB_PB_UNIT_W:0] pending_units_reg
 );
 
-  localparam SW = `MKB_PB_SLOT_W;
-  localparam UW = `MKB_PB_UNIT_W;
-  localparam DW = `MKB_PB_DWP_W;
+  localparam SLOT_W = `MKB_PB_SLOT_W;
+  localparam UNIT_W = `MKB_PB_UNIT_W;
+  localparam PTR_W = `MKB_PB_DWP_W;
 
   // Live window of the ring in DWs
-  wire [UW+1:0] live_units = unit_tail - unit_head;
-  wire [  DW:0] live_dw = {live_units[UW:0], 2'b00};
-  wire [DW-1:0] write_from_head = merge_ptr - {unit_head[UW-1:0], 2'b00};
+  wire [UNIT_W+1:0] live_units = unit_tail - unit_head;
+  wire [PTR_W:0] live_dw = {live_units[UNIT_W:0], 2'b00};
+  wire [PTR_W-1:0] write_from_head = merge_ptr - {unit_head[UNIT_W-1:0], 2'b00};
 
   // Slot index relative to the free head
-  function automatic logic in_taken(input logic [SW-1:0] slot);
-    logic [SW:0] rel;
-    logic [SW:0] taken;
-    rel   = {1'b0, slot - head_cnt[SW-1:0]};
+  function automatic logic in_taken(input logic [SLOT_W-1:0] slot);
+    logic [SLOT_W:0] rel;
+    logic [SLOT_W:0] taken;
+    rel   = {1'b0, slot - head_cnt[SLOT_W-1:0]};
     taken = take_cnt - head_cnt;
     return rel < taken;
   endfunction
@@ -93,24 +95,24 @@ module mkb_pbuf_sva (
   // Allocation follows the counters
   a_alloc_slot0 :
   assert property (@(posedge clk) disable iff (!rst_n)
-      s_pa_valid[0] |-> s_pa_slot[SW-1:0] == alloc_cnt[SW-1:0])
+      s_pa_valid[0] |-> s_pa_slot[SLOT_W-1:0] == alloc_cnt[SLOT_W-1:0])
   else $error("lane 0 allocation out of order");
 
   a_alloc_unit0 :
   assert property (@(posedge clk) disable iff (!rst_n)
-      s_pa_valid[0] && s_pa_units[`MKB_PB_UNITS_W-1:0] != 0 |-> s_pa_unit[UW-1:0] == unit_tail[UW-1:0])
+      s_pa_valid[0] && s_pa_units[`MKB_PB_UNITS_W-1:0] != 0 |-> s_pa_unit[UNIT_W-1:0] == unit_tail[UNIT_W-1:0])
   else $error("lane 0 start unit is not the ring tail");
 
   a_alloc_slot1 :
   assert property (@(posedge clk) disable iff (!rst_n)
-      s_pa_valid[1] |-> s_pa_slot[2*SW-1:SW] == alloc_cnt[SW-1:0] + {{(SW - 1) {1'b0}}, s_pa_valid[0]})
+      s_pa_valid[1] |-> s_pa_slot[2*SLOT_W-1:SLOT_W] == alloc_cnt[SLOT_W-1:0] + {{(SLOT_W - 1) {1'b0}}, s_pa_valid[0]})
   else $error("lane 1 allocation out of order");
 
   a_alloc_unit1 :
   assert property (@(posedge clk) disable iff (!rst_n)
       s_pa_valid[1] && s_pa_units[2*`MKB_PB_UNITS_W-1:`MKB_PB_UNITS_W] != 0 |->
-      s_pa_unit[2*UW-1:UW] == unit_tail[UW-1:0] +
-      (s_pa_valid[0] ? {{(UW - `MKB_PB_UNITS_W) {1'b0}}, s_pa_units[`MKB_PB_UNITS_W-1:0]} : {UW{1'b0}}))
+      s_pa_unit[2*UNIT_W-1:UNIT_W] == unit_tail[UNIT_W-1:0] +
+      (s_pa_valid[0] ? {{(UNIT_W - `MKB_PB_UNITS_W) {1'b0}}, s_pa_units[`MKB_PB_UNITS_W-1:0]} : {UNIT_W{1'b0}}))
   else $error("lane 1 start unit is not the ring tail");
 
   a_alloc_space :
@@ -154,7 +156,7 @@ module mkb_pbuf_sva (
 
   a_free_head :
   assert property (@(posedge clk) disable iff (!rst_n)
-      free_valid |-> done_flags[head_cnt[SW-1:0]] && head_cnt != take_cnt)
+      free_valid |-> done_flags[head_cnt[SLOT_W-1:0]] && head_cnt != take_cnt)
   else $error("slot freed out of order");
 
   // Offer is stable until popped
@@ -209,6 +211,27 @@ module mkb_pbuf_sva (
       $past(allowed_pd)
   ))
   else $error("PD return above the formula");
+
+  // The stream is held exactly while a nullified slot is held and owed reaches into the reserve
+  a_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) |-> m_hold == $past(
+      !credit_init && null_held != 0 && ($signed(
+          owed_ph
+      ) + $signed(
+          14'(`MKB_FC_PH_RES)
+      ) > $signed(
+          {7'd0, free_slots}
+      ) || $signed(
+          owed_pd
+      ) + $signed(
+          14'(`MKB_FC_PD_RES)
+      ) > $signed(
+          {3'd0, free_units}
+      ))
+  ))
+  else $error("m_hold disagrees with owed, free space and nullified slots");
 
   // Read handshake and response timing
   a_rd_stable :

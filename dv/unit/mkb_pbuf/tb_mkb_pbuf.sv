@@ -24,54 +24,55 @@ module tb_mkb_pbuf;
   always #5 clk = ~clk;
 
   // DUT ports
-  logic                         down;
-  logic                         s_pw_valid;
-  logic [    `MKB_PB_DWP_W-1:0] s_pw_ptr;
-  logic [                  5:0] s_pw_count;
-  logic [      `MKB_DATA_W-1:0] s_pw_data;
-  logic [                  1:0] s_pa_valid;
-  logic [ 2*`MKB_PB_SLOT_W-1:0] s_pa_slot;
-  logic [ 2*`MKB_PB_UNIT_W-1:0] s_pa_unit;
-  logic [2*`MKB_PB_UNITS_W-1:0] s_pa_units;
-  logic [                  1:0] s_pe_valid;
-  logic [ 2*`MKB_PB_SLOT_W-1:0] s_pe_slot;
-  logic [     2*`MKB_END_W-1:0] s_pe_status;
-  logic [     `MKB_PB_SLOT_W:0] free_slots;
-  logic [     `MKB_PB_UNIT_W:0] free_units;
-  logic [                  1:0] s_drop_valid;
-  logic [                  1:0] s_drop_posted;
+  logic                           down;
+  logic                           s_pw_valid;
+  logic [      `MKB_PB_DWP_W-1:0] s_pw_ptr;
+  logic [                    5:0] s_pw_count;
+  logic [        `MKB_DATA_W-1:0] s_pw_data;
+  logic [                    1:0] s_pa_valid;
+  logic [   2*`MKB_PB_SLOT_W-1:0] s_pa_slot;
+  logic [   2*`MKB_PB_UNIT_W-1:0] s_pa_unit;
+  logic [  2*`MKB_PB_UNITS_W-1:0] s_pa_units;
+  logic [                    1:0] s_pe_valid;
+  logic [   2*`MKB_PB_SLOT_W-1:0] s_pe_slot;
+  logic [       2*`MKB_END_W-1:0] s_pe_status;
+  logic [       `MKB_PB_SLOT_W:0] free_slots;
+  logic [       `MKB_PB_UNIT_W:0] free_units;
+  logic [                    1:0] s_drop_valid;
+  logic [                    1:0] s_drop_posted;
   logic [2*`MKB_DROP_UNITS_W-1:0] s_drop_units;
-  logic                         s_pd_valid;
-  logic [   `MKB_PB_SLOT_W-1:0] s_pd_slot;
-  logic [        `MKB_PD_W-1:0] s_pd_desc;
-  logic                         m_slot_valid;
-  logic [   `MKB_PB_SLOT_W-1:0] m_slot_idx;
-  logic [        `MKB_PD_W-1:0] m_slot_desc;
-  logic [   `MKB_PB_UNIT_W-1:0] m_slot_unit;
-  logic [       `MKB_END_W-1:0] m_slot_end;
-  logic                         m_slot_pop;
-  logic                         s_disc_valid;
-  logic [   `MKB_PB_SLOT_W-1:0] s_disc_slot;
-  logic                         s_odisc_valid;
-  logic [   `MKB_PB_SLOT_W-1:0] s_odisc_slot;
-  logic                         s_rd_valid;
-  logic                         s_rd_ready;
-  logic [   `MKB_PB_LINE_W-1:0] s_rd_line;
-  logic [                  4:0] s_rd_last_dw;
-  logic [   `MKB_PB_SLOT_W-1:0] s_rd_slot;
-  logic                         s_rd_hold;
-  logic                         m_rd_valid;
-  logic [      `MKB_DATA_W-1:0] m_rd_data;
-  logic [                 15:0] m_rd_uncor;
-  logic                         m_rd_bad;
-  logic                         s_rel_valid;
-  logic [   `MKB_PB_SLOT_W-1:0] s_rel_slot;
-  logic [   `MKB_FC_HRET_W-1:0] m_fc_ph_ret;
-  logic [   `MKB_FC_DRET_W-1:0] m_fc_pd_ret;
-  logic [    `MKB_FC_HDR_W-1:0] m_fc_init_ph;
-  logic [   `MKB_FC_DATA_W-1:0] m_fc_init_pd;
-  logic                         m_fc_init_valid;
-  logic [       `MKB_EVT_N-1:0] m_evt;
+  logic                           s_pd_valid;
+  logic [     `MKB_PB_SLOT_W-1:0] s_pd_slot;
+  logic [          `MKB_PD_W-1:0] s_pd_desc;
+  logic                           m_slot_valid;
+  logic [     `MKB_PB_SLOT_W-1:0] m_slot_idx;
+  logic [          `MKB_PD_W-1:0] m_slot_desc;
+  logic [     `MKB_PB_UNIT_W-1:0] m_slot_unit;
+  logic [         `MKB_END_W-1:0] m_slot_end;
+  logic                           m_slot_pop;
+  logic                           s_disc_valid;
+  logic [     `MKB_PB_SLOT_W-1:0] s_disc_slot;
+  logic                           s_odisc_valid;
+  logic [     `MKB_PB_SLOT_W-1:0] s_odisc_slot;
+  logic                           s_rd_valid;
+  logic                           s_rd_ready;
+  logic [     `MKB_PB_LINE_W-1:0] s_rd_line;
+  logic [                    4:0] s_rd_last_dw;
+  logic [     `MKB_PB_SLOT_W-1:0] s_rd_slot;
+  logic                           s_rd_hold;
+  logic                           m_rd_valid;
+  logic [        `MKB_DATA_W-1:0] m_rd_data;
+  logic [                   15:0] m_rd_uncor;
+  logic                           m_rd_bad;
+  logic                           s_rel_valid;
+  logic [     `MKB_PB_SLOT_W-1:0] s_rel_slot;
+  logic [     `MKB_FC_HRET_W-1:0] m_fc_ph_ret;
+  logic [     `MKB_FC_DRET_W-1:0] m_fc_pd_ret;
+  logic [      `MKB_FC_HDR_W-1:0] m_fc_init_ph;
+  logic [     `MKB_FC_DATA_W-1:0] m_fc_init_pd;
+  logic                           m_fc_init_valid;
+  logic                           m_hold;
+  logic [         `MKB_EVT_N-1:0] m_evt;
 
   mkb_pbuf dut (
       .clk            (clk),
@@ -123,6 +124,7 @@ module tb_mkb_pbuf;
       .m_fc_init_ph   (m_fc_init_ph),
       .m_fc_init_pd   (m_fc_init_pd),
       .m_fc_init_valid(m_fc_init_valid),
+      .m_hold         (m_hold),
       .m_evt          (m_evt)
   );
 
@@ -251,6 +253,10 @@ module tb_mkb_pbuf;
   int n_inj_double = 0;
   int n_freed = 0;
   int space_stalls = 0;
+  int window_overflows = 0;
+  int hold_stalls = 0;
+  int hold_cycles = 0;
+  int last_null_end = -100;
   int max_queue = 0;
   int n_drops = 0;
   int n_np_drops = 0;
@@ -347,6 +353,98 @@ module tb_mkb_pbuf;
     end
   endtask
 
+  // Stream hold as rx applies it
+  // A beat refused in cycle c would have allocated in cycle c + 2, so allocations and writes
+  // follow m_hold two cycles late. A write within credits that finds no room is what rx drops
+  // with RX_OVERFLOW.
+  localparam HOLD_LAG = 2;
+  localparam HOLD_WINDOW = 3;
+  logic [7:0] hold_history = '0;
+
+  function automatic bit stream_held();
+    return hold_history[HOLD_LAG];
+  endfunction
+
+  // Directed writes, sent in order as credits, hold and room allow
+  typedef struct {
+    int len;
+    int status;
+  } directed_t;
+  directed_t directed_queue[$];
+  bit directed_on = 0;
+  int directed_sent = 0;
+  int directed_good = 0;
+  int directed_overflows = 0;
+
+  // Book one allocation on a lane
+  task automatic allocate(input int lane, input int len, input int status, input int target);
+    int s;
+    int unit_count;
+    s = alloc_seq % SLOTS;
+    unit_count = (len + 3) / 4;
+    held_ph -= 1;
+    held_pd -= unit_count;
+    slot_model[s].live = 1;
+    slot_model[s].start = unit_tail;
+    slot_model[s].unit_count = unit_count;
+    slot_model[s].len = len;
+    slot_model[s].target = target;
+    slot_model[s].written = 0;
+    slot_model[s].status = status;
+    slot_model[s].end_sent = 0;
+    slot_model[s].desc_sent = 0;
+    slot_model[s].popped = 0;
+    slot_model[s].done_sent = 0;
+    slot_model[s].hold = 0;
+    for (int k = 0; k < 128; k++) payload[s][k] = $urandom;
+    s_pa_valid[lane] = 1'b1;
+    s_pa_slot[6*lane+:6] = 6'(s);
+    s_pa_unit[10*lane+:10] = 10'(unit_tail % UNITS);
+    s_pa_units[6*lane+:6] = 6'(unit_count);
+    unit_tail += unit_count;
+    live_units += unit_count;
+    live_slots += 1;
+    alloc_seq++;
+    n_tlps++;
+    write_queue.push_back(s);
+    desc_queue.push_back(s);
+  endtask
+
+  // Check the room rx would find for a write the partner may send
+  function automatic bit room_for(input int lanes, input int lane_units, input int unit_count);
+    return int'(free_slots) >= lanes + 1 && int'(free_units) >= lane_units + unit_count;
+  endfunction
+
+  // Send the next directed write
+  task automatic do_directed();
+    directed_t item;
+    int unit_count;
+    if (!directed_on || down || directed_queue.size() == 0) return;
+    if (stream_held()) begin
+      hold_stalls++;
+      return;
+    end
+    item = directed_queue[0];
+    unit_count = (item.len + 3) / 4;
+    if (held_ph < 1 || held_pd < unit_count) return;
+    if (!room_for(0, 0, unit_count)) begin
+      directed_overflows++;
+      check(0, $sformatf(
+            "write %0d within credits (PH %0d PD %0d) has no room, free %0d/%0d",
+            directed_sent,
+            held_ph,
+            held_pd,
+            free_slots,
+            free_units
+            ));
+      return;
+    end
+    void'(directed_queue.pop_front());
+    allocate(0, item.len, item.status, item.len);
+    directed_sent++;
+    if (item.status == `MKB_END_OK) directed_good++;
+  endtask
+
   // Allocate up to two TLPs within the partner's credits
   task automatic do_alloc();
     int lanes;
@@ -355,59 +453,53 @@ module tb_mkb_pbuf;
     lane_units = 0;
     if (!traffic_on || down) return;
     if (write_queue.size() > 3) return;
+    if (stream_held()) begin
+      hold_stalls++;
+      return;
+    end
     for (int lane = 0; lane < 2; lane++) begin
-      int s;
       int len;
       int unit_count;
+      int status;
+      int target;
       if (lane == 1 && !chance(30)) break;
       if (lane == 0 && !chance(60)) break;
       len = chance(zero_pct) ? 0 : (chance(50) ? rnd(1, 16) : rnd(1, 128));
       unit_count = (len + 3) / 4;
       if (held_ph < 1 || held_pd < unit_count) break;
-      if (int'(free_slots) < lanes + 1 || int'(free_units) < lane_units + unit_count) begin
+      // Overflow inside the hold latency after a nullified end is counted apart from the rest
+      if (!room_for(lanes, lane_units, unit_count)) begin
         space_stalls++;
+        if (cycle - last_null_end <= HOLD_WINDOW) begin
+          window_overflows++;
+        end else begin
+          check(0, $sformatf(
+                "write within credits (PH %0d PD %0d) has no room, free %0d/%0d",
+                held_ph,
+                held_pd,
+                free_slots,
+                free_units
+                ));
+        end
         break;
       end
-      s = alloc_seq % SLOTS;
-      if (slot_model[s].live) begin
-        check(0, $sformatf("partner holds credits while slot %0d is still live", s));
-        break;
-      end
-      held_ph -= 1;
-      held_pd -= unit_count;
-      slot_model[s].live = 1;
-      slot_model[s].start = unit_tail;
-      slot_model[s].unit_count = unit_count;
-      slot_model[s].len = len;
-      slot_model[s].target = len;
-      slot_model[s].written = 0;
-      slot_model[s].status = `MKB_END_OK;
+      target = len;
+      status = `MKB_END_OK;
       if (len > 0 && chance(truncate_pct)) begin
-        slot_model[s].target = rnd(0, len - 1);
-        slot_model[s].status = `MKB_END_MALF;
+        target = rnd(0, len - 1);
+        status = `MKB_END_MALF;
       end else if (chance(null_pct)) begin
-        slot_model[s].status = `MKB_END_NULL;
-        if (len > 0 && chance(50)) slot_model[s].target = rnd(0, len);
+        status = `MKB_END_NULL;
+        if (len > 0 && chance(50)) target = rnd(0, len);
       end else if (chance(3)) begin
-        slot_model[s].status = `MKB_END_MALF;
+        status = `MKB_END_MALF;
       end
-      slot_model[s].end_sent = 0;
-      slot_model[s].desc_sent = 0;
-      slot_model[s].popped = 0;
-      slot_model[s].done_sent = 0;
-      slot_model[s].hold = 0;
-      for (int k = 0; k < 128; k++) payload[s][k] = $urandom;
-      s_pa_valid[lane] = 1'b1;
-      s_pa_slot[6*lane+:6] = 6'(s);
-      s_pa_unit[10*lane+:10] = 10'(unit_tail % UNITS);
-      s_pa_units[6*lane+:6] = 6'(unit_count);
-      unit_tail += unit_count;
-      live_units += unit_count;
-      live_slots += 1;
-      alloc_seq++;
-      n_tlps++;
-      write_queue.push_back(s);
-      desc_queue.push_back(s);
+      if (slot_model[alloc_seq%SLOTS].live) begin
+        check(0, $sformatf("partner holds credits while slot %0d is still live", alloc_seq % SLOTS
+              ));
+        break;
+      end
+      allocate(lane, len, status, target);
       lanes++;
       lane_units += unit_count;
     end
@@ -425,6 +517,7 @@ module tb_mkb_pbuf;
     int remaining;
     int first_line;
     int last_line;
+    if (stream_held()) return;
     if (write_slot < 0) begin
       if (write_queue.size() == 0) return;
       write_slot = write_queue.pop_front();
@@ -485,6 +578,7 @@ module tb_mkb_pbuf;
       slot_model[s].end_sent = 1;
       slot_model[s].end_cycle = cycle;
       if (slot_model[s].status == `MKB_END_NULL) begin
+        last_null_end = cycle;
         held_ph += 1;
         held_pd += slot_model[s].unit_count;
         null_slots += 1;
@@ -533,7 +627,11 @@ module tb_mkb_pbuf;
     slot_model[s].pop_cycle = cycle;
     take_seq++;
     want = rnd(0, 99);
-    if (slot_model[s].unit_count == 0 || want < 15) begin
+    if (s == stalled_slot) begin
+      slot_model[s].fate = 0;
+      slot_model[s].hold = 0;
+      read_queue.push_back(s);
+    end else if (slot_model[s].unit_count == 0 || want < 15) begin
       slot_model[s].fate = 1;
       disc_queue.push_back(s);
       disc_due.push_back(cycle + rnd(1, 8));
@@ -677,9 +775,26 @@ module tb_mkb_pbuf;
     check(data_ok, $sformatf("read data slot %0d line %0d", s, entry.line % 128));
     rd_pending[s]--;
     if (rd_pending[s] == 0 && read_slot != s && !slot_in_read_queue(s)) begin
-      rel_queue.push_back(s);
-      rel_due.push_back(cycle + rnd(0, 6));
+      if (s == stalled_slot) begin
+        stalled_read = 1;
+      end else begin
+        rel_queue.push_back(s);
+        rel_due.push_back(cycle + rnd(0, 6));
+      end
     end
+  endtask
+
+  // Hold back the release of one slot, as mkb_tx does while egress credits are withheld
+  int stalled_slot = -1;
+  bit stalled_read = 0;
+
+  task automatic release_stalled();
+    if (stalled_read) begin
+      rel_queue.push_back(stalled_slot);
+      rel_due.push_back(cycle + 1);
+    end
+    stalled_slot = -1;
+    stalled_read = 0;
   endtask
 
   function automatic bit slot_in_read_queue(input int s);
@@ -777,8 +892,8 @@ module tb_mkb_pbuf;
     logic [`MKB_PB_ECC_W-1:0] mask;
     if (!inject_write_on || !chance(30)) return;
     if (dut.u_ring.u_ram.inj_valid) return;
-    if (dut.u_ring.q_count_reg == 2'd0 || dut.u_ring.sweeping) return;
-    line = int'(dut.u_ring.q_line_reg[`MKB_PB_LINE_W-1:0]);
+    if (dut.u_ring.queue_count_reg == 2'd0 || dut.u_ring.sweeping) return;
+    line = int'(dut.u_ring.queue_line_reg[`MKB_PB_LINE_W-1:0]);
     if (line_err[line] != 0) return;
     word = rnd(0, 15);
     mask = '0;
@@ -794,8 +909,8 @@ module tb_mkb_pbuf;
     line_err_cycle[line] = cycle;
     line_err_at_write[line] = 1;
     n_inj_write++;
-    dut.u_ring.u_ram.inj_addr = 7'(line);
-    dut.u_ring.u_ram.inj_mask = mask;
+    dut.u_ring.u_ram.inj_addr  = 7'(line);
+    dut.u_ring.u_ram.inj_mask  = mask;
     dut.u_ring.u_ram.inj_valid = 1'b1;
   endtask
 
@@ -817,6 +932,52 @@ module tb_mkb_pbuf;
     end
   endtask
 
+  // Compare m_hold with the partner's credits and the free space once both have settled
+  bit hold_expected_prev = 0;
+  int hold_settled = 0;
+  int hold_checks = 0;
+  int up_cycles = 0;
+
+  task automatic do_hold_watch();
+    bit hold_expected;
+    hold_expected = null_slots > 0 &&
+        (held_ph + PH_RES > SLOTS - live_slots || held_pd + PD_RES > UNITS - live_units);
+    up_cycles = down ? 0 : up_cycles + 1;
+    // The buffer frees one slot per cycle and counts ends and allocations a cycle after the
+    // partner, so wait until its free space and owed credits have caught up
+    if (hold_expected != hold_expected_prev || int'(free_slots) != SLOTS - live_slots ||
+        int'(free_units) != UNITS - live_units || $signed(
+            dut.owed_ph
+        ) != held_ph || $signed(
+            dut.owed_pd
+        ) != held_pd) begin
+      hold_settled = 0;
+    end else begin
+      hold_settled++;
+    end
+    hold_expected_prev = hold_expected;
+    if (m_hold) hold_cycles++;
+    if (down || up_cycles < 4) begin
+      check(!m_hold, "m_hold while the link is down");
+    end else if (hold_settled >= 8) begin
+      hold_checks++;
+      check(m_hold == hold_expected, $sformatf(
+            "m_hold %0d with partner PH %0d PD %0d (owed %0d/%0d) and free %0d/%0d",
+            m_hold,
+            held_ph,
+            held_pd,
+            $signed(
+                dut.owed_ph
+            ),
+            $signed(
+                dut.owed_pd
+            ),
+            SLOTS - live_slots,
+            UNITS - live_units
+            ));
+    end
+  endtask
+
   // Stall the consumer now and then so that slots stay in the RAM
   bit burst_mode = 0;
 
@@ -833,10 +994,12 @@ module tb_mkb_pbuf;
       $display("tb_mkb_pbuf: %0d passed, %0d failed", pass_count, fail_count + 1);
       $fatal(1, "watchdog expired");
     end
-    if (int'(dut.u_ring.q_count_reg) > max_queue) max_queue = int'(dut.u_ring.q_count_reg);
+    if (int'(dut.u_ring.queue_count_reg) > max_queue) max_queue = int'(dut.u_ring.queue_count_reg);
     if (dut.u_ring.push_old && dut.u_ring.push_merged) n_double_push++;
+    hold_history = {hold_history[6:0], m_hold};
     check_response();
     do_credit_watch();
+    do_hold_watch();
     drive_idle();
     do_burst();
     do_free_model();
@@ -844,6 +1007,7 @@ module tb_mkb_pbuf;
     do_done();
     do_end();
     do_alloc();
+    do_directed();
     do_drop();
     do_write();
     do_desc();
@@ -885,6 +1049,85 @@ module tb_mkb_pbuf;
       waited++;
     end
     repeat (40) step();
+  endtask
+
+  // Nullified writes behind a write whose release is held back
+  task automatic nullified_behind_stall(input int nullified, input int null_len);
+    int good_total;
+    int last_sent;
+    int idle;
+    bit hold_seen;
+    directed_t item;
+    directed_queue.delete();
+    directed_sent = 0;
+    directed_good = 0;
+    directed_overflows = 0;
+    good_total = 0;
+    stalled_slot = alloc_seq % SLOTS;
+    stalled_read = 0;
+    consume_on = 1;
+
+    // Queue the stalled write, the nullified ones and more good writes than credits cover
+    item.len = 16;
+    item.status = `MKB_END_OK;
+    directed_queue.push_back(item);
+    good_total++;
+    for (int k = 0; k < nullified; k++) begin
+      item.len = null_len;
+      item.status = `MKB_END_NULL;
+      directed_queue.push_back(item);
+    end
+    for (int k = 0; k < 80; k++) begin
+      item.len = chance(50) ? rnd(1, 16) : rnd(1, 128);
+      item.status = `MKB_END_OK;
+      directed_queue.push_back(item);
+      good_total++;
+    end
+
+    // Send until the partner stops, for credits or for the hold
+    directed_on = 1;
+    hold_seen = 0;
+    last_sent = 0;
+    idle = 0;
+    while (idle < 300 && directed_queue.size() > 0) begin
+      step();
+      if (m_hold) hold_seen = 1;
+      idle = (directed_sent == last_sent) ? idle + 1 : 0;
+      last_sent = directed_sent;
+    end
+    $display(
+        "tb_mkb_pbuf: %0d writes sent behind the stall, partner PH %0d PD %0d, free %0d/%0d, m_hold %0d",
+        directed_sent, held_ph, held_pd, free_slots, free_units, m_hold);
+    check(directed_overflows == 0,
+          "no write within credits dropped while the oldest write is held");
+    check(directed_queue.size() > 0,
+          "partner ran out of credits or was held before its writes ran out");
+    if (nullified == 0) begin
+      check(!hold_seen, "m_hold stays low while no nullified write is held");
+      check(held_ph == 0 || held_pd < (directed_queue[0].len + 3) / 4,
+            "partner used its credits up to the last one");
+      check(int'(free_slots) == held_ph + PH_RES && int'(free_units) == held_pd + PD_RES,
+            "free space is the partner credits plus the reserve");
+    end else begin
+      check(hold_seen && m_hold, "m_hold holds the stream while nullified writes use the reserve");
+      check(held_ph + PH_RES > int'(free_slots) || held_pd + PD_RES > int'(free_units),
+            "partner credits reach into the reserve while held");
+    end
+    check(int'(free_slots) + null_slots >= held_ph && int'(free_units) + null_units >= held_pd,
+          "partner credits never exceed the free space and the nullified space");
+
+    // Release the stalled write, then let every queued write through
+    release_stalled();
+    while (directed_queue.size() > 0) step();
+    directed_on = 0;
+    drain(20000);
+    check(directed_good == good_total, $sformatf(
+          "good writes stored %0d of %0d", directed_good, good_total));
+    check(live_slots == 0 && free_slots == 7'(SLOTS) && free_units == 11'(UNITS),
+          "space returned after the release");
+    check(held_ph == PH_MAX && held_pd == PD_MAX, $sformatf(
+          "credits returned after the release, PH %0d PD %0d", held_ph, held_pd));
+    check(!m_hold, "m_hold released after the drain");
   endtask
 
   // SECDED codec alone
@@ -995,12 +1238,12 @@ module tb_mkb_pbuf;
 
     $display("tb_mkb_pbuf: random traffic with errors and ingress drops");
     traffic_on = 1;
-    inject_on  = 1;
+    inject_on = 1;
     inject_write_on = 1;
     drop_pct = 3;
     burst_mode = 1;
     repeat (30000) step();
-    drop_pct = 0;
+    drop_pct   = 0;
     traffic_on = 0;
     burst_mode = 0;
     consume_on = 1;
@@ -1025,8 +1268,11 @@ module tb_mkb_pbuf;
             "partner charged for a dropped write of %0d units", quiet_drops[k]));
       repeat (30) step();
       check(held_ph == PH_MAX && held_pd == PD_MAX, $sformatf(
-            "credits of a dropped write of %0d units returned, PH %0d PD %0d", quiet_drops[k],
-            held_ph, held_pd));
+            "credits of a dropped write of %0d units returned, PH %0d PD %0d",
+            quiet_drops[k],
+            held_ph,
+            held_pd
+            ));
     end
 
     $display("tb_mkb_pbuf: fill the ring and take the link down");
@@ -1089,7 +1335,7 @@ module tb_mkb_pbuf;
     drop_pct = 3;
     burst_mode = 1;
     repeat (20000) step();
-    drop_pct = 0;
+    drop_pct   = 0;
     traffic_on = 0;
     burst_mode = 0;
     consume_on = 1;
@@ -1099,14 +1345,29 @@ module tb_mkb_pbuf;
           "credits at the end PH %0d PD %0d", held_ph, held_pd));
     check(free_slots == 7'(SLOTS) && free_units == 11'(UNITS), "free space at the end");
 
+    $display("tb_mkb_pbuf: partner fills the buffer behind a stalled write");
+    inject_on = 0;
+    nullified_behind_stall(0, 0);
+    $display("tb_mkb_pbuf: one nullified write behind a stalled write");
+    nullified_behind_stall(1, 128);
+    $display("tb_mkb_pbuf: four nullified writes behind a stalled write");
+    nullified_behind_stall(4, 128);
+    $display("tb_mkb_pbuf: twelve short nullified writes behind a stalled write");
+    nullified_behind_stall(12, 8);
+
     $display(
         "tb_mkb_pbuf: %0d TLPs, %0d reads, %0d freed, ECC events %0d corrected %0d uncorrectable",
         n_tlps, n_reads, n_freed, n_cor, n_uncor);
-    $display("tb_mkb_pbuf: %0d allocations waited for space, line write queue reached %0d",
-             space_stalls, max_queue);
+    $display("tb_mkb_pbuf: line write queue reached %0d", max_queue);
+    $display("tb_mkb_pbuf: m_hold high %0d cycles, %0d allocations held, %0d settled checks",
+             hold_cycles, hold_stalls, hold_checks);
+    $display(
+        "tb_mkb_pbuf: %0d writes within credits found no room, %0d of them inside the hold latency",
+        space_stalls, window_overflows);
     check(n_cor > 10 && n_uncor > 10, "too few ECC errors were read back to check the events");
-    $display("tb_mkb_pbuf: %0d posted and %0d non-posted drops, %0d jumping writes, %0d with two line pushes",
-             n_drops, n_np_drops, n_jumps, n_double_push);
+    $display(
+        "tb_mkb_pbuf: %0d posted and %0d non-posted drops, %0d jumping writes, %0d with two line pushes",
+        n_drops, n_np_drops, n_jumps, n_double_push);
     $display("tb_mkb_pbuf: %0d injections at write time, %0d reads found them", n_inj_write,
              n_write_err_seen);
     check(n_drops > 50 && n_np_drops > 10, "ingress drops exercised");

@@ -13,6 +13,8 @@ rtl/mkb_edit.v
 rtl/mkb_order.v
 rtl/mkb_order_arb.v
 rtl/mkb_order_credit.v
+rtl/mkb_order_ledger.v
+rtl/mkb_order_queue.v
 rtl/mkb_pbuf.v
 rtl/mkb_pbuf_credit.v
 rtl/mkb_pbuf_ring.v

@@ -3,6 +3,7 @@ rtl/sva/mkb_cfg_count_sva.sv
 rtl/sva/mkb_cfg_sva.sv
 rtl/sva/mkb_cplbuf_sva.sv
 rtl/sva/mkb_edit_sva.sv
+rtl/sva/mkb_order_queue_sva.sv
 rtl/sva/mkb_order_sva.sv
 rtl/sva/mkb_pbuf_sva.sv
 rtl/sva/mkb_rx_sva.sv

@@ -4,13 +4,29 @@
 
 // The checker reads only a few fields of each record.
 /* verilator lint_off UNUSEDSIGNAL */
-module mkb_tx_sva (
+module mkb_tx_sva #(
+    parameter int QUEUE_BEATS = 9
+) (
     input logic                       clk,
     input logic                       rst_n,
     input logic                       down,
     input logic                       s_tx_valid,
     input logic                       s_tx_ready,
     input logic [       `MKB_Q_W-1:0] s_tx_rec,
+    input logic                       s_skip_valid,
+    input logic                       s_pl_valid,
+    input logic                       s_pl_ready,
+    input logic                       s_pl_last,
+    input logic [                1:0] m_dep_valid,
+    input logic [   2*`MKB_TAG_W-1:0] m_dep_tag,
+    input logic [                1:0] link_dep_valid,
+    input logic                       line_take,
+    input logic                       skip_take,
+    input logic                       line_last_expected,
+    input logic [                3:0] skip_count_reg,
+    input logic                       held_stream_reg,
+    input logic [                5:0] read_level_reg,
+    input logic [                5:0] gone_count_reg,
     input logic                       m_rd_valid,
     input logic                       m_rd_ready,
     input logic [ `MKB_PB_LINE_W-1:0] m_rd_line,
@@ -18,7 +34,7 @@ module mkb_tx_sva (
     input logic [ `MKB_PB_SLOT_W-1:0] m_rd_slot,
     input logic                       m_rd_hold,
     input logic                       s_rd_valid,
-    input logic                       m_rel_valid,
+    input logic                       m_release_valid,
     input logic                       m_tx_valid,
     input logic                       m_tx_ready,
     input logic [    `MKB_DATA_W-1:0] m_tx_data,
@@ -89,7 +105,10 @@ module mkb_tx_sva (
       cut_count_reg <= 6'd0;
       open_cut_reg  <= 1'b0;
     end else begin
-      if (push) cut_fifo_reg[cut_tail_reg] <= s_tx_rec[`MKB_Q_CUT];
+      if (push) begin
+        cut_fifo_reg[cut_tail_reg] <= s_tx_rec[`MKB_Q_CUT] &&
+            (s_tx_rec[`MKB_Q_SRC] == `MKB_SRC_PBUF);
+      end
       if (starts == 2'b11) open_cut_reg <= second_cut;
       else if (starts != 2'b00) open_cut_reg <= first_cut;
 
@@ -111,7 +130,7 @@ module mkb_tx_sva (
               s_tx_rec[`MKB_Q_LAST] && (s_tx_rec[`MKB_Q_KIND] == `MKB_KIND_TLP);
   always_ff @(posedge clk) begin
     if (!rst_n) owed_reg <= 8'd0;
-    else owed_reg <= owed_reg + {7'd0, owes} - {7'd0, m_rel_valid};
+    else owed_reg <= owed_reg + {7'd0, owes} - {7'd0, m_release_valid};
   end
 
   // Stream starts and ends
@@ -171,13 +190,14 @@ module mkb_tx_sva (
   a_queue_room :
   assert property (@(posedge clk) disable iff (!rst_n) m_rd_valid && !$past(
       m_rd_valid && !m_rd_ready
-  ) |-> ahead < 7'd8);
+  ) |-> ahead < 7'(QUEUE_BEATS - 1));
   a_queue_room_kept :
-  assert property (@(posedge clk) disable iff (!rst_n) m_rd_valid |-> ahead < 7'd9);
+  assert property (@(posedge clk) disable iff (!rst_n) m_rd_valid |-> ahead < 7'(QUEUE_BEATS));
 
   // A parked record offers its read until it is taken
   a_skid_offers :
-  assert property (@(posedge clk) disable iff (!rst_n) skid_valid_reg && !down |-> m_rd_valid);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      skid_valid_reg && !down && (skid_rec_reg[`MKB_Q_SRC] == `MKB_SRC_PBUF) |-> m_rd_valid);
   a_skid_parks :
   assert property (@(posedge clk) disable iff (!rst_n)
       s_tx_valid && s_tx_ready && m_rd_valid && !m_rd_ready && !held_busy_reg && !down
@@ -191,9 +211,53 @@ module mkb_tx_sva (
       skid_rec_reg
   )));
 
+  // Completion lines: the last flag ends exactly the lines the header asks for
+  a_line_last :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_pl_valid && line_take |-> s_pl_last == line_last_expected);
+
+  // A piece's later lines are on offer once its first line was taken
+  a_line_continuous :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      held_busy_reg && held_stream_reg && !down |-> s_pl_valid);
+
+  // Skipped lines never belong to a piece still being sent
+  a_skip_not_owned :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      skip_take |-> !(held_busy_reg && held_stream_reg) && !line_take);
+  a_skip_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n) skip_count_reg < 4'd14);
+  a_stream_ready_owned :
+  assert property (@(posedge clk) disable iff (!rst_n) s_pl_ready |-> line_take || skip_take);
+
+  // Read departures leave with their header beat
+  for (genvar h = 0; h < 2; h++) begin : g_dep
+    a_dep_on_link :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        link_dep_valid[h] |-> m_tx_valid && m_tx_ready && m_tx_sop[h]);
+    a_dep_of_read :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        m_tx_valid && m_tx_ready && m_tx_sop[h] && !m_tx_data[512*h+30] &&
+        (m_tx_data[512*h+24+:5] == 5'd0)
+        |-> link_dep_valid[h] && m_dep_valid[h] && (m_dep_tag[8*h+:8] == m_tx_data[512*h+40+:8]));
+  end
+  // Reads thrown away at a link down are reported before new reads leave
+  a_read_level :
+  assert property (@(posedge clk) disable iff (!rst_n) read_level_reg <= 6'd32);
+  a_gone_queued :
+  assert property (@(posedge clk) disable iff (!rst_n) gone_count_reg <= read_level_reg);
+  a_no_departure_while_reporting :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      gone_count_reg != 6'd0 |-> link_dep_valid == 2'b00);
+
+  a_dep_lanes_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_dep_valid[1] && !link_dep_valid[1] |-> m_dep_valid[0]);
+
   // Releases
   a_release_owed :
-  assert property (@(posedge clk) disable iff (!rst_n) m_rel_valid |-> owed_reg != 8'd0 || owes);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_release_valid |-> owed_reg != 8'd0 || owes);
   a_release_bounded :
   assert property (@(posedge clk) disable iff (!rst_n) owed_reg <= 8'd6);
 
@@ -232,4 +296,4 @@ module mkb_tx_sva (
 endmodule
 /* verilator lint_on UNUSEDSIGNAL */
 
-bind mkb_tx mkb_tx_sva u_mkb_tx_sva (.*);
+bind mkb_tx mkb_tx_sva #(.QUEUE_BEATS(QUEUE_BEATS)) u_mkb_tx_sva (.*);

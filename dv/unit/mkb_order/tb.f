@@ -1,5 +1,8 @@
 rtl/mkb_order_credit.v
 rtl/mkb_order_arb.v
+rtl/mkb_order_queue.v
+rtl/mkb_order_ledger.v
 rtl/mkb_order.v
+rtl/sva/mkb_order_queue_sva.sv
 rtl/sva/mkb_order_sva.sv
 dv/unit/mkb_order/tb_mkb_order.sv

@@ -10,6 +10,13 @@ module tb_mkb_order;
   localparam int PD = 1;
   localparam int CPLH = 2;
   localparam int CPLD = 3;
+  localparam int NPH = 4;
+  localparam int NPD = 5;
+  localparam int NUM_TYPES = 6;
+  localparam int QUEUE_POSTED = 0;
+  localparam int QUEUE_LOCAL = 1;
+  localparam int QUEUE_NP = 2;
+  localparam int QUEUE_CPL = 3;
   localparam longint WATCHDOG = 120000;
   localparam int LIVENESS_LIMIT = 16;
   localparam int MAX_ERRORS_SHOWN = 20;
@@ -21,6 +28,7 @@ module tb_mkb_order;
     bit     retire;
     longint rcnt;
     bit     bad_par;
+    bit     reported;
     bit     pbuf;
     bit     last;
     bit     drop_ok;
@@ -33,10 +41,24 @@ module tb_mkb_order;
   typedef struct {
     rec_t   rec;
     bit     bad_par;
+    bit     reported;
     bit     drop_ok;
     bit     seen_down;
     longint fence_abs;
   } local_item_t;
+
+  // Non-posted and forwarded completion entries
+  typedef struct {
+    rec_t   rec;
+    bit     bad_par;
+    bit     tag_ok;
+    bit     lines;
+    bit     drop_ok;
+    bit     seen_down;
+    bit     flushed;
+    longint fence_abs;
+    int     tag;
+  } fenced_item_t;
 
   typedef struct {
     int   cls;
@@ -46,35 +68,50 @@ module tb_mkb_order;
   } charge_t;
 
   // Ports
-  logic                      clk = 1'b0;
-  logic                      rst_n;
-  logic                      down = 1'b0;
-  logic                      usable = 1'b1;
-  logic [         HDR_W-1:0] s_fc_ph;
-  logic [        DATA_W-1:0] s_fc_pd;
-  logic [         HDR_W-1:0] s_fc_nph;
-  logic [        DATA_W-1:0] s_fc_npd;
-  logic [         HDR_W-1:0] s_fc_cplh;
-  logic [        DATA_W-1:0] s_fc_cpld;
-  logic [               5:0] s_fc_inf;
-  logic                      s_pq_valid = 1'b0;
-  wire                       s_pq_ready;
-  rec_t                      s_pq_rec;
-  logic                      s_lq_valid = 1'b0;
-  wire                       s_lq_ready;
-  rec_t                      s_lq_rec;
-  wire                       m_tx_valid;
-  logic                      m_tx_ready = 1'b1;
-  wire  [      `MKB_Q_W-1:0] m_tx_rec;
-  logic                      s_unc_valid = 1'b0;
-  logic [               1:0] s_unc_cls;
-  logic [         HDR_W-1:0] s_unc_hdr;
-  logic [        DATA_W-1:0] s_unc_data;
-  wire                       m_odisc_valid;
-  wire  [`MKB_PB_SLOT_W-1:0] m_odisc_slot;
-  wire  [  `MKB_FENCE_W-1:0] retired_cnt;
-  wire                       lcpl_done;
-  wire  [    `MKB_EVT_N-1:0] m_evt;
+  logic                       clk = 1'b0;
+  logic                       rst_n;
+  logic                       down = 1'b0;
+  logic                       usable = 1'b1;
+  logic [          HDR_W-1:0] s_fc_ph;
+  logic [         DATA_W-1:0] s_fc_pd;
+  logic [          HDR_W-1:0] s_fc_nph;
+  logic [         DATA_W-1:0] s_fc_npd;
+  logic [          HDR_W-1:0] s_fc_cplh;
+  logic [         DATA_W-1:0] s_fc_cpld;
+  logic [                5:0] s_fc_inf;
+  logic                       s_pq_valid = 1'b0;
+  wire                        s_pq_ready;
+  rec_t                       s_pq_rec;
+  logic                       s_lq_valid = 1'b0;
+  wire                        s_lq_ready;
+  rec_t                       s_lq_rec;
+  wire                        m_tx_valid;
+  logic                       m_tx_ready = 1'b1;
+  wire  [       `MKB_Q_W-1:0] m_tx_rec;
+  logic                       s_nq_valid = 1'b0;
+  wire                        s_nq_ready;
+  rec_t                       s_nq_rec;
+  logic                       s_cq_valid = 1'b0;
+  wire                        s_cq_ready;
+  rec_t                       s_cq_rec;
+  logic [      `MKB_TAGS-1:0] cancel_vec = '0;
+  wire                        m_npdrop_valid;
+  wire  [     `MKB_TAG_W-1:0] m_npdrop_tag;
+  wire                        m_skip_valid;
+  logic                       s_unc_valid = 1'b0;
+  logic [                1:0] s_unc_cls;
+  logic [          HDR_W-1:0] s_unc_hdr;
+  logic [         DATA_W-1:0] s_unc_data;
+  wire  [     `MKB_EVT_N-1:0] m_evt_local;
+  wire                        m_log_valid;
+  wire                        m_log_local;
+  wire  [`MKB_LOG_CODE_W-1:0] m_log_code;
+  wire  [     `MKB_HDR_W-1:0] m_log_hdr;
+  wire                        m_odisc_valid;
+  wire  [ `MKB_PB_SLOT_W-1:0] m_odisc_slot;
+  wire  [   `MKB_FENCE_W-1:0] retired_cnt;
+  wire                        lcpl_done;
+  wire  [     `MKB_EVT_N-1:0] m_evt;
 
   always #5 clk = ~clk;
 
@@ -96,18 +133,33 @@ module tb_mkb_order;
       .s_lq_valid(s_lq_valid),
       .s_lq_ready(s_lq_ready),
       .s_lq_rec(s_lq_rec),
+      .s_nq_valid(s_nq_valid),
+      .s_nq_ready(s_nq_ready),
+      .s_nq_rec(s_nq_rec),
+      .s_cq_valid(s_cq_valid),
+      .s_cq_ready(s_cq_ready),
+      .s_cq_rec(s_cq_rec),
+      .cancel_vec(cancel_vec),
+      .m_npdrop_valid(m_npdrop_valid),
+      .m_npdrop_tag(m_npdrop_tag),
+      .m_skip_valid(m_skip_valid),
       .m_tx_valid(m_tx_valid),
       .m_tx_ready(m_tx_ready),
       .m_tx_rec(m_tx_rec),
-      .s_unc_valid(s_unc_valid),
-      .s_unc_cls(s_unc_cls),
-      .s_unc_hdr(s_unc_hdr),
-      .s_unc_data(s_unc_data),
+      .s_refund_valid(s_unc_valid),
+      .s_refund_class(s_unc_cls),
+      .s_refund_hdr(s_unc_hdr),
+      .s_refund_data(s_unc_data),
       .m_odisc_valid(m_odisc_valid),
       .m_odisc_slot(m_odisc_slot),
       .retired_cnt(retired_cnt),
       .lcpl_done(lcpl_done),
-      .m_evt(m_evt)
+      .m_evt(m_evt),
+      .m_evt_local(m_evt_local),
+      .m_log_valid(m_log_valid),
+      .m_log_local(m_log_local),
+      .m_log_code(m_log_code),
+      .m_log_hdr(m_log_hdr)
   );
 
   // Model state
@@ -118,6 +170,27 @@ module tb_mkb_order;
   local_item_t local_directed[$];
   posted_item_t posted_pending;
   local_item_t local_pending;
+  fenced_item_t np_model[$];
+  fenced_item_t cpl_model[$];
+  fenced_item_t np_directed[$];
+  fenced_item_t cpl_directed[$];
+  fenced_item_t np_pending;
+  fenced_item_t cpl_pending;
+  int queue_of_seq[longint];
+  bit cancelled[256];
+  bit [`MKB_TAGS-1:0] cancel_prev;
+  int next_tag;
+  int np_offers;
+  int cpl_offers;
+  int np_drops;
+  int cpl_drops;
+  int skips_seen;
+  int np_wait;
+  int cpl_wait;
+  int nq_pct;
+  int cq_pct;
+  int cancel_pct;
+  int lines_pct;
 
   longint cycle = 0;
   longint taken_total;
@@ -130,15 +203,15 @@ module tb_mkb_order;
   int failed = 0;
 
   // Receiver credit model, unwrapped
-  int cap[4];
-  int consumed[4];
-  int settled[4];
-  int returned[4];
-  int return_pct[4];
-  bit inf_flag[4];
-  int limit_prev[4];
-  int limit_now[4];
-  int type_width[4] = '{HDR_W, DATA_W, HDR_W, DATA_W};
+  int cap[NUM_TYPES];
+  int consumed[NUM_TYPES];
+  int settled[NUM_TYPES];
+  int returned[NUM_TYPES];
+  int return_pct[NUM_TYPES];
+  bit inf_flag[NUM_TYPES];
+  int limit_prev[NUM_TYPES];
+  int limit_now[NUM_TYPES];
+  int type_width[NUM_TYPES] = '{HDR_W, DATA_W, HDR_W, DATA_W, HDR_W, DATA_W};
 
   // Knobs
   int pq_pct;
@@ -159,8 +232,8 @@ module tb_mkb_order;
   bit usable_hold;
   int quiet_after_down;
   bit link_init_request;
-  int next_cap[4];
-  bit next_inf[4];
+  int next_cap[NUM_TYPES];
+  bit next_inf[NUM_TYPES];
 
   // Observation state
   bit prev_valid;
@@ -260,6 +333,7 @@ module tb_mkb_order;
     item = '{default: 0};
     hdr = {$urandom, $urandom, $urandom, $urandom};
     hdr[95:64] = 32'(seq);
+    queue_of_seq[seq] = QUEUE_POSTED;
     seq++;
     item.rec = `MKB_Q_W'({8{$urandom}});
     item.rec[`MKB_Q_KIND] = `MKB_KIND_TLP;
@@ -303,6 +377,8 @@ module tb_mkb_order;
     item.rec[`MKB_Q_HDR] = hdr;
     item.bad_par = want_parity_error(item.pbuf);
     item.rec = set_parity(item.rec, item.bad_par);
+    item.reported = item.bad_par && $urandom_range(2, 0) == 0;
+    item.rec[`MKB_Q_REPORTED] = item.reported;
     item.rcnt = longint'(item.rec[`MKB_Q_RCNT]);
     return item;
   endfunction
@@ -313,6 +389,7 @@ module tb_mkb_order;
     item = '{default: 0};
     hdr = {$urandom, $urandom, $urandom, $urandom};
     hdr[95:64] = 32'(seq);
+    queue_of_seq[seq] = QUEUE_LOCAL;
     seq++;
     item.rec = '0;
     if ($urandom_range(1, 0) == 0) begin
@@ -332,6 +409,8 @@ module tb_mkb_order;
     item.fence_abs = fence_abs;
     item.bad_par = want_parity_error(0);
     item.rec = set_parity(item.rec, item.bad_par);
+    item.reported = item.bad_par && $urandom_range(2, 0) == 0;
+    item.rec[`MKB_Q_REPORTED] = item.reported;
     if (fence_abs > max_fence_abs) max_fence_abs = fence_abs;
     return item;
   endfunction
@@ -344,9 +423,50 @@ module tb_mkb_order;
     return fence_abs;
   endfunction
 
+  // A read sub-request or a forwarded completion piece
+  function automatic fenced_item_t make_fenced(bit read, longint fence_abs);
+    fenced_item_t item;
+    logic [127:0] hdr;
+    int length;
+    item = '{default: 0};
+    hdr = {$urandom, $urandom, $urandom, $urandom};
+    hdr[95:64] = 32'(seq);
+    queue_of_seq[seq] = read ? QUEUE_NP : QUEUE_CPL;
+    seq++;
+    item.rec = `MKB_Q_W'({8{$urandom}});
+    item.rec[`MKB_Q_KIND] = `MKB_KIND_TLP;
+    if (read) begin
+      hdr[`MKB_H_FMT] = ($urandom_range(1, 0) == 1) ? `MKB_FMT_4DW : `MKB_FMT_3DW;
+      hdr[`MKB_H_TYPE] = `MKB_TYPE_MEM;
+      hdr[`MKB_H_LEN] = 10'($urandom_range(64, 1));
+      hdr[`MKB_H_TAG] = 8'(next_tag);
+      item.tag = next_tag;
+      next_tag = (next_tag + 1) % 256;
+      item.rec[`MKB_Q_SRC] = `MKB_SRC_NONE;
+    end else begin
+      item.lines = $urandom_range(99, 0) < lines_pct;
+      length = $urandom_range(64, 1);
+      hdr[`MKB_H_FMT] = item.lines ? `MKB_FMT_3DW_D : `MKB_FMT_3DW;
+      hdr[`MKB_H_TYPE] = `MKB_TYPE_CPL;
+      hdr[`MKB_H_LEN] = item.lines ? 10'(length) : 10'd0;
+      item.rec[`MKB_Q_SRC] = item.lines ? `MKB_SRC_CPLBUF : `MKB_SRC_NONE;
+    end
+    item.rec[`MKB_Q_HDR] = hdr;
+    item.rec[`MKB_Q_FENCE] = 16'(fence_abs);
+    item.rec[`MKB_Q_FDONE] = 1'b0;
+    item.fence_abs = fence_abs;
+    item.bad_par = want_parity_error(0);
+    item.rec = set_parity(item.rec, item.bad_par);
+    item.rec[`MKB_Q_REPORTED] = item.bad_par && $urandom_range(2, 0) == 0;
+    item.tag_ok = !(^{item.rec[63:32], item.rec[129]});
+    if (fence_abs > max_fence_abs) max_fence_abs = fence_abs;
+    return item;
+  endfunction
+
   // Posted resolution helpers
+  // A bad record that mkb_edit already reported is dropped without an event
   function automatic bit silent(posted_item_t item);
-    return !item.retire && item.drop_ok && !(item.pbuf && item.last);
+    return !item.retire && (item.drop_ok || item.reported) && !(item.pbuf && item.last);
   endfunction
 
   function automatic void free_retires();
@@ -369,7 +489,7 @@ module tb_mkb_order;
 
   // Link (re)initialization of the credit model
   function automatic void link_reset_credits();
-    for (int kind = 0; kind < 4; kind++) begin
+    for (int kind = 0; kind < NUM_TYPES; kind++) begin
       consumed[kind] = 0;
       settled[kind] = 0;
       returned[kind] = 0;
@@ -379,14 +499,74 @@ module tb_mkb_order;
     settling.delete();
   endfunction
 
-  function automatic bit credits_ok(bit posted, rec_t rec, bit use_prev);
-    int header = posted ? PH : CPLH;
-    int data = posted ? PD : CPLD;
+  function automatic int header_type(int cls);
+    return (cls == 0) ? PH : ((cls == 1) ? NPH : CPLH);
+  endfunction
+
+  function automatic int data_type(int cls);
+    return (cls == 0) ? PD : ((cls == 1) ? NPD : CPLD);
+  endfunction
+
+  // A TLP without data checks no data credit
+  function automatic bit class_credits_ok(int cls, rec_t rec, bit use_prev);
+    int header = header_type(cls);
+    int data = data_type(cls);
     int header_limit = use_prev ? limit_prev[header] : limit_now[header];
     int data_limit = use_prev ? limit_prev[data] : limit_now[data];
     bit header_fits = inf_flag[header] || fits(header_limit, consumed[header], 1, HDR_W);
     bit data_fits = inf_flag[data] || fits(data_limit, consumed[data], data_need(rec), DATA_W);
+    if (cls == 1 && data_need(rec) == 0) data_fits = 1;
     return header_fits && data_fits;
+  endfunction
+
+  function automatic bit credits_ok(bit posted, rec_t rec, bit use_prev);
+    return class_credits_ok(posted ? 0 : 2, rec, use_prev);
+  endfunction
+
+  // Reads and forwarded completions with a bad header go on uncharged
+  function automatic void class_charge(int cls, rec_t rec, bit bad_par);
+    if (bad_par) begin
+      check(
+          rec[`MKB_Q_CHG_CLS] == 2'(cls) && rec[`MKB_Q_CHG_HDR] == 1'b0
+            && rec[`MKB_Q_CHG_DATA] == '0,
+          "record with a bad header carries no charge");
+      return;
+    end
+    check(
+        rec[`MKB_Q_CHG_CLS] == 2'(cls) && rec[`MKB_Q_CHG_HDR] == 1'b1
+          && int'(rec[`MKB_Q_CHG_DATA]) == data_need(
+        rec), $sformatf(
+        "class %0d record carries its charge, got class %0d header %0d data %0d",
+        cls,
+        rec[`MKB_Q_CHG_CLS],
+        rec[`MKB_Q_CHG_HDR],
+        rec[`MKB_Q_CHG_DATA]
+        ));
+    check(class_credits_ok(cls, rec, 1), $sformatf("class %0d TLP within its credits", cls));
+    consumed[header_type(cls)] += 1;
+    consumed[data_type(cls)] += data_need(rec);
+  endfunction
+
+  // Header as logged, DW3 zero for a 3-DW header
+  function automatic logic [127:0] logged(rec_t rec);
+    logic [127:0] hdr;
+    hdr = rec[`MKB_Q_HDR];
+    if (!hdr[29]) hdr[127:96] = '0;
+    return hdr;
+  endfunction
+
+  // Compare the fields a fenced queue keeps
+  function automatic bit fenced_match(rec_t model, rec_t seen);
+    return model[`MKB_Q_HDR] == seen[`MKB_Q_HDR] && model[`MKB_Q_HPAR] == seen[`MKB_Q_HPAR]
+        && model[`MKB_Q_SRC] == seen[`MKB_Q_SRC] && model[`MKB_Q_FENCE] == seen[`MKB_Q_FENCE]
+        && seen[`MKB_Q_KIND] == `MKB_KIND_TLP && seen[`MKB_Q_DATA] == '0;
+  endfunction
+
+  function automatic int queue_of(rec_t rec);
+    longint key;
+    key = longint'(rec[95:64]);
+    if (queue_of_seq.exists(key)) return queue_of_seq[key];
+    return -1;
   endfunction
 
   function automatic void charge(bit posted, rec_t rec);
@@ -411,6 +591,12 @@ module tb_mkb_order;
   endfunction
 
   function automatic void model_reset();
+    np_model.delete();
+    cpl_model.delete();
+    cancelled = '{default: 0};
+    cancel_prev = '0;
+    np_wait = 0;
+    cpl_wait = 0;
     posted_model.delete();
     local_model.delete();
     settling.delete();
@@ -431,6 +617,10 @@ module tb_mkb_order;
   task automatic observe();
     bit   offer;
     bit   offer_posted;
+    bit   offer_local;
+    bit   offer_np;
+    bit   offer_cpl;
+    bit   parity_local;
     bit   parity_done;
     bit   found;
     bit   parity_evt;
@@ -441,6 +631,14 @@ module tb_mkb_order;
     parity_evt = m_evt[`MKB_EVT_HDR_PARITY];
     peer_drop_evt = m_evt[`MKB_EVT_PEER_DROP];
     parity_done = 0;
+    parity_local = m_evt_local[`MKB_EVT_HDR_PARITY];
+    check(m_evt_local == (16'(parity_local) << `MKB_EVT_HDR_PARITY), "only HDR_PARITY is local");
+    check(!(parity_evt && parity_local), "a parity discard is counted on one side");
+    check(m_log_valid == (parity_evt || parity_local), "every parity discard is logged");
+    if (m_log_valid) begin
+      check(m_log_local == parity_local && m_log_code == 4'(`MKB_EVT_HDR_PARITY),
+            "parity log side and code");
+    end
 
     // Track the retired count without wrapping
     dut_retired_abs += longint'(16'(retired_cnt - retired_prev));
@@ -457,11 +655,30 @@ module tb_mkb_order;
       if (down) local_model[index].drop_ok = 1;
       if (down) local_model[index].seen_down = 1;
     end
+    foreach (np_model[index]) begin
+      if (down) np_model[index].drop_ok = 1;
+      if (down) np_model[index].seen_down = 1;
+    end
+    foreach (cpl_model[index]) begin
+      if (down) cpl_model[index].drop_ok = 1;
+      if (down) cpl_model[index].seen_down = 1;
+    end
 
     // Withdrawn offer
     if (prev_valid && !prev_ready && (!m_tx_valid || m_tx_rec != prev_rec)) begin
       check(!m_tx_valid && down, "offer is withdrawn only when the link goes down");
-      if (!is_completion(prev_rec)) begin
+      if (queue_of(prev_rec) == QUEUE_NP || queue_of(prev_rec) == QUEUE_CPL) begin
+        fenced_item_t item;
+        item = '{default: 0};
+        item.rec = prev_rec;
+        item.tag = int'(prev_rec[47:40]);
+        item.tag_ok = !(^{prev_rec[63:32], prev_rec[129]});
+        item.lines = prev_rec[`MKB_Q_SRC] == `MKB_SRC_CPLBUF;
+        item.drop_ok = 1;
+        item.flushed = 1;
+        if (queue_of(prev_rec) == QUEUE_NP) np_model.push_front(item);
+        else cpl_model.push_front(item);
+      end else if (!is_completion(prev_rec)) begin
         posted_item_t item;
         item = '{default: 0};
         item.rec = prev_rec;
@@ -476,15 +693,126 @@ module tb_mkb_order;
     // Accepted TLP: its charge settles later or is taken back
     if (prev_valid && prev_ready) begin
       charge_t done;
-      done.cls  = is_completion(prev_rec) ? 2 : 0;
-      done.hdr  = 1;
-      done.data = data_need(prev_rec);
+      done.cls  = int'(prev_rec[`MKB_Q_CHG_CLS]);
+      done.hdr  = int'(prev_rec[`MKB_Q_CHG_HDR]);
+      done.data = int'(prev_rec[`MKB_Q_CHG_DATA]);
       done.rec  = prev_rec;
       settling.push_back(done);
     end
 
     offer = m_tx_valid && (!prev_valid || prev_ready);
-    offer_posted = offer && !is_completion(m_tx_rec);
+    offer_posted = offer && queue_of(m_tx_rec) == QUEUE_POSTED;
+    offer_local = offer && queue_of(m_tx_rec) == QUEUE_LOCAL;
+    offer_np = offer && queue_of(m_tx_rec) == QUEUE_NP;
+    offer_cpl = offer && queue_of(m_tx_rec) == QUEUE_CPL;
+    check(!offer || offer_posted || offer_local || offer_np || offer_cpl,
+          "offer of a known record");
+
+    // Read offer
+    if (offer_np) begin
+      found = 0;
+      while (np_model.size() > 0) begin
+        if (!np_model[0].flushed && fenced_match(np_model[0].rec, m_tx_rec)) begin
+          found = 1;
+          break;
+        end
+        if (np_model[0].drop_ok && !np_model[0].tag_ok) begin
+          void'(np_model.pop_front());
+          np_drops++;
+        end else break;
+      end
+      check(found, "read is the next queued read");
+      if (found) begin
+        check(!np_model[0].seen_down, "read queued across a link down is never sent");
+        check(!(np_model[0].tag_ok && cancel_prev[np_model[0].tag]),
+              "a cancelled read is never sent");
+        if (!np_model[0].bad_par) begin
+          check(np_model[0].fence_abs <= dut_retired_hist[0], "read leaves only after its fence");
+        end
+        class_charge(1, m_tx_rec, np_model[0].bad_par);
+        cancelled[np_model[0].tag] = 0;
+        void'(np_model.pop_front());
+        np_offers++;
+        np_wait = 0;
+      end
+    end
+
+    // Cancelled or flushed read
+    // A withdrawn offer is reported a cycle after a cancel drop of the head behind it.
+    if (m_npdrop_valid) begin
+      int index;
+      found = 0;
+      index = 0;
+      while (index < np_model.size()) begin
+        if (np_model[index].tag_ok && np_model[index].tag == int'(m_npdrop_tag)) begin
+          found = 1;
+          break;
+        end
+        if (np_model[index].flushed) begin
+          index++;
+        end else if (np_model[index].drop_ok && !np_model[index].tag_ok) begin
+          np_model.delete(index);
+          np_drops++;
+        end else break;
+      end
+      check(found, $sformatf("npdrop tag %0d names the next queued read", m_npdrop_tag));
+      if (found) begin
+        check(np_model[index].drop_ok || cancel_prev[np_model[index].tag],
+              "a read is dropped only when cancelled or flushed");
+        cancelled[np_model[index].tag] = 0;
+        np_model.delete(index);
+        np_drops++;
+        np_wait = 0;
+      end
+    end
+
+    // Forwarded completion offer
+    if (offer_cpl) begin
+      found = 0;
+      while (cpl_model.size() > 0) begin
+        if (!cpl_model[0].flushed && fenced_match(cpl_model[0].rec, m_tx_rec)) begin
+          found = 1;
+          break;
+        end
+        if (cpl_model[0].drop_ok && !cpl_model[0].lines) begin
+          void'(cpl_model.pop_front());
+          cpl_drops++;
+        end else break;
+      end
+      check(found, "forwarded completion is the next queued one");
+      if (found) begin
+        check(!cpl_model[0].seen_down, "completion queued across a link down is never sent");
+        if (!cpl_model[0].bad_par) begin
+          check(cpl_model[0].fence_abs <= dut_retired_hist[0],
+                "forwarded completion leaves only after its fence");
+        end
+        class_charge(2, m_tx_rec, cpl_model[0].bad_par);
+        void'(cpl_model.pop_front());
+        cpl_offers++;
+        cpl_wait = 0;
+      end
+    end
+
+    // Flushed piece whose payload lines tx must skip
+    if (m_skip_valid) begin
+      found = 0;
+      while (cpl_model.size() > 0) begin
+        if (cpl_model[0].drop_ok && cpl_model[0].lines) begin
+          found = 1;
+          break;
+        end
+        if (cpl_model[0].drop_ok) begin
+          void'(cpl_model.pop_front());
+          cpl_drops++;
+        end else break;
+      end
+      check(found, "skip names a flushed piece with payload lines");
+      if (found) begin
+        void'(cpl_model.pop_front());
+        cpl_drops++;
+        skips_seen++;
+      end
+    end
 
     // Posted offer
     free_retires();
@@ -519,7 +847,7 @@ module tb_mkb_order;
     end
 
     // Local completion offer or drop
-    if (offer && !offer_posted) begin
+    if (offer_local) begin
       check(lcpl_done, "lcpl_done pulses with each local completion sent");
       check(local_model.size() > 0, "local completion was queued");
       if (local_model.size() > 0) begin
@@ -538,8 +866,10 @@ module tb_mkb_order;
     end else if (lcpl_done) begin
       check(local_model.size() > 0, "lcpl_done has a queued local completion");
       if (local_model.size() > 0) begin
-        if (parity_evt && local_model[0].bad_par) begin
-          parity_done = 1;
+        if (parity_local && local_model[0].bad_par) begin
+          check(m_log_hdr == logged(local_model[0].rec), "logged header of a local completion");
+        end else if (local_model[0].reported) begin
+          check(!parity_local, "reported bad completion dropped without a second event");
         end else begin
           check(local_model[0].drop_ok, "local completion dropped only while down or for parity");
         end
@@ -567,9 +897,12 @@ module tb_mkb_order;
       if (found) begin
         if (peer_drop_evt) begin
           check(posted_model[0].drop_ok, "PEER_DROP only toward an unusable or down side");
+        end else if (posted_model[0].reported && !parity_evt) begin
+          check(posted_model[0].bad_par, "slot of a reported bad record discarded quietly");
         end else begin
           check(parity_evt && !parity_done && posted_model[0].bad_par,
                 "slot discarded for bad parity raises HDR_PARITY");
+          check(m_log_hdr == logged(posted_model[0].rec), "logged header of a discarded slot");
           parity_done = 1;
         end
         model_retired += posted_model[0].rcnt;
@@ -587,7 +920,7 @@ module tb_mkb_order;
       while (posted_model.size() > 0) begin
         free_retires();
         if (posted_model.size() == 0) break;
-        if (!posted_model[0].retire && posted_model[0].bad_par
+        if (!posted_model[0].retire && posted_model[0].bad_par && !posted_model[0].reported
             && !(posted_model[0].pbuf && posted_model[0].last)) begin
           found = 1;
           break;
@@ -597,6 +930,7 @@ module tb_mkb_order;
       end
       check(found, "HDR_PARITY matches an entry with bad parity");
       if (found) begin
+        check(m_log_hdr == logged(posted_model[0].rec), "logged header of a posted entry");
         model_retired += posted_model[0].rcnt;
         void'(posted_model.pop_front());
         posted_wait = 0;
@@ -645,6 +979,39 @@ module tb_mkb_order;
       end
     end
 
+    // Read and forwarded completion liveness
+    begin
+      int first;
+      first = -1;
+      foreach (np_model[index]) if (first < 0 && !np_model[index].drop_ok) first = index;
+      if (first == 0 && !down && m_tx_ready && quiet_after_down == 0
+          && !(np_model[0].tag_ok && (cancelled[np_model[0].tag] || cancel_prev[np_model[0].tag]))
+          && (np_model[0].bad_par || (np_model[0].fence_abs <= dut_retired_hist[1]
+              && class_credits_ok(
+              1, np_model[0].rec, 1
+          )))) begin
+        np_wait++;
+        check(np_wait <= LIVENESS_LIMIT, "ready read leaves without delay");
+        if (np_wait > LIVENESS_LIMIT) np_wait = 0;
+      end else if (!offer_np) begin
+        np_wait = 0;
+      end
+      first = -1;
+      foreach (cpl_model[index]) if (first < 0 && !cpl_model[index].drop_ok) first = index;
+      if (first == 0 && !down && m_tx_ready && quiet_after_down == 0
+          && (cpl_model[0].bad_par || (cpl_model[0].fence_abs <= dut_retired_hist[1]
+              && class_credits_ok(
+              2, cpl_model[0].rec, 1
+          )))) begin
+        cpl_wait++;
+        check(cpl_wait <= LIVENESS_LIMIT, "ready forwarded completion leaves without delay");
+        if (cpl_wait > LIVENESS_LIMIT) cpl_wait = 0;
+      end else if (!offer_cpl) begin
+        cpl_wait = 0;
+      end
+    end
+
+    cancel_prev = cancel_vec;
     dut_retired_hist[1] = dut_retired_hist[0];
     dut_retired_hist[0] = dut_retired_abs;
     prev_valid = m_tx_valid;
@@ -666,6 +1033,18 @@ module tb_mkb_order;
       local_pending.seen_down = down;
       local_model.push_back(local_pending);
     end
+    if (s_nq_valid && s_nq_ready) begin
+      np_pending.drop_ok   = down;
+      np_pending.seen_down = down;
+      np_model.push_back(np_pending);
+    end
+    if (s_cq_valid && s_cq_ready) begin
+      cpl_pending.drop_ok   = down;
+      cpl_pending.seen_down = down;
+      cpl_model.push_back(cpl_pending);
+    end
+    foreach (np_model[index]) if (down) np_model[index].drop_ok = 1;
+    foreach (cpl_model[index]) if (down) cpl_model[index].drop_ok = 1;
     foreach (posted_model[index]) begin
       if (down || (!usable && posted_model[index].pbuf)) posted_model[index].drop_ok = 1;
     end
@@ -678,6 +1057,8 @@ module tb_mkb_order;
   task automatic drive();
     bit pq_free;
     bit lq_free;
+    bit nq_free;
+    bit cq_free;
 
     // Link events
     if (down_left > 0) begin
@@ -714,17 +1095,17 @@ module tb_mkb_order;
         s_unc_hdr   <= HDR_W'(flipped[`MKB_Q_CHG_HDR]);
         s_unc_data  <= DATA_W'(flipped[`MKB_Q_CHG_DATA]);
         takebacks++;
-        consumed[done.cls==0?PH : CPLH] -= done.hdr;
-        consumed[done.cls==0?PD : CPLD] -= done.data;
+        consumed[header_type(done.cls)] -= done.hdr;
+        consumed[data_type(done.cls)] -= done.data;
       end else begin
         s_unc_valid <= 1'b0;
-        settled[done.cls==0?PH : CPLH] += done.hdr;
-        settled[done.cls==0?PD : CPLD] += done.data;
+        settled[header_type(done.cls)] += done.hdr;
+        settled[data_type(done.cls)] += done.data;
       end
     end else begin
       s_unc_valid <= 1'b0;
     end
-    for (int kind = 0; kind < 4; kind++) begin
+    for (int kind = 0; kind < NUM_TYPES; kind++) begin
       int owed;
       owed = settled[kind] - returned[kind];
       if (owed > 0 && $urandom_range(99, 0) < return_pct[kind]) begin
@@ -737,11 +1118,17 @@ module tb_mkb_order;
     s_fc_pd <= DATA_W'(limit_now[PD]);
     s_fc_cplh <= HDR_W'(limit_now[CPLH]);
     s_fc_cpld <= DATA_W'(limit_now[CPLD]);
-    s_fc_nph <= HDR_W'($urandom);
-    s_fc_npd <= DATA_W'($urandom);
+    s_fc_nph <= HDR_W'(limit_now[NPH]);
+    s_fc_npd <= DATA_W'(limit_now[NPD]);
     s_fc_inf <= {
-      inf_flag[CPLD], inf_flag[CPLH], 1'($urandom), 1'($urandom), inf_flag[PD], inf_flag[PH]
+      inf_flag[CPLD], inf_flag[CPLH], inf_flag[NPD], inf_flag[NPH], inf_flag[PD], inf_flag[PH]
     };
+
+    // Cancel queued reads now and then, as the tracker does for failed tags
+    if (np_model.size() > 0 && $urandom_range(999, 0) < cancel_pct) begin
+      cancelled[np_model[$urandom_range(np_model.size()-1, 0)].tag] = 1;
+    end
+    for (int tag = 0; tag < 256; tag++) cancel_vec[tag] <= cancelled[tag];
 
     // Posted input
     // Upstream restarts with the reset, so a held item may be replaced
@@ -785,6 +1172,34 @@ module tb_mkb_order;
       s_lq_rec <= local_pending.rec;
     end
 
+    // Read and forwarded completion inputs
+    nq_free = !s_nq_valid || s_nq_ready || !rst_n;
+    if (nq_free) begin
+      if (np_directed.size() > 0) begin
+        np_pending = np_directed.pop_front();
+        s_nq_valid <= 1'b1;
+      end else if ($urandom_range(99, 0) < nq_pct) begin
+        np_pending = make_fenced(1, random_fence());
+        s_nq_valid <= 1'b1;
+      end else begin
+        s_nq_valid <= 1'b0;
+      end
+      s_nq_rec <= np_pending.rec;
+    end
+    cq_free = !s_cq_valid || s_cq_ready || !rst_n;
+    if (cq_free) begin
+      if (cpl_directed.size() > 0) begin
+        cpl_pending = cpl_directed.pop_front();
+        s_cq_valid <= 1'b1;
+      end else if ($urandom_range(99, 0) < cq_pct) begin
+        cpl_pending = make_fenced(0, random_fence());
+        s_cq_valid <= 1'b1;
+      end else begin
+        s_cq_valid <= 1'b0;
+      end
+      s_cq_rec <= cpl_pending.rec;
+    end
+
     m_tx_ready <= ($urandom_range(99, 0) < ready_pct);
   endtask
 
@@ -805,17 +1220,21 @@ module tb_mkb_order;
   end
 
   // Phase helpers
-  task automatic set_returns(int posted_header, int posted_data, int cpl_header, int cpl_data);
+  task automatic set_returns(int posted_header, int posted_data, int cpl_header, int cpl_data,
+                             int np_header = 100, int np_data = 100);
     return_pct[PH]   = posted_header;
     return_pct[PD]   = posted_data;
     return_pct[CPLH] = cpl_header;
     return_pct[CPLD] = cpl_data;
+    return_pct[NPH]  = np_header;
+    return_pct[NPD]  = np_data;
   endtask
 
   task automatic relink(int cap_ph, int cap_pd, int cap_cplh, int cap_cpld, bit inf_ph, bit inf_pd,
-                        bit inf_cplh, bit inf_cpld);
-    next_cap = '{cap_ph, cap_pd, cap_cplh, cap_cpld};
-    next_inf = '{inf_ph, inf_pd, inf_cplh, inf_cpld};
+                        bit inf_cplh, bit inf_cpld, int cap_nph = 32, int cap_npd = 64,
+                        bit inf_nph = 0, bit inf_npd = 0);
+    next_cap = '{cap_ph, cap_pd, cap_cplh, cap_cpld, cap_nph, cap_npd};
+    next_inf = '{inf_ph, inf_pd, inf_cplh, inf_cpld, inf_nph, inf_npd};
     link_init_request = 1;
     repeat (80) @(posedge clk);
   endtask
@@ -823,6 +1242,9 @@ module tb_mkb_order;
   task automatic traffic_off();
     pq_pct = 0;
     lq_pct = 0;
+    nq_pct = 0;
+    cq_pct = 0;
+    cancel_pct = 0;
     down_pct = 0;
     usable_toggle_pct = 0;
     usable_hold = 0;
@@ -844,14 +1266,18 @@ module tb_mkb_order;
 
   // Consumed counts must match the model once every take-back has landed
   task automatic check_consumed();
-    check(u_dut.consumed_ph_reg == HDR_W'(consumed[PH]), $sformatf(
-          "PH consumed %0d, model %0d", u_dut.consumed_ph_reg, wrap(consumed[PH], HDR_W)));
-    check(u_dut.consumed_pd_reg == DATA_W'(consumed[PD]), $sformatf(
-          "PD consumed %0d, model %0d", u_dut.consumed_pd_reg, wrap(consumed[PD], DATA_W)));
-    check(u_dut.consumed_cplh_reg == HDR_W'(consumed[CPLH]), $sformatf(
-          "CPLH consumed %0d, model %0d", u_dut.consumed_cplh_reg, wrap(consumed[CPLH], HDR_W)));
-    check(u_dut.consumed_cpld_reg == DATA_W'(consumed[CPLD]), $sformatf(
-          "CPLD consumed %0d, model %0d", u_dut.consumed_cpld_reg, wrap(consumed[CPLD], DATA_W)));
+    check(u_dut.consumed_ph == HDR_W'(consumed[PH]), $sformatf(
+          "PH consumed %0d, model %0d", u_dut.consumed_ph, wrap(consumed[PH], HDR_W)));
+    check(u_dut.consumed_pd == DATA_W'(consumed[PD]), $sformatf(
+          "PD consumed %0d, model %0d", u_dut.consumed_pd, wrap(consumed[PD], DATA_W)));
+    check(u_dut.consumed_cplh == HDR_W'(consumed[CPLH]), $sformatf(
+          "CPLH consumed %0d, model %0d", u_dut.consumed_cplh, wrap(consumed[CPLH], HDR_W)));
+    check(u_dut.consumed_cpld == DATA_W'(consumed[CPLD]), $sformatf(
+          "CPLD consumed %0d, model %0d", u_dut.consumed_cpld, wrap(consumed[CPLD], DATA_W)));
+    check(u_dut.consumed_nph == HDR_W'(consumed[NPH]), $sformatf(
+          "NPH consumed %0d, model %0d", u_dut.consumed_nph, wrap(consumed[NPH], HDR_W)));
+    check(u_dut.consumed_npd == DATA_W'(consumed[NPD]), $sformatf(
+          "NPD consumed %0d, model %0d", u_dut.consumed_npd, wrap(consumed[NPD], DATA_W)));
   endtask
 
   task automatic settle(int cycles);
@@ -860,6 +1286,24 @@ module tb_mkb_order;
     ready_pct   = 100;
     set_returns(100, 100, 100, 100);
     cover_fences();
+    begin
+      int waited;
+      waited = 0;
+      while (waited < 5000 && (u_dut.local_head_valid || u_dut.np_head_valid
+             || u_dut.cpl_head_valid || !u_dut.posted_empty || u_dut.out_valid_reg
+             || s_lq_valid || s_nq_valid || s_cq_valid || s_pq_valid)) begin
+        @(posedge clk);
+        waited++;
+      end
+      check(waited < 5000, $sformatf(
+            "queues drain once credits return, levels posted %0d local %0d np %0d cpl %0d out %0d",
+            u_dut.posted_level_reg,
+            u_dut.local_head_valid,
+            u_dut.np_head_valid,
+            u_dut.cpl_head_valid,
+            u_dut.out_valid_reg
+            ));
+    end
     repeat (cycles) @(posedge clk);
     check_consumed();
   endtask
@@ -869,8 +1313,8 @@ module tb_mkb_order;
     for (int step = 0; step < cycles; step += 250) begin
       if (step % 1000 == 0) begin
         set_returns($urandom_range(100, 0), $urandom_range(100, 0), $urandom_range(100, 0),
-                    $urandom_range(100, 0));
-        if ($urandom_range(3, 0) == 0) return_pct[$urandom_range(3, 0)] = 0;
+                    $urandom_range(100, 0), $urandom_range(100, 0), $urandom_range(100, 0));
+        if ($urandom_range(3, 0) == 0) return_pct[$urandom_range(NUM_TYPES-1, 0)] = 0;
       end
       ready_pct = $urandom_range(100, 30);
       repeat (250) @(posedge clk);
@@ -880,6 +1324,10 @@ module tb_mkb_order;
   int mark_posted;
   int mark_local;
   int mark_lq_full;
+  int mark_nq_full;
+  int mark_cq_full;
+  int mark_np;
+  int mark_cpl;
 
   initial begin
     int seed;
@@ -890,10 +1338,14 @@ module tb_mkb_order;
     rst_n = 1'b0;
     posted_pending = '{default: 0};
     local_pending = '{default: 0};
-    next_cap = '{32, 1024, 32, 1024};
-    next_inf = '{0, 0, 0, 0};
-    limit_now = '{0, 0, 0, 0};
-    limit_prev = '{0, 0, 0, 0};
+    next_cap = '{32, 1024, 32, 1024, 32, 64};
+    next_inf = '{0, 0, 0, 0, 0, 0};
+    limit_now = '{0, 0, 0, 0, 0, 0};
+    limit_prev = '{0, 0, 0, 0, 0, 0};
+    np_pending = '{default: 0};
+    cpl_pending = '{default: 0};
+    next_tag = 0;
+    lines_pct = 60;
     seq = 0;
     next_slot = 0;
     pieces_left = 0;
@@ -929,45 +1381,87 @@ module tb_mkb_order;
     // Random traffic with parity errors, take-backs and starved types
     pq_pct = 60;
     lq_pct = 25;
+    nq_pct = 25;
+    cq_pct = 25;
+    cancel_pct = 30;
     parity_mode = 1;
     unc_pct = 20;
     random_phase("random", 8000);
 
     // Infinite flags
     settle(200);
-    relink(8, 64, 4, 16, 1, 0, 0, 1);
+    relink(8, 64, 4, 16, 1, 0, 0, 1, 2, 4, 1, 0);
     pq_pct = 70;
     lq_pct = 30;
+    nq_pct = 30;
+    cq_pct = 30;
+    cancel_pct = 10;
     parity_mode = 1;
     unc_pct = 10;
-    random_phase("infinite PH and CPLD", 3000);
+    random_phase("infinite PH, NPH and CPLD", 3000);
     settle(200);
-    relink(4, 40, 16, 256, 0, 1, 1, 0);
+    relink(4, 40, 16, 256, 0, 1, 1, 0, 4, 8, 0, 1);
     pq_pct = 70;
     lq_pct = 30;
+    nq_pct = 30;
+    cq_pct = 30;
+    cancel_pct = 10;
     parity_mode = 1;
-    random_phase("infinite PD and CPLH", 3000);
+    random_phase("infinite PD, NPD and CPLH", 3000);
 
-    // Posted keeps flowing while completions wait for credits
+    // Posted keeps flowing while reads and completions wait for credits
     settle(200);
-    relink(16, 512, 2, 8, 0, 0, 0, 0);
-    $display("tb_mkb_order: phase completions starved");
-    set_returns(100, 100, 0, 0);
+    relink(16, 512, 2, 64, 0, 0, 0, 0, 2, 64, 0, 0);
+    $display("tb_mkb_order: phase reads and completions starved");
+    set_returns(100, 100, 0, 0, 0, 0);
     pq_pct = 80;
     lq_pct = 80;
+    nq_pct = 80;
+    cq_pct = 80;
     ready_pct = 90;
     repeat (300) @(posedge clk);
     mark_posted  = posted_offers;
     mark_local   = local_offers;
+    mark_np      = np_offers;
+    mark_cpl     = cpl_offers;
     mark_lq_full = 0;
+    mark_nq_full = 0;
+    mark_cq_full = 0;
     repeat (1000) begin
       @(posedge clk);
       if (!s_lq_ready) mark_lq_full++;
+      if (!s_nq_ready) mark_nq_full++;
+      if (!s_cq_ready) mark_cq_full++;
     end
     check(local_offers == mark_local, "no completion sent without completion credits");
-    check(posted_offers - mark_posted > 300, "posted writes flow while completions are starved");
-    check(mark_lq_full > 500, "local completion queue filled while starved");
-    $display("tb_mkb_order: %0d posted sent while completions waited", posted_offers - mark_posted);
+    check(np_offers == mark_np, "no read sent without NPH credits");
+    check(cpl_offers == mark_cpl, "no forwarded completion sent without completion credits");
+    check(posted_offers - mark_posted > 300, "posted writes flow while reads and completions wait");
+    check(mark_lq_full > 500 && mark_nq_full > 500 && mark_cq_full > 500,
+          "local completion, read and forwarded completion queues filled while starved");
+    $display("tb_mkb_order: %0d posted sent while reads and completions waited",
+             posted_offers - mark_posted);
+
+    // Completions and posted keep flowing while reads wait for credits
+    settle(200);
+    relink(16, 512, 16, 256, 0, 0, 0, 0, 1, 64, 0, 0);
+    $display("tb_mkb_order: phase reads starved");
+    set_returns(100, 100, 100, 100, 0, 0);
+    pq_pct = 60;
+    lq_pct = 30;
+    nq_pct = 80;
+    cq_pct = 60;
+    ready_pct = 100;
+    repeat (300) @(posedge clk);
+    mark_posted = posted_offers;
+    mark_np     = np_offers;
+    mark_cpl    = cpl_offers;
+    repeat (1500) @(posedge clk);
+    $display("tb_mkb_order: %0d posted and %0d forwarded completions sent while reads waited",
+             posted_offers - mark_posted, cpl_offers - mark_cpl);
+    check(np_offers == mark_np, "no read sent once NPH is spent");
+    check(posted_offers - mark_posted > 250 && cpl_offers - mark_cpl > 60,
+          "posted and completions flow while reads are starved");
 
     // Completions keep flowing while posted waits for credits
     settle(300);
@@ -978,10 +1472,19 @@ module tb_mkb_order;
     fence_ahead = 0;
     pq_pct = 80;
     lq_pct = 60;
+    nq_pct = 40;
+    cq_pct = 40;
     repeat (300) @(posedge clk);
     mark_local = local_offers;
-    repeat (600) @(posedge clk);
-    check(local_offers - mark_local > 100, "completions flow while posted is starved");
+    mark_np    = np_offers;
+    mark_cpl   = cpl_offers;
+    repeat (1500) @(posedge clk);
+    $display(
+        "tb_mkb_order: %0d local, %0d forwarded completions and %0d reads sent while posted waited",
+        local_offers - mark_local, cpl_offers - mark_cpl, np_offers - mark_np);
+    check(local_offers - mark_local > 80, "completions flow while posted is starved");
+    check(np_offers - mark_np > 150 && cpl_offers - mark_cpl > 120,
+          "reads and forwarded completions flow while posted is starved");
     fence_from_retired = 0;
     fence_ahead = 6;
 
@@ -990,6 +1493,9 @@ module tb_mkb_order;
     relink(32, 1024, 32, 1024, 0, 0, 0, 0);
     pq_pct = 70;
     lq_pct = 25;
+    nq_pct = 20;
+    cq_pct = 20;
+    cancel_pct = 20;
     parity_mode = 2;
     usable_toggle_pct = 150;
     usable_hold = 0;
@@ -1000,6 +1506,9 @@ module tb_mkb_order;
     settle(300);
     pq_pct = 70;
     lq_pct = 30;
+    nq_pct = 30;
+    cq_pct = 30;
+    cancel_pct = 20;
     usable_toggle_pct = 50;
     usable_hold = 0;
     down_pct = 40;
@@ -1073,12 +1582,25 @@ module tb_mkb_order;
       free_retires();
     end
     check(local_model.size() == 0, "every local completion left");
+    while (np_model.size() > 0 && np_model[0].drop_ok && !np_model[0].tag_ok)
+    void'(np_model.pop_front());
+    while (cpl_model.size() > 0 && cpl_model[0].drop_ok && !cpl_model[0].lines) begin
+      void'(cpl_model.pop_front());
+    end
+    check(np_model.size() == 0, "every read left or was dropped");
+    check(cpl_model.size() == 0, "every forwarded completion left or was dropped");
+    check(np_offers > 500 && cpl_offers > 500 && np_drops > 20 && skips_seen > 5,
+          "reads, completions, cancel drops and skipped pieces were all seen");
     check(dut_retired_abs == model_retired, "final retired count equals the model");
     check(dut_retired_abs == taken_total, "every retire count taken in was retired");
     $display("tb_mkb_order: posted sent %0d, completions sent %0d, slots discarded %0d",
              posted_offers, local_offers, odisc_count);
     $display("tb_mkb_order: silent drops %0d, completion drops %0d, take-backs %0d", silent_drops,
              local_drops, takebacks);
+    $display("tb_mkb_order: reads sent %0d, reads dropped %0d, forwarded completions sent %0d",
+             np_offers, np_drops, cpl_offers);
+    $display("tb_mkb_order: forwarded completions dropped %0d, pieces skipped %0d", cpl_drops,
+             skips_seen);
     $display("tb_mkb_order: %0d passed, %0d failed", passed, failed);
     if (failed > 0) $fatal(1, "tb_mkb_order: failed");
     $finish;

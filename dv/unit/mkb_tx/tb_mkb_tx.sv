@@ -19,6 +19,7 @@ module tb_mkb_tx;
     int len;
     int hlen;
     bit bad_par;
+    bit reported;
     int chg_cls;
     int chg_hdr;
     int chg_data;
@@ -28,7 +29,15 @@ module tb_mkb_tx;
     longint err_first;
     longint err_last;
     longint final_resp;
+    int stream_base;
+    bit skip_marker;
   } rec_t;
+
+  typedef struct {
+    bit [1023:0] data;
+    bit last;
+    bit first;
+  } line_t;
 
   typedef struct {
     int id;
@@ -44,7 +53,7 @@ module tb_mkb_tx;
     bit valid;
     int id;
     bit [1023:0] data;
-    bit [15:0] uncor;
+    bit [15:0] uncorrectable;
     bit bad;
   } resp_t;
 
@@ -54,6 +63,18 @@ module tb_mkb_tx;
   logic s_tx_valid = 1'b0;
   logic s_tx_ready;
   logic [`MKB_Q_W-1:0] s_tx_rec = '0;
+  logic s_skip_valid = 1'b0;
+  logic s_pl_valid = 1'b0;
+  logic s_pl_ready;
+  logic [`MKB_DATA_W-1:0] s_pl_data = '0;
+  logic s_pl_last = 1'b0;
+  logic [1:0] m_dep_valid;
+  logic [2*`MKB_TAG_W-1:0] m_dep_tag;
+  logic [`MKB_EVT_N-1:0] m_evt_local;
+  logic m_log_valid;
+  logic m_log_local;
+  logic [`MKB_LOG_CODE_W-1:0] m_log_code;
+  logic [`MKB_HDR_W-1:0] m_log_hdr;
   logic m_rd_valid;
   logic m_rd_ready = 1'b0;
   logic [`MKB_PB_LINE_W-1:0] m_rd_line;
@@ -62,14 +83,14 @@ module tb_mkb_tx;
   logic m_rd_hold;
   logic s_rd_valid = 1'b0;
   logic [`MKB_DATA_W-1:0] s_rd_data = '0;
-  logic [15:0] s_rd_uncor = '0;
+  logic [15:0] s_rd_uncorrectable = '0;
   logic s_rd_bad = 1'b0;
-  logic m_rel_valid;
-  logic [`MKB_PB_SLOT_W-1:0] m_rel_slot;
-  logic m_unc_valid;
-  logic [1:0] m_unc_cls;
-  logic [`MKB_FC_HDR_W-1:0] m_unc_hdr;
-  logic [`MKB_FC_DATA_W-1:0] m_unc_data;
+  logic m_release_valid;
+  logic [`MKB_PB_SLOT_W-1:0] m_release_slot;
+  logic m_refund_valid;
+  logic [1:0] m_refund_class;
+  logic [`MKB_FC_HDR_W-1:0] m_refund_hdr;
+  logic [`MKB_FC_DATA_W-1:0] m_refund_data;
   logic [`MKB_DATA_W-1:0] m_tx_data;
   logic m_tx_valid;
   logic m_tx_ready = 1'b0;
@@ -86,6 +107,11 @@ module tb_mkb_tx;
       .s_tx_valid(s_tx_valid),
       .s_tx_ready(s_tx_ready),
       .s_tx_rec(s_tx_rec),
+      .s_skip_valid(s_skip_valid),
+      .s_pl_valid(s_pl_valid),
+      .s_pl_ready(s_pl_ready),
+      .s_pl_data(s_pl_data),
+      .s_pl_last(s_pl_last),
       .m_rd_valid(m_rd_valid),
       .m_rd_ready(m_rd_ready),
       .m_rd_line(m_rd_line),
@@ -94,14 +120,14 @@ module tb_mkb_tx;
       .m_rd_hold(m_rd_hold),
       .s_rd_valid(s_rd_valid),
       .s_rd_data(s_rd_data),
-      .s_rd_uncor(s_rd_uncor),
+      .s_rd_uncorrectable(s_rd_uncorrectable),
       .s_rd_bad(s_rd_bad),
-      .m_rel_valid(m_rel_valid),
-      .m_rel_slot(m_rel_slot),
-      .m_unc_valid(m_unc_valid),
-      .m_unc_cls(m_unc_cls),
-      .m_unc_hdr(m_unc_hdr),
-      .m_unc_data(m_unc_data),
+      .m_release_valid(m_release_valid),
+      .m_release_slot(m_release_slot),
+      .m_refund_valid(m_refund_valid),
+      .m_refund_class(m_refund_class),
+      .m_refund_hdr(m_refund_hdr),
+      .m_refund_data(m_refund_data),
       .m_tx_data(m_tx_data),
       .m_tx_valid(m_tx_valid),
       .m_tx_ready(m_tx_ready),
@@ -109,10 +135,32 @@ module tb_mkb_tx;
       .m_tx_eop(m_tx_eop),
       .m_tx_last_dw(m_tx_last_dw),
       .m_tx_nullify(m_tx_nullify),
-      .m_evt(m_evt)
+      .m_dep_valid(m_dep_valid),
+      .m_dep_tag(m_dep_tag),
+      .m_evt(m_evt),
+      .m_evt_local(m_evt_local),
+      .m_log_valid(m_log_valid),
+      .m_log_local(m_log_local),
+      .m_log_code(m_log_code),
+      .m_log_hdr(m_log_hdr)
   );
 
   always #1 clk = ~clk;
+
+  // Completion payload lines, offered as the completion buffer does
+  bit [31:0] stream_dw[int];
+  int stream_ptr = 0;
+  line_t pl_q[$];
+  int line_gap_pct = 0;
+  int lines_taken = 0;
+  int lines_skipped_exp = 0;
+  int parity_q[$];
+  int dep_hold_q[$];
+  int reads_owed[int];
+  int reads_gone = 0;
+  int deps_seen = 0;
+  int dep_holds_seen = 0;
+  int local_parity_seen = 0;
 
   // Scoreboard state
   bit [31:0] ring[4096];
@@ -121,8 +169,8 @@ module tb_mkb_tx;
   int tlp_q[$];
   rd_t rd_q[$];
   int rel_q[$];
-  int unc_exp[$];
-  int unc_seen[$];
+  int refund_expected[$];
+  int refund_seen[$];
   resp_t pipe1;
   resp_t pipe0;
   longint cycle = 0;
@@ -135,7 +183,7 @@ module tb_mkb_tx;
   int null_exp = 0;
   int grant_pct = 70;
   int ready_pct = 80;
-  int uncor_pct = 5;
+  int uncorrectable_pct = 5;
   int bad_pct = 20;
   bit quiet_errors = 1'b0;
   int late_rest_id = -1;
@@ -173,7 +221,7 @@ module tb_mkb_tx;
   endfunction
 
   // Charge as mkb_order makes it
-  function automatic int ucls_of(input rec_t r);
+  function automatic int refund_class_of(input rec_t r);
     bit [4:0] t;
     t = r.hdr[28:24];
     if (t[4:3] == 2'b10) return 0;
@@ -182,7 +230,7 @@ module tb_mkb_tx;
     return 1;
   endfunction
 
-  function automatic int udata_of(input rec_t r);
+  function automatic int refund_data_of(input rec_t r);
     int l;
     if (!r.hdr[30]) return 0;
     l = (r.hdr[9:0] == 0) ? 1024 : int'(r.hdr[9:0]);
@@ -202,6 +250,9 @@ module tb_mkb_tx;
     case (src)
       `MKB_SRC_PBUF: begin
         dw0[31:24] = {wide ? `MKB_FMT_4DW_D : `MKB_FMT_3DW_D, `MKB_TYPE_MEM};
+      end
+      `MKB_SRC_CPLBUF: begin
+        dw0[31:24] = {`MKB_FMT_3DW_D, `MKB_TYPE_CPL};
       end
       `MKB_SRC_INLINE: begin
         if ($urandom_range(1)) dw0[31:24] = {`MKB_FMT_3DW_D, `MKB_TYPE_CPL};
@@ -223,9 +274,9 @@ module tb_mkb_tx;
     r.hlen = dw0[29] ? 4 : 3;
     if (r.hlen == 3) r.hdr[127:96] = 32'd0;
     r.hpar = hpar_of(r.hdr);
-    r.chg_cls = ucls_of(r);
+    r.chg_cls = refund_class_of(r);
     r.chg_hdr = ($urandom_range(9) != 0);
-    r.chg_data = udata_of(r);
+    r.chg_data = refund_data_of(r);
     r.data = {$urandom, $urandom};
     r.slot = 6'($urandom);
     r.last = (src == `MKB_SRC_PBUF) ? ($urandom_range(3) != 0) : 1'b0;
@@ -249,16 +300,55 @@ module tb_mkb_tx;
     q[`MKB_Q_LAST] = r.last;
     q[`MKB_Q_CUT] = r.cut;
     q[`MKB_Q_RDW] = r.rdw;
+    // Fields of the posted buffer mean nothing for a completion piece
+    if (r.src == `MKB_SRC_CPLBUF) begin
+      q[`MKB_Q_SLOT] = 6'($urandom);
+      q[`MKB_Q_LAST] = 1'($urandom);
+      q[`MKB_Q_CUT]  = 1'($urandom);
+      q[`MKB_Q_RDW]  = 12'($urandom);
+    end
     q[`MKB_Q_RCNT] = 7'($urandom);
     q[`MKB_Q_FENCE] = 16'($urandom);
     q[`MKB_Q_CHG_CLS] = 2'(r.chg_cls);
     q[`MKB_Q_CHG_HDR] = r.chg_hdr[0];
     q[`MKB_Q_CHG_DATA] = `MKB_CHG_DATA_W'(r.chg_data);
+    q[`MKB_Q_REPORTED] = r.reported;
     return q;
+  endfunction
+
+  // Make a piece's payload and queue its lines, which are ready before its record
+  function automatic int add_lines(input int len);
+    int base;
+    base = stream_ptr;
+    for (int k = 0; k < len; k++) stream_dw[base+k] = $urandom;
+    stream_ptr += len;
+    for (int ln = 0; ln < (len + 31) / 32; ln++) begin
+      line_t l;
+      for (int k = 0; k < 32; k++) begin
+        l.data[32*k+:32] = (32 * ln + k < len) ? stream_dw[base+32*ln+k] : $urandom;
+      end
+      l.first = ln == 0;
+      l.last  = ln == (len + 31) / 32 - 1;
+      pl_q.push_back(l);
+    end
+    return base;
   endfunction
 
   // Queue a record for the driver
   task automatic add_rec(input rec_t r);
+    if (r.src == `MKB_SRC_CPLBUF) r.stream_base = add_lines(r.len);
+    recs.push_back(r);
+    send_q.push_back(recs.size() - 1);
+  endtask
+
+  // Stand in for a piece dropped in mkb_order, whose lines are still queued
+  task automatic add_skip(input int len);
+    rec_t r;
+    r = '{default: 0};
+    r.skip_marker = 1'b1;
+    r.retire = 1'b1;
+    r.len = len;
+    void'(add_lines(len));
     recs.push_back(r);
     send_q.push_back(recs.size() - 1);
   endtask
@@ -269,12 +359,21 @@ module tb_mkb_tx;
     r = recs[id];
     recs[id].accept_cycle = cycle;
     if (r.retire) return;
+
+    // Every read that tx takes is reported once, as it leaves or as it is thrown away
+    if (r.chg_cls == 1 && !(^{r.hdr[63:32], r.hpar[1]}) && (down || !r.bad_par)) begin
+      reads_owed[int'(r.hdr[47:40])]++;
+    end
     if (down) begin
       return;
     end
     if (r.bad_par) begin
-      unc_exp.push_back(id);
-      parity_exp++;
+      refund_expected.push_back(id);
+      if (!r.reported) begin
+        parity_exp++;
+        parity_q.push_back(id);
+      end
+      if (r.chg_cls == 1 && !(^{r.hdr[63:32], r.hpar[1]})) dep_hold_q.push_back(int'(r.hdr[47:40]));
       return;
     end
     tlp_q.push_back(id);
@@ -307,6 +406,7 @@ module tb_mkb_tx;
     begin
       bit busy;
       busy = s_tx_valid;
+      s_skip_valid <= 1'b0;
       if (s_tx_valid && s_tx_ready) begin
         int id;
         id = send_q.pop_front();
@@ -314,7 +414,11 @@ module tb_mkb_tx;
         if (recs[id].src == `MKB_SRC_PBUF && recs[id].last && !recs[id].retire) rel_q.push_back(id);
         busy = 1'b0;
       end
-      if (!busy) begin
+      if (!busy && send_q.size() > 0 && recs[send_q[0]].skip_marker) begin
+        void'(send_q.pop_front());
+        s_skip_valid <= 1'b1;
+        s_tx_valid   <= 1'b0;
+      end else if (!busy) begin
         if (send_q.size() > 0 && $urandom_range(99) < ready_pct + 15) begin
           s_tx_valid <= 1'b1;
           s_tx_rec   <= pack_rec(recs[send_q[0]]);
@@ -357,9 +461,10 @@ module tb_mkb_tx;
           nr.valid = 1'b1;
           nr.id = rd.id;
           for (int k = 0; k < 32; k++) nr.data[32*k+:32] = ring[m_rd_line*32+k];
-          if (!quiet_errors && $urandom_range(99) < uncor_pct) nr.uncor[$urandom_range(15)] = 1'b1;
+          if (!quiet_errors && $urandom_range(99) < uncorrectable_pct)
+            nr.uncorrectable[$urandom_range(15)] = 1'b1;
           nr.bad = rd.hold && !quiet_errors && ($urandom_range(99) < bad_pct);
-          if (nr.bad || |(nr.uncor & rd.used)) begin
+          if (nr.bad || |(nr.uncorrectable & rd.used)) begin
             if (nr.bad) recs[rd.id].bad_seen = 1'b1;
             else begin
               if (recs[rd.id].err_first < 0) recs[rd.id].err_first = cycle + 2;
@@ -386,11 +491,36 @@ module tb_mkb_tx;
     end
   end
 
+  // Offer completion lines, pausing only before a piece's first line
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      s_pl_valid <= 1'b0;
+    end else begin
+      bit keep;
+      keep = s_pl_valid && !s_pl_ready;
+      if (s_pl_valid && s_pl_ready) begin
+        void'(pl_q.pop_front());
+        lines_taken++;
+      end
+      if (!keep) begin
+        if (pl_q.size() > 0 && !(pl_q[0].first && $urandom_range(99) < line_gap_pct)) begin
+          s_pl_valid <= 1'b1;
+          s_pl_data  <= pl_q[0].data;
+          s_pl_last  <= pl_q[0].last;
+        end else begin
+          s_pl_valid <= 1'b0;
+          s_pl_data  <= {32{32'hbadc0de5}};
+          s_pl_last  <= 1'($urandom);
+        end
+      end
+    end
+  end
+
   always @(*) begin
     s_rd_valid = pipe1.valid;
-    s_rd_data  = pipe1.valid ? pipe1.data : {32{32'hdeadbeef}};
-    s_rd_uncor = pipe1.valid ? pipe1.uncor : 16'hffff;
-    s_rd_bad   = pipe1.valid ? pipe1.bad : 1'b1;
+    s_rd_data = pipe1.valid ? pipe1.data : {32{32'hdeadbeef}};
+    s_rd_uncorrectable = pipe1.valid ? pipe1.uncorrectable : 16'hffff;
+    s_rd_bad = pipe1.valid ? pipe1.bad : 1'b1;
   end
 
   // Sink the stream
@@ -442,7 +572,7 @@ module tb_mkb_tx;
               r.err_first,
               r.bad_seen
               ));
-        unc_exp.push_back(id);
+        refund_expected.push_back(id);
         null_exp++;
       end else begin
         check(!exp_null, $sformatf("missing nullify id %0d", id));
@@ -457,6 +587,7 @@ module tb_mkb_tx;
           for (int k = 0; k < r.len; k++) begin
             bit [31:0] exp;
             if (r.src == `MKB_SRC_PBUF) exp = ring[(r.rdw+k)%4096];
+            else if (r.src == `MKB_SRC_CPLBUF) exp = stream_dw[r.stream_base+k];
             else exp = r.data[32*k+:32];
             if (cur_dw[r.hlen+k] != exp) ok = 1'b0;
           end
@@ -497,6 +628,42 @@ module tb_mkb_tx;
             (cur_id >= 0) ? recs[cur_id].final_resp : 0
             ));
     end
+    // Read departures on the link, and parity discards of reads in free lanes
+    if (rst_n) begin
+      for (int h = 0; h < 2; h++) begin
+        bit [511:0] half;
+        bit link_read;
+        half = m_tx_data[512*h+:512];
+        link_read = m_tx_valid && m_tx_ready && m_tx_sop[h] && !half[30] && half[28:24] == 5'd0;
+        if (link_read) begin
+          check(m_dep_valid[h] && m_dep_tag[8*h+:8] == half[47:40], $sformatf(
+                "read departure in lane %0d, valid %0d tag %h expected %h",
+                h,
+                m_dep_valid[h],
+                m_dep_tag[8*h+:8],
+                half[47:40]
+                ));
+          deps_seen++;
+          check(reads_owed.exists(int'(half[47:40])) && reads_owed[int'(half[47:40])] > 0,
+                "a read leaves once");
+          if (reads_owed.exists(int'(half[47:40]))) reads_owed[int'(half[47:40])]--;
+        end else if (m_dep_valid[h]) begin
+          if (dep_hold_q.size() > 0 && m_dep_tag[8*h+:8] == 8'(dep_hold_q[0])) begin
+            void'(dep_hold_q.pop_front());
+            dep_holds_seen++;
+          end else if (reads_owed.exists(
+                  int'(m_dep_tag[8*h+:8])
+              ) && reads_owed[int'(m_dep_tag[8*h+:8])] > 0) begin
+            check(after_down, "a read is reported gone only after a link down");
+            reads_owed[int'(m_dep_tag[8*h+:8])]--;
+            reads_gone++;
+          end else begin
+            check(0, $sformatf("report in lane %0d of tag %h with no read", h, m_dep_tag[8*h+:8]));
+          end
+        end
+      end
+    end
+
     if (rst_n && m_tx_valid && m_tx_ready) begin
       if (first_beat_cycle < 0) first_beat_cycle = cycle;
       last_beat_cycle = cycle;
@@ -542,18 +709,37 @@ module tb_mkb_tx;
   // Check releases, take-backs and events
   always @(posedge clk) begin
     if (rst_n) begin
-      if (m_rel_valid) begin
+      if (m_release_valid) begin
         if (rel_q.size() == 0) check(0, "unexpected release");
         else begin
           int id;
           id = rel_q.pop_front();
-          check(m_rel_slot == recs[id].slot, "release slot");
+          check(m_release_slot == recs[id].slot, "release slot");
           check(recs[id].final_resp < 0 || recs[id].final_resp <= cycle,
                 "release before last line");
         end
       end
-      if (m_unc_valid) unc_seen.push_back(take_back_key(m_unc_cls, m_unc_hdr, m_unc_data));
-      if (m_evt[`MKB_EVT_HDR_PARITY]) parity_evts++;
+      if (m_refund_valid)
+        refund_seen.push_back(take_back_key(m_refund_class, m_refund_hdr, m_refund_data));
+      check((m_evt_local & ~(16'd1 << `MKB_EVT_HDR_PARITY)) == '0, "only HDR_PARITY is local");
+      check(!(m_evt[`MKB_EVT_HDR_PARITY] && m_evt_local[`MKB_EVT_HDR_PARITY]),
+            "one side counts a parity discard");
+      check(m_log_valid == (m_evt[`MKB_EVT_HDR_PARITY] || m_evt_local[`MKB_EVT_HDR_PARITY]),
+            "every parity discard is logged");
+      if (m_evt[`MKB_EVT_HDR_PARITY] || m_evt_local[`MKB_EVT_HDR_PARITY]) begin
+        parity_evts++;
+        if (parity_q.size() == 0) check(0, "parity discard with no bad record");
+        else begin
+          int id;
+          id = parity_q.pop_front();
+          check(
+              m_evt_local[`MKB_EVT_HDR_PARITY] == (recs[id].chg_cls == 2) &&
+                m_log_local == (recs[id].chg_cls == 2),
+              $sformatf("parity discard of class %0d counted on the wrong side", recs[id].chg_cls));
+          check(m_log_code == 4'd3 && m_log_hdr == recs[id].hdr, "parity log code and header");
+          if (recs[id].chg_cls == 2) local_parity_seen++;
+        end
+      end
       if (m_evt[`MKB_EVT_TX_NULLIFIED]) null_evts++;
       cycle <= cycle + 1;
       if (cycle > WATCHDOG) begin
@@ -573,33 +759,39 @@ module tb_mkb_tx;
   task automatic wait_drain(input int limit);
     int n;
     n = 0;
-    while ((send_q.size() > 0 || live_tlps() > 0 || rel_q.size() > 0 || s_tx_valid) && n < limit) begin
+    while ((send_q.size() > 0 || live_tlps() > 0 || rel_q.size() > 0 || s_tx_valid ||
+            pl_q.size() > 0) && n < limit) begin
       @(posedge clk);
       n++;
     end
     tlp_q = tlp_q.find(x) with (!recs[x].maybe_lost);
-    check(n < limit, $sformatf("drain timeout, %0d TLPs left", tlp_q.size()));
+    check(n < limit, $sformatf(
+          "drain timeout, %0d TLPs and %0d lines left", tlp_q.size(), pl_q.size()));
     repeat (20) @(posedge clk);
   endtask
 
   task automatic check_takebacks(input string phase, input bit exact);
     if (exact) begin
-      foreach (unc_exp[k])
-      unc_exp[k] = take_back_key(recs[unc_exp[k]].chg_cls, recs[unc_exp[k]].chg_hdr,
-                                 recs[unc_exp[k]].chg_data);
-      unc_exp.sort();
-      unc_seen.sort();
-      check(unc_seen.size() == unc_exp.size(), $sformatf(
-            "%s take-back count %0d expected %0d", phase, unc_seen.size(), unc_exp.size()));
-      for (int k = 0; k < unc_seen.size() && k < unc_exp.size(); k++)
-      check(unc_seen[k] == unc_exp[k], $sformatf("%s take-back %0d", phase, k));
+      foreach (refund_expected[k])
+      refund_expected[k] = take_back_key(
+          recs[refund_expected[k]].chg_cls,
+          recs[refund_expected[k]].chg_hdr,
+          recs[refund_expected[k]].chg_data
+      );
+      refund_expected.sort();
+      refund_seen.sort();
+      check(refund_seen.size() == refund_expected.size(), $sformatf(
+            "%s take-back count %0d expected %0d", phase, refund_seen.size(), refund_expected.size()
+            ));
+      for (int k = 0; k < refund_seen.size() && k < refund_expected.size(); k++)
+      check(refund_seen[k] == refund_expected[k], $sformatf("%s take-back %0d", phase, k));
       check(parity_evts == parity_exp, $sformatf(
             "%s HDR_PARITY %0d expected %0d", phase, parity_evts, parity_exp));
       check(null_evts == null_exp, $sformatf(
             "%s TX_NULLIFIED %0d expected %0d", phase, null_evts, null_exp));
     end
-    unc_seen.delete();
-    unc_exp.delete();
+    refund_seen.delete();
+    refund_expected.delete();
     parity_evts = 0;
     parity_exp = 0;
     null_evts = 0;
@@ -625,7 +817,8 @@ module tb_mkb_tx;
         r.hpar[bit_index] = ~r.hpar[bit_index];
       end
     endcase
-    r.bad_par = 1'b1;
+    r.bad_par  = 1'b1;
+    r.reported = $urandom_range(2) == 0;
   endfunction
 
   // Random record mix with the ring written sequentially
@@ -635,8 +828,12 @@ module tb_mkb_tx;
       rec_t r;
       int   kind;
       int   len;
-      kind = $urandom_range(9);
-      if (kind < 6) begin
+      kind = $urandom_range(11);
+      if (kind >= 10) begin
+        if ($urandom_range(9) == 0) add_skip($urandom_range(64, 1));
+        len = ($urandom_range(7) == 0) ? $urandom_range(128, 1) : $urandom_range(64, 1);
+        r   = make_rec(`MKB_SRC_CPLBUF, len, 0, 1'b0);
+      end else if (kind < 6) begin
         len = ($urandom_range(3) == 0) ? $urandom_range(128, 1) : $urandom_range(20, 1);
         if ($urandom_range(4) == 0) ring_ptr = ring_ptr + $urandom_range(40);
         r = make_rec(`MKB_SRC_PBUF, len, ring_ptr % 4096, $urandom_range(1));
@@ -711,13 +908,62 @@ module tb_mkb_tx;
     end
     check_takebacks("throughput", 1'b1);
 
+    // Throughput of 256-byte completion pieces, alone and between 256-byte writes
+    for (int mix = 0; mix < 2; mix++) begin
+      if (mix) $display("tb_mkb_tx: throughput, 256-byte completions between writes");
+      else $display("tb_mkb_tx: throughput, 256-byte completions");
+      first_beat_cycle = -1;
+      tlps_before = tlps_seen;
+      for (int k = 0; k < 200; k++) begin
+        rec_t r;
+        if (mix && k[0]) begin
+          r = make_rec(`MKB_SRC_PBUF, 64, (64 * k) % 4096, 1'b0);
+          r.cut = 1'b0;
+        end else begin
+          r = make_rec(`MKB_SRC_CPLBUF, 64, 0, 1'b0);
+        end
+        add_rec(r);
+      end
+      wait_drain(5000);
+      $display("tb_mkb_tx: %0d TLPs in %0d cycles, %0.2f beats per TLP", tlps_seen - tlps_before,
+               last_beat_cycle - first_beat_cycle + 1,
+               real'(last_beat_cycle - first_beat_cycle + 1) / real'(tlps_seen - tlps_before));
+      check(real'(last_beat_cycle - first_beat_cycle + 1) / real'(tlps_seen - tlps_before) <= 2.55,
+            "256-byte completion throughput");
+    end
+    check_takebacks("completion throughput", 1'b1);
+
+    // Pieces dropped ahead of tx, and a piece discarded here for parity
+    $display("tb_mkb_tx: skipped completion pieces");
+    for (int round = 0; round < 20; round++) begin
+      rec_t r;
+      ready_pct = 40 + $urandom_range(60);
+      line_gap_pct = $urandom_range(50);
+      r = make_rec(`MKB_SRC_CPLBUF, $urandom_range(64, 1), 0, 1'b0);
+      add_rec(r);
+      repeat ($urandom_range(2)) add_skip($urandom_range(96, 1));
+      r = make_rec(`MKB_SRC_CPLBUF, $urandom_range(64, 1), 0, 1'b0);
+      if (round % 3 == 0) corrupt(r);
+      add_rec(r);
+      r = make_rec(`MKB_SRC_PBUF, $urandom_range(40, 1), ring_ptr % 4096, 1'b0);
+      ring_ptr = ring_ptr + r.len;
+      add_rec(r);
+      r = make_rec(`MKB_SRC_CPLBUF, $urandom_range(64, 33), 0, 1'b0);
+      add_rec(r);
+      if (round % 4 == 1) add_skip($urandom_range(64, 1));
+    end
+    wait_drain(20000);
+    check_takebacks("skipped pieces", 1'b1);
+    line_gap_pct = 0;
+
     // Random traffic with errors and backpressure
     quiet_errors = 1'b0;
     for (int round = 0; round < 6; round++) begin
       grant_pct = (round % 3 == 0) ? 100 : 40 + $urandom_range(50);
       ready_pct = (round % 2 == 0) ? 100 : 30 + $urandom_range(60);
-      $display("tb_mkb_tx: random round %0d, grant %0d%%, ready %0d%%", round, grant_pct,
-               ready_pct);
+      line_gap_pct = (round % 3 == 1) ? 30 : 0;
+      $display("tb_mkb_tx: random round %0d, grant %0d%%, ready %0d%%, line gaps %0d%%", round,
+               grant_pct, ready_pct, line_gap_pct);
       random_recs(300);
       wait_drain(60000);
       check_takebacks("random", 1'b1);
@@ -807,6 +1053,65 @@ module tb_mkb_tx;
     check_takebacks("cut behind tail", 1'b1);
     quiet_errors = 1'b0;
 
+    // Link down while a piece waits between its lines, then pieces behind it
+    for (int round = 0; round < 4; round++) begin
+      int waited;
+      $display("tb_mkb_tx: link down inside a completion piece, round %0d", round);
+      ready_pct = 0;
+      repeat (4) @(posedge clk);
+      for (int k = 0; k < 6; k++) begin
+        rec_t r;
+        r = make_rec(`MKB_SRC_CPLBUF, $urandom_range(128, 65), 0, 1'b0);
+        add_rec(r);
+      end
+      waited = 0;
+      while (!(dut.held_busy_reg && dut.held_stream_reg) && waited < 400) begin
+        @(posedge clk);
+        waited++;
+      end
+      check(waited < 400, "a completion piece waits between its lines");
+      repeat (round) @(posedge clk);
+      after_down = 1'b0;
+      down <= 1'b1;
+      @(posedge clk);
+      foreach (tlp_q[k]) recs[tlp_q[k]].maybe_lost = 1'b1;
+      down <= 1'b0;
+      ready_pct = 100;
+      for (int k = 0; k < 4; k++) begin
+        rec_t r;
+        r = make_rec(`MKB_SRC_CPLBUF, $urandom_range(128, 1), 0, 1'b0);
+        add_rec(r);
+      end
+      wait_drain(5000);
+      check_takebacks("down in a piece", 1'b0);
+    end
+
+    // Link down with reads queued, then reads behind it
+    for (int round = 0; round < 3; round++) begin
+      $display("tb_mkb_tx: link down with reads queued, round %0d", round);
+      ready_pct = 0;
+      repeat (4) @(posedge clk);
+      for (int k = 0; k < 24; k++) begin
+        rec_t r;
+        r = make_rec(`MKB_SRC_NONE, 0, 0, $urandom_range(1));
+        r.hdr[31:24] = {r.hlen == 4 ? `MKB_FMT_4DW : `MKB_FMT_3DW, `MKB_TYPE_MEM};
+        r.hpar = hpar_of(r.hdr);
+        r.chg_cls = 1;
+        r.chg_data = 0;
+        add_rec(r);
+      end
+      repeat (150 + 5 * round) @(posedge clk);
+      after_down = 1'b0;
+      down <= 1'b1;
+      @(posedge clk);
+      foreach (tlp_q[k]) recs[tlp_q[k]].maybe_lost = 1'b1;
+      repeat (round) @(posedge clk);
+      down <= 1'b0;
+      ready_pct = 100;
+      wait_drain(5000);
+      check_takebacks("down with reads", 1'b0);
+    end
+
     // Link down in mid-traffic
     for (int round = 0; round < 4; round++) begin
       $display("tb_mkb_tx: link down round %0d", round);
@@ -828,6 +1133,18 @@ module tb_mkb_tx;
 
     $display("tb_mkb_tx: %0d TLPs, %0d poisoned, %0d nullified, %0d cycles of valid low in a TLP",
              tlps_seen, poisoned_seen, nullified_seen, gaps_seen);
+    $display("tb_mkb_tx: %0d completion lines, %0d read departures, %0d reads discarded for parity",
+             lines_taken, deps_seen, dep_holds_seen);
+    $display("tb_mkb_tx: %0d parity discards counted on the completion side", local_parity_seen);
+    check(parity_q.size() == 0, "every parity discard was counted");
+    check(dep_hold_q.size() == 0, "every read discarded for parity was reported");
+    foreach (reads_owed[tag]) begin
+      check(reads_owed[tag] == 0, $sformatf("read with tag %h reported exactly once", tag));
+    end
+    check(reads_gone > 20, "reads thrown away at a link down were reported");
+    $display("tb_mkb_tx: %0d reads reported gone after a link down", reads_gone);
+    check(deps_seen > 100 && dep_holds_seen > 0 && local_parity_seen > 0,
+          "reads, parity-discarded reads and completion parity discards were all seen");
     $display("tb_mkb_tx: %0d passed, %0d failed", passed, failed);
     if (failed > 0) $fatal(1, "tb_mkb_tx: failures");
     $finish;

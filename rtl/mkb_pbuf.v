@@ -55,6 +55,8 @@ module mkb_pbuf (
     output wire [      `MKB_FC_HDR_W-1:0] m_fc_init_ph,
     output wire [     `MKB_FC_DATA_W-1:0] m_fc_init_pd,
     output wire                           m_fc_init_valid,
+    output wire [      `MKB_FC_HDR_W-1:0] m_fc_load_ph,
+    output wire [     `MKB_FC_DATA_W-1:0] m_fc_load_pd,
     output wire                           m_hold,
     output wire [         `MKB_EVT_N-1:0] m_evt
 );
@@ -286,6 +288,7 @@ module mkb_pbuf (
       .dropped  ({{(SLOT_W - 1) {1'b0}}, drop_slots}),
       .ret      (m_fc_ph_ret),
       .adv      (m_fc_init_ph),
+      .start    (m_fc_load_ph),
       .owed     (owed_ph),
       .allowed  (allowed_ph),
       .exposed  (exposed_ph),
@@ -310,6 +313,7 @@ module mkb_pbuf (
       .dropped  (drop_units),
       .ret      (m_fc_pd_ret),
       .adv      (m_fc_init_pd),
+      .start    (m_fc_load_pd),
       .owed     (owed_pd),
       .allowed  (allowed_pd),
       .exposed  (exposed_pd),
@@ -318,8 +322,8 @@ module mkb_pbuf (
 
   // Hold the receive stream while nullified writes use the reserve
   // The hold starts as soon as owed reaches into the reserve, not once it exceeds the free space.
-  // Ends arrive here several cycles after rx has let the partner reuse their credits, and the
-  // reserve has to cover one more nullified write in that time.
+  // rx stalls a write within credits that finds no room, so no write is lost without the hold,
+  // but stopping the stream early keeps the reserve free for the next advertisement.
   reg hold_reg;
 
   always @(posedge clk) begin

@@ -18,6 +18,7 @@ module mkb_pbuf_credit #(
     input  wire [FREE_W-1:0] dropped,
     output wire [ RET_W-1:0] ret,
     output wire [ ADV_W-1:0] adv,
+    output wire [ ADV_W-1:0] start,
     output wire [      13:0] owed,
     output wire [      13:0] allowed,
     output wire              exposed,
@@ -98,6 +99,7 @@ module mkb_pbuf_credit #(
   // Returns leave a cycle late and never while down
   assign ret = down ? {RET_W{1'b0}} : ret_reg;
   assign adv = adv_reg;
+  assign start = clamped[ADV_W-1:0];
   assign owed = owed_reg;
   assign allowed = capped;
 

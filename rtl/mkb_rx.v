@@ -35,6 +35,10 @@ module mkb_rx (
     output wire [       2*`MKB_END_W-1:0] m_pe_status,
     input  wire [       `MKB_PB_SLOT_W:0] pfree_slots,
     input  wire [       `MKB_PB_UNIT_W:0] pfree_units,
+    input  wire [     `MKB_FC_HRET_W-1:0] pfc_ph_ret,
+    input  wire [     `MKB_FC_DRET_W-1:0] pfc_pd_ret,
+    input  wire [      `MKB_FC_HDR_W-1:0] pfc_load_ph,
+    input  wire [     `MKB_FC_DATA_W-1:0] pfc_load_pd,
     output wire [                    1:0] m_drop_valid,
     output wire [                    1:0] m_drop_posted,
     output wire [2*`MKB_DROP_UNITS_W-1:0] m_drop_units,
@@ -64,6 +68,8 @@ module mkb_rx (
   localparam [1:0] KIND_POST = 2'd1;
   localparam [1:0] KIND_CPL = 2'd2;
 
+  localparam CREDIT_W = 14;
+
   // Register the beat
   reg s1_valid_reg;
   reg s1_drop_reg;
@@ -74,25 +80,57 @@ module mkb_rx (
   reg [1:0] s1_null_reg;
   reg ready_reg;
 
+  // Keep the beat behind a stalled one
+  reg skid_valid_reg;
+  reg [`MKB_DATA_W-1:0] skid_data_reg;
+  reg [1:0] skid_sop_reg;
+  reg [1:0] skid_eop_reg;
+  reg [2*`MKB_LASTDW_W-1:0] skid_last_reg;
+  reg [1:0] skid_null_reg;
+  reg half0_done_reg;
+
   wire accept = s_rx_valid & s_rx_ready;
+  wire s1_keep;
+  wire s1_hold;
+  wire s1_from_skid = ~s1_hold & skid_valid_reg;
+  wire s1_from_port = ~s1_hold & ~skid_valid_reg & accept;
+  wire skid_next = ~down & ((skid_valid_reg & s1_hold) | (accept & ~s1_from_port));
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      s1_valid_reg <= 1'b0;
-      s1_drop_reg  <= 1'b0;
+      s1_valid_reg   <= 1'b0;
+      s1_drop_reg    <= 1'b0;
+      skid_valid_reg <= 1'b0;
     end else begin
-      s1_valid_reg <= accept;
-      s1_drop_reg  <= down;
+      s1_valid_reg   <= ~down & (s1_keep | s1_from_skid | s1_from_port);
+      s1_drop_reg    <= down;
+      skid_valid_reg <= skid_next;
     end
   end
 
   always @(posedge clk) begin
-    if (accept) begin
+    if (s1_from_skid) begin
+      s1_data_reg <= skid_data_reg;
+      s1_sop_reg  <= skid_sop_reg;
+      s1_eop_reg  <= skid_eop_reg;
+      s1_last_reg <= skid_last_reg;
+      s1_null_reg <= skid_null_reg;
+    end else if (s1_from_port) begin
       s1_data_reg <= s_rx_data;
       s1_sop_reg  <= s_rx_sop;
       s1_eop_reg  <= s_rx_eop;
       s1_last_reg <= s_rx_last_dw;
       s1_null_reg <= s_rx_nullify;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (accept & ~s1_from_port) begin
+      skid_data_reg <= s_rx_data;
+      skid_sop_reg  <= s_rx_sop;
+      skid_eop_reg  <= s_rx_eop;
+      skid_last_reg <= s_rx_last_dw;
+      skid_null_reg <= s_rx_nullify;
     end
   end
 
@@ -186,20 +224,25 @@ module mkb_rx (
   );
 
   // Locate TLP a at DW0 (continuing or new) and TLP b at DW16
-  wire go = s1_valid_reg & ~s1_drop_reg & ~down;
+  // A beat retried after a stall skips half 0 when its TLP was taken on the first try. The beat
+  // also waits while the align stage issues a parked write, because it would load in that cycle.
+  wire align_gap;
+  wire align_parked;
+  wire go = s1_valid_reg & ~s1_drop_reg & ~down & ~align_parked;
   wire abort = down & act_reg;
   wire [3:0] last0 = s1_last_reg[3:0];
   wire [3:0] last1 = s1_last_reg[7:4];
 
   wire a_cont = go & act_reg;
-  wire a_new = go & ~act_reg & s1_sop_reg[0];
+  wire a_new = go & ~act_reg & s1_sop_reg[0] & ~half0_done_reg;
   wire a_here = a_cont | a_new;
   wire a_end0 = a_here & s1_eop_reg[0];
   wire a_end = a_here & (s1_eop_reg[0] | s1_eop_reg[1]);
   wire a_null = s1_eop_reg[0] ? s1_null_reg[0] : s1_null_reg[1];
   wire [5:0] a_beat_dw = s1_eop_reg[0] ? {2'b00, last0} + 6'd1 : (s1_eop_reg[1] ? {2'b01, last1} + 6'd1 : 6'd32);
 
-  wire b_new = go & s1_sop_reg[1] & (~a_here | a_end0);
+  wire a_stall;
+  wire b_new = go & s1_sop_reg[1] & (~a_here | a_end0) & ~a_stall;
   wire b_end = b_new & s1_eop_reg[1];
   wire b_null = s1_null_reg[1];
   wire [4:0] b_beat_dw = b_end ? {1'b0, last1} + 5'd1 : 5'd16;
@@ -227,17 +270,99 @@ module mkb_rx (
       pfree_units - {{(`MKB_PB_UNIT_W - `MKB_PB_UNITS_W) {1'b0}}, pa_busy_units} :
       {(`MKB_PB_UNIT_W + 1) {1'b0}};
 
+  // Compare each posted header with the credits the partner holds
+  // The counters follow PCIe receiver accounting: the advertisement plus every return, less the
+  // credits of each posted header that did not arrive nullified in the same beat. A nullified end
+  // gives its header's credits back. TLP b sees what TLP a took or gave back in the same beat.
+  reg signed [CREDIT_W-1:0] credit_ph_reg;
+  reg signed [CREDIT_W-1:0] credit_pd_reg;
+  reg down_prev_reg;
+
+  wire a_take = a_new & a_posted & ~(a_end & a_null);
+  wire a_back = a_cont & a_end & a_null & act_dposted_reg;
+  wire b_take = b_new & b_posted & ~(b_end & b_null);
+
+  wire [CREDIT_W-1:0] a_need_pd = {{(CREDIT_W - `MKB_DROP_UNITS_W) {1'b0}}, a_credits};
+  wire [CREDIT_W-1:0] b_need_pd = {{(CREDIT_W - `MKB_DROP_UNITS_W) {1'b0}}, b_credits};
+  wire [CREDIT_W-1:0] act_need_pd = {{(CREDIT_W - `MKB_DROP_UNITS_W) {1'b0}}, act_credits_reg};
+
+  wire a_ph_ok = credit_ph_reg > 0;
+  wire a_pd_ok = credit_pd_reg >= $signed(a_need_pd);
+  wire b_ph_ok = a_back ? credit_ph_reg >= 0 : (a_take ? credit_ph_reg > 1 : credit_ph_reg > 0);
+
+  // Add credit, a's change and -b_need in one carry-save stage and one adder
+  wire [CREDIT_W-1:0] b_pd_x = credit_pd_reg;
+  wire [CREDIT_W-1:0] b_pd_y = a_back ? act_need_pd : (a_take ? ~a_need_pd : {CREDIT_W{1'b0}});
+  wire [CREDIT_W-1:0] b_pd_z = ~b_need_pd;
+  wire [CREDIT_W-1:0] b_pd_sum = b_pd_x ^ b_pd_y ^ b_pd_z;
+  wire [CREDIT_W-2:0] b_pd_major = (b_pd_x[CREDIT_W-2:0] & b_pd_y[CREDIT_W-2:0]) |
+      (b_pd_x[CREDIT_W-2:0] & b_pd_z[CREDIT_W-2:0]) | (b_pd_y[CREDIT_W-2:0] & b_pd_z[CREDIT_W-2:0]);
+  wire [CREDIT_W-1:0] b_pd_left = b_pd_sum + {b_pd_major, a_take} + 1'b1;
+  wire b_pd_ok = ~b_pd_left[CREDIT_W-1];
+
+  wire a_credit_ok = a_ph_ok & a_pd_ok;
+  wire b_credit_ok = b_ph_ok & b_pd_ok;
+
+  // Allocate, stall or drop
+  // A write within credits that finds no room waits in s1, because only nullified slots, which
+  // free in order, can make the space short of the credits. A write beyond credits is dropped.
   wire a_fit = room_slots != 0 && room_units >= {5'd0, a_units};
-  wire a_alloc = a_want & a_posted & a_fit;
-  wire a_rec = a_want & (~a_posted | a_fit);
-  wire a_ovf = a_want & a_posted & ~a_fit;
+  wire a_alloc = a_want & a_posted & a_credit_ok & a_fit;
+  wire a_rec = a_want & (~a_posted | (a_credit_ok & a_fit));
+  wire a_ovf = a_want & a_posted & ~a_credit_ok;
+  assign a_stall = a_want & a_posted & a_credit_ok & ~a_fit;
 
   wire [`MKB_PB_SLOT_W:0] room_slots_b = room_slots - {{`MKB_PB_SLOT_W{1'b0}}, a_alloc};
   wire [`MKB_PB_UNIT_W:0] room_units_b = room_units - (a_alloc ? {5'd0, a_units} : 11'd0);
   wire b_fit = room_slots_b != 0 && room_units_b >= {5'd0, b_units};
-  wire b_alloc = b_want & b_posted & b_fit;
-  wire b_rec = b_want & (~b_posted | b_fit);
-  wire b_ovf = b_want & b_posted & ~b_fit;
+  wire b_alloc = b_want & b_posted & b_credit_ok & b_fit;
+  wire b_rec = b_want & (~b_posted | (b_credit_ok & b_fit));
+  wire b_ovf = b_want & b_posted & ~b_credit_ok;
+  wire b_stall = b_want & b_posted & b_credit_ok & ~b_fit;
+
+  // Keep the beat for another try, with half 0 marked done when only b stalled
+  assign s1_keep = s1_valid_reg & (align_parked | a_stall | b_stall);
+
+  always @(posedge clk) begin
+    if (!rst_n) half0_done_reg <= 1'b0;
+    else half0_done_reg <= ~down & s1_keep & (half0_done_reg | b_stall);
+  end
+
+  // Update the credit counters
+  // Returns and the advertisement come from pbuf. The stall picks among sums formed in parallel.
+  wire [CREDIT_W-1:0] ph_base = credit_ph_reg + {{(CREDIT_W - `MKB_FC_HRET_W) {1'b0}}, pfc_ph_ret};
+  wire [CREDIT_W-1:0] pd_base = credit_pd_reg + {{(CREDIT_W - `MKB_FC_DRET_W) {1'b0}}, pfc_pd_ret};
+  wire [CREDIT_W-1:0] ph_step_a = a_back ? {{(CREDIT_W - 1) {1'b0}}, 1'b1} :
+      (a_take ? {CREDIT_W{1'b1}} : {CREDIT_W{1'b0}});
+  wire [CREDIT_W-1:0] pd_step_a = a_back ? act_need_pd : (a_take ? -a_need_pd : {CREDIT_W{1'b0}});
+  wire [CREDIT_W-1:0] ph_after_a = ph_base + ph_step_a;
+  wire [CREDIT_W-1:0] pd_after_a = pd_base + pd_step_a;
+  wire [CREDIT_W-1:0] ph_after_b = ph_after_a - {{(CREDIT_W - 1) {1'b0}}, 1'b1};
+  wire [CREDIT_W-1:0] pd_after_b = pd_after_a - b_need_pd;
+  wire b_taken = b_take & ~b_stall;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      down_prev_reg <= 1'b1;
+      credit_ph_reg <= {CREDIT_W{1'b0}};
+      credit_pd_reg <= {CREDIT_W{1'b0}};
+    end else begin
+      down_prev_reg <= down;
+      if (down | down_prev_reg) begin
+        credit_ph_reg <= $signed({{(CREDIT_W - `MKB_FC_HDR_W) {1'b0}}, pfc_load_ph});
+        credit_pd_reg <= $signed({{(CREDIT_W - `MKB_FC_DATA_W) {1'b0}}, pfc_load_pd});
+      end else if (a_stall) begin
+        credit_ph_reg <= ph_base;
+        credit_pd_reg <= pd_base;
+      end else if (b_taken) begin
+        credit_ph_reg <= ph_after_b;
+        credit_pd_reg <= pd_after_b;
+      end else begin
+        credit_ph_reg <= ph_after_a;
+        credit_pd_reg <= pd_after_a;
+      end
+    end
+  end
 
   wire [`MKB_PB_SLOT_W-1:0] a_slot = slot_cnt_reg;
   wire [`MKB_PB_SLOT_W-1:0] b_slot = slot_cnt_reg + {{(`MKB_PB_SLOT_W - 1) {1'b0}}, a_alloc};
@@ -498,12 +623,17 @@ module mkb_rx (
       .m_pw_data(m_pw_data),
       .m_pe_valid(m_pe_valid),
       .m_pe_slot(m_pe_slot),
-      .m_pe_status(m_pe_status)
+      .m_pe_status(m_pe_status),
+      .gap(align_gap),
+      .parked(align_parked)
   );
 
+  // Freeze s1 after a parked write, so the write still finds its beat there
+  assign s1_hold = s1_keep | (align_gap & pw_load);
+
   // Update the running TLP
-  wire a_stays = a_new & ~a_end;
-  wire b_stays = b_new & ~b_end;
+  wire a_stays = a_new & ~a_end & ~a_stall;
+  wire b_stays = b_new & ~b_end & ~b_stall;
 
   always @(posedge clk) begin
     if (!rst_n) act_reg <= 1'b0;
@@ -632,15 +762,23 @@ module mkb_rx (
   assign m_log_hdr   = log_hdr_reg;
 
   // Hold ready while the FIFO or an event counter lacks room for two more beats
+  // The starts counted are those of the beat in s1 next cycle, a kept one counted in full.
   wire [FIFO_CNT_W:0] req_count_next = {1'b0, req_count} - {{FIFO_CNT_W{1'b0}}, req_pop} +
       {{(FIFO_CNT_W - 1) {1'b0}}, req_wr_count};
-  wire [1:0] starts_next = accept ? {1'b0, s_rx_sop[0]} + {1'b0, s_rx_sop[1]} : 2'd0;
+  reg [1:0] next_sop;
+  always @* begin
+    if (s1_keep) next_sop = s1_sop_reg;
+    else if (s1_from_skid) next_sop = skid_sop_reg;
+    else if (s1_from_port) next_sop = s_rx_sop;
+    else next_sop = 2'b00;
+  end
+  wire [1:0] starts_next = {1'b0, next_sop[0]} + {1'b0, next_sop[1]};
   wire fifo_room = req_count_next + {{(FIFO_CNT_W - 1) {1'b0}}, starts_next} <= FIFO_DEPTH - 2;
   wire evt_room = malf_cnt_next <= EVT_LIMIT && null_cnt_next <= EVT_LIMIT && ovf_cnt_next <= EVT_LIMIT;
 
   always @(posedge clk) begin
     if (!rst_n) ready_reg <= 1'b1;
-    else ready_reg <= fifo_room & evt_room & ~jump_gen;
+    else ready_reg <= fifo_room & evt_room & ~jump_gen & ~skid_next;
   end
 
   // Refuse beats while the side is down, so a beat offered as the link comes

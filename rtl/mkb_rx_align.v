@@ -24,7 +24,9 @@ module mkb_rx_align (
     output wire [     `MKB_DATA_W-1:0] m_pw_data,
     output wire [                 1:0] m_pe_valid,
     output wire [2*`MKB_PB_SLOT_W-1:0] m_pe_slot,
-    output wire [    2*`MKB_END_W-1:0] m_pe_status
+    output wire [    2*`MKB_END_W-1:0] m_pe_status,
+    output wire                        gap,
+    output wire                        parked
 );
 
   localparam SECOND_DW = 13;
@@ -216,5 +218,7 @@ module mkb_rx_align (
   assign m_pe_valid = end_valid_reg[3] & {2{rst_n}};
   assign m_pe_slot = end_slot_reg[3];
   assign m_pe_status = end_status_reg[3];
+  assign gap = gap_reg;
+  assign parked = skid_valid_reg;
 
 endmodule

@@ -46,7 +46,12 @@ module mkb_rx_sva (
     /* verilator lint_on UNUSEDSIGNAL */
     input logic [2*`MKB_DROP_UNITS_W-1:0] m_drop_units,
     input logic                           jump_gen,
-    input logic [                    2:0] req_count
+    input logic [                    2:0] req_count,
+    input logic                           s1_valid_reg,
+    input logic                           s1_keep,
+    input logic [        `MKB_DATA_W-1:0] s1_data_reg,
+    input logic [                    1:0] s1_sop_reg,
+    input logic                           skid_valid_reg
 );
 
   localparam int FIFO_DEPTH = 6;
@@ -297,6 +302,18 @@ module mkb_rx_sva (
   // A jumping write stops the next beat, so the align stage parks at most one
   a_jump_stall :
   assert property (@(posedge clk) disable iff (!rst_n) jump_gen |=> !s_rx_ready);
+
+  // The skid register takes one beat and ready stays low while it is full
+  a_skid_room :
+  assert property (@(posedge clk) disable iff (!rst_n) skid_valid_reg |-> !s_rx_ready);
+
+  // A stalled beat stays in s1 unchanged for its next try
+  a_keep_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) s1_keep && !down |=> s1_valid_reg && $stable(
+      s1_data_reg
+  ) && $stable(
+      s1_sop_reg
+  ));
 
   // Down discards, nothing new is allocated
   a_down_no_alloc :

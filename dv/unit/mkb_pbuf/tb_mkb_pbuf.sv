@@ -71,6 +71,8 @@ module tb_mkb_pbuf;
   logic [      `MKB_FC_HDR_W-1:0] m_fc_init_ph;
   logic [     `MKB_FC_DATA_W-1:0] m_fc_init_pd;
   logic                           m_fc_init_valid;
+  logic [      `MKB_FC_HDR_W-1:0] m_fc_load_ph;
+  logic [     `MKB_FC_DATA_W-1:0] m_fc_load_pd;
   logic                           m_hold;
   logic [         `MKB_EVT_N-1:0] m_evt;
 
@@ -124,6 +126,8 @@ module tb_mkb_pbuf;
       .m_fc_init_ph   (m_fc_init_ph),
       .m_fc_init_pd   (m_fc_init_pd),
       .m_fc_init_valid(m_fc_init_valid),
+      .m_fc_load_ph   (m_fc_load_ph),
+      .m_fc_load_pd   (m_fc_load_pd),
       .m_hold         (m_hold),
       .m_evt          (m_evt)
   );
@@ -355,8 +359,8 @@ module tb_mkb_pbuf;
 
   // Stream hold as rx applies it
   // A beat refused in cycle c would have allocated in cycle c + 2, so allocations and writes
-  // follow m_hold two cycles late. A write within credits that finds no room is what rx drops
-  // with RX_OVERFLOW.
+  // follow m_hold two cycles late. A write within credits that finds no room makes rx stall the
+  // stream, which the pairing with rx below covers.
   localparam HOLD_LAG = 2;
   localparam HOLD_WINDOW = 3;
   logic [7:0] hold_history = '0;
@@ -1099,7 +1103,7 @@ module tb_mkb_pbuf;
         "tb_mkb_pbuf: %0d writes sent behind the stall, partner PH %0d PD %0d, free %0d/%0d, m_hold %0d",
         directed_sent, held_ph, held_pd, free_slots, free_units, m_hold);
     check(directed_overflows == 0,
-          "no write within credits dropped while the oldest write is held");
+          "m_hold stops every write within credits that would find no room");
     check(directed_queue.size() > 0,
           "partner ran out of credits or was held before its writes ran out");
     if (nullified == 0) begin
@@ -1129,6 +1133,36 @@ module tb_mkb_pbuf;
           "credits returned after the release, PH %0d PD %0d", held_ph, held_pd));
     check(!m_hold, "m_hold released after the drain");
   endtask
+
+  // Credits rx loads while the link is down: free space less the reserve, clamped
+  int load_checks = 0;
+
+  always @(negedge clk) begin
+    if (rst_n) begin
+      int want_ph;
+      int want_pd;
+      want_ph = int'(free_slots) - PH_RES;
+      want_pd = int'(free_units) - PD_RES;
+      want_ph = (want_ph > PH_MAX) ? PH_MAX : ((want_ph < PH_MIN) ? PH_MIN : want_ph);
+      want_pd = (want_pd > PD_MAX) ? PD_MAX : ((want_pd < PD_MIN) ? PD_MIN : want_pd);
+      if (down) begin
+        check(int'(m_fc_load_ph) == want_ph && int'(m_fc_load_pd) == want_pd, $sformatf(
+              "credit load %0d/%0d exp %0d/%0d", m_fc_load_ph, m_fc_load_pd, want_ph, want_pd));
+        load_checks++;
+      end
+    end
+  end
+
+  // Receive side and posted buffer together
+  bit pair_done;
+  int pair_passed;
+  int pair_failed;
+
+  pbuf_rx_pair u_pair (
+      .done  (pair_done),
+      .passed(pair_passed),
+      .failed(pair_failed)
+  );
 
   // SECDED codec alone
   logic [63:0] codec_data;
@@ -1374,6 +1408,14 @@ module tb_mkb_pbuf;
     check(n_double_push > 5, "jumping writes with two line pushes exercised");
     check(max_queue <= 3, "line write queue stayed within its depth");
     check(n_inj_write > 10 && n_write_err_seen > 5, "injection at write time read back");
+    check(load_checks > 100, "credit load checked while down");
+
+    // Collect the receive side pairing
+    wait (pair_done);
+    $display("tb_mkb_pbuf: rx and pbuf together: %0d passed, %0d failed", pair_passed, pair_failed);
+    pass_count += pair_passed;
+    fail_count += pair_failed;
+    check(pair_passed > 0, "rx and pbuf pairing ran its checks");
     $display("tb_mkb_pbuf: %0d passed, %0d failed", pass_count, fail_count);
     if (fail_count > 0) $fatal(1, "tb_mkb_pbuf failed");
     $finish;

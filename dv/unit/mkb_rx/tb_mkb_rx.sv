@@ -60,6 +60,10 @@ module tb_mkb_rx;
   wire [3:0] m_pe_status;
   logic [6:0] pfree_slots = 7'd64;
   logic [10:0] pfree_units = 11'd1024;
+  logic [1:0] pfc_ph_ret = '0;
+  logic [6:0] pfc_pd_ret = '0;
+  logic [7:0] pfc_load_ph = 8'd63;
+  logic [11:0] pfc_load_pd = 12'd992;
   wire [1:0] m_cs_valid;
   wire [255:0] m_cs_hdr;
   wire [1:0] m_cd_valid;
@@ -111,6 +115,10 @@ module tb_mkb_rx;
       .m_pe_status(m_pe_status),
       .pfree_slots(pfree_slots),
       .pfree_units(pfree_units),
+      .pfc_ph_ret(pfc_ph_ret),
+      .pfc_pd_ret(pfc_pd_ret),
+      .pfc_load_ph(pfc_load_ph),
+      .pfc_load_pd(pfc_load_pd),
       .m_drop_valid(m_drop_valid),
       .m_drop_posted(m_drop_posted),
       .m_drop_units(m_drop_units),
@@ -291,6 +299,15 @@ module tb_mkb_rx;
     exp_drop_units.push_back(units);
   endfunction
 
+  // Credits the sender charged for a TLP, as the receive side counts them
+  function automatic bit charges_posted(Tlp t);
+    logic [4:0] y = type_of(t);
+    return (y == 5'b00000 && fmt_of(t) [1]) || (y[4:3] == 2'b10 && y[2:0] < 3'd6);
+  endfunction
+  function automatic int data_credits(Tlp t);
+    return fmt_of(t) [1] ? (length_of(t) + 3) / 4 : 0;
+  endfunction
+
   function automatic logic [127:0] rec_header(Tlp t);
     logic [127:0] h = raw_header(t);
     h[15] = 1'b0;
@@ -373,8 +390,22 @@ module tb_mkb_rx;
   int model_posted = 0;
   logic [15:0] bucket[16];
   int bucket_cycle[16];
-  int alloc_slots_of_beat[int];
-  int alloc_units_of_beat[int];
+  int alloc_slots_of_cycle[int];
+  int alloc_units_of_cycle[int];
+  // Partner credits as the receive side counts them, and the return policy
+  int credit_ph = 0;
+  int credit_pd = 0;
+  bit credit_down_prev = 1'b1;
+  int credit_cap_ph = 63;
+  int credit_cap_pd = 992;
+  int credit_ret_pct = 100;
+  int blackout_pct = 0;
+  int blackout_left = 0;
+  int cov_stall_half[2];
+  int cov_stall_cycles = 0;
+  int cov_stall_long = 0;
+  int cov_skid = 0;
+  int cov_credit_drop = 0;
   int pfree_slots_hist[int];
   int pfree_units_hist[int];
   int retired_hist[int];
@@ -395,7 +426,7 @@ module tb_mkb_rx;
     return t.end_in_hdr_beat ? cycle + 4 : -1;
   endfunction
 
-  function automatic void model_tlp(Tlp t, int beat_cycle, ref int used_slots, ref int used_units);
+  function automatic bit model_tlp(Tlp t, ref int used_slots, ref int used_units);
     string n = tlp_name(t);
     bit hmalf = header_rules_fail(t, mps);
     int expect_dw = expected_size(t);
@@ -409,6 +440,7 @@ module tb_mkb_rx;
     bit ido = t.hdr[0][18];
     logic [15:0] fence = ido ? bucket[h] : 16'(model_posted);
     int room_slots, room_units, unit_count;
+    bit in_credit;
 
     if (t.end_in_hdr_beat) malf_hdr = hmalf || size_bad;
     else malf_hdr = hmalf || expect_dw <= avail || (np && n != "");
@@ -424,52 +456,66 @@ module tb_mkb_rx;
       t.cpl_ido = ido;
       t.cpl_lookup = cycle;
       t.cpl_bucket = bucket_cycle[h];
-      if (t.abort) return;
+      if (t.abort) return 0;
       if (t.nullify) exp_evt[1]++;
       else if (malf_end) begin
         exp_evt[0]++;
         push_log(t);
       end
-      return;
+      return 0;
+    end
+
+    // Stall a posted request within credits that finds no room, else charge its credits
+    in_credit = credit_ph >= 1 && credit_pd >= data_credits(t);
+    if (charges_posted(t) && !(t.end_in_hdr_beat && t.nullify) && is_posted_name(n) && !malf_hdr) begin
+      unit_count = fmt_of(t) [1] ? (length_of(t) + 3) / 4 : 0;
+      room_slots = pfree_slots_hist[cycle];
+      room_units = pfree_units_hist[cycle];
+      if (alloc_slots_of_cycle.exists(cycle - 1)) begin
+        room_slots -= alloc_slots_of_cycle[cycle-1];
+        room_units -= alloc_units_of_cycle[cycle-1];
+      end
+      if (room_slots < 0) room_slots = 0;
+      if (room_units < 0) room_units = 0;
+      room_slots -= used_slots;
+      room_units -= used_units;
+      if (in_credit && (room_slots < 1 || room_units < unit_count)) begin
+        cov_stall_half[t.hdr_half]++;
+        return 1;
+      end
+    end
+    if (charges_posted(t) && !(t.end_in_hdr_beat && t.nullify)) begin
+      credit_ph -= 1;
+      credit_pd -= data_credits(t);
     end
 
     // Requests dropped in their header beat
     if (t.end_in_hdr_beat && t.nullify) begin
       exp_evt[1]++;
-      return;
+      return 0;
     end
     if (malf_hdr) begin
-      if (t.abort) return;
+      if (t.abort) return 0;
       if (t.nullify) exp_evt[1]++;
       else begin
         exp_evt[0]++;
         push_log(t);
         push_drop(t);
       end
-      return;
+      return 0;
     end
 
     // Non-posted requests
     if (!is_posted_name(n)) begin
       exp_req.push_back('{rec_header(t), data_of(t), fence, ido, cycle, bucket_cycle[h],
                         ref_class(t), 0, 0, 1'b1, t.id, req_due()});
-      return;
+      return 0;
     end
 
-    // Posted requests need room
-    unit_count = fmt_of(t) [1] ? (length_of(t) + 3) / 4 : 0;
-    room_slots = pfree_slots_hist[beat_cycle+1];
-    room_units = pfree_units_hist[beat_cycle+1];
-    if (alloc_slots_of_beat.exists(beat_cycle - 1)) begin
-      room_slots -= alloc_slots_of_beat[beat_cycle-1];
-      room_units -= alloc_units_of_beat[beat_cycle-1];
-    end
-    if (room_slots < 0) room_slots = 0;
-    if (room_units < 0) room_units = 0;
-    room_slots -= used_slots;
-    room_units -= used_units;
-    if (room_slots < 1 || room_units < unit_count) begin
-      if (t.abort) return;
+    // Drop posted requests beyond the partner credits
+    if (!in_credit) begin
+      cov_credit_drop++;
+      if (t.abort) return 0;
       if (t.nullify) exp_evt[1]++;
       else if (size_bad) begin
         exp_evt[0]++;
@@ -479,7 +525,7 @@ module tb_mkb_rx;
         exp_evt[2]++;
         push_drop(t);
       end
-      return;
+      return 0;
     end
     used_slots++;
     used_units += unit_count;
@@ -504,6 +550,7 @@ module tb_mkb_rx;
     model_posted++;
     bucket[h] = 16'(model_posted);
     bucket_cycle[h] = cycle;
+    return 0;
   endfunction
 
   function automatic logic [63:0] data_of(Tlp t);
@@ -1124,13 +1171,13 @@ module tb_mkb_rx;
   // never the digest, end in the half of the last DW
   int lane_epoch = 1;
 
-  function automatic void expect_cpl_lanes(Beat b);
+  function automatic void expect_cpl_lanes(Beat b, bit [1:0] halves);
     for (int h = 0; h < 2; h++) begin
       Tlp t = b.htlp[h];
       int pay;
       int w_lo;
       int w_hi;
-      if (t == null || !is_cpl_name(tlp_name(t)) || t.cpl_epoch != lane_epoch) continue;
+      if (!halves[h] || t == null || !is_cpl_name(tlp_name(t)) || t.cpl_epoch != lane_epoch) continue;
       if (b.hw0[h] == 0)
         exp_cpl.push_back('{0, h, t.id, raw_header(t), 0, 0, 0, 1'b0, '0, 1'b0, 0, 0, cycle + 1});
       pay  = fmt_of(t) [1] ? length_of(t) : 0;
@@ -1268,19 +1315,25 @@ module tb_mkb_rx;
 
   // Driver state
   Beat cur;
-  Beat pending_model;
-  int  pending_cycle;
+  // Beats in s1 and in the skid register, and how far the one in s1 was taken
+  Beat s1_beat;
+  bit  s1_live = 1'b0;
+  bit  s1_cont_done = 1'b0;
+  int  s1_next = 0;
+  int  s1_since = 0;
+  Beat skid_beat;
+  int  park_cycle = -10;
   int  down_left = 0;
   int  quiet = 0;
   bit  in_down_seq = 0;
   int  post_down = 0;
 
-  task automatic drive_idle();
+  function automatic void drive_idle();
     s_rx_valid = 1'b0;
     s_rx_sop = 2'b00;
     s_rx_eop = 2'b00;
     s_rx_nullify = 2'b00;
-  endtask
+  endfunction
 
   // One cycle, at the falling edge
   // Reset in the middle of traffic: everything in flight is lost on both sides
@@ -1318,13 +1371,131 @@ module tb_mkb_rx;
     last_jump_issue = -10;
     for (int i = 0; i < 64; i++) slot_open[i] = 1'b0;
     for (int i = 0; i < 4096; i++) owner[i] = -1;
-    alloc_slots_of_beat.delete();
-    alloc_units_of_beat.delete();
-    pending_model = null;
+    alloc_slots_of_cycle.delete();
+    alloc_units_of_cycle.delete();
+    s1_beat = null;
+    s1_live = 1'b0;
+    skid_beat = null;
+    park_cycle = -10;
     retired_cnt   = '0;
   endtask
 
+  // Offer the next beat and return it when taken
+  // A link-down waits until the beats already taken have been handled.
+  function automatic Beat drive_stream();
+    Beat taken = null;
+    if (in_down_seq) begin
+      drive_idle();
+      if (quiet < 4) begin
+        if (!model_busy()) quiet++;
+      end else if (down_left > 0) begin
+        down = 1'b1;
+        down_left--;
+      end else if (post_down < 3) begin
+        down = 1'b0;
+        post_down++;
+      end else begin
+        in_down_seq = 0;
+        cur = null;
+      end
+      return null;
+    end
+    if (cur == null && script.size() > 0) begin
+      if (script[0].marker_down && model_busy()) begin
+        drive_idle();
+        return null;
+      end
+      cur = script.pop_front();
+      if (cur.marker_down) begin
+        if (cur.aborted != null && cur.aborted.has_slot) diverged = 1'b1;
+        if (cur.aborted != null && is_cpl_name(tlp_name(cur.aborted)) &&
+            cur.aborted.cpl_epoch == lane_epoch)
+          exp_cpl.push_back('{2, 0, cur.aborted.id, '0, 0, 0, 0, 1'b0, '0, 1'b0, 0, 0, -1});
+        in_down_seq = 1;
+        quiet = 0;
+        post_down = 0;
+        down_left = cur.down_cycles;
+        drive_idle();
+        return null;
+      end
+    end
+    if (cur == null || chance(valid_gap)) begin
+      drive_idle();
+      return null;
+    end
+    for (int d = 0; d < 32; d++) s_rx_data[32*d+:32] = cur.dw[d];
+    s_rx_valid = 1'b1;
+    s_rx_sop = cur.sop;
+    s_rx_eop = cur.eop;
+    s_rx_last_dw = cur.last;
+    s_rx_nullify = cur.nul;
+    if (s_rx_ready) begin
+      if (cur.starts.size() == 2) two_start_beats++;
+      if (reset_after > 0) reset_after--;
+      taken = cur;
+      cur = null;
+    end
+    return taken;
+  endfunction
+
   task automatic step();
+    step_cycle();
+    update_credits();
+  endtask
+
+  // Credit counters follow the receive side: loaded while down and in the cycle after
+  task automatic update_credits();
+    if (!rst_n) begin
+      credit_ph = 0;
+      credit_pd = 0;
+      credit_down_prev = 1'b1;
+      return;
+    end
+    if (down || credit_down_prev) begin
+      credit_ph = int'(pfc_load_ph);
+      credit_pd = int'(pfc_load_pd);
+    end else begin
+      credit_ph += int'(pfc_ph_ret);
+      credit_pd += int'(pfc_pd_ret);
+    end
+    credit_down_prev = down;
+  endtask
+
+  function automatic bit model_busy();
+    return s1_live || skid_beat != null;
+  endfunction
+
+  // Move beats into s1 and the skid register as the receive side does
+  task automatic move_beats(Beat taken);
+    if (down) begin
+      check(taken == null, "beat taken while down");
+      s1_beat = null;
+      s1_live = 1'b0;
+      skid_beat = null;
+      return;
+    end
+    if (!s1_frozen) begin
+      if (skid_beat != null) begin
+        check(taken == null, "beat taken while the skid register is full");
+        s1_beat = skid_beat;
+        skid_beat = null;
+      end else s1_beat = taken;
+      s1_live = s1_beat != null;
+      s1_cont_done = 1'b0;
+      s1_next = 0;
+      s1_since = 0;
+    end else if (taken != null) begin
+      check(skid_beat == null, "beat taken while the skid register is full");
+      skid_beat = taken;
+      cov_skid++;
+    end
+  endtask
+
+  bit gap_now = 1'b0;
+  bit park_now = 1'b0;
+  bit s1_frozen = 1'b0;
+
+  task automatic step_cycle();
     int used_slots = 0;
     int used_units = 0;
     @(negedge clk);
@@ -1369,6 +1540,13 @@ module tb_mkb_rx;
           busy_units += int'(m_pa_units[6*l+:6]);
         end
       end
+      // Report no room at all for a while
+      if (blackout_left > 0) blackout_left--;
+      else if (blackout_pct > 0 && chance(blackout_pct)) blackout_left = 5 + rnd(25);
+      if (blackout_left > 0) begin
+        slot_cap = 0;
+        unit_cap = 0;
+      end
       if (slot_cap < busy_slots) slot_cap = busy_slots;
       if (unit_cap < busy_units) unit_cap = busy_units;
       if (slot_cap < slots_now) slots_now = slot_cap;
@@ -1378,49 +1556,85 @@ module tb_mkb_rx;
       pfree_slots_hist[cycle] = slots_now;
       pfree_units_hist[cycle] = units_now;
     end
+    // Return credits up to the cap, sometimes late
+    if (credit_ph < credit_cap_ph && chance(credit_ret_pct))
+      pfc_ph_ret = 2'((credit_cap_ph - credit_ph > 3) ? 3 : credit_cap_ph - credit_ph);
+    else pfc_ph_ret = '0;
+    if (credit_pd < credit_cap_pd && chance(credit_ret_pct))
+      pfc_pd_ret = 7'((credit_cap_pd - credit_pd > 127) ? 127 : credit_cap_pd - credit_pd);
+    else pfc_pd_ret = '0;
+    pfc_load_ph = 8'(credit_cap_ph);
+    pfc_load_pd = 12'(credit_cap_pd);
     if (retired_cnt != posted_cnt && chance(40)) retired_cnt = retired_cnt + 16'd1;
     retired_hist[cycle] = int'(retired_cnt);
     m_req_ready = !chance(ready_stall);
 
-    // Reference model for the beat taken in the previous cycle
-    if (pending_model != null) begin
+    // Reference model for the beat in s1
+    // It waits while a parked write issues, and a posted TLP within credits without room stalls
+    // it. The TLPs before the stalled one are taken, the rest are tried again next cycle.
+    gap_now = cycle == last_jump_issue + 1;
+    park_now = 1'b0;
+    if (s1_live && park_cycle == cycle - 1) begin
+      s1_since++;
+    end else if (s1_live) begin
       int pe_before = exp_pe.size();
       bit beat_writes = 1'b0;
       bit cut_now = 1'b0;
       bit parked;
-      Tlp c = pending_model.cont;
+      bit stalled = 1'b0;
+      bit [1:0] halves = 2'b00;
+      Tlp c = s1_beat.cont;
       // Payload of a TLP that runs on from an earlier beat
-      if (c != null && c.has_slot && fmt_of(c) [1]) begin
-        int left = length_of(c) - c.written;
-        if (pending_model.cont_ends && c.total() != expected_size(c)) cut_now = 1'b1;
-        else if (left > 0) begin
-          beat_writes = 1'b1;
-          c.written += (left > 32) ? 32 : left;
+      if (!s1_cont_done && c != null) begin
+        if (c.has_slot && fmt_of(c) [1]) begin
+          int left = length_of(c) - c.written;
+          if (s1_beat.cont_ends && c.total() != expected_size(c)) cut_now = 1'b1;
+          else if (left > 0) begin
+            beat_writes = 1'b1;
+            c.written += (left > 32) ? 32 : left;
+          end
+        end
+        if (s1_beat.cont_ends && c.nullify && charges_posted(c) && !c.abort) begin
+          credit_ph += 1;
+          credit_pd += data_credits(c);
         end
       end
-      alloc_slots_of_beat[pending_cycle] = 0;
-      alloc_units_of_beat[pending_cycle] = 0;
-      foreach (pending_model.starts[k]) begin
-        Tlp t = pending_model.starts[k];
-        model_tlp(t, pending_cycle, used_slots, used_units);
+      for (int h = 0; h < 2; h++)
+      if (!s1_cont_done && s1_beat.htlp[h] != null && s1_beat.htlp[h] == c) halves[h] = 1'b1;
+      s1_cont_done = 1'b1;
+      while (s1_next < s1_beat.starts.size()) begin
+        Tlp t = s1_beat.starts[s1_next];
+        if (model_tlp(t, used_slots, used_units)) begin
+          stalled = 1'b1;
+          break;
+        end
         if (t.has_slot && t.written > 0) beat_writes = 1'b1;
+        for (int h = 0; h < 2; h++) if (s1_beat.htlp[h] == t) halves[h] = 1'b1;
+        s1_next++;
       end
-      alloc_slots_of_beat[pending_cycle] = used_slots;
-      alloc_units_of_beat[pending_cycle] = used_units;
-      expect_cpl_lanes(pending_model);
+      alloc_slots_of_cycle[cycle] = used_slots;
+      alloc_units_of_cycle[cycle] = used_units;
+      expect_cpl_lanes(s1_beat, halves);
       // A write right after a jumping write waits one cycle, and its end statuses with it
-      parked = beat_writes && cycle == last_jump_issue + 1;
+      parked = beat_writes && gap_now;
+      park_now = parked;
       if (beat_writes && (diverged || cut_now)) begin
         last_jump_issue = parked ? cycle + 1 : cycle;
         diverged = 1'b0;
         cov_jumps++;
       end else if (cut_now) diverged = 1'b1;
       if (parked) begin
+        park_cycle = cycle;
         cov_parked++;
         for (int k = pe_before; k < exp_pe.size(); k++) if (exp_pe[k].due >= 0) exp_pe[k].due++;
       end
-      pending_model = null;
+      if (stalled) begin
+        cov_stall_cycles++;
+        s1_since++;
+        if (s1_since == 20) cov_stall_long++;
+      end else s1_live = 1'b0;
     end
+    s1_frozen = s1_live || park_now;
 
     // Outputs of this cycle
     if (pbuf_hold) begin
@@ -1436,53 +1650,7 @@ module tb_mkb_rx;
     mon_evt();
 
     // Receive stream
-    if (in_down_seq) begin
-      drive_idle();
-      if (quiet < 4) quiet++;
-      else if (down_left > 0) begin
-        down = 1'b1;
-        down_left--;
-      end else if (post_down < 3) begin
-        down = 1'b0;
-        post_down++;
-      end else begin
-        in_down_seq = 0;
-        cur = null;
-      end
-      return;
-    end
-    if (cur == null && script.size() > 0) begin
-      cur = script.pop_front();
-      if (cur.marker_down) begin
-        if (cur.aborted != null && cur.aborted.has_slot) diverged = 1'b1;
-        if (cur.aborted != null && is_cpl_name(tlp_name(cur.aborted)) &&
-            cur.aborted.cpl_epoch == lane_epoch)
-          exp_cpl.push_back('{2, 0, cur.aborted.id, '0, 0, 0, 0, 1'b0, '0, 1'b0, 0, 0, -1});
-        in_down_seq = 1;
-        quiet = 0;
-        post_down = 0;
-        down_left = cur.down_cycles;
-        drive_idle();
-        return;
-      end
-    end
-    if (cur == null || chance(valid_gap)) begin
-      drive_idle();
-      return;
-    end
-    for (int d = 0; d < 32; d++) s_rx_data[32*d+:32] = cur.dw[d];
-    s_rx_valid = 1'b1;
-    s_rx_sop = cur.sop;
-    s_rx_eop = cur.eop;
-    s_rx_last_dw = cur.last;
-    s_rx_nullify = cur.nul;
-    if (s_rx_ready) begin
-      if (cur.starts.size() == 2) two_start_beats++;
-      if (reset_after > 0) reset_after--;
-      pending_model = cur;
-      pending_cycle = cycle;
-      cur = null;
-    end
+    move_beats(drive_stream());
   endtask
 
   // Drain and compare totals
@@ -1500,11 +1668,13 @@ module tb_mkb_rx;
         cap_units = 1024;
         free_hold = 0;
         ready_stall = 0;
+        blackout_pct = 0;
       end
-      if (!sending && exp_req.size() == 0 && exp_pe.size() == 0 && exp_cpl.size() == 0 &&
+      if (!sending && !model_busy() && exp_req.size() == 0 && exp_pe.size() == 0 && exp_cpl.size() == 0 &&
           exp_pa.size() == 0 && exp_drop_posted.size() == 0)
         idle++;
     end
+    check(!model_busy(), $sformatf("%s: beats left in the receive side", phase));
     check(exp_req.size() == 0, $sformatf("%s: %0d records missing", phase, exp_req.size()));
     check(exp_pa.size() == 0, $sformatf("%s: %0d allocations missing", phase, exp_pa.size()));
     check(exp_pe.size() == 0, $sformatf("%s: %0d end statuses missing", phase, exp_pe.size()));
@@ -1552,8 +1722,8 @@ module tb_mkb_rx;
       tlps.push_back(t);
     end
     pack(tlps, skip_halves);
-    $display("tb_mkb_rx: phase %s, %0d TLPs in %0d beats, MPS %0d", name, count, script.size(),
-             128 << mps);
+    $display("tb_mkb_rx: phase %s, %0d TLPs in %0d beats, MPS %0d, partner credits %0d/%0d",
+             name, count, script.size(), 128 << mps, credit_cap_ph, credit_cap_pd);
     drain(name);
   endtask
 
@@ -1623,6 +1793,14 @@ module tb_mkb_rx;
     // Completions two per beat while xlat stalls, then long ones cut by link-downs
     phases.push_back('{"cpl-dense", 1000, '{10, 5, 0, 0, 75, 0, 10, 10, 0, 1}, 0, 2, 0, 60, 64, 1024,
                      0, -1});
+    // Writes and completions two per beat while the posted buffer reports no room for a while
+    phases.push_back('{"stall", 1200, '{45, 5, 0, 5, 35, 0, 5, 10, 0, 1}, 0, 2, 0, 20, 64, 1024, 0,
+                     -1});
+    phases.push_back('{"stall-long", 500, '{50, 5, 5, 5, 20, 5, 5, 10, 0, 0}, 1, 2, 10, 10, 64, 1024,
+                     0, -1});
+    // Partner beyond its credits with plenty of room
+    phases.push_back('{"credit", 800, '{60, 5, 0, 10, 15, 0, 5, 10, 0, 1}, 0, 2, 0, 0, 64, 1024, 0,
+                     -1});
     phases.push_back('{"cpl-long", 600, '{10, 5, 0, 0, 75, 0, 10, 10, 15, 0}, 1, 2, 10, 30, 64, 1024,
                      0, -1});
 
@@ -1631,6 +1809,7 @@ module tb_mkb_rx;
     repeat (5) @(negedge clk);
     check(!s_rx_ready, "ready low in reset");
     rst_n = 1'b1;
+    update_credits();
     @(negedge clk);
 
     foreach (phases[i]) begin
@@ -1645,7 +1824,46 @@ module tb_mkb_rx;
       reset_after = phases[i].reset_after;
       hold_pct = (phases[i].name == "mix" || phases[i].name == "dense" ||
                   phases[i].name == "cpl-dense") ? 10 : 0;
-      run_phase(phases[i].name, phases[i].count, phases[i].mix, phases[i].skip_halves);
+      // Pick the partner credits and the room blackouts
+      credit_cap_ph = 63;
+      credit_cap_pd = 992;
+      credit_ret_pct = 100;
+      blackout_pct = 0;
+      case (phases[i].name)
+        "overflow": begin
+          credit_cap_ph = 6;
+          credit_cap_pd = 60;
+          credit_ret_pct = 20;
+        end
+        "overflow-small": begin
+          credit_cap_ph = 3;
+          credit_cap_pd = 6;
+          credit_ret_pct = 20;
+        end
+        "stall", "stall-long": blackout_pct = 3;
+        "credit": begin
+          credit_cap_ph = 8;
+          credit_cap_pd = 64;
+          credit_ret_pct = 15;
+        end
+        default: ;
+      endcase
+      // Let the partner credits settle from the previous phase
+      for (int w = 0; w < 100 && (credit_ph < credit_cap_ph || credit_pd < credit_cap_pd); w++)
+        step();
+      begin
+        int ovf_before;
+        int stall_before;
+        ovf_before = cov_evt[2];
+        stall_before = cov_stall_cycles;
+        run_phase(phases[i].name, phases[i].count, phases[i].mix, phases[i].skip_halves);
+        $display("tb_mkb_rx: %s had %0d overflow drops and %0d stalled cycles", phases[i].name,
+                 cov_evt[2] - ovf_before, cov_stall_cycles - stall_before);
+        if (credit_cap_ph == 63) check(cov_evt[2] == ovf_before, {phases[i].name, ": no overflow within credits"});
+        if (phases[i].name == "credit") check(cov_evt[2] - ovf_before > 20, "credit: overflow drops exercised");
+        if (blackout_pct > 0 || phases[i].name == "stall" || phases[i].name == "stall-long")
+          check(cov_stall_cycles - stall_before > 100, {phases[i].name, ": stalls exercised"});
+      end
     end
 
     $display("tb_mkb_rx: %0d beats with two starts, %0d ring writes", two_start_beats, pw_writes);
@@ -1667,6 +1885,11 @@ module tb_mkb_rx;
     $display("tb_mkb_rx: completion ends nullified %0d, malformed %0d, cut by link-down %0d, good with digest %0d",
              cov_ce_null, cov_ce_malf, cov_ce_abort, cov_cpl_digest);
     $display("tb_mkb_rx: cycles with two logs %0d, cycles held by pbuf %0d", cov_log_two, cov_hold);
+    $display("tb_mkb_rx: stalls at half 0 %0d, at half 1 %0d, %0d cycles, %0d of 20 cycles or more, %0d beats in the skid, %0d drops beyond credits",
+             cov_stall_half[0], cov_stall_half[1], cov_stall_cycles, cov_stall_long, cov_skid,
+             cov_credit_drop);
+    check(cov_stall_half[0] > 20 && cov_stall_half[1] > 20 && cov_stall_long > 5 && cov_skid > 20,
+          "stalls at both halves exercised");
     check(cov_cs_two > 20 && cov_cd_both > 20 && cov_cd_multi > 100, "completion lanes exercised");
     check(cov_ce_null > 20 && cov_ce_malf > 20 && cov_ce_abort > 3 && cov_cpl_digest > 20,
           "completion ends exercised");

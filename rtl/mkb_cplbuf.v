@@ -28,7 +28,8 @@ module mkb_cplbuf (
     input  wire                        m_pl_ready,
     output wire [     `MKB_DATA_W-1:0] m_pl_data,
     output wire                        m_pl_last,
-    output wire [      `MKB_EVT_N-1:0] m_evt
+    output wire [      `MKB_EVT_N-1:0] m_evt,
+    output wire                        m_hold
 );
 
   localparam TW = `MKB_TAG_W;
@@ -64,27 +65,43 @@ module mkb_cplbuf (
   );
 
   // Granule columns
-  wire [      3:0] col_busy;
-  wire [      3:0] rd_valid;
-  wire [   TW-1:0] rd_row;
-  wire [ 4*HW-1:0] col_rd_data;
-  wire [      3:0] col_rd_cor;
-  wire [      3:0] col_rd_uncor;
-  wire [      3:0] col_rd_poison;
+  // The lanes have no ready, so rx is held once a write queue reaches
+  // HOLD_AT entries. A beat that rx accepts in cycle t reaches a column queue
+  // in t+8 (two cycles in rx, MKB_TAG_VLAT, two rotate stages and the merge
+  // register). It arrives later only after an rx stall, which leaves a lane
+  // cycle idle or half used, so a delay never adds to the level. A push in
+  // cycle u thus comes from a beat accepted while the level after cycle u-9
+  // was below HOLD_AT. With two pushes and one write per cycle the level
+  // rises by at most one in each of the nine cycles up to u, so it peaks at
+  // HOLD_AT - 1 + 9 = QUEUE_DEPTH. Random completions at link rate, spread
+  // over the columns, rarely pass three entries.
+  localparam QUEUE_DEPTH = 14;
+  localparam HOLD_AT = 6;
+
+  wire [                 3:0] col_busy;
+  wire [                 3:0] col_near_full;
+  wire [                 3:0] rd_valid;
+  wire [              TW-1:0] rd_row;
+  wire [            4*HW-1:0] col_rd_data;
+  wire [                 3:0] col_rd_cor;
+  wire [                 3:0] col_rd_uncor;
+  wire [                 3:0] col_rd_poison;
   // The queue state is read only by the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [      3:0] col_rd_valid;
-  wire [      7:0] col_push_count;
-  wire [      3:0] col_overflow;
-  wire [     31:0] col_queue_valid;
-  wire [32*TW-1:0] col_queue_row;
+  wire [                 3:0] col_rd_valid;
+  wire [                 7:0] col_push_count;
+  wire [                 3:0] col_overflow;
+  wire [   4*QUEUE_DEPTH-1:0] col_queue_valid;
+  wire [4*QUEUE_DEPTH*TW-1:0] col_queue_row;
   /* verilator lint_on UNUSEDSIGNAL */
 
   genvar c;
   generate
     for (c = 0; c < 4; c = c + 1) begin : g_col
       mkb_cplbuf_column #(
-          .COLUMN(c)
+          .COLUMN (c),
+          .DEPTH  (QUEUE_DEPTH),
+          .HOLD_AT(HOLD_AT)
       ) u_col (
           .clk           (clk),
           .rst_n         (rst_n),
@@ -96,6 +113,7 @@ module mkb_cplbuf (
           .rd_valid      (rd_valid[c]),
           .rd_row        (rd_row),
           .busy          (col_busy[c]),
+          .near_full     (col_near_full[c]),
           .m_rd_valid    (col_rd_valid[c]),
           .m_rd_data     (col_rd_data[HW*c+:HW]),
           .m_rd_cor      (col_rd_cor[c]),
@@ -103,8 +121,8 @@ module mkb_cplbuf (
           .m_rd_poison   (col_rd_poison[c]),
           .push_count    (col_push_count[2*c+:2]),
           .queue_overflow(col_overflow[c]),
-          .queue_valid   (col_queue_valid[8*c+:8]),
-          .queue_row     (col_queue_row[8*TW*c+:8*TW])
+          .queue_valid   (col_queue_valid[QUEUE_DEPTH*c+:QUEUE_DEPTH]),
+          .queue_row     (col_queue_row[QUEUE_DEPTH*TW*c+:QUEUE_DEPTH*TW])
       );
     end
   endgenerate
@@ -160,5 +178,18 @@ module mkb_cplbuf (
   end
 
   assign m_evt = evt;
+
+  // Hold the completion side
+  reg hold_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      hold_reg <= 1'b0;
+    end else begin
+      hold_reg <= |col_near_full;
+    end
+  end
+
+  assign m_hold = hold_reg;
 
 endmodule

@@ -3,27 +3,30 @@
 `include "mkb_defs.vh"
 
 module mkb_cplbuf_column #(
-    parameter COLUMN = 0
+    parameter COLUMN  = 0,
+    parameter DEPTH   = 14,
+    parameter HOLD_AT = 6
 ) (
-    input  wire                     clk,
-    input  wire                     rst_n,
-    input  wire [              3:0] s_wr_valid,
-    input  wire [ 4*`MKB_TAG_W-1:0] s_wr_slot,
-    input  wire [              7:0] s_wr_granule,
-    input  wire [4*`MKB_HALF_W-1:0] s_wr_data,
-    input  wire [              3:0] s_wr_poison,
-    input  wire                     rd_valid,
-    input  wire [   `MKB_TAG_W-1:0] rd_row,
-    output wire                     busy,
-    output wire                     m_rd_valid,
-    output wire [  `MKB_HALF_W-1:0] m_rd_data,
-    output wire                     m_rd_cor,
-    output wire                     m_rd_uncor,
-    output wire                     m_rd_poison,
-    output wire [              1:0] push_count,
-    output wire                     queue_overflow,
-    output wire [              7:0] queue_valid,
-    output wire [ 8*`MKB_TAG_W-1:0] queue_row
+    input  wire                        clk,
+    input  wire                        rst_n,
+    input  wire [                 3:0] s_wr_valid,
+    input  wire [    4*`MKB_TAG_W-1:0] s_wr_slot,
+    input  wire [                 7:0] s_wr_granule,
+    input  wire [   4*`MKB_HALF_W-1:0] s_wr_data,
+    input  wire [                 3:0] s_wr_poison,
+    input  wire                        rd_valid,
+    input  wire [      `MKB_TAG_W-1:0] rd_row,
+    output wire                        busy,
+    output wire                        near_full,
+    output wire                        m_rd_valid,
+    output wire [     `MKB_HALF_W-1:0] m_rd_data,
+    output wire                        m_rd_cor,
+    output wire                        m_rd_uncor,
+    output wire                        m_rd_poison,
+    output wire [                 1:0] push_count,
+    output wire                        queue_overflow,
+    output wire [           DEPTH-1:0] queue_valid,
+    output wire [DEPTH*`MKB_TAG_W-1:0] queue_row
 );
 
   localparam TW = `MKB_TAG_W;
@@ -33,12 +36,8 @@ module mkb_cplbuf_column #(
   // Every half adds at most one granule to a column, because the two
   // granules a half can close are neighbours, and the column retires one per
   // cycle. A column therefore only grows while both halves of a beat land in
-  // it. Completions whose slots take the columns in turn keep it at three
-  // entries or fewer. Eight entries absorb a run of seven beats that put both
-  // their halves into this column, for example 32-byte completions two per
-  // beat to slots whose granules all map here. The lanes cannot be held, so
-  // a longer run of that kind overflows, which the checker reports.
-  localparam QDEPTH = 8;
+  // it, and the queue grows by at most one entry per cycle once it holds one.
+  localparam CNT_W = $clog2(DEPTH + 2);
   localparam QENT_W = TW + 1 + HW;
 
   // Pick the writes that belong to this column, in lane order
@@ -69,35 +68,35 @@ module mkb_cplbuf_column #(
 
   // Write queue
   // Entries are flat vectors, so synthesis builds flops rather than a memory.
-  reg  [QDEPTH*QENT_W-1:0] q_entry_reg;
-  reg  [              3:0] q_count_reg;
-  wire                     q_pop;
-  wire [              3:0] q_kept;
-  wire [              1:0] q_pushes;
-  wire [              4:0] q_total;
+  reg  [DEPTH*QENT_W-1:0] q_entry_reg;
+  reg  [       CNT_W-1:0] q_count_reg;
+  wire                    q_pop;
+  wire [       CNT_W-1:0] q_kept;
+  wire [             1:0] q_pushes;
+  wire [       CNT_W-1:0] q_total;
 
-  assign q_pop = q_count_reg != 4'd0;
-  assign q_kept = q_count_reg - {3'd0, q_pop};
+  assign q_pop = q_count_reg != {CNT_W{1'b0}};
+  assign q_kept = q_count_reg - {{(CNT_W - 1) {1'b0}}, q_pop};
   assign q_pushes = {1'b0, first_valid} + {1'b0, second_valid};
-  assign q_total = {1'b0, q_kept} + {3'd0, q_pushes};
+  assign q_total = q_kept + {{(CNT_W - 2) {1'b0}}, q_pushes};
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      q_count_reg <= 4'd0;
+      q_count_reg <= {CNT_W{1'b0}};
     end else begin
-      q_count_reg <= q_total > QDEPTH ? QDEPTH[3:0] : q_total[3:0];
+      q_count_reg <= q_total > DEPTH ? DEPTH[CNT_W-1:0] : q_total;
     end
   end
 
   always @(posedge clk) begin
-    for (k = 0; k < QDEPTH; k = k + 1) begin
+    for (k = 0; k < DEPTH; k = k + 1) begin
       if (k < q_kept) begin
-        if (q_pop && k < QDEPTH - 1) begin
+        if (q_pop && k < DEPTH - 1) begin
           q_entry_reg[QENT_W*k+:QENT_W] <= q_entry_reg[QENT_W*(k+1)+:QENT_W];
         end
-      end else if (k[3:0] == q_kept && first_valid) begin
+      end else if (k[CNT_W-1:0] == q_kept && first_valid) begin
         q_entry_reg[QENT_W*k+:QENT_W] <= first_entry;
-      end else if (k[3:0] == q_kept + 4'd1 && second_valid) begin
+      end else if (k[CNT_W-1:0] == q_kept + 1'b1 && second_valid) begin
         q_entry_reg[QENT_W*k+:QENT_W] <= second_entry;
       end
     end
@@ -186,11 +185,12 @@ module mkb_cplbuf_column #(
   assign m_rd_uncor = |double_err;
   assign m_rd_poison = rd_poison_reg;
   assign push_count = q_pushes;
-  assign queue_overflow = q_total > QDEPTH;
+  assign near_full = q_total >= HOLD_AT;
+  assign queue_overflow = q_total > DEPTH;
 
   genvar e;
   generate
-    for (e = 0; e < QDEPTH; e = e + 1) begin : g_view
+    for (e = 0; e < DEPTH; e = e + 1) begin : g_view
       assign queue_valid[e] = e < q_count_reg;
       assign queue_row[TW*e+:TW] = q_entry_reg[QENT_W*e+HW+1+:TW];
     end

@@ -52,9 +52,13 @@ module mkb_cplbuf_emit (
   // three before it wait for data.
   localparam STAGES = 4;
 
-  // Twelve lines hold six 256-byte pieces, which covers the trip of a record
-  // through edit and order to tx at link rate before tx takes its lines.
-  localparam PL_DEPTH = 12;
+  // A piece keeps its lines reserved for about eleven cycles, from admission
+  // through the output stages (six), edit and order (three) and the two
+  // cycles in which tx takes its lines. At link rate tx sends a 256-byte
+  // piece every 3.5 cycles, so four pieces in flight keep it busy. Eight
+  // lines hold four such pieces, and six or seven lines leave tx idle for
+  // 5 to 13 percent of the time on 512-byte reads.
+  localparam PL_DEPTH = 8;
   localparam CP_DEPTH = 8;
 
   // Staging information: {free, ones, lines, d0, slot, record}

@@ -2,34 +2,37 @@
 
 `include "mkb_defs.vh"
 
-module mkb_cplbuf_sva (
-    input logic                     clk,
-    input logic                     rst_n,
-    input logic                     s_em_ready,
-    input logic                     m_free_valid,
-    input logic [   `MKB_TAG_W-1:0] m_free_slot,
-    input logic                     m_cp_valid,
-    input logic                     m_cp_ready,
-    input logic [    `MKB_CP_W-1:0] m_cp_rec,
-    input logic                     m_pl_valid,
-    input logic                     m_pl_ready,
-    input logic [  `MKB_DATA_W-1:0] m_pl_data,
-    input logic                     m_pl_last,
-    input logic [   `MKB_EVT_N-1:0] m_evt,
-    input logic [              3:0] wr_valid,
-    input logic [ 4*`MKB_TAG_W-1:0] wr_slot,
-    input logic [              7:0] wr_granule,
-    input logic [              3:0] col_busy,
-    input logic [              3:0] rd_valid,
-    input logic [   `MKB_TAG_W-1:0] rd_row,
-    input logic [              3:0] col_rd_valid,
-    input logic [              3:0] col_overflow,
-    input logic [             31:0] col_queue_valid,
-    input logic [32*`MKB_TAG_W-1:0] col_queue_row,
-    input logic                     push_valid,
-    input logic [              1:0] push_lines,
-    input logic                     push_data,
-    input logic [              9:0] push_len
+module mkb_cplbuf_sva #(
+    parameter int QUEUE_DEPTH = 14
+) (
+    input logic                                clk,
+    input logic                                rst_n,
+    input logic                                s_em_ready,
+    input logic                                m_free_valid,
+    input logic [              `MKB_TAG_W-1:0] m_free_slot,
+    input logic                                m_cp_valid,
+    input logic                                m_cp_ready,
+    input logic [               `MKB_CP_W-1:0] m_cp_rec,
+    input logic                                m_pl_valid,
+    input logic                                m_pl_ready,
+    input logic [             `MKB_DATA_W-1:0] m_pl_data,
+    input logic                                m_pl_last,
+    input logic [              `MKB_EVT_N-1:0] m_evt,
+    input logic                                m_hold,
+    input logic [                         3:0] wr_valid,
+    input logic [            4*`MKB_TAG_W-1:0] wr_slot,
+    input logic [                         7:0] wr_granule,
+    input logic [                         3:0] col_busy,
+    input logic [                         3:0] rd_valid,
+    input logic [              `MKB_TAG_W-1:0] rd_row,
+    input logic [                         3:0] col_rd_valid,
+    input logic [                         3:0] col_overflow,
+    input logic [           4*QUEUE_DEPTH-1:0] col_queue_valid,
+    input logic [4*QUEUE_DEPTH*`MKB_TAG_W-1:0] col_queue_row,
+    input logic                                push_valid,
+    input logic [                         1:0] push_lines,
+    input logic                                push_data,
+    input logic [                         9:0] push_len
 );
 
   localparam TW = `MKB_TAG_W;
@@ -50,8 +53,9 @@ module mkb_cplbuf_sva (
   function automatic logic queued(input int col);
     logic hit;
     hit = 1'b0;
-    for (int e = 0; e < 8; e++) begin
-      if (col_queue_valid[8*col+e] && col_queue_row[TW*(8*col+e)+:TW] == rd_row) hit = 1'b1;
+    for (int e = 0; e < QUEUE_DEPTH; e++) begin
+      if (col_queue_valid[QUEUE_DEPTH*col+e] && col_queue_row[TW*(QUEUE_DEPTH*col+e)+:TW] == rd_row)
+        hit = 1'b1;
     end
     for (int k = 0; k < 4; k++) begin
       if (wr_valid[k] && column_of(k) == col[1:0] && wr_slot[TW*k+:TW] == rd_row) hit = 1'b1;
@@ -155,7 +159,7 @@ module mkb_cplbuf_sva (
   // Outputs are known
   a_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
-      {m_cp_valid, m_pl_valid, m_free_valid, m_evt, s_em_ready}
+      {m_cp_valid, m_pl_valid, m_free_valid, m_evt, s_em_ready, m_hold}
   ))
   else $error("unknown control output");
 
@@ -169,4 +173,4 @@ module mkb_cplbuf_sva (
 
 endmodule
 
-bind mkb_cplbuf mkb_cplbuf_sva u_mkb_cplbuf_sva (.*);
+bind mkb_cplbuf mkb_cplbuf_sva #(.QUEUE_DEPTH(QUEUE_DEPTH)) u_mkb_cplbuf_sva (.*);

@@ -10,6 +10,15 @@ module tb_mkb_cplbuf;
   localparam int MAX_ERRORS_SHOWN = 20;
   localparam int ECC_W = 576;
 
+  // Beats accepted by rx reach the lanes two cycles later unless rx stalls
+  localparam int RX_LATENCY = 2;
+  // Hold level and write queue depth of the design, and the link rate in bytes per cycle
+  localparam int HOLD_LEVEL = 6;
+  localparam int QUEUE_DEPTH = 14;
+  localparam real LINK_RATE = 78.75;
+  // Cycles from a piece record taken by edit to that record at tx
+  localparam int EDIT_TO_TX = 3;
+
   localparam int KIND_DATA = 0;
   localparam int KIND_FAIL = 1;
   localparam int KIND_ONES = 2;
@@ -32,7 +41,16 @@ module tb_mkb_cplbuf;
     bit           ce;
     logic [511:0] data;
     int           ends_slot;
+    int           cost;
   } half_t;
+
+  typedef struct {half_t h[2];} beat_t;
+
+  typedef struct {
+    longint arrive;
+    int     lines;
+    int     cost;
+  } piece_t;
 
   typedef struct {
     logic [`MKB_EM_W-1:0] rec;
@@ -77,6 +95,7 @@ module tb_mkb_cplbuf;
   logic [     `MKB_DATA_W-1:0] m_pl_data;
   logic                        m_pl_last;
   logic [      `MKB_EVT_N-1:0] m_evt;
+  logic                        m_hold;
 
   mkb_cplbuf dut (
       .clk         (clk),
@@ -104,7 +123,8 @@ module tb_mkb_cplbuf;
       .m_pl_ready  (m_pl_ready),
       .m_pl_data   (m_pl_data),
       .m_pl_last   (m_pl_last),
-      .m_evt       (m_evt)
+      .m_evt       (m_evt),
+      .m_hold      (m_hold)
   );
 
   // Results
@@ -169,6 +189,9 @@ module tb_mkb_cplbuf;
   int zero_pct = 4;
   int cut_pct = 45;
   int whole_pct = 0;
+  int whole_align = 128;
+  real in_rate = 0.0;
+  bit downstream = 0;
   int records_left = 0;
 
   // Queues between generator, drivers and monitors
@@ -183,6 +206,7 @@ module tb_mkb_cplbuf;
   longint seen_cor = 0;
   longint seen_uncor = 0;
   int live = 0;
+  bit em_taken = 0;
 
   // Statistics
   int n_records = 0;
@@ -200,6 +224,27 @@ module tb_mkb_cplbuf;
   longint pl_bytes = 0;
   longint min_latency = 1000;
   int max_queue = 0;
+  int phase_queue = 0;
+  longint held_cycles = 0;
+  longint phase_cycles = 0;
+  int held_run = 0;
+  int longest_hold = 0;
+
+  // Receive side model: skid, s1 and lane registers of rx, link credit
+  beat_t rx_skid;
+  beat_t rx_s1;
+  beat_t rx_lanes;
+  beat_t lanes_now;
+  bit rx_skid_valid = 0;
+  bit rx_s1_valid = 0;
+  int stall_pct = 0;
+  real in_credit = 0.0;
+
+  // Downstream model: edit, order and tx taking lines at link rate
+  piece_t ds_piece[$];
+  int tx_lines_left = 0;
+  real out_credit = 0.0;
+  longint out_bytes = 0;
   longint cd_dws = 0;
 
   // Verdicts in flight for MKB_TAG_VLAT cycles
@@ -254,6 +299,8 @@ module tb_mkb_cplbuf;
       h.ce = k == halves - 1;
       for (int j = 0; j < 16; j++) h.data[32*j+:32] = (lo + j < total) ? dws[lo+j] : $urandom;
       h.ends_slot = h.ce ? ends_slot : -1;
+      // Charge the whole TLP and its framing to the half that starts it
+      h.cost = k == 0 ? 4 * total + 8 : 0;
       halfq.push_back(h);
     end
     cd_dws += longint'(count);
@@ -385,7 +432,7 @@ module tb_mkb_cplbuf;
       addr  = 4 * rnd(0, 1023);
       bytes = 1;
     end else if (chance(whole_pct)) begin
-      addr  = 128 * rnd(0, 30);
+      addr  = whole_align * rnd(0, 4096 / whole_align - 2);
       bytes = 256;
     end else if (chance(small_pct)) begin
       addr  = chance(50) ? 128 * rnd(0, 31) : 4 * rnd(0, 1023) + rnd(0, 3);
@@ -449,20 +496,65 @@ module tb_mkb_cplbuf;
     push_tlp(slot, 1, first_dw, count, chance(poison_pct), last ? slot : -1);
   endtask
 
-  // Drive one beat of lanes and the verdicts of three beats ago
+  // Offer one beat to rx, which takes it only while the hold is low
+  // A stall keeps the beat in s1 and leaves the lanes idle. A beat taken in
+  // the stall cycle waits in the skid register, and ready stays low while
+  // the skid is full, as in rx.
+  task automatic accept_beat();
+    beat_t beat;
+    beat_t idle;
+    bit got;
+    bit stall;
+    for (int h = 0; h < 2; h++) begin
+      beat.h[h].idle = 1;
+      idle.h[h].idle = 1;
+    end
+    got = 0;
+    if (in_rate > 0.0) in_credit = in_credit + in_rate > 128.0 ? 128.0 : in_credit + in_rate;
+    else in_credit = 0.0;
+    if (!m_hold && !rx_skid_valid && !chance(idle_pct)) begin
+      for (int h = 0; h < 2; h++) begin
+        if (halfq.size() == 0) break;
+        if (halfq[0].start && chance(idle_pct)) continue;
+        if (halfq[0].start && in_rate > 0.0 && in_credit <= 0.0) break;
+        beat.h[h] = halfq.pop_front();
+        got = 1;
+        if (in_rate > 0.0) in_credit -= real'(beat.h[h].cost);
+      end
+    end
+    stall = rx_s1_valid && stall_pct > 0 && chance(stall_pct);
+    lanes_now = rx_lanes;
+    rx_lanes = (rx_s1_valid && !stall) ? rx_s1 : idle;
+    if (stall) begin
+      if (got) begin
+        rx_skid = beat;
+        rx_skid_valid = 1;
+      end
+    end else if (rx_skid_valid) begin
+      rx_s1 = rx_skid;
+      rx_s1_valid = 1;
+      rx_skid_valid = 0;
+    end else begin
+      rx_s1 = beat;
+      rx_s1_valid = got;
+    end
+  endtask
+
+  // Empty the receive registers
+  task automatic clear_rx();
+    for (int h = 0; h < 2; h++) rx_lanes.h[h].idle = 1;
+    rx_skid_valid = 0;
+    rx_s1_valid = 0;
+    in_credit = 0.0;
+  endtask
+
+  // Drive the lanes from rx and the verdicts of three beats ago
   task automatic drive_lanes();
     half_t beat[2];
     int ended[2];
     for (int h = 0; h < 2; h++) begin
-      beat[h].idle = 1;
+      beat[h]  = lanes_now.h[h];
       ended[h] = -1;
-    end
-    if (!chance(idle_pct)) begin
-      for (int h = 0; h < 2; h++) begin
-        if (halfq.size() == 0) break;
-        if (halfq[0].start && chance(idle_pct)) continue;
-        beat[h] = halfq.pop_front();
-      end
     end
     s_cv_valid  = cv_valid_pipe[VLAT-1];
     s_cv_accept = cv_accept_pipe[VLAT-1];
@@ -694,7 +786,6 @@ module tb_mkb_cplbuf;
   line_t exp_ln;
   bit same;
   int exp_slot;
-  bit em_taken = 0;
   longint exp_cycle;
 
   always @(posedge clk) begin
@@ -706,6 +797,13 @@ module tb_mkb_cplbuf;
       end
       if (m_cp_valid && m_cp_ready) begin
         n_pieces++;
+        if (downstream) begin
+          piece_t piece;
+          piece.arrive = cycle + EDIT_TO_TX;
+          piece.lines  = !m_cp_rec[`MKB_CP_DATA] ? 0 : m_cp_rec[`MKB_CP_LEN] > 10'd32 ? 2 : 1;
+          piece.cost   = 20 + (m_cp_rec[`MKB_CP_DATA] ? 4 * int'(m_cp_rec[`MKB_CP_LEN]) : 0);
+          ds_piece.push_back(piece);
+        end
         if (exp_cp.size() == 0) begin
           check(0, $sformatf("unexpected piece %h", m_cp_rec));
         end else begin
@@ -734,6 +832,7 @@ module tb_mkb_cplbuf;
       end
       if (m_pl_valid && m_pl_ready) begin
         n_lines++;
+        if (downstream) tx_lines_left--;
         if (exp_line.size() == 0) begin
           check(0, "unexpected payload line");
         end else begin
@@ -785,26 +884,69 @@ module tb_mkb_cplbuf;
         default: depth = int'(dut.g_col[3].u_col.q_count_reg);
       endcase
       if (depth > max_queue) max_queue = depth;
+      if (depth > phase_queue) phase_queue = depth;
     end
-    m_cp_ready = chance(cp_ready_pct);
-    m_pl_ready = chance(pl_ready_pct);
+    phase_cycles++;
+    if (m_hold) held_cycles++;
+    held_run = m_hold ? held_run + 1 : 0;
+    if (held_run > longest_hold) longest_hold = held_run;
+    if (downstream) begin
+      drive_downstream();
+    end else begin
+      m_cp_ready = chance(cp_ready_pct);
+      m_pl_ready = chance(pl_ready_pct);
+    end
     do_inject();
     new_work();
     next_completion();
     next_completion();
+    accept_beat();
     drive_lanes();
     drive_em();
   endtask
 
-  // Send seven beats of 32-byte completions whose granules all sit in column 0
-  task automatic hot_column_phase();
+  // Pass piece records through edit and order to tx, which sends at link rate
+  task automatic drive_downstream();
+    piece_t piece;
+    out_credit = out_credit + LINK_RATE > 128.0 ? 128.0 : out_credit + LINK_RATE;
+    if (tx_lines_left == 0 && ds_piece.size() > 0 && ds_piece[0].arrive <= cycle &&
+        out_credit > 0.0) begin
+      piece = ds_piece.pop_front();
+      out_credit -= real'(piece.cost);
+      out_bytes += longint'(piece.cost);
+      tx_lines_left = piece.lines;
+    end
+    m_cp_ready = 1'b1;
+    m_pl_ready = tx_lines_left > 0;
+  endtask
+
+  // Restart the per-phase hold and queue figures
+  task automatic start_measure();
+    held_cycles  = 0;
+    phase_cycles = 0;
+    phase_queue  = 0;
+    longest_hold = 0;
+  endtask
+
+  function automatic real held_share();
+    return phase_cycles == 0 ? 0.0 : real'(held_cycles) / real'(phase_cycles);
+  endfunction
+
+  // Answer 32-byte reads whose granules all sit in column 0, two per beat
+  // Every completion closes one granule in column 0, so the column takes two
+  // writes per beat and retires one. Only the hold keeps its queue bounded.
+  task automatic hot_column_phase(input int count, input bit paced, input int stalls);
     int picked[$];
-    int peak;
+    string how;
     knobs(0, 0, 100);
     inj_pct = 0;
-    records_left = 14;
-    $display("tb_mkb_cplbuf: 14 completions of 32 bytes into one column, two per beat");
-    foreach (free_pool[i]) if (picked.size() < 14) picked.push_back(free_pool[i]);
+    idle_pct = 0;
+    stall_pct = stalls;
+    in_rate = paced ? LINK_RATE : 0.0;
+    records_left = count;
+    how = paced ? "at link rate" : stalls > 0 ? "two per beat with rx stalls" : "two per beat";
+    $display("tb_mkb_cplbuf: %0d completions of 32 bytes into one column, %s", count, how);
+    foreach (free_pool[i]) if (picked.size() < count) picked.push_back(free_pool[i]);
     foreach (picked[i]) begin
       int slot = picked[i];
       foreach (free_pool[j]) begin
@@ -828,14 +970,27 @@ module tb_mkb_cplbuf;
       push_tlp(slot, 1, sr_addr[slot] / 4, (sr_addr[slot] + 31) / 4 - sr_addr[slot] / 4 + 1, 0,
                slot);
     end
-    peak = 0;
-    repeat (20) begin
-      step();
-      if (int'(dut.g_col[0].u_col.q_count_reg) > peak) peak = int'(dut.g_col[0].u_col.q_count_reg);
+    start_measure();
+    while (halfq.size() > 0) step();
+    repeat (RX_LATENCY + 8) step();
+    $display(
+        "tb_mkb_cplbuf: hot column %s held %0d of %0d cycles (%0.1f%%, longest %0d), queue peaked at %0d",
+        how, held_cycles, phase_cycles, 100.0 * held_share(), longest_hold, phase_queue);
+    check(held_cycles > 0, "hot column never raised the hold");
+    check(phase_queue >= HOLD_LEVEL && phase_queue <= QUEUE_DEPTH, $sformatf(
+          "hot column queue peaked at %0d entries, expected %0d to %0d",
+          phase_queue,
+          HOLD_LEVEL,
+          QUEUE_DEPTH
+          ));
+    if (!paced && stalls == 0 && count >= 40) begin
+      check(phase_queue == QUEUE_DEPTH, $sformatf(
+            "hot column burst reached %0d entries, the hold bound is %0d", phase_queue, QUEUE_DEPTH
+            ));
     end
-    $display("tb_mkb_cplbuf: column 0 queue peaked at %0d entries", peak);
-    check(peak >= 7, $sformatf("hot column burst reached only %0d queue entries", peak));
-    drain("hot column");
+    drain({"hot column ", how});
+    in_rate   = 0.0;
+    stall_pct = 0;
   endtask
 
   // Reset the DUT in mid-traffic and restart the reference state
@@ -845,6 +1000,7 @@ module tb_mkb_cplbuf;
     ingress_fcfg[`MKB_FC_MPS] = 3'd1;
     records_left = 400;
     $display("tb_mkb_cplbuf: reset in mid-traffic");
+    start_measure();
     repeat (700) step();
     @(negedge clk);
     rst_n = 1'b0;
@@ -854,6 +1010,7 @@ module tb_mkb_cplbuf;
     s_ce_valid = 2'b00;
     s_cv_valid = 2'b00;
     halfq.delete();
+    clear_rx();
     emq.delete();
     exp_cp.delete();
     exp_accept.delete();
@@ -875,9 +1032,15 @@ module tb_mkb_cplbuf;
     exp_cor = seen_cor;
     exp_uncor = seen_uncor;
     // Offer a record and lanes in the first cycle after reset
+    // The beat skips the receive pipeline so that it reaches the lanes at once.
     records_left = 300;
     new_work();
     next_completion();
+    accept_beat();
+    if (rx_s1_valid) begin
+      lanes_now   = rx_s1;
+      rx_s1_valid = 0;
+    end
     drive_lanes();
     if (emq.size() > 0) emq[0].ready = cycle;
     drive_em();
@@ -911,6 +1074,8 @@ module tb_mkb_cplbuf;
     $display(
         "tb_mkb_cplbuf: %s done at cycle %0d, %0d records, %0d pieces, %0d lines, %0d passed, %0d failed",
         name, cycle, n_records, n_pieces, n_lines, passed, failed);
+    $display("tb_mkb_cplbuf: %s held %0d of %0d cycles (%0.2f%%), deepest write queue %0d", name,
+             held_cycles, phase_cycles, 100.0 * held_share(), phase_queue);
   endtask
 
   // One phase of random traffic
@@ -919,6 +1084,7 @@ module tb_mkb_cplbuf;
     ingress_fcfg[`MKB_FC_MPS] = 3'(mps);
     records_left = records;
     $display("tb_mkb_cplbuf: %s, %0d records, MPS %0d bytes", name, records, 128 << mps);
+    start_measure();
     drain(name);
   endtask
 
@@ -946,6 +1112,7 @@ module tb_mkb_cplbuf;
     pl_ready_pct = 100;
     max_live = 128;
     records_left = 1200;
+    start_measure();
     repeat (300) step();
     start_cycle = cycle;
     start_bytes = pl_bytes;
@@ -961,6 +1128,61 @@ module tb_mkb_cplbuf;
           emit_rate
           ));
     drain("rate");
+  endtask
+
+  // Random traffic with the lanes paced at link rate, which must never be held
+  task automatic link_phase(input string name, input int records, input int small_share,
+                            input int mps);
+    knobs(small_share, 128, 90);
+    idle_pct = 0;
+    in_rate  = LINK_RATE;
+    phase(name, records, mps);
+    check(held_cycles == 0, $sformatf(
+          "%s: hold asserted in %0d of %0d cycles", name, held_cycles, phase_cycles));
+    in_rate = 0.0;
+  endtask
+
+  // 512-byte reads with tx taking pieces at link rate behind edit and order
+  // The lanes run a quarter above link rate so that the emitter never waits
+  // for completions, and tx must find a piece whenever the link has room.
+  task automatic read_rate_phase(input int mps);
+    longint start_cycle;
+    longint start_bytes;
+    real used;
+    knobs(0, 128, 100);
+    mps_code = mps;
+    ingress_fcfg[`MKB_FC_MPS] = 3'(mps);
+    reject_pct = 0;
+    idle_pct = 0;
+    inj_pct = 0;
+    noslot_pct = 0;
+    fail_pct = 0;
+    ones_pct = 0;
+    zero_pct = 0;
+    poison_pct = 0;
+    cut_pct = 0;
+    whole_pct = 100;
+    whole_align = 256;
+    in_rate = 1.25 * LINK_RATE;
+    downstream = 1;
+    ds_piece.delete();
+    tx_lines_left = 0;
+    out_credit = 0.0;
+    records_left = 1200;
+    $display("tb_mkb_cplbuf: 512-byte reads, MPS %0d bytes, tx at link rate", 128 << mps);
+    start_measure();
+    repeat (300) step();
+    start_cycle = cycle;
+    start_bytes = out_bytes;
+    repeat (2000) step();
+    used = real'(out_bytes - start_bytes) / (LINK_RATE * real'(cycle - start_cycle));
+    $display("tb_mkb_cplbuf: tx used %0.1f%% of the link", 100.0 * used);
+    check(used >= 0.98, $sformatf(
+          "tx used only %0.1f%% of the link for 512-byte reads", 100.0 * used));
+    drain("512-byte reads");
+    downstream = 0;
+    whole_align = 128;
+    in_rate = 0.0;
   endtask
 
   // Reset the traffic knobs between phases
@@ -1004,6 +1226,7 @@ module tb_mkb_cplbuf;
       cv_poison_pipe[p] = 2'b00;
     end
     ingress_fcfg = '0;
+    clear_rx();
     s_cd_valid = 2'b00;
     s_cd_first = '0;
     s_cd_last = '0;
@@ -1032,9 +1255,16 @@ module tb_mkb_cplbuf;
     phase("MPS 128", 500, 0);
     knobs(30, 128, 90);
     phase("MPS 512", 500, 2);
-    hot_column_phase();
+    link_phase("link rate", 600, 30, 1);
+    link_phase("small completions at link rate", 800, 80, rnd(0, 2));
+    hot_column_phase(14, 0, 0);
+    hot_column_phase(200, 0, 0);
+    hot_column_phase(200, 0, 20);
+    hot_column_phase(200, 1, 0);
     reset_phase();
     rate_phase();
+    read_rate_phase(2);
+    read_rate_phase(0);
 
     $display(
         "tb_mkb_cplbuf: %0d completions (%0d rejected), records DATA %0d FAIL %0d ONES %0d, %0d wrapping",

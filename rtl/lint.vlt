@@ -1,4 +1,4 @@
 `verilator_config
 
-// The completion lanes of mkb_rx feed the tracker, which is not built yet
-lint_off -rule UNUSEDSIGNAL -file "*/mkb_top.v" -match "*Signal is not used: 'cpl_*"
+// The quarantine period feeds the tracker's quarantine, which is not built yet
+lint_off -rule UNUSEDSIGNAL -file "*/mkb_top.v" -match "*Signal is not used: 'quarantine_us'*"

@@ -31,6 +31,9 @@ rtl/mkb_secded_dec.v
 rtl/mkb_secded_enc.v
 rtl/mkb_split.v
 rtl/mkb_split_read.v
+rtl/mkb_tag.v
+rtl/mkb_tag_cpl.v
+rtl/mkb_tag_search.v
 rtl/mkb_tx.v
 rtl/mkb_tx_pack.v
 rtl/mkb_xlat.v

@@ -107,6 +107,11 @@ module mkb_top (
     output wire s_apb_b_pslverr
 );
 
+  // Completion policy from the APB registers
+  wire [15:0] cpl_timeout_us;
+  wire [31:0] quarantine_us;
+  wire [1:0] cpl_mode;
+
   // Side A and direction A2B nets
   wire [`MKB_FCFG_W-1:0] fcfg_a;
   wire down_a;
@@ -135,12 +140,6 @@ module mkb_top (
   wire [`MKB_PB_SLOT_W:0] pfree_a2b_slots;
   wire [`MKB_PB_UNIT_W:0] pfree_a2b_units;
 
-  wire [1:0] cpl_a_valid;
-  wire [2*`MKB_HDR_W-1:0] cpl_a_hdr;
-  wire [2*`MKB_HPAR_W-1:0] cpl_a_hpar;
-  wire [2*`MKB_FENCE_W-1:0] cpl_a_fence;
-  wire [1:0] cpl_a_fdone;
-  wire [1:0] cpl_a_ok;
 
   wire pd_a2b_valid;
   wire [`MKB_PB_SLOT_W-1:0] pd_a2b_slot;
@@ -179,6 +178,8 @@ module mkb_top (
   wire [`MKB_FC_HDR_W-1:0] pfc_a2b_init_ph;
   wire [`MKB_FC_DATA_W-1:0] pfc_a2b_init_pd;
   wire pfc_a2b_init_valid;
+  wire [`MKB_FC_HDR_W-1:0] pfc_a2b_load_ph;
+  wire [`MKB_FC_DATA_W-1:0] pfc_a2b_load_pd;
 
   wire slot_a2b_valid;
   wire [`MKB_PB_SLOT_W-1:0] slot_a2b_idx;
@@ -203,10 +204,10 @@ module mkb_top (
   wire prd_a2b_hold;
   wire prs_a2b_valid;
   wire [`MKB_DATA_W-1:0] prs_a2b_data;
-  wire [15:0] prs_a2b_uncor;
+  wire [15:0] prs_a2b_uncorrectable;
   wire prs_a2b_bad;
-  wire rel_a2b_valid;
-  wire [`MKB_PB_SLOT_W-1:0] rel_a2b_slot;
+  wire release_a2b_valid;
+  wire [`MKB_PB_SLOT_W-1:0] release_a2b_slot;
 
   wire pq_b_valid;
   wire pq_b_ready;
@@ -217,10 +218,10 @@ module mkb_top (
   wire txq_b_valid;
   wire txq_b_ready;
   wire [`MKB_Q_W-1:0] txq_b_rec;
-  wire unc_b_valid;
-  wire [1:0] unc_b_cls;
-  wire [`MKB_FC_HDR_W-1:0] unc_b_hdr;
-  wire [`MKB_FC_DATA_W-1:0] unc_b_data;
+  wire refund_b_valid;
+  wire [1:0] refund_b_class;
+  wire [`MKB_FC_HDR_W-1:0] refund_b_hdr;
+  wire [`MKB_FC_DATA_W-1:0] refund_b_data;
   wire lcpl_done_b;
 
   wire [`MKB_EVT_N-1:0] evt_rx_a;
@@ -230,9 +231,9 @@ module mkb_top (
   wire [`MKB_EVT_N-1:0] evt_edit_b;
   wire [`MKB_EVT_N-1:0] evt_order_b;
   wire [`MKB_EVT_N-1:0] evt_tx_b;
-  wire log_rx_a_valid;
-  wire [`MKB_LOG_CODE_W-1:0] log_rx_a_code;
-  wire [`MKB_HDR_W-1:0] log_rx_a_hdr;
+  wire [1:0] log_rx_a_valid;
+  wire [2*`MKB_LOG_CODE_W-1:0] log_rx_a_code;
+  wire [2*`MKB_HDR_W-1:0] log_rx_a_hdr;
   wire log_xlat_a_valid;
   wire [`MKB_LOG_CODE_W-1:0] log_xlat_a_code;
   wire [`MKB_HDR_W-1:0] log_xlat_a_hdr;
@@ -268,12 +269,6 @@ module mkb_top (
   wire [`MKB_PB_SLOT_W:0] pfree_b2a_slots;
   wire [`MKB_PB_UNIT_W:0] pfree_b2a_units;
 
-  wire [1:0] cpl_b_valid;
-  wire [2*`MKB_HDR_W-1:0] cpl_b_hdr;
-  wire [2*`MKB_HPAR_W-1:0] cpl_b_hpar;
-  wire [2*`MKB_FENCE_W-1:0] cpl_b_fence;
-  wire [1:0] cpl_b_fdone;
-  wire [1:0] cpl_b_ok;
 
   wire pd_b2a_valid;
   wire [`MKB_PB_SLOT_W-1:0] pd_b2a_slot;
@@ -312,6 +307,8 @@ module mkb_top (
   wire [`MKB_FC_HDR_W-1:0] pfc_b2a_init_ph;
   wire [`MKB_FC_DATA_W-1:0] pfc_b2a_init_pd;
   wire pfc_b2a_init_valid;
+  wire [`MKB_FC_HDR_W-1:0] pfc_b2a_load_ph;
+  wire [`MKB_FC_DATA_W-1:0] pfc_b2a_load_pd;
 
   wire slot_b2a_valid;
   wire [`MKB_PB_SLOT_W-1:0] slot_b2a_idx;
@@ -336,10 +333,10 @@ module mkb_top (
   wire prd_b2a_hold;
   wire prs_b2a_valid;
   wire [`MKB_DATA_W-1:0] prs_b2a_data;
-  wire [15:0] prs_b2a_uncor;
+  wire [15:0] prs_b2a_uncorrectable;
   wire prs_b2a_bad;
-  wire rel_b2a_valid;
-  wire [`MKB_PB_SLOT_W-1:0] rel_b2a_slot;
+  wire release_b2a_valid;
+  wire [`MKB_PB_SLOT_W-1:0] release_b2a_slot;
 
   wire pq_a_valid;
   wire pq_a_ready;
@@ -350,10 +347,10 @@ module mkb_top (
   wire txq_a_valid;
   wire txq_a_ready;
   wire [`MKB_Q_W-1:0] txq_a_rec;
-  wire unc_a_valid;
-  wire [1:0] unc_a_cls;
-  wire [`MKB_FC_HDR_W-1:0] unc_a_hdr;
-  wire [`MKB_FC_DATA_W-1:0] unc_a_data;
+  wire refund_a_valid;
+  wire [1:0] refund_a_class;
+  wire [`MKB_FC_HDR_W-1:0] refund_a_hdr;
+  wire [`MKB_FC_DATA_W-1:0] refund_a_data;
   wire lcpl_done_a;
 
   wire [`MKB_EVT_N-1:0] evt_rx_b;
@@ -363,15 +360,172 @@ module mkb_top (
   wire [`MKB_EVT_N-1:0] evt_edit_a;
   wire [`MKB_EVT_N-1:0] evt_order_a;
   wire [`MKB_EVT_N-1:0] evt_tx_a;
-  wire log_rx_b_valid;
-  wire [`MKB_LOG_CODE_W-1:0] log_rx_b_code;
-  wire [`MKB_HDR_W-1:0] log_rx_b_hdr;
+  wire [1:0] log_rx_b_valid;
+  wire [2*`MKB_LOG_CODE_W-1:0] log_rx_b_code;
+  wire [2*`MKB_HDR_W-1:0] log_rx_b_hdr;
   wire log_xlat_b_valid;
   wire [`MKB_LOG_CODE_W-1:0] log_xlat_b_code;
   wire [`MKB_HDR_W-1:0] log_xlat_b_hdr;
   wire log_split_b2a_valid;
   wire [`MKB_LOG_CODE_W-1:0] log_split_b2a_code;
   wire [`MKB_HDR_W-1:0] log_split_b2a_hdr;
+
+
+  // Side A read path nets
+  wire [1:0] cs_a_valid;
+  wire [2*`MKB_HDR_W-1:0] cs_a_hdr;
+  wire [1:0] cd_a_valid;
+  wire [2*`MKB_LASTDW_W-1:0] cd_a_first;
+  wire [2*`MKB_LASTDW_W-1:0] cd_a_last;
+  wire [`MKB_DATA_W-1:0] cd_a_data;
+  wire [1:0] ce_a_valid;
+  wire [1:0] ce_a_ok;
+  wire [2*`MKB_FENCE_W-1:0] ce_a_fence;
+  wire [1:0] ce_a_fdone;
+  wire phold_a2b;
+  wire chold_b2a;
+  wire rx_hold_a = phold_a2b | chold_b2a;
+
+  wire rr_a2b_valid;
+  wire [`MKB_RR_W-1:0] rr_a2b_rec;
+  wire npret_a2b_valid;
+  wire [8:0] tfree_a2b_count;
+  wire alloc_a2b_valid;
+  wire alloc_a2b_ready;
+  wire [`MKB_TA_W-1:0] alloc_a2b_rec;
+  wire [`MKB_TAG_W-1:0] alloc_a2b_tag;
+  wire [`MKB_STAMP_W-1:0] stamp_a2b;
+  wire ri_a2b_valid;
+  wire ri_a2b_ready;
+  wire [`MKB_RI_W-1:0] ri_a2b_rec;
+  wire [1:0] dep_b_valid;
+  wire [2*`MKB_TAG_W-1:0] dep_b_tag;
+  wire [`MKB_TAGS-1:0] cancel_a2b_vec;
+  wire npdrop_b_valid;
+  wire [`MKB_TAG_W-1:0] npdrop_b_tag;
+  wire [1:0] cv_a2b_valid;
+  wire [1:0] cv_a2b_accept;
+  wire [2*`MKB_TAG_W-1:0] cv_a2b_slot;
+  wire [2*`MKB_SLOT_DW_W-1:0] cv_a2b_offset;
+  wire [1:0] cv_a2b_poison;
+  wire em_a2b_valid;
+  wire em_a2b_ready;
+  wire [`MKB_EM_W-1:0] em_a2b_rec;
+  wire free_a2b_valid;
+  wire [`MKB_TAG_W-1:0] free_a2b_slot;
+  wire cp_a2b_valid;
+  wire cp_a2b_ready;
+  wire [`MKB_CP_W-1:0] cp_a2b_rec;
+  wire pl_a2b_valid;
+  wire pl_a2b_ready;
+  wire [`MKB_DATA_W-1:0] pl_a2b_data;
+  wire pl_a2b_last;
+  wire nq_a_valid;
+  wire nq_a_ready;
+  wire [`MKB_Q_W-1:0] nq_a_rec;
+  wire skip_a_valid;
+  wire cq_a_valid;
+  wire cq_a_ready;
+  wire [`MKB_Q_W-1:0] cq_a_rec;
+
+  wire [`MKB_EVT_N-1:0] evt_tag_a2b;
+  wire [`MKB_EVT_N-1:0] evt_cplbuf_a2b;
+  wire [`MKB_EVT_N-1:0] evt_edit_a_local;
+  wire [`MKB_EVT_N-1:0] evt_order_a_local;
+  wire [`MKB_EVT_N-1:0] evt_tx_a_local;
+  wire log_tag_a2b_valid;
+  wire [`MKB_LOG_CODE_W-1:0] log_tag_a2b_code;
+  wire [`MKB_HDR_W-1:0] log_tag_a2b_hdr;
+  wire log_edit_a_valid;
+  wire log_edit_a_local;
+  wire [`MKB_LOG_CODE_W-1:0] log_edit_a_code;
+  wire [`MKB_HDR_W-1:0] log_edit_a_hdr;
+  wire log_order_a_valid;
+  wire log_order_a_local;
+  wire [`MKB_LOG_CODE_W-1:0] log_order_a_code;
+  wire [`MKB_HDR_W-1:0] log_order_a_hdr;
+  wire log_tx_a_valid;
+  wire log_tx_a_local;
+  wire [`MKB_LOG_CODE_W-1:0] log_tx_a_code;
+  wire [`MKB_HDR_W-1:0] log_tx_a_hdr;
+
+  // Side B read path nets
+  wire [1:0] cs_b_valid;
+  wire [2*`MKB_HDR_W-1:0] cs_b_hdr;
+  wire [1:0] cd_b_valid;
+  wire [2*`MKB_LASTDW_W-1:0] cd_b_first;
+  wire [2*`MKB_LASTDW_W-1:0] cd_b_last;
+  wire [`MKB_DATA_W-1:0] cd_b_data;
+  wire [1:0] ce_b_valid;
+  wire [1:0] ce_b_ok;
+  wire [2*`MKB_FENCE_W-1:0] ce_b_fence;
+  wire [1:0] ce_b_fdone;
+  wire phold_b2a;
+  wire chold_a2b;
+  wire rx_hold_b = phold_b2a | chold_a2b;
+
+  wire rr_b2a_valid;
+  wire [`MKB_RR_W-1:0] rr_b2a_rec;
+  wire npret_b2a_valid;
+  wire [8:0] tfree_b2a_count;
+  wire alloc_b2a_valid;
+  wire alloc_b2a_ready;
+  wire [`MKB_TA_W-1:0] alloc_b2a_rec;
+  wire [`MKB_TAG_W-1:0] alloc_b2a_tag;
+  wire [`MKB_STAMP_W-1:0] stamp_b2a;
+  wire ri_b2a_valid;
+  wire ri_b2a_ready;
+  wire [`MKB_RI_W-1:0] ri_b2a_rec;
+  wire [1:0] dep_a_valid;
+  wire [2*`MKB_TAG_W-1:0] dep_a_tag;
+  wire [`MKB_TAGS-1:0] cancel_b2a_vec;
+  wire npdrop_a_valid;
+  wire [`MKB_TAG_W-1:0] npdrop_a_tag;
+  wire [1:0] cv_b2a_valid;
+  wire [1:0] cv_b2a_accept;
+  wire [2*`MKB_TAG_W-1:0] cv_b2a_slot;
+  wire [2*`MKB_SLOT_DW_W-1:0] cv_b2a_offset;
+  wire [1:0] cv_b2a_poison;
+  wire em_b2a_valid;
+  wire em_b2a_ready;
+  wire [`MKB_EM_W-1:0] em_b2a_rec;
+  wire free_b2a_valid;
+  wire [`MKB_TAG_W-1:0] free_b2a_slot;
+  wire cp_b2a_valid;
+  wire cp_b2a_ready;
+  wire [`MKB_CP_W-1:0] cp_b2a_rec;
+  wire pl_b2a_valid;
+  wire pl_b2a_ready;
+  wire [`MKB_DATA_W-1:0] pl_b2a_data;
+  wire pl_b2a_last;
+  wire nq_b_valid;
+  wire nq_b_ready;
+  wire [`MKB_Q_W-1:0] nq_b_rec;
+  wire skip_b_valid;
+  wire cq_b_valid;
+  wire cq_b_ready;
+  wire [`MKB_Q_W-1:0] cq_b_rec;
+
+  wire [`MKB_EVT_N-1:0] evt_tag_b2a;
+  wire [`MKB_EVT_N-1:0] evt_cplbuf_b2a;
+  wire [`MKB_EVT_N-1:0] evt_edit_b_local;
+  wire [`MKB_EVT_N-1:0] evt_order_b_local;
+  wire [`MKB_EVT_N-1:0] evt_tx_b_local;
+  wire log_tag_b2a_valid;
+  wire [`MKB_LOG_CODE_W-1:0] log_tag_b2a_code;
+  wire [`MKB_HDR_W-1:0] log_tag_b2a_hdr;
+  wire log_edit_b_valid;
+  wire log_edit_b_local;
+  wire [`MKB_LOG_CODE_W-1:0] log_edit_b_code;
+  wire [`MKB_HDR_W-1:0] log_edit_b_hdr;
+  wire log_order_b_valid;
+  wire log_order_b_local;
+  wire [`MKB_LOG_CODE_W-1:0] log_order_b_code;
+  wire [`MKB_HDR_W-1:0] log_order_b_hdr;
+  wire log_tx_b_valid;
+  wire log_tx_b_local;
+  wire [`MKB_LOG_CODE_W-1:0] log_tx_b_code;
+  wire [`MKB_HDR_W-1:0] log_tx_b_hdr;
 
   // Side A ingress
   mkb_rx u_rx_a (
@@ -407,12 +561,21 @@ module mkb_top (
       .m_drop_valid(drop_a_valid),
       .m_drop_posted(drop_a_posted),
       .m_drop_units(drop_a_units),
-      .m_cpl_valid(cpl_a_valid),
-      .m_cpl_hdr(cpl_a_hdr),
-      .m_cpl_hpar(cpl_a_hpar),
-      .m_cpl_fence(cpl_a_fence),
-      .m_cpl_fdone(cpl_a_fdone),
-      .m_cpl_ok(cpl_a_ok),
+      .m_cs_valid(cs_a_valid),
+      .m_cs_hdr(cs_a_hdr),
+      .m_cd_valid(cd_a_valid),
+      .m_cd_first(cd_a_first),
+      .m_cd_last(cd_a_last),
+      .m_cd_data(cd_a_data),
+      .m_ce_valid(ce_a_valid),
+      .m_ce_ok(ce_a_ok),
+      .m_ce_fence(ce_a_fence),
+      .m_ce_fdone(ce_a_fdone),
+      .pbuf_hold(rx_hold_a),
+      .pfc_ph_ret(pfc_a2b_ph_ret),
+      .pfc_pd_ret(pfc_a2b_pd_ret),
+      .pfc_load_ph(pfc_a2b_load_ph),
+      .pfc_load_pd(pfc_a2b_load_pd),
       .m_evt(evt_rx_a),
       .m_log_valid(log_rx_a_valid),
       .m_log_code(log_rx_a_code),
@@ -476,6 +639,9 @@ module mkb_top (
       .m_rxfc_init_cplh(m_rxfc_a_init_cplh),
       .m_rxfc_init_cpld(m_rxfc_a_init_cpld),
       .m_rxfc_init_valid(m_rxfc_a_init_valid),
+      .m_rr_valid(rr_a2b_valid),
+      .m_rr_rec(rr_a2b_rec),
+      .s_npret_valid(npret_a2b_valid),
       .m_evt(evt_xlat_a),
       .m_log_valid(log_xlat_a_valid),
       .m_log_code(log_xlat_a_code),
@@ -524,15 +690,18 @@ module mkb_top (
       .s_rd_hold(prd_a2b_hold),
       .m_rd_valid(prs_a2b_valid),
       .m_rd_data(prs_a2b_data),
-      .m_rd_uncor(prs_a2b_uncor),
+      .m_rd_uncor(prs_a2b_uncorrectable),
       .m_rd_bad(prs_a2b_bad),
-      .s_rel_valid(rel_a2b_valid),
-      .s_rel_slot(rel_a2b_slot),
+      .s_rel_valid(release_a2b_valid),
+      .s_rel_slot(release_a2b_slot),
       .m_fc_ph_ret(pfc_a2b_ph_ret),
       .m_fc_pd_ret(pfc_a2b_pd_ret),
       .m_fc_init_ph(pfc_a2b_init_ph),
       .m_fc_init_pd(pfc_a2b_init_pd),
       .m_fc_init_valid(pfc_a2b_init_valid),
+      .m_fc_load_ph(pfc_a2b_load_ph),
+      .m_fc_load_pd(pfc_a2b_load_pd),
+      .m_hold(phold_a2b),
       .m_evt(evt_pbuf_a2b)
   );
 
@@ -552,6 +721,18 @@ module mkb_top (
       .m_pi_valid(pi_a2b_valid),
       .m_pi_ready(pi_a2b_ready),
       .m_pi_rec(pi_a2b_rec),
+      .s_rr_valid(rr_a2b_valid),
+      .s_rr_rec(rr_a2b_rec),
+      .m_npret_valid(npret_a2b_valid),
+      .tag_free_count(tfree_a2b_count),
+      .m_alloc_valid(alloc_a2b_valid),
+      .m_alloc_ready(alloc_a2b_ready),
+      .m_alloc_rec(alloc_a2b_rec),
+      .m_alloc_tag(alloc_a2b_tag),
+      .now_stamp(stamp_a2b),
+      .m_ri_valid(ri_a2b_valid),
+      .m_ri_ready(ri_a2b_ready),
+      .m_ri_rec(ri_a2b_rec),
       .m_evt(evt_split_a2b),
       .m_log_valid(log_split_a2b_valid),
       .m_log_code(log_split_a2b_code),
@@ -592,12 +773,21 @@ module mkb_top (
       .m_drop_valid(drop_b_valid),
       .m_drop_posted(drop_b_posted),
       .m_drop_units(drop_b_units),
-      .m_cpl_valid(cpl_b_valid),
-      .m_cpl_hdr(cpl_b_hdr),
-      .m_cpl_hpar(cpl_b_hpar),
-      .m_cpl_fence(cpl_b_fence),
-      .m_cpl_fdone(cpl_b_fdone),
-      .m_cpl_ok(cpl_b_ok),
+      .m_cs_valid(cs_b_valid),
+      .m_cs_hdr(cs_b_hdr),
+      .m_cd_valid(cd_b_valid),
+      .m_cd_first(cd_b_first),
+      .m_cd_last(cd_b_last),
+      .m_cd_data(cd_b_data),
+      .m_ce_valid(ce_b_valid),
+      .m_ce_ok(ce_b_ok),
+      .m_ce_fence(ce_b_fence),
+      .m_ce_fdone(ce_b_fdone),
+      .pbuf_hold(rx_hold_b),
+      .pfc_ph_ret(pfc_b2a_ph_ret),
+      .pfc_pd_ret(pfc_b2a_pd_ret),
+      .pfc_load_ph(pfc_b2a_load_ph),
+      .pfc_load_pd(pfc_b2a_load_pd),
       .m_evt(evt_rx_b),
       .m_log_valid(log_rx_b_valid),
       .m_log_code(log_rx_b_code),
@@ -661,6 +851,9 @@ module mkb_top (
       .m_rxfc_init_cplh(m_rxfc_b_init_cplh),
       .m_rxfc_init_cpld(m_rxfc_b_init_cpld),
       .m_rxfc_init_valid(m_rxfc_b_init_valid),
+      .m_rr_valid(rr_b2a_valid),
+      .m_rr_rec(rr_b2a_rec),
+      .s_npret_valid(npret_b2a_valid),
       .m_evt(evt_xlat_b),
       .m_log_valid(log_xlat_b_valid),
       .m_log_code(log_xlat_b_code),
@@ -709,15 +902,18 @@ module mkb_top (
       .s_rd_hold(prd_b2a_hold),
       .m_rd_valid(prs_b2a_valid),
       .m_rd_data(prs_b2a_data),
-      .m_rd_uncor(prs_b2a_uncor),
+      .m_rd_uncor(prs_b2a_uncorrectable),
       .m_rd_bad(prs_b2a_bad),
-      .s_rel_valid(rel_b2a_valid),
-      .s_rel_slot(rel_b2a_slot),
+      .s_rel_valid(release_b2a_valid),
+      .s_rel_slot(release_b2a_slot),
       .m_fc_ph_ret(pfc_b2a_ph_ret),
       .m_fc_pd_ret(pfc_b2a_pd_ret),
       .m_fc_init_ph(pfc_b2a_init_ph),
       .m_fc_init_pd(pfc_b2a_init_pd),
       .m_fc_init_valid(pfc_b2a_init_valid),
+      .m_fc_load_ph(pfc_b2a_load_ph),
+      .m_fc_load_pd(pfc_b2a_load_pd),
+      .m_hold(phold_b2a),
       .m_evt(evt_pbuf_b2a)
   );
 
@@ -737,10 +933,163 @@ module mkb_top (
       .m_pi_valid(pi_b2a_valid),
       .m_pi_ready(pi_b2a_ready),
       .m_pi_rec(pi_b2a_rec),
+      .s_rr_valid(rr_b2a_valid),
+      .s_rr_rec(rr_b2a_rec),
+      .m_npret_valid(npret_b2a_valid),
+      .tag_free_count(tfree_b2a_count),
+      .m_alloc_valid(alloc_b2a_valid),
+      .m_alloc_ready(alloc_b2a_ready),
+      .m_alloc_rec(alloc_b2a_rec),
+      .m_alloc_tag(alloc_b2a_tag),
+      .now_stamp(stamp_b2a),
+      .m_ri_valid(ri_b2a_valid),
+      .m_ri_ready(ri_b2a_ready),
+      .m_ri_rec(ri_b2a_rec),
       .m_evt(evt_split_b2a),
       .m_log_valid(log_split_b2a_valid),
       .m_log_code(log_split_b2a_code),
       .m_log_hdr(log_split_b2a_hdr)
+  );
+
+
+  // Direction A2B tracker and completion buffer
+  mkb_tag u_tag_a2b (
+      .clk(clk),
+      .rst_n(rst_n),
+      .egress_fcfg(fcfg_b),
+      .cpl_mode(cpl_mode[0]),
+      .cpl_timeout_us(cpl_timeout_us),
+      .now_stamp(stamp_a2b),
+      .free_count(tfree_a2b_count),
+      .s_alloc_valid(alloc_a2b_valid),
+      .s_alloc_ready(alloc_a2b_ready),
+      .s_alloc_rec(alloc_a2b_rec),
+      .s_alloc_tag(alloc_a2b_tag),
+      .s_dep_valid(dep_b_valid),
+      .s_dep_tag(dep_b_tag),
+      .cancel_vec(cancel_a2b_vec),
+      .s_npdrop_valid(npdrop_b_valid),
+      .s_npdrop_tag(npdrop_b_tag),
+      .s_cs_valid(cs_b_valid),
+      .s_cs_hdr(cs_b_hdr),
+      .s_ce_valid(ce_b_valid),
+      .s_ce_ok(ce_b_ok),
+      .s_ce_fence(ce_b_fence),
+      .s_ce_fdone(ce_b_fdone),
+      .m_cv_valid(cv_a2b_valid),
+      .m_cv_accept(cv_a2b_accept),
+      .m_cv_slot(cv_a2b_slot),
+      .m_cv_offset(cv_a2b_offset),
+      .m_cv_poison(cv_a2b_poison),
+      .m_em_valid(em_a2b_valid),
+      .m_em_ready(em_a2b_ready),
+      .m_em_rec(em_a2b_rec),
+      .s_free_valid(free_a2b_valid),
+      .s_free_slot(free_a2b_slot),
+      .m_evt(evt_tag_a2b),
+      .m_log_valid(log_tag_a2b_valid),
+      .m_log_code(log_tag_a2b_code),
+      .m_log_hdr(log_tag_a2b_hdr)
+  );
+
+  mkb_cplbuf u_cplbuf_a2b (
+      .clk(clk),
+      .rst_n(rst_n),
+      .ingress_fcfg(fcfg_a),
+      .s_cd_valid(cd_b_valid),
+      .s_cd_first(cd_b_first),
+      .s_cd_last(cd_b_last),
+      .s_cd_data(cd_b_data),
+      .s_ce_valid(ce_b_valid),
+      .s_cv_valid(cv_a2b_valid),
+      .s_cv_accept(cv_a2b_accept),
+      .s_cv_slot(cv_a2b_slot),
+      .s_cv_offset(cv_a2b_offset),
+      .s_cv_poison(cv_a2b_poison),
+      .s_em_valid(em_a2b_valid),
+      .s_em_ready(em_a2b_ready),
+      .s_em_rec(em_a2b_rec),
+      .m_free_valid(free_a2b_valid),
+      .m_free_slot(free_a2b_slot),
+      .m_cp_valid(cp_a2b_valid),
+      .m_cp_ready(cp_a2b_ready),
+      .m_cp_rec(cp_a2b_rec),
+      .m_pl_valid(pl_a2b_valid),
+      .m_pl_ready(pl_a2b_ready),
+      .m_pl_data(pl_a2b_data),
+      .m_pl_last(pl_a2b_last),
+      .m_hold(chold_a2b),
+      .m_evt(evt_cplbuf_a2b)
+  );
+
+  // Direction B2A tracker and completion buffer
+  mkb_tag u_tag_b2a (
+      .clk(clk),
+      .rst_n(rst_n),
+      .egress_fcfg(fcfg_a),
+      .cpl_mode(cpl_mode[1]),
+      .cpl_timeout_us(cpl_timeout_us),
+      .now_stamp(stamp_b2a),
+      .free_count(tfree_b2a_count),
+      .s_alloc_valid(alloc_b2a_valid),
+      .s_alloc_ready(alloc_b2a_ready),
+      .s_alloc_rec(alloc_b2a_rec),
+      .s_alloc_tag(alloc_b2a_tag),
+      .s_dep_valid(dep_a_valid),
+      .s_dep_tag(dep_a_tag),
+      .cancel_vec(cancel_b2a_vec),
+      .s_npdrop_valid(npdrop_a_valid),
+      .s_npdrop_tag(npdrop_a_tag),
+      .s_cs_valid(cs_a_valid),
+      .s_cs_hdr(cs_a_hdr),
+      .s_ce_valid(ce_a_valid),
+      .s_ce_ok(ce_a_ok),
+      .s_ce_fence(ce_a_fence),
+      .s_ce_fdone(ce_a_fdone),
+      .m_cv_valid(cv_b2a_valid),
+      .m_cv_accept(cv_b2a_accept),
+      .m_cv_slot(cv_b2a_slot),
+      .m_cv_offset(cv_b2a_offset),
+      .m_cv_poison(cv_b2a_poison),
+      .m_em_valid(em_b2a_valid),
+      .m_em_ready(em_b2a_ready),
+      .m_em_rec(em_b2a_rec),
+      .s_free_valid(free_b2a_valid),
+      .s_free_slot(free_b2a_slot),
+      .m_evt(evt_tag_b2a),
+      .m_log_valid(log_tag_b2a_valid),
+      .m_log_code(log_tag_b2a_code),
+      .m_log_hdr(log_tag_b2a_hdr)
+  );
+
+  mkb_cplbuf u_cplbuf_b2a (
+      .clk(clk),
+      .rst_n(rst_n),
+      .ingress_fcfg(fcfg_b),
+      .s_cd_valid(cd_a_valid),
+      .s_cd_first(cd_a_first),
+      .s_cd_last(cd_a_last),
+      .s_cd_data(cd_a_data),
+      .s_ce_valid(ce_a_valid),
+      .s_cv_valid(cv_b2a_valid),
+      .s_cv_accept(cv_b2a_accept),
+      .s_cv_slot(cv_b2a_slot),
+      .s_cv_offset(cv_b2a_offset),
+      .s_cv_poison(cv_b2a_poison),
+      .s_em_valid(em_b2a_valid),
+      .s_em_ready(em_b2a_ready),
+      .s_em_rec(em_b2a_rec),
+      .m_free_valid(free_b2a_valid),
+      .m_free_slot(free_b2a_slot),
+      .m_cp_valid(cp_b2a_valid),
+      .m_cp_ready(cp_b2a_ready),
+      .m_cp_rec(cp_b2a_rec),
+      .m_pl_valid(pl_b2a_valid),
+      .m_pl_ready(pl_b2a_ready),
+      .m_pl_data(pl_b2a_data),
+      .m_pl_last(pl_b2a_last),
+      .m_hold(chold_b2a),
+      .m_evt(evt_cplbuf_b2a)
   );
 
   // Side A egress
@@ -761,7 +1110,24 @@ module mkb_top (
       .m_lq_valid(lq_a_valid),
       .m_lq_ready(lq_a_ready),
       .m_lq_rec(lq_a_rec),
-      .m_evt(evt_edit_a)
+      .s_ri_valid(ri_b2a_valid),
+      .s_ri_ready(ri_b2a_ready),
+      .s_ri_rec(ri_b2a_rec),
+      .s_cp_valid(cp_a2b_valid),
+      .s_cp_ready(cp_a2b_ready),
+      .s_cp_rec(cp_a2b_rec),
+      .m_nq_valid(nq_a_valid),
+      .m_nq_ready(nq_a_ready),
+      .m_nq_rec(nq_a_rec),
+      .m_cq_valid(cq_a_valid),
+      .m_cq_ready(cq_a_ready),
+      .m_cq_rec(cq_a_rec),
+      .m_evt(evt_edit_a),
+      .m_evt_local(evt_edit_a_local),
+      .m_log_valid(log_edit_a_valid),
+      .m_log_local(log_edit_a_local),
+      .m_log_code(log_edit_a_code),
+      .m_log_hdr(log_edit_a_hdr)
   );
 
   mkb_order u_order_a (
@@ -785,15 +1151,30 @@ module mkb_top (
       .m_tx_valid(txq_a_valid),
       .m_tx_ready(txq_a_ready),
       .m_tx_rec(txq_a_rec),
-      .s_unc_valid(unc_a_valid),
-      .s_unc_cls(unc_a_cls),
-      .s_unc_hdr(unc_a_hdr),
-      .s_unc_data(unc_a_data),
+      .s_refund_valid(refund_a_valid),
+      .s_refund_class(refund_a_class),
+      .s_refund_hdr(refund_a_hdr),
+      .s_refund_data(refund_a_data),
       .m_odisc_valid(odisc_b2a_valid),
       .m_odisc_slot(odisc_b2a_slot),
       .retired_cnt(retired_cnt_b),
       .lcpl_done(lcpl_done_a),
-      .m_evt(evt_order_a)
+      .s_nq_valid(nq_a_valid),
+      .s_nq_ready(nq_a_ready),
+      .s_nq_rec(nq_a_rec),
+      .s_cq_valid(cq_a_valid),
+      .s_cq_ready(cq_a_ready),
+      .s_cq_rec(cq_a_rec),
+      .cancel_vec(cancel_b2a_vec),
+      .m_npdrop_valid(npdrop_a_valid),
+      .m_npdrop_tag(npdrop_a_tag),
+      .m_skip_valid(skip_a_valid),
+      .m_evt(evt_order_a),
+      .m_evt_local(evt_order_a_local),
+      .m_log_valid(log_order_a_valid),
+      .m_log_local(log_order_a_local),
+      .m_log_code(log_order_a_code),
+      .m_log_hdr(log_order_a_hdr)
   );
 
   mkb_tx u_tx_a (
@@ -811,14 +1192,14 @@ module mkb_top (
       .m_rd_hold(prd_b2a_hold),
       .s_rd_valid(prs_b2a_valid),
       .s_rd_data(prs_b2a_data),
-      .s_rd_uncor(prs_b2a_uncor),
+      .s_rd_uncorrectable(prs_b2a_uncorrectable),
       .s_rd_bad(prs_b2a_bad),
-      .m_rel_valid(rel_b2a_valid),
-      .m_rel_slot(rel_b2a_slot),
-      .m_unc_valid(unc_a_valid),
-      .m_unc_cls(unc_a_cls),
-      .m_unc_hdr(unc_a_hdr),
-      .m_unc_data(unc_a_data),
+      .m_release_valid(release_b2a_valid),
+      .m_release_slot(release_b2a_slot),
+      .m_refund_valid(refund_a_valid),
+      .m_refund_class(refund_a_class),
+      .m_refund_hdr(refund_a_hdr),
+      .m_refund_data(refund_a_data),
       .m_tx_data(m_tx_a_data),
       .m_tx_valid(m_tx_a_valid),
       .m_tx_ready(m_tx_a_ready),
@@ -826,7 +1207,19 @@ module mkb_top (
       .m_tx_eop(m_tx_a_eop),
       .m_tx_last_dw(m_tx_a_last_dw),
       .m_tx_nullify(m_tx_a_nullify),
-      .m_evt(evt_tx_a)
+      .s_pl_valid(pl_a2b_valid),
+      .s_pl_ready(pl_a2b_ready),
+      .s_pl_data(pl_a2b_data),
+      .s_pl_last(pl_a2b_last),
+      .s_skip_valid(skip_a_valid),
+      .m_dep_valid(dep_a_valid),
+      .m_dep_tag(dep_a_tag),
+      .m_evt(evt_tx_a),
+      .m_evt_local(evt_tx_a_local),
+      .m_log_valid(log_tx_a_valid),
+      .m_log_local(log_tx_a_local),
+      .m_log_code(log_tx_a_code),
+      .m_log_hdr(log_tx_a_hdr)
   );
 
   // Side B egress
@@ -847,7 +1240,24 @@ module mkb_top (
       .m_lq_valid(lq_b_valid),
       .m_lq_ready(lq_b_ready),
       .m_lq_rec(lq_b_rec),
-      .m_evt(evt_edit_b)
+      .s_ri_valid(ri_a2b_valid),
+      .s_ri_ready(ri_a2b_ready),
+      .s_ri_rec(ri_a2b_rec),
+      .s_cp_valid(cp_b2a_valid),
+      .s_cp_ready(cp_b2a_ready),
+      .s_cp_rec(cp_b2a_rec),
+      .m_nq_valid(nq_b_valid),
+      .m_nq_ready(nq_b_ready),
+      .m_nq_rec(nq_b_rec),
+      .m_cq_valid(cq_b_valid),
+      .m_cq_ready(cq_b_ready),
+      .m_cq_rec(cq_b_rec),
+      .m_evt(evt_edit_b),
+      .m_evt_local(evt_edit_b_local),
+      .m_log_valid(log_edit_b_valid),
+      .m_log_local(log_edit_b_local),
+      .m_log_code(log_edit_b_code),
+      .m_log_hdr(log_edit_b_hdr)
   );
 
   mkb_order u_order_b (
@@ -871,15 +1281,30 @@ module mkb_top (
       .m_tx_valid(txq_b_valid),
       .m_tx_ready(txq_b_ready),
       .m_tx_rec(txq_b_rec),
-      .s_unc_valid(unc_b_valid),
-      .s_unc_cls(unc_b_cls),
-      .s_unc_hdr(unc_b_hdr),
-      .s_unc_data(unc_b_data),
+      .s_refund_valid(refund_b_valid),
+      .s_refund_class(refund_b_class),
+      .s_refund_hdr(refund_b_hdr),
+      .s_refund_data(refund_b_data),
       .m_odisc_valid(odisc_a2b_valid),
       .m_odisc_slot(odisc_a2b_slot),
       .retired_cnt(retired_cnt_a),
       .lcpl_done(lcpl_done_b),
-      .m_evt(evt_order_b)
+      .s_nq_valid(nq_b_valid),
+      .s_nq_ready(nq_b_ready),
+      .s_nq_rec(nq_b_rec),
+      .s_cq_valid(cq_b_valid),
+      .s_cq_ready(cq_b_ready),
+      .s_cq_rec(cq_b_rec),
+      .cancel_vec(cancel_a2b_vec),
+      .m_npdrop_valid(npdrop_b_valid),
+      .m_npdrop_tag(npdrop_b_tag),
+      .m_skip_valid(skip_b_valid),
+      .m_evt(evt_order_b),
+      .m_evt_local(evt_order_b_local),
+      .m_log_valid(log_order_b_valid),
+      .m_log_local(log_order_b_local),
+      .m_log_code(log_order_b_code),
+      .m_log_hdr(log_order_b_hdr)
   );
 
   mkb_tx u_tx_b (
@@ -897,14 +1322,14 @@ module mkb_top (
       .m_rd_hold(prd_a2b_hold),
       .s_rd_valid(prs_a2b_valid),
       .s_rd_data(prs_a2b_data),
-      .s_rd_uncor(prs_a2b_uncor),
+      .s_rd_uncorrectable(prs_a2b_uncorrectable),
       .s_rd_bad(prs_a2b_bad),
-      .m_rel_valid(rel_a2b_valid),
-      .m_rel_slot(rel_a2b_slot),
-      .m_unc_valid(unc_b_valid),
-      .m_unc_cls(unc_b_cls),
-      .m_unc_hdr(unc_b_hdr),
-      .m_unc_data(unc_b_data),
+      .m_release_valid(release_a2b_valid),
+      .m_release_slot(release_a2b_slot),
+      .m_refund_valid(refund_b_valid),
+      .m_refund_class(refund_b_class),
+      .m_refund_hdr(refund_b_hdr),
+      .m_refund_data(refund_b_data),
       .m_tx_data(m_tx_b_data),
       .m_tx_valid(m_tx_b_valid),
       .m_tx_ready(m_tx_b_ready),
@@ -912,7 +1337,19 @@ module mkb_top (
       .m_tx_eop(m_tx_b_eop),
       .m_tx_last_dw(m_tx_b_last_dw),
       .m_tx_nullify(m_tx_b_nullify),
-      .m_evt(evt_tx_b)
+      .s_pl_valid(pl_b2a_valid),
+      .s_pl_ready(pl_b2a_ready),
+      .s_pl_data(pl_b2a_data),
+      .s_pl_last(pl_b2a_last),
+      .s_skip_valid(skip_b_valid),
+      .m_dep_valid(dep_b_valid),
+      .m_dep_tag(dep_b_tag),
+      .m_evt(evt_tx_b),
+      .m_evt_local(evt_tx_b_local),
+      .m_log_valid(log_tx_b_valid),
+      .m_log_local(log_tx_b_local),
+      .m_log_code(log_tx_b_code),
+      .m_log_hdr(log_tx_b_hdr)
   );
 
   // Configuration, registers and counters
@@ -992,7 +1429,11 @@ module mkb_top (
       .down_b(down_b),
       .usable_b(usable_b),
       .s_evt_a({
-        `MKB_EVT_N'd0,
+        evt_tx_a_local,
+        evt_order_a_local,
+        evt_edit_a_local,
+        evt_cplbuf_b2a,
+        evt_tag_b2a,
         evt_tx_b,
         evt_order_b,
         evt_edit_b,
@@ -1001,11 +1442,48 @@ module mkb_top (
         evt_xlat_a,
         evt_rx_a
       }),
-      .s_log_a_valid({1'b0, log_split_a2b_valid, log_xlat_a_valid, log_rx_a_valid}),
-      .s_log_a_code({`MKB_LOG_CODE_W'd0, log_split_a2b_code, log_xlat_a_code, log_rx_a_code}),
-      .s_log_a_hdr({`MKB_HDR_W'd0, log_split_a2b_hdr, log_xlat_a_hdr, log_rx_a_hdr}),
+      .s_log_a_valid({
+        log_tx_a_valid & log_tx_a_local,
+        log_order_a_valid & log_order_a_local,
+        log_edit_a_valid & log_edit_a_local,
+        log_tx_b_valid & ~log_tx_b_local,
+        log_order_b_valid & ~log_order_b_local,
+        log_edit_b_valid & ~log_edit_b_local,
+        log_tag_b2a_valid,
+        log_split_a2b_valid,
+        log_xlat_a_valid,
+        log_rx_a_valid
+      }),
+      .s_log_a_code({
+        log_tx_a_code,
+        log_order_a_code,
+        log_edit_a_code,
+        log_tx_b_code,
+        log_order_b_code,
+        log_edit_b_code,
+        log_tag_b2a_code,
+        log_split_a2b_code,
+        log_xlat_a_code,
+        log_rx_a_code
+      }),
+      .s_log_a_hdr({
+        log_tx_a_hdr,
+        log_order_a_hdr,
+        log_edit_a_hdr,
+        log_tx_b_hdr,
+        log_order_b_hdr,
+        log_edit_b_hdr,
+        log_tag_b2a_hdr,
+        log_split_a2b_hdr,
+        log_xlat_a_hdr,
+        log_rx_a_hdr
+      }),
       .s_evt_b({
-        `MKB_EVT_N'd0,
+        evt_tx_b_local,
+        evt_order_b_local,
+        evt_edit_b_local,
+        evt_cplbuf_a2b,
+        evt_tag_a2b,
         evt_tx_a,
         evt_order_a,
         evt_edit_a,
@@ -1014,9 +1492,45 @@ module mkb_top (
         evt_xlat_b,
         evt_rx_b
       }),
-      .s_log_b_valid({1'b0, log_split_b2a_valid, log_xlat_b_valid, log_rx_b_valid}),
-      .s_log_b_code({`MKB_LOG_CODE_W'd0, log_split_b2a_code, log_xlat_b_code, log_rx_b_code}),
-      .s_log_b_hdr({`MKB_HDR_W'd0, log_split_b2a_hdr, log_xlat_b_hdr, log_rx_b_hdr})
+      .s_log_b_valid({
+        log_tx_b_valid & log_tx_b_local,
+        log_order_b_valid & log_order_b_local,
+        log_edit_b_valid & log_edit_b_local,
+        log_tx_a_valid & ~log_tx_a_local,
+        log_order_a_valid & ~log_order_a_local,
+        log_edit_a_valid & ~log_edit_a_local,
+        log_tag_a2b_valid,
+        log_split_b2a_valid,
+        log_xlat_b_valid,
+        log_rx_b_valid
+      }),
+      .s_log_b_code({
+        log_tx_b_code,
+        log_order_b_code,
+        log_edit_b_code,
+        log_tx_a_code,
+        log_order_a_code,
+        log_edit_a_code,
+        log_tag_a2b_code,
+        log_split_b2a_code,
+        log_xlat_b_code,
+        log_rx_b_code
+      }),
+      .s_log_b_hdr({
+        log_tx_b_hdr,
+        log_order_b_hdr,
+        log_edit_b_hdr,
+        log_tx_a_hdr,
+        log_order_a_hdr,
+        log_edit_a_hdr,
+        log_tag_a2b_hdr,
+        log_split_b2a_hdr,
+        log_xlat_b_hdr,
+        log_rx_b_hdr
+      }),
+      .cpl_timeout_us(cpl_timeout_us),
+      .quarantine_us(quarantine_us),
+      .cpl_mode(cpl_mode)
   );
 
 endmodule

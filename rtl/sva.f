@@ -9,5 +9,6 @@ rtl/sva/mkb_pbuf_sva.sv
 rtl/sva/mkb_rx_sva.sv
 rtl/sva/mkb_split_read_sva.sv
 rtl/sva/mkb_split_sva.sv
+rtl/sva/mkb_tag_sva.sv
 rtl/sva/mkb_tx_sva.sv
 rtl/sva/mkb_xlat_sva.sv

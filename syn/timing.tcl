@@ -12,9 +12,29 @@ read_sdc $::env(SDC_FILE)
 puts "== constraint check"
 check_setup -verbose
 
-# Count cells
+# Count leaf cells, in all and per top-level instance
 puts "== cells"
-puts "cells [llength [get_cells *]]"
+set leaf_count 0
+array set unit_cells {}
+foreach cell [get_cells -hierarchical *] {
+  if {[get_property $cell is_hierarchical]} {
+    continue
+  }
+  incr leaf_count
+  set name [get_full_name $cell]
+  set unit [lindex [split [lindex [split $name "/"] 0] "."] 0]
+  if {$unit eq $name} {
+    set unit "(top level)"
+  }
+  if {![info exists unit_cells($unit)]} {
+    set unit_cells($unit) 0
+  }
+  incr unit_cells($unit)
+}
+puts "cells $leaf_count"
+foreach unit [lsort [array names unit_cells]] {
+  puts "unit $unit $unit_cells($unit)"
+}
 
 # Report the worst setup paths
 puts "== setup paths"

@@ -1,0 +1,5 @@
+rtl/mkb_tag_search.v
+rtl/mkb_tag_cpl.v
+rtl/mkb_tag.v
+rtl/sva/mkb_tag_sva.sv
+dv/unit/mkb_tag/tb_mkb_tag.sv

@@ -1,0 +1,551 @@
+// Markab-NTB completion tracker
+
+`include "mkb_defs.vh"
+
+module mkb_tag (
+    input  wire                        clk,
+    input  wire                        rst_n,
+    // Only the bus and device numbers of the egress function are used
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire [     `MKB_FCFG_W-1:0] egress_fcfg,
+    input  wire                        cpl_mode,
+    input  wire [                15:0] cpl_timeout_us,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output wire [    `MKB_STAMP_W-1:0] now_stamp,
+    output wire [                 8:0] free_count,
+    input  wire                        s_alloc_valid,
+    output wire                        s_alloc_ready,
+    input  wire [       `MKB_TA_W-1:0] s_alloc_rec,
+    output wire [      `MKB_TAG_W-1:0] s_alloc_tag,
+    input  wire [                 1:0] s_dep_valid,
+    input  wire [    2*`MKB_TAG_W-1:0] s_dep_tag,
+    output wire [       `MKB_TAGS-1:0] cancel_vec,
+    input  wire                        s_npdrop_valid,
+    input  wire [      `MKB_TAG_W-1:0] s_npdrop_tag,
+    input  wire [                 1:0] s_cs_valid,
+    input  wire [    2*`MKB_HDR_W-1:0] s_cs_hdr,
+    input  wire [                 1:0] s_ce_valid,
+    input  wire [                 1:0] s_ce_ok,
+    input  wire [  2*`MKB_FENCE_W-1:0] s_ce_fence,
+    input  wire [                 1:0] s_ce_fdone,
+    output wire [                 1:0] m_cv_valid,
+    output wire [                 1:0] m_cv_accept,
+    output wire [    2*`MKB_TAG_W-1:0] m_cv_slot,
+    output wire [2*`MKB_SLOT_DW_W-1:0] m_cv_offset,
+    output wire [                 1:0] m_cv_poison,
+    output wire                        m_em_valid,
+    input  wire                        m_em_ready,
+    output wire [       `MKB_EM_W-1:0] m_em_rec,
+    input  wire                        s_free_valid,
+    input  wire [      `MKB_TAG_W-1:0] s_free_slot,
+    output wire [      `MKB_EVT_N-1:0] m_evt,
+    output wire                        m_log_valid,
+    output wire [ `MKB_LOG_CODE_W-1:0] m_log_code,
+    output wire [      `MKB_HDR_W-1:0] m_log_hdr
+);
+
+  localparam N = `MKB_TAGS;
+
+  localparam [3:0] ST_IDLE = 4'd0;
+  localparam [3:0] ST_RESERVED = 4'd1;
+  localparam [3:0] ST_PENDING = 4'd2;
+  localparam [3:0] ST_COMPLETE = 4'd3;
+  localparam [3:0] ST_FAILED = 4'd4;
+  localparam [3:0] ST_ORPHAN = 4'd5;
+  localparam [3:0] ST_CANCELLED = 4'd6;
+  localparam [3:0] ST_ANSWERED = 4'd8;
+
+  localparam [1:0] HAND_NONE = 2'd0;
+  localparam [1:0] HAND_ADVANCE = 2'd1;
+  localparam [1:0] HAND_ABORT = 2'd2;
+
+  localparam integer TICK_LAST = `MKB_TICK_CYCLES - 1;
+  localparam READY_DEPTH = 4;
+  localparam EM_DEPTH = 4;
+  localparam ABORT_DEPTH = 4;
+
+  integer i;
+
+  // Entry table, control
+  reg [4*N-1:0] state_reg;
+  reg [N-1:0] head_reg;
+  reg [N-1:0] queued_reg;
+  reg [N-1:0] next_valid_reg;
+  reg [2*N-1:0] hand_reg;
+  reg [N-1:0] cid_valid_reg;
+
+  // Entry table, data
+  reg [8*N-1:0] next_reg;
+  reg [9*N-1:0] lack_reg;
+  reg [8*N-1:0] addr_reg;
+  reg [16*N-1:0] cid_reg;
+  reg [3*N-1:0] status_reg;
+  reg [16*N-1:0] fence_reg;
+  reg [N-1:0] fdone_reg;
+  reg [16*N-1:0] rid_reg;
+  reg [10*N-1:0] otag_reg;
+  reg [3*N-1:0] tc_reg;
+  reg [3*N-1:0] attr_reg;
+  reg [12*N-1:0] faddr_reg;
+  reg [9*N-1:0] sbytes_reg;
+  reg [12*N-1:0] bcrem_reg;
+  reg [N-1:0] last_reg;
+  reg [N-1:0] zero_reg;
+  // The stamp waits for the timeout sweep
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg [`MKB_STAMP_W*N-1:0] stamp_reg;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Tick counter
+  reg [6:0] tick_reg;
+  reg [`MKB_STAMP_W-1:0] stamp_now_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      tick_reg <= 7'd0;
+      stamp_now_reg <= {`MKB_STAMP_W{1'b0}};
+    end else begin
+      tick_reg <= tick_reg + 7'd1;
+      if ({25'd0, tick_reg} == TICK_LAST) stamp_now_reg <= stamp_now_reg + 1'b1;
+    end
+  end
+
+  assign now_stamp = stamp_now_reg;
+
+  // Register the second-port requests
+  reg [1:0] dep_valid_reg;
+  reg [15:0] dep_tag_reg;
+  reg npdrop_valid_reg;
+  reg [7:0] npdrop_tag_reg;
+  reg free_valid_reg;
+  reg [7:0] free_tag_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      dep_valid_reg <= 2'b00;
+      npdrop_valid_reg <= 1'b0;
+      free_valid_reg <= 1'b0;
+    end else begin
+      dep_valid_reg <= s_dep_valid;
+      npdrop_valid_reg <= s_npdrop_valid;
+      free_valid_reg <= s_free_valid;
+    end
+    dep_tag_reg <= s_dep_tag;
+    npdrop_tag_reg <= s_npdrop_tag;
+    free_tag_reg <= s_free_slot;
+  end
+
+  // Completion port
+  wire [ 1:0] cm_valid;
+  wire [15:0] cm_tag;
+  wire [ 7:0] cm_state;
+  wire [17:0] cm_lack;
+  wire [15:0] cm_addr;
+  wire [31:0] cm_cid;
+  wire [ 5:0] cm_status;
+  wire [31:0] cm_fence;
+  wire [ 1:0] cm_fdone;
+
+  mkb_tag_cpl u_cpl (
+      .clk(clk),
+      .rst_n(rst_n),
+      .own_rid({egress_fcfg[`MKB_FC_BUS], egress_fcfg[`MKB_FC_DEV], 3'b000}),
+      .s_cs_valid(s_cs_valid),
+      .s_cs_hdr(s_cs_hdr),
+      .s_ce_valid(s_ce_valid),
+      .s_ce_ok(s_ce_ok),
+      .s_ce_fence(s_ce_fence),
+      .s_ce_fdone(s_ce_fdone),
+      .ent_state(state_reg),
+      .ent_lack(lack_reg),
+      .ent_addr(addr_reg),
+      .ent_cid(cid_reg),
+      .ent_cid_valid(cid_valid_reg),
+      .m_cv_valid(m_cv_valid),
+      .m_cv_accept(m_cv_accept),
+      .m_cv_slot(m_cv_slot),
+      .m_cv_offset(m_cv_offset),
+      .m_cv_poison(m_cv_poison),
+      .cm_valid(cm_valid),
+      .cm_tag(cm_tag),
+      .cm_state(cm_state),
+      .cm_lack(cm_lack),
+      .cm_addr(cm_addr),
+      .cm_cid(cm_cid),
+      .cm_status(cm_status),
+      .cm_fence(cm_fence),
+      .cm_fdone(cm_fdone),
+      .m_evt(m_evt),
+      .m_log_valid(m_log_valid),
+      .m_log_code(m_log_code),
+      .m_log_hdr(m_log_hdr)
+  );
+
+  // Allocation record fields
+  wire notag = s_alloc_rec[`MKB_TA_NOTAG];
+  wire first = s_alloc_rec[`MKB_TA_FIRST];
+  wire [7:0] prev = s_alloc_rec[`MKB_TA_PREV];
+  wire [12:0] alloc_sbytes = s_alloc_rec[`MKB_TA_SBYTES];
+  wire [11:0] alloc_faddr = s_alloc_rec[`MKB_TA_FADDR];
+
+  // Ready-tag FIFO
+  reg [7:0] ready_tag_reg[0:READY_DEPTH-1];
+  reg [1:0] ready_head_reg;
+  reg [2:0] ready_count_reg;
+  reg notag_valid_reg;
+  reg [`MKB_EM_W-1:0] notag_rec_reg;
+
+  assign s_alloc_ready = rst_n && (notag ? !notag_valid_reg : ready_count_reg != 3'd0);
+  assign s_alloc_tag   = ready_tag_reg[ready_head_reg];
+  wire alloc_fire = s_alloc_valid && s_alloc_ready && !notag;
+  wire notag_fire = s_alloc_valid && s_alloc_ready && notag;
+  wire [7:0] alloc_tag = ready_tag_reg[ready_head_reg];
+
+  // Search the idle tags
+  wire [N-1:0] idle_vec;
+  wire [N-1:0] ready_vec;
+  genvar g;
+  generate
+    for (g = 0; g < N; g = g + 1) begin : g_vec
+      assign idle_vec[g] = state_reg[4*g+:4] == ST_IDLE;
+      assign ready_vec[g] = head_reg[g] && (state_reg[4*g+:4] == ST_COMPLETE ||
+                                            state_reg[4*g+:4] == ST_FAILED);
+      assign cancel_vec[g] = state_reg[4*g+:4] == ST_CANCELLED;
+    end
+  endgenerate
+
+  wire free_pick_valid;
+  wire [7:0] free_pick_tag;
+
+  mkb_tag_search u_free_search (
+      .clk(clk),
+      .rst_n(rst_n),
+      .candidates(idle_vec & ~queued_reg),
+      .enable(ready_count_reg < READY_DEPTH),
+      .pick_valid(free_pick_valid),
+      .pick_index(free_pick_tag)
+  );
+
+  // Fill and drain the ready-tag FIFO
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ready_head_reg  <= 2'd0;
+      ready_count_reg <= 3'd0;
+    end else begin
+      ready_head_reg  <= ready_head_reg + {1'b0, alloc_fire};
+      ready_count_reg <= ready_count_reg + {2'd0, free_pick_valid} - {2'd0, alloc_fire};
+    end
+    if (free_pick_valid) ready_tag_reg[ready_head_reg+ready_count_reg[1:0]] <= free_pick_tag;
+  end
+
+  // Emitter records in flight
+  reg [`MKB_EM_W-1:0] em_fifo_reg[0:EM_DEPTH-1];
+  reg [1:0] em_head_reg;
+  reg [2:0] em_count_reg;
+  reg read_valid_reg;
+  reg [7:0] read_tag_reg;
+  reg follow_valid_reg;
+  reg [7:0] follow_tag_reg;
+
+  // Abort walker
+  reg [7:0] abort_fifo_reg[0:ABORT_DEPTH-1];
+  reg [1:0] abort_head_reg;
+  reg [2:0] abort_count_reg;
+  reg walk_valid_reg;
+  reg [7:0] walk_tag_reg;
+
+  // Pick a ready head, the successor of the last answer first
+  wire room = {1'b0, em_count_reg} + {3'd0, read_valid_reg} < EM_DEPTH &&
+      {1'b0, abort_count_reg} + {3'd0, read_valid_reg} < ABORT_DEPTH;
+  wire follow_ready = follow_valid_reg && ready_vec[follow_tag_reg];
+  wire follow_pick = room && follow_ready;
+  wire search_pick_valid;
+  wire [7:0] search_pick_tag;
+
+  mkb_tag_search u_emit_search (
+      .clk(clk),
+      .rst_n(rst_n),
+      .candidates(ready_vec),
+      .enable(room && !follow_ready),
+      .pick_valid(search_pick_valid),
+      .pick_index(search_pick_tag)
+  );
+
+  wire pick_fire = follow_pick || search_pick_valid;
+  wire [7:0] pick_tag = follow_pick ? follow_tag_reg : search_pick_tag;
+
+  // Read the picked entry and build its record
+  wire [2:0] read_status = status_reg[3*read_tag_reg+:3];
+  wire read_failed = read_status != `MKB_CPL_SC;
+  wire [1:0] read_kind = !read_failed ? `MKB_EMK_DATA : cpl_mode ? `MKB_EMK_ONES : `MKB_EMK_FAIL;
+  wire read_abort = read_kind == `MKB_EMK_FAIL;
+  reg [`MKB_EM_W-1:0] read_rec;
+
+  always @(*) begin
+    read_rec = {`MKB_EM_W{1'b0}};
+    read_rec[`MKB_EM_SLOT] = read_tag_reg;
+    read_rec[`MKB_EM_KIND] = read_kind;
+    read_rec[`MKB_EM_STATUS] = read_abort ? read_status : `MKB_CPL_SC;
+    read_rec[`MKB_EM_RID] = rid_reg[16*read_tag_reg+:16];
+    read_rec[`MKB_EM_OTAG] = otag_reg[10*read_tag_reg+:10];
+    read_rec[`MKB_EM_TC] = tc_reg[3*read_tag_reg+:3];
+    read_rec[`MKB_EM_ATTR] = attr_reg[3*read_tag_reg+:3];
+    read_rec[`MKB_EM_FADDR] = faddr_reg[12*read_tag_reg+:12];
+    read_rec[`MKB_EM_SBYTES] = {4'd0, sbytes_reg[9*read_tag_reg+:9]};
+    read_rec[`MKB_EM_BCREM] = bcrem_reg[12*read_tag_reg+:12];
+    read_rec[`MKB_EM_ZERO] = zero_reg[read_tag_reg];
+    read_rec[`MKB_EM_FENCE] = fence_reg[16*read_tag_reg+:16];
+    read_rec[`MKB_EM_FDONE] = fdone_reg[read_tag_reg];
+  end
+
+  // Pass the chain on from the answered entry. A successor not allocated yet
+  // is handed over at its allocation, which reads the flag left here.
+  wire read_last = last_reg[read_tag_reg];
+  wire read_linked = next_valid_reg[read_tag_reg];
+  wire [7:0] read_next = next_reg[8*read_tag_reg+:8];
+  wire read_go = read_valid_reg && !read_last;
+  wire advance_fire = read_go && read_linked && !read_abort;
+  wire abort_push = read_go && read_linked && read_abort;
+  wire read_hand = read_go && !read_linked;
+
+  // Walk an aborted chain one entry per cycle
+  wire walk_last = last_reg[walk_tag_reg];
+  wire walk_linked = next_valid_reg[walk_tag_reg];
+  wire [7:0] walk_next = next_reg[8*walk_tag_reg+:8];
+  wire walk_more = walk_valid_reg && !walk_last && walk_linked;
+  wire walk_hand = walk_valid_reg && !walk_last && !walk_linked;
+  wire abort_pop = abort_count_reg != 3'd0 && !walk_more;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      walk_valid_reg  <= 1'b0;
+      abort_head_reg  <= 2'd0;
+      abort_count_reg <= 3'd0;
+    end else begin
+      walk_valid_reg  <= walk_more || abort_pop;
+      abort_head_reg  <= abort_head_reg + {1'b0, abort_pop};
+      abort_count_reg <= abort_count_reg + {2'd0, abort_push} - {2'd0, abort_pop};
+    end
+    if (walk_more) begin
+      walk_tag_reg <= walk_next;
+    end else if (abort_pop) begin
+      walk_tag_reg <= abort_fifo_reg[abort_head_reg];
+    end
+    if (abort_push) abort_fifo_reg[abort_head_reg+abort_count_reg[1:0]] <= read_next;
+  end
+
+  // Allocation takes the hand-over left on its predecessor, also in this cycle
+  wire [1:0] prev_hand = (read_hand && read_tag_reg == prev) ?
+      (read_abort ? HAND_ABORT : HAND_ADVANCE) :
+      (walk_hand && walk_tag_reg == prev) ? HAND_ABORT : hand_reg[2*prev+:2];
+  wire alloc_head = first || prev_hand == HAND_ADVANCE;
+  wire alloc_cancel = !first && prev_hand == HAND_ABORT;
+
+  // Records toward the emitter. A stalled record stays until it is taken.
+  reg em_hold_reg;
+  wire show_notag = notag_valid_reg && !em_hold_reg;
+  wire em_pop = m_em_valid && m_em_ready && !show_notag;
+  wire notag_pop = m_em_valid && m_em_ready && show_notag;
+  assign m_em_valid = rst_n && (show_notag || em_count_reg != 3'd0);
+  assign m_em_rec   = show_notag ? notag_rec_reg : em_fifo_reg[em_head_reg];
+
+  reg [`MKB_EM_W-1:0] notag_rec;
+
+  always @(*) begin
+    notag_rec = {`MKB_EM_W{1'b0}};
+    notag_rec[`MKB_EM_KIND] = cpl_mode ? `MKB_EMK_ONES : `MKB_EMK_FAIL;
+    notag_rec[`MKB_EM_STATUS] = cpl_mode ? `MKB_CPL_SC : `MKB_CPL_CA;
+    notag_rec[`MKB_EM_RID] = s_alloc_rec[`MKB_TA_RID];
+    notag_rec[`MKB_EM_OTAG] = s_alloc_rec[`MKB_TA_OTAG];
+    notag_rec[`MKB_EM_TC] = s_alloc_rec[`MKB_TA_TC];
+    notag_rec[`MKB_EM_ATTR] = s_alloc_rec[`MKB_TA_ATTR];
+    notag_rec[`MKB_EM_FADDR] = s_alloc_rec[`MKB_TA_FADDR];
+    notag_rec[`MKB_EM_SBYTES] = alloc_sbytes;
+    notag_rec[`MKB_EM_BCREM] = s_alloc_rec[`MKB_TA_BCREM];
+    notag_rec[`MKB_EM_ZERO] = s_alloc_rec[`MKB_TA_ZERO];
+    notag_rec[`MKB_EM_NOSLOT] = 1'b1;
+    notag_rec[`MKB_EM_FDONE] = 1'b1;
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      em_head_reg <= 2'd0;
+      em_count_reg <= 3'd0;
+      read_valid_reg <= 1'b0;
+      follow_valid_reg <= 1'b0;
+      notag_valid_reg <= 1'b0;
+      em_hold_reg <= 1'b0;
+    end else begin
+      em_hold_reg <= m_em_valid && !m_em_ready && !show_notag;
+      em_head_reg <= em_head_reg + {1'b0, em_pop};
+      em_count_reg <= em_count_reg + {2'd0, read_valid_reg} - {2'd0, em_pop};
+      read_valid_reg <= pick_fire;
+      follow_valid_reg <= advance_fire;
+      notag_valid_reg <= notag_fire || (notag_valid_reg && !notag_pop);
+    end
+    if (pick_fire) read_tag_reg <= pick_tag;
+    if (advance_fire) follow_tag_reg <= read_next;
+    if (read_valid_reg) em_fifo_reg[em_head_reg+em_count_reg[1:0]] <= read_rec;
+    if (notag_fire) notag_rec_reg <= notag_rec;
+  end
+
+  // One-hot lane decodes
+  wire [N-1:0] cm0_hit = {{N - 1{1'b0}}, cm_valid[0]} << cm_tag[7:0];
+  wire [N-1:0] cm1_hit = {{N - 1{1'b0}}, cm_valid[1]} << cm_tag[15:8];
+  wire [N-1:0] abort_hit = {{N - 1{1'b0}}, walk_valid_reg} << walk_tag_reg;
+  wire [N-1:0] dep_hit = ({{N - 1{1'b0}}, dep_valid_reg[0]} << dep_tag_reg[7:0]) |
+      ({{N - 1{1'b0}}, dep_valid_reg[1]} << dep_tag_reg[15:8]);
+  wire [N-1:0] npdrop_hit = {{N - 1{1'b0}}, npdrop_valid_reg} << npdrop_tag_reg;
+  wire [N-1:0] free_hit = {{N - 1{1'b0}}, free_valid_reg} << free_tag_reg;
+  wire [N-1:0] pick_hit = {{N - 1{1'b0}}, pick_fire} << pick_tag;
+  wire [N-1:0] alloc_hit = {{N - 1{1'b0}}, alloc_fire} << alloc_tag;
+  wire [N-1:0] link_hit = {{N - 1{1'b0}}, alloc_fire && !first} << prev;
+  wire [N-1:0] advance_hit = {{N - 1{1'b0}}, advance_fire} << read_next;
+  wire [N-1:0] read_hand_hit = {{N - 1{1'b0}}, read_hand} << read_tag_reg;
+  wire [N-1:0] walk_hand_hit = {{N - 1{1'b0}}, walk_hand} << walk_tag_reg;
+  wire [N-1:0] free_pick_hit = {{N - 1{1'b0}}, free_pick_valid} << free_pick_tag;
+
+  // Next state of every entry. The completion lanes come first, so the
+  // second-port operations of the same cycle see their result.
+  reg [4*N-1:0] state_next;
+  reg [N-1:0] freed_vec;
+  reg [3:0] st;
+
+  always @(*) begin
+    for (i = 0; i < N; i = i + 1) begin
+      st = state_reg[4*i+:4];
+      if (cm1_hit[i]) begin
+        st = cm_state[7:4];
+      end else if (cm0_hit[i]) begin
+        st = cm_state[3:0];
+      end
+
+      // Turn over an aborted chain
+      if (abort_hit[i]) begin
+        case (st)
+          ST_RESERVED: st = ST_CANCELLED;
+          ST_PENDING: st = ST_ORPHAN;
+          ST_COMPLETE, ST_FAILED: st = ST_IDLE;
+          default: st = st;
+        endcase
+      end
+
+      // Apply departures, drops and frees
+      if (dep_hit[i]) begin
+        if (st == ST_RESERVED) st = ST_PENDING;
+        else if (st == ST_CANCELLED) st = ST_ORPHAN;
+      end
+      if (npdrop_hit[i] && st == ST_CANCELLED) st = ST_IDLE;
+      if (free_hit[i] && st == ST_ANSWERED) st = ST_IDLE;
+      if (pick_hit[i] && (st == ST_COMPLETE || st == ST_FAILED)) st = ST_ANSWERED;
+      if (alloc_hit[i]) st = alloc_cancel ? ST_CANCELLED : ST_RESERVED;
+
+      state_next[4*i+:4] = st;
+      freed_vec[i] = state_reg[4*i+:4] != ST_IDLE && st == ST_IDLE;
+    end
+  end
+
+  // Update the entry control state
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      state_reg <= {4 * N{1'b0}};
+      head_reg <= {N{1'b0}};
+      queued_reg <= {N{1'b0}};
+      next_valid_reg <= {N{1'b0}};
+      hand_reg <= {2 * N{1'b0}};
+      cid_valid_reg <= {N{1'b0}};
+    end else begin
+      state_reg <= state_next;
+      for (i = 0; i < N; i = i + 1) begin
+        if (alloc_hit[i]) begin
+          head_reg[i] <= alloc_head;
+          queued_reg[i] <= 1'b0;
+          next_valid_reg[i] <= 1'b0;
+          hand_reg[2*i+:2] <= alloc_cancel ? HAND_ABORT : HAND_NONE;
+          cid_valid_reg[i] <= 1'b0;
+        end else begin
+          if (advance_hit[i]) head_reg[i] <= 1'b1;
+          if (free_pick_hit[i]) queued_reg[i] <= 1'b1;
+          if (link_hit[i]) next_valid_reg[i] <= 1'b1;
+          if (read_hand_hit[i]) hand_reg[2*i+:2] <= read_abort ? HAND_ABORT : HAND_ADVANCE;
+          if (walk_hand_hit[i]) hand_reg[2*i+:2] <= HAND_ABORT;
+          if (cm0_hit[i] || cm1_hit[i]) cid_valid_reg[i] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // Update the entry data
+  always @(posedge clk) begin
+    for (i = 0; i < N; i = i + 1) begin
+      if (alloc_hit[i]) begin
+        lack_reg[9*i+:9] <= s_alloc_rec[`MKB_TA_ZERO] ? 9'd1 : alloc_sbytes[8:0];
+        addr_reg[8*i+:8] <= alloc_faddr[7:0];
+        status_reg[3*i+:3] <= `MKB_CPL_SC;
+        rid_reg[16*i+:16] <= s_alloc_rec[`MKB_TA_RID];
+        otag_reg[10*i+:10] <= s_alloc_rec[`MKB_TA_OTAG];
+        tc_reg[3*i+:3] <= s_alloc_rec[`MKB_TA_TC];
+        attr_reg[3*i+:3] <= s_alloc_rec[`MKB_TA_ATTR];
+        faddr_reg[12*i+:12] <= alloc_faddr;
+        sbytes_reg[9*i+:9] <= alloc_sbytes[8:0];
+        bcrem_reg[12*i+:12] <= s_alloc_rec[`MKB_TA_BCREM];
+        last_reg[i] <= s_alloc_rec[`MKB_TA_LAST];
+        zero_reg[i] <= s_alloc_rec[`MKB_TA_ZERO];
+        stamp_reg[`MKB_STAMP_W*i+:`MKB_STAMP_W] <= s_alloc_rec[`MKB_TA_STAMP];
+      end else if (cm1_hit[i]) begin
+        lack_reg[9*i+:9] <= cm_lack[17:9];
+        addr_reg[8*i+:8] <= cm_addr[15:8];
+        cid_reg[16*i+:16] <= cm_cid[31:16];
+        status_reg[3*i+:3] <= cm_status[5:3];
+        fence_reg[16*i+:16] <= cm_fence[31:16];
+        fdone_reg[i] <= cm_fdone[1];
+      end else if (cm0_hit[i]) begin
+        lack_reg[9*i+:9] <= cm_lack[8:0];
+        addr_reg[8*i+:8] <= cm_addr[7:0];
+        cid_reg[16*i+:16] <= cm_cid[15:0];
+        status_reg[3*i+:3] <= cm_status[2:0];
+        fence_reg[16*i+:16] <= cm_fence[15:0];
+        fdone_reg[i] <= cm_fdone[0];
+      end
+      if (link_hit[i]) next_reg[8*i+:8] <= alloc_tag;
+    end
+  end
+
+  // Count the idle tags. Frees reach the count three cycles late, which only
+  // makes it smaller than the number of idle tags for that time.
+  reg [N-1:0] freed_reg;
+  reg [4*32-1:0] freed_block_reg;
+  reg [8:0] freed_sum_reg;
+  reg [8:0] free_count_reg;
+  reg [4*32-1:0] block_sum;
+  reg [8:0] total_sum;
+
+  always @(*) begin
+    for (i = 0; i < 32; i = i + 1) begin
+      block_sum[4*i+:4] = {3'd0, freed_reg[8*i]} + {3'd0, freed_reg[8*i+1]} +
+          {3'd0, freed_reg[8*i+2]} + {3'd0, freed_reg[8*i+3]} + {3'd0, freed_reg[8*i+4]} +
+          {3'd0, freed_reg[8*i+5]} + {3'd0, freed_reg[8*i+6]} + {3'd0, freed_reg[8*i+7]};
+    end
+    total_sum = 9'd0;
+    for (i = 0; i < 32; i = i + 1) begin
+      total_sum = total_sum + {5'd0, freed_block_reg[4*i+:4]};
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      freed_reg <= {N{1'b0}};
+      freed_block_reg <= {4 * 32{1'b0}};
+      freed_sum_reg <= 9'd0;
+      free_count_reg <= 9'd256;
+    end else begin
+      freed_reg <= freed_vec;
+      freed_block_reg <= block_sum;
+      freed_sum_reg <= total_sum;
+      free_count_reg <= free_count_reg + freed_sum_reg - {8'd0, alloc_fire};
+    end
+  end
+
+  assign free_count = free_count_reg;
+
+endmodule

@@ -1,0 +1,226 @@
+// Markab-NTB completion tracker checker
+
+`include "mkb_defs.vh"
+
+// The checker reads only a few fields of the records and lanes it gets.
+/* verilator lint_off UNUSEDSIGNAL */
+module mkb_tag_sva (
+    input logic                   clk,
+    input logic                   rst_n,
+    input logic [            8:0] free_count,
+    input logic [  `MKB_TAGS-1:0] cancel_vec,
+    input logic [            1:0] s_cs_valid,
+    input logic [            1:0] m_cv_valid,
+    input logic [            1:0] m_cv_accept,
+    input logic                   m_em_valid,
+    input logic                   m_em_ready,
+    input logic [  `MKB_EM_W-1:0] m_em_rec,
+    input logic                   s_alloc_valid,
+    input logic                   s_alloc_ready,
+    input logic [  `MKB_TA_W-1:0] s_alloc_rec,
+    input logic [4*`MKB_TAGS-1:0] state_reg,
+    input logic [  `MKB_TAGS-1:0] head_reg,
+    input logic [  `MKB_TAGS-1:0] queued_reg,
+    input logic [  `MKB_TAGS-1:0] next_valid_reg,
+    input logic [  `MKB_TAGS-1:0] last_reg,
+    input logic [            7:0] ready_tag_reg   [0:3],
+    input logic [            1:0] ready_head_reg,
+    input logic [            2:0] ready_count_reg,
+    input logic                   alloc_fire,
+    input logic [            7:0] alloc_tag,
+    input logic [            1:0] dep_valid_reg,
+    input logic [           15:0] dep_tag_reg,
+    input logic                   npdrop_valid_reg,
+    input logic [            7:0] npdrop_tag_reg,
+    input logic                   free_valid_reg,
+    input logic [            7:0] free_tag_reg,
+    input logic                   pick_fire,
+    input logic [            7:0] pick_tag,
+    input logic [            1:0] cm_valid,
+    input logic [           15:0] cm_tag,
+    input logic [  `MKB_TAGS-1:0] freed_reg,
+    input logic [       4*32-1:0] freed_block_reg,
+    input logic [            8:0] freed_sum_reg,
+    input logic [ `MKB_EVT_N-1:0] m_evt,
+    input logic                   m_log_valid
+);
+
+  localparam int N = `MKB_TAGS;
+  localparam logic [3:0] ST_IDLE = 4'd0;
+  localparam logic [3:0] ST_RESERVED = 4'd1;
+  localparam logic [3:0] ST_PENDING = 4'd2;
+  localparam logic [3:0] ST_COMPLETE = 4'd3;
+  localparam logic [3:0] ST_FAILED = 4'd4;
+  localparam logic [3:0] ST_ORPHAN = 4'd5;
+  localparam logic [3:0] ST_CANCELLED = 4'd6;
+  localparam logic [3:0] ST_ANSWERED = 4'd8;
+
+  function automatic logic [3:0] state_of(input logic [7:0] tag);
+    return state_reg[4*tag+:4];
+  endfunction
+
+  // Idle tags, the ready-tag FIFO and the free count, as one flag each
+  logic [8:0] idle_total;
+  logic [8:0] freed_pending;
+  logic [8:0] queued_total;
+  logic queued_idle_ok;
+  logic fifo_ok;
+  logic cancel_ok;
+
+  always_comb begin
+    idle_total = '0;
+    queued_total = '0;
+    queued_idle_ok = 1'b1;
+    cancel_ok = 1'b1;
+    freed_pending = freed_sum_reg;
+    for (int i = 0; i < N; i++) begin
+      idle_total += 9'(state_reg[4*i+:4] == ST_IDLE);
+      queued_total += 9'(queued_reg[i]);
+      freed_pending += 9'(freed_reg[i]);
+      if (queued_reg[i] && state_reg[4*i+:4] != ST_IDLE) queued_idle_ok = 1'b0;
+      if (cancel_vec[i] != (state_reg[4*i+:4] == ST_CANCELLED)) cancel_ok = 1'b0;
+    end
+    for (int b = 0; b < 32; b++) freed_pending += 9'(freed_block_reg[4*b+:4]);
+    fifo_ok = queued_total == 9'(ready_count_reg) && ready_count_reg <= 3'd4;
+    for (int k = 0; k < 4; k++) begin
+      if (k < int'(ready_count_reg)) begin
+        if (!queued_reg[ready_tag_reg[2'(ready_head_reg+k)]]) fifo_ok = 1'b0;
+        for (int j = 0; j < k; j++) begin
+          if (ready_tag_reg[2'(ready_head_reg+j)] == ready_tag_reg[2'(ready_head_reg+k)])
+            fifo_ok = 1'b0;
+        end
+      end
+    end
+  end
+
+  a_free_count :
+  assert property (@(posedge clk) disable iff (!rst_n) free_count + freed_pending == idle_total)
+  else
+    $error(
+        "free count %0d plus %0d frees in flight differs from %0d idle tags",
+        free_count,
+        freed_pending,
+        idle_total
+    );
+
+  a_queued_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) queued_idle_ok)
+  else $error("a tag in the ready FIFO is in use");
+
+  a_ready_fifo :
+  assert property (@(posedge clk) disable iff (!rst_n) fifo_ok)
+  else $error("ready-tag FIFO holds a duplicate or an unmarked tag");
+
+  a_cancel_vec :
+  assert property (@(posedge clk) disable iff (!rst_n) cancel_ok)
+  else $error("cancel vector differs from the cancelled entries");
+
+  // No tag handed out unless idle
+  a_alloc_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) !alloc_fire || (state_of(
+      alloc_tag
+  ) == ST_IDLE && queued_reg[alloc_tag]))
+  else $error("tag %0d handed out in state %0d", alloc_tag, state_of(alloc_tag));
+
+  // Verdict exactly three cycles after each start
+  logic [1:0] cs_delay[0:2];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cs_delay[0] <= '0;
+      cs_delay[1] <= '0;
+      cs_delay[2] <= '0;
+    end else begin
+      cs_delay[0] <= s_cs_valid;
+      cs_delay[1] <= cs_delay[0];
+      cs_delay[2] <= cs_delay[1];
+    end
+  end
+
+  a_verdict_latency :
+  assert property (@(posedge clk) disable iff (!rst_n) m_cv_valid == cs_delay[2])
+  else $error("verdict lanes %b, starts three cycles ago %b", m_cv_valid, cs_delay[2]);
+
+  a_accept_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) (m_cv_accept & ~m_cv_valid) == 2'b00)
+  else $error("accept without a verdict");
+
+  // Second-port operations meet the states they are meant for
+  a_dep0_state :
+  assert property (@(posedge clk) disable iff (!rst_n) !dep_valid_reg[0] || state_of(
+      dep_tag_reg[7:0]
+  ) == ST_RESERVED || state_of(
+      dep_tag_reg[7:0]
+  ) == ST_CANCELLED)
+  else $error("departure of tag %0d in state %0d", dep_tag_reg[7:0], state_of(dep_tag_reg[7:0]));
+
+  a_dep1_state :
+  assert property (@(posedge clk) disable iff (!rst_n) !dep_valid_reg[1] || state_of(
+      dep_tag_reg[15:8]
+  ) == ST_RESERVED || state_of(
+      dep_tag_reg[15:8]
+  ) == ST_CANCELLED)
+  else $error("departure of tag %0d in state %0d", dep_tag_reg[15:8], state_of(dep_tag_reg[15:8]));
+
+  a_npdrop_state :
+  assert property (@(posedge clk) disable iff (!rst_n) !npdrop_valid_reg || state_of(
+      npdrop_tag_reg
+  ) == ST_CANCELLED)
+  else $error("drop report for tag %0d in state %0d", npdrop_tag_reg, state_of(npdrop_tag_reg));
+
+  a_free_state :
+  assert property (@(posedge clk) disable iff (!rst_n) !free_valid_reg || state_of(
+      free_tag_reg
+  ) == ST_ANSWERED)
+  else $error("slot %0d freed in state %0d", free_tag_reg, state_of(free_tag_reg));
+
+  // The chain successor must be linked before the answered slot is freed,
+  // because the link is lost with the entry
+  a_free_linked :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !free_valid_reg || last_reg[free_tag_reg] || next_valid_reg[free_tag_reg])
+  else $error("slot %0d freed before its successor was allocated", free_tag_reg);
+
+  // Records only for complete or failed chain heads, once each
+  a_pick_head :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !pick_fire || (head_reg[pick_tag] &&
+      (state_of(
+      pick_tag
+  ) == ST_COMPLETE || state_of(
+      pick_tag
+  ) == ST_FAILED)))
+  else
+    $error(
+        "record for tag %0d, head %0d, state %0d", pick_tag, head_reg[pick_tag], state_of(pick_tag)
+    );
+
+  // Commits only to live entries
+  a_commit_live :
+  assert property (@(posedge clk) disable iff (!rst_n) !cm_valid[0] || state_of(
+      cm_tag[7:0]
+  ) == ST_PENDING || state_of(
+      cm_tag[7:0]
+  ) == ST_ORPHAN)
+  else $error("completion committed to tag %0d in state %0d", cm_tag[7:0], state_of(cm_tag[7:0]));
+
+  // Handshakes
+  a_em_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_em_valid && !m_em_ready |=> m_em_valid && $stable(
+      m_em_rec
+  ))
+  else $error("emitter record changed while stalled");
+
+  a_log_event :
+  assert property (@(posedge clk) disable iff (!rst_n) !m_log_valid || m_evt[`MKB_EVT_CPL_UNEXP])
+  else $error("log without its event");
+
+  a_free_count_range :
+  assert property (@(posedge clk) disable iff (!rst_n) free_count <= 9'd256)
+  else $error("free count %0d out of range", free_count);
+
+endmodule
+/* verilator lint_on UNUSEDSIGNAL */
+
+bind mkb_tag mkb_tag_sva u_mkb_tag_sva (.*);

@@ -470,7 +470,7 @@ module mkb_tx_pack #(
       refund_class_reg <= s2_refund_class_reg;
       refund_hdr_reg   <= s2_refund_hdr_reg;
       refund_data_reg  <= s2_refund_data_reg;
-      nullify_evt_reg  <= (tlp_end && nullify_total) || (down && open_next && !closing_reg);
+      nullify_evt_reg  <= (tlp_end && nullify_total) || (closing_reg && emit);
     end
   end
 

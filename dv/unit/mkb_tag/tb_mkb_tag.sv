@@ -252,6 +252,22 @@ module tb_mkb_tag;
     end
   endfunction
 
+  // Check the time stamp against cycles counted since reset
+  int stamp_cycles = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n) stamp_cycles <= 0;
+    else stamp_cycles <= stamp_cycles + 1;
+  end
+
+  always @(negedge clk) begin
+    if (rst_n && (stamp_cycles % `MKB_TICK_CYCLES <= 1 ||
+                  stamp_cycles % `MKB_TICK_CYCLES == `MKB_TICK_CYCLES - 1)) begin
+      check(now_stamp == `MKB_STAMP_W'(stamp_cycles / `MKB_TICK_CYCLES),
+            $sformatf("now_stamp %0d after %0d cycles", now_stamp, stamp_cycles));
+    end
+  end
+
   function automatic bit pct(int p);
     return ($urandom % 100) < p;
   endfunction

@@ -673,6 +673,7 @@ module tb_mkb_tx;
       if (expect_term) begin
         check(m_tx_sop == 2'b00 && m_tx_eop == 2'b01 && m_tx_nullify == 2'b01,
               "open TLP not ended by a nullified beat after link down");
+        null_exp++;
         expect_term = 1'b0;
       end
       for (int h = 0; h < 2; h++) begin
@@ -787,8 +788,15 @@ module tb_mkb_tx;
       check(refund_seen[k] == refund_expected[k], $sformatf("%s take-back %0d", phase, k));
       check(parity_evts == parity_exp, $sformatf(
             "%s HDR_PARITY %0d expected %0d", phase, parity_evts, parity_exp));
+    end
+
+    // A nullified TLP still queued at link down is counted but never reaches the link
+    if (exact) begin
       check(null_evts == null_exp, $sformatf(
             "%s TX_NULLIFIED %0d expected %0d", phase, null_evts, null_exp));
+    end else begin
+      check(null_evts >= null_exp, $sformatf(
+            "%s TX_NULLIFIED %0d, at least %0d expected", phase, null_evts, null_exp));
     end
     refund_seen.delete();
     refund_expected.delete();

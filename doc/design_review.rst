@@ -4,8 +4,8 @@ Design review
 The plan was reviewed before design work by reviewers who had no part in it
 and worked from the requirements and the plan alone. They ran concrete cases
 through it and reported the faults they could show. A second review of the
-plan added findings R14 to R19, and R20 was found while the posted buffer
-was designed. Each finding below has its failing case, its
+plan added findings R14 to R19, R20 was found while the posted buffer
+was designed, and R21 while the completion buffer was designed. Each finding below has its failing case, its
 severity, the fix that is now in the specification, and the test or run that
 covers it. A finding whose test does not exist yet says so.
 
@@ -27,7 +27,8 @@ covers it. A finding whose test does not exist yet says so.
      - Tag entries keep byte enables and a zero-length flag. Byte Count and
        Lower Address are checked and emitted by the PCIe rules. The first and
        last sub-requests carry the original byte enables.
-     - Not written yet: needs the read path.
+     - Unit tests of mkb_split (zero-length and partial byte enables),
+       mkb_tag and mkb_cplbuf; top-level ``read_byte_enables``.
    * - R2
      - A 512-byte write from a slow ingress is cut into four pieces. Three
        leave as good TLPs before the ingress end arrives nullified, so
@@ -91,7 +92,9 @@ covers it. A finding whose test does not exist yet says so.
      - Completions are store-and-forward. Every line of a piece is read and
        checked before its header leaves. An uncorrectable error poisons the
        piece, and a completion is never nullified.
-     - Not written yet: needs the completion buffer.
+     - Unit test of mkb_cplbuf (single- and double-bit injection at write
+       and read time); top-level ``completion_ecc``,
+       ``completion_ecc_while_leaving`` and ``completion_ecc_corrected``.
    * - R9
      - Sub-requests answered as four 64-byte completions cost six tracker
        operations each. One operation per cycle caps reads at about 17 GB/s,
@@ -122,7 +125,8 @@ covers it. A finding whose test does not exist yet says so.
        on a 128-byte boundary takes ceil(length / 256) tags. A 512-byte read
        at 40h still takes three tags, because the Read Completion Boundary
        rule of R18 takes precedence over slot use.
-     - Not written yet: needs the read path (planned test in the test plan).
+     - Unit test of mkb_split (tags per read at every offset class);
+       top-level ``read_split``.
    * - R12
      - 256 outstanding 32-byte reads return two completions per beat, but
        completions pass xlat at one per cycle, so ingress backs up without
@@ -131,14 +135,16 @@ covers it. A finding whose test does not exist yet says so.
      - Completions bypass xlat and reach the tracker at two per cycle. Fences
        are stamped at ingress and posted writes, dropped ones included, are
        retired in ingress order.
-     - Unit tests of mkb_rx (two completions per beat) and mkb_order (retire
-       counting).
+     - Unit tests of mkb_rx (two completions per beat), mkb_tag (two per
+       cycle with bypass) and mkb_order (retire counting); top-level
+       ``two_completions_per_beat``.
    * - R13
      - Slot offsets equal address offsets, so every slot's first 64 bytes sit
        in one single-port column, capping 64-byte reads at 12.8 GB/s.
      - low
      - Granule g of slot s is placed in column (g + s) mod 4.
-     - Not written yet: needs the completion buffer.
+     - Unit test of mkb_cplbuf (column mapping); top-level
+       ``completion_columns`` (64-byte reads at 18.6 GB/s).
    * - R14
      - A write cuts through and is charged 1 PH and 16 PD, its ingress end
        arrives nullified and the egress copy is nullified. The receiver
@@ -189,7 +195,7 @@ covers it. A finding whose test does not exist yet says so.
      - Read steps are counted from the start address rounded down to 128
        bytes, so each sub-request still fits its 256-byte slot and every
        piece but the last ends on a 128-byte boundary.
-     - Completion model (``make model``); read-path tests not written yet.
+     - Completion model (``make model``); top-level ``read_rcb``.
    * - R19
      - B is reset with 256 of its reads outstanding in healthy host A. One
        rule calls completions for orphans unexpected, another frees orphans
@@ -205,12 +211,32 @@ covers it. A finding whose test does not exist yet says so.
      - A posted write arrives nullified after its header. The link partner
        never counted it, so its credits are free again at once, but its slot
        and ring units stay occupied until the slot is freed in arrival order.
-       With the oldest slot stalled (egress credits withheld), a second
-       nullified write can leave the partner holding more credits than the
-       buffer has room, and a good write is then dropped with
+       With the oldest slot stalled by withheld egress credits, two nullified
+       writes leave the partner holding more credits than the buffer has
+       room for, and a good write sent within those credits is dropped with
        ``RX_OVERFLOW``.
-     - medium
-     - Open. The 1 PH / 32 PD reserve absorbs one such write. Rewinding the
-       ring for a nullified write that is still the last allocation would
-       cover the data credits, but the slot side has no fix yet.
-     - Not written yet.
+     - high
+     - The receive side counts the partner's credits by the PCIe receiver
+       rules and drops a posted TLP with ``RX_OVERFLOW`` only when it needs
+       more. A posted TLP within the credits that finds no room waits at its
+       header with the stream held, and a one-beat skid register keeps the
+       beat taken behind it. The posted buffer also holds the stream while a
+       nullified write is held and the partner's credits reach into the
+       reserve, which keeps the reserve free for the next advertisement.
+     - Unit tests of mkb_rx (stall, stall-long and credit phases) and
+       mkb_pbuf (the receive side and posted buffer together: oldest write
+       held, two nullified writes, partner at full credits); top-level
+       ``overflow_after_nullify``.
+   * - R21
+     - A completer answers 32-byte reads whose slots all map to one column of
+       the completion buffer, two completions per beat. The column takes one
+       granule write per cycle, its write queue overflows after about eight
+       beats, and completion data is corrupted.
+     - high
+     - The completion buffer holds the receive stream of the side the
+       completions enter on while any column queue holds six or more
+       granules. The queue is 14 deep, which covers every beat already taken
+       when the hold rises.
+     - Unit test of mkb_cplbuf (200 completions into one column, with and
+       without receive stalls, and no hold at link rate with completions
+       spread over the columns).

@@ -140,11 +140,17 @@ sender wants discarded.
 
 On the receive stream, ``valid`` may drop between beats of a TLP. The bridge
 holds ``s_rx_x_ready`` low while ``rst_n`` is low. Otherwise it drops
-``ready`` only when its request queue is nearly full, which cannot happen while
-the link partner obeys the advertised credits, and for one cycle after the
-first beat that carries posted payload following a posted TLP whose received
-size did not match its Length, or a link-down that cut off a posted TLP.
-Completions are never held back by requests.
+``ready`` when its request queue of six records is nearly full, for one cycle
+after the first beat that carries posted payload following a posted TLP whose
+received size did not match its Length, or a link-down that cut off a posted
+TLP, while the posted buffer holds nullified writes beyond its reserve, while
+a posted TLP within the link partner's credits waits for buffer space (see
+`Receive credits`_), and while the completion buffer's column write queues
+are nearly full. During a wait for space the bridge takes at most one beat
+after the header beat and keeps it, so no beat is lost or reordered. The
+request queue fills only when configuration or BAR0 accesses arrive faster
+than the register arbiter serves them. Note that completions share the
+stream, so in these cases they wait too.
 
 On the transmit stream, ``valid`` may drop inside a TLP only while the payload
 of a cut-through posted write has not arrived yet. The bridge sets
@@ -232,11 +238,31 @@ arrived yet. A posted TLP consumes its credits when its header arrives. A
 posted TLP that arrives nullified gives its consumption back to owed, because
 the link partner never counted it, and its space is freed in order without a
 return. A TLP that ends without nullify but is dropped at the receive side
-(malformed, or beyond the advertised credits) returns its credits at once,
-because the link partner counted it: one header credit and ceil(Length / 4)
-data credits, where Length 0 counts as 1024 DW and a TLP without data returns
-no data credit. Memory writes and messages return posted credits, other
-requests non-posted credits, and completions nothing.
+(malformed, or beyond the advertised credits) returns its credits, because
+the link partner counted it: one header credit and ceil(Length / 4) data
+credits, where Length 0 counts as 1024 DW and a TLP without data returns no
+data credit. Memory writes and messages return posted credits, other requests
+non-posted credits, and completions nothing. A malformed TLP returns them at
+once. A posted TLP beyond the credits returns the type it overran only as
+the buffer frees the space that type stands for, and the other type at once,
+because returning the overrun type at once would give the partner a credit
+with no room behind it.
+
+The receive side keeps its own count of the credits the link partner holds,
+by the PCIe receiver rules: the advertisement plus every return, less the
+credits of every posted header received. A posted TLP that ends nullified
+gives its credits back at its end, and two TLPs in one beat are counted in
+order. A posted TLP whose header needs more PH or PD credits than the count
+is dropped and counted in ``RX_OVERFLOW``, and its credits are returned as
+described above. A posted TLP within the credits is never dropped for lack of
+space. Its space can be short only because the slot and ring units of a
+nullified TLP stay occupied until they are freed in arrival order, while its
+credits are already back with the link partner. Such a TLP waits at its
+header, with the receive stream held, until the space is there. The space
+always comes, because the writes ahead of the nullified slots leave on the
+other side and depend only on its transmit credits. To keep the reserve free
+for the next advertisement, the bridge also holds the stream while a
+nullified write is held and the partner's credits reach into the reserve.
 
 In normal operation the partner can never hold more than free space less the
 reserve, so the reserve of 1 PH and 32 PD is always free when a link goes down
@@ -594,11 +620,14 @@ Errors
 Poison and nullify
 ~~~~~~~~~~~~~~~~~~
 
-The posted buffer and the completion buffer are protected by SECDED
-(72,64). A corrected error is counted (``ECC_COR``). An uncorrectable error in
-a posted write's payload poisons the write (EP set) when it is found before
-the header leaves, and nullifies it otherwise. The same holds for a posted
-write whose ingress end arrives nullified or malformed after its header left.
+The posted buffer and the completion buffer are protected by SECDED (72,64). A
+corrected error is counted (``ECC_COR``). Buffer errors are counted once per
+line read that holds at least one corrected or uncorrectable 64-bit word,
+where a line is 128 bytes of the posted buffer or a 64-byte granule of the
+completion buffer. An uncorrectable error in a posted write's payload poisons
+the write (EP set) when it is found before the header leaves, and nullifies it
+otherwise. The same holds for a posted write whose ingress end arrives
+nullified or malformed after its header left.
 
 Every stored header carries one parity bit per DW. A header parity error
 found before the header leaves discards the TLP and counts ``HDR_PARITY``. It
@@ -607,9 +636,12 @@ the write must not reach any memory. The buffer space and credits of a
 discarded write return as for a dropped one. A non-posted request whose
 header fails parity is discarded without a completion, because its requester
 ID and tag cannot be trusted. Its credits return, and the requester's own
-completion timeout ends the request. ``HDR_PARITY`` found on the egress side
-is counted on the other side (the ingress side of forwarded writes), also for
-a local completion.
+completion timeout ends the request. ``HDR_PARITY`` is counted and logged
+on the side where the TLP, or the read it belongs to, entered: forwarded
+writes and read sub-requests on their ingress side, completion pieces and
+local completions on the side of the requester they answer. A TLP found bad
+in one unit is counted there once and discarded by the units after it
+without a second count.
 
 A completion is never nullified. The completion emitter reads and checks
 every line of a piece before the header leaves, and a poisoned completion from
@@ -725,9 +757,11 @@ The first and last error logs of a side record malformed TLPs, unexpected
 completions and requests answered or dropped with UR, CA, ``PEER_DROP``,
 ``BAR0_DROP`` or ``HDR_PARITY``, with the TLP's header as received. Dropped Vendor_Defined
 Type 1 messages, nullified TLPs and corrected errors are counted but not
-logged. When several units log in one cycle, the first log takes the lowest
-source (receive side, then translation, then the splitter) and the last log
-the highest. Writing 1 to bit 31 of ``ERR_FIRST`` clears both logs, codes and
+logged. Every malformed TLP gets its own entry, because the receive side logs
+two TLPs per cycle. When several TLPs are logged in one cycle, the first log
+takes the lowest source and the last log the highest, in this order: the
+receive side (the earlier TLP first), translation, the splitter, the tracker,
+then the egress units. Writing 1 to bit 31 of ``ERR_FIRST`` clears both logs, codes and
 headers included.
 
 Completion tracking

@@ -10,6 +10,7 @@ limit=${MUTANT_TIMEOUT:-600}
 table=dv/mutants/table.tsv
 enabled=dv/mutants/enabled.txt
 waivers=dv/mutants/waivers.tsv
+equivalent=dv/mutants/equivalent.tsv
 mkdir -p "$out"
 [[ -f $table ]] || { echo "mutants: $table missing"; exit 1; }
 [[ -f $enabled ]] || { echo "mutants: $enabled missing"; exit 1; }
@@ -81,7 +82,10 @@ while read -r id; do
     KILLED) killed=$((killed + 1)) ;;
     SURVIVED)
       reason=$(waiver "$id" survived)
-      if [[ -n $reason ]]; then
+      proof=$(awk -F'\t' -v id="$id" '$1 == id { print $2; exit }' "$equivalent" 2>/dev/null)
+      if [[ -n $proof ]]; then
+        echo "$id survived, proved equivalent: $proof"; killed=$((killed + 1))
+      elif [[ -n $reason ]]; then
         echo "$id survived, waived: $reason"
       else
         echo "$id survived"; survived=$((survived + 1))

@@ -15,7 +15,7 @@ sys.path.insert(0, str(ROOT / "dv"))
 
 from cocotb_tools.runner import get_runner  # noqa: E402
 
-TEST_MODULE = "test_top"
+TEST_DIR = ROOT / "dv" / "tests"
 SUITE = "top"
 KNOWN_FAILURES = ROOT / "dv" / "known_failures.txt"
 BUILD_ARGS = ["--assert", "-Wno-fatal", "--x-initial", "unique", "--x-assign", "unique",
@@ -59,6 +59,17 @@ def list_tests(module_path):
             if following.startswith("async def "):
                 names.append(following[len("async def "):].split("(")[0])
     return names
+
+
+def collect_tests(modules):
+    """Map every test name to its module; a name may appear in one module only."""
+    owner = {}
+    for module in modules:
+        for name in list_tests(module):
+            if name in owner:
+                raise ValueError("%s is defined in both %s and %s" % (name, owner[name].name, module.name))
+            owner[name] = module
+    return owner
 
 
 def suite_name(test):
@@ -146,8 +157,8 @@ def main():
     parser.add_argument("--build-dir", "--build", dest="build_dir", default=str(ROOT / "build" / "verif" / "top"))
     parser.add_argument("--file-list", action="append", default=None,
                         help="Verilator file lists (default: rtl/mkb.f and rtl/sva.f)")
-    parser.add_argument("--module", default=str(ROOT / "dv" / "tests" / (TEST_MODULE + ".py")),
-                        help="test module file")
+    parser.add_argument("--module", action="append", default=None,
+                        help="test module file, given once per module (default: every dv/tests/test_*.py)")
     parser.add_argument("--known-failures", default=str(KNOWN_FAILURES),
                         help="list of tests expected to fail, one 'top/<name>  <reason>' per line")
     parser.add_argument("--seed", type=int, default=1)
@@ -177,11 +188,26 @@ def main():
         print("0 passed, 1 failed")
         return 1
 
-    module = Path(args.module).resolve()
+    # Find the tests of every module
+    modules = [Path(item).resolve() for item in args.module] if args.module else sorted(TEST_DIR.glob("test_*.py"))
+    try:
+        owner = collect_tests(modules)
+    except (OSError, ValueError) as error:
+        print(str(error), flush=True)
+        print("0 passed, 1 failed")
+        return 1
+    counts = [(module.stem, list(owner.values()).count(module)) for module in modules]
+    print("test modules: %s" % ", ".join("%s (%d tests)" % item for item in counts if item[1]), flush=True)
     args.build_dir = str(Path(args.build_dir).resolve())
     names = [("test_" + test[len(SUITE) + 1:]) if test.startswith(SUITE + "/") else test
-             for test in args.tests] or list_tests(module)
-    sys.path.insert(0, str(module.parent))
+             for test in args.tests] or list(owner)
+    unknown = [name for name in names if name not in owner]
+    if unknown:
+        print("no such test: %s" % ", ".join(unknown), flush=True)
+        print("0 passed, %d failed" % len(names))
+        return 1
+    for module in modules:
+        sys.path.insert(0, str(module.parent))
     print("building mkb_top in %s" % args.build_dir, flush=True)
     try:
         built = build(args.build_dir, sources, options, args.verbose)
@@ -195,7 +221,8 @@ def main():
     known_failed, unexpected_passes, not_run, measured = [], [], [], []
     print("running %d tests, %d at a time, seed %d" % (len(names), args.jobs, args.seed), flush=True)
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = [pool.submit(run_one, built, args.build_dir, module, name, args.seed, args.verbose, args.keep_going)
+        futures = [pool.submit(run_one, built, args.build_dir, owner[name], name, args.seed, args.verbose,
+                               args.keep_going)
                    for name in names]
         for future in concurrent.futures.as_completed(futures):
             name, result, elapsed, log_file = future.result()
@@ -230,6 +257,7 @@ def main():
     print("%d passed, %d failed" % (passed, failed))
     print("%d known failures, %d unexpected passes" % (len(known_failed), len(unexpected_passes)))
     return 0 if failed == 0 else 1
+
 
 if __name__ == "__main__":
     sys.exit(main())

@@ -3,10 +3,11 @@
 import random
 
 from cocotb.triggers import Event
+from cocotbext.axi.address_space import MemoryRegion
 from cocotbext.pcie.core.utils import PcieId
 
 from . import tlp as T
-from .model import INIT_ADVERTISEMENT, EVENT_NAMES
+from .model import INIT_ADVERTISEMENT, EVENT_NAMES, CAP_EXP
 
 DEVICE = PcieId(1, 0, 0)
 VID_DID = (0x0A5A10EE, 0x0B5B10EE)
@@ -172,3 +173,103 @@ async def finish(env, check_credits=True):
     env.log.info("counters %s", describe_counters(env))
     env.log.info("egress matched a %d, b %d", env.scoreboard.matched[0], env.scoreboard.matched[1])
     env.finish()
+
+
+def attach_memory(env, seed=7):
+    """Give each host memory behind the peer's direct windows, filled with random bytes."""
+    generator = random.Random(seed)
+    for index in range(2):
+        host = (env.b, env.a)[index]
+        host.host_memory = []
+        for base, bits in ((XLAT2[index], SIZES["bar2"]), (XLAT4[index], SIZES["bar4"])):
+            region = MemoryRegion(1 << bits)
+            region.mem[:] = generator.randbytes(1 << bits)
+            host.host_memory.append((base, region))
+
+
+def host_bytes(env, index, address, length):
+    """Bytes that host index holds at address, or None outside its memory."""
+    for base, region in (env.a, env.b)[index].host_memory:
+        if base <= address and address + length <= base + region.size:
+            return bytes(region.mem[address - base:address - base + length])
+    return None
+
+
+async def open_lookup_window(env, index, invalid=(), rids=ALLOWED_RIDS):
+    """Map the 256 segments of function index's BAR1 onto random 4 KiB pages of the other host's memory."""
+    generator = random.Random(11 + index)
+    pages = generator.sample(range(1 << (SIZES["bar4"] - 12)), 192) + \
+        generator.sample(range(1 << (SIZES["bar2"] - 12)), 64)
+    targets = [XLAT4[index] + (page << 12) for page in pages[:192]] + \
+        [XLAT2[index] + (page << 12) for page in pages[192:]]
+    generator.shuffle(targets)
+    for segment, target in enumerate(targets):
+        valid = 0 if segment in invalid else 1
+        await bar0_write(env, index, 0x800 + 8 * segment, (target & 0xFFFFF000) | valid)
+        await bar0_write(env, index, 0x804 + 8 * segment, target >> 32)
+    for slot, rid in enumerate(rids):
+        await bar0_write(env, index, 0x100 + 4 * slot, (1 << 31) | rid)
+    control = await bar0_read(env, index, 0x004)
+    await bar0_write(env, index, 0x004, control | 1)
+    await bar0_read(env, index, 0x004)
+    return targets
+
+
+async def set_device_control(env, index, mps=None, mrrs=None):
+    """Program Max Payload Size and Max Read Request Size in bytes; the host's own MPS follows."""
+    # Start from the model's Device Control, because Device Status shares the DW and is not modelled.
+    value = env.model.function[index].devctl
+    if mps is not None:
+        value = (value & ~(7 << 5)) | ((mps.bit_length() - 8) << 5)
+        (env.a, env.b)[index].rc.max_payload_size = mps.bit_length() - 8
+    if mrrs is not None:
+        value = (value & ~(7 << 12)) | ((mrrs.bit_length() - 8) << 12)
+    await config_write(env, index, CAP_EXP + 0x08, value & 0xFFFF)
+
+
+def window_span(env, index, window):
+    """Base and size of window 1, 2 or 4 of function index as placed now."""
+    function = env.model.function[index]
+    return function.bar_base(window), 1 << function.bar_size(window)
+
+
+def random_read(env, index, rid, tag, window=None, size=None, max_bytes=4096):
+    """A random memory read through one of side index's windows, at random alignment and byte enables."""
+    window = window or random.choice((1, 2, 4))
+    base, span = window_span(env, index, window)
+    kind = random.random()
+    tc = random.randint(0, 7)
+    attr = random.choice((0, 0, T.ATTR_RO, T.ATTR_NS, T.ATTR_IDO, T.ATTR_RO | T.ATTR_NS))
+
+    # Zero-length and non-contiguous byte enables
+    if kind < 0.04:
+        address = base + random.randrange(0, span, 4)
+        return mem_read_be(address, 1, 0, 0, rid, tag, tc, attr)
+    if kind < 0.08:
+        address = base + random.randrange(0, span, 4)
+        return mem_read_be(address, 1, random.choice((0x5, 0x6, 0x9, 0xA, 0xB, 0xD)), 0, rid, tag, tc, attr)
+    if kind < 0.12:
+        address = base + random.randrange(0, span, 8)
+        return mem_read_be(address, 2, random.choice((0x5, 0xA, 0x9, 0x4)), random.choice((0x5, 0xA, 0x3, 0x2)),
+                           rid, tag, tc, attr)
+
+    # Contiguous bytes that stay inside one 4 KiB page
+    if size is None:
+        size = random.choice((random.randint(1, 16), random.randint(1, 256), random.randint(1, max_bytes),
+                              64, 512, max_bytes))
+    size = min(size, max_bytes)
+    offset = random.randrange(0, span)
+    if random.random() < 0.4:
+        offset &= ~0x3F
+    room = 0x1000 - (offset & 0xFFF)
+    size = min(size, room)
+    return T.mem_read(base + offset, size, rid=rid, tag=tag, tc=tc, attr=attr)
+
+
+def mem_read_be(address, length, first_be, last_be, rid, tag, tc=0, attr=0):
+    """Memory read with the byte enables given as they are."""
+    four_dw = address >= 1 << 32
+    header = [T.dw0(T.FMT_4DW if four_dw else T.FMT_3DW, T.TYPE_MEM, length, tc, attr, tag_hi=tag),
+              (rid << 16) | ((tag & 0xFF) << 8) | (last_be << 4) | first_be]
+    header += [address >> 32, address & 0xFFFFFFFC] if four_dw else [address & 0xFFFFFFFC]
+    return T.RawTlp(header)

@@ -1,6 +1,7 @@
 # Bridge reference model
 
 from . import tlp as T
+from .reads import ReadTracker
 
 # Event counters
 EVT_RX_MALFORMED = 0
@@ -108,6 +109,9 @@ class Function:
     def mps_bytes(self):
         code = (self.devctl >> 5) & 7
         return min(128 << code, 512)
+
+    def mrrs_bytes(self):
+        return 128 << ((self.devctl >> 12) & 7)
 
     def rid(self):
         return (self.bus << 8) | (self.dev << 3)
@@ -373,6 +377,7 @@ class BridgeModel:
         self.log_last = [None, None]
         self.log_open = [False, False]
         self.outcomes = []
+        self.reads = ReadTracker(self)
 
     @staticmethod
     def default_apb_side():
@@ -405,6 +410,8 @@ class BridgeModel:
                 sources.append(piece.source)
         board.posted[index] = []
         board.local[index] = []
+        board.requests[index] = []
+        self.reads.side_down(index)
         for source in sources:
             self.event(1 - index, EVT_PEER_DROP)
         if sources:
@@ -578,9 +585,11 @@ class BridgeModel:
             return ("malformed", reason)
         fmt, typ = fields["fmt"], fields["type"]
         posted = raw.fc_class() == T.P
-        if typ in (T.TYPE_CPL, T.TYPE_CPL + 1):
+        if typ == T.TYPE_CPL:
+            return self.reads.completion(index, raw, fields)
+        if typ == T.TYPE_CPL + 1:
             self.event(index, EVT_CPL_UNEXP, header)
-            return ("unexpected_cpl",)
+            return ("unexpected_cpl", "locked")
         if typ & 0x18 == 0x10:
             return self.message(index, raw, fields)
         if typ == T.TYPE_CFG0:
@@ -600,7 +609,7 @@ class BridgeModel:
         if not function.allowed(number, fields["rid"]):
             return self.reject(index, raw, fields, T.CPL_CA)
         if not posted:
-            return self.completion(index, fields, T.CPL_CA, outcome="window_read_ca")
+            return self.reads.forward(index, raw, fields, egress_address)
         if not self.usable(1 - index):
             self.event(index, EVT_PEER_DROP, header)
             return ("peer_drop",)

@@ -22,6 +22,13 @@ class Scoreboard:
         self.payload_bytes = [0, 0]
         self.first_cycle = [None, None]
         self.last_cycle = [None, None]
+        # Sub-requests predicted toward each side, and the tags outstanding there
+        self.requests = [[], []]
+        self.tags = [{}, {}]
+        self.read_latency = []
+        self.cpl_bytes = [0, 0]
+        self.cpl_first = [None, None]
+        self.cpl_last = [None, None]
 
     def expect(self, index, raw, outcome):
         kind = outcome[0]
@@ -42,20 +49,25 @@ class Scoreboard:
                 piece.expect_poison = False
                 piece.optional = True
                 self.posted[1 - index].append(piece)
-        elif kind in ("local", "window_read_ca", "pme_to_ack"):
+        elif kind == "read":
+            self.requests[1 - index].extend(outcome[1].subs)
+        elif kind in ("local", "pme_to_ack"):
             item = outcome[1]
             item.source = raw
             self.local[index].append(item)
 
     def pending(self):
-        required = sum(1 for q in self.posted for item in q if not getattr(item, "optional", False))
-        return required + sum(len(q) for q in self.local)
+        required = sum(1 for q in self.posted + self.requests for item in q if not getattr(item, "optional", False))
+        return required + sum(len(q) for q in self.local) + self.env.model.reads.busy()
 
     def describe_pending(self):
-        text = "posted %d/%d local %d/%d" % (len(self.posted[0]), len(self.posted[1]),
-                                             len(self.local[0]), len(self.local[1]))
-        waiting = [item for queue in self.posted + self.local for item in queue
+        text = "posted %d/%d local %d/%d requests %d/%d, open reads %d, tags outstanding %d/%d" % (
+            len(self.posted[0]), len(self.posted[1]), len(self.local[0]), len(self.local[1]),
+            len(self.requests[0]), len(self.requests[1]), len(self.env.model.reads.open_reads),
+            len(self.tags[0]), len(self.tags[1]))
+        waiting = [item for queue in self.posted + self.requests + self.local for item in queue
                    if not getattr(item, "optional", False)]
+        waiting += [sub for tags in self.env.model.reads.by_tag for sub in tags.values()]
         if waiting:
             text += ", first waiting %s for %r" % (", ".join(repr(item) for item in waiting[:3]),
                                                    getattr(waiting[0], "source", None))
@@ -113,18 +125,17 @@ class Scoreboard:
             self.last_cycle[index] = cycle
             return
         env.check(not raw.nullify, "%s: nullified non-write TLP %r" % (name, raw))
+        if typ == T.TYPE_MEM:
+            self.read_request(index, raw)
+            return
         queue = self.local[index]
         if typ == T.TYPE_CPL:
-            fields = T.parse(raw.dws)
-            for position, item in enumerate(queue):
-                if item.type == T.TYPE_CPL:
-                    want = T.parse(item.dws)
-                    if want["rid"] == fields["rid"] and want["tag"] == fields["tag"]:
-                        self.compare_completion(name, raw, item)
-                        queue.pop(position)
-                        self.matched[index] += 1
-                        return
+            if self.match_completion(name, index, raw, cycle):
+                return
+            if env.model.reads.unpredicted(index, raw) and self.match_completion(name, index, raw, cycle):
+                return
             env.fail("%s: unexpected completion %r" % (name, raw))
+            return
         if typ & 0x18 == 0x10:
             for position, item in enumerate(queue):
                 if item.type & 0x18 == 0x10 and (item.dws[1] & 0xFF) == (raw.dws[1] & 0xFF):
@@ -136,6 +147,80 @@ class Scoreboard:
                     return
             env.fail("%s: unexpected message %r" % (name, raw))
         env.fail("%s: unexpected TLP %r" % (name, raw))
+
+    def match_completion(self, name, index, raw, cycle):
+        """Match a completion by requester ID and tag; the first prediction of a pair is the next one."""
+        queue = self.local[index]
+        fields = T.parse(raw.dws)
+        for position, item in enumerate(queue):
+            if item.type != T.TYPE_CPL:
+                continue
+            want = T.parse(item.dws)
+            if want["rid"] != fields["rid"] or want["tag"] != fields["tag"]:
+                continue
+            self.compare_completion(name, raw, item)
+            deadline = getattr(item, "deadline", None)
+            if deadline is not None:
+                self.env.check(raw.first_beat_cycle <= deadline, "%s: timeout answer %r left in cycle %d, after %d" % (
+                    name, raw, raw.first_beat_cycle, deadline))
+                self.env.cover["timeout answered in time"] += 1
+            queue.pop(position)
+            self.matched[index] += 1
+            if hasattr(item, "data_mask"):
+                self.cpl_bytes[index] += 4 * len(item.data_mask)
+                if self.cpl_first[index] is None:
+                    self.cpl_first[index] = raw.first_beat_cycle
+                self.cpl_last[index] = cycle
+            return True
+        return False
+
+    def read_request(self, index, raw):
+        """Match a sub-request by its header without the tag, then check order, fence and tag."""
+        env = self.env
+        name = "ab"[index]
+        queue = self.requests[index]
+        seen = list(raw.dws)
+        seen[1] &= ~0xFF00
+        match = None
+        for sub in queue:
+            if sub.dws == seen:
+                match = sub
+                break
+        if match is None:
+            fields = T.parse(raw.dws)
+            near = [sub for sub in queue if sub.addr == fields["address"]]
+            env.fail("%s: unexpected read request %r%s" % (
+                name, raw, "\n  seen     %s\n  expected %s" % (dump(raw.dws), dump(near[0].dws)) if near else ""))
+            return
+        read = match.read
+        earlier = [sub for sub in read.subs[:match.number] if sub.state in ("queued", "cancelled")]
+        env.check(not earlier, "%s: %r left before %r" % (name, match, earlier[0] if earlier else None))
+        waiting = [piece for piece in self.posted[index] if piece.source in match.fence
+                   and not getattr(piece, "optional", False)]
+        env.check(not waiting, "%s: %r passed an earlier posted write %r" % (name, match, waiting[0] if waiting else None))
+        if match.fence:
+            env.cover["read fenced behind posted writes"] += 1
+
+        # Tags of outstanding sub-requests are never reused
+        tag = (raw.dws[1] >> 8) & 0xFF
+        old = self.tags[index].get(tag)
+        if old is not None:
+            free_at = env.model.reads.tag_free_at(old)
+            env.check(env.cycle >= free_at, "%s: tag %d reused by %r while %r is outstanding (free from cycle %d)" % (
+                name, tag, match, old, free_at))
+            env.model.reads.reuse(index, tag)
+            env.cover["tag reused after quarantine"] += 1
+        self.tags[index][tag] = match
+        queue.remove(match)
+        self.matched[index] += 1
+        if match.number == 0 and read.raw.first_beat_cycle is not None:
+            self.read_latency.append(raw.first_beat_cycle - read.raw.first_beat_cycle)
+        env.cover["sub-requests outstanding on %s: %s" % (name, "over 128" if len(self.tags[index]) > 128
+                                                          else "up to 128")] += 1
+        env.model.reads.departed(match, tag, raw)
+
+    def release_tag(self, index, tag):
+        self.tags[index].pop(tag, None)
 
     def drop_rest(self, queue, expected):
         """A nullified piece ends its write, so later pieces of that write are not sent."""
@@ -157,17 +242,30 @@ class Scoreboard:
         if seen["cid"] not in allowed_cid:
             problems.append("completer ID %#06x (expected %s)" % (seen["cid"], " or ".join("%#06x" % c for c in allowed_cid)))
         seen_data, want_data = raw.dws[3:], item.dws[3:]
-        if source is not None and source.type == T.TYPE_CFG0 and want_data:
+        mask = getattr(item, "data_mask", None)
+        if mask is not None and len(seen_data) == len(mask):
+            seen_data = [value & bits for value, bits in zip(seen_data, mask)]
+            want_data = [value & bits for value, bits in zip(want_data, mask)]
+        elif source is not None and source.type == T.TYPE_CFG0 and want_data:
             mask = sum(0xFF << (24 - 8 * i) for i in range(4) if source.dws[1] >> i & 1)
             seen_data = [seen_data[0] & mask] + seen_data[1:] if seen_data else seen_data
             want_data = [want_data[0] & mask]
         if seen_data != want_data:
             problems.append("data %s (expected %s)" % (dump(raw.dws[3:]), dump(item.dws[3:])))
+        index = "ab".index(name)
+        waiting = [piece for piece in self.posted[index] if piece.source in getattr(item, "fence", ())
+                   and not getattr(piece, "optional", False)]
+        if waiting:
+            problems.append("passed an earlier posted write %r" % waiting[0])
+        elif getattr(item, "fence", None):
+            self.env.cover["completion fenced behind posted writes"] += 1
+        if problems and hasattr(item, "low"):
+            problems.append("piece %#x-%#x" % (item.low, item.high))
         if problems:
             self.env.fail("%s: completion for %r: %s" % (name, source, "; ".join(problems)))
 
     def final_check(self):
-        for queue in self.posted:
+        for queue in self.posted + self.requests:
             queue[:] = [item for item in queue if not getattr(item, "optional", False)]
         self.env.check(self.pending() == 0, "TLPs predicted but never seen: %s" % self.describe_pending())
 

@@ -1,16 +1,17 @@
 # Root complex shim for one side
 
 import logging
+import random
 
 import cocotb
 from cocotb.queue import Queue
 from cocotbext.pcie.core import RootComplex
 from cocotbext.pcie.core.port import SimPort
-from cocotbext.pcie.core.tlp import Tlp
+from cocotbext.pcie.core.tlp import Tlp, TlpType
 
 from .apb import ApbDriver
 from .stream import RxDriver, TxCollector, need, HDR_MOD, DATA_MOD
-from .tlp import RawTlp, bytes_to_dws, dws_to_bytes, TYPE_CPL
+from .tlp import RawTlp, bytes_to_dws, dws_to_bytes, parse, TYPE_CPL, TYPE_MEM, CPL_SC
 
 # Largest credit count a partner may hold per type (PH, PD, NPH, NPD)
 HELD_MAX = (63, 992, 32, 64)
@@ -29,6 +30,14 @@ class DutPort(SimPort):
 
 
 class Side:
+    """One side of the bridge with its root complex, stream drivers, credits, link and APB port.
+
+    egress_filter: None or callable(raw) -> bool. A TLP that leaves here and passes it goes to egress_taken.
+    cpl_delay: None or (min, max) cycles by which each root complex completion is held, in order per tag.
+    cpl_split_rcb: None, 64 or 128. Successful root complex completions are cut at every such boundary.
+    host_memory: (address, MemoryRegion) pairs that each new root complex of this side serves.
+    """
+
     def __init__(self, env, name):
         self.env = env
         self.name = name
@@ -72,6 +81,17 @@ class Side:
         self.deliver_queue = Queue()
         self.tx_beats = 0
         self.rx_idle_value = True
+
+        # Test hooks
+        self.egress_filter = None
+        self.egress_taken = Queue()
+        self.cpl_delay = None
+        self.cpl_split_rcb = None
+        self.host_memory = []
+        self.delayed = []
+        self.delay_sequence = 0
+        self.tag_release = {}
+        self.zero_length_reads = set()
         cocotb.start_soon(self._deliver())
 
     # Signal idle values
@@ -98,6 +118,13 @@ class Side:
         self.root_port = self.rc.make_port()
         self.port = DutPort(self, self.init_values)
         self.root_port.connect(self.port)
+        for address, region in self.host_memory:
+            # Host memory below 2 GiB lies inside the root complex's own allocation pool.
+            pool = self.rc.mem_pool
+            if address + region.size <= pool.size:
+                pool.register_region(region, address)
+            else:
+                self.rc.mem_address_space.register_region(region, address)
 
     async def _deliver(self):
         while True:
@@ -109,8 +136,35 @@ class Side:
 
     async def from_rc(self, tlp):
         raw = RawTlp(bytes_to_dws(tlp.pack()), origin="rc")
-        self.check_partner_credits(raw)
-        self.rx.queue.append(raw)
+        if raw.type != TYPE_CPL:
+            self.check_partner_credits(raw)
+            self.rx.queue.append(raw)
+            return
+        # The root complex model gives a zero-length read Lower Address bits 11 where PCIe wants 00.
+        fields = parse(raw.dws)
+        key = (fields["rid"], fields["tag"])
+        if key in self.zero_length_reads:
+            self.zero_length_reads.discard(key)
+            raw.dws[2] &= ~3
+        parts = [raw]
+        if self.cpl_split_rcb:
+            parts = cut_completion(raw, self.cpl_split_rcb)
+        if not self.cpl_delay:
+            self.rx.queue.extend(parts)
+            return
+
+        # Hold each completion back, never ahead of an earlier one of its tag
+        cycle = getattr(self.env, "cycle", 0)
+        for part in parts:
+            release = max(cycle + random.randint(*self.cpl_delay), self.tag_release.get(key, 0))
+            self.tag_release[key] = release
+            self.delay_sequence += 1
+            self.delayed.append((release, self.delay_sequence, part))
+        self.delayed.sort(key=lambda item: item[:2])
+
+    def release_delayed(self, cycle):
+        while self.delayed and self.delayed[0][0] <= cycle:
+            self.rx.queue.append(self.delayed.pop(0)[2])
 
     def check_partner_credits(self, raw):
         """The root complex may send a TLP only within what the DUT has advertised and returned."""
@@ -131,6 +185,32 @@ class Side:
     async def send_via_rc(self, raw):
         """Send a raw TLP out of the root port, metered by its own flow control."""
         await self.root_port.downstream_port.send(Tlp.unpack(dws_to_bytes(raw.dws)))
+
+    async def rc_read(self, address, length, tc=0, attr=0, timeout_us=200):
+        """Read through the bridge with a tag of the root complex; return the completions it collected."""
+        rc = self.rc
+        request = Tlp()
+        request.fmt_type = TlpType.MEM_READ_64 if address >> 32 else TlpType.MEM_READ
+        request.requester_id = rc.pcie_id
+        request.tc = tc
+        request.attr = attr
+        request.set_addr_be(address, max(length, 1))
+        if length == 0:
+            request.first_be = 0
+        request.tag = await rc.alloc_tag()
+        await self.root_port.downstream_port.send(request)
+
+        # Collect completions until the last byte or a failure
+        completions = []
+        while True:
+            cpl = await rc.recv_cpl(request.tag, timeout_us, "us")
+            if cpl is None:
+                break
+            completions.append(cpl)
+            if cpl.status != 0 or cpl.byte_count <= cpl.length * 4 - (cpl.lower_address & 3):
+                break
+        rc.release_tag(request.tag)
+        return completions
 
     def inject(self, raw):
         """Queue a raw TLP that bypasses the root complex model."""
@@ -179,6 +259,8 @@ class Side:
         partial = None if self.down_noted else self._going_down()
         self.link = False
         self.link_down_cycle = getattr(self.env, "cycle", 0)
+        self.delayed.clear()
+        self.tag_release.clear()
         self.port = None
         self.rc = None
         self.root_port = None
@@ -201,6 +283,8 @@ class Side:
     # Per-cycle drive and sample
     def drive(self, cycle):
         rx = self.rx_sig
+        if self.delayed:
+            self.release_delayed(cycle)
         beat = self.rx.build(cycle) if (self.link and self.env.in_reset is False) else None
         if beat is None:
             if not self.rx_idle_value:
@@ -278,9 +362,19 @@ class Side:
             self.port.start_fc_update_timer()
 
     def deliver_to_rc(self, raw):
+        if self.egress_filter is not None and self.egress_filter(raw):
+            self.egress_taken.put_nowait(raw)
+            return
         if self.port is None or raw.nullify:
             return
-        if raw.type == TYPE_CPL and (raw.dws[2] >> 8) & 0xFF < RC_TAG_LIMIT:
+
+        # Completions of the root complex's own tags, and reads for its memory
+        if raw.type == TYPE_CPL and parse(raw.dws)["tag"] < RC_TAG_LIMIT:
+            self.deliver_queue.put_nowait(raw)
+        elif raw.type == TYPE_MEM and not raw.has_data:
+            fields = parse(raw.dws)
+            if fields["length"] == 1 and fields["first_be"] == 0:
+                self.zero_length_reads.add((fields["rid"], fields["tag"]))
             self.deliver_queue.put_nowait(raw)
 
     def outstanding_credits(self):
@@ -290,3 +384,31 @@ class Side:
             held = (self.rx.limit[index] - self.rx.consumed[index]) % modulus
             out.append(HELD_MAX[index] - held)
         return out
+
+
+def cut_completion(raw, rcb):
+    """Cut a successful completion with data at every RCB boundary, as a completer may."""
+    fields = parse(raw.dws)
+    if not raw.has_data or fields["status"] != CPL_SC:
+        return [raw]
+    lower = fields["lower_address"]
+    byte_count = fields["byte_count"] or 4096
+    carried = min(byte_count, 4 * raw.length - (lower & 3))
+    payload = raw.payload()
+    parts = []
+    address = lower
+    done = 0
+    position = 0
+    while done < carried:
+        count = min(carried - done, rcb - address % rcb)
+        dws = ((address & 3) + count + 3) // 4
+        header = list(raw.dws[:3])
+        header[0] = (header[0] & ~0x3FF) | dws
+        header[1] = (header[1] & ~0xFFF) | ((byte_count - done) & 0xFFF)
+        header[2] = (header[2] & ~0x7F) | (address & 0x7F)
+        part = RawTlp(header + payload[position:position + dws], origin=raw.origin)
+        parts.append(part)
+        position += dws
+        done += count
+        address = (address + count) & 0x7F
+    return parts

@@ -2,7 +2,7 @@
 
 import random
 
-from .tlp import RawTlp
+from .tlp import RawTlp, NP
 
 HALF_DW = 16
 HDR_MOD = 1 << 8
@@ -63,6 +63,21 @@ class RxDriver:
             ok = ok and fits(self.limit[didx], self.consumed[didx], units, DATA_MOD)
         return ok
 
+    def next_sendable(self):
+        """Position of the next TLP to send: the head, or a later posted TLP or completion that passes blocked reads.
+
+        Posted requests and completions must be able to pass non-posted requests that wait for credits, as on a
+        real link. Otherwise completions queued behind reads that wait for tags would never arrive.
+        """
+        for position, raw in enumerate(self.queue):
+            if not self.credit_gate or self.credits_ok(raw):
+                if position and raw.fc_class() == NP:
+                    return None
+                return position
+            if raw.fc_class() != NP:
+                return None
+        return None
+
     def charge(self, raw, sign):
         hidx, didx, units = need(raw)
         if not self.infinite[hidx]:
@@ -103,10 +118,10 @@ class RxDriver:
             if self.current is None:
                 if not self.queue or (half == 1 and not self.pack_two):
                     break
-                raw = self.queue[0]
-                if self.credit_gate and not self.credits_ok(raw):
+                position = self.next_sendable()
+                if position is None:
                     break
-                self.queue.pop(0)
+                raw = self.queue.pop(position)
                 self.charge(raw, 1)
                 self.current = raw
                 self.offset = 0

@@ -1,0 +1,82 @@
+#!/usr/bin/env python3
+# Read rule checks
+
+import sys
+from pathlib import Path
+
+sys.path.insert(0, str(Path(__file__).resolve().parent.parent))
+
+from tb.readmodel import byte_range, sub_requests, pieces, read_pieces, SubRequest, Piece  # noqa: E402
+
+checks = 0
+
+
+def expect(seen, want, what):
+    global checks
+    checks += 1
+    if seen != want:
+        print("FAIL %s\n  seen     %s\n  expected %s" % (what, seen, want))
+        sys.exit(1)
+    print("ok   %s" % what)
+
+
+# Byte enables of one-DW reads
+expect(byte_range(0x1004, 1, 0x0, 0x0), (0x1004, 1), "flush read gives Byte Count 1 at the DW address")
+expect(byte_range(0x1004, 1, 0x6, 0x0), (0x1005, 2), "BE 0110 gives Byte Count 2 and Lower Address bits 01")
+expect(byte_range(0x1000, 1, 0x9, 0x0), (0x1000, 4), "BE 1001 gives Byte Count 4")
+expect(byte_range(0x1000, 1, 0x5, 0x0), (0x1000, 3), "BE 0101 gives Byte Count 3")
+expect(byte_range(0x1000, 1, 0x8, 0x0), (0x1003, 1), "BE 1000 gives Byte Count 1 at byte 3")
+
+# Byte enables of longer reads
+expect(byte_range(0x1000, 3, 0xC, 0x3), (0x1002, 8), "3 DW with BE 1100 and 0011 gives Byte Count 8")
+expect(byte_range(0x1008, 2, 0xA, 0x5), (0x1009, 6), "QW-aligned 2 DW with BE 1010 and 0101")
+expect(byte_range(0x0, 1024, 0xF, 0xF), (0x0, 4096), "4 KiB read")
+
+# Read splitting at 0h, 80h and 40h
+subs = sub_requests(0x2000, 128, 0xF, 0xF, 512)
+expect([(s.addr, s.length_dw) for s in subs], [(0x2000, 64), (0x2100, 64)], "512 bytes at 0h in two steps")
+subs = sub_requests(0x2080, 128, 0xF, 0xF, 512)
+expect([(s.addr, s.length_dw) for s in subs], [(0x2080, 64), (0x2180, 64)], "512 bytes at 80h in two steps")
+subs = sub_requests(0x2040, 128, 0xF, 0xF, 512)
+expect([(s.addr, s.length_dw) for s in subs], [(0x2040, 48), (0x2100, 64), (0x2200, 16)],
+       "512 bytes at 40h in three steps")
+subs = sub_requests(0x2040, 128, 0xF, 0xF, 128)
+expect([s.addr for s in subs], [0x2040, 0x2080, 0x2100, 0x2180, 0x2200], "512 bytes at 40h with MRRS 128")
+
+# Byte enables of the first and last sub-requests
+subs = sub_requests(0x207C, 3, 0x8, 0x1, 128)
+expect(subs, [SubRequest(0x207C, 1, 0x8, 0x0, 0x207F, 1), SubRequest(0x2080, 2, 0xF, 0x1, 0x2080, 5)],
+       "one-DW first sub-request carries the First BE")
+subs = sub_requests(0x20F8, 3, 0xE, 0x3, 128)
+expect(subs, [SubRequest(0x20F8, 2, 0xE, 0xF, 0x20F9, 7), SubRequest(0x2100, 1, 0x3, 0x0, 0x2100, 2)],
+       "one-DW last sub-request carries the Last BE in First BE")
+subs = sub_requests(0x3004, 1, 0x0, 0x0, 512)
+expect(subs, [SubRequest(0x3004, 1, 0x0, 0x0, 0x3004, 1)], "flush read is one sub-request")
+
+# Pieces of one-DW reads
+expect(read_pieces(0x3004, 1, 0x0, 0x0, 512, 256)[1], [Piece(0x3004, 1, 0x04, 1)], "flush read piece")
+expect(read_pieces(0x3004, 1, 0x6, 0x0, 512, 256)[1], [Piece(0x3005, 2, 0x05, 1)], "BE 0110 read piece")
+
+# Pieces of a 512-byte read at 40h, MPS 256 and RCB 128
+subs, cut = read_pieces(0x2040, 128, 0xF, 0xF, 512, 256)
+expect(cut, [Piece(0x2040, 512, 0x40, 48), Piece(0x2100, 320, 0x00, 64), Piece(0x2200, 64, 0x00, 16)],
+       "512 bytes at 40h, MPS 256")
+expect(all((p.first_byte + 4 * p.length_dw) % 128 == 0 for p in cut[:-1]), True,
+       "every piece but the last ends on 128 bytes")
+
+# Pieces with a requester MPS of 128
+subs, cut = read_pieces(0x2080, 128, 0xF, 0xF, 512, 128)
+expect([(p.first_byte, p.byte_count_field, p.length_dw) for p in cut],
+       [(0x2080, 512, 32), (0x2100, 384, 32), (0x2180, 256, 32), (0x2200, 128, 32)], "512 bytes at 80h, MPS 128")
+
+# Pieces of a 4 KiB read
+subs, cut = read_pieces(0x4000, 0, 0xF, 0xF, 512, 256)
+expect((len(subs), len(cut), cut[0].byte_count_field, cut[1].byte_count_field), (16, 16, 0, 3840),
+       "4 KiB read gives Byte Count 0 in its first piece")
+expect(sum(p.length_dw for p in cut), 1024, "4 KiB read pieces add up")
+
+# Pieces of a partial read that ends inside a DW
+subs, cut = read_pieces(0x20F8, 3, 0xE, 0x3, 128, 128)
+expect(cut, [Piece(0x20F9, 9, 0x79, 2), Piece(0x2100, 2, 0x00, 1)], "partial read across a sub-request boundary")
+
+print("readmodel: %d passed, 0 failed" % checks)

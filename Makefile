@@ -34,6 +34,7 @@ test-unit:
 	scripts/run_units.sh "$(BUILD)/unit" "$(SEEDS)" $(UNITS)
 
 test-top: venv
+	$(VENV)/bin/python dv/tests/test_readmodel_unit.py
 	$(VENV)/bin/python dv/run_top.py --build $(BUILD)/top
 
 venv: $(VENV)/.stamp

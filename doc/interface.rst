@@ -793,7 +793,8 @@ You see the tracker at the ports through these rules:
   not. A read whose timeout expires while it still waits for tags is answered
   without tags, as for an unusable peer.
 - In completer-abort mode, a failed sub-request ends the read with one Cpl of
-  status CA carrying the remaining byte count. The remaining sub-requests
+  status CA carrying the remaining byte count and the Lower Address of the
+  failed sub-request's first byte. The remaining sub-requests
   become orphans. In all-ones mode, a failed sub-request returns all-ones data
   with successful status and the read continues. The mode is chosen per
   direction in ``CPL_MODE``.
@@ -825,6 +826,9 @@ You see the tracker at the ports through these rules:
 - A read answered without tags gets, in completer-abort mode, one Cpl with
   status CA and its full Byte Count, and in all-ones mode all-ones data cut
   like ordinary data.
+- Completions passed on from the peer with UR or CA, and reads answered
+  without tags or after a failure, are not counted in ``UR`` or ``CA``, which
+  count the requests that the bridge itself rejects.
 - The departure of a sub-request is recorded before any completion for it can
   arrive, and a tag cancelled while its sub-request is already leaving is
   treated as sent. ``QUARANTINE`` must be longer than the longest time a

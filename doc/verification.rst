@@ -17,7 +17,11 @@ and runs the suite. To run it by hand from the repository root::
    build/venv/bin/pip install -r dv/requirements.txt
    build/venv/bin/python dv/run_top.py --build build/top
 
-The runner builds ``mkb_top`` from ``rtl/mkb.f`` and ``rtl/sva.f`` with
+The runner collects the cocotb tests of every ``dv/tests/test_*.py`` module
+(``test_top``, ``test_reads``, ``test_read_cases`` and ``test_posted_cases``)
+into one suite, and ``make test-top`` first runs the plain Python checks of
+the read cutting functions (``dv/tests/test_readmodel_unit.py``). It builds
+``mkb_top`` from ``rtl/mkb.f`` and ``rtl/sva.f`` with
 ``--assert --x-initial unique --x-assign unique``, runs every test in its own
 simulator process with ``+verilator+rand+reset+2`` and prints one line per
 test, named ``top/<name>`` (``top/link_down`` for ``test_link_down``).
@@ -117,6 +121,19 @@ Each side has a shim between its root complex model and the DUT ports
   formats) can be injected past the root complex. Their credits are charged
   in the shim and kept out of the root complex's own accounting.
 - The APB driver issues APB4 transfers on either management port.
+- ``Side.egress_filter`` hands a TLP that leaves the bridge on that side to
+  the test instead of the root complex (the scoreboard still sees it), so a
+  test can answer sub-requests itself. ``dv/tb/peer.py`` holds such a
+  scripted peer, which answers with chosen splits, statuses (UR, CA, CRS,
+  reserved), poison, stray or dropped completions.
+- ``Side.cpl_delay`` delays each completion from the root complex by a random
+  number of cycles, so completions of different tags arrive out of order,
+  and ``Side.cpl_split_rcb`` cuts them at every 64- or 128-byte boundary,
+  because the root complex model cuts only at its MPS. The shim also sets
+  Lower Address bits [1:0] to 00 for a zero-length read, which the root
+  complex model answers with 11.
+- The receive driver lets posted TLPs and completions pass requests that
+  wait for non-posted credits, as a PCIe transmitter may.
 
 One cycle loop drives all inputs at the falling edge and samples all outputs in
 the read-only phase before the rising edge. Every test has a cycle watchdog
@@ -146,6 +163,22 @@ the model, so counters and logs are checked whenever a test reads them. At
 the end of each test the bench waits for quiescence, reads all counters and
 logs, and checks that the partner of each side again holds the maximum of
 every receive credit type.
+
+Reads are modelled in ``dv/tb/reads.py`` with the cutting functions of
+``dv/tb/readmodel.py``: sub-requests through every window with their
+address, format, requester ID, attributes, Length and byte enables, the
+tracker's acceptance rules with ``CPL_UNEXP`` and the error log, UR, CA and
+CRS from the peer in both completion modes, orphans, poisoned completions,
+and the completion pieces toward the requester (cut, Byte Count, Lower
+Address, EP, attributes, completer ID, and data on the enabled bytes). The
+tag values the bridge chooses are free, so sub-requests are matched by header
+with the tag masked, and tags are checked to be unique while outstanding.
+Sub-requests leave in address order within a read and never pass earlier
+posted writes, and completions with Relaxed Ordering clear never pass earlier
+writes either. The model does not check the fence of ID-based Ordering
+completions, matches two outstanding sub-requests with identical headers
+first come first served, and may order several logs of one cycle differently
+from the source order of the specification.
 
 When a side goes down, the model resets that side's function (keeping the
 allow lists, the lookup table and the sticky AER status), discards the
@@ -209,7 +242,8 @@ Tests
        lookup-table entry (UR), Memory Space Enable clear (UR), peer Bus
        Master Enable clear (``PEER_DROP``), a 3-DW BAR0 write
        (``BAR0_DROP``), an aligned QW BAR0 read, a misaligned one (CA), reads
-       through both windows (CA) and a read that misses (UR). Counters and
+       through both windows (forwarded and answered by B's root complex) and
+       a read that misses (UR). Counters and
        logs after each
    * - ``test_good_then_unsupported``
      - One beat carries a good write in half 0 and a posted write with AT 01
@@ -328,6 +362,108 @@ Tests
        must read the same, and a write through BAR2 after each ``XLAT2``
        round must use the whole new base
 
+Read tests
+~~~~~~~~~~
+
+``test_reads`` drives the root complexes and random traffic against the
+model. ``test_read_cases`` answers sub-requests with the scripted peer and
+checks every sub-request and piece against ``readmodel`` on top of the
+scoreboard.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 68
+
+   * - Test
+     - What it checks
+   * - ``test_read_random``
+     - Reads and writes from several requester IDs on both sides at once
+       through all three windows, reads of 1 byte to 4 KiB at random
+       alignment and byte enables, completions delayed and split at 64 bytes,
+       in three phases of requester MPS and egress MRRS, also read end to end
+       by the root complexes
+   * - ``test_read_credit_weather``
+     - PH, NPH and CPLH starved and released on random sides under mixed
+       traffic
+   * - ``test_read_starvation``
+     - Writes pass reads held by NPH and completions held by CPLH
+   * - ``test_read_errors``
+     - UR, CA, CRS, poisoned and stray completions in both completion modes
+   * - ``test_read_latency``
+     - 64-byte read, first ingress beat to the first beat of its sub-request
+   * - ``test_read_throughput``
+     - 512-byte reads with 128 outstanding and a peer that answers after
+       800 cycles (2 us)
+   * - ``test_read_link_down``
+     - 256 reads pending toward B when B's link goes down must all be
+       answered on A within 2,048 cycles. Listed as a known failure, because
+       the containment flush is not built
+   * - ``test_read_byte_enables`` (R1)
+     - A flush read, a one-DW read with First BE 0110 and a 3-DW read with
+       partial byte enables get Byte Count 1, Byte Count 2 with Lower Address
+       bits 01, and Byte Count 8
+   * - ``test_read_split`` (R11), ``test_read_b2a``
+     - 512-byte reads at offsets 0h, 80h and 40h take two, two and three
+       sub-requests, in both directions
+   * - ``test_read_rcb`` (R18), ``test_read_mps128``, ``test_read_mrrs128``
+     - RCB 128 with MPS 256 on a 512-byte read at 40h, requester MPS 128
+       against 256-byte and 4 KiB reads, egress MRRS 128
+   * - ``test_completion_columns`` (R13)
+     - 256 back-to-back 64-byte reads. Granule g of slot s is written in
+       column (g + s) mod 4, found through the RAM models, and read data
+       reaches A at more than 12.8 GB/s
+   * - ``test_two_completions_per_beat`` (R12)
+     - 64 beats on B each carry two completions, and B's receive stream does
+       not stall
+   * - ``test_completion_ecc``, ``test_completion_ecc_while_leaving`` (R8),
+       ``test_completion_ecc_corrected``
+     - A double-bit error in a stored completion, also while the first piece
+       of the read is leaving, poisons the piece without nullify, keeps the
+       byte counts whole and counts ``ECC_UNCOR`` on B, where the completion
+       entered. A single-bit error is corrected and counted in ``ECC_COR``
+   * - ``test_unexpected_*`` (eight tests)
+     - A completion with no entry, a wrong requester ID, a wrong completer ID
+       on a second completion, a wrong Byte Count, a wrong Lower Address, too
+       many bytes, a non-final end off a 64-byte boundary, and a duplicate
+       after the last byte. Each is dropped, counted in ``CPL_UNEXP`` on B and
+       logged with its header, and the read then completes
+   * - ``test_peer_status_abort_mode``, ``test_peer_status_all_ones``
+     - UR and CA from the peer, CA after later steps completed, in the middle
+       of a four-step read and after partial data, and a reserved status
+       handled as CA. Orphans are not counted as unexpected and every tag is
+       free afterwards
+   * - ``test_poisoned_completion``
+     - EP is set on exactly the pieces that overlap poisoned data, and
+       ``RX_POISONED`` counts the poisoned completions on B
+   * - ``test_read_nph_starved``, ``test_read_cplh_starved``
+     - Posted writes pass a read whose NPH credits are starved on B and
+       completions whose CPLH credits are starved on A
+   * - ``test_read_via_root_complex``
+     - A's root complex reads B's root complex memory with delayed
+       completions split at 64 bytes, including a flush read and a 4 KiB read
+
+Receiver overflow tests
+~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 68
+
+   * - Test
+     - What it checks
+   * - ``test_overflow_after_nullify`` (R20)
+     - B withholds posted credits so the oldest write waits. A sends
+       nullified writes of 512 and 8 bytes ending in one beat and of other
+       sizes, mixed with good writes, and then good writes up to exactly its
+       data credits, and in a second phase up to its header credits. Every
+       good write arrives once and in order, ``RX_OVERFLOW`` stays 0 and the
+       partner holds 63 PH and 992 PD again after each phase
+   * - ``test_overflow_beyond_credits``
+     - One write beyond the header credits and one beyond the data credits
+       are dropped and counted in ``RX_OVERFLOW``. The type that was not
+       overrun returns at once, the overrun one as space frees, and the writes
+       before and after arrive
+
 ECC errors are injected through the ring RAM model of ``u_pbuf_a2b`` and
 ``u_pbuf_b2a`` (``u_ring.u_ram``, 128 lines of 1,152 bits), and header bits
 are flipped in the slot descriptor RAM (``u_slots.u_desc``, 64 words of 256
@@ -392,6 +528,15 @@ Measured results
    * - Traffic after the peer's link up
      - 256 cycles or fewer from Bus Master Enable
      - 35 cycles, both sides
+   * - 64-byte read, first ingress beat to first sub-request beat
+     - reported, no target
+     - 17 cycles
+   * - 512-byte reads, 128 outstanding, peer answers after 2 us
+     - link rate, about 31.5 GB/s
+     - 31.6 GB/s
+   * - 64-byte reads back to back (R13)
+     - more than 12.8 GB/s
+     - 18.6 GB/s
 
 The Bus Master Enable figure runs from the end of the configuration write on
 the peer's receive stream to the first egress beat of a write that is sent
@@ -400,10 +545,10 @@ once that write's completion has left, so it is an upper bound.
 Not tested yet
 --------------
 
-- Forwarded reads, tags, completion reassembly and timeouts, because the read
-  path answers with CA in this release. NPH and NPD transmit credits are
-  therefore never used by the bridge and are not starved. Steps 2 and 4 of
-  the containment sequence are therefore not tested either.
+- Completion timeouts, quarantine and the containment of reads at a
+  link-down (steps 2 and 4 of the containment sequence), because the timeout
+  sweep and the flush are not built. ``test_read_link_down`` is listed as a
+  known failure for this reason.
 - The peer-link event.
 - Doorbells, MSI-X writes, the vector map and the PBA.
 - AER masks, the header log, the First Error Pointer, the Device Status
@@ -415,14 +560,20 @@ Not tested yet
   The bridge still shows the values of the previous link there with
   ``init_valid`` high, so ``test_second_link_down`` starts its per-cycle
   check in the third cycle.
-- Receiver overflow, lookup-table windows with valid entries, and D3hot.
+- Writes through lookup-table windows with valid entries (reads through them
+  are tested), and D3hot.
+- Seeds other than those that CI runs. On seeds 10 to 12 the bound checkers
+  ``mkb_cfg_apb_sva`` and ``mkb_split_read_sva`` fire at time 0 on
+  Verilator's random initial state, before reset has been seen, so those
+  seeds fail every test. The checkers need to stay off until ``rst_n`` has
+  been low once.
 
 Planned tests
 -------------
 
-These tests need the read path, the tag tracker (mkb_tag) or the completion
-buffer (mkb_cplbuf), which are not built yet. The first group runs at the
-top level and covers the review findings that have no test. Unless a row says
+These tests need the completion-timeout sweep, quarantine or the containment
+flush, which are not built yet. The first group runs at the top level and
+covers the review findings that have no test. Unless a row says
 otherwise, ``CPL_TIMEOUT`` is set to 10 us and ``QUARANTINE`` to 20 us to keep
 the runs short, and B answers every read at once with 256-byte completions.
 
@@ -433,14 +584,6 @@ the runs short, and B answers every read at once with 256-byte completions.
    * - Planned test
      - Stimulus
      - Expected outcome
-   * - ``test_read_byte_enables`` (R1)
-     - A forwards a flush read (Length 1, byte enables 0000), a one-DW read
-       with First BE 0110, and a 3-DW read with First BE 1100 and Last BE
-       0011 toward B
-     - The sub-requests on B carry the original byte enables. A gets one DW
-       with Byte Count 1 for the flush read, Byte Count 2 and Lower Address
-       bits 01 for the 0110 read, and Byte Count 8 for the last, all with
-       status SC. No read times out or ends in CA
    * - ``test_cancelled_tag`` (R6)
      - B grants no NPH credit. A read from A times out while its sub-request
        waits, a second read from A arrives, and NPH credits are then
@@ -456,40 +599,18 @@ the runs short, and B answers every read at once with 256-byte completions.
        completion is dropped and logged as an Unexpected Completion, and the
        new read returns its own data. No tag of the old read serves a new
        sub-request before 20 us have passed after its timeout
-   * - ``test_completion_ecc`` (R8)
-     - A 512-byte read returns as two 256-byte pieces. Two bits are flipped
-       in the second line of the second slot while the first piece is
-       leaving
-     - The second piece leaves poisoned and not nullified. Byte Count and
-       Lower Address of both pieces add up to the read, ``ECC_UNCOR`` counts
-       once on A, and the slots and tags are freed
    * - ``test_completion_rate`` (R9)
      - B answers 256-byte reads from A as four 64-byte completions each,
        back to back with free credits. One read with a withheld answer times
        out during the burst
      - Read data reaches A at more than 17 GB/s, and the withheld read is
        answered with CA between 10 and 12 us after its arrival
-   * - ``test_read_split`` (R11)
-     - A forwards 512-byte reads at offsets 0h, 80h and 40h of a 4 KiB page
-     - The reads at 0h and 80h leave on B as two 256-byte sub-requests and
-       take two tags. The read at 40h leaves as three sub-requests (40h,
-       100h, 200h)
-   * - ``test_completion_columns`` (R13)
-     - 256 back-to-back 64-byte reads from A, answered at once by B
-     - Granule g of slot s is written in column (g + s) mod 4 of the
-       completion buffer, and read data reaches A at more than 12.8 GB/s
    * - ``test_read_waits_for_tags`` (R16)
      - B keeps its link up and answers nothing. A issues 257 reads, so the
        last one waits for a tag
      - Every read, the 257th included, is answered between its timeout and
        its timeout plus 2 us, counted from its arrival. The 257th is answered
        without a tag
-   * - ``test_read_rcb`` (R18)
-     - A sets RCB to 128 bytes and MPS to 256 bytes and reads 512 bytes at
-       offset 40h through BAR2
-     - Every completion piece toward A except the last ends on a 128-byte
-       boundary, no piece is longer than 256 bytes, and Byte Count and Lower
-       Address follow the PCIe rules
    * - ``test_orphan_completions`` (R19)
      - B issues 256 reads toward A, and B's link goes down before A answers
        them. A then answers every read, and B comes up and issues 256 new

@@ -281,12 +281,12 @@ module mkb_pbuf_ring (
     end
   end
 
+  // Capture every cycle, because the stage is read only behind r1_valid_reg and an enable from
+  // the late read admission would have to drive every data flop
   always @(posedge clk) begin
-    if (rd_accept) begin
-      r1_bypass_reg <= bypass_hit;
-      r1_bad_reg    <= rd_bad;
-      r1_data_reg   <= bypass_data;
-    end
+    r1_bypass_reg <= bypass_hit;
+    r1_bad_reg    <= rd_bad;
+    r1_data_reg   <= bypass_data;
   end
 
   // Read stage two: correct each word

@@ -24,7 +24,8 @@ or name the units and the build folder yourself::
 Without unit names, every unit that ``rtl/mkb.f`` lists is run. Until that
 list exists, every unit whose top file ``rtl/<unit>.v`` exists is run. A unit
 is read from ``rtl/<unit>.v``, its ``rtl/<unit>_*.v`` submodules and the four
-wrappers. Units run one after another, each in a few minutes at most.
+wrappers. Units run one after another, most in a few minutes. The completion
+buffer takes about 20 minutes, and the tracker more than an hour.
 
 The script prints its progress and one result line per unit with the cell
 count, the worst setup slack and the total negative slack, then repeats the
@@ -105,9 +106,10 @@ so there ``rst_n`` is timed like any other input.
 Results
 -------
 
-Every number below was measured by ``make synth`` on the unit sources as they
-stand in this tree, with the constraints above, at the slow corner and on the
-unplaced netlist. Slack and TNS are in picoseconds.
+Every number below was measured by ``make synth`` (``scripts/synth.sh`` with
+the unit named) on the unit sources as they stand in this tree, with the
+constraints above, at the slow corner and on the unplaced netlist. Slack and
+TNS are in picoseconds.
 
 .. list-table::
    :header-rows: 1
@@ -119,49 +121,111 @@ unplaced netlist. Slack and TNS are in picoseconds.
      - TNS
      - Measured by
    * - mkb_rx
-     - 37,756
-     - 883.5
+     - 47,412
+     - 842.4
      - 0.0
      - ``make synth``
    * - mkb_xlat
-     - 24,319
-     - 782.0
+     - 24,895
+     - 748.1
      - 0.0
      - ``make synth``
    * - mkb_pbuf
-     - 79,329
-     - 353.0
+     - 81,712
+     - 261.9
      - 0.0
      - ``make synth``
    * - mkb_split
-     - 2,361
-     - 820.7
+     - 9,348
+     - 632.0
+     - 0.0
+     - ``make synth``
+   * - mkb_tag
+     - not known
+     - not known
+     - not known
+     - ``make synth`` stopped after 81 minutes in ABC
+   * - mkb_cplbuf
+     - 364,499
+     - 1112.8
      - 0.0
      - ``make synth``
    * - mkb_edit
-     - 1,598
-     - 1385.2
+     - 4,805
+     - 1284.9
      - 0.0
      - ``make synth``
    * - mkb_order
-     - 52,973
-     - 710.7
+     - 67,345
+     - 600.0
      - 0.0
      - ``make synth``
    * - mkb_tx
-     - 73,521
-     - 625.3
+     - 82,332
+     - 669.0
      - 0.0
      - ``make synth``
    * - mkb_cfg
-     - 33,691
-     - 1137.2
+     - 39,943
+     - 1179.0
      - 0.0
      - ``make synth``
 
-Every unit meets the 2.5 ns clock at the slow corner before placement. The
-posted buffer has the least margin, on the path from ``s_rd_slot`` through
-the read admission compare to ``s_rd_ready``.
+Every unit that finished meets the 2.5 ns clock at the slow corner before
+placement. The posted buffer has the least margin, on the path from
+``s_rd_slot`` through the read admission compare to the RAM read enable.
+
+The tracker did not finish. ABC spent 81 minutes on it before the run was
+stopped, so it has no cell count or slack. Its completion port
+(``mkb_tag_cpl``) was synthesized alone with the same flow and has 44,440
+cells and +512 ps, with the worst path from the entry table through the start
+checks to the commit lanes.
+
+The completion buffer is the largest unit. Most of its cells are flops of
+the four column write queues (14 entries of 521 bits each), the eight-line
+payload queue and the 1024-bit rotation stages of its fill and emit paths.
+
+Whole design
+------------
+
+``make synth-top`` synthesizes ``mkb_top`` with the flow's hierarchical
+synthesis, so the units stay apart and their cells can be counted, and times
+the netlist at the slow corner with every path across units. The timing report
+adds one line per top-level instance with its leaf cells.
+
+The run on this tree did not finish within this release's time, because it
+reaches the tracker, on which ABC runs for more than an hour. The run on the
+tree before the read path was added (the same flow and constraints, without
+mkb_tag, mkb_cplbuf and the read-path changes of the other units) finished
+with 593,303 cells and a worst setup slack of +298.4 ps, with no failing
+endpoint. Its worst paths cross units: from ``u_tx_a`` (its output skid
+valid) through the read request of ``u_pbuf_b2a`` into the posted ring's
+first read stage. Cells per instance in that run:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30
+
+   * - Instance
+     - Cells
+   * - u_rx_a, u_rx_b
+     - 36,956, 37,066
+   * - u_xlat_a, u_xlat_b
+     - 24,527, 24,610
+   * - u_pbuf_a2b, u_pbuf_b2a
+     - 84,769, 84,845
+   * - u_split_a2b, u_split_b2a
+     - 2,413, 2,342
+   * - u_edit_a, u_edit_b
+     - 1,643, 1,643
+   * - u_order_a, u_order_b
+     - 52,965, 52,914
+   * - u_tx_a, u_tx_b
+     - 73,805, 75,458
+   * - u_cfg
+     - 35,795
+   * - top-level glue
+     - 1,552
 
 What was not run
 ----------------
@@ -171,5 +235,5 @@ The following has not been run, so its results are not known:
 * place and route of any unit (``make pnr``), so no wire parasitics, clock
   tree or reset buffering enters the numbers above
 * hold checks, and setup checks at the fast corner
-* synthesis of ``mkb_top`` as a whole
+* synthesis of ``mkb_top`` as a whole on this tree, and of ``mkb_tag``
 * gate-level simulation of the netlists

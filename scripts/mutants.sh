@@ -38,7 +38,7 @@ run_one() {
     echo "$id SURVIVED"
   elif grep -q -E "^tb_$unit: [0-9]+ passed, [1-9][0-9]* failed" "$log"; then
     echo "$id KILLED (failed checks, rc $rc)"
-  elif grep -q -E "Assertion failed in [^ ]*_sva\.|%(Error|Fatal).*watchdog" "$log"; then
+  elif grep -q -E "Assertion failed in [^ ]*_sva[.:]|%(Error|Fatal).*watchdog" "$log"; then
     echo "$id KILLED (assertion or watchdog, rc $rc)"
   else
     echo "$id ERROR no verdict (rc $rc, see $log)"

@@ -394,6 +394,10 @@ scoreboard.
    * - ``test_read_throughput``
      - 512-byte reads with 128 outstanding and a peer that answers after
        800 cycles (2 us)
+   * - ``test_write_throughput_with_reads``
+     - 240 writes of 256 bytes each way at once, credits granted freely, with
+       a 64-byte read from each side after every eighth write. Target 32 GB/s
+       or more each way for the writes
    * - ``test_read_link_down``
      - 256 reads pending toward B when B's link goes down must all be
        answered on A within 2,048 cycles. Listed as a known failure, because
@@ -528,6 +532,9 @@ Measured results
    * - Traffic after the peer's link up
      - 256 cycles or fewer from Bus Master Enable
      - 35 cycles, both sides
+   * - 256-byte posted writes, each direction at once, with reads alongside
+     - 32 GB/s or more
+     - 32.8 GB/s each way
    * - 64-byte read, first ingress beat to first sub-request beat
      - reported, no target
      - 17 cycles

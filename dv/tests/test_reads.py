@@ -6,7 +6,7 @@ import cocotb
 
 from tb import tlp as T
 from tb.bringup import (bring_up, finish, attach_memory, open_lookup_window, set_device_control, random_read,
-                        random_write, host_bytes, window_span, BAR2_BASE, ALLOWED_RIDS)
+                        random_write, host_bytes, window_span, BAR2_BASE, BAR4_BASE, ALLOWED_RIDS)
 from tb.env import Env
 from tb.peer import Responder
 from tb.model import EVT_CPL_UNEXP
@@ -340,3 +340,38 @@ async def test_read_link_down(dut):
     env.check(env.a.outstanding_credits() == [0, 0, 0, 0], "a: credits not returned at quiescence %s" %
               env.a.outstanding_credits())
     await finish(env, check_credits=False)
+
+
+@cocotb.test()
+async def test_write_throughput_with_reads(dut):
+    """256-byte writes both ways at once with 64-byte reads from both sides alongside (target 32 GB/s each)."""
+    env = Env(dut, watchdog=80000)
+    await read_setup(env, mps=(256, 256))
+    tags = Tags()
+    count = 240
+    reads = 0
+
+    # Queue the writes with one read from each side after every eighth write
+    for number in range(count):
+        env.a.inject(T.mem_write(BAR2_BASE[0] + 0x100 * (number % 4096), bytes([number & 0xFF]) * 256, rid=0x0100))
+        env.b.inject(T.mem_write(BAR4_BASE[1] + 0x100 * (number % 4096), bytes([~number & 0xFF]) * 256, rid=0x0208))
+        if number % 8 == 0:
+            for index, side in enumerate((env.a, env.b)):
+                rid = REQUESTERS[(number // 8) % len(REQUESTERS)]
+                base = (BAR2_BASE[0], BAR4_BASE[1])[index]
+                side.inject(T.mem_read(base + 0x8_0000 + 0x40 * number, 64, rid=rid, tag=tags.take(index, rid)))
+                reads += 1
+    await env.quiesce(max_cycles=30000)
+
+    # Measure the posted payload of each direction
+    board = env.scoreboard
+    env.log.info("%d reads ran alongside, %d completion bytes toward A and %d toward B", reads, board.cpl_bytes[0],
+                 board.cpl_bytes[1])
+    env.check(board.cpl_bytes[0] > 0 and board.cpl_bytes[1] > 0, "no read completed alongside the writes")
+    for index, name in ((1, "A2B"), (0, "B2A")):
+        cycles = board.last_cycle[index] - board.first_cycle[index] + 1
+        rate = board.payload_bytes[index] / (cycles * CYCLE_NS)
+        env.log.info("MEASURED %s with reads alongside: %d bytes in %d cycles, %.1f GB/s (target 32)", name,
+                     board.payload_bytes[index], cycles, rate)
+        env.check(rate >= 32.0, "%s throughput %.1f GB/s with reads alongside is below 32 GB/s" % (name, rate))
+    await finish(env)

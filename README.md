@@ -103,7 +103,7 @@ the releases named for this project, and they run together on Verilator
 | `make synth-top` | ASAP7 synthesis and slow-corner timing of the whole design with its hierarchy kept, outside CI |
 
 The test command is `bash .ci/run`, which runs `make lint`, `make test`,
-`make elab` and `make mutants`.
+`make elab` and `make mutants`, in about 21 minutes on 8 cores.
 
 ## Measured results
 
@@ -118,7 +118,7 @@ The test command is `bash .ci/run`, which runs `make lint`, `make test`,
 | Peer Bus Master Enable set to first forwarded write | 256 cycles | 35 cycles | `make test` (top/link_down) |
 | Peer link-down with 256 reads outstanding, all completed on the survivor | 2,048 cycles | not met, the reads are never answered (known issue) | `make test` (top/read_link_down) |
 | Worst setup slack per unit, slow corner, 2.5 ns, unplaced netlist | 0 ps or more | +353 ps to +1,285 ps for every unit that finished, table in `doc/synthesis.rst`; `mkb_tag` did not finish | `make synth` |
-| Mutants killed by their unit tests | 30 or more, at most two waived | see the closing line of `make mutants`; one survivor proved equivalent by eqy, two waived with their reasons (`dv/mutants/`) | `make mutants` |
+| Mutants killed by their unit tests | 30 or more, at most two waived | 36 rows: 33 killed, 1 proved equivalent by eqy, 2 waived with their reasons (`dv/mutants/`) | `make mutants` |
 | Murphi completion model | passes in 5 minutes | 2.9 million states, about 1 minute | `make model` |
 | Murphi pipeline model | passes in 5 minutes | 4.5 million states, about 2.5 minutes | `make model` |
 

@@ -193,39 +193,51 @@ synthesis, so the units stay apart and their cells can be counted, and times
 the netlist at the slow corner with every path across units. The timing report
 adds one line per top-level instance with its leaf cells.
 
-The run on this tree did not finish within this release's time, because it
-reaches the tracker, on which ABC runs for more than an hour. The run on the
-tree before the read path was added (the same flow and constraints, without
-mkb_tag, mkb_cplbuf and the read-path changes of the other units) finished
-with 593,303 cells and a worst setup slack of +298.4 ps, with no failing
-endpoint. Its worst paths cross units: from ``u_tx_a`` (its output skid
-valid) through the read request of ``u_pbuf_b2a`` into the posted ring's
-first read stage. Cells per instance in that run:
+It was run once with the read path in, on the tree just before the last
+change to the posted buffer's read stage (``mkb_pbuf_ring``). Synthesis took
+81 minutes. The design has 1,979,097 cells, and the worst setup slack was
+-289.0 ps with 1,027 failing endpoints, every one of them in the first read
+stage of ``u_pbuf_b2a`` (1,024 data flops, the bypass, bad and valid flags).
+The failing paths cross units: from the output skid of ``u_tx_a`` through the
+read request and the read admission of ``u_pbuf_b2a`` to the enable of those
+flops, where one net drives every data flop of the stage. The change that
+followed captures that stage every cycle, so the admission no longer drives
+the data flops, and ``make synth`` of ``mkb_pbuf`` then met +261.9 ps. The
+whole-design run has not been repeated on this tree, so the fix is not yet
+confirmed across the units. Every other path of the design met the clock.
 
-.. list-table::
+.. list-table:: Cells per instance in that run
    :header-rows: 1
    :widths: 40 30
 
    * - Instance
      - Cells
    * - u_rx_a, u_rx_b
-     - 36,956, 37,066
+     - 46,292, 46,544
    * - u_xlat_a, u_xlat_b
-     - 24,527, 24,610
+     - 24,412, 24,618
    * - u_pbuf_a2b, u_pbuf_b2a
-     - 84,769, 84,845
+     - 83,386, 83,304
    * - u_split_a2b, u_split_b2a
-     - 2,413, 2,342
+     - 9,396, 9,315
+   * - u_tag_a2b, u_tag_b2a
+     - 288,161, 288,934
+   * - u_cplbuf_a2b, u_cplbuf_b2a
+     - 361,502, 360,586
    * - u_edit_a, u_edit_b
-     - 1,643, 1,643
+     - 4,829, 4,829
    * - u_order_a, u_order_b
-     - 52,965, 52,914
+     - 66,799, 66,833
    * - u_tx_a, u_tx_b
-     - 73,805, 75,458
+     - 82,176, 82,226
    * - u_cfg
-     - 35,795
+     - 43,398
    * - top-level glue
-     - 1,552
+     - 1,557
+
+Note that the tracker is mapped in this hierarchical run, although its own
+flat run (``make synth`` of ``mkb_tag``) did not finish. Its two instances
+and the two completion buffers hold two thirds of the design's cells.
 
 What was not run
 ----------------
@@ -235,5 +247,7 @@ The following has not been run, so its results are not known:
 * place and route of any unit (``make pnr``), so no wire parasitics, clock
   tree or reset buffering enters the numbers above
 * hold checks, and setup checks at the fast corner
-* synthesis of ``mkb_top`` as a whole on this tree, and of ``mkb_tag``
+* synthesis of ``mkb_top`` as a whole on this tree (the run above is on the
+  tree before the last posted buffer change), and a flat run of ``mkb_tag``
+  that finishes
 * gate-level simulation of the netlists

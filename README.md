@@ -117,7 +117,8 @@ The test command is `bash .ci/run`, which runs `make lint`, `make test`,
 | 64-byte reads back to back (review finding R13) | more than 12.8 GB/s | 18.6 GB/s | `make test` (top/completion_columns) |
 | Peer Bus Master Enable set to first forwarded write | 256 cycles | 35 cycles | `make test` (top/link_down) |
 | Peer link-down with 256 reads outstanding, all completed on the survivor | 2,048 cycles | not met, the reads are never answered (known issue) | `make test` (top/read_link_down) |
-| Worst setup slack per unit, slow corner, 2.5 ns, unplaced netlist | 0 ps or more | +353 ps to +1,285 ps for every unit that finished, table in `doc/synthesis.rst`; `mkb_tag` did not finish | `make synth` |
+| Worst setup slack per unit, slow corner, 2.5 ns, unplaced netlist | 0 ps or more | +261.9 ps (mkb_pbuf) to +1,284.9 ps (mkb_edit) for every unit that finished, table in `doc/synthesis.rst`; `mkb_tag` did not finish | `make synth` |
+| Worst setup slack of the whole design, slow corner, 2.5 ns, unplaced netlist | 0 ps or more | -289.0 ps at 1,027 endpoints of one posted-buffer read stage, on the tree before its fix; not re-run since | `make synth-top` |
 | Mutants killed by their unit tests | 30 or more, at most two waived | 36 rows: 33 killed, 1 proved equivalent by eqy, 2 waived with their reasons (`dv/mutants/`) | `make mutants` |
 | Murphi completion model | passes in 5 minutes | 2.9 million states, about 1 minute | `make model` |
 | Murphi pipeline model | passes in 5 minutes | 4.5 million states, about 2.5 minutes | `make model` |
@@ -157,10 +158,14 @@ sweep is not built yet.
   rotation stages. `mkb_tx` keeps its nine-beat output queue, which the
   cut-through and 16-cycle posted latency need (eight lets valid drop inside a
   TLP).
-- `make synth` of `mkb_tag` did not finish (stopped after 81 minutes in ABC),
-  so the tracker has no timing result. Its completion port alone
-  (`mkb_tag_cpl`) meets 2.5 ns with +512 ps. The whole-design run
-  (`make synth-top`) is described in `doc/synthesis.rst`.
+- `make synth` of `mkb_tag` alone did not finish (stopped after 81 minutes
+  in ABC). The whole-design run (`make synth-top`), 1,979,097 cells, mapped
+  it and met 2.5 ns everywhere except 1,027 endpoints of the first read stage
+  of `u_pbuf_b2a` (-289 ps), reached from `u_tx_a` through the read
+  admission. That stage was then changed so the admission no longer drives
+  its data flops (`mkb_pbuf` alone: +261.9 ps), but the whole-design run has
+  not been repeated to confirm it. The tracker instances are about 288,000
+  cells each.
 - A header parity error in the tag DW of a read sub-request cannot be
   reported to the tracker, so that tag stays reserved. Completion piece
   records from the completion buffer carry no parity.

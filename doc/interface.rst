@@ -684,8 +684,17 @@ or the previous cycle, and otherwise keeps its value.
    * - Corrected buffer error
      - Corrected Internal Error
 
-ERR_COR, ERR_NONFATAL and ERR_FATAL messages are sent when the function's
-error reporting enables allow it.
+An unmasked uncorrectable error raises ERR_FATAL when its severity bit is set
+and ERR_NONFATAL otherwise, and an unmasked correctable error raises ERR_COR.
+ERR_COR is sent only while Correctable Error Reporting Enable is set.
+ERR_NONFATAL needs Non-Fatal Error Reporting Enable or SERR# Enable, and
+ERR_FATAL needs Fatal Error Reporting Enable or SERR# Enable. The message is a
+Msg routed to the root complex (routing 000b) with the function's requester ID
+and TC 0, and it leaves in the posted queue of the function's own side. Each
+kind has one pending message, so errors of a kind that arrive while its
+message waits are merged into it. No message is sent while the side is down.
+Advisory Non-Fatal Error handling is not implemented, so a UR or CA is
+reported by its severity like any other uncorrectable error.
 
 Counters
 ~~~~~~~~
@@ -693,7 +702,10 @@ Counters
 Each side has 16 counters, one per event, readable and clearable over APB.
 An event is counted on the side where the TLP entered. Errors found in a
 completion or in its completion buffer lines are counted on the side where
-the completion entered.
+the completion entered. A completion timeout is counted, and reported in
+AER, on the side of the function that issued the sub-request, which is the
+side where its completion would have entered. A read that times out while it
+still waits for tags is counted there too.
 
 .. list-table::
    :header-rows: 1
@@ -788,7 +800,9 @@ entered.
 You see the tracker at the ports through these rules:
 
 - A read is stamped with its arrival time when it enters the read queue, and
-  its tags carry that stamp. A read is completed between its programmed
+  its tags carry that stamp. Time is counted in ticks of 128 cycles, and a
+  read fails when more than ceil(``CPL_TIMEOUT`` * 25 / 8) ticks have passed
+  since its stamp. A read is completed between its programmed
   completion timeout and that timeout plus 2 us, whether it waited for tags or
   not. A read whose timeout expires while it still waits for tags is answered
   without tags, as for an unusable peer.
@@ -834,6 +848,73 @@ You see the tracker at the ports through these rules:
   treated as sent. ``QUARANTINE`` must be longer than the longest time a
   completion can stay on the link after its request timed out. The default of
   100 ms leaves a wide margin over the PCIe completion timeout ranges.
+
+Doorbells, scratchpads and MSI-X
+--------------------------------
+
+Each function has 32 doorbell bits, 16 scratchpads and 32 MSI-X vectors in its
+BAR0 (see `BAR0 registers`_). A write of function Y's host to ``DB_PEER_SET``
+sets the written 1 bits in function X's ``DB_STATUS``, and function X's host
+clears them by writing 1 to ``DB_STATUS``. Every access goes through the
+register arbiter, so a set and a clear never meet in one cycle and no bit is
+lost. ``PEER_SPAD`` of function Y is the same storage as ``SPAD`` of function
+X.
+
+A vector is raised for each doorbell bit that a ``DB_PEER_SET`` write sets
+while its ``DB_MASK`` bit is clear, and for each bit whose ``DB_MASK`` bit is
+cleared while its ``DB_STATUS`` bit is set. The vector is the one that
+``VECTOR_MAP`` selects for that bit. The peer-link vector (``VECTOR_MAP[32]``)
+is raised when the peer side goes down, when its link comes up and when it
+becomes usable. The error vector (``VECTOR_MAP[33]``) is raised when an
+unmasked AER status bit of the function goes from 0 to 1. ``VECTOR_MAP``
+entry i resets to i mod 32.
+
+A raised vector sends one MSI-X write to the function's own host when MSI-X
+Enable is set, Function Mask is clear, the vector's Mask bit is clear and Bus
+Master Enable is set. If MSI-X Enable is set but the vector cannot be sent for
+one of the other reasons, its pending bit is set instead, and the write is
+sent and the pending bit cleared once all of them allow it. While MSI-X Enable
+is clear, a raised vector is dropped and its pending bit is left unchanged.
+A vector raised again before its write has left is sent once. The write is a
+one-DW MWr of the table entry's Message Data to its Message Address, 3-DW
+header below 4 GiB, with the function's requester ID, TC 0 and no attributes.
+The data is sent in the byte order of a BAR0 register.
+
+An MSI-X write raised by a doorbell enters the posted queue toward its host
+only after every posted write that side Y received before the
+``DB_PEER_SET`` write has been retired, so the host that takes the interrupt
+finds the peer's earlier writes in its memory.
+
+The MSI-X table entries are 16 bytes: Message Address low (bits [1:0] read 0),
+Message Address high, Message Data and Vector Control (bit 0 Mask, resets to
+1). The PBA is read only. Doorbells, masks, scratchpads, the vector map, the
+MSI-X table and the PBA reset when the function resets, which includes a
+link-down or hot reset of its side.
+
+Occupancy
+---------
+
+Software can read how much of each direction's state is in use on APB. At
+quiescence every field is 0 except tags still in quarantine. Direction d is
+0 for A2B and 1 for B2A. The counts follow the state within a few cycles.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 20 55
+
+   * - Address
+     - Name
+     - Contents
+   * - 0180h + 10h * d
+     - ``OCC_TAGS``
+     - Read only. [8:0] tags not idle, [24:16] tags in quarantine
+   * - 0184h + 10h * d
+     - ``OCC_QUEUES``
+     - Read only. [5:0] reads in the read queue waiting for tags, [22:16]
+       posted buffer headers in use
+   * - 0188h + 10h * d
+     - ``OCC_PBUF``
+     - Read only. [10:0] posted buffer units of 16 bytes in use
 
 Configuration space
 -------------------
@@ -1037,7 +1118,8 @@ and ``pprot`` is ignored. An access to an unmapped address completes with
        clamped. Default 50000
    * - 0104h
      - ``QUARANTINE``
-     - Quarantine period in microseconds. Default 100000
+     - Quarantine period in microseconds. Default 100000. A quarantined tag
+       is freed between one and two periods after it entered quarantine
    * - 0108h
      - ``CPL_MODE``
      - Bit 0 all-ones mode for A2B, bit 1 for B2A. 0 selects completer abort

@@ -249,6 +249,7 @@
 `define MKB_STAMP_W       18
 `define MKB_TICK_CYCLES   128
 `define MKB_TAG_VLAT      3
+`define MKB_MSIX_N        32
 `define MKB_SLOT_DW_W     6
 
 // Read record, mkb_xlat to mkb_split
@@ -287,13 +288,15 @@
 `define MKB_TA_PREV       79:72
 `define MKB_TA_STAMP      97:80
 `define MKB_TA_NOTAG      98
-`define MKB_TA_W          99
+`define MKB_TA_EXPIRED    99
+`define MKB_TA_W          100
 
 // Emitter work, mkb_tag to mkb_cplbuf
 `define MKB_EMK_W         2
 `define MKB_EMK_DATA      2'd0
 `define MKB_EMK_FAIL      2'd1
 `define MKB_EMK_ONES      2'd2
+`define MKB_EMK_DROP      2'd3
 `define MKB_EM_SLOT       7:0
 `define MKB_EM_KIND       9:8
 `define MKB_EM_STATUS     12:10
@@ -359,7 +362,13 @@
 `define MKB_FC_SZ2        369:364
 `define MKB_FC_SZ4        375:370
 `define MKB_FC_D3HOT      376
-`define MKB_FCFG_W        377
+`define MKB_FC_MSIX_EN    377
+`define MKB_FC_MSIX_MASK  378
+`define MKB_FC_SERR_EN    379
+`define MKB_FC_COR_REP    380
+`define MKB_FC_NF_REP     381
+`define MKB_FC_FATAL_REP  382
+`define MKB_FCFG_W        383
 
 // Register port, mkb_xlat to the mkb_cfg access arbiter
 `define MKB_REG_ADDR_W    12

@@ -8,9 +8,15 @@ module mkb_tag (
     // Only the bus and device numbers of the egress function are used
     /* verilator lint_off UNUSEDSIGNAL */
     input  wire [     `MKB_FCFG_W-1:0] egress_fcfg,
-    input  wire                        cpl_mode,
-    input  wire [                15:0] cpl_timeout_us,
     /* verilator lint_on UNUSEDSIGNAL */
+    input  wire                        cpl_mode,
+    input  wire                        ingress_down,
+    input  wire                        egress_down,
+    input  wire [    `MKB_STAMP_W-1:0] timeout_ticks,
+    input  wire [                31:0] quarantine_us,
+    output wire                        flush_busy,
+    output wire [                 8:0] busy_count,
+    output wire [                 8:0] quarantine_count,
     output wire [    `MKB_STAMP_W-1:0] now_stamp,
     output wire [                 8:0] free_count,
     input  wire                        s_alloc_valid,
@@ -48,18 +54,20 @@ module mkb_tag (
 
   localparam [3:0] ST_IDLE = 4'd0;
   localparam [3:0] ST_RESERVED = 4'd1;
-  localparam [3:0] ST_PENDING = 4'd2;
   localparam [3:0] ST_COMPLETE = 4'd3;
   localparam [3:0] ST_FAILED = 4'd4;
-  localparam [3:0] ST_ORPHAN = 4'd5;
   localparam [3:0] ST_CANCELLED = 4'd6;
-  localparam [3:0] ST_ANSWERED = 4'd8;
+  localparam [3:0] ST_FAILED_QUAR = 4'd7;
+  localparam [3:0] ST_QUARANTINED = 4'd10;
+  localparam [3:0] ST_FAIL_CANCEL = 4'd11;
+  localparam [3:0] ST_ANSWER_CANCEL = 4'd12;
+  localparam [3:0] ST_CANCEL_QUAR = 4'd13;
 
   localparam [1:0] HAND_NONE = 2'd0;
   localparam [1:0] HAND_ADVANCE = 2'd1;
   localparam [1:0] HAND_ABORT = 2'd2;
+  localparam [1:0] HAND_ADVANCE_NOTED = 2'd3;
 
-  localparam integer TICK_LAST = `MKB_TICK_CYCLES - 1;
   localparam READY_DEPTH = 4;
   localparam EM_DEPTH = 4;
   localparam ABORT_DEPTH = 4;
@@ -73,6 +81,11 @@ module mkb_tag (
   reg [N-1:0] next_valid_reg;
   reg [2*N-1:0] hand_reg;
   reg [N-1:0] cid_valid_reg;
+  reg [N-1:0] flushed_reg;
+  reg [N-1:0] drop_reg;
+  reg [N-1:0] timed_reg;
+  reg [N-1:0] noted_reg;
+  reg [2*N-1:0] gen_reg;
 
   // Entry table, data
   reg [8*N-1:0] next_reg;
@@ -80,6 +93,7 @@ module mkb_tag (
   reg [8*N-1:0] addr_reg;
   reg [16*N-1:0] cid_reg;
   reg [3*N-1:0] status_reg;
+  // An answer without a completion behind it (timeout, flush) has no fence
   reg [16*N-1:0] fence_reg;
   reg [N-1:0] fdone_reg;
   reg [16*N-1:0] rid_reg;
@@ -91,26 +105,21 @@ module mkb_tag (
   reg [12*N-1:0] bcrem_reg;
   reg [N-1:0] last_reg;
   reg [N-1:0] zero_reg;
-  // The stamp waits for the timeout sweep
-  /* verilator lint_off UNUSEDSIGNAL */
   reg [`MKB_STAMP_W*N-1:0] stamp_reg;
-  /* verilator lint_on UNUSEDSIGNAL */
 
-  // Tick counter
-  reg [6:0] tick_reg;
-  reg [`MKB_STAMP_W-1:0] stamp_now_reg;
+  // Register the link events
+  reg ingress_down_reg;
+  reg egress_down_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      tick_reg <= 7'd0;
-      stamp_now_reg <= {`MKB_STAMP_W{1'b0}};
+      ingress_down_reg <= 1'b0;
+      egress_down_reg  <= 1'b0;
     end else begin
-      tick_reg <= tick_reg + 7'd1;
-      if ({25'd0, tick_reg} == TICK_LAST) stamp_now_reg <= stamp_now_reg + 1'b1;
+      ingress_down_reg <= ingress_down;
+      egress_down_reg  <= egress_down;
     end
   end
-
-  assign now_stamp = stamp_now_reg;
 
   // Register the second-port requests
   reg [1:0] dep_valid_reg;
@@ -136,15 +145,16 @@ module mkb_tag (
   end
 
   // Completion port
-  wire [ 1:0] cm_valid;
-  wire [15:0] cm_tag;
-  wire [ 7:0] cm_state;
-  wire [17:0] cm_lack;
-  wire [15:0] cm_addr;
-  wire [31:0] cm_cid;
-  wire [ 5:0] cm_status;
-  wire [31:0] cm_fence;
-  wire [ 1:0] cm_fdone;
+  wire [           1:0] cm_valid;
+  wire [          15:0] cm_tag;
+  wire [           7:0] cm_state;
+  wire [          17:0] cm_lack;
+  wire [          15:0] cm_addr;
+  wire [          31:0] cm_cid;
+  wire [           5:0] cm_status;
+  wire [          31:0] cm_fence;
+  wire [           1:0] cm_fdone;
+  wire [`MKB_EVT_N-1:0] cpl_evt;
 
   mkb_tag_cpl u_cpl (
       .clk(clk),
@@ -175,7 +185,7 @@ module mkb_tag (
       .cm_status(cm_status),
       .cm_fence(cm_fence),
       .cm_fdone(cm_fdone),
-      .m_evt(m_evt),
+      .m_evt(cpl_evt),
       .m_log_valid(m_log_valid),
       .m_log_code(m_log_code),
       .m_log_hdr(m_log_hdr)
@@ -201,16 +211,55 @@ module mkb_tag (
   wire notag_fire = s_alloc_valid && s_alloc_ready && notag;
   wire [7:0] alloc_tag = ready_tag_reg[ready_head_reg];
 
+  // Sweep lane and timebase
+  wire [1:0] gen_now;
+  wire visit_step;
+  wire visit_valid;
+  wire [7:0] visit_tag;
+  wire visit_flush;
+  wire visit_expired;
+  wire visit_over;
+  reg [8:0] flush_visits_reg;
+  wire flush_mode = egress_down_reg || flush_visits_reg != 9'd256;
+
+  mkb_tag_sweep u_sweep (
+      .clk(clk),
+      .rst_n(rst_n),
+      .timeout_ticks(timeout_ticks),
+      .quarantine_us(quarantine_us),
+      .flush_mode(flush_mode),
+      .ent_state(state_reg),
+      .ent_stamp(stamp_reg),
+      .ent_gen(gen_reg),
+      .alloc_fire(alloc_fire),
+      .alloc_tag(alloc_tag),
+      .now_stamp(now_stamp),
+      .gen_now(gen_now),
+      .visit_step(visit_step),
+      .visit_valid(visit_valid),
+      .visit_tag(visit_tag),
+      .visit_flush(visit_flush),
+      .visit_expired(visit_expired),
+      .visit_over(visit_over)
+  );
+
   // Search the idle tags
   wire [N-1:0] idle_vec;
   wire [N-1:0] ready_vec;
+  wire [N-1:0] quarantine_vec;
+  wire [N-1:0] flush_left_vec;
   genvar g;
   generate
     for (g = 0; g < N; g = g + 1) begin : g_vec
       assign idle_vec[g] = state_reg[4*g+:4] == ST_IDLE;
-      assign ready_vec[g] = head_reg[g] && (state_reg[4*g+:4] == ST_COMPLETE ||
-                                            state_reg[4*g+:4] == ST_FAILED);
-      assign cancel_vec[g] = state_reg[4*g+:4] == ST_CANCELLED;
+      assign ready_vec[g] = (head_reg[g] || drop_reg[g]) &&
+          (state_reg[4*g+:4] == ST_COMPLETE || state_reg[4*g+:4] == ST_FAILED ||
+           state_reg[4*g+:4] == ST_FAILED_QUAR || state_reg[4*g+:4] == ST_FAIL_CANCEL);
+      assign cancel_vec[g] = state_reg[4*g+:4] == ST_CANCELLED ||
+          state_reg[4*g+:4] == ST_FAIL_CANCEL || state_reg[4*g+:4] == ST_ANSWER_CANCEL ||
+          state_reg[4*g+:4] == ST_CANCEL_QUAR;
+      assign quarantine_vec[g] = state_reg[4*g+:4] == ST_QUARANTINED;
+      assign flush_left_vec[g] = flushed_reg[g] && !idle_vec[g];
     end
   endgenerate
 
@@ -240,6 +289,7 @@ module mkb_tag (
 
   // Emitter records in flight
   reg [`MKB_EM_W-1:0] em_fifo_reg[0:EM_DEPTH-1];
+  reg [EM_DEPTH-1:0] em_drop_reg;
   reg [1:0] em_head_reg;
   reg [2:0] em_count_reg;
   reg read_valid_reg;
@@ -274,10 +324,13 @@ module mkb_tag (
   wire pick_fire = follow_pick || search_pick_valid;
   wire [7:0] pick_tag = follow_pick ? follow_tag_reg : search_pick_tag;
 
-  // Read the picked entry and build its record
+  // Read the picked entry and build its record. An entry left over from a
+  // link-down of the originator only frees its slot.
   wire [2:0] read_status = status_reg[3*read_tag_reg+:3];
   wire read_failed = read_status != `MKB_CPL_SC;
-  wire [1:0] read_kind = !read_failed ? `MKB_EMK_DATA : cpl_mode ? `MKB_EMK_ONES : `MKB_EMK_FAIL;
+  wire read_drop = drop_reg[read_tag_reg];
+  wire [1:0] read_kind = read_drop ? `MKB_EMK_DROP : !read_failed ? `MKB_EMK_DATA :
+      cpl_mode ? `MKB_EMK_ONES : `MKB_EMK_FAIL;
   wire read_abort = read_kind == `MKB_EMK_FAIL;
   reg [`MKB_EM_W-1:0] read_rec;
 
@@ -298,15 +351,24 @@ module mkb_tag (
     read_rec[`MKB_EM_FDONE] = fdone_reg[read_tag_reg];
   end
 
+  // Count a read failed by timeout at the answer of its first timed-out
+  // sub-request. The mark travels down the chain with the hand-over.
+  wire read_timed = timed_reg[read_tag_reg] && read_failed;
+  wire read_noted = noted_reg[read_tag_reg];
+  wire timeout_event = read_valid_reg && !read_drop && read_timed && !read_noted;
+  wire carry_noted = read_noted || read_timed;
+
   // Pass the chain on from the answered entry. A successor not allocated yet
   // is handed over at its allocation, which reads the flag left here.
   wire read_last = last_reg[read_tag_reg];
   wire read_linked = next_valid_reg[read_tag_reg];
   wire [7:0] read_next = next_reg[8*read_tag_reg+:8];
   wire read_go = read_valid_reg && !read_last;
-  wire advance_fire = read_go && read_linked && !read_abort;
+  wire advance_fire = read_go && read_linked && !read_abort && !read_drop;
   wire abort_push = read_go && read_linked && read_abort;
   wire read_hand = read_go && !read_linked;
+  wire [1:0] read_hand_value = (read_abort || read_drop) ? HAND_ABORT :
+      carry_noted ? HAND_ADVANCE_NOTED : HAND_ADVANCE;
 
   // Walk an aborted chain one entry per cycle
   wire walk_last = last_reg[walk_tag_reg];
@@ -334,20 +396,32 @@ module mkb_tag (
     if (abort_push) abort_fifo_reg[abort_head_reg+abort_count_reg[1:0]] <= read_next;
   end
 
-  // Allocation takes the hand-over left on its predecessor, also in this cycle
-  wire [1:0] prev_hand = (read_hand && read_tag_reg == prev) ?
-      (read_abort ? HAND_ABORT : HAND_ADVANCE) :
+  // Allocation takes the hand-over left on its predecessor, also in this
+  // cycle. Every allocation is cancelled while the originator is down, and
+  // failed at once while the peer is being flushed.
+  wire [1:0] prev_hand = (read_hand && read_tag_reg == prev) ? read_hand_value :
       (walk_hand && walk_tag_reg == prev) ? HAND_ABORT : hand_reg[2*prev+:2];
-  wire alloc_head = first || prev_hand == HAND_ADVANCE;
-  wire alloc_cancel = !first && prev_hand == HAND_ABORT;
+  wire alloc_head = first || prev_hand == HAND_ADVANCE || prev_hand == HAND_ADVANCE_NOTED;
+  wire alloc_noted = !first && prev_hand == HAND_ADVANCE_NOTED;
+  wire alloc_cancel = (!first && prev_hand == HAND_ABORT) || ingress_down;
+  wire alloc_flush = !alloc_cancel && flush_mode;
+  wire [3:0] alloc_state = alloc_cancel ? ST_CANCELLED : alloc_flush ? ST_FAIL_CANCEL : ST_RESERVED;
 
-  // Records toward the emitter. A stalled record stays until it is taken.
+  // Records toward the emitter. A stalled record stays until it is taken,
+  // except that an originator link-down turns it into a drop.
   reg em_hold_reg;
   wire show_notag = notag_valid_reg && !em_hold_reg;
   wire em_pop = m_em_valid && m_em_ready && !show_notag;
   wire notag_pop = m_em_valid && m_em_ready && show_notag;
+  reg [`MKB_EM_W-1:0] em_head_rec;
+
+  always @(*) begin
+    em_head_rec = em_fifo_reg[em_head_reg];
+    if (em_drop_reg[em_head_reg]) em_head_rec[`MKB_EM_KIND] = `MKB_EMK_DROP;
+  end
+
   assign m_em_valid = rst_n && (show_notag || em_count_reg != 3'd0);
-  assign m_em_rec   = show_notag ? notag_rec_reg : em_fifo_reg[em_head_reg];
+  assign m_em_rec   = show_notag ? notag_rec_reg : em_head_rec;
 
   reg [`MKB_EM_W-1:0] notag_rec;
 
@@ -367,10 +441,16 @@ module mkb_tag (
     notag_rec[`MKB_EM_FDONE] = 1'b1;
   end
 
+  // Answers without tags are discarded while the originator is down
+  wire notag_keep = notag_fire && !ingress_down;
+  wire notag_expired = notag_keep && s_alloc_rec[`MKB_TA_EXPIRED];
+  wire [1:0] em_tail = em_head_reg + em_count_reg[1:0];
+
   always @(posedge clk) begin
     if (!rst_n) begin
       em_head_reg <= 2'd0;
       em_count_reg <= 3'd0;
+      em_drop_reg <= {EM_DEPTH{1'b0}};
       read_valid_reg <= 1'b0;
       follow_valid_reg <= 1'b0;
       notag_valid_reg <= 1'b0;
@@ -381,13 +461,44 @@ module mkb_tag (
       em_count_reg <= em_count_reg + {2'd0, read_valid_reg} - {2'd0, em_pop};
       read_valid_reg <= pick_fire;
       follow_valid_reg <= advance_fire;
-      notag_valid_reg <= notag_fire || (notag_valid_reg && !notag_pop);
+      notag_valid_reg <= notag_keep || (!ingress_down_reg && notag_valid_reg && !notag_pop);
+      if (ingress_down_reg) begin
+        em_drop_reg <= {EM_DEPTH{1'b1}};
+      end else if (read_valid_reg) begin
+        em_drop_reg[em_tail] <= 1'b0;
+      end
     end
     if (pick_fire) read_tag_reg <= pick_tag;
     if (advance_fire) follow_tag_reg <= read_next;
-    if (read_valid_reg) em_fifo_reg[em_head_reg+em_count_reg[1:0]] <= read_rec;
-    if (notag_fire) notag_rec_reg <= notag_rec;
+    if (read_valid_reg) em_fifo_reg[em_tail] <= read_rec;
+    if (notag_keep) notag_rec_reg <= notag_rec;
   end
+
+  // Send one timeout event per cycle
+  reg [7:0] timeout_pend_reg;
+  reg timeout_evt_reg;
+  wire timeout_pop = timeout_pend_reg != 8'd0;
+  wire [9:0] timeout_next = {2'd0, timeout_pend_reg} - {9'd0, timeout_pop} +
+      {9'd0, timeout_event} + {9'd0, notag_expired};
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      timeout_pend_reg <= 8'd0;
+      timeout_evt_reg  <= 1'b0;
+    end else begin
+      timeout_pend_reg <= timeout_next[9:8] != 2'd0 ? 8'd255 : timeout_next[7:0];
+      timeout_evt_reg  <= timeout_pop;
+    end
+  end
+
+  reg [`MKB_EVT_N-1:0] evt_out;
+
+  always @(*) begin
+    evt_out = cpl_evt;
+    evt_out[`MKB_EVT_CPL_TIMEOUT] = timeout_evt_reg;
+  end
+
+  assign m_evt = evt_out;
 
   // One-hot lane decodes
   wire [N-1:0] cm0_hit = {{N - 1{1'b0}}, cm_valid[0]} << cm_tag[7:0];
@@ -404,46 +515,47 @@ module mkb_tag (
   wire [N-1:0] read_hand_hit = {{N - 1{1'b0}}, read_hand} << read_tag_reg;
   wire [N-1:0] walk_hand_hit = {{N - 1{1'b0}}, walk_hand} << walk_tag_reg;
   wire [N-1:0] free_pick_hit = {{N - 1{1'b0}}, free_pick_valid} << free_pick_tag;
+  wire [N-1:0] visit_hit = {{N - 1{1'b0}}, visit_valid} << visit_tag;
 
-  // Next state of every entry. The completion lanes come first, so the
-  // second-port operations of the same cycle see their result.
-  reg [4*N-1:0] state_next;
-  reg [N-1:0] freed_vec;
-  reg [3:0] st;
+  // Next state of every entry
+  wire [4*N-1:0] state_next;
+  wire [N-1:0] flushed_next;
+  wire [N-1:0] forced_vec;
+  wire [N-1:0] timed_vec;
+  wire [N-1:0] freed_vec;
+  wire [N-1:0] enter_quar_vec;
+  wire alloc_flushed = alloc_flush || (alloc_cancel && flush_mode);
 
-  always @(*) begin
-    for (i = 0; i < N; i = i + 1) begin
-      st = state_reg[4*i+:4];
-      if (cm1_hit[i]) begin
-        st = cm_state[7:4];
-      end else if (cm0_hit[i]) begin
-        st = cm_state[3:0];
-      end
-
-      // Turn over an aborted chain
-      if (abort_hit[i]) begin
-        case (st)
-          ST_RESERVED: st = ST_CANCELLED;
-          ST_PENDING: st = ST_ORPHAN;
-          ST_COMPLETE, ST_FAILED: st = ST_IDLE;
-          default: st = st;
-        endcase
-      end
-
-      // Apply departures, drops and frees
-      if (dep_hit[i]) begin
-        if (st == ST_RESERVED) st = ST_PENDING;
-        else if (st == ST_CANCELLED) st = ST_ORPHAN;
-      end
-      if (npdrop_hit[i] && st == ST_CANCELLED) st = ST_IDLE;
-      if (free_hit[i] && st == ST_ANSWERED) st = ST_IDLE;
-      if (pick_hit[i] && (st == ST_COMPLETE || st == ST_FAILED)) st = ST_ANSWERED;
-      if (alloc_hit[i]) st = alloc_cancel ? ST_CANCELLED : ST_RESERVED;
-
-      state_next[4*i+:4] = st;
-      freed_vec[i] = state_reg[4*i+:4] != ST_IDLE && st == ST_IDLE;
+  generate
+    for (g = 0; g < N; g = g + 1) begin : g_entry
+      mkb_tag_entry u_entry (
+          .state(state_reg[4*g+:4]),
+          .flushed(flushed_reg[g]),
+          .cm0_hit(cm0_hit[g]),
+          .cm1_hit(cm1_hit[g]),
+          .cm_state(cm_state),
+          .pick_hit(pick_hit[g]),
+          .abort_hit(abort_hit[g]),
+          .ingress_down(ingress_down_reg),
+          .dep_hit(dep_hit[g]),
+          .npdrop_hit(npdrop_hit[g]),
+          .free_hit(free_hit[g]),
+          .visit_hit(visit_hit[g]),
+          .visit_flush(visit_flush),
+          .visit_expired(visit_expired),
+          .visit_over(visit_over),
+          .alloc_hit(alloc_hit[g]),
+          .alloc_state(alloc_state),
+          .alloc_flushed(alloc_flushed),
+          .state_next(state_next[4*g+:4]),
+          .flushed_next(flushed_next[g]),
+          .forced(forced_vec[g]),
+          .timed(timed_vec[g]),
+          .freed(freed_vec[g]),
+          .enter_quarantine(enter_quar_vec[g])
+      );
     end
-  end
+  endgenerate
 
   // Update the entry control state
   always @(posedge clk) begin
@@ -454,22 +566,40 @@ module mkb_tag (
       next_valid_reg <= {N{1'b0}};
       hand_reg <= {2 * N{1'b0}};
       cid_valid_reg <= {N{1'b0}};
+      flushed_reg <= {N{1'b0}};
+      drop_reg <= {N{1'b0}};
+      timed_reg <= {N{1'b0}};
+      noted_reg <= {N{1'b0}};
+      gen_reg <= {2 * N{1'b0}};
     end else begin
-      state_reg <= state_next;
+      state_reg   <= state_next;
+      flushed_reg <= flushed_next;
       for (i = 0; i < N; i = i + 1) begin
+        if (enter_quar_vec[i]) gen_reg[2*i+:2] <= gen_now;
         if (alloc_hit[i]) begin
           head_reg[i] <= alloc_head;
           queued_reg[i] <= 1'b0;
           next_valid_reg[i] <= 1'b0;
           hand_reg[2*i+:2] <= alloc_cancel ? HAND_ABORT : HAND_NONE;
           cid_valid_reg[i] <= 1'b0;
+          drop_reg[i] <= ingress_down;
+          timed_reg[i] <= 1'b0;
+          noted_reg[i] <= alloc_noted;
         end else begin
           if (advance_hit[i]) head_reg[i] <= 1'b1;
           if (free_pick_hit[i]) queued_reg[i] <= 1'b1;
           if (link_hit[i]) next_valid_reg[i] <= 1'b1;
-          if (read_hand_hit[i]) hand_reg[2*i+:2] <= read_abort ? HAND_ABORT : HAND_ADVANCE;
-          if (walk_hand_hit[i]) hand_reg[2*i+:2] <= HAND_ABORT;
+          if (ingress_down_reg) begin
+            hand_reg[2*i+:2] <= HAND_ABORT;
+          end else if (read_hand_hit[i]) begin
+            hand_reg[2*i+:2] <= read_hand_value;
+          end else if (walk_hand_hit[i]) begin
+            hand_reg[2*i+:2] <= HAND_ABORT;
+          end
           if (cm0_hit[i] || cm1_hit[i]) cid_valid_reg[i] <= 1'b1;
+          if (ingress_down_reg) drop_reg[i] <= 1'b1;
+          if (timed_vec[i]) timed_reg[i] <= 1'b1;
+          if (advance_hit[i]) noted_reg[i] <= carry_noted;
         end
       end
     end
@@ -481,7 +611,7 @@ module mkb_tag (
       if (alloc_hit[i]) begin
         lack_reg[9*i+:9] <= s_alloc_rec[`MKB_TA_ZERO] ? 9'd1 : alloc_sbytes[8:0];
         addr_reg[8*i+:8] <= alloc_faddr[7:0];
-        status_reg[3*i+:3] <= `MKB_CPL_SC;
+        status_reg[3*i+:3] <= alloc_flush ? `MKB_CPL_CA : `MKB_CPL_SC;
         rid_reg[16*i+:16] <= s_alloc_rec[`MKB_TA_RID];
         otag_reg[10*i+:10] <= s_alloc_rec[`MKB_TA_OTAG];
         tc_reg[3*i+:3] <= s_alloc_rec[`MKB_TA_TC];
@@ -492,6 +622,10 @@ module mkb_tag (
         last_reg[i] <= s_alloc_rec[`MKB_TA_LAST];
         zero_reg[i] <= s_alloc_rec[`MKB_TA_ZERO];
         stamp_reg[`MKB_STAMP_W*i+:`MKB_STAMP_W] <= s_alloc_rec[`MKB_TA_STAMP];
+        fdone_reg[i] <= 1'b1;
+      end else if (forced_vec[i]) begin
+        status_reg[3*i+:3] <= `MKB_CPL_CA;
+        fdone_reg[i] <= 1'b1;
       end else if (cm1_hit[i]) begin
         lack_reg[9*i+:9] <= cm_lack[17:9];
         addr_reg[8*i+:8] <= cm_addr[15:8];
@@ -547,5 +681,56 @@ module mkb_tag (
   end
 
   assign free_count = free_count_reg;
+
+  // Count busy and quarantined entries
+  mkb_tag_count u_busy_count (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .bits (~idle_vec),
+      .count(busy_count)
+  );
+
+  mkb_tag_count u_quarantine_count (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .bits (quarantine_vec),
+      .count(quarantine_count)
+  );
+
+  // Track the flush pass. The visits are counted from the rise of
+  // egress_down, and the pass always runs to the end.
+  reg egress_prev_reg;
+  reg [2:0] pass_done_reg;
+  reg [31:0] flush_block_reg;
+  reg flush_left_reg;
+  reg [31:0] flush_block;
+
+  always @(*) begin
+    for (i = 0; i < 32; i = i + 1) begin
+      flush_block[i] = |flush_left_vec[8*i+:8];
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      egress_prev_reg <= 1'b0;
+      flush_visits_reg <= 9'd256;
+      pass_done_reg <= 3'b111;
+      flush_block_reg <= 32'd0;
+      flush_left_reg <= 1'b0;
+    end else begin
+      egress_prev_reg <= egress_down_reg;
+      if (egress_down_reg && !egress_prev_reg) begin
+        flush_visits_reg <= 9'd0;
+      end else if (visit_step && visit_flush && flush_visits_reg != 9'd256) begin
+        flush_visits_reg <= flush_visits_reg + 9'd1;
+      end
+      pass_done_reg   <= {pass_done_reg[1:0], flush_visits_reg == 9'd256};
+      flush_block_reg <= flush_block;
+      flush_left_reg  <= |flush_block_reg;
+    end
+  end
+
+  assign flush_busy = egress_down_reg || pass_done_reg != 3'b111 || flush_left_reg;
 
 endmodule

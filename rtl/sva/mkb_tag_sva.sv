@@ -23,6 +23,10 @@ module mkb_tag_sva (
     input logic [  `MKB_TAGS-1:0] queued_reg,
     input logic [  `MKB_TAGS-1:0] next_valid_reg,
     input logic [  `MKB_TAGS-1:0] last_reg,
+    input logic [  `MKB_TAGS-1:0] drop_reg,
+    input logic                   ingress_down_reg,
+    input logic                   egress_down,
+    input logic                   flush_busy,
     input logic [            7:0] ready_tag_reg   [0:3],
     input logic [            1:0] ready_head_reg,
     input logic [            2:0] ready_count_reg,
@@ -53,10 +57,28 @@ module mkb_tag_sva (
   localparam logic [3:0] ST_FAILED = 4'd4;
   localparam logic [3:0] ST_ORPHAN = 4'd5;
   localparam logic [3:0] ST_CANCELLED = 4'd6;
+  localparam logic [3:0] ST_FAILED_QUAR = 4'd7;
   localparam logic [3:0] ST_ANSWERED = 4'd8;
+  localparam logic [3:0] ST_ANSWERED_QUAR = 4'd9;
+  localparam logic [3:0] ST_FAIL_CANCEL = 4'd11;
+  localparam logic [3:0] ST_ANSWER_CANCEL = 4'd12;
+  localparam logic [3:0] ST_CANCEL_QUAR = 4'd13;
 
   function automatic logic [3:0] state_of(input logic [7:0] tag);
     return state_reg[4*tag+:4];
+  endfunction
+
+  function automatic logic cancelled(input logic [3:0] st);
+    return st == ST_CANCELLED || st == ST_FAIL_CANCEL || st == ST_ANSWER_CANCEL ||
+        st == ST_CANCEL_QUAR;
+  endfunction
+
+  function automatic logic ready(input logic [3:0] st);
+    return st == ST_COMPLETE || st == ST_FAILED || st == ST_FAILED_QUAR || st == ST_FAIL_CANCEL;
+  endfunction
+
+  function automatic logic answered(input logic [3:0] st);
+    return st == ST_ANSWERED || st == ST_ANSWERED_QUAR || st == ST_ANSWER_CANCEL;
   endfunction
 
   // Idle tags, the ready-tag FIFO and the free count, as one flag each
@@ -78,7 +100,7 @@ module mkb_tag_sva (
       queued_total += 9'(queued_reg[i]);
       freed_pending += 9'(freed_reg[i]);
       if (queued_reg[i] && state_reg[4*i+:4] != ST_IDLE) queued_idle_ok = 1'b0;
-      if (cancel_vec[i] != (state_reg[4*i+:4] == ST_CANCELLED)) cancel_ok = 1'b0;
+      if (cancel_vec[i] != cancelled(state_reg[4*i+:4])) cancel_ok = 1'b0;
     end
     for (int b = 0; b < 32; b++) freed_pending += 9'(freed_block_reg[4*b+:4]);
     fifo_ok = queued_total == 9'(ready_count_reg) && ready_count_reg <= 3'd4;
@@ -149,29 +171,30 @@ module mkb_tag_sva (
   a_dep0_state :
   assert property (@(posedge clk) disable iff (!rst_n) !dep_valid_reg[0] || state_of(
       dep_tag_reg[7:0]
-  ) == ST_RESERVED || state_of(
-      dep_tag_reg[7:0]
-  ) == ST_CANCELLED)
+  ) == ST_RESERVED || cancelled(
+      state_of(dep_tag_reg[7:0])
+  ))
   else $error("departure of tag %0d in state %0d", dep_tag_reg[7:0], state_of(dep_tag_reg[7:0]));
 
   a_dep1_state :
   assert property (@(posedge clk) disable iff (!rst_n) !dep_valid_reg[1] || state_of(
       dep_tag_reg[15:8]
-  ) == ST_RESERVED || state_of(
-      dep_tag_reg[15:8]
-  ) == ST_CANCELLED)
+  ) == ST_RESERVED || cancelled(
+      state_of(dep_tag_reg[15:8])
+  ))
   else $error("departure of tag %0d in state %0d", dep_tag_reg[15:8], state_of(dep_tag_reg[15:8]));
 
+  // The egress flush may drop a reserved entry before the sweep reaches it
   a_npdrop_state :
-  assert property (@(posedge clk) disable iff (!rst_n) !npdrop_valid_reg || state_of(
-      npdrop_tag_reg
-  ) == ST_CANCELLED)
+  assert property (@(posedge clk) disable iff (!rst_n) !npdrop_valid_reg || cancelled(
+      state_of(npdrop_tag_reg)
+  ) || (flush_busy && state_of(npdrop_tag_reg) == ST_RESERVED))
   else $error("drop report for tag %0d in state %0d", npdrop_tag_reg, state_of(npdrop_tag_reg));
 
   a_free_state :
-  assert property (@(posedge clk) disable iff (!rst_n) !free_valid_reg || state_of(
-      free_tag_reg
-  ) == ST_ANSWERED)
+  assert property (@(posedge clk) disable iff (!rst_n) !free_valid_reg || answered(
+      state_of(free_tag_reg)
+  ))
   else $error("slot %0d freed in state %0d", free_tag_reg, state_of(free_tag_reg));
 
   // The chain successor must be linked before the answered slot is freed,
@@ -181,15 +204,13 @@ module mkb_tag_sva (
       !free_valid_reg || last_reg[free_tag_reg] || next_valid_reg[free_tag_reg])
   else $error("slot %0d freed before its successor was allocated", free_tag_reg);
 
-  // Records only for complete or failed chain heads, once each
+  // Records only for complete or failed chain heads, once each, except the
+  // drops left by an originator link-down
   a_pick_head :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !pick_fire || (head_reg[pick_tag] &&
-      (state_of(
-      pick_tag
-  ) == ST_COMPLETE || state_of(
-      pick_tag
-  ) == ST_FAILED)))
+      !pick_fire || ((head_reg[pick_tag] || drop_reg[pick_tag]) && ready(
+      state_of(pick_tag)
+  )))
   else
     $error(
         "record for tag %0d, head %0d, state %0d", pick_tag, head_reg[pick_tag], state_of(pick_tag)
@@ -204,12 +225,13 @@ module mkb_tag_sva (
   ) == ST_ORPHAN)
   else $error("completion committed to tag %0d in state %0d", cm_tag[7:0], state_of(cm_tag[7:0]));
 
-  // Handshakes
+  // Handshakes. An originator link-down may turn a stalled record into a
+  // drop or withdraw an answer without tags.
   a_em_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
-      m_em_valid && !m_em_ready |=> m_em_valid && $stable(
+      m_em_valid && !m_em_ready && !ingress_down_reg |=> ingress_down_reg || (m_em_valid && $stable(
       m_em_rec
-  ))
+  )))
   else $error("emitter record changed while stalled");
 
   a_log_event :
@@ -219,6 +241,76 @@ module mkb_tag_sva (
   a_free_count_range :
   assert property (@(posedge clk) disable iff (!rst_n) free_count <= 9'd256)
   else $error("free count %0d out of range", free_count);
+
+  // No tag handed out twice before it returns to idle
+  logic [N-1:0] owned;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      owned <= '0;
+    end else begin
+      for (int i = 0; i < N; i++) begin
+        if (alloc_fire && alloc_tag == 8'(i)) owned[i] <= 1'b1;
+        else if (state_reg[4*i+:4] == ST_IDLE) owned[i] <= 1'b0;
+      end
+    end
+  end
+
+  a_alloc_once :
+  assert property (@(posedge clk) disable iff (!rst_n) !alloc_fire || !owned[alloc_tag])
+  else $error("tag %0d handed out twice", alloc_tag);
+
+  // A cancelled tag stays allocated until its drop or departure report
+  logic [N-1:0] report_due;
+  logic report_ok;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      report_due <= '0;
+    end else begin
+      for (int i = 0; i < N; i++) begin
+        if ((dep_valid_reg[0] && dep_tag_reg[7:0] == 8'(i)) ||
+            (dep_valid_reg[1] && dep_tag_reg[15:8] == 8'(i)) ||
+            (npdrop_valid_reg && npdrop_tag_reg == 8'(i))) begin
+          report_due[i] <= 1'b0;
+        end else if (cancel_vec[i]) begin
+          report_due[i] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    report_ok = 1'b1;
+    for (int i = 0; i < N; i++) begin
+      if (report_due[i] && state_reg[4*i+:4] == ST_IDLE) report_ok = 1'b0;
+    end
+  end
+
+  a_cancel_report :
+  assert property (@(posedge clk) disable iff (!rst_n) report_ok)
+  else $error("cancelled tag freed before its drop or departure report");
+
+  // The flush holds the peer back for the whole link-down. A side that is
+  // already down when reset ends has nothing to flush, so only a down that
+  // rises after reset is followed.
+  logic down_seen;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) down_seen <= 1'b1;
+    else if (!egress_down) down_seen <= 1'b0;
+  end
+
+  logic flush_due;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) flush_due <= 1'b0;
+    else flush_due <= egress_down && (flush_due || !down_seen);
+  end
+
+  a_flush_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) !(egress_down && flush_due) || flush_busy)
+  else $error("flush_busy low while the peer is down");
 
 endmodule
 /* verilator lint_on UNUSEDSIGNAL */

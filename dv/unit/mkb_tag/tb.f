@@ -1,4 +1,7 @@
 rtl/mkb_tag_search.v
+rtl/mkb_tag_sweep.v
+rtl/mkb_tag_count.v
+rtl/mkb_tag_entry.v
 rtl/mkb_tag_cpl.v
 rtl/mkb_tag.v
 rtl/sva/mkb_tag_sva.sv

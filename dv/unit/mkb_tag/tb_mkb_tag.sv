@@ -106,7 +106,13 @@ module tb_mkb_tag;
   logic                        rst_n = 1'b0;
   logic [     `MKB_FCFG_W-1:0] egress_fcfg = '0;
   logic                        cpl_mode = 1'b0;
-  logic [                15:0] cpl_timeout_us = 16'd50;
+  logic                        ingress_down = 1'b0;
+  logic                        egress_down = 1'b0;
+  logic [    `MKB_STAMP_W-1:0] timeout_ticks = '1;
+  logic [                31:0] quarantine_us = 32'd2;
+  wire                         flush_busy;
+  wire  [                 8:0] busy_count;
+  wire  [                 8:0] quarantine_count;
   wire  [    `MKB_STAMP_W-1:0] now_stamp;
   wire  [                 8:0] free_count;
   logic                        s_alloc_valid = 1'b0;
@@ -146,7 +152,13 @@ module tb_mkb_tag;
       .rst_n(rst_n),
       .egress_fcfg(egress_fcfg),
       .cpl_mode(cpl_mode),
-      .cpl_timeout_us(cpl_timeout_us),
+      .ingress_down(ingress_down),
+      .egress_down(egress_down),
+      .timeout_ticks(timeout_ticks),
+      .quarantine_us(quarantine_us),
+      .flush_busy(flush_busy),
+      .busy_count(busy_count),
+      .quarantine_count(quarantine_count),
       .now_stamp(now_stamp),
       .free_count(free_count),
       .s_alloc_valid(s_alloc_valid),
@@ -263,8 +275,8 @@ module tb_mkb_tag;
   always @(negedge clk) begin
     if (rst_n && (stamp_cycles % `MKB_TICK_CYCLES <= 1 ||
                   stamp_cycles % `MKB_TICK_CYCLES == `MKB_TICK_CYCLES - 1)) begin
-      check(now_stamp == `MKB_STAMP_W'(stamp_cycles / `MKB_TICK_CYCLES),
-            $sformatf("now_stamp %0d after %0d cycles", now_stamp, stamp_cycles));
+      check(now_stamp == `MKB_STAMP_W'(stamp_cycles / `MKB_TICK_CYCLES), $sformatf(
+            "now_stamp %0d after %0d cycles", now_stamp, stamp_cycles));
     end
   end
 
@@ -1131,6 +1143,1097 @@ module tb_mkb_tag;
     race_pct = 20;
   endtask
 
+  // Monitors of the directed cases
+  bit directed = 1'b0;
+  logic [`MKB_EM_W-1:0] em_log[$];
+  longint em_log_cycle[$];
+  longint stamp_seen[int];
+  int timeout_events = 0;
+  int unexp_events = 0;
+  int accepts_seen = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && directed) begin
+      if (m_em_valid && m_em_ready) begin
+        em_log.push_back(m_em_rec);
+        em_log_cycle.push_back(cycle);
+      end
+      if (m_evt[`MKB_EVT_CPL_TIMEOUT]) timeout_events++;
+      if (m_evt[`MKB_EVT_CPL_UNEXP]) unexp_events++;
+      accepts_seen += int'(m_cv_accept[0]) + int'(m_cv_accept[1]);
+      if (!stamp_seen.exists(int'(now_stamp))) stamp_seen[int'(now_stamp)] = cycle;
+    end
+  end
+
+  task automatic tick(int n = 1);
+    repeat (n) begin
+      @(negedge clk);
+      cycle++;
+    end
+  endtask
+
+  function automatic logic [`MKB_TA_W-1:0] sub_record(int key, int faddr, int sbytes, int bcrem,
+                                                      bit first_sub, bit last_sub, int prev_tag,
+                                                      int stamp);
+    logic [`MKB_TA_W-1:0] rec = '0;
+    rec[`MKB_TA_RID] = 16'(key);
+    rec[`MKB_TA_OTAG] = 10'(key);
+    rec[`MKB_TA_FADDR] = 12'(faddr);
+    rec[`MKB_TA_SBYTES] = 13'(sbytes);
+    rec[`MKB_TA_BCREM] = 12'(bcrem);
+    rec[`MKB_TA_FIRST] = first_sub;
+    rec[`MKB_TA_LAST] = last_sub;
+    rec[`MKB_TA_PREV] = 8'(prev_tag);
+    rec[`MKB_TA_STAMP] = `MKB_STAMP_W'(stamp);
+    return rec;
+  endfunction
+
+  // Hand one allocation record to the tracker and return its tag
+  task automatic give_alloc(logic [`MKB_TA_W-1:0] rec, output int tag);
+    s_alloc_rec   = rec;
+    s_alloc_valid = 1'b1;
+    #1;
+    while (!s_alloc_ready) begin
+      tick();
+      #1;
+    end
+    tag = int'(s_alloc_tag);
+    tick();
+    s_alloc_valid = 1'b0;
+  endtask
+
+  // One read of one sub-request at slot byte 0, stamped now
+  task automatic read_one(int key, int sbytes, output int tag);
+    give_alloc(sub_record(key, 0, sbytes, sbytes, 1'b1, 1'b1, 0, int'(now_stamp)), tag);
+  endtask
+
+  task automatic pulse_dep(int tag);
+    s_dep_valid = 2'b01;
+    s_dep_tag   = 16'(tag);
+    tick();
+    s_dep_valid = 2'b00;
+  endtask
+
+  task automatic pulse_drop(int tag);
+    s_npdrop_valid = 1'b1;
+    s_npdrop_tag   = 8'(tag);
+    tick();
+    s_npdrop_valid = 1'b0;
+  endtask
+
+  task automatic pulse_free(int tag);
+    s_free_valid = 1'b1;
+    s_free_slot  = 8'(tag);
+    tick();
+    s_free_valid = 1'b0;
+  endtask
+
+  // One completion in one beat, start and end in the given half
+  task automatic send_cpl(int half, int tag, int status, int bcnt, int laddr, int len_dw);
+    logic [`MKB_HDR_W-1:0] h = '0;
+    h[`MKB_H_FMT] = status == 0 ? `MKB_FMT_3DW_D : `MKB_FMT_3DW;
+    h[`MKB_H_TYPE] = `MKB_TYPE_CPL;
+    h[`MKB_H_LEN] = status == 0 ? 10'(len_dw) : 10'd0;
+    h[`MKB_H_CID] = 16'h0b00;
+    h[`MKB_H_CSTATUS] = 3'(status);
+    h[`MKB_H_BCNT] = 12'(bcnt);
+    h[`MKB_H_CRID] = 16'(OWN_RID);
+    h[`MKB_H_CTAG] = 8'(tag);
+    h[`MKB_H_LADDR] = 7'(laddr);
+    s_cs_valid[half] = 1'b1;
+    s_cs_hdr[`MKB_HDR_W*half+:`MKB_HDR_W] = h;
+    s_ce_valid[half] = 1'b1;
+    s_ce_ok[half] = 1'b1;
+    tick();
+    s_cs_valid = '0;
+    s_ce_valid = '0;
+    s_ce_ok = '0;
+  endtask
+
+  // Wait for a number of records, up to a limit
+  task automatic wait_records(int count, int limit);
+    int waited = 0;
+    while (em_log.size() < count && waited < limit) begin
+      tick();
+      waited++;
+    end
+  endtask
+
+  // Find the record of a slot, whatever the order of reads, and check it
+  task automatic expect_record(string what, int tag, int kind, int status, int key,
+                               output longint at);
+    logic [`MKB_EM_W-1:0] rec;
+    int found = -1;
+    int waited = 0;
+    at = -1;
+    while (found < 0 && waited < 3000) begin
+      foreach (em_log[k]) begin
+        if (found < 0 && int'(em_log[k][`MKB_EM_SLOT]) == tag) found = k;
+      end
+      if (found < 0) begin
+        tick();
+        waited++;
+      end
+    end
+    check(found >= 0, $sformatf("%s: no record for tag %0d", what, tag));
+    if (found < 0) return;
+    rec = em_log[found];
+    at  = em_log_cycle[found];
+    em_log.delete(found);
+    em_log_cycle.delete(found);
+    check(
+        int'(rec[`MKB_EM_KIND]) == kind && int'(rec[`MKB_EM_STATUS]) == status &&
+          int'(rec[`MKB_EM_RID]) == key,
+        $sformatf(
+        "%s: record of tag %0d has kind %0d status %0d rid %0d, expected %0d %0d %0d",
+        what,
+        tag,
+        rec[`MKB_EM_KIND],
+        rec[`MKB_EM_STATUS],
+        rec[`MKB_EM_RID],
+        kind,
+        status,
+        key
+        ));
+  endtask
+
+  function automatic int fail_kind();
+    return cpl_mode ? int'(`MKB_EMK_ONES) : int'(`MKB_EMK_FAIL);
+  endfunction
+
+  function automatic int fail_status();
+    return cpl_mode ? int'(`MKB_CPL_SC) : int'(`MKB_CPL_CA);
+  endfunction
+
+  // Send a fresh read out, complete it and free its slot
+  task automatic finish_read(int tag, int key);
+    longint at;
+    pulse_dep(tag);
+    send_cpl(0, tag, 0, 64, 0, 16);
+    expect_record("fresh read", tag, int'(`MKB_EMK_DATA), int'(`MKB_CPL_SC), key, at);
+    pulse_free(tag);
+  endtask
+
+  // Start a directed case from quiescence
+  task automatic directed_start(string name);
+    $display("tb_mkb_tag: directed %s", name);
+    $fflush;
+    directed = 1'b1;
+    s_alloc_valid = 1'b0;
+    s_dep_valid = '0;
+    s_npdrop_valid = 1'b0;
+    s_free_valid = 1'b0;
+    s_cs_valid = '0;
+    s_ce_valid = '0;
+    ingress_down = 1'b0;
+    egress_down = 1'b0;
+    m_em_ready = 1'b1;
+    timeout_ticks = '1;
+    quarantine_us = 32'd2;
+    tick(4);
+    em_log.delete();
+    em_log_cycle.delete();
+  endtask
+
+  // Every tag back to idle and nothing left over
+  task automatic directed_end(string name);
+    tick(8);
+    check(free_count == 9'd256 && busy_count == 9'd0 && quarantine_count == 9'd0, $sformatf(
+          "%s: free %0d, busy %0d, quarantined %0d at the end",
+          name,
+          free_count,
+          busy_count,
+          quarantine_count
+          ));
+    check(cancel_vec == '0 && !flush_busy, $sformatf("%s: cancelled tags or flush left", name));
+    check(em_log.size() == 0, $sformatf("%s: %0d records left over", name, em_log.size()));
+    em_log.delete();
+    em_log_cycle.delete();
+  endtask
+
+  // First cycle at which a read stamped s is past the timeout
+  function automatic longint expiry_cycle(int stamp);
+    int due = (stamp + int'(timeout_ticks) + 1) % (1 << `MKB_STAMP_W);
+    return stamp_seen.exists(due) ? stamp_seen[due] : -1;
+  endfunction
+
+  // Timeouts of a pending, two reserved and an orphaned tag, the quarantine
+  // length, and the timeout events
+  task automatic directed_timeouts();
+    longint at;
+    int tag_p, tag_r1, tag_r2, tag_0, tag_1;
+    int fresh[3];
+    int notag_dummy;
+    int stamp_p, stamp_o;
+    int events0, unexp0;
+    longint due, seen_at, free_p, free_0, enter_max, enter_min;
+    directed_start("tag_queued_timeout and tag_orphan_timeout, with a pending tag");
+    cpl_mode = 1'b0;
+    timeout_ticks = 18'd8;
+    quarantine_us = 32'd3;
+    events0 = timeout_events;
+    unexp0 = unexp_events;
+
+    // Answers without tags count only when the read expired in the queue
+    for (int k = 0; k < 2; k++) begin
+      s_alloc_rec = sub_record(120 + k, 0, 64, 64, 1'b1, 1'b1, 0, int'(now_stamp));
+      s_alloc_rec[`MKB_TA_NOTAG] = 1'b1;
+      s_alloc_rec[`MKB_TA_EXPIRED] = k == 1;
+      give_alloc(s_alloc_rec, notag_dummy);
+      wait_records(1, 100);
+      check(
+          em_log.size() == 1 && em_log[0][`MKB_EM_NOSLOT] && int'(em_log[0][`MKB_EM_RID]) == 120 + k,
+          "answer without tags");
+      em_log.delete();
+      em_log_cycle.delete();
+      tick(4);
+      check(timeout_events - events0 == k, $sformatf(
+            "%0d timeout events after %0d answers without tags", timeout_events - events0, k + 1));
+    end
+    events0 = timeout_events;
+
+    // Set up the four tags
+    stamp_p = int'(now_stamp);
+    read_one(101, 256, tag_p);
+    pulse_dep(tag_p);
+    read_one(102, 64, tag_r1);
+    read_one(103, 64, tag_r2);
+    stamp_o = int'(now_stamp);
+    give_alloc(sub_record(104, 0, 256, 512, 1'b1, 1'b0, 0, stamp_o), tag_0);
+    give_alloc(sub_record(104, 0, 256, 256, 1'b0, 1'b1, tag_0, stamp_o), tag_1);
+    pulse_dep(tag_0);
+    pulse_dep(tag_1);
+
+    check(em_log.size() == 0, "records ahead of any timeout");
+
+    // Pending tag: CA inside the window, then quarantine after its free
+    expect_record("pending timeout", tag_p, int'(`MKB_EMK_FAIL), int'(`MKB_CPL_CA), 101, seen_at);
+    due = expiry_cycle(stamp_p);
+    check(due > 0 && seen_at >= due && seen_at <= due + 272, $sformatf(
+          "pending tag answered at cycle %0d, window starts at %0d", seen_at, due));
+    $display("tb_mkb_tag: pending tag answered %0d cycles after its expiry", seen_at - due);
+    pulse_free(tag_p);
+    free_p = cycle;
+
+    // The first step of the two-step read times out, so the second becomes
+    // an orphan
+    expect_record("first step timeout", tag_0, int'(`MKB_EMK_FAIL), int'(`MKB_CPL_CA), 104, at);
+    pulse_free(tag_0);
+    free_0 = cycle;
+
+    // Reserved tags: both answered with CA and cancelled
+    expect_record("reserved timeout", tag_r1, int'(`MKB_EMK_FAIL), int'(`MKB_CPL_CA), 102, at);
+    expect_record("reserved timeout", tag_r2, int'(`MKB_EMK_FAIL), int'(`MKB_CPL_CA), 103, at);
+    check(cancel_vec[tag_r1] && cancel_vec[tag_r2], "timed-out reserved tags not cancelled");
+    pulse_free(tag_r1);
+    pulse_free(tag_r2);
+    tick(20);
+    check(cancel_vec[tag_r1] && cancel_vec[tag_r2], "cancelled tags freed before their reports");
+    for (int k = 0; k < 3; k++) begin
+      read_one(110 + k, 64, fresh[k]);
+      check(fresh[k] != tag_r1 && fresh[k] != tag_r2 && fresh[k] != tag_0 && fresh[k] != tag_1,
+            "tag of a queued sub-request or of an orphan handed out");
+    end
+    for (int k = 0; k < 3; k++) finish_read(fresh[k], 110 + k);
+
+    // One is dropped, the other leaves as it is cancelled
+    pulse_drop(tag_r1);
+    pulse_dep(tag_r2);
+    enter_max = cycle;
+    due = expiry_cycle(stamp_o);
+    enter_min = free_p < due ? free_p : due;
+    if (due + 272 > enter_max) enter_max = due + 272;
+    if (free_0 + 10 > enter_max) enter_max = free_0 + 10;
+    if (enter_max > cycle) tick(int'(enter_max - cycle));
+    tick(4);
+    check(quarantine_count == 9'd4 && busy_count == 9'd4, $sformatf(
+          "%0d quarantined and %0d busy after the timeouts, expected 4 and 4",
+          quarantine_count,
+          busy_count
+          ));
+    check(timeout_events - events0 == 4, $sformatf(
+          "%0d timeout events, expected 4", timeout_events - events0));
+
+    // The orphan's late completion finds it quarantined
+    send_cpl(0, tag_1, 0, 256, 0, 64);
+    tick(8);
+    check(unexp_events == unexp0 + 1, "late completion of a quarantined orphan not unexpected");
+
+    // Held for at least one period and at most two periods and 2 us
+    while (quarantine_count == 9'd4 && cycle < enter_max + 2 * 1200 + 800) tick();
+    check(cycle - 3 >= enter_min + 1200, $sformatf(
+          "quarantine ended %0d cycles after the first entry, period is 1200", cycle - enter_min));
+    while (quarantine_count != 9'd0 && cycle < enter_max + 2 * 1200 + 800) tick();
+    check(quarantine_count == 9'd0, "quarantine did not end");
+    $display("tb_mkb_tag: quarantine of 3 us ended %0d to %0d cycles after the entries",
+             cycle - 3 - enter_max, cycle - 3 - enter_min);
+    check(unexp_events == unexp0 + 1, "unexpected completions in the timeout case");
+    directed_end("timeouts");
+  endtask
+
+  // A read of three sub-requests times out in all-ones mode: three answers,
+  // one event
+  task automatic directed_timeout_chain();
+    longint at;
+    int tags[3];
+    longint answers[3];
+    int events0;
+    int stamp;
+    directed_start("timeout of a three-step read in all-ones mode");
+    cpl_mode = 1'b1;
+    timeout_ticks = 18'd4;
+    quarantine_us = 32'd1;
+    events0 = timeout_events;
+    stamp = int'(now_stamp);
+    for (int k = 0; k < 3; k++) begin
+      give_alloc(sub_record(200, 0, 256, 768 - 256 * k, k == 0, k == 2, k > 0 ? tags[k-1] : 0, stamp
+                 ), tags[k]);
+    end
+    for (int k = 0; k < 3; k++) pulse_dep(tags[k]);
+    for (int k = 0; k < 3; k++) begin
+      expect_record("chain timeout", tags[k], int'(`MKB_EMK_ONES), int'(`MKB_CPL_SC), 200,
+                    answers[k]);
+      check(k == 0 || answers[k] > answers[k-1], "chain answered out of order");
+    end
+    for (int k = 0; k < 3; k++) pulse_free(tags[k]);
+    tick(20);
+    check(timeout_events - events0 == 1, $sformatf(
+          "%0d timeout events for one read, expected 1", timeout_events - events0));
+    while (quarantine_count != 0 && cycle < 4000000) tick();
+    directed_end("timeout chain");
+    cpl_mode = 1'b0;
+  endtask
+
+  // Peer link-down with 256 reads outstanding
+  task automatic directed_flush(bit mode);
+    int tags[256];
+    int owner_of[256];
+    int freed = 0;
+    longint start;
+    longint last_record = 0;
+    longint last_free = 0;
+    longint busy_low = -1;
+    bit busy_ok = 1'b1;
+    int got = 0;
+    directed_start(
+        $sformatf(
+        "link-down flush of 256 pending tags, %s mode", mode ? "all-ones" : "completer-abort"));
+    cpl_mode = mode;
+    foreach (owner_of[k]) owner_of[k] = -1;
+    for (int k = 0; k < 256; k++) begin
+      read_one(k, 64, tags[k]);
+      owner_of[tags[k]] = k;
+    end
+    for (int k = 0; k < 256; k += 2) begin
+      s_dep_valid = 2'b11;
+      s_dep_tag   = {8'(tags[k+1]), 8'(tags[k])};
+      tick();
+    end
+    s_dep_valid = 2'b00;
+    check(free_count == 9'd0, "not every tag handed out");
+
+    // Take the link down and free each slot four cycles after its record
+    egress_down = 1'b1;
+    start = cycle;
+    tick();
+    check(flush_busy, "flush_busy low in the cycle after egress_down rose");
+    while ((freed < 256 || flush_busy) && cycle < start + 6000) begin
+      if (cycle == start + 300) egress_down = 1'b0;
+      s_free_valid = 1'b0;
+      if (em_log.size() > 0 && em_log_cycle[0] + 4 <= cycle) begin
+        logic [`MKB_EM_W-1:0] rec = em_log.pop_front();
+        int slot = int'(rec[`MKB_EM_SLOT]);
+        void'(em_log_cycle.pop_front());
+        got++;
+        check(
+            owner_of[slot] >= 0 && int'(rec[`MKB_EM_RID]) == owner_of[slot] &&
+              int'(rec[`MKB_EM_KIND]) == fail_kind() && int'(rec[`MKB_EM_STATUS]) == fail_status(),
+            $sformatf("flush record for slot %0d kind %0d", slot, rec[`MKB_EM_KIND]));
+        if (owner_of[slot] >= 0) owner_of[slot] = -1;
+        s_free_valid = 1'b1;
+        s_free_slot  = 8'(slot);
+        freed++;
+        last_free = cycle;
+      end
+      if (em_log_cycle.size() > 0 && em_log_cycle[em_log_cycle.size()-1] > last_record) begin
+        last_record = em_log_cycle[em_log_cycle.size()-1];
+      end
+      tick();
+      if (egress_down && !flush_busy) busy_ok = 1'b0;
+      if (!flush_busy && busy_low < 0) busy_low = cycle;
+    end
+    s_free_valid = 1'b0;
+    check(got == 256, $sformatf("%0d flush answers, expected 256", got));
+    check(busy_ok, "flush_busy dropped while egress_down was high");
+    check(busy_low > last_free, $sformatf(
+          "flush_busy fell at cycle %0d, last slot freed at %0d", busy_low, last_free));
+    check(last_record - start <= 2048, $sformatf(
+          "256 answers took %0d cycles, the specification allows 2048", last_record - start));
+    $display("tb_mkb_tag: 256 flushed reads answered in %0d cycles, flush_busy low after %0d",
+             last_record - start + 1, busy_low - start);
+    directed_end("flush");
+    cpl_mode = 1'b0;
+  endtask
+
+  // A flush frees timed-out tags without quarantine, whatever their report
+  // or slot still owes
+  task automatic directed_flush_timed();
+    longint at;
+    int tag_p, tag_r;
+    directed_start("flush of timed-out tags");
+    cpl_mode = 1'b0;
+    timeout_ticks = 18'd2;
+    quarantine_us = 32'd50;
+    read_one(130, 64, tag_p);
+    pulse_dep(tag_p);
+    read_one(131, 64, tag_r);
+    expect_record("pending timeout", tag_p, int'(`MKB_EMK_FAIL), int'(`MKB_CPL_CA), 130, at);
+    expect_record("reserved timeout", tag_r, int'(`MKB_EMK_FAIL), int'(`MKB_CPL_CA), 131, at);
+    pulse_free(tag_r);
+    tick(4);
+    egress_down = 1'b1;
+    tick(20);
+    egress_down = 1'b0;
+    tick(300);
+    check(flush_busy, "flush ended with a timed-out tag still owed");
+    pulse_free(tag_p);
+    pulse_dep(tag_r);
+    tick(8);
+    check(quarantine_count == 9'd0 && busy_count == 9'd0 && !flush_busy, $sformatf(
+          "%0d quarantined and %0d busy after the flush freed timed-out tags",
+          quarantine_count,
+          busy_count
+          ));
+    timeout_ticks = '1;
+    directed_end("flush of timed-out tags");
+  endtask
+
+  // Case 1: originator link-down with a read pending
+  task automatic directed_originator_down();
+    longint at;
+    int tag_a, tag_b, tag_c, tag_d, tag_n;
+    int fresh[4];
+    int unexp0, accepts0, events0;
+    directed_start("tag_originator_down");
+    cpl_mode = 1'b0;
+    m_em_ready = 1'b0;
+    unexp0 = unexp_events;
+    events0 = timeout_events;
+    read_one(1, 256, tag_a);
+    pulse_dep(tag_a);
+    read_one(2, 64, tag_b);
+    read_one(3, 64, tag_c);
+    pulse_dep(tag_c);
+    send_cpl(0, tag_c, 0, 64, 0, 16);
+    tick(10);
+
+    // Side A goes down: pending orphaned, reserved cancelled, complete dropped
+    ingress_down = 1'b1;
+    tick(2);
+    read_one(4, 64, tag_d);
+    s_alloc_rec = sub_record(5, 0, 64, 64, 1'b1, 1'b1, 0, int'(now_stamp));
+    s_alloc_rec[`MKB_TA_NOTAG] = 1'b1;
+    s_alloc_valid = 1'b1;
+    tick();
+    s_alloc_valid = 1'b0;
+    tick(20);
+    ingress_down = 1'b0;
+    tick(4);
+    check(cancel_vec[tag_b] && cancel_vec[tag_d] && !cancel_vec[tag_a],
+          "cancel vector after the originator link-down");
+    m_em_ready = 1'b1;
+    expect_record("complete tag at link-down", tag_c, int'(`MKB_EMK_DROP), int'(`MKB_CPL_SC), 3,
+                  at);
+    pulse_free(tag_c);
+    tick(10);
+    check(em_log.size() == 0, "answer sent for a read of the downed originator");
+    pulse_drop(tag_b);
+    pulse_drop(tag_d);
+
+    // New reads must not get the orphan's tag
+    for (int k = 0; k < 4; k++) begin
+      read_one(10 + k, 64, fresh[k]);
+      check(fresh[k] != tag_a, "orphan tag handed out again");
+    end
+
+    // The late completion frees the orphan without an error
+    accepts0 = accepts_seen;
+    send_cpl(1, tag_a, 0, 256, 0, 64);
+    tick(10);
+    check(accepts_seen == accepts0, "orphan data accepted into the slot");
+    check(unexp_events == unexp0, "orphan completion counted as unexpected");
+    check(busy_count == 9'd4, $sformatf(
+          "%0d busy after the orphan completed, expected 4", busy_count));
+
+    // Finish the new reads
+    for (int k = 0; k < 4; k++) begin
+      pulse_dep(fresh[k]);
+      send_cpl(0, fresh[k], 0, 64, 0, 16);
+      expect_record("read after link-up", fresh[k], int'(`MKB_EMK_DATA), int'(`MKB_CPL_SC), 10 + k,
+                    at);
+      pulse_free(fresh[k]);
+    end
+
+    // Without its completion the orphan times out into quarantine
+    timeout_ticks = 18'd3;
+    quarantine_us = 32'd5;
+    read_one(20, 64, tag_n);
+    pulse_dep(tag_n);
+    ingress_down = 1'b1;
+    tick(3);
+    ingress_down = 1'b0;
+    tick(1200);
+    check(quarantine_count == 9'd1, $sformatf("orphan not quarantined (%0d)", quarantine_count));
+    check(timeout_events == events0, "an orphan timeout counted as a read timeout");
+    while (quarantine_count != 0 && cycle < 4000000) tick();
+    tick(4);
+    check(em_log.size() == 0, "answer sent for the timed-out orphan");
+    directed_end("tag_originator_down");
+  endtask
+
+  // Case 2: peer link-down with the answer of a two-step read blocked
+  task automatic directed_blocked_answer(bit mode);
+    longint at;
+    int tag_0, tag_1;
+    int fresh[4];
+    int stamp;
+    longint first_at;
+    bit busy_ok = 1'b1;
+    directed_start($sformatf("tag_blocked_answer, %s mode", mode ? "all-ones" : "completer-abort"));
+    cpl_mode = mode;
+    m_em_ready = 1'b0;
+    stamp = int'(now_stamp);
+    give_alloc(sub_record(30, 0, 256, 512, 1'b1, 1'b0, 0, stamp), tag_0);
+    give_alloc(sub_record(30, 0, 256, 256, 1'b0, 1'b1, tag_0, stamp), tag_1);
+    pulse_dep(tag_0);
+    pulse_dep(tag_1);
+    send_cpl(0, tag_0, 0, 256, 0, 64);
+    tick(10);
+    egress_down = 1'b1;
+    tick(50);
+    egress_down = 1'b0;
+    repeat (400) begin
+      tick();
+      if (!flush_busy) busy_ok = 1'b0;
+    end
+    check(busy_ok, "flush_busy low while the answers are blocked");
+    check(em_log.size() == 0, "record taken while the emitter was blocked");
+    for (int k = 0; k < 4; k++) begin
+      read_one(31 + k, 64, fresh[k]);
+      check(fresh[k] != tag_0 && fresh[k] != tag_1, "tag of a blocked answer handed out again");
+    end
+    m_em_ready = 1'b1;
+    expect_record("first step", tag_0, int'(`MKB_EMK_DATA), int'(`MKB_CPL_SC), 30, first_at);
+    expect_record("flushed second step", tag_1, fail_kind(), fail_status(), 30, at);
+    check(first_at < at, "flushed step answered ahead of the first step");
+    pulse_free(tag_0);
+    check(flush_busy, "flush_busy low before the last flushed slot was freed");
+    pulse_free(tag_1);
+    tick(8);
+    check(!flush_busy, "flush_busy still high after the flush ended");
+    for (int k = 0; k < 4; k++) begin
+      pulse_dep(fresh[k]);
+      send_cpl(0, fresh[k], 0, 64, 0, 16);
+      expect_record("read after the flush", fresh[k], int'(`MKB_EMK_DATA), int'(`MKB_CPL_SC),
+                    31 + k, at);
+      pulse_free(fresh[k]);
+    end
+    directed_end("tag_blocked_answer");
+    cpl_mode = 1'b0;
+  endtask
+
+  // Case 5: the peer comes back before the flush has finished
+  task automatic directed_fast_rearm();
+    longint at;
+    int tag;
+    int late;
+    bit hold_ok = 1'b1;
+    directed_start("tag_fast_rearm");
+    cpl_mode = 1'b0;
+    read_one(40, 128, tag);
+    egress_down = 1'b1;
+    tick(3);
+    read_one(41, 64, late);
+    tick(7);
+    egress_down = 1'b0;
+    expect_record("queued sub-request", tag, int'(`MKB_EMK_FAIL), int'(`MKB_CPL_CA), 40, at);
+    expect_record("allocation during the flush", late, int'(`MKB_EMK_FAIL), int'(`MKB_CPL_CA), 41,
+                  at);
+    check(cancel_vec[late], "allocation during the flush not cancelled");
+    pulse_free(late);
+    pulse_drop(late);
+    pulse_free(tag);
+    repeat (600) begin
+      tick();
+      if (!flush_busy || !cancel_vec[tag]) hold_ok = 1'b0;
+    end
+    check(hold_ok, "flush ended or sub-request released before its drop report");
+    pulse_drop(tag);
+    tick(8);
+    check(!flush_busy, "flush_busy still high after the drop report");
+    directed_end("tag_fast_rearm");
+  endtask
+
+  // Case 4: a tag handed out while the sweep that read its old stamp is in
+  // flight. Every idle entry still holds a stamp from an earlier case, which
+  // is expired against a timeout of one tick. The sweep position is read from
+  // the design only to time the allocation.
+  task automatic directed_idle_reuse();
+    longint at;
+    int tag;
+    int target;
+    directed_start("tag_idle_reuse");
+    cpl_mode = 1'b0;
+    for (int offset = -1; offset <= 3; offset++) begin
+      timeout_ticks = 18'd1;
+      tick(300);
+      #1;
+      target = (int'(s_alloc_tag) + offset + 256) % 256;
+      while (int'(u_dut.u_sweep.index_reg) != target) begin
+        tick();
+        #1;
+      end
+      give_alloc(sub_record(60, 0, 64, 64, 1'b1, 1'b1, 0, int'(now_stamp)), tag);
+      tick(200);
+      check(em_log.size() == 0 && cancel_vec == '0, $sformatf(
+            "fresh tag %0d failed by a stale sweep (offset %0d)", tag, offset));
+      pulse_dep(tag);
+      send_cpl(0, tag, 0, 64, 0, 16);
+      expect_record("fresh owner", tag, int'(`MKB_EMK_DATA), int'(`MKB_CPL_SC), 60, at);
+      pulse_free(tag);
+    end
+    timeout_ticks = '1;
+    directed_end("tag_idle_reuse");
+  endtask
+
+  // Case 3: operations on one tag in consecutive cycles
+  task automatic directed_back_to_back();
+    longint at;
+    int tag;
+    int events0, unexp0;
+    int visit_at, commit_at;
+    bit covered[8];
+    directed_start("tag_back_to_back");
+    cpl_mode = 1'b0;
+    foreach (covered[k]) covered[k] = 1'b0;
+
+    // Two halves of one sub-request one cycle apart
+    read_one(70, 256, tag);
+    pulse_dep(tag);
+    send_cpl(0, tag, 0, 256, 0, 32);
+    send_cpl(0, tag, 0, 128, 0, 32);
+    expect_record("two halves", tag, int'(`MKB_EMK_DATA), int'(`MKB_CPL_SC), 70, at);
+    pulse_free(tag);
+
+    // The last byte and the sweep of an expired tag one cycle apart, in both
+    // orders and in one cycle. The completion applied first wins. The design
+    // is probed only to see in which cycle each reached the entry.
+    for (int lead = -3; lead <= 0; lead++) begin
+      events0 = timeout_events;
+      unexp0 = unexp_events;
+      timeout_ticks = 18'd2;
+      #1;
+      while (int'(u_dut.u_sweep.index_reg) != (int'(s_alloc_tag) + 8) % 256) begin
+        tick();
+        #1;
+      end
+      give_alloc(sub_record(71, 0, 64, 64, 1'b1, 1'b1, 0, int'(now_stamp) - 100), tag);
+      pulse_dep(tag);
+      while (int'(u_dut.u_sweep.index_reg) != (tag + lead + 257) % 256) tick();
+      visit_at  = -1;
+      commit_at = -1;
+      fork
+        send_cpl(0, tag, 0, 64, 0, 16);
+        for (int j = 0; j < 7; j++) begin
+          if (j > 0) @(negedge clk);
+          if (u_dut.visit_valid && int'(u_dut.visit_tag) == tag) visit_at = j;
+          if (u_dut.u_cpl.p2_ce_valid[0] && int'(u_dut.cm_tag[7:0]) == tag) commit_at = j;
+        end
+      join
+      check(visit_at >= 0 && commit_at >= 0, "sweep or completion not seen");
+      covered[commit_at-visit_at+3] = 1'b1;
+      if (commit_at <= visit_at) begin
+        expect_record("completion before the sweep", tag, int'(`MKB_EMK_DATA), int'(`MKB_CPL_SC),
+                      71, at);
+        pulse_free(tag);
+        tick(8);
+        check(timeout_events == events0 && unexp_events == unexp0, "completion lost to the sweep");
+      end else begin
+        expect_record("sweep before the completion", tag, int'(`MKB_EMK_FAIL), int'(`MKB_CPL_CA),
+                      71, at);
+        pulse_free(tag);
+        tick(8);
+        check(unexp_events == unexp0 + 1, "late completion not unexpected");
+        while (quarantine_count != 0 && cycle < 4000000) tick();
+      end
+      $display("tb_mkb_tag: completion committed %0d cycles after the sweep visit",
+               commit_at - visit_at);
+      timeout_ticks = '1;
+      tick(8);
+    end
+    check(covered[2] && covered[3],
+          "completion one cycle ahead of the sweep or in its cycle not run");
+
+    // The sweep visits a timed-out reserved tag again and changes nothing
+    events0 = timeout_events;
+    timeout_ticks = 18'd2;
+    give_alloc(sub_record(72, 0, 64, 64, 1'b1, 1'b1, 0, int'(now_stamp) - 100), tag);
+    expect_record("reserved tag", tag, int'(`MKB_EMK_FAIL), int'(`MKB_CPL_CA), 72, at);
+    tick(600);
+    check(em_log.size() == 0 && cancel_vec[tag], "second visit changed a failed tag");
+    check(timeout_events == events0 + 1, "second visit counted again");
+    pulse_free(tag);
+    pulse_drop(tag);
+    directed_end("tag_back_to_back");
+  endtask
+
+  // The 64 ms setting (200000 ticks). The read enters with a stamp from
+  // 199990 ticks ago, so only its last ticks are simulated and the age wraps
+  // around the 18-bit stamp.
+  task automatic directed_longest_timeout();
+    longint at;
+    int tag;
+    int stamp;
+    int events0;
+    longint due;
+    directed_start("64 ms timeout");
+    cpl_mode = 1'b0;
+    timeout_ticks = 18'd200000;
+    events0 = timeout_events;
+    stamp = (int'(now_stamp) - 199990 + (1 << `MKB_STAMP_W)) % (1 << `MKB_STAMP_W);
+    give_alloc(sub_record(90, 0, 64, 64, 1'b1, 1'b1, 0, stamp), tag);
+    pulse_dep(tag);
+    due = -1;
+    while (em_log.size() == 0 && cycle < 4000000) begin
+      tick();
+      if (due < 0 && ((int'(now_stamp) - stamp + (1 << `MKB_STAMP_W)) % (1 << `MKB_STAMP_W)) >
+          200000) begin
+        due = cycle;
+      end
+      check(due >= 0 || em_log.size() == 0, "64 ms read answered before its timeout");
+    end
+    expect_record("64 ms timeout", tag, int'(`MKB_EMK_FAIL), int'(`MKB_CPL_CA), 90, at);
+    check(due > 0 && at >= due && at <= due + 272, $sformatf(
+          "64 ms read answered at %0d, expired at %0d", at, due));
+    $display("tb_mkb_tag: 64 ms read answered %0d cycles after it expired", at - due);
+    pulse_free(tag);
+    tick(8);
+    check(timeout_events == events0 + 1, "64 ms timeout not counted once");
+    while (quarantine_count != 0 && cycle < 4000000) tick();
+    directed_end("64 ms timeout");
+  endtask
+
+  // Random storm: timeouts, link-downs of both sides and every answer path
+  // at once. The checks follow the tracker rules as seen at the ports.
+  typedef struct {
+    int     rd;
+    int     idx;
+    int     tag;
+    bit     queued;
+    bit     left;
+    bit     closed;
+    bit     err;
+    int     sent;
+    bit     lost;
+    bit     answered;
+    bit     freed;
+    longint alloc_cycle;
+    longint ready_at;
+    int     flush_epoch;
+    int     origin_epoch;
+  } storm_sub_t;
+
+  typedef struct {
+    int first;
+    int nsub;
+    bit exempt;
+    int answered;
+    bit ended;
+  } storm_read_t;
+
+  storm_sub_t  storm_subs [$];
+  storm_read_t storm_reads[$];
+
+  task automatic storm_phase(bit mode, int count);
+    int owner_sub[256];
+    int order_fifo[$];
+    int completer[$];
+    int free_fifo[$];
+    longint free_at[$];
+    int cur_read = -1;
+    int cur_next = 0;
+    int made = 0;
+    int flush_epoch = 0;
+    int origin_epoch = 0;
+    int egress_left = 0;
+    int ingress_left = 0;
+    int answers = 0;
+    int drops_seen = 0;
+    int flush_answers = 0;
+    int timeout_answers = 0;
+    int reuses = 0;
+    longint timeout_cycles;
+    longint limit;
+    directed_start($sformatf("random storm, %s mode", mode ? "all-ones" : "completer-abort"));
+    cpl_mode = mode;
+    timeout_ticks = 18'd12;
+    quarantine_us = 32'd2;
+    timeout_cycles = longint'(timeout_ticks) * `MKB_TICK_CYCLES;
+    storm_subs.delete();
+    storm_reads.delete();
+    foreach (owner_sub[k]) owner_sub[k] = -1;
+    limit = cycle + 200000;
+
+    while (cycle < limit) begin
+      bit quiet;
+      s_alloc_valid = 1'b0;
+      s_dep_valid = 2'b00;
+      s_npdrop_valid = 1'b0;
+      s_free_valid = 1'b0;
+      s_cs_valid = '0;
+      s_ce_valid = '0;
+      s_ce_ok = '0;
+
+      // Link events
+      if (egress_left > 0 && --egress_left == 0) egress_down = 1'b0;
+      if (ingress_left > 0 && --ingress_left == 0) ingress_down = 1'b0;
+      if (made < count && !egress_down && ($urandom % 1500) == 0) begin
+        egress_down = 1'b1;
+        egress_left = urange(1, 400);
+        flush_epoch++;
+        completer.delete();
+      end
+      if (made < count && !ingress_down && ($urandom % 1500) == 0) begin
+        ingress_down = 1'b1;
+        ingress_left = urange(1, 40);
+        origin_epoch++;
+        foreach (storm_reads[k]) if (!storm_reads[k].ended) storm_reads[k].exempt = 1'b1;
+      end
+
+      // Split: a new read, its tags one handshake each
+      if (cur_read < 0 && made < count && !ingress_down && pct(40)) begin
+        storm_read_t r;
+        r.first = storm_subs.size();
+        r.nsub = urange(1, 3);
+        r.exempt = 1'b0;
+        r.answered = 0;
+        r.ended = 1'b0;
+        if (int'(free_count) >= r.nsub && !flush_busy) begin
+          storm_reads.push_back(r);
+          cur_read = storm_reads.size() - 1;
+          cur_next = 0;
+          for (int k = 0; k < r.nsub; k++) begin
+            storm_sub_t sb = '{default: 0};
+            sb.rd  = cur_read;
+            sb.idx = k;
+            sb.tag = -1;
+            storm_subs.push_back(sb);
+          end
+          made++;
+        end
+      end
+      if (cur_read >= 0) begin
+        int si = storm_reads[cur_read].first + cur_next;
+        int n = storm_reads[cur_read].nsub;
+        s_alloc_rec = sub_record(
+            1000 + cur_read,
+            128 * cur_next,
+            128,
+            128 * (n - cur_next),
+            cur_next == 0,
+            cur_next == n - 1,
+            cur_next > 0 ? storm_subs[si-1].tag : 0,
+            int'(now_stamp)
+        );
+        s_alloc_valid = 1'b1;
+        #1;
+        if (s_alloc_ready) begin
+          int tag = int'(s_alloc_tag);
+          int prev = owner_sub[tag];
+          if (prev >= 0) begin
+            reuses++;
+            check(!storm_subs[prev].queued, $sformatf(
+                  "tag %0d handed out while its sub-request waits in order", tag));
+            check(!storm_subs[prev].answered || storm_subs[prev].freed, $sformatf(
+                  "tag %0d handed out before its slot was freed", tag));
+            if (storm_subs[prev].left && !storm_subs[prev].closed &&
+                storm_subs[prev].flush_epoch == flush_epoch) begin
+              check(cycle >= storm_subs[prev].alloc_cycle + timeout_cycles + 800, $sformatf(
+                    "tag %0d of an unanswered sub-request reused after %0d cycles",
+                    tag,
+                    cycle - storm_subs[prev].alloc_cycle
+                    ));
+            end
+          end
+          owner_sub[tag] = si;
+          storm_subs[si].tag = tag;
+          storm_subs[si].queued = 1'b1;
+          storm_subs[si].alloc_cycle = cycle;
+          // An allocation while the flush runs is failed by it
+          storm_subs[si].flush_epoch = (egress_down || flush_busy) ? flush_epoch - 1 : flush_epoch;
+          storm_subs[si].origin_epoch = origin_epoch;
+          order_fifo.push_back(si);
+          if (++cur_next == n) cur_read = -1;
+        end
+      end
+
+      // Egress queue: drop a cancelled head, or send it while the link is up
+      if (order_fifo.size() > 0) begin
+        int si = order_fifo[0];
+        int tag = storm_subs[si].tag;
+        if (cancel_vec[tag]) begin
+          s_npdrop_valid = 1'b1;
+          s_npdrop_tag = 8'(tag);
+          storm_subs[si].queued = 1'b0;
+          void'(order_fifo.pop_front());
+        end else if (!egress_down && pct(60)) begin
+          s_dep_valid = 2'b01;
+          s_dep_tag = 16'(tag);
+          storm_subs[si].queued = 1'b0;
+          storm_subs[si].left = 1'b1;
+          storm_subs[si].ready_at = cycle + longint'(urange(4, 200));
+          storm_subs[si].lost = pct(4);
+          completer.push_back(si);
+          void'(order_fifo.pop_front());
+        end
+      end
+
+      // Completer: whole, in two halves, with UR, or never
+      if (!egress_down && completer.size() > 0) begin
+        int k = urange(0, completer.size() - 1);
+        int si = completer[k];
+        if (storm_subs[si].lost || storm_subs[si].closed || owner_sub[storm_subs[si].tag] != si)
+        begin
+          completer.delete(k);
+        end else if (storm_subs[si].ready_at <= cycle) begin
+          logic [`MKB_HDR_W-1:0] h = '0;
+          int tag = storm_subs[si].tag;
+          int kind = urange(0, 19);
+          h[`MKB_H_TYPE] = `MKB_TYPE_CPL;
+          h[`MKB_H_CID]  = 16'h0b00;
+          h[`MKB_H_CRID] = 16'(OWN_RID);
+          h[`MKB_H_CTAG] = 8'(tag);
+          if (kind == 0) begin
+            h[`MKB_H_FMT] = `MKB_FMT_3DW;
+            h[`MKB_H_CSTATUS] = `MKB_CPL_UR;
+            h[`MKB_H_BCNT] = 12'(128 - storm_subs[si].sent);
+            storm_subs[si].err = 1'b1;
+            storm_subs[si].closed = 1'b1;
+          end else begin
+            int piece = (storm_subs[si].sent == 0 && kind < 6) ? 64 : 128 - storm_subs[si].sent;
+            h[`MKB_H_FMT]   = `MKB_FMT_3DW_D;
+            h[`MKB_H_LEN]   = 10'(piece / 4);
+            h[`MKB_H_BCNT]  = 12'(128 - storm_subs[si].sent);
+            h[`MKB_H_LADDR] = 7'(storm_subs[si].sent);
+            storm_subs[si].sent += piece;
+            storm_subs[si].closed   = storm_subs[si].sent == 128;
+            storm_subs[si].ready_at = cycle + longint'(urange(1, 20));
+          end
+          s_cs_valid[0] = 1'b1;
+          s_cs_hdr[`MKB_HDR_W-1:0] = h;
+          s_ce_valid[0] = 1'b1;
+          s_ce_ok[0] = 1'b1;
+          if (storm_subs[si].closed) completer.delete(k);
+        end
+      end
+
+      // Emitter: take records, check them, free the slots a little later
+      m_em_ready = pct(70);
+      while (em_log.size() > 0) begin
+        logic [`MKB_EM_W-1:0] rec = em_log.pop_front();
+        int kind = int'(rec[`MKB_EM_KIND]);
+        int tag = int'(rec[`MKB_EM_SLOT]);
+        int si = owner_sub[tag];
+        longint at = em_log_cycle.pop_front();
+        answers++;
+        if (rec[`MKB_EM_NOSLOT]) continue;
+        check(si >= 0 && !storm_subs[si].answered, $sformatf(
+              "record for tag %0d without an open sub-request", tag));
+        if (si < 0 || storm_subs[si].answered) continue;
+        storm_subs[si].answered = 1'b1;
+        free_fifo.push_back(si);
+        free_at.push_back(cycle + longint'(urange(1, 10)));
+        if (kind == int'(`MKB_EMK_DROP)) begin
+          drops_seen++;
+          check(storm_subs[si].origin_epoch != origin_epoch, $sformatf(
+                "drop record for tag %0d without an originator link-down", tag));
+          continue;
+        end
+        begin
+          int rd = storm_subs[si].rd;
+          check(storm_subs[si].idx == storm_reads[rd].answered, $sformatf(
+                "read %0d answered out of chain order (step %0d, expected %0d)",
+                rd,
+                storm_subs[si].idx,
+                storm_reads[rd].answered
+                ));
+          storm_reads[rd].answered++;
+          if (kind == int'(`MKB_EMK_DATA)) begin
+            check(storm_subs[si].sent == 128 && !storm_subs[si].err, $sformatf(
+                  "data record for tag %0d with %0d bytes sent", tag, storm_subs[si].sent));
+          end else begin
+            bit by_flush = storm_subs[si].flush_epoch != flush_epoch;
+            bit by_time = at >= storm_subs[si].alloc_cycle + timeout_cycles - `MKB_TICK_CYCLES;
+            check(kind == fail_kind(), "failure kind");
+            if (int'(rec[`MKB_EM_STATUS]) == int'(`MKB_CPL_UR)) begin
+              check(storm_subs[si].err, $sformatf("UR answer for tag %0d without UR", tag));
+            end else begin
+              check(storm_subs[si].err || by_flush || by_time, $sformatf(
+                    "tag %0d failed %0d cycles after allocation without a link-down",
+                    tag,
+                    at - storm_subs[si].alloc_cycle
+                    ));
+              if (by_flush) flush_answers++;
+              else if (!storm_subs[si].err) timeout_answers++;
+            end
+          end
+          if (storm_reads[rd].answered == storm_reads[rd].nsub || kind == int'(`MKB_EMK_FAIL)) begin
+            storm_reads[rd].ended = 1'b1;
+          end
+        end
+      end
+      if (free_fifo.size() > 0 && free_at[0] <= cycle) begin
+        s_free_valid = 1'b1;
+        s_free_slot = 8'(storm_subs[free_fifo[0]].tag);
+        storm_subs[free_fifo[0]].freed = 1'b1;
+        void'(free_fifo.pop_front());
+        void'(free_at.pop_front());
+      end
+
+      tick();
+
+      // Stop once every read is over and every tag is back
+      quiet = made >= count && cur_read < 0 && order_fifo.size() == 0 &&
+          free_fifo.size() == 0 && em_log.size() == 0 && !egress_down && !ingress_down &&
+          busy_count == 9'd0 && free_count == 9'd256;
+      if (quiet) break;
+      if ((made % 200) == 0 && made > 0 && (cycle % 5000) == 0) begin
+        $display("tb_mkb_tag:   cycle %0d, %0d reads, %0d answers, busy %0d", cycle, made, answers,
+                 busy_count);
+        $fflush;
+      end
+    end
+    s_alloc_valid = 1'b0;
+    s_dep_valid = 2'b00;
+    s_npdrop_valid = 1'b0;
+    s_free_valid = 1'b0;
+    s_cs_valid = '0;
+    s_ce_valid = '0;
+    m_em_ready = 1'b1;
+    check(cycle < limit, "storm did not drain");
+    foreach (storm_reads[k]) begin
+      check(storm_reads[k].exempt || storm_reads[k].ended, $sformatf(
+            "read %0d answered %0d of %0d steps", k, storm_reads[k].answered, storm_reads[k].nsub));
+    end
+    $display("tb_mkb_tag: storm of %0d reads, %0d peer and %0d originator link-downs", made,
+             flush_epoch, origin_epoch);
+    $display("tb_mkb_tag: %0d answers, %0d after a flush, %0d after a timeout, %0d drops", answers,
+             flush_answers, timeout_answers, drops_seen);
+    $display("tb_mkb_tag: %0d tags reused", reuses);
+    directed_end("storm");
+    cpl_mode = 1'b0;
+  endtask
+
   initial begin
     int seed;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -1161,6 +2264,21 @@ module tb_mkb_tag;
     knobs(0);
     reset_phase();
     burst_phase();
+    knobs(0);
+    directed_timeouts();
+    directed_timeout_chain();
+    directed_flush(1'b0);
+    directed_flush(1'b1);
+    directed_flush_timed();
+    directed_idle_reuse();
+    directed_originator_down();
+    directed_blocked_answer(1'b0);
+    directed_blocked_answer(1'b1);
+    directed_fast_rearm();
+    directed_back_to_back();
+    directed_longest_timeout();
+    storm_phase(1'b0, 1500);
+    storm_phase(1'b1, 1500);
 
     $display("tb_mkb_tag: injected no-entry %0d, reserved %0d, answered %0d, requester %0d",
              inject_count[0], inject_count[1], inject_count[2], inject_count[3]);

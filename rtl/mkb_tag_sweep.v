@@ -1,0 +1,132 @@
+// Markab-NTB tracker timebase and sweep lane
+
+`include "mkb_defs.vh"
+
+module mkb_tag_sweep (
+    input  wire                              clk,
+    input  wire                              rst_n,
+    input  wire [          `MKB_STAMP_W-1:0] timeout_ticks,
+    input  wire [                      31:0] quarantine_us,
+    input  wire                              flush_mode,
+    input  wire [           4*`MKB_TAGS-1:0] ent_state,
+    input  wire [`MKB_STAMP_W*`MKB_TAGS-1:0] ent_stamp,
+    input  wire [           2*`MKB_TAGS-1:0] ent_gen,
+    input  wire                              alloc_fire,
+    input  wire [            `MKB_TAG_W-1:0] alloc_tag,
+    output wire [          `MKB_STAMP_W-1:0] now_stamp,
+    output wire [                       1:0] gen_now,
+    output reg                               visit_step,
+    output reg                               visit_valid,
+    output reg  [            `MKB_TAG_W-1:0] visit_tag,
+    output reg                               visit_flush,
+    output reg                               visit_expired,
+    output reg                               visit_over
+);
+
+  localparam [3:0] ST_QUARANTINED = 4'd10;
+  localparam integer TICK_W = $clog2(`MKB_TICK_CYCLES);
+  localparam [31:0] TICK_LAST_WIDE = `MKB_TICK_CYCLES - 1;
+  localparam [TICK_W-1:0] TICK_LAST = TICK_LAST_WIDE[TICK_W-1:0];
+  localparam [8:0] US_LAST = 9'd399;
+
+  // Count ticks
+  reg [TICK_W-1:0] tick_reg;
+  reg [`MKB_STAMP_W-1:0] stamp_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      tick_reg  <= {TICK_W{1'b0}};
+      stamp_reg <= {`MKB_STAMP_W{1'b0}};
+    end else if (tick_reg == TICK_LAST) begin
+      tick_reg  <= {TICK_W{1'b0}};
+      stamp_reg <= stamp_reg + 1'b1;
+    end else begin
+      tick_reg <= tick_reg + 1'b1;
+    end
+  end
+
+  assign now_stamp = stamp_reg;
+
+  // Count microseconds and quarantine generations. A period of 0 us is
+  // taken as 1 us, because a generation must outlast one sweep round (256
+  // cycles) or the 2-bit age of an entry could wrap before its visit.
+  reg [8:0] prescale_reg;
+  reg [31:0] us_count_reg;
+  reg [31:0] period_last_reg;
+  reg [1:0] gen_reg;
+  wire us_tick = prescale_reg == US_LAST;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      prescale_reg <= 9'd0;
+      us_count_reg <= 32'd0;
+      period_last_reg <= 32'd0;
+      gen_reg <= 2'd0;
+    end else begin
+      prescale_reg <= us_tick ? 9'd0 : prescale_reg + 9'd1;
+      period_last_reg <= quarantine_us == 32'd0 ? 32'd0 : quarantine_us - 32'd1;
+      if (us_tick) begin
+        if (us_count_reg >= period_last_reg) begin
+          us_count_reg <= 32'd0;
+          gen_reg <= gen_reg + 2'd1;
+        end else begin
+          us_count_reg <= us_count_reg + 32'd1;
+        end
+      end
+    end
+  end
+
+  assign gen_now = gen_reg;
+
+  // Step through the entries
+  reg [7:0] index_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) index_reg <= 8'd0;
+    else index_reg <= index_reg + 8'd1;
+  end
+
+  // Read the entry
+  reg read_valid_reg;
+  reg [7:0] read_tag_reg;
+  reg read_flush_reg;
+  reg read_quar_reg;
+  reg [`MKB_STAMP_W-1:0] read_stamp_reg;
+  reg [1:0] read_gen_reg;
+  reg read_kill_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      read_valid_reg <= 1'b0;
+    end else begin
+      read_valid_reg <= 1'b1;
+    end
+    read_tag_reg   <= index_reg;
+    read_flush_reg <= flush_mode;
+    read_quar_reg  <= ent_state[4*index_reg+:4] == ST_QUARANTINED;
+    read_stamp_reg <= ent_stamp[`MKB_STAMP_W*index_reg+:`MKB_STAMP_W];
+    read_gen_reg   <= ent_gen[2*index_reg+:2];
+    read_kill_reg  <= alloc_fire && alloc_tag == index_reg;
+  end
+
+  // Test the age. A tag handed out again since its stamp was read drops the
+  // visit, because the stamp and generation belong to the old owner.
+  wire [`MKB_STAMP_W-1:0] age = now_stamp - read_stamp_reg;
+  wire [1:0] gen_age = gen_reg - read_gen_reg;
+  wire gen_over = gen_age >= 2'd2;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      visit_step  <= 1'b0;
+      visit_valid <= 1'b0;
+    end else begin
+      visit_step <= read_valid_reg;
+      visit_valid <= read_valid_reg && !read_kill_reg && !(alloc_fire && alloc_tag == read_tag_reg);
+    end
+    visit_tag <= read_tag_reg;
+    visit_flush <= read_flush_reg;
+    visit_expired <= age > timeout_ticks;
+    visit_over <= read_quar_reg && gen_over;
+  end
+
+endmodule

@@ -5,6 +5,7 @@
 module mkb_cplbuf (
     input  wire                        clk,
     input  wire                        rst_n,
+    input  wire                        ingress_down,
     input  wire [     `MKB_FCFG_W-1:0] ingress_fcfg,
     input  wire [                 1:0] s_cd_valid,
     input  wire [ 2*`MKB_LASTDW_W-1:0] s_cd_first,
@@ -141,6 +142,7 @@ module mkb_cplbuf (
       .clk          (clk),
       .rst_n        (rst_n),
       .mps          (ingress_fcfg[`MKB_FC_MPS]),
+      .ingress_down (ingress_down),
       .s_em_valid   (s_em_valid),
       .s_em_ready   (s_em_ready),
       .s_em_rec     (s_em_rec),

@@ -6,6 +6,7 @@ module mkb_cplbuf_emit (
     input  wire                     clk,
     input  wire                     rst_n,
     input  wire [              2:0] mps,
+    input  wire                     ingress_down,
     input  wire                     s_em_valid,
     output wire                     s_em_ready,
     input  wire [    `MKB_EM_W-1:0] s_em_rec,
@@ -61,14 +62,16 @@ module mkb_cplbuf_emit (
   localparam PL_DEPTH = 8;
   localparam CP_DEPTH = 8;
 
-  // Staging information: {free, ones, lines, d0, slot, record}
+  // Staging information: {wait, drop, free, ones, lines, d0, slot, record}
   localparam I_REC = 0;
   localparam I_SLOT = CW;
   localparam I_D0 = CW + TW;
   localparam I_LINES = CW + TW + 6;
   localparam I_ONES = CW + TW + 8;
   localparam I_FREE = CW + TW + 9;
-  localparam INFO_W = CW + TW + 10;
+  localparam I_DROP = CW + TW + 10;
+  localparam I_WAIT = CW + TW + 11;
+  localparam INFO_W = CW + TW + 12;
 
   integer i;
   integer c;
@@ -76,6 +79,7 @@ module mkb_cplbuf_emit (
   // Record queue with an age per entry
   reg [RQ_DEPTH*EW-1:0] rq_rec_reg;
   reg [RQ_DEPTH*3-1:0] rq_age_reg;
+  reg [RQ_DEPTH-1:0] rq_dead_reg;
   reg [2:0] rq_head_reg;
   reg [2:0] rq_tail_reg;
   reg [3:0] rq_count_reg;
@@ -85,6 +89,7 @@ module mkb_cplbuf_emit (
   wire [3:0] rq_count_next = rq_count_reg + {3'd0, rq_push} - {3'd0, rq_pop};
   wire [EW-1:0] head_rec = rq_rec_reg[EW*rq_head_reg+:EW];
   wire head_ready = rq_count_reg != 4'd0 && rq_age_reg[3*rq_head_reg+:3] >= AGE_MIN;
+  wire head_dead = rq_dead_reg[rq_head_reg];
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -111,8 +116,24 @@ module mkb_cplbuf_emit (
     end
   end
 
+  // Mark every record taken before or during a link down of the ingress side
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rq_dead_reg <= {RQ_DEPTH{1'b0}};
+    end else begin
+      for (i = 0; i < RQ_DEPTH; i = i + 1) begin
+        if (rq_push && rq_tail_reg == i[2:0]) begin
+          rq_dead_reg[i] <= ingress_down;
+        end else if (ingress_down) begin
+          rq_dead_reg[i] <= 1'b1;
+        end
+      end
+    end
+  end
+
   // Piece cutter
   reg           pg_valid_reg;
+  reg           pg_dead_reg;
   reg  [EW-1:0] pg_rec_reg;
   reg  [  12:0] pg_cur_reg;
   reg  [  12:0] pg_rem_reg;
@@ -120,10 +141,11 @@ module mkb_cplbuf_emit (
 
   wire [   1:0] pg_kind = pg_rec_reg[`MKB_EM_KIND];
   wire          pg_fail = pg_kind == `MKB_EMK_FAIL;
-  wire          pg_ones = pg_kind != `MKB_EMK_DATA && !pg_fail;
+  wire          pg_ones = pg_kind == `MKB_EMK_ONES;
+  wire          pg_drop = pg_kind == `MKB_EMK_DROP || pg_dead_reg;
   wire          pg_zero = pg_rec_reg[`MKB_EM_ZERO];
   wire          pg_noslot = pg_rec_reg[`MKB_EM_NOSLOT];
-  wire          pg_single = pg_fail || pg_zero;
+  wire          pg_single = pg_fail || pg_zero || pg_drop;
   wire          cut_256 = mps != 3'd0;
   wire [   8:0] pg_off = cut_256 ? {1'b0, pg_cur_reg[7:0]} : {2'b00, pg_cur_reg[6:0]};
   wire [   8:0] pg_room = (cut_256 ? 9'd256 : 9'd128) - pg_off;
@@ -133,14 +155,19 @@ module mkb_cplbuf_emit (
   wire [   9:0] pg_span = {8'd0, pg_cur_reg[1:0]} + {1'b0, pg_take} + 10'd3;
   wire [   9:0] pg_len = pg_fail ? 10'd0 : pg_zero ? 10'd1 : {2'b00, pg_span[9:2]};
   wire [   7:0] pg_end = pg_zero ? pg_cur_reg[7:0] : pg_cur_reg[7:0] + pg_take[7:0] - 8'd1;
-  wire [   1:0] pg_lines = pg_fail ? 2'd0 : pg_len > 10'd32 ? 2'd2 : 2'd1;
+  wire [   1:0] pg_lines = (pg_fail || pg_drop) ? 2'd0 : pg_len > 10'd32 ? 2'd2 : 2'd1;
   reg  [   3:0] pg_need;
 
   // Read the granules from the first byte's to the last byte's
+  // The last piece of a slot that is not read names all four columns instead. They are not read,
+  // but the slot is freed only after each column has been seen with an empty write queue, so
+  // every write accepted for the slot has landed before the tag can be handed out again.
+  wire          pg_wait = !pg_noslot && pg_last && (pg_kind != `MKB_EMK_DATA || pg_drop);
+
   always @(*) begin
     for (i = 0; i < 4; i = i + 1) begin
-      pg_need[i] = pg_kind == `MKB_EMK_DATA && !pg_noslot && i[1:0] >= pg_cur_reg[7:6] &&
-          {i[1:0], 6'd0} <= pg_end;
+      pg_need[i] = pg_wait || (pg_kind == `MKB_EMK_DATA && !pg_drop && !pg_noslot &&
+          i[1:0] >= pg_cur_reg[7:6] && {i[1:0], 6'd0} <= pg_end);
     end
   end
 
@@ -164,11 +191,19 @@ module mkb_cplbuf_emit (
   end
 
   wire [INFO_W-1:0] pg_info = {
-    !pg_noslot && pg_last, pg_ones, pg_lines, pg_cur_reg[7:2], pg_rec_reg[`MKB_EM_SLOT], pg_cp
+    pg_wait,
+    pg_drop,
+    !pg_noslot && pg_last,
+    pg_ones,
+    pg_lines,
+    pg_cur_reg[7:2],
+    pg_rec_reg[`MKB_EM_SLOT],
+    pg_cp
   };
 
   // Read stage
   reg ip_valid_reg;
+  reg ip_dead_reg;
   reg ip_admitted_reg;
   reg [INFO_W-1:0] ip_info_reg;
   reg [3:0] ip_need_reg;
@@ -178,21 +213,28 @@ module mkb_cplbuf_emit (
   reg [STAGES-1:0] stg_valid_reg;
   reg [1:0] stg_tail_reg;
   reg [1:0] stg_head_reg;
-  reg [4:0] pl_res_reg;
-  reg [3:0] cp_res_reg;
+  reg [4:0] pl_count_reg;
+  reg [3:0] cp_count_reg;
+  reg [4:0] flight_lines_reg;
+  reg [3:0] flight_pieces_reg;
   wire pl_pop;
   wire cp_pop;
 
   wire [TW-1:0] ip_slot = ip_info_reg[I_SLOT+:TW];
   wire [1:0] ip_quarter = ip_info_reg[I_D0+4+:2];
   wire [1:0] ip_lines = ip_info_reg[I_LINES+:2];
-  wire               admit_ok = !stg_valid_reg[stg_tail_reg] &&
-      {3'd0, ip_lines} + pl_res_reg <= PL_DEPTH && cp_res_reg < CP_DEPTH;
+  wire ip_drop = ip_info_reg[I_DROP];
+  wire ip_wait = ip_info_reg[I_WAIT];
+  wire [4:0] pl_claim = {3'd0, ip_lines} + pl_count_reg + flight_lines_reg;
+  wire [3:0] cp_claim = cp_count_reg + flight_pieces_reg;
+  wire admit_ok = !stg_valid_reg[stg_tail_reg] &&
+      (ip_drop || (pl_claim <= PL_DEPTH && cp_claim < CP_DEPTH));
   wire admit = ip_valid_reg && !ip_admitted_reg && admit_ok;
   wire issue_en = ip_valid_reg && (ip_admitted_reg || admit_ok);
   wire [1:0] issue_idx = ip_admitted_reg ? ip_idx_reg : stg_tail_reg;
   wire [3:0] pending = ip_need_reg & ~ip_issued_reg;
   reg [3:0] col_read;
+  reg [3:0] col_mark;
   reg [3:0] gran_read;
   reg [7:0] col_pos;
   reg [7:0] col_gran;
@@ -205,8 +247,9 @@ module mkb_cplbuf_emit (
       gran = c[1:0] - ip_slot[1:0];
       col_gran[2*c+:2] = gran;
       col_pos[2*c+:2] = gran - ip_quarter;
-      col_read[c] = issue_en && pending[gran] && !col_busy[c];
-      gran_read[gran] = col_read[c];
+      col_mark[c] = issue_en && pending[gran] && !col_busy[c];
+      col_read[c] = col_mark[c] && !ip_wait;
+      gran_read[gran] = col_mark[c];
     end
   end
 
@@ -224,6 +267,17 @@ module mkb_cplbuf_emit (
       pg_valid_reg <= 1'b1;
     end else if (pg_step && pg_last) begin
       pg_valid_reg <= 1'b0;
+    end
+  end
+
+  // A record caught by a link down ends with one dropped piece
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      pg_dead_reg <= 1'b0;
+    end else if (pg_load) begin
+      pg_dead_reg <= head_dead || ingress_down;
+    end else if (ingress_down) begin
+      pg_dead_reg <= 1'b1;
     end
   end
 
@@ -253,6 +307,16 @@ module mkb_cplbuf_emit (
   end
 
   always @(posedge clk) begin
+    if (!rst_n) begin
+      ip_dead_reg <= 1'b0;
+    end else if (ip_free) begin
+      ip_dead_reg <= pg_dead_reg || ingress_down;
+    end else if (ingress_down) begin
+      ip_dead_reg <= 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
     if (ip_free) begin
       ip_info_reg   <= pg_info;
       ip_need_reg   <= pg_need;
@@ -266,7 +330,9 @@ module mkb_cplbuf_emit (
   end
 
   // Read responses
+  // A column that is only waited on answers like a read, without data or error counts.
   reg [3:0] rr_valid_reg;
+  reg [3:0] rr_mark_reg;
   reg [1:0] rr_idx_reg;
   reg [7:0] rr_pos_reg;
   reg [7:0] rr_gran_reg;
@@ -274,8 +340,10 @@ module mkb_cplbuf_emit (
   always @(posedge clk) begin
     if (!rst_n) begin
       rr_valid_reg <= 4'd0;
+      rr_mark_reg  <= 4'd0;
     end else begin
       rr_valid_reg <= col_read;
+      rr_mark_reg  <= col_mark;
     end
   end
 
@@ -291,6 +359,7 @@ module mkb_cplbuf_emit (
   reg [     STAGES*4-1:0] stg_need_reg;
   reg [     STAGES*4-1:0] stg_got_reg;
   reg [       STAGES-1:0] stg_bad_reg;
+  reg [       STAGES-1:0] stg_dead_reg;
 
   reg [              3:0] rr_got;
   reg                     rr_bad;
@@ -308,8 +377,10 @@ module mkb_cplbuf_emit (
     cor_inc   = 3'd0;
     uncor_inc = 3'd0;
     for (c = 0; c < 4; c = c + 1) begin
-      if (rr_valid_reg[c]) begin
+      if (rr_mark_reg[c]) begin
         rr_got[rr_gran_reg[2*c+:2]] = 1'b1;
+      end
+      if (rr_valid_reg[c]) begin
         rr_fill[rr_pos_reg[2*c+:2]] = 1'b1;
         rr_bad = rr_bad || col_rd_uncor[c] || col_rd_poison[c];
         cor_inc = cor_inc + {2'd0, col_rd_cor[c]};
@@ -327,6 +398,20 @@ module mkb_cplbuf_emit (
 
   wire stg_done = stg_valid_reg[stg_head_reg] &&
       stg_got_reg[4*stg_head_reg+:4] == stg_need_reg[4*stg_head_reg+:4];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      stg_dead_reg <= {STAGES{1'b0}};
+    end else begin
+      for (i = 0; i < STAGES; i = i + 1) begin
+        if (admit && stg_tail_reg == i[1:0]) begin
+          stg_dead_reg[i] <= ip_dead_reg || ingress_down;
+        end else if (ingress_down) begin
+          stg_dead_reg[i] <= 1'b1;
+        end
+      end
+    end
+  end
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -353,7 +438,7 @@ module mkb_cplbuf_emit (
         stg_need_reg[4*i+:4] <= ip_need_reg;
         stg_got_reg[4*i+:4] <= 4'd0;
         stg_bad_reg[i] <= 1'b0;
-      end else if (rr_valid_reg != 4'd0 && rr_idx_reg == i[1:0]) begin
+      end else if (rr_mark_reg != 4'd0 && rr_idx_reg == i[1:0]) begin
         stg_got_reg[4*i+:4] <= stg_got_reg[4*i+:4] | rr_got;
         stg_bad_reg[i] <= stg_bad_reg[i] || rr_bad;
       end
@@ -367,6 +452,7 @@ module mkb_cplbuf_emit (
 
   // Output stage one: take the finished head entry
   reg              r1_valid_reg;
+  reg              r1_dead_reg;
   reg [SLOT_W-1:0] r1_data_reg;
   reg [INFO_W-1:0] r1_info_reg;
   reg              r1_bad_reg;
@@ -376,6 +462,22 @@ module mkb_cplbuf_emit (
       r1_valid_reg <= 1'b0;
     end else begin
       r1_valid_reg <= stg_done;
+    end
+  end
+
+  // Carry the link-down mark through the output stages
+  reg r2_dead_reg;
+  reg r3_dead_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      r1_dead_reg <= 1'b0;
+      r2_dead_reg <= 1'b0;
+      r3_dead_reg <= 1'b0;
+    end else begin
+      r1_dead_reg <= stg_dead_reg[stg_head_reg] || ingress_down;
+      r2_dead_reg <= r1_dead_reg || ingress_down;
+      r3_dead_reg <= r2_dead_reg || ingress_down;
     end
   end
 
@@ -468,6 +570,7 @@ module mkb_cplbuf_emit (
   end
 
   // Build the piece
+  wire          out_live = r3_valid_reg && !r3_info_reg[I_DROP] && !r3_dead_reg && !ingress_down;
   wire [   1:0] out_lines = r3_info_reg[I_LINES+:2];
   wire [DW-1:0] out_line0 = r3_info_reg[I_ONES] ? {DW{1'b1}} : r3_data_reg[DW-1:0];
   wire [DW-1:0] out_line1 = r3_info_reg[I_ONES] ? {DW{1'b1}} : r3_data_reg[SLOT_W-1:DW];
@@ -483,19 +586,35 @@ module mkb_cplbuf_emit (
   localparam PL_W = DW + 1;
 
   reg  [PL_DEPTH*PL_W-1:0] pl_entry_reg;
-  reg  [              4:0] pl_count_reg;
+  reg  [              4:0] pl_unsent_reg;
   wire [              4:0] pl_kept;
-  wire                     pl_push0 = r3_valid_reg && out_lines != 2'd0;
-  wire                     pl_push1 = r3_valid_reg && out_lines == 2'd2;
+  wire [              4:0] pl_cut;
+  wire                     pl_push0 = out_live && out_lines != 2'd0;
+  wire                     pl_push1 = out_live && out_lines == 2'd2;
+  wire [              1:0] cp_head_lines;
 
   assign pl_pop  = m_pl_valid && m_pl_ready;
   assign pl_kept = pl_count_reg - {4'd0, pl_pop};
+  assign pl_cut  = pl_unsent_reg > pl_kept ? pl_kept : pl_unsent_reg;
 
+  // Drop the lines of unreleased pieces at link down
+  // They sit at the tail of the queue. Lines of a released piece stay, because tx skips them.
   always @(posedge clk) begin
     if (!rst_n) begin
       pl_count_reg <= 5'd0;
+    end else if (ingress_down) begin
+      pl_count_reg <= pl_kept - pl_cut;
     end else begin
       pl_count_reg <= pl_kept + {4'd0, pl_push0} + {4'd0, pl_push1};
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n || ingress_down) begin
+      pl_unsent_reg <= 5'd0;
+    end else begin
+      pl_unsent_reg <= pl_unsent_reg + {4'd0, pl_push0} + {4'd0, pl_push1} -
+          (cp_pop ? {3'd0, cp_head_lines} : 5'd0);
     end
   end
 
@@ -515,17 +634,18 @@ module mkb_cplbuf_emit (
 
   // Piece record queue
   reg  [CP_DEPTH*CW-1:0] cp_entry_reg;
-  reg  [            3:0] cp_count_reg;
   wire [            3:0] cp_kept;
 
-  assign cp_pop  = m_cp_valid && m_cp_ready;
+  assign cp_pop = m_cp_valid && m_cp_ready;
   assign cp_kept = cp_count_reg - {3'd0, cp_pop};
+  assign cp_head_lines = !cp_entry_reg[`MKB_CP_DATA] ? 2'd0 :
+      cp_entry_reg[`MKB_CP_LEN] > 10'd32 ? 2'd2 : 2'd1;
 
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n || ingress_down) begin
       cp_count_reg <= 4'd0;
     end else begin
-      cp_count_reg <= cp_kept + {3'd0, r3_valid_reg};
+      cp_count_reg <= cp_kept + {3'd0, out_live};
     end
   end
 
@@ -535,20 +655,24 @@ module mkb_cplbuf_emit (
         if (cp_pop && i < CP_DEPTH - 1) begin
           cp_entry_reg[CW*i+:CW] <= cp_entry_reg[CW*(i+1)+:CW];
         end
-      end else if (i[3:0] == cp_kept && r3_valid_reg) begin
+      end else if (i[3:0] == cp_kept && out_live) begin
         cp_entry_reg[CW*i+:CW] <= out_rec;
       end
     end
   end
 
-  // Reserve queue space when a piece enters the read stage
+  // Count the queue space held by pieces between admission and the queues
+  wire r3_drop = r3_info_reg[I_DROP];
+
   always @(posedge clk) begin
     if (!rst_n) begin
-      pl_res_reg <= 5'd0;
-      cp_res_reg <= 4'd0;
+      flight_lines_reg  <= 5'd0;
+      flight_pieces_reg <= 4'd0;
     end else begin
-      pl_res_reg <= pl_res_reg + (admit ? {3'd0, ip_lines} : 5'd0) - {4'd0, pl_pop};
-      cp_res_reg <= cp_res_reg + {3'd0, admit} - {3'd0, cp_pop};
+      flight_lines_reg <= flight_lines_reg + (admit ? {3'd0, ip_lines} : 5'd0) -
+          (r3_valid_reg ? {3'd0, out_lines} : 5'd0);
+      flight_pieces_reg <= flight_pieces_reg + {3'd0, admit && !ip_drop} -
+          {3'd0, r3_valid_reg && !r3_drop};
     end
   end
 
@@ -575,14 +699,14 @@ module mkb_cplbuf_emit (
   assign rd_row = ip_slot;
   assign m_free_valid = free_valid_reg && rst_n;
   assign m_free_slot = free_slot_reg;
-  assign m_cp_valid = cp_count_reg != 4'd0 && rst_n;
+  assign m_cp_valid = cp_count_reg != 4'd0 && !ingress_down && rst_n;
   assign m_cp_rec = cp_entry_reg[0+:CW];
   assign m_pl_valid = pl_count_reg != 5'd0 && rst_n;
   assign m_pl_data = pl_entry_reg[0+:DW];
   assign m_pl_last = pl_entry_reg[DW];
   assign ecc_cor = cor_pend_reg != 5'd0 && rst_n;
   assign ecc_uncor = uncor_pend_reg != 5'd0 && rst_n;
-  assign push_valid = r3_valid_reg;
+  assign push_valid = out_live;
   assign push_lines = out_lines;
   assign push_data = out_rec[`MKB_CP_DATA];
   assign push_len = out_rec[`MKB_CP_LEN];

@@ -6,6 +6,9 @@ module mkb_split (
     input  wire                       clk,
     input  wire                       rst_n,
     input  wire                       peer_usable,
+    input  wire                       ingress_down,
+    input  wire [   `MKB_STAMP_W-1:0] timeout_ticks,
+    output wire [                5:0] read_count,
     // Only the MPS and MRRS fields of the egress function are used
     /* verilator lint_off UNUSEDSIGNAL */
     input  wire [    `MKB_FCFG_W-1:0] egress_fcfg,
@@ -278,10 +281,13 @@ module mkb_split (
       .clk           (clk),
       .rst_n         (rst_n),
       .peer_usable   (peer_usable),
+      .ingress_down  (ingress_down),
       .mrrs          (egress_fcfg[`MKB_FC_MRRS]),
       .s_rr_valid    (s_rr_valid),
       .s_rr_rec      (s_rr_rec),
       .now_stamp     (now_stamp),
+      .timeout_ticks (timeout_ticks),
+      .read_count    (read_count),
       .m_npret_valid (m_npret_valid),
       .tag_free_count(tag_free_count),
       .m_alloc_valid (m_alloc_valid),

@@ -6,10 +6,13 @@ module mkb_split_read (
     input  wire                    clk,
     input  wire                    rst_n,
     input  wire                    peer_usable,
+    input  wire                    ingress_down,
     input  wire [             2:0] mrrs,
     input  wire                    s_rr_valid,
     input  wire [   `MKB_RR_W-1:0] s_rr_rec,
     input  wire [`MKB_STAMP_W-1:0] now_stamp,
+    input  wire [`MKB_STAMP_W-1:0] timeout_ticks,
+    output wire [             5:0] read_count,
     output wire                    m_npret_valid,
     input  wire [             8:0] tag_free_count,
     output wire                    m_alloc_valid,
@@ -53,6 +56,7 @@ module mkb_split_read (
   reg [`MKB_HDR_W-1:0] setup_hdr_reg;
   reg [BODY_W-1:0] setup_body_reg;
   reg setup_bad_reg;
+  reg setup_expired_reg;
   reg setup_zero_reg;
   reg setup_wide_reg;
   reg [5:0] setup_last_k_reg;
@@ -68,6 +72,8 @@ module mkb_split_read (
   // Cut state, the sub-request being allocated
   reg cut_valid_reg;
   reg cut_notag_reg;
+  reg cut_expired_reg;
+  reg cut_dead_reg;
   reg [`MKB_HDR_W-1:0] cut_hdr_reg;
   reg [`MKB_HPAR_W-1:0] cut_hpar_reg;
   reg [51:0] cut_page_reg;
@@ -99,13 +105,15 @@ module mkb_split_read (
   reg [1:0] ri_count_reg;
 
   reg npret_reg;
+  reg [5:0] read_count_reg;
+  reg down_last_reg;
 
   // Move reads along the pipeline
   wire start;
   wire setup_free = !setup_valid_reg || start;
   wire head_valid = queue_level_reg != {(PTR_W + 1) {1'b0}};
-  wire queue_pop = head_valid && setup_free;
-  wire queue_push = rst_n && s_rr_valid;
+  wire queue_pop = head_valid && setup_free && !ingress_down;
+  wire queue_push = rst_n && s_rr_valid && !ingress_down;
 
   // Enqueue and stamp
   wire [ENTRY_W-1:0] rr_entry = {
@@ -122,6 +130,9 @@ module mkb_split_read (
     if (!rst_n) begin
       queue_wr_reg    <= {PTR_W{1'b0}};
       queue_rd_reg    <= {PTR_W{1'b0}};
+      queue_level_reg <= {(PTR_W + 1) {1'b0}};
+    end else if (ingress_down) begin
+      queue_rd_reg    <= queue_wr_reg;
       queue_level_reg <= {(PTR_W + 1) {1'b0}};
     end else begin
       if (queue_push) queue_wr_reg <= queue_wr_reg + {{(PTR_W - 1) {1'b0}}, 1'b1};
@@ -239,10 +250,28 @@ module mkb_split_read (
 
   // Setup register
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n || ingress_down) begin
       setup_valid_reg <= 1'b0;
     end else if (setup_free) begin
       setup_valid_reg <= head_valid;
+    end
+  end
+
+  // Age the head against the timeout
+  // The flag is registered and sticky, so a launch uses the stamp age of the cycle before and a
+  // read that waits past the 2^18-tick wrap stays expired.
+  wire [`MKB_STAMP_W-1:0] head_stamp = head_body[B_STAMP+:`MKB_STAMP_W];
+  wire [`MKB_STAMP_W-1:0] setup_stamp = setup_body_reg[B_STAMP+:`MKB_STAMP_W];
+  wire [`MKB_STAMP_W-1:0] head_age = now_stamp - head_stamp;
+  wire [`MKB_STAMP_W-1:0] setup_age = now_stamp - setup_stamp;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      setup_expired_reg <= 1'b0;
+    end else if (queue_pop) begin
+      setup_expired_reg <= head_age > timeout_ticks;
+    end else begin
+      setup_expired_reg <= setup_expired_reg || setup_age > timeout_ticks;
     end
   end
 
@@ -272,9 +301,11 @@ module mkb_split_read (
   wire cut_done = alloc_fire && cut_last_reg;
   wire cut_free = !cut_valid_reg || cut_done;
   wire tags_ok = alloc_fire ? tag_free_count > setup_tags_reg : tag_free_count >= setup_tags_reg;
-  wire discard = setup_valid_reg && setup_bad_reg && !cut_valid_reg && !report_busy;
-  wire launch = setup_valid_reg && !setup_bad_reg && cut_free && (!peer_usable || tags_ok);
-  wire launch_notag = !peer_usable;
+  wire discard = setup_valid_reg && setup_bad_reg && !cut_valid_reg && !report_busy &&
+      !ingress_down;
+  wire launch_notag = !peer_usable || setup_expired_reg;
+  wire launch = setup_valid_reg && !setup_bad_reg && cut_free && !ingress_down &&
+      (launch_notag || tags_ok);
 
   assign start = discard || launch;
 
@@ -300,22 +331,43 @@ module mkb_split_read (
 
   // Setup fields used at launch
   wire [61:0] setup_addr = setup_body_reg[B_ADDR+:62];
-  wire [ 1:0] setup_apar = setup_body_reg[B_APAR+:2];
+  wire [1:0] setup_apar = setup_body_reg[B_APAR+:2];
+
+  // Drop a read at link down unless its first allocation has been made
+  // A read whose chain has started must close it, so it keeps allocating and issuing read items.
+  // It returns no NPH credit, because that credit belongs to the link that went down.
+  wire cut_drop = ingress_down && cut_valid_reg && cut_first_reg && !alloc_fire;
+
+  // Hold allocations in the cycle after a link down
+  // The tracker marks the chains of the old link one cycle after the down, so an allocation in
+  // that cycle could miss the mark and stay live.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      down_last_reg <= 1'b0;
+    end else begin
+      down_last_reg <= ingress_down;
+    end
+  end
 
   // Cut state
   always @(posedge clk) begin
     if (!rst_n) begin
       cut_valid_reg <= 1'b0;
+      cut_dead_reg  <= 1'b0;
     end else if (launch) begin
       cut_valid_reg <= 1'b1;
-    end else if (cut_done) begin
+      cut_dead_reg  <= 1'b0;
+    end else if (cut_done || cut_drop) begin
       cut_valid_reg <= 1'b0;
+    end else if (ingress_down) begin
+      cut_dead_reg <= 1'b1;
     end
   end
 
   always @(posedge clk) begin
     if (launch) begin
       cut_notag_reg      <= launch_notag;
+      cut_expired_reg    <= setup_expired_reg;
       cut_hdr_reg        <= setup_hdr_reg;
       cut_hpar_reg       <= setup_body_reg[B_HPAR+:`MKB_HPAR_W];
       cut_page_reg       <= setup_addr[61:10];
@@ -376,6 +428,7 @@ module mkb_split_read (
     alloc_rec[`MKB_TA_PREV] = cut_prev_reg;
     alloc_rec[`MKB_TA_STAMP] = cut_stamp_reg;
     alloc_rec[`MKB_TA_NOTAG] = cut_notag_reg;
+    alloc_rec[`MKB_TA_EXPIRED] = cut_notag_reg && cut_expired_reg;
   end
 
   // Build the read item of this sub-request
@@ -424,15 +477,26 @@ module mkb_split_read (
     if (!rst_n) begin
       npret_reg <= 1'b0;
     end else begin
-      npret_reg <= cut_done || discard;
+      npret_reg <= (cut_done && !cut_dead_reg && !ingress_down) || discard;
     end
   end
 
-  assign m_alloc_valid = cut_valid_reg && (cut_notag_reg || ri_count_reg != RI_DEPTH[1:0]);
+  // Count the reads that wait for tags, one cycle late
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      read_count_reg <= 6'd0;
+    end else begin
+      read_count_reg <= queue_level_reg + {5'd0, setup_valid_reg};
+    end
+  end
+
+  assign m_alloc_valid = cut_valid_reg && !down_last_reg &&
+      (cut_notag_reg || ri_count_reg != RI_DEPTH[1:0]);
   assign m_alloc_rec = alloc_rec;
   assign m_ri_valid = ri_count_reg != 2'd0;
   assign m_ri_rec = ri_rec_reg[ri_rd_reg];
   assign m_npret_valid = npret_reg;
+  assign read_count = read_count_reg;
   assign m_parity_valid = discard;
   assign m_parity_hdr = setup_hdr_reg;
 

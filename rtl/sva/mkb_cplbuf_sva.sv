@@ -7,6 +7,7 @@ module mkb_cplbuf_sva #(
 ) (
     input logic                                clk,
     input logic                                rst_n,
+    input logic                                ingress_down,
     input logic                                s_em_ready,
     input logic                                m_free_valid,
     input logic [              `MKB_TAG_W-1:0] m_free_slot,
@@ -50,15 +51,15 @@ module mkb_cplbuf_sva #(
     return n;
   endfunction
 
-  function automatic logic queued(input int col);
+  function automatic logic queued(input int col, input logic [TW-1:0] row);
     logic hit;
     hit = 1'b0;
     for (int e = 0; e < QUEUE_DEPTH; e++) begin
-      if (col_queue_valid[QUEUE_DEPTH*col+e] && col_queue_row[TW*(QUEUE_DEPTH*col+e)+:TW] == rd_row)
+      if (col_queue_valid[QUEUE_DEPTH*col+e] && col_queue_row[TW*(QUEUE_DEPTH*col+e)+:TW] == row)
         hit = 1'b1;
     end
     for (int k = 0; k < 4; k++) begin
-      if (wr_valid[k] && column_of(k) == col[1:0] && wr_slot[TW*k+:TW] == rd_row) hit = 1'b1;
+      if (wr_valid[k] && column_of(k) == col[1:0] && wr_slot[TW*k+:TW] == row) hit = 1'b1;
     end
     return hit;
   endfunction
@@ -69,16 +70,22 @@ module mkb_cplbuf_sva #(
   endfunction
 
   // Handshakes
+  // A link down of the ingress side withdraws every piece that edit has not taken, and the
+  // lines of those pieces one cycle later.
   a_cp_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
-      m_cp_valid && !m_cp_ready |=> m_cp_valid && $stable(
+      m_cp_valid && !m_cp_ready ##1 !ingress_down |-> m_cp_valid && $stable(
       m_cp_rec
   ))
   else $error("piece record changed while waiting");
 
+  a_down_no_piece :
+  assert property (@(posedge clk) disable iff (!rst_n) ingress_down |-> !m_cp_valid)
+  else $error("piece offered while the ingress side is down");
+
   a_pl_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
-      m_pl_valid && !m_pl_ready |=> m_pl_valid && $stable(
+      m_pl_valid && !m_pl_ready && !ingress_down |=> m_pl_valid && $stable(
       m_pl_data
   ) && $stable(
       m_pl_last
@@ -107,8 +114,14 @@ module mkb_cplbuf_sva #(
       else $error("read of column %0d while it writes", col);
 
       a_read_after_write :
-      assert property (@(posedge clk) disable iff (!rst_n) rd_valid[col] |-> !queued(col))
+      assert property (@(posedge clk) disable iff (!rst_n) rd_valid[col] |-> !queued(col, rd_row))
       else $error("read of slot %0h in column %0d overtakes a queued write", rd_row, col);
+
+      a_free_after_write :
+      assert property (@(posedge clk) disable iff (!rst_n) m_free_valid |-> !queued(
+          col, m_free_slot
+      ))
+      else $error("slot %0h freed before its write in column %0d", m_free_slot, col);
 
       a_read_response :
       assert property (@(posedge clk) disable iff (!rst_n) rd_valid[col] |=> col_rd_valid[col])

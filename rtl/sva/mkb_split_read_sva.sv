@@ -5,7 +5,9 @@
 module mkb_split_read_sva (
     input logic                 clk,
     input logic                 rst_n,
-    input logic                 peer_usable,
+    input logic                 launch_notag,
+    input logic                 ingress_down,
+    input logic [          5:0] read_count,
     input logic                 s_rr_valid,
     input logic                 m_npret_valid,
     input logic [          8:0] tag_free_count,
@@ -19,7 +21,11 @@ module mkb_split_read_sva (
     input logic                 queue_push,
     input logic                 launch,
     input logic                 discard,
+    input logic                 setup_valid_reg,
     input logic                 setup_bad_reg,
+    input logic                 setup_expired_reg,
+    input logic                 cut_free,
+    input logic                 cut_dead_reg,
     input logic [          5:0] setup_last_k_reg,
     input logic                 alloc_fire,
     input logic                 cut_notag_reg,
@@ -37,7 +43,7 @@ module mkb_split_read_sva (
   int outstanding;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) outstanding <= 0;
+    if (!rst_n || ingress_down) outstanding <= 0;
     else outstanding <= outstanding + int'(s_rr_valid) - int'(m_npret_valid);
   end
 
@@ -53,7 +59,7 @@ module mkb_split_read_sva (
   // A read starts only with enough free tags, one tag per sub-request
   a_tags_free :
   assert property (@(posedge clk) disable iff (!rst_n)
-      launch && peer_usable |-> {1'b0, tag_free_count} > {4'd0, setup_last_k_reg})
+      launch && !launch_notag |-> {1'b0, tag_free_count} > {4'd0, setup_last_k_reg})
   else $error("read started without its tags");
 
   a_discard_bad :
@@ -82,10 +88,49 @@ module mkb_split_read_sva (
       alloc_fire && !cut_notag_reg |-> cut_len_reg >= 7'd1 && cut_len_reg <= 7'd64)
   else $error("sub-request length out of range");
 
+  // Expired head answered without tags
+  a_expired_notag :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      alloc_fire && m_alloc_rec[`MKB_TA_EXPIRED] |-> m_alloc_rec[`MKB_TA_NOTAG])
+  else $error("expired flag on a tagged allocation");
+
+  a_expired_answered :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      setup_valid_reg && setup_expired_reg && !setup_bad_reg && cut_free && !ingress_down |->
+      launch)
+  else $error("expired head read still waits");
+
+  // Link down of the ingress side
+  a_count_max :
+  assert property (@(posedge clk) disable iff (!rst_n) read_count <= 6'd32)
+  else $error("read count %0d above 32", read_count);
+
+  a_down_empty :
+  assert property (@(posedge clk) disable iff (!rst_n) ingress_down |=> ##1 read_count == 6'd0)
+  else $error("read queue not empty after link down");
+
+  a_down_no_start :
+  assert property (@(posedge clk) disable iff (!rst_n) ingress_down |-> !launch && !discard)
+  else $error("read started while the ingress side is down");
+
+  a_down_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) ingress_down |=> !m_alloc_valid)
+  else $error("allocation offered in the cycle after link down");
+
+  a_down_no_npret :
+  assert property (@(posedge clk) disable iff (!rst_n) ingress_down |=> !m_npret_valid)
+  else $error("NPH credit returned for a read of a link that went down");
+
+  a_dead_no_npret :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      alloc_fire && cut_last_reg && cut_dead_reg |=> !m_npret_valid)
+  else $error("NPH credit returned for a read cut across a link down");
+
   // Handshakes
+  // A read with no allocation yet is withdrawn at link down.
   a_alloc_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
-      m_alloc_valid && !m_alloc_ready |=> m_alloc_valid && $stable(
+      m_alloc_valid && !m_alloc_ready && !ingress_down |=> m_alloc_valid && $stable(
       m_alloc_rec
   ))
   else $error("allocation record changed while stalled");

@@ -6,4 +6,5 @@ rtl/mkb_cplbuf_column.v
 rtl/mkb_cplbuf_emit.v
 rtl/mkb_cplbuf.v
 rtl/sva/mkb_cplbuf_sva.sv
+rtl/sva/mkb_cplbuf_emit_sva.sv
 dv/unit/mkb_cplbuf/tb_mkb_cplbuf.sv

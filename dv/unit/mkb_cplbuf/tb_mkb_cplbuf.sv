@@ -22,6 +22,7 @@ module tb_mkb_cplbuf;
   localparam int KIND_DATA = 0;
   localparam int KIND_FAIL = 1;
   localparam int KIND_ONES = 2;
+  localparam int KIND_DROP = 3;
 
   localparam int INJ_NONE = 0;
   localparam int INJ_ARMED = 1;
@@ -71,6 +72,7 @@ module tb_mkb_cplbuf;
   always #5 clk = ~clk;
 
   // DUT ports
+  logic                        ingress_down;
   logic [     `MKB_FCFG_W-1:0] ingress_fcfg;
   logic [                 1:0] s_cd_valid;
   logic [ 2*`MKB_LASTDW_W-1:0] s_cd_first;
@@ -100,6 +102,7 @@ module tb_mkb_cplbuf;
   mkb_cplbuf dut (
       .clk         (clk),
       .rst_n       (rst_n),
+      .ingress_down(ingress_down),
       .ingress_fcfg(ingress_fcfg),
       .s_cd_valid  (s_cd_valid),
       .s_cd_first  (s_cd_first),
@@ -186,6 +189,9 @@ module tb_mkb_cplbuf;
   int noslot_pct = 5;
   int fail_pct = 5;
   int ones_pct = 5;
+  int drop_pct = 0;
+  bit em_fast = 0;
+  bit tx_like = 0;
   int zero_pct = 4;
   int cut_pct = 45;
   int whole_pct = 0;
@@ -220,6 +226,19 @@ module tb_mkb_cplbuf;
   int n_inj_read = 0;
   int n_poison_pieces = 0;
   int n_kind[4];
+  int n_drop_frees = 0;
+  int n_quiet_checks = 0;
+  int n_downs = 0;
+  int n_down_pieces = 0;
+  int n_down_lines = 0;
+  int n_down_kept = 0;
+  int n_down_records = 0;
+  int n_down_frees = 0;
+  int owed_lines = 0;
+  bit down_prev = 0;
+
+  // Slots freed and not yet given a new completion
+  bit slot_quiet[SLOTS];
   int n_wrap = 0;
   longint pl_bytes = 0;
   longint min_latency = 1000;
@@ -273,6 +292,7 @@ module tb_mkb_cplbuf;
     if (digest) dws.push_back(32'hd16e_57ed);
     if (accept) begin
       for (int i = 0; i < count; i++) gran_poison[slot][((first_dw+i)%64)/16] = poison;
+      slot_quiet[slot] = 0;
     end
     total  = dws.size();
     halves = (total + 15) / 16;
@@ -426,7 +446,8 @@ module tb_mkb_cplbuf;
         break;
       end
     end
-    kind = chance(fail_pct) ? KIND_FAIL : chance(ones_pct) ? KIND_ONES : KIND_DATA;
+    kind = chance(fail_pct) ? KIND_FAIL :
+        chance(ones_pct) ? KIND_ONES : chance(drop_pct) ? KIND_DROP : KIND_DATA;
     zero = chance(zero_pct);
     if (zero) begin
       addr  = 4 * rnd(0, 1023);
@@ -588,7 +609,7 @@ module tb_mkb_cplbuf;
         em_item_t item;
         int s = ended[h];
         item.rec = sr_rec[s];
-        item.ready = cycle + 1 + (chance(60) ? 64'd0 : longint'(rnd(1, 12)));
+        item.ready = cycle + 1 + ((em_fast || chance(60)) ? 64'd0 : longint'(rnd(1, 12)));
         item.wait_slot = (inj_state[s] != INJ_NONE && !inj_at_write[s]) ? s : -1;
         emq.push_back(item);
       end
@@ -602,6 +623,15 @@ module tb_mkb_cplbuf;
       1: return dut.g_col[1].u_col.q_pop && int'(dut.g_col[1].u_col.head_row) == row;
       2: return dut.g_col[2].u_col.q_pop && int'(dut.g_col[2].u_col.head_row) == row;
       default: return dut.g_col[3].u_col.q_pop && int'(dut.g_col[3].u_col.head_row) == row;
+    endcase
+  endfunction
+
+  function automatic int column_write_row(input int col);
+    case (col)
+      0: return dut.g_col[0].u_col.q_pop ? int'(dut.g_col[0].u_col.head_row) : -1;
+      1: return dut.g_col[1].u_col.q_pop ? int'(dut.g_col[1].u_col.head_row) : -1;
+      2: return dut.g_col[2].u_col.q_pop ? int'(dut.g_col[2].u_col.head_row) : -1;
+      default: return dut.g_col[3].u_col.q_pop ? int'(dut.g_col[3].u_col.head_row) : -1;
     endcase
   endfunction
 
@@ -708,6 +738,10 @@ module tb_mkb_cplbuf;
     cp[`MKB_CP_FENCE] = rec[`MKB_EM_FENCE];
     cp[`MKB_CP_FDONE] = rec[`MKB_EM_FDONE];
     if (!noslot) exp_free.push_back(slot);
+    if (kind == KIND_DROP || ingress_down) begin
+      if (ingress_down) n_down_records++;
+      return;
+    end
     if (kind == KIND_FAIL) begin
       cp[`MKB_CP_STATUS] = rec[`MKB_EM_STATUS];
       cp[`MKB_CP_BCNT] = 12'(bcrem);
@@ -779,6 +813,8 @@ module tb_mkb_cplbuf;
     sr_busy[slot] = 0;
     live--;
     free_pool.push_back(slot);
+    slot_quiet[slot] = 1;
+    if (sr_kind[slot] == KIND_DROP) n_drop_frees++;
   endtask
 
   // Watch the outputs at every rising edge
@@ -790,6 +826,34 @@ module tb_mkb_cplbuf;
 
   always @(posedge clk) begin
     if (rst_n) begin
+      // A freed slot takes no write until its next completion
+      for (int c = 0; c < 4; c++) begin
+        int row;
+        row = column_write_row(c);
+        if (row >= 0 && slot_quiet[row]) begin
+          check(0, $sformatf("write to slot %0d in column %0d after its free", row, c));
+        end
+      end
+      n_quiet_checks++;
+
+      // Link down withdraws every piece not yet taken and the lines of those pieces
+      if (ingress_down) begin
+        check(!m_cp_valid, "piece offered while the ingress side is down");
+        if (!down_prev) n_downs++;
+        n_down_pieces += exp_cp.size();
+        exp_cp.delete();
+        exp_accept.delete();
+        if (owed_lines <= 0) begin
+          n_down_lines += exp_line.size();
+          exp_line.delete();
+        end else if (owed_lines < exp_line.size()) begin
+          n_down_lines += exp_line.size() - owed_lines;
+          exp_line = exp_line[0:owed_lines-1];
+        end
+        if (!down_prev) n_down_kept += owed_lines;
+      end
+      down_prev = ingress_down;
+
       if (s_em_valid && s_em_ready) begin
         expect_record(s_em_rec);
         void'(emq.pop_front());
@@ -797,6 +861,7 @@ module tb_mkb_cplbuf;
       end
       if (m_cp_valid && m_cp_ready) begin
         n_pieces++;
+        if (m_cp_rec[`MKB_CP_DATA]) owed_lines += m_cp_rec[`MKB_CP_LEN] > 10'd32 ? 2 : 1;
         if (downstream) begin
           piece_t piece;
           piece.arrive = cycle + EDIT_TO_TX;
@@ -832,6 +897,7 @@ module tb_mkb_cplbuf;
       end
       if (m_pl_valid && m_pl_ready) begin
         n_lines++;
+        owed_lines--;
         if (downstream) tx_lines_left--;
         if (exp_line.size() == 0) begin
           check(0, "unexpected payload line");
@@ -892,6 +958,9 @@ module tb_mkb_cplbuf;
     if (held_run > longest_hold) longest_hold = held_run;
     if (downstream) begin
       drive_downstream();
+    end else if (tx_like) begin
+      m_cp_ready = chance(cp_ready_pct);
+      m_pl_ready = owed_lines > 0 && chance(pl_ready_pct);
     end else begin
       m_cp_ready = chance(cp_ready_pct);
       m_pl_ready = chance(pl_ready_pct);
@@ -1024,6 +1093,8 @@ module tb_mkb_cplbuf;
     end
     for (int p = 0; p < VLAT; p++) cv_valid_pipe[p] = 2'b00;
     live = 0;
+    owed_lines = 0;
+    for (int s = 0; s < SLOTS; s++) slot_quiet[s] = 0;
     repeat (6) begin
       @(negedge clk);
       check(!s_em_ready, "record port ready in reset");
@@ -1185,6 +1256,100 @@ module tb_mkb_cplbuf;
     in_rate = 0.0;
   endtask
 
+
+  // Records that drop their slot right after its last completion, behind a full write queue
+  // Filler sub-requests put the first of their two completions into column 0 and issue no record
+  // yet, so the column's queue is long when each dropped slot's only completion arrives, and its
+  // record can be taken well before its write lands. The first completion of a filler is 13 DWs,
+  // so it fits one half with its header and two of them reach the column in each beat.
+  task automatic drop_burst_phase(input int fillers, input int count);
+    int picked[$];
+    int drops;
+    knobs(0, 0, 100);
+    reject_pct = 0;
+    inj_pct = 0;
+    idle_pct = 0;
+    em_fast = 1;
+    drops = n_drop_frees;
+    records_left = fillers + count;
+    $display("tb_mkb_cplbuf: %0d dropped slots behind %0d half-done sub-requests in one column",
+             count, fillers);
+    foreach (free_pool[i]) if (picked.size() < fillers + count) picked.push_back(free_pool[i]);
+    foreach (picked[i]) begin
+      int slot = picked[i];
+      int gran = (4 - slot % 4) % 4;
+      bit drop = i >= fillers;
+      foreach (free_pool[j]) begin
+        if (free_pool[j] == slot) begin
+          free_pool.delete(j);
+          break;
+        end
+      end
+      sr_busy[slot]  = 1;
+      sr_kind[slot]  = drop ? KIND_DROP : KIND_DATA;
+      sr_zero[slot]  = 0;
+      sr_addr[slot]  = 256 * rnd(0, 14) + 64 * gran + (drop ? 4 * rnd(0, 8) : 12);
+      sr_bytes[slot] = drop ? 32 : 116;
+      sr_rec[slot]   = make_rec(slot, sr_kind[slot], 0, 0, sr_addr[slot], sr_bytes[slot]);
+      for (int g = 0; g < 4; g++) gran_err[slot][g] = 0;
+      inj_state[slot] = INJ_NONE;
+      live++;
+      records_left--;
+      n_kind[sr_kind[slot]]++;
+      sr_cpl_first[slot].delete();
+      sr_cpl_count[slot].delete();
+      if (drop) begin
+        sr_cpl_left[slot] = 0;
+        push_tlp(slot, 1, sr_addr[slot] / 4, (sr_addr[slot] + 31) / 4 - sr_addr[slot] / 4 + 1, 0,
+                 slot);
+      end else begin
+        sr_cpl_first[slot].push_back(sr_addr[slot] / 4 + 13);
+        sr_cpl_count[slot].push_back(16);
+        sr_cpl_left[slot] = 1;
+        push_tlp(slot, 1, sr_addr[slot] / 4, 13, 0, -1);
+      end
+    end
+    start_measure();
+    while (halfq.size() > 0) step();
+    drain("dropped slots");
+    $display("tb_mkb_cplbuf: %0d dropped slots freed, deepest write queue %0d",
+             n_drop_frees - drops, phase_queue);
+    check(n_drop_frees - drops == count, "every dropped slot freed once");
+    check(phase_queue >= HOLD_LEVEL, "write queue filled ahead of the dropped slots");
+    em_fast = 0;
+  endtask
+
+  // Take the ingress side down while pieces are being cut and emitted
+  // The consumer takes lines only for released pieces, as tx does.
+  task automatic link_down_phase(input int downs);
+    int count;
+    knobs(30, 96, 70);
+    inj_pct = 0;
+    tx_like = 1;
+    mps_code = rnd(0, 2);
+    ingress_fcfg[`MKB_FC_MPS] = 3'(mps_code);
+    records_left = 400 * downs;
+    count = n_downs;
+    $display("tb_mkb_cplbuf: ingress link down %0d times in mid-traffic, MPS %0d bytes", downs,
+             128 << mps_code);
+    start_measure();
+    for (int k = 0; k < downs; k++) begin
+      repeat (rnd(20, 250)) step();
+      ingress_down = 1'b1;
+      repeat (rnd(1, 6)) step();
+      ingress_down = 1'b0;
+    end
+    records_left = 0;
+    drain("link down");
+    $display(
+        "tb_mkb_cplbuf: %0d downs withdrew %0d pieces and %0d lines, kept %0d released lines, %0d records taken while down",
+        n_downs - count, n_down_pieces, n_down_lines, n_down_kept, n_down_records);
+    check(n_downs - count == downs, "every link down seen");
+    check(n_down_pieces > downs && n_down_lines > 0 && n_down_kept > 0 && n_down_records > 0,
+          "link down met queued pieces, released lines and new records");
+    tx_like = 0;
+  endtask
+
   // Reset the traffic knobs between phases
   task automatic knobs(input int small_share, input int live_max, input int ready);
     small_pct = small_share;
@@ -1197,6 +1362,7 @@ module tb_mkb_cplbuf;
     noslot_pct = 5;
     fail_pct = 5;
     ones_pct = 5;
+    drop_pct = 5;
     zero_pct = 4;
     cp_ready_pct = ready;
     pl_ready_pct = ready;
@@ -1226,6 +1392,7 @@ module tb_mkb_cplbuf;
       cv_poison_pipe[p] = 2'b00;
     end
     ingress_fcfg = '0;
+    ingress_down = 1'b0;
     clear_rx();
     s_cd_valid = 2'b00;
     s_cd_first = '0;
@@ -1261,6 +1428,8 @@ module tb_mkb_cplbuf;
     hot_column_phase(200, 0, 0);
     hot_column_phase(200, 0, 20);
     hot_column_phase(200, 1, 0);
+    drop_burst_phase(24, 16);
+    link_down_phase(30);
     reset_phase();
     rate_phase();
     read_rate_phase(2);
@@ -1276,6 +1445,9 @@ module tb_mkb_cplbuf;
     $display(
         "tb_mkb_cplbuf: shortest time from record accepted to its first piece taken %0d cycles",
         min_latency);
+    $display("tb_mkb_cplbuf: %0d DROP records freed their slots, writes checked in %0d cycles",
+             n_kind[KIND_DROP], n_quiet_checks);
+    check(n_kind[KIND_DROP] > 50, "too few DROP records");
     check(n_inj_write > 5 && n_inj_read > 5, "too few injections at write and read time");
     check(n_poison_pieces > 5 && n_wrap > 5 && n_rejected > 5,
           "too few poisoned, wrapping or rejected cases");

@@ -17,6 +17,7 @@ typedef struct {
 typedef struct {
   logic [`MKB_RR_W-1:0] rec;
   logic [`MKB_STAMP_W-1:0] stamp;
+  int entry;
   bit bad;
   bit zero;
   int total;

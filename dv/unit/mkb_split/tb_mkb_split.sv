@@ -16,6 +16,9 @@ module tb_mkb_split;
 
   // DUT ports
   logic                       peer_usable;
+  logic                       ingress_down;
+  logic [   `MKB_STAMP_W-1:0] timeout_ticks;
+  logic [                5:0] read_count;
   logic [    `MKB_FCFG_W-1:0] egress_fcfg;
   logic                       s_slot_valid;
   logic [ `MKB_PB_SLOT_W-1:0] s_slot_idx;
@@ -49,6 +52,9 @@ module tb_mkb_split;
       .clk         (clk),
       .rst_n       (rst_n),
       .peer_usable (peer_usable),
+      .ingress_down(ingress_down),
+      .timeout_ticks(timeout_ticks),
+      .read_count  (read_count),
       .egress_fcfg (egress_fcfg),
       .s_slot_valid(s_slot_valid),
       .s_slot_idx  (s_slot_idx),
@@ -433,8 +439,10 @@ module tb_mkb_split;
   int read_parity_pct = 0;
   int free_pct = 30;
   int read_mrrs = 2;
-  int read_shape = 0;  // 0 random, 1 to the end of the 4 KiB page
+  int read_shape = 0;  // 0 random, 1 to the end of the 4 KiB page, 2 one 1 KiB read
   int read_offset = 0;
+  int stamp_pct = 40;
+  bit hold_usable = 0;
 
   // Read environment state
   read_t read_pending[$];
@@ -453,6 +461,23 @@ module tb_mkb_split;
   bit usable_since = 0;
   bit usable_prev = 1;
   bit alloc_waiting = 0;
+
+  // Timeout and link down state
+  localparam int HIST = 65536;
+  logic [`MKB_STAMP_W-1:0] stamp_hist[HIST];
+  int wait_hist[HIST];
+  int first_seen = 0;
+  int prev_done = 0;
+  bit read_dead = 0;
+  int down_rise = -1;
+  bit down_prev = 0;
+  int n_expired = 0;
+  int n_down = 0;
+  int n_down_discards = 0;
+  int n_down_arrivals = 0;
+  int n_dead_reads = 0;
+  int n_count_checks = 0;
+  int max_read_count = 0;
 
   // Counts for the report
   int n_reads = 0;
@@ -484,6 +509,9 @@ module tb_mkb_split;
     if (read_shape == 1) begin
       addr[11:2] = 10'(read_offset);
       len = 1024 - read_offset;
+    end else if (read_shape == 2) begin
+      addr[11:2] = 10'd0;
+      len = 256;
     end else begin
       case (rnd(0, 5))
         0: len = 1;
@@ -541,7 +569,7 @@ module tb_mkb_split;
       s_rr_rec = read_pending[0].rec;
       read_credits++;
     end
-    if (chance(40)) now_stamp = now_stamp + 1'b1;
+    if (chance(stamp_pct)) now_stamp = now_stamp + 1'b1;
     m_alloc_ready = chance(alloc_ready_pct);
     m_alloc_tag = next_tag;
     m_ri_ready = chance(ri_ready_pct);
@@ -571,6 +599,50 @@ module tb_mkb_split;
     return ri;
   endfunction
 
+  // A read is expired once more than timeout_ticks ticks have passed since its stamp
+  function automatic bit expired_at(input int at, input logic [`MKB_STAMP_W-1:0] stamp);
+    logic [`MKB_STAMP_W-1:0] age;
+    age = stamp_hist[at%HIST] - stamp;
+    return age > timeout_ticks;
+  endfunction
+
+  // Check the expired flag of a read's first record
+  // The read launched no earlier than the cycle its predecessor closed and two cycles after its
+  // entry, and no later than the cycle before its record showed. The flag is taken from the
+  // stamp age of the cycle before the launch, so it must be set when the read had expired by the
+  // earliest such cycle and clear when it had not expired by the latest.
+  task automatic check_expiry(input logic [`MKB_TA_W-1:0] rec);
+    int earliest;
+    bit surely;
+    bit maybe;
+    earliest = (prev_done > read_now.entry + 2) ? prev_done : read_now.entry + 2;
+    surely = expired_at(earliest - 1, read_now.stamp);
+    maybe = expired_at(first_seen - 2, read_now.stamp);
+    if (rec[`MKB_TA_EXPIRED]) begin
+      check(maybe && rec[`MKB_TA_NOTAG], $sformatf(
+            "read stamped %0h flagged expired, age %0d at the latest launch, timeout %0d",
+            read_now.stamp, 18'(stamp_hist[(first_seen-2)%HIST] - read_now.stamp),
+            timeout_ticks));
+      n_expired++;
+    end else begin
+      check(!surely, $sformatf(
+            "read stamped %0h not flagged expired, age %0d at the earliest launch, timeout %0d",
+            read_now.stamp, 18'(stamp_hist[(earliest-1)%HIST] - read_now.stamp), timeout_ticks));
+    end
+  endtask
+
+  // Owe the NPH credit of a read that has made its last allocation
+  task automatic read_closed();
+    prev_done = cycle;
+    if (read_dead) begin
+      read_credits--;
+      read_dead = 0;
+      n_dead_reads++;
+    end else begin
+      npret_due = 1;
+    end
+  endtask
+
   // Check one allocation record against the model
   task automatic check_alloc(input logic [`MKB_TA_W-1:0] rec, input logic [`MKB_TAG_W-1:0] tag);
     logic [127:0] hdr;
@@ -592,6 +664,7 @@ module tb_mkb_split;
     check(rec[`MKB_TA_ATTR] == {hdr[`MKB_H_IDO], hdr[`MKB_H_RO], hdr[`MKB_H_NS]}, "TA_ATTR");
     check(rec[`MKB_TA_STAMP] == read_now.stamp, "TA_STAMP is the stamp at entry");
     check(rec[`MKB_TA_ZERO] == read_now.zero, "TA_ZERO");
+    if (read_index == 0) check_expiry(rec);
     if (rec[`MKB_TA_NOTAG]) begin
       check(read_index == 0, "NOTAG in the middle of a read");
       check(rec[`MKB_TA_FADDR] == read_now.faddr, "NOTAG FADDR");
@@ -601,7 +674,7 @@ module tb_mkb_split;
       check(rec[`MKB_TA_FIRST] && rec[`MKB_TA_LAST], "NOTAG is first and last");
       n_reads_notag++;
       read_active = 0;
-      npret_due = 1;
+      read_closed();
       return;
     end
     if (read_index >= read_now.subs.size()) begin
@@ -636,7 +709,7 @@ module tb_mkb_split;
     if (s.last) begin
       check(read_index == read_now.subs.size(), "last flag on the last sub-request");
       read_active = 0;
-      npret_due = 1;
+      read_closed();
     end
   endtask
 
@@ -646,13 +719,36 @@ module tb_mkb_split;
       bit done_now;
       done_now = 0;
 
+      stamp_hist[cycle%HIST] = now_stamp;
+
       // Queue entry and stamp
       if (s_rr_valid) begin
         read_t r;
         r = read_pending.pop_front();
         r.stamp = now_stamp;
-        read_model.push_back(r);
-        if (r.bad) read_parity_hdr.push_back(r.rec[`MKB_RR_HDR]);
+        r.entry = cycle;
+        if (ingress_down) begin
+          read_credits--;
+          n_down_arrivals++;
+        end else begin
+          read_model.push_back(r);
+          if (r.bad) read_parity_hdr.push_back(r.rec[`MKB_RR_HDR]);
+        end
+      end
+
+      // Reads waiting for tags, one cycle late
+      if (read_count > max_read_count) max_read_count = read_count;
+      check(read_count <= 6'd32, $sformatf("read count %0d above 32", read_count));
+      if (down_rise >= 0 && cycle == down_rise + 2) begin
+        check(read_count == 6'd0, $sformatf("read count %0d two cycles after link down",
+                                            read_count));
+      end
+      if (read_parity_pct == 0 && read_parity_hdr.size() == 0 && cycle >= 2) begin
+        int was;
+        was = wait_hist[(cycle-2)%HIST];
+        check(int'(read_count) <= was && int'(read_count) + 1 >= was, $sformatf(
+              "read count %0d with %0d reads waiting two cycles before", read_count, was));
+        n_count_checks++;
       end
 
       // NPH returns: one cycle after the last allocation, or for a discarded read
@@ -667,8 +763,12 @@ module tb_mkb_split;
 
       // Peer state when a new read shows its first record
       if (m_alloc_valid && !alloc_waiting && !read_active) begin
-        if (m_alloc_rec[`MKB_TA_NOTAG]) check(!usable_prev, "NOTAG record for a usable peer");
-        else check(usable_since, "tagged read started while the peer was not usable");
+        first_seen = cycle;
+        if (m_alloc_rec[`MKB_TA_NOTAG] && !m_alloc_rec[`MKB_TA_EXPIRED]) begin
+          check(!usable_prev, "NOTAG record for a usable peer");
+        end else if (!m_alloc_rec[`MKB_TA_NOTAG]) begin
+          check(usable_since, "tagged read started while the peer was not usable");
+        end
       end
       if (!m_alloc_valid && !read_active && read_model.size() > 0 && !read_model[0].bad &&
           read_model[0].subs.size() > tags_free)
@@ -681,6 +781,25 @@ module tb_mkb_split;
         done_now = !read_active;
       end
       alloc_waiting = m_alloc_valid && !m_alloc_ready;
+
+      // Link down drops every read without an allocation and the credits of the rest
+      if (ingress_down) begin
+        if (!down_prev) begin
+          down_rise = cycle;
+          n_down++;
+        end
+        read_credits -= read_model.size();
+        n_down_discards += read_model.size();
+        read_model.delete();
+        if (npret_due) begin
+          npret_due = 0;
+          read_credits--;
+          n_dead_reads++;
+        end
+        if (read_active) read_dead = 1;
+      end
+      down_prev = ingress_down;
+      wait_hist[cycle%HIST] = read_model.size();
 
       // Read items in address order with their tags
       if (m_ri_valid && m_ri_ready) begin
@@ -716,6 +835,145 @@ module tb_mkb_split;
     check(read_parity_hdr.size() == 0, "every discarded read counted and logged");
   endtask
 
+
+  // Send one read now and return its stamp
+  task automatic send_one_read(output logic [`MKB_STAMP_W-1:0] stamp);
+    want_reads = 1;
+    while (want_reads > 0 || read_pending.size() > 0) step();
+    stamp = read_model[$].stamp;
+  endtask
+
+  // Count allocation records that show up in the next cycles
+  task automatic wait_quiet(input int cycles, input string what);
+    int seen;
+    seen = n_subs + n_reads_notag;
+    repeat (cycles) step();
+    check(n_subs + n_reads_notag == seen && !m_alloc_valid, what);
+  endtask
+
+  task automatic wait_expired(input int count, input int cycles, input string what);
+    int waited;
+    waited = 0;
+    while (n_expired < count && waited < cycles) begin
+      step();
+      waited++;
+    end
+    check(n_expired == count, $sformatf("%s (%0d expired, %0d expected)", what, n_expired, count));
+  endtask
+
+  // Two reads wait for tags that never come, and each is answered once its age passes the timeout
+  task automatic expiry_phase(input bit wrap);
+    logic [`MKB_STAMP_W-1:0] first_stamp;
+    logic [`MKB_STAMP_W-1:0] second_stamp;
+    int base;
+    int held;
+    $display("tb_mkb_split: head reads expire while they wait for tags%0s",
+             wrap ? ", stamps across the wrap" : "");
+    run_reads_until_idle(50000);
+    base = n_expired;
+    held = tags_held;
+    stamp_pct = 0;
+    hold_usable = 1;
+    rr_pct = 100;
+    alloc_ready_pct = 100;
+    ri_ready_pct = 100;
+    free_pct = 0;
+    read_mrrs = 2;
+    egress_fcfg[`MKB_FC_MRRS] = 3'd2;
+    timeout_ticks = 18'(rnd(2, 40));
+    if (wrap) now_stamp = 18'((1 << `MKB_STAMP_W) - 2 - rnd(0, int'(timeout_ticks)));
+    // Three tags are free and the first read needs four
+    tags_held = tags_held + tags_free - 3;
+    tags_free = 3;
+    read_shape = 2;
+    send_one_read(first_stamp);
+    read_shape = 0;
+    repeat (3) step();
+    now_stamp = now_stamp + 18'd2;
+    read_shape = 2;
+    send_one_read(second_stamp);
+    read_shape = 0;
+    wait_quiet(40, "a fresh read waits for its tags");
+
+    // Exactly at the threshold nothing expires
+    now_stamp = first_stamp + timeout_ticks;
+    wait_quiet(40, "a read whose age equals the timeout still waits");
+    now_stamp = first_stamp + timeout_ticks + 18'd1;
+    wait_expired(base + 1, 6, "head read answered within six cycles of its expiry");
+    wait_quiet(40, "the second read waits until its own expiry");
+    now_stamp = second_stamp + timeout_ticks;
+    wait_quiet(40, "the second read still waits at the threshold");
+    now_stamp = second_stamp + timeout_ticks + 18'd1;
+    wait_expired(base + 2, 6, "second read answered within six cycles of its expiry");
+    repeat (5) step();
+    check(read_credits == 0, "NPH credits of expired reads returned");
+    check(tags_free == 3, "expired reads took no tags");
+
+    // Give the tags back and stop the timeout
+    tags_free = tags_free + tags_held - held;
+    tags_held = held;
+    timeout_ticks = '1;
+    stamp_pct = 40;
+    free_pct = 30;
+    hold_usable = 0;
+    run_reads_until_idle(50000);
+  endtask
+
+  // Scarce tags and a short timeout, so that heads often expire
+  task automatic random_expiry_phase();
+    int base;
+    $display("tb_mkb_split: random reads with scarce tags and a short timeout");
+    base = n_expired;
+    timeout_ticks = 18'(rnd(10, 60));
+    tags_held = tags_held + tags_free - 6;
+    tags_free = 6;
+    free_pct = 5;
+    read_mrrs = 0;
+    egress_fcfg[`MKB_FC_MRRS] = 3'd0;
+    rr_pct = 60;
+    alloc_ready_pct = 70;
+    ri_ready_pct = 70;
+    want_reads = 500;
+    run_reads_until_idle(300000);
+    $display("tb_mkb_split: %0d of 500 reads expired at the head", n_expired - base);
+    check(n_expired - base > 20, "reads expired at the head");
+    timeout_ticks = '1;
+    free_pct = 30;
+  endtask
+
+  // Take the ingress side down at random points of a read stream
+  task automatic link_down_phase(input int downs);
+    $display("tb_mkb_split: ingress link down in mid-stream, %0d times", downs);
+    read_mrrs = 0;
+    egress_fcfg[`MKB_FC_MRRS] = 3'd0;
+    read_parity_pct = 0;
+    usable_pct = 95;
+    rr_pct = 70;
+    alloc_ready_pct = 60;
+    ri_ready_pct = 60;
+    free_pct = 10;
+    timeout_ticks = 18'(rnd(20, 80));
+    for (int k = 0; k < downs; k++) begin
+      if (tags_free > 40) begin
+        tags_held = tags_held + tags_free - 10;
+        tags_free = 10;
+      end
+      want_reads = rnd(10, 60);
+      repeat (rnd(10, 200)) step();
+      ingress_down = 1'b1;
+      repeat (rnd(1, 6)) step();
+      ingress_down = 1'b0;
+      repeat (rnd(0, 40)) step();
+    end
+    run_reads_until_idle(300000);
+    $display("tb_mkb_split: %0d downs dropped %0d queued and %0d arriving reads, %0d cut across",
+             n_down, n_down_discards, n_down_arrivals, n_dead_reads);
+    check(n_down_discards > downs && n_dead_reads > 2, "link down met queued and started reads");
+    timeout_ticks = '1;
+    usable_pct = 97;
+    free_pct = 30;
+  endtask
+
   // One clock of the whole environment
   int want_records = 0;
 
@@ -734,6 +992,7 @@ module tb_mkb_split;
       want_records--;
     end
     if (chance(1)) peer_usable = chance(usable_pct);
+    if (hold_usable) peer_usable = 1'b1;
     if (fixed_mps < 0 && chance(2)) egress_fcfg[`MKB_FC_MPS] = 3'(rnd(0, 7));
     m_pi_ready = chance(ready_pct);
     pi_valid_prev = m_pi_valid;
@@ -797,6 +1056,8 @@ module tb_mkb_split;
     $display("tb_mkb_split: seed %0d", seed);
     rst_n = 1'b0;
     peer_usable = 1'b1;
+    ingress_down = 1'b0;
+    timeout_ticks = '1;
     egress_fcfg = '0;
     egress_fcfg[`MKB_FC_MRRS] = 3'(read_mrrs);
     m_pi_ready = 1'b0;
@@ -979,6 +1240,14 @@ module tb_mkb_split;
           "NPH returns: %0d for %0d reads, %0d for %0d discarded", n_npret, n_reads,
           n_npret_discard, n_reads_bad));
     check(n_read_parity_seen == n_reads_bad, "every discarded read counted");
+
+    expiry_phase(0);
+    expiry_phase(1);
+    random_expiry_phase();
+    link_down_phase(40);
+    $display("tb_mkb_split: read count checked in %0d cycles, highest %0d", n_count_checks,
+             max_read_count);
+    check(max_read_count >= 16, "read queue filled past half");
 
     $display("tb_mkb_split: random records, MPS, ends, peer state and parity errors");
     poison_pct = 10;

@@ -1,0 +1,76 @@
+// Markab-NTB completion emitter checker
+
+`include "mkb_defs.vh"
+
+module mkb_cplbuf_emit_sva (
+    input logic       clk,
+    input logic       rst_n,
+    input logic       ingress_down,
+    input logic [2:0] rq_head_reg,
+    input logic [3:0] rq_count_reg,
+    input logic [7:0] rq_dead_reg,
+    input logic       pg_valid_reg,
+    input logic       pg_dead_reg,
+    input logic       ip_valid_reg,
+    input logic       ip_dead_reg,
+    input logic [3:0] stg_valid_reg,
+    input logic [3:0] stg_dead_reg,
+    input logic       r1_valid_reg,
+    input logic       r1_dead_reg,
+    input logic       r2_valid_reg,
+    input logic       r2_dead_reg,
+    input logic       r3_valid_reg,
+    input logic       r3_dead_reg,
+    input logic [4:0] pl_count_reg,
+    input logic [4:0] pl_unsent_reg,
+    input logic [3:0] cp_count_reg,
+    input logic [4:0] flight_lines_reg,
+    input logic [3:0] flight_pieces_reg,
+    input logic       push_valid
+);
+
+  localparam int PL_DEPTH = 8;
+  localparam int CP_DEPTH = 8;
+
+  // Records in the queue that are not marked
+  function automatic logic live_queued();
+    logic found;
+    found = 1'b0;
+    for (int k = 0; k < 8; k++) begin
+      if (k < int'(rq_count_reg) && !rq_dead_reg[3'(int'(rq_head_reg)+k)]) found = 1'b1;
+    end
+    return found;
+  endfunction
+
+  // Everything in flight when the ingress side goes down is marked
+  a_down_marks :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ingress_down |=> !live_queued() && (!pg_valid_reg || pg_dead_reg) &&
+      (!ip_valid_reg || ip_dead_reg) && (stg_valid_reg & ~stg_dead_reg) == 4'd0 &&
+      (!r1_valid_reg || r1_dead_reg) && (!r2_valid_reg || r2_dead_reg) &&
+      (!r3_valid_reg || r3_dead_reg))
+  else $error("record left unmarked by a link down");
+
+  a_down_flush :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ingress_down |=> cp_count_reg == 4'd0 && pl_unsent_reg == 5'd0)
+  else $error("pieces of a link that went down kept");
+
+  a_down_silent :
+  assert property (@(posedge clk) disable iff (!rst_n) ingress_down |-> !push_valid)
+  else $error("piece queued while the ingress side is down");
+
+  // Queue space held never passes the queue depth
+  a_line_claims :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      int'(pl_count_reg) + int'(flight_lines_reg) <= PL_DEPTH && pl_unsent_reg <= 5'd16)
+  else $error("payload lines claimed past the queue");
+
+  a_piece_claims :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      int'(cp_count_reg) + int'(flight_pieces_reg) <= CP_DEPTH)
+  else $error("piece records claimed past the queue");
+
+endmodule
+
+bind mkb_cplbuf_emit mkb_cplbuf_emit_sva u_mkb_cplbuf_emit_sva (.*);

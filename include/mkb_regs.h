@@ -63,7 +63,15 @@
 #define MKB_DEVCTL_NS_EN           (1u << 11)
 #define MKB_DEVCTL_MRRS_SHIFT      12u
 #define MKB_DEVCTL_MRRS_MASK       (0x7u << 12)
+#define MKB_DEVCTL_COR_REP         (1u << 0)
+#define MKB_DEVCTL_NF_REP          (1u << 1)
+#define MKB_DEVCTL_FATAL_REP       (1u << 2)
+#define MKB_DEVCTL_UR_REP          (1u << 3)
 #define MKB_DEVSTS_SHIFT           16u
+#define MKB_DEVSTS_COR_DETECTED    (1u << 16)
+#define MKB_DEVSTS_NF_DETECTED     (1u << 17)
+#define MKB_DEVSTS_FATAL_DETECTED  (1u << 18)
+#define MKB_DEVSTS_UR_DETECTED     (1u << 19)
 #define MKB_LINKCTL_RCB            (1u << 3)
 #define MKB_LINKSTS_SPEED_SHIFT    16u
 #define MKB_LINKSTS_SPEED_MASK     (0xFu << 16)
@@ -120,6 +128,11 @@
 #define MKB_BAR0_LUT_LO(n)         (0x0800u + 8u * (n))
 #define MKB_BAR0_LUT_HI(n)         (0x0804u + 8u * (n))
 #define MKB_BAR0_MSIX_TABLE        0x2000u
+#define MKB_BAR0_MSIX_ENTRY(n)     (0x2000u + 16u * (n))
+#define MKB_BAR0_MSIX_ADDR_LO(n)   (0x2000u + 16u * (n))
+#define MKB_BAR0_MSIX_ADDR_HI(n)   (0x2004u + 16u * (n))
+#define MKB_BAR0_MSIX_DATA(n)      (0x2008u + 16u * (n))
+#define MKB_BAR0_MSIX_CTRL(n)      (0x200Cu + 16u * (n))
 #define MKB_BAR0_MSIX_PBA          0x3000u
 
 #define MKB_STATUS_SIDE_B          (1u << 0)
@@ -135,6 +148,17 @@
 #define MKB_ALLOW_N                32u
 #define MKB_LUT_N                  256u
 
+/* Doorbells, scratchpads and MSI-X */
+#define MKB_DB_BITS                32u
+#define MKB_SPAD_N                 16u
+#define MKB_MSIX_N                 32u
+#define MKB_VECTOR_MAP_N           34u
+#define MKB_VECTOR_MAP_MASK        0x1Fu
+#define MKB_VECTOR_PEER_LINK       32u
+#define MKB_VECTOR_ERROR           33u
+#define MKB_MSIX_ADDR_LO_MASK      0xFFFFFFFCu
+#define MKB_MSIX_CTRL_MASKED       (1u << 0)
+
 /* APB, bridge-wide and per side (0 = A, 1 = B) */
 #define MKB_APB_BRIDGE_ID          0x0000u
 #define MKB_APB_BRIDGE_ID_VALUE    0x4D4B4201u
@@ -148,6 +172,9 @@
 #define MKB_APB_CPL_TIMEOUT        0x0100u
 #define MKB_APB_QUARANTINE         0x0104u
 #define MKB_APB_CPL_MODE           0x0108u
+#define MKB_APB_OCC_TAGS(d)        (0x0180u + 0x10u * (d))
+#define MKB_APB_OCC_QUEUES(d)      (0x0184u + 0x10u * (d))
+#define MKB_APB_OCC_PBUF(d)        (0x0188u + 0x10u * (d))
 #define MKB_APB_ERR_FIRST(s)       (0x0200u + 0x100u * (s))
 #define MKB_APB_ERR_FIRST_HDR(s, n) (0x0204u + 0x100u * (s) + 4u * (n))
 #define MKB_APB_ERR_LAST(s)        (0x0214u + 0x100u * (s))
@@ -170,6 +197,18 @@
 #define MKB_LINK_SPEED_MASK        0xFu
 #define MKB_LINK_WIDTH_SHIFT       4u
 #define MKB_LINK_WIDTH_MASK        (0x3Fu << 4)
+
+/* Occupancy fields, direction 0 = A2B, 1 = B2A */
+#define MKB_OCC_DIR_A2B            0u
+#define MKB_OCC_DIR_B2A            1u
+#define MKB_OCC_TAGS_BUSY_MASK     0x1FFu
+#define MKB_OCC_TAGS_QUAR_SHIFT    16u
+#define MKB_OCC_TAGS_QUAR_MASK     (0x1FFu << 16)
+#define MKB_OCC_QUEUES_READS_MASK  0x3Fu
+#define MKB_OCC_QUEUES_HDRS_SHIFT  16u
+#define MKB_OCC_QUEUES_HDRS_MASK   (0x7Fu << 16)
+#define MKB_OCC_PBUF_UNITS_MASK    0x7FFu
+#define MKB_OCC_PBUF_UNIT_BYTES    16u
 
 /* Event indices of the counters and error codes */
 #define MKB_EVT_RX_MALFORMED       0u

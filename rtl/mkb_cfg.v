@@ -5,10 +5,10 @@
 module mkb_cfg (
     input  wire                                    clk,
     input  wire                                    rst_n,
-    input  wire                                    link_up_a,
-    input  wire                                    hot_reset_a,
-    input  wire                                    link_up_b,
-    input  wire                                    hot_reset_b,
+    input  wire                                    down_a,
+    input  wire                                    usable_a,
+    input  wire                                    down_b,
+    input  wire                                    usable_b,
     input  wire [                            15:0] s_apb_a_paddr,
     input  wire                                    s_apb_a_psel,
     input  wire                                    s_apb_a_penable,
@@ -57,8 +57,6 @@ module mkb_cfg (
     input  wire                                    s_spl_a_valid,
     input  wire [                             9:0] s_spl_a_value,
     output wire [                 `MKB_FCFG_W-1:0] fcfg_a,
-    output wire                                    down_a,
-    output wire                                    usable_a,
     input  wire                                    s_reg_b_valid,
     output wire                                    s_reg_b_ready,
     input  wire                                    s_reg_b_write,
@@ -81,8 +79,6 @@ module mkb_cfg (
     input  wire                                    s_spl_b_valid,
     input  wire [                             9:0] s_spl_b_value,
     output wire [                 `MKB_FCFG_W-1:0] fcfg_b,
-    output wire                                    down_b,
-    output wire                                    usable_b,
     input  wire [     `MKB_EVT_SRC*`MKB_EVT_N-1:0] s_evt_a,
     input  wire [                `MKB_LOG_SRC-1:0] s_log_a_valid,
     input  wire [`MKB_LOG_SRC*`MKB_LOG_CODE_W-1:0] s_log_a_code,
@@ -91,7 +87,55 @@ module mkb_cfg (
     input  wire [                `MKB_LOG_SRC-1:0] s_log_b_valid,
     input  wire [`MKB_LOG_SRC*`MKB_LOG_CODE_W-1:0] s_log_b_code,
     input  wire [     `MKB_LOG_SRC*`MKB_HDR_W-1:0] s_log_b_hdr,
-    output wire [                            15:0] cpl_timeout_us,
+    output wire                                    m_aer_a_valid,
+    output wire                                    m_aer_a_write,
+    output wire [                             3:0] m_aer_a_addr,
+    output wire [                             3:0] m_aer_a_be,
+    output wire [                            31:0] m_aer_a_wdata,
+    input  wire [                            31:0] s_aer_a_rdata,
+    output wire [                  `MKB_EVT_N-1:0] m_err_a_evt,
+    output wire                                    m_err_a_log_valid,
+    output wire [             `MKB_LOG_CODE_W-1:0] m_err_a_log_code,
+    output wire [                  `MKB_HDR_W-1:0] m_err_a_log_hdr,
+    output wire [             `MKB_LOG_CODE_W-1:0] m_err_a_log_last_code,
+    output wire [                  `MKB_HDR_W-1:0] m_err_a_log_last_hdr,
+    input  wire                                    s_err_a_status_cor,
+    input  wire                                    s_err_a_status_nonfatal,
+    input  wire                                    s_err_a_status_fatal,
+    output wire                                    m_aer_b_valid,
+    output wire                                    m_aer_b_write,
+    output wire [                             3:0] m_aer_b_addr,
+    output wire [                             3:0] m_aer_b_be,
+    output wire [                            31:0] m_aer_b_wdata,
+    input  wire [                            31:0] s_aer_b_rdata,
+    output wire [                  `MKB_EVT_N-1:0] m_err_b_evt,
+    output wire                                    m_err_b_log_valid,
+    output wire [             `MKB_LOG_CODE_W-1:0] m_err_b_log_code,
+    output wire [                  `MKB_HDR_W-1:0] m_err_b_log_hdr,
+    output wire [             `MKB_LOG_CODE_W-1:0] m_err_b_log_last_code,
+    output wire [                  `MKB_HDR_W-1:0] m_err_b_log_last_hdr,
+    input  wire                                    s_err_b_status_cor,
+    input  wire                                    s_err_b_status_nonfatal,
+    input  wire                                    s_err_b_status_fatal,
+    output wire                                    m_db_valid,
+    output wire                                    m_db_write,
+    output wire                                    m_db_func,
+    output wire [                            11:0] m_db_addr,
+    output wire [                             7:0] m_db_be,
+    output wire                                    m_db_qw,
+    output wire [                            63:0] m_db_wdata,
+    input  wire [                            63:0] s_db_rdata,
+    input  wire [                             8:0] tag_busy_a2b,
+    input  wire [                             8:0] tag_quarantined_a2b,
+    input  wire [                             5:0] read_count_a2b,
+    input  wire [                `MKB_PB_SLOT_W:0] pbuf_free_slots_a2b,
+    input  wire [                `MKB_PB_UNIT_W:0] pbuf_free_units_a2b,
+    input  wire [                             8:0] tag_busy_b2a,
+    input  wire [                             8:0] tag_quarantined_b2a,
+    input  wire [                             5:0] read_count_b2a,
+    input  wire [                `MKB_PB_SLOT_W:0] pbuf_free_slots_b2a,
+    input  wire [                `MKB_PB_UNIT_W:0] pbuf_free_units_b2a,
+    output wire [                `MKB_STAMP_W-1:0] timeout_ticks,
     output wire [                            31:0] quarantine_us,
     output wire [                             1:0] cpl_mode
 );
@@ -109,6 +153,7 @@ module mkb_cfg (
   localparam [2:0] TARGET_COUNT_A = 3'd3;
   localparam [2:0] TARGET_COUNT_B = 3'd4;
   localparam [2:0] TARGET_NONE = 3'd5;
+  localparam [2:0] TARGET_OCC = 3'd6;
 
   // Decode an APB DW address into target, function and offset
   function [15:0] apb_decode;
@@ -121,6 +166,8 @@ module mkb_cfg (
         default: begin
           if (address[11:8] != 4'd0) begin
             apb_decode = {TARGET_NONE, 1'b0, 12'd0};
+          end else if (address[7:3] == 5'b01100) begin
+            apb_decode = {TARGET_OCC, 1'b0, 9'd0, address[2:0]};
           end else if (address[7:6] == 2'b10) begin
             apb_decode = {TARGET_COUNT_A, 1'b0, 6'd0, address[5:0]};
           end else if (address[7:6] == 2'b11) begin
@@ -305,63 +352,65 @@ module mkb_cfg (
     endcase
   end
 
-  wire exec_cfg_a = exec_valid_reg && (exec_target_reg == TARGET_CFG) && !exec_func_reg;
-  wire exec_cfg_b = exec_valid_reg && (exec_target_reg == TARGET_CFG) && exec_func_reg;
-  wire exec_bar0_a = exec_valid_reg && (exec_target_reg == TARGET_BAR0) && !exec_func_reg;
-  wire exec_bar0_b = exec_valid_reg && (exec_target_reg == TARGET_BAR0) && exec_func_reg;
+  // AER capability at DW 040h to 04Ah, doorbell registers at DW 100h to 1BFh and 800h up
+  wire exec_aer_range = (exec_addr_reg[11:4] == 8'h04) && (exec_addr_reg[3:0] <= 4'ha);
+  wire exec_db_range = exec_addr_reg[11] ||
+      (exec_addr_reg[11:8] == 4'h1 && exec_addr_reg[7:6] != 2'b11);
+
+  wire exec_cfg = exec_valid_reg && (exec_target_reg == TARGET_CFG);
+  wire exec_bar0 = exec_valid_reg && (exec_target_reg == TARGET_BAR0);
+  wire exec_cfg_a = exec_cfg && !exec_func_reg;
+  wire exec_cfg_b = exec_cfg && exec_func_reg;
+  wire exec_db = exec_bar0 && exec_db_range;
+  wire exec_bar0_a = exec_bar0 && !exec_db_range && !exec_func_reg;
+  wire exec_bar0_b = exec_bar0 && !exec_db_range && exec_func_reg;
   wire exec_glob = exec_valid_reg && (exec_target_reg == TARGET_GLOB);
   wire exec_count_a = exec_valid_reg && (exec_target_reg == TARGET_COUNT_A);
   wire exec_count_b = exec_valid_reg && (exec_target_reg == TARGET_COUNT_B);
+  wire exec_occ = exec_valid_reg && (exec_target_reg == TARGET_OCC);
 
-  // Down and usable per side
-  reg down_a_reg;
-  reg down_b_reg;
-  reg usable_a_reg;
-  reg usable_b_reg;
+  // Forward AER accesses to the error unit of the function's side
+  assign m_aer_a_valid = exec_cfg_a && exec_aer_range;
+  assign m_aer_b_valid = exec_cfg_b && exec_aer_range;
+  assign m_aer_a_write = exec_write_reg;
+  assign m_aer_b_write = exec_write_reg;
+  assign m_aer_a_addr = exec_addr_reg[3:0];
+  assign m_aer_b_addr = exec_addr_reg[3:0];
+  assign m_aer_a_be = exec_be_reg[3:0];
+  assign m_aer_b_be = exec_be_reg[3:0];
+  assign m_aer_a_wdata = exec_wdata_reg[31:0];
+  assign m_aer_b_wdata = exec_wdata_reg[31:0];
+
+  // Forward doorbell and MSI-X accesses to the shared db bus
+  assign m_db_valid = exec_db;
+  assign m_db_write = exec_write_reg;
+  assign m_db_func = exec_func_reg;
+  assign m_db_addr = exec_addr_reg;
+  assign m_db_be = exec_be_reg;
+  assign m_db_qw = exec_qw_reg;
+  assign m_db_wdata = exec_wdata_reg;
+
+  // Configuration-space part of the function vectors
   wire [`MKB_FCFG_W-1:0] func_a_fcfg;
   wire [`MKB_FCFG_W-1:0] func_b_fcfg;
-  wire down_a_next = !link_up_a || hot_reset_a;
-  wire down_b_next = !link_up_b || hot_reset_b;
-
-  // Follow the link during reset too, so a side whose link is already up
-  // takes traffic in the first cycle after reset
-  always @(posedge clk) begin
-    down_a_reg <= down_a_next;
-    down_b_reg <= down_b_next;
-  end
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      usable_a_reg <= 1'b0;
-      usable_b_reg <= 1'b0;
-    end else begin
-      usable_a_reg <= !down_a_next && func_a_fcfg[`MKB_FC_BME] && func_a_fcfg[`MKB_FC_BUS_VALID];
-      usable_b_reg <= !down_b_next && func_b_fcfg[`MKB_FC_BME] && func_b_fcfg[`MKB_FC_BUS_VALID];
-    end
-  end
-
-  assign down_a   = down_a_reg;
-  assign down_b   = down_b_reg;
-  assign usable_a = usable_a_reg;
-  assign usable_b = usable_b_reg;
 
   // APB register file
-  wire [31:0] glob_rd_data;
-  wire        glob_rd_error;
-  wire [31:0] vendor_device_a;
-  wire [31:0] subsystem_a;
-  wire [31:0] class_revision_a;
-  wire [ 5:0] bar1_size_a;
-  wire [ 5:0] bar2_size_a;
-  wire [ 5:0] bar4_size_a;
-  wire [ 9:0] link_status_a;
-  wire [31:0] vendor_device_b;
-  wire [31:0] subsystem_b;
-  wire [31:0] class_revision_b;
-  wire [ 5:0] bar1_size_b;
-  wire [ 5:0] bar2_size_b;
-  wire [ 5:0] bar4_size_b;
-  wire [ 9:0] link_status_b;
+  wire [           31:0] glob_rd_data;
+  wire                   glob_rd_error;
+  wire [           31:0] vendor_device_a;
+  wire [           31:0] subsystem_a;
+  wire [           31:0] class_revision_a;
+  wire [            5:0] bar1_size_a;
+  wire [            5:0] bar2_size_a;
+  wire [            5:0] bar4_size_a;
+  wire [            9:0] link_status_a;
+  wire [           31:0] vendor_device_b;
+  wire [           31:0] subsystem_b;
+  wire [           31:0] class_revision_b;
+  wire [            5:0] bar1_size_b;
+  wire [            5:0] bar2_size_b;
+  wire [            5:0] bar4_size_b;
+  wire [            9:0] link_status_b;
 
   mkb_cfg_glob u_glob (
       .clk(clk),
@@ -387,7 +436,7 @@ module mkb_cfg (
       .bar2_size_b(bar2_size_b),
       .bar4_size_b(bar4_size_b),
       .link_status_b(link_status_b),
-      .cpl_timeout_us(cpl_timeout_us),
+      .timeout_ticks(timeout_ticks),
       .quarantine_us(quarantine_us),
       .cpl_mode(cpl_mode)
   );
@@ -453,6 +502,42 @@ module mkb_cfg (
       .m_log_last_hdr(log_b_last_hdr)
   );
 
+  // Counter events and log entries for the error units
+  assign m_err_a_evt = evt_any_a;
+  assign m_err_a_log_valid = log_a_valid;
+  assign m_err_a_log_code = log_a_code;
+  assign m_err_a_log_hdr = log_a_hdr;
+  assign m_err_a_log_last_code = log_a_last_code;
+  assign m_err_a_log_last_hdr = log_a_last_hdr;
+  assign m_err_b_evt = evt_any_b;
+  assign m_err_b_log_valid = log_b_valid;
+  assign m_err_b_log_code = log_b_code;
+  assign m_err_b_log_hdr = log_b_hdr;
+  assign m_err_b_log_last_code = log_b_last_code;
+  assign m_err_b_log_last_hdr = log_b_last_hdr;
+
+  // Occupancy
+  wire [31:0] occ_rd_data;
+  wire        occ_rd_error;
+
+  mkb_cfg_occ u_occ (
+      .clk(clk),
+      .s_acc_valid(exec_occ),
+      .s_acc_addr(exec_addr_reg[2:0]),
+      .m_rd_data(occ_rd_data),
+      .m_rd_error(occ_rd_error),
+      .tag_busy_a2b(tag_busy_a2b),
+      .tag_quarantined_a2b(tag_quarantined_a2b),
+      .read_count_a2b(read_count_a2b),
+      .pbuf_free_slots_a2b(pbuf_free_slots_a2b),
+      .pbuf_free_units_a2b(pbuf_free_units_a2b),
+      .tag_busy_b2a(tag_busy_b2a),
+      .tag_quarantined_b2a(tag_quarantined_b2a),
+      .read_count_b2a(read_count_b2a),
+      .pbuf_free_slots_b2a(pbuf_free_slots_b2a),
+      .pbuf_free_units_b2a(pbuf_free_units_b2a)
+  );
+
   // Configuration spaces
   wire [31:0] func_a_rd_data;
   wire [31:0] func_b_rd_data;
@@ -460,7 +545,7 @@ module mkb_cfg (
   mkb_cfg_func u_func_a (
       .clk(clk),
       .rst_n(rst_n),
-      .down(down_a_reg),
+      .down(down_a),
       .s_acc_valid(exec_cfg_a),
       .s_acc_write(exec_write_reg),
       .s_acc_addr(exec_addr_reg),
@@ -476,11 +561,9 @@ module mkb_cfg (
       .bar4_size(bar4_size_a),
       .link_status(link_status_a),
       .s_evt_any(evt_any_a),
-      .s_log_valid(log_a_valid),
-      .s_log_code(log_a_code),
-      .s_log_hdr(log_a_hdr),
-      .s_log_last_code(log_a_last_code),
-      .s_log_last_hdr(log_a_last_hdr),
+      .s_status_cor(s_err_a_status_cor),
+      .s_status_nonfatal(s_err_a_status_nonfatal),
+      .s_status_fatal(s_err_a_status_fatal),
       .s_spl_valid(s_spl_a_valid),
       .s_spl_value(s_spl_a_value),
       .m_fcfg(func_a_fcfg)
@@ -489,7 +572,7 @@ module mkb_cfg (
   mkb_cfg_func u_func_b (
       .clk(clk),
       .rst_n(rst_n),
-      .down(down_b_reg),
+      .down(down_b),
       .s_acc_valid(exec_cfg_b),
       .s_acc_write(exec_write_reg),
       .s_acc_addr(exec_addr_reg),
@@ -505,11 +588,9 @@ module mkb_cfg (
       .bar4_size(bar4_size_b),
       .link_status(link_status_b),
       .s_evt_any(evt_any_b),
-      .s_log_valid(log_b_valid),
-      .s_log_code(log_b_code),
-      .s_log_hdr(log_b_hdr),
-      .s_log_last_code(log_b_last_code),
-      .s_log_last_hdr(log_b_last_hdr),
+      .s_status_cor(s_err_b_status_cor),
+      .s_status_nonfatal(s_err_b_status_nonfatal),
+      .s_status_fatal(s_err_b_status_fatal),
       .s_spl_valid(s_spl_b_valid),
       .s_spl_value(s_spl_b_value),
       .m_fcfg(func_b_fcfg)
@@ -526,9 +607,9 @@ module mkb_cfg (
   ) u_bar0_a (
       .clk(clk),
       .rst_n(rst_n),
-      .down(down_a_reg),
-      .peer_usable(usable_b_reg),
-      .peer_link_up(link_up_b),
+      .down(down_a),
+      .peer_usable(usable_b),
+      .peer_link_up(!down_b),
       .s_acc_valid(exec_bar0_a),
       .s_acc_write(exec_write_reg),
       .s_acc_addr(exec_addr_reg),
@@ -555,9 +636,9 @@ module mkb_cfg (
   ) u_bar0_b (
       .clk(clk),
       .rst_n(rst_n),
-      .down(down_b_reg),
-      .peer_usable(usable_a_reg),
-      .peer_link_up(link_up_a),
+      .down(down_b),
+      .peer_usable(usable_a),
+      .peer_link_up(!down_a),
       .s_acc_valid(exec_bar0_b),
       .s_acc_write(exec_write_reg),
       .s_acc_addr(exec_addr_reg),
@@ -595,6 +676,8 @@ module mkb_cfg (
   reg  [1:0] select_source_reg;
   reg  [2:0] select_target_reg;
   reg        select_func_reg;
+  reg        select_aer_reg;
+  reg        select_db_reg;
   wire       table_done = bar0_a_done || bar0_b_done;
 
   always @(posedge clk) begin
@@ -607,10 +690,14 @@ module mkb_cfg (
       select_source_reg <= pending_source_reg;
       select_target_reg <= TARGET_BAR0;
       select_func_reg   <= pending_func_reg;
+      select_aer_reg    <= 1'b0;
+      select_db_reg     <= 1'b0;
     end else begin
       select_source_reg <= exec_source_reg;
       select_target_reg <= exec_target_reg;
       select_func_reg   <= exec_func_reg;
+      select_aer_reg    <= exec_aer_range;
+      select_db_reg     <= exec_db_range;
     end
   end
 
@@ -621,8 +708,20 @@ module mkb_cfg (
   always @(*) begin
     select_error = 1'b0;
     case (select_target_reg)
-      TARGET_CFG:  select_data = {32'd0, select_func_reg ? func_b_rd_data : func_a_rd_data};
-      TARGET_BAR0: select_data = select_func_reg ? bar0_b_rd_data : bar0_a_rd_data;
+      TARGET_CFG: begin
+        if (select_aer_reg) begin
+          select_data = {32'd0, select_func_reg ? s_aer_b_rdata : s_aer_a_rdata};
+        end else begin
+          select_data = {32'd0, select_func_reg ? func_b_rd_data : func_a_rd_data};
+        end
+      end
+      TARGET_BAR0: begin
+        if (select_db_reg) begin
+          select_data = s_db_rdata;
+        end else begin
+          select_data = select_func_reg ? bar0_b_rd_data : bar0_a_rd_data;
+        end
+      end
       TARGET_GLOB: begin
         select_data  = {32'd0, glob_rd_data};
         select_error = glob_rd_error;
@@ -634,6 +733,10 @@ module mkb_cfg (
       TARGET_COUNT_B: begin
         select_data  = {32'd0, count_b_rd_data};
         select_error = count_b_rd_error;
+      end
+      TARGET_OCC: begin
+        select_data  = {32'd0, occ_rd_data};
+        select_error = occ_rd_error;
       end
       default: begin
         select_data  = 64'd0;

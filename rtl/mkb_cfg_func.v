@@ -3,35 +3,33 @@
 `include "mkb_defs.vh"
 
 module mkb_cfg_func (
-    input  wire                       clk,
-    input  wire                       rst_n,
-    input  wire                       down,
-    input  wire                       s_acc_valid,
-    input  wire                       s_acc_write,
-    input  wire [               11:0] s_acc_addr,
-    input  wire [                3:0] s_acc_be,
-    input  wire [               31:0] s_acc_wdata,
-    input  wire [               12:0] s_acc_cfg_id,
-    output reg  [               31:0] m_rd_data,
-    input  wire [               31:0] vendor_device,
-    input  wire [               31:0] subsystem,
-    input  wire [               31:0] class_revision,
-    input  wire [                5:0] bar1_size,
-    input  wire [                5:0] bar2_size,
-    input  wire [                5:0] bar4_size,
-    input  wire [                9:0] link_status,
+    input  wire                   clk,
+    input  wire                   rst_n,
+    input  wire                   down,
+    input  wire                   s_acc_valid,
+    input  wire                   s_acc_write,
+    input  wire [           11:0] s_acc_addr,
+    input  wire [            3:0] s_acc_be,
+    input  wire [           31:0] s_acc_wdata,
+    input  wire [           12:0] s_acc_cfg_id,
+    output reg  [           31:0] m_rd_data,
+    input  wire [           31:0] vendor_device,
+    input  wire [           31:0] subsystem,
+    input  wire [           31:0] class_revision,
+    input  wire [            5:0] bar1_size,
+    input  wire [            5:0] bar2_size,
+    input  wire [            5:0] bar4_size,
+    input  wire [            9:0] link_status,
     /* verilator lint_off UNUSEDSIGNAL */
-    // Events without an AER or status bit are only counted
-    input  wire [     `MKB_EVT_N-1:0] s_evt_any,
+    // Only the events behind Command and Device Status bits are read here
+    input  wire [ `MKB_EVT_N-1:0] s_evt_any,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  wire                       s_log_valid,
-    input  wire [`MKB_LOG_CODE_W-1:0] s_log_code,
-    input  wire [     `MKB_HDR_W-1:0] s_log_hdr,
-    input  wire [`MKB_LOG_CODE_W-1:0] s_log_last_code,
-    input  wire [     `MKB_HDR_W-1:0] s_log_last_hdr,
-    input  wire                       s_spl_valid,
-    input  wire [                9:0] s_spl_value,
-    output wire [    `MKB_FCFG_W-1:0] m_fcfg
+    input  wire                   s_status_cor,
+    input  wire                   s_status_nonfatal,
+    input  wire                   s_status_fatal,
+    input  wire                   s_spl_valid,
+    input  wire [            9:0] s_spl_value,
+    output wire [`MKB_FCFG_W-1:0] m_fcfg
 );
 
   // Register DW addresses
@@ -61,17 +59,6 @@ module mkb_cfg_func (
   localparam [11:0] REG_DEV_CAP2 = 12'h021;
   localparam [11:0] REG_DEV_CTL2 = 12'h022;
   localparam [11:0] REG_LINK_CAP2 = 12'h023;
-  localparam [11:0] REG_AER_CAP = 12'h040;
-  localparam [11:0] REG_UNCOR_STATUS = 12'h041;
-  localparam [11:0] REG_UNCOR_MASK = 12'h042;
-  localparam [11:0] REG_UNCOR_SEVERITY = 12'h043;
-  localparam [11:0] REG_CORR_STATUS = 12'h044;
-  localparam [11:0] REG_CORR_MASK = 12'h045;
-  localparam [11:0] REG_AER_CTL = 12'h046;
-  localparam [11:0] REG_HEADER_LOG0 = 12'h047;
-  localparam [11:0] REG_HEADER_LOG1 = 12'h048;
-  localparam [11:0] REG_HEADER_LOG2 = 12'h049;
-  localparam [11:0] REG_HEADER_LOG3 = 12'h04a;
 
   // Fixed capability words
   localparam [31:0] PM_CAP_WORD = 32'h0003_5001;
@@ -82,7 +69,6 @@ module mkb_cfg_func (
   localparam [31:0] LINK_CAP_WORD = 32'h0040_0085;
   localparam [31:0] DEV_CAP2_WORD = 32'h0003_0000;
   localparam [31:0] LINK_CAP2_WORD = 32'h0000_003e;
-  localparam [31:0] AER_CAP_WORD = 32'h0002_0001;
 
   // Writable bits and reset values
   localparam [15:0] COMMAND_MASK = 16'h0546;
@@ -90,59 +76,37 @@ module mkb_cfg_func (
   localparam [15:0] DEV_CTL_RESET = 16'h2910;
   localparam [15:0] LINK_CTL_MASK = 16'h00c8;
   localparam [15:0] DEV_CTL2_MASK = 16'h1300;
-  localparam [31:0] UNCOR_IMPL = 32'h0057_d000;
-  localparam [31:0] UNCOR_CONTROL_IMPL = 32'h0057_f030;
-  localparam [31:0] UNCOR_MASK_RESET = 32'h0040_0000;
-  localparam [31:0] UNCOR_SEVERITY_RESET = 32'h0046_2030;
-  localparam [31:0] CORR_IMPL = 32'h0000_4000;
-  localparam [31:0] CORR_CONTROL_IMPL = 32'h0000_6000;
-  localparam [31:0] CORR_MASK_RESET = 32'h0000_6000;
-
-  // Uncorrectable status bit positions
-  localparam [4:0] UNC_POISONED = 5'd12;
-  localparam [4:0] UNC_CPL_TIMEOUT = 5'd14;
-  localparam [4:0] UNC_COMPLETER_ABORT = 5'd15;
-  localparam [4:0] UNC_UNEXP_CPL = 5'd16;
-  localparam [4:0] UNC_RX_OVERFLOW = 5'd17;
-  localparam [4:0] UNC_MALFORMED = 5'd18;
-  localparam [4:0] UNC_UNSUPPORTED = 5'd20;
-  localparam [4:0] UNC_INTERNAL = 5'd22;
-  localparam [4:0] COR_INTERNAL = 5'd14;
 
   localparam [5:0] BAR0_SIZE = 6'd14;
 
-  wire         function_reset = !rst_n || down;
-  wire         write = s_acc_valid && s_acc_write;
-  wire [ 31:0] byte_mask = {{8{s_acc_be[3]}}, {8{s_acc_be[2]}}, {8{s_acc_be[1]}}, {8{s_acc_be[0]}}};
-  wire [ 31:0] write_bits = s_acc_wdata & byte_mask;
+  wire        function_reset = !rst_n || down;
+  wire        write = s_acc_valid && s_acc_write;
+  wire [31:0] byte_mask = {{8{s_acc_be[3]}}, {8{s_acc_be[2]}}, {8{s_acc_be[1]}}, {8{s_acc_be[0]}}};
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Only the RW1C status bits are read
+  wire [31:0] write_bits = s_acc_wdata & byte_mask;
+  /* verilator lint_on UNUSEDSIGNAL */
 
-  reg  [ 15:0] command_reg;
-  reg          sig_target_abort_reg;
-  reg          det_parity_error_reg;
-  reg  [  7:0] cache_line_reg;
-  reg  [  7:0] interrupt_line_reg;
-  reg  [ 31:0] bar0_reg;
-  reg  [ 31:0] bar1_reg;
-  reg  [ 63:0] bar2_reg;
-  reg  [ 63:0] bar4_reg;
-  reg  [  1:0] power_state_reg;
-  reg          msix_mask_reg;
-  reg          msix_enable_reg;
-  reg  [ 15:0] dev_ctl_reg;
-  reg  [  3:0] dev_status_reg;
-  reg  [ 15:0] link_ctl_reg;
-  reg  [ 15:0] dev_ctl2_reg;
-  reg  [  9:0] power_limit_reg;
-  reg  [  7:0] bus_reg;
-  reg  [  4:0] device_reg;
-  reg          bus_valid_reg;
-  reg  [ 31:0] uncor_status_reg;
-  reg  [ 31:0] uncor_mask_reg;
-  reg  [ 31:0] uncor_severity_reg;
-  reg  [ 31:0] corr_status_reg;
-  reg  [ 31:0] corr_mask_reg;
-  reg  [  4:0] first_error_reg;
-  reg  [127:0] header_log_reg;
+  reg  [15:0] command_reg;
+  reg         sig_target_abort_reg;
+  reg         det_parity_error_reg;
+  reg  [ 7:0] cache_line_reg;
+  reg  [ 7:0] interrupt_line_reg;
+  reg  [31:0] bar0_reg;
+  reg  [31:0] bar1_reg;
+  reg  [63:0] bar2_reg;
+  reg  [63:0] bar4_reg;
+  reg  [ 1:0] power_state_reg;
+  reg         msix_mask_reg;
+  reg         msix_enable_reg;
+  reg  [15:0] dev_ctl_reg;
+  reg  [ 3:0] dev_status_reg;
+  reg  [15:0] link_ctl_reg;
+  reg  [15:0] dev_ctl2_reg;
+  reg  [ 9:0] power_limit_reg;
+  reg  [ 7:0] bus_reg;
+  reg  [ 4:0] device_reg;
+  reg         bus_valid_reg;
 
   // Merge written bytes
   function [31:0] merge;
@@ -186,25 +150,6 @@ module mkb_cfg_func (
     end
   endfunction
 
-  // Map a log code to its uncorrectable status bit
-  function [5:0] log_bit;
-    input [`MKB_LOG_CODE_W-1:0] code;
-    begin
-      case (code)
-        `MKB_EVT_RX_MALFORMED: log_bit = {1'b1, UNC_MALFORMED};
-        `MKB_EVT_RX_OVERFLOW: log_bit = {1'b1, UNC_RX_OVERFLOW};
-        `MKB_EVT_HDR_PARITY: log_bit = {1'b1, UNC_INTERNAL};
-        `MKB_EVT_UR: log_bit = {1'b1, UNC_UNSUPPORTED};
-        `MKB_EVT_CA: log_bit = {1'b1, UNC_COMPLETER_ABORT};
-        `MKB_EVT_ECC_UNCOR: log_bit = {1'b1, UNC_INTERNAL};
-        `MKB_EVT_CPL_UNEXP: log_bit = {1'b1, UNC_UNEXP_CPL};
-        `MKB_EVT_CPL_TIMEOUT: log_bit = {1'b1, UNC_CPL_TIMEOUT};
-        `MKB_EVT_RX_POISONED: log_bit = {1'b1, UNC_POISONED};
-        default: log_bit = 6'd0;
-      endcase
-    end
-  endfunction
-
   // BAR views
   wire [31:0] bar1_mask = size_mask32(bar1_size);
   wire [63:0] bar2_mask = size_mask(bar2_size);
@@ -219,27 +164,6 @@ module mkb_cfg_func (
   wire [31:0] bar4_read = (bar4_size == 6'd0) ? 32'd0 : (bar4_address[31:0] | 32'hc);
   wire [31:0] bar5_read = bar4_address[63:32];
 
-  // Error events of this side
-  reg  [31:0] uncor_set;
-  reg  [31:0] corr_set;
-
-  always @(*) begin
-    uncor_set = 32'd0;
-    uncor_set[UNC_MALFORMED] = s_evt_any[`MKB_EVT_RX_MALFORMED];
-    uncor_set[UNC_RX_OVERFLOW] = s_evt_any[`MKB_EVT_RX_OVERFLOW];
-    uncor_set[UNC_INTERNAL] = s_evt_any[`MKB_EVT_HDR_PARITY] || s_evt_any[`MKB_EVT_ECC_UNCOR];
-    uncor_set[UNC_UNSUPPORTED] = s_evt_any[`MKB_EVT_UR];
-    uncor_set[UNC_COMPLETER_ABORT] = s_evt_any[`MKB_EVT_CA];
-    uncor_set[UNC_UNEXP_CPL] = s_evt_any[`MKB_EVT_CPL_UNEXP];
-    uncor_set[UNC_CPL_TIMEOUT] = s_evt_any[`MKB_EVT_CPL_TIMEOUT];
-    uncor_set[UNC_POISONED] = s_evt_any[`MKB_EVT_RX_POISONED];
-    corr_set = 32'd0;
-    corr_set[COR_INTERNAL] = s_evt_any[`MKB_EVT_ECC_COR];
-  end
-
-  wire fatal_seen = |(uncor_set & uncor_severity_reg);
-  wire nonfatal_seen = |(uncor_set & ~uncor_severity_reg);
-
   // Write strobes
   wire write_command = write && (s_acc_addr == REG_COMMAND);
   wire write_header = write && (s_acc_addr == REG_HEADER);
@@ -249,67 +173,6 @@ module mkb_cfg_func (
   wire write_dev_ctl = write && (s_acc_addr == REG_DEV_CTL);
   wire write_link_ctl = write && (s_acc_addr == REG_LINK_CTL);
   wire write_dev_ctl2 = write && (s_acc_addr == REG_DEV_CTL2);
-  wire write_uncor_status = write && (s_acc_addr == REG_UNCOR_STATUS);
-  wire write_uncor_mask = write && (s_acc_addr == REG_UNCOR_MASK);
-  wire write_uncor_severity = write && (s_acc_addr == REG_UNCOR_SEVERITY);
-  wire write_corr_status = write && (s_acc_addr == REG_CORR_STATUS);
-  wire write_corr_mask = write && (s_acc_addr == REG_CORR_MASK);
-
-  wire [31:0] uncor_clear = write_uncor_status ? (write_bits & UNCOR_IMPL) : 32'd0;
-  wire [31:0] corr_clear = write_corr_status ? (write_bits & CORR_IMPL) : 32'd0;
-
-  // Log entries of the previous cycle
-  reg previous_valid_reg;
-  reg [`MKB_LOG_CODE_W-1:0] previous_code_reg;
-  reg [`MKB_LOG_CODE_W-1:0] previous_last_code_reg;
-  reg [`MKB_HDR_W-1:0] previous_hdr_reg;
-  reg [`MKB_HDR_W-1:0] previous_last_hdr_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      previous_valid_reg <= 1'b0;
-    end else begin
-      previous_valid_reg <= s_log_valid;
-    end
-    previous_code_reg <= s_log_code;
-    previous_last_code_reg <= s_log_last_code;
-    previous_hdr_reg <= s_log_hdr;
-    previous_last_hdr_reg <= s_log_last_hdr;
-  end
-
-  // A status clear in this cycle frees the pointer before new errors are looked at
-  wire [31:0] uncor_kept = uncor_status_reg & ~uncor_clear;
-  wire first_error_free = !uncor_kept[first_error_reg];
-  wire [31:0] uncor_new = uncor_set & ~uncor_kept & ~uncor_mask_reg;
-
-  // Pick the lowest newly set bit
-  reg [4:0] new_position;
-  reg new_found;
-  integer bit_index;
-
-  always @(*) begin
-    new_position = 5'd0;
-    new_found = 1'b0;
-    for (bit_index = 31; bit_index >= 0; bit_index = bit_index - 1) begin
-      if (uncor_new[bit_index]) begin
-        new_position = bit_index[4:0];
-        new_found = 1'b1;
-      end
-    end
-  end
-
-  wire take_pointer = first_error_free && new_found;
-
-  // Find a header for that bit in this cycle's logs, then in the previous cycle's
-  wire [5:0] new_target = {1'b1, new_position};
-  wire header_now = s_log_valid && (log_bit(s_log_code) == new_target);
-  wire header_now_last = s_log_valid && (log_bit(s_log_last_code) == new_target);
-  wire header_previous = previous_valid_reg && (log_bit(previous_code_reg) == new_target);
-  wire header_previous_last = previous_valid_reg && (log_bit(previous_last_code_reg) == new_target);
-  wire take_header = take_pointer &&
-      (header_now || header_now_last || header_previous || header_previous_last);
-  wire [`MKB_HDR_W-1:0] header_next = header_now ? s_log_hdr : header_now_last ? s_log_last_hdr :
-      header_previous ? previous_hdr_reg : previous_last_hdr_reg;
 
   // Header, BARs and capability controls
   always @(posedge clk) begin
@@ -384,10 +247,12 @@ module mkb_cfg_func (
       if (write_dev_ctl) begin
         dev_ctl_reg <= merge_low(dev_ctl_reg, s_acc_wdata[15:0], byte_mask[15:0] & DEV_CTL_MASK);
       end
-      dev_status_reg[0] <= (dev_status_reg[0] && !(write_dev_ctl && write_bits[16])) || (|corr_set);
+      dev_status_reg[0] <= (dev_status_reg[0] && !(write_dev_ctl && write_bits[16])) ||
+          s_status_cor;
       dev_status_reg[1] <= (dev_status_reg[1] && !(write_dev_ctl && write_bits[17])) ||
-          nonfatal_seen;
-      dev_status_reg[2] <= (dev_status_reg[2] && !(write_dev_ctl && write_bits[18])) || fatal_seen;
+          s_status_nonfatal;
+      dev_status_reg[2] <= (dev_status_reg[2] && !(write_dev_ctl && write_bits[18])) ||
+          s_status_fatal;
       dev_status_reg[3] <= (dev_status_reg[3] && !(write_dev_ctl && write_bits[19])) ||
           s_evt_any[`MKB_EVT_UR];
 
@@ -407,38 +272,6 @@ module mkb_cfg_func (
         bus_reg <= s_acc_cfg_id[12:5];
         device_reg <= s_acc_cfg_id[4:0];
         bus_valid_reg <= 1'b1;
-      end
-    end
-  end
-
-  // Sticky AER state, cleared by rst_n only
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      uncor_status_reg <= 32'd0;
-      uncor_mask_reg <= UNCOR_MASK_RESET;
-      uncor_severity_reg <= UNCOR_SEVERITY_RESET;
-      corr_status_reg <= 32'd0;
-      corr_mask_reg <= CORR_MASK_RESET;
-      first_error_reg <= 5'd0;
-      header_log_reg <= 128'd0;
-    end else begin
-      uncor_status_reg <= (uncor_status_reg & ~uncor_clear) | uncor_set;
-      corr_status_reg  <= (corr_status_reg & ~corr_clear) | corr_set;
-      if (write_uncor_mask) begin
-        uncor_mask_reg <= merge(uncor_mask_reg, s_acc_wdata, byte_mask & UNCOR_CONTROL_IMPL);
-      end
-      if (write_uncor_severity) begin
-        uncor_severity_reg <=
-            merge(uncor_severity_reg, s_acc_wdata, byte_mask & UNCOR_CONTROL_IMPL);
-      end
-      if (write_corr_mask) begin
-        corr_mask_reg <= merge(corr_mask_reg, s_acc_wdata, byte_mask & CORR_CONTROL_IMPL);
-      end
-      if (take_pointer) begin
-        first_error_reg <= new_position;
-      end
-      if (take_header) begin
-        header_log_reg <= header_next;
       end
     end
   end
@@ -475,17 +308,6 @@ module mkb_cfg_func (
       REG_DEV_CAP2: m_rd_data <= DEV_CAP2_WORD;
       REG_DEV_CTL2: m_rd_data <= {16'd0, dev_ctl2_reg};
       REG_LINK_CAP2: m_rd_data <= LINK_CAP2_WORD;
-      REG_AER_CAP: m_rd_data <= AER_CAP_WORD;
-      REG_UNCOR_STATUS: m_rd_data <= uncor_status_reg;
-      REG_UNCOR_MASK: m_rd_data <= uncor_mask_reg;
-      REG_UNCOR_SEVERITY: m_rd_data <= uncor_severity_reg;
-      REG_CORR_STATUS: m_rd_data <= corr_status_reg;
-      REG_CORR_MASK: m_rd_data <= corr_mask_reg;
-      REG_AER_CTL: m_rd_data <= {27'd0, first_error_reg};
-      REG_HEADER_LOG0: m_rd_data <= header_log_reg[31:0];
-      REG_HEADER_LOG1: m_rd_data <= header_log_reg[63:32];
-      REG_HEADER_LOG2: m_rd_data <= header_log_reg[95:64];
-      REG_HEADER_LOG3: m_rd_data <= header_log_reg[127:96];
       default: m_rd_data <= 32'd0;
     endcase
   end
@@ -521,5 +343,11 @@ module mkb_cfg_func (
   assign m_fcfg[`MKB_FC_SZ2] = bar2_size;
   assign m_fcfg[`MKB_FC_SZ4] = bar4_size;
   assign m_fcfg[`MKB_FC_D3HOT] = (power_state_reg == 2'b11);
+  assign m_fcfg[`MKB_FC_MSIX_EN] = msix_enable_reg;
+  assign m_fcfg[`MKB_FC_MSIX_MASK] = msix_mask_reg;
+  assign m_fcfg[`MKB_FC_SERR_EN] = command_reg[8];
+  assign m_fcfg[`MKB_FC_COR_REP] = dev_ctl_reg[0];
+  assign m_fcfg[`MKB_FC_NF_REP] = dev_ctl_reg[1];
+  assign m_fcfg[`MKB_FC_FATAL_REP] = dev_ctl_reg[2];
 
 endmodule

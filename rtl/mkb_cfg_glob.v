@@ -3,32 +3,32 @@
 `include "mkb_defs.vh"
 
 module mkb_cfg_glob (
-    input  wire        clk,
-    input  wire        rst_n,
-    input  wire        s_acc_valid,
-    input  wire        s_acc_write,
-    input  wire [ 6:0] s_acc_addr,
-    input  wire [ 3:0] s_acc_be,
-    input  wire [31:0] s_acc_wdata,
-    output reg  [31:0] m_rd_data,
-    output reg         m_rd_error,
-    output wire [31:0] vendor_device_a,
-    output wire [31:0] subsystem_a,
-    output wire [31:0] class_revision_a,
-    output wire [ 5:0] bar1_size_a,
-    output wire [ 5:0] bar2_size_a,
-    output wire [ 5:0] bar4_size_a,
-    output wire [ 9:0] link_status_a,
-    output wire [31:0] vendor_device_b,
-    output wire [31:0] subsystem_b,
-    output wire [31:0] class_revision_b,
-    output wire [ 5:0] bar1_size_b,
-    output wire [ 5:0] bar2_size_b,
-    output wire [ 5:0] bar4_size_b,
-    output wire [ 9:0] link_status_b,
-    output wire [15:0] cpl_timeout_us,
-    output wire [31:0] quarantine_us,
-    output wire [ 1:0] cpl_mode
+    input  wire                    clk,
+    input  wire                    rst_n,
+    input  wire                    s_acc_valid,
+    input  wire                    s_acc_write,
+    input  wire [             6:0] s_acc_addr,
+    input  wire [             3:0] s_acc_be,
+    input  wire [            31:0] s_acc_wdata,
+    output reg  [            31:0] m_rd_data,
+    output reg                     m_rd_error,
+    output wire [            31:0] vendor_device_a,
+    output wire [            31:0] subsystem_a,
+    output wire [            31:0] class_revision_a,
+    output wire [             5:0] bar1_size_a,
+    output wire [             5:0] bar2_size_a,
+    output wire [             5:0] bar4_size_a,
+    output wire [             9:0] link_status_a,
+    output wire [            31:0] vendor_device_b,
+    output wire [            31:0] subsystem_b,
+    output wire [            31:0] class_revision_b,
+    output wire [             5:0] bar1_size_b,
+    output wire [             5:0] bar2_size_b,
+    output wire [             5:0] bar4_size_b,
+    output wire [             9:0] link_status_b,
+    output wire [`MKB_STAMP_W-1:0] timeout_ticks,
+    output wire [            31:0] quarantine_us,
+    output wire [             1:0] cpl_mode
 );
 
   // Register DW addresses, side registers repeat every 0x10 DW
@@ -206,9 +206,26 @@ module mkb_cfg_glob (
   assign bar4_size_b = bar4_size_reg[1];
   assign link_status_b = link_status_reg[1];
 
+  // Timeout in ticks of 128 cycles, ceil(us * 400 / 128) = ceil(us * 25 / 8)
+  localparam [`MKB_STAMP_W-1:0] TIMEOUT_TICKS_RESET = 18'd156250;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The low three bits fall away in the divide by 8
+  wire [20:0] timeout_scaled = {1'b0, cpl_timeout_reg, 4'd0} + {2'b00, cpl_timeout_reg, 3'd0} +
+      {5'd0, cpl_timeout_reg} + 21'd7;
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg [`MKB_STAMP_W-1:0] timeout_ticks_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      timeout_ticks_reg <= TIMEOUT_TICKS_RESET;
+    end else begin
+      timeout_ticks_reg <= timeout_scaled[20:3];
+    end
+  end
+
   // Completion policy
-  assign cpl_timeout_us = cpl_timeout_reg;
-  assign quarantine_us  = quarantine_reg;
-  assign cpl_mode       = cpl_mode_reg;
+  assign timeout_ticks = timeout_ticks_reg;
+  assign quarantine_us = quarantine_reg;
+  assign cpl_mode      = cpl_mode_reg;
 
 endmodule

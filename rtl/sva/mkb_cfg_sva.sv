@@ -40,10 +40,15 @@ module mkb_cfg_sva (
     input logic [`MKB_TBL_ADDR_W-1:0] m_tbl_b_addr,
     input logic [               63:0] m_tbl_b_wdata,
     input logic                       m_tbl_b_rvalid,
-    input logic                       down_a,
-    input logic                       down_b,
-    input logic                       usable_a,
-    input logic                       usable_b
+    input logic                       exec_deferred,
+    input logic                       m_aer_a_valid,
+    input logic                       m_aer_b_valid,
+    input logic                       m_db_valid,
+    input logic                       m_db_qw,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Only the region and the QW alignment are checked
+    input logic [               11:0] m_db_addr
+    /* verilator lint_on UNUSEDSIGNAL */
 );
 
   wire [3:0] request = {xlat_b_request, xlat_a_request, apb_b_req_valid, apb_a_req_valid};
@@ -193,12 +198,24 @@ module mkb_cfg_sva (
   assert_table_done_alone :
   assert property (@(posedge clk) disable iff (!rst_n) table_done |-> !exec_valid_reg);
 
-  // A side is never usable while down
-  assert_usable_a_up :
-  assert property (@(posedge clk) disable iff (!rst_n) usable_a |-> !down_a);
+  // Forwarded accesses are one per cycle and never wait for a table
+  assert_one_forward :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      {m_aer_a_valid, m_aer_b_valid, m_db_valid}
+  ));
 
-  assert_usable_b_up :
-  assert property (@(posedge clk) disable iff (!rst_n) usable_b |-> !down_b);
+  assert_forward_not_deferred :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_aer_a_valid || m_aer_b_valid || m_db_valid |-> !exec_deferred);
+
+  // The db bus carries doorbells, scratchpads, vector map, MSI-X table and PBA only
+  assert_db_range :
+  assert property (@(posedge clk) disable iff (!rst_n) m_db_valid |->
+      m_db_addr[11] || (m_db_addr[11:8] == 4'h1 && m_db_addr[7:6] != 2'b11));
+
+  // A QW on the db bus starts on an even DW
+  assert_db_qw_aligned :
+  assert property (@(posedge clk) disable iff (!rst_n) m_db_valid && m_db_qw |-> !m_db_addr[0]);
 
 endmodule
 

@@ -85,6 +85,11 @@ package mkb_cfg_model_pkg;
     bit [127:0] previous_hdr[2][2];
 
     bit link_up[2];
+    bit flush_busy[2];
+
+    // Doorbell registers behind the db bus, and occupancy words per direction
+    bit [31:0] db_mem[2][4096];
+    bit [31:0] occupancy[2][3];
 
     // Status bits that can be set and cleared, and mask and severity bits that can be written
     localparam bit [31:0] UNCOR_WRITABLE = 32'h0057_d000;
@@ -164,7 +169,7 @@ package mkb_cfg_model_pkg;
     endfunction
 
     function bit usable(int f);
-      return link_up[f] && command[f][2] && bus_valid[f];
+      return link_up[f] && command[f][2] && bus_valid[f] && !flush_busy[f];
     endfunction
 
     // BAR address bits of a 64-bit window of 2^size bytes
@@ -278,9 +283,15 @@ package mkb_cfg_model_pkg;
       endcase
     endfunction
 
+    // Doorbells, scratchpads, vector map and MSI-X sit behind the db bus
+    function bit db_range(int dw);
+      return (dw >= 'h100 && dw < 'h1c0) || dw >= 'h800;
+    endfunction
+
     // BAR0 of function f, DW index
     function bit [31:0] bar0_read(int f, int dw);
       int other = 1 - f;
+      if (db_range(dw)) return db_mem[f][dw];
       if (dw == 0) return {29'd0, link_up[other], usable(other), f[0]};
       if (dw == 1) return {29'd0, window_ctrl[f]};
       if (dw == 4) return xlat2[f][31:0];
@@ -319,6 +330,7 @@ package mkb_cfg_model_pkg;
     function void bar0_write(int f, int writer, int dw, bit [3:0] be, bit [31:0] data);
       int register = shadow_of(dw);
       if (!link_up[f]) return;
+      if (db_range(dw)) db_mem[f][dw] = merge(db_mem[f][dw], data, be);
       if (dw == 1 && be[0]) window_ctrl[f] = data[2:0];
       if (dw >= 'h40 && dw < 'ha0) begin
         int entry = 'h100 + dw - 'h40;
@@ -384,6 +396,10 @@ package mkb_cfg_model_pkg;
       if (address == 'h100) return cpl_timeout;
       if (address == 'h104) return quarantine;
       if (address == 'h108) return cpl_mode;
+      for (int direction = 0; direction < 2; direction++) begin
+        int offset = int'(address) - 'h180 - 'h10 * direction;
+        if (offset >= 0 && offset < 'hc && offset % 4 == 0) return occupancy[direction][offset/4];
+      end
       for (side = 0; side < 2; side++) begin
         int offset = int'(address) - 'h200 - 'h100 * side;
         if (offset == 0) return {first_valid[side], 27'd0, first_code[side]};

@@ -59,13 +59,82 @@ module tb_mkb_cfg;
   logic [`MKB_LOG_SRC*`MKB_LOG_CODE_W-1:0] log_code[2];
   logic [`MKB_LOG_SRC*`MKB_HDR_W-1:0] log_hdr[2];
 
+  // Error units, AER access and event feed
+  logic flush_busy[2];
+  logic aer_valid[2];
+  logic aer_write[2];
+  logic [3:0] aer_addr[2];
+  logic [3:0] aer_be[2];
+  logic [31:0] aer_wdata[2];
+  logic [31:0] aer_rdata[2];
+  logic [`MKB_EVT_N-1:0] err_evt[2];
+  logic err_log_valid[2];
+  logic [`MKB_LOG_CODE_W-1:0] err_log_code[2];
+  logic [`MKB_HDR_W-1:0] err_log_hdr[2];
+  logic [`MKB_LOG_CODE_W-1:0] err_log_last_code[2];
+  logic [`MKB_HDR_W-1:0] err_log_last_hdr[2];
+  logic status_cor[2];
+  logic status_nonfatal[2];
+  logic status_fatal[2];
+
+  // Doorbell bus and occupancy
+  logic db_valid;
+  logic db_write;
+  logic db_func;
+  logic [11:0] db_addr;
+  logic [7:0] db_be;
+  logic db_qw;
+  logic [63:0] db_wdata;
+  logic [63:0] db_rdata;
+  logic [8:0] tag_busy[2];
+  logic [8:0] tag_quarantined[2];
+  logic [5:0] read_count[2];
+  logic [`MKB_PB_SLOT_W:0] pbuf_free_slots[2];
+  logic [`MKB_PB_UNIT_W:0] pbuf_free_units[2];
+  logic [`MKB_STAMP_W-1:0] timeout_ticks;
+
+  for (genvar s = 0; s < 2; s++) begin : g_err
+    mkb_err #(
+        .SIDE(s)
+    ) u_err (
+        .clk(clk),
+        .rst_n(rst_n),
+        .link_up(link_up[s]),
+        .hot_reset(hot_reset[s]),
+        .fcfg(fcfg[s]),
+        .flush_busy(flush_busy[s]),
+        .down(down[s]),
+        .usable(usable[s]),
+        .peer_event(),
+        .error_event(),
+        .s_aer_valid(aer_valid[s]),
+        .s_aer_write(aer_write[s]),
+        .s_aer_addr(aer_addr[s]),
+        .s_aer_be(aer_be[s]),
+        .s_aer_wdata(aer_wdata[s]),
+        .m_aer_rdata(aer_rdata[s]),
+        .s_evt(err_evt[s]),
+        .s_log_valid(err_log_valid[s]),
+        .s_log_code(err_log_code[s]),
+        .s_log_hdr(err_log_hdr[s]),
+        .s_log_last_code(err_log_last_code[s]),
+        .s_log_last_hdr(err_log_last_hdr[s]),
+        .m_status_cor(status_cor[s]),
+        .m_status_nonfatal(status_nonfatal[s]),
+        .m_status_fatal(status_fatal[s]),
+        .m_msg_valid(),
+        .m_msg_ready(1'b1),
+        .m_msg_code()
+    );
+  end
+
   mkb_cfg dut (
       .clk(clk),
       .rst_n(rst_n),
-      .link_up_a(link_up[0]),
-      .hot_reset_a(hot_reset[0]),
-      .link_up_b(link_up[1]),
-      .hot_reset_b(hot_reset[1]),
+      .down_a(down[0]),
+      .usable_a(usable[0]),
+      .down_b(down[1]),
+      .usable_b(usable[1]),
       .s_apb_a_paddr(paddr[0]),
       .s_apb_a_psel(psel[0]),
       .s_apb_a_penable(penable[0]),
@@ -108,8 +177,6 @@ module tb_mkb_cfg;
       .s_spl_a_valid(spl_valid[0]),
       .s_spl_a_value(spl_value[0]),
       .fcfg_a(fcfg[0]),
-      .down_a(down[0]),
-      .usable_a(usable[0]),
       .s_reg_b_valid(reg_valid[1]),
       .s_reg_b_ready(reg_ready[1]),
       .s_reg_b_write(reg_write[1]),
@@ -132,8 +199,6 @@ module tb_mkb_cfg;
       .s_spl_b_valid(spl_valid[1]),
       .s_spl_b_value(spl_value[1]),
       .fcfg_b(fcfg[1]),
-      .down_b(down[1]),
-      .usable_b(usable[1]),
       .s_evt_a(evt[0]),
       .s_log_a_valid(log_valid[0]),
       .s_log_a_code(log_code[0]),
@@ -141,8 +206,89 @@ module tb_mkb_cfg;
       .s_evt_b(evt[1]),
       .s_log_b_valid(log_valid[1]),
       .s_log_b_code(log_code[1]),
-      .s_log_b_hdr(log_hdr[1])
+      .s_log_b_hdr(log_hdr[1]),
+      .m_aer_a_valid(aer_valid[0]),
+      .m_aer_a_write(aer_write[0]),
+      .m_aer_a_addr(aer_addr[0]),
+      .m_aer_a_be(aer_be[0]),
+      .m_aer_a_wdata(aer_wdata[0]),
+      .s_aer_a_rdata(aer_rdata[0]),
+      .m_err_a_evt(err_evt[0]),
+      .m_err_a_log_valid(err_log_valid[0]),
+      .m_err_a_log_code(err_log_code[0]),
+      .m_err_a_log_hdr(err_log_hdr[0]),
+      .m_err_a_log_last_code(err_log_last_code[0]),
+      .m_err_a_log_last_hdr(err_log_last_hdr[0]),
+      .s_err_a_status_cor(status_cor[0]),
+      .s_err_a_status_nonfatal(status_nonfatal[0]),
+      .s_err_a_status_fatal(status_fatal[0]),
+      .m_aer_b_valid(aer_valid[1]),
+      .m_aer_b_write(aer_write[1]),
+      .m_aer_b_addr(aer_addr[1]),
+      .m_aer_b_be(aer_be[1]),
+      .m_aer_b_wdata(aer_wdata[1]),
+      .s_aer_b_rdata(aer_rdata[1]),
+      .m_err_b_evt(err_evt[1]),
+      .m_err_b_log_valid(err_log_valid[1]),
+      .m_err_b_log_code(err_log_code[1]),
+      .m_err_b_log_hdr(err_log_hdr[1]),
+      .m_err_b_log_last_code(err_log_last_code[1]),
+      .m_err_b_log_last_hdr(err_log_last_hdr[1]),
+      .s_err_b_status_cor(status_cor[1]),
+      .s_err_b_status_nonfatal(status_nonfatal[1]),
+      .s_err_b_status_fatal(status_fatal[1]),
+      .m_db_valid(db_valid),
+      .m_db_write(db_write),
+      .m_db_func(db_func),
+      .m_db_addr(db_addr),
+      .m_db_be(db_be),
+      .m_db_qw(db_qw),
+      .m_db_wdata(db_wdata),
+      .s_db_rdata(db_rdata),
+      .tag_busy_a2b(tag_busy[0]),
+      .tag_quarantined_a2b(tag_quarantined[0]),
+      .read_count_a2b(read_count[0]),
+      .pbuf_free_slots_a2b(pbuf_free_slots[0]),
+      .pbuf_free_units_a2b(pbuf_free_units[0]),
+      .tag_busy_b2a(tag_busy[1]),
+      .tag_quarantined_b2a(tag_quarantined[1]),
+      .read_count_b2a(read_count[1]),
+      .pbuf_free_slots_b2a(pbuf_free_slots[1]),
+      .pbuf_free_units_b2a(pbuf_free_units[1]),
+      .timeout_ticks(timeout_ticks),
+      .quarantine_us(),
+      .cpl_mode()
   );
+
+  // Doorbell side as a plain register store. Read data is valid only in the cycle after the
+  // access and noise in every other cycle.
+  bit [31:0] db_mem[2][4096];
+  bit db_read_owed;
+  bit [63:0] db_read_data;
+
+  always @(negedge clk) begin
+    if (rst_n && db_valid) begin
+      if (!db_write) begin
+        db_read_owed = 1'b1;
+        db_read_data = db_qw ? {db_mem[db_func][db_addr+1], db_mem[db_func][db_addr]} :
+            {32'd0, db_mem[db_func][db_addr]};
+      end else if (!down[db_func]) begin
+        for (int b = 0; b < 4; b++) begin
+          if (db_be[b]) db_mem[db_func][db_addr][8*b+:8] = db_wdata[8*b+:8];
+          if (db_qw && db_be[4+b]) db_mem[db_func][db_addr+1][8*b+:8] = db_wdata[32+8*b+:8];
+        end
+      end
+    end
+  end
+
+  initial begin
+    db_rdata = '0;
+    forever begin
+      @(posedge clk);
+      db_rdata <= db_read_owed ? db_read_data : {$urandom, $urandom};
+      db_read_owed = 1'b0;
+    end
+  end
 
   cfg_model model;
   int passed = 0;
@@ -454,6 +600,12 @@ module tb_mkb_cfg;
     v[`MKB_FC_SZ2] = model.size2[f];
     v[`MKB_FC_SZ4] = model.size4[f];
     v[`MKB_FC_D3HOT] = (model.power_state[f] == 2'b11);
+    v[`MKB_FC_MSIX_EN] = model.msix_enable[f];
+    v[`MKB_FC_MSIX_MASK] = model.msix_mask[f];
+    v[`MKB_FC_SERR_EN] = model.command[f][8];
+    v[`MKB_FC_COR_REP] = model.dev_ctl[f][0];
+    v[`MKB_FC_NF_REP] = model.dev_ctl[f][1];
+    v[`MKB_FC_FATAL_REP] = model.dev_ctl[f][2];
     return v;
   endfunction
 
@@ -465,6 +617,8 @@ module tb_mkb_cfg;
       check(usable[f] == model.usable(f), $sformatf("%s: usable f%0d", when, f));
       check(down[f] == !model.link_up[f], $sformatf("%s: down f%0d", when, f));
     end
+    check(timeout_ticks == 18'((model.cpl_timeout * 25 + 7) / 8), $sformatf(
+          "%s: timeout ticks %0d for %0d us", when, timeout_ticks, model.cpl_timeout));
   endtask
 
   // Offsets read back in a full configuration dump
@@ -537,6 +691,66 @@ module tb_mkb_cfg;
   endtask
 
 
+  // Occupancy inputs at random, the model keeps the words software should read
+  task automatic set_occupancy();
+    for (int d = 0; d < 2; d++) begin
+      tag_busy[d] = 9'($urandom_range(0, 256));
+      tag_quarantined[d] = 9'($urandom_range(0, 256));
+      read_count[d] = 6'($urandom_range(0, 32));
+      pbuf_free_slots[d] = 7'($urandom_range(0, 64));
+      pbuf_free_units[d] = 11'($urandom_range(0, 1024));
+      if ($urandom_range(0, 4) == 0) begin
+        tag_busy[d] = 0;
+        tag_quarantined[d] = 0;
+        read_count[d] = 0;
+        pbuf_free_slots[d] = 64;
+        pbuf_free_units[d] = 1024;
+      end
+      model.occupancy[d][0] = {7'd0, tag_quarantined[d], 7'd0, tag_busy[d]};
+      model.occupancy[d][1] = {9'd0, 7'(64 - pbuf_free_slots[d]), 10'd0, read_count[d]};
+      model.occupancy[d][2] = {21'd0, 11'(1024 - pbuf_free_units[d])};
+    end
+  endtask
+
+  // Occupancy words and the timeout in ticks
+  task automatic test_occupancy_timeout(int rounds);
+    int timeouts[$] = '{0, 9, 10, 11, 12, 13, 50000, 63999, 64000, 64001, 'h12345, 'hffff_ffff};
+    $display("tb_mkb_cfg: occupancy registers and timeout ticks");
+    repeat (rounds) begin
+      set_occupancy();
+      ticks(2);
+      for (int address = 'h180; address < 'h1a4; address += 4) begin
+        apb_check_read($urandom_range(0, 1), 16'(address));
+      end
+      apb_write($urandom_range(0, 1), 16'('h180 + 4 * $urandom_range(0, 6)), 4'hf, $urandom);
+    end
+    foreach (timeouts[i]) begin
+      apb_write($urandom_range(0, 1), 16'h0100, 4'hf, timeouts[i]);
+      check_outputs($sformatf("timeout %0d", timeouts[i]));
+    end
+    for (int i = 0; i < 20; i++) begin
+      apb_write($urandom_range(0, 1), 16'h0100, 4'($urandom), $urandom_range(0, 70000));
+      check_outputs("random timeout");
+    end
+  endtask
+
+  // Usable waits for the flush of the direction toward the side
+  task automatic test_flush_busy();
+    $display("tb_mkb_cfg: usable held by flush_busy");
+    for (int f = 0; f < 2; f++) begin
+      cfg_write(f, 'h004, 4'h3, 32'h0000_0006);
+      check_outputs("before flush_busy");
+      flush_busy[f] = 1'b1;
+      model.flush_busy[f] = 1;
+      check_outputs("flush_busy high");
+      bar0_xlat(1 - f, 1'b0, 0, 1'b0, 8'h0f, 64'd0);
+      flush_busy[f] = 1'b0;
+      model.flush_busy[f] = 0;
+      check_outputs("flush_busy low");
+      bar0_xlat(1 - f, 1'b0, 0, 1'b0, 8'h0f, 64'd0);
+    end
+  endtask
+
   // Reset, then accesses in the first cycle after it
   task automatic test_reset();
     $display("tb_mkb_cfg: reset and first-cycle accesses");
@@ -561,7 +775,9 @@ module tb_mkb_cfg;
       reg_cfg_id[s] = '0;
       spl_valid[s] = 1'b0;
       spl_value[s] = '0;
+      flush_busy[s] = 1'b0;
     end
+    set_occupancy();
     ticks(3);
     for (int s = 0; s < 2; s++) psel[s] = 1'b1;
     ticks(3);
@@ -605,6 +821,13 @@ module tb_mkb_cfg;
         16'h0104,
         16'h0108,
         16'h010c,
+        16'h0180,
+        16'h0184,
+        16'h0188,
+        16'h018c,
+        16'h0194,
+        16'h019c,
+        16'h01a0,
         16'h0200,
         16'h0204,
         16'h0210,
@@ -753,7 +976,7 @@ module tb_mkb_cfg;
 
   // Several ports on one register in one cycle, served in round-robin order
   task automatic test_same_cycle(int rounds);
-    int registers[4] = '{1, 5, 'h43, 'h20b};
+    int registers[5] = '{1, 5, 'h43, 'h20b, 'h141};
     int last_source;
     bit [63:0] rdata;
     bit [1:0] status;
@@ -765,7 +988,7 @@ module tb_mkb_cfg;
     last_source = 2;
     repeat (rounds) begin
       int f = $urandom_range(0, 1);
-      int dw = registers[$urandom_range(0, 3)];
+      int dw = registers[$urandom_range(0, 4)];
       bit active[4];
       bit write[4];
       bit [31:0] data[4];
@@ -831,7 +1054,7 @@ module tb_mkb_cfg;
             "service order %p expected %p after source %0d", order, expected, last_source));
       for (int k = 0; k + 1 < order.size(); k++) begin
         check(done[order[k]] < done[order[k+1]], "one access served per cycle");
-        if (dw == 1 || dw == 5)
+        if (dw == 1 || dw == 5 || dw == 'h141)
           check(done[order[k+1]] == done[order[k]] + 1, "back-to-back service");
       end
       last_source = source[order[order.size()-1]];
@@ -1275,6 +1498,38 @@ module tb_mkb_cfg;
           "ERR_LAST side %0d 0x%08h", s, last_word));
   endtask
 
+  // Device Status from single errors, and the reporting and MSI-X fields of the function vector
+  task automatic test_status_and_enables();
+    int events[5] = '{`MKB_EVT_UR, `MKB_EVT_RX_MALFORMED, `MKB_EVT_ECC_COR, `MKB_EVT_CA,
+                      `MKB_EVT_RX_POISONED};
+    $display("tb_mkb_cfg: Device Status bits and reporting enables");
+    event_mode = 3;
+    for (int s = 0; s < 2; s++) begin
+      evt[s] = '0;
+      log_valid[s] = '0;
+    end
+    for (int f = 0; f < 2; f++) begin
+      cfg_write(f, 'h10c, 4'hf, 32'h0004_0000);
+      foreach (events[i]) begin
+        cfg_write(f, 'h068, 4'hc, 32'h000f_0000);
+        cfg_write(f, 'h004, 4'hc, 32'hffff_0000);
+        drive_cycle(f, events[i], -1, 0, 0, -1, 0, 0);
+        ticks(3);
+        cfg_check(f, 'h068);
+        cfg_check(f, 'h004);
+      end
+      cfg_write(f, 'h10c, 4'hf, 32'h0046_2030);
+      for (int bits = 0; bits < 8; bits++) begin
+        cfg_write(f, 'h068, 4'h3, 32'h0000_2910 | bits);
+        cfg_write(f, 'h004, 4'h3, bits[0] ? 32'h0000_0106 : 32'h0000_0046);
+        cfg_write(f, 'h050, 4'h8, {bits[1], bits[2], 30'd0});
+        check_outputs($sformatf("enables %03b", bits));
+      end
+      cfg_write(f, 'h004, 4'h3, 32'h0000_0006);
+    end
+    event_mode = 0;
+  endtask
+
   // One cycle of rst_n in mid-run, then outputs and accesses in the first cycle after it
   task automatic test_short_reset();
     bit [`MKB_FCFG_W-1:0] expected[2];
@@ -1322,10 +1577,13 @@ module tb_mkb_cfg;
     test_config_random(400);
     test_bar0_random(600);
     test_same_cycle(40);
+    test_occupancy_timeout(10);
+    test_flush_busy();
     test_events();
     test_function_reset();
     test_table_shadows();
     test_first_error();
+    test_status_and_enables();
     test_bar0_random(200);
     test_short_reset();
     ticks(5);

@@ -1,0 +1,57 @@
+// Error unit checks
+
+`include "mkb_defs.vh"
+
+module mkb_err_sva (
+    input logic                   clk,
+    input logic                   rst_n,
+    input logic                   down,
+    input logic                   usable,
+    input logic                   flush_busy,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Only the usability fields are checked
+    input logic [`MKB_FCFG_W-1:0] fcfg,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic                   peer_event,
+    input logic                   m_msg_valid,
+    input logic                   m_msg_ready,
+    input logic [            7:0] m_msg_code
+);
+
+  // Message held until taken, withdrawn only by a down side
+  assert_msg_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_msg_valid && !m_msg_ready |=> down || (m_msg_valid && $stable(
+      m_msg_code
+  )));
+
+  assert_no_msg_while_down :
+  assert property (@(posedge clk) disable iff (!rst_n) down |-> !m_msg_valid);
+
+  assert_msg_code_known :
+  assert property (@(posedge clk) disable iff (!rst_n) m_msg_valid |->
+      m_msg_code == `MKB_MSG_ERR_COR || m_msg_code == `MKB_MSG_ERR_NONFATAL ||
+      m_msg_code == `MKB_MSG_ERR_FATAL);
+
+  // Usable only while up, enabled and not flushing
+  assert_usable_up :
+  assert property (@(posedge clk) disable iff (!rst_n) usable |-> !down);
+
+  assert_usable_not_flushing :
+  assert property (@(posedge clk) disable iff (!rst_n) flush_busy |=> !usable);
+
+  assert_usable_enabled :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(fcfg[`MKB_FC_BME] && fcfg[`MKB_FC_BUS_VALID]) |=> !usable);
+
+  // Every change of down is reported to the peer
+  assert_down_change_event :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) && (down != $past(
+      down
+  )) |-> peer_event);
+
+endmodule
+
+bind mkb_err mkb_err_sva u_mkb_err_sva (.*);

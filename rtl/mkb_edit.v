@@ -31,6 +31,16 @@ module mkb_edit (
     output wire m_cq_valid,
     input wire m_cq_ready,
     output wire [`MKB_Q_W-1:0] m_cq_rec,
+    input wire [`MKB_FENCE_W-1:0] retired_cnt,
+    input wire s_msi_valid,
+    output wire s_msi_ready,
+    input wire [63:0] s_msi_addr,
+    input wire [31:0] s_msi_data,
+    input wire s_msi_fenced,
+    input wire [`MKB_FENCE_W-1:0] s_msi_fence,
+    input wire s_msg_valid,
+    output wire s_msg_ready,
+    input wire [7:0] s_msg_code,
     output wire [`MKB_EVT_N-1:0] m_evt,
     output wire [`MKB_EVT_N-1:0] m_evt_local,
     output wire m_log_valid,
@@ -39,16 +49,9 @@ module mkb_edit (
     output wire [`MKB_HDR_W-1:0] m_log_hdr
 );
 
-  // Order flushes its queues while the side is down, so edit keeps passing entries through.
   // The rest of the function vector is not needed here.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire unused_inputs = ^{
-    down,
-    fcfg[`MKB_FCFG_W-1:27],
-    fcfg[22:13],
-    s_pi_rec[131:129],
-    s_ri_rec[131:129]
-  };
+  wire unused_inputs = ^{fcfg[`MKB_FCFG_W-1:27], fcfg[22:13], s_pi_rec[131:129], s_ri_rec[131:129]};
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Function identity
@@ -103,15 +106,15 @@ module mkb_edit (
       pi_entry[`MKB_Q_KIND] = `MKB_KIND_RETIRE;
       pi_entry[`MKB_Q_SRC]  = `MKB_SRC_NONE;
     end else begin
-      pi_entry[`MKB_Q_HDR]  = {pw_dw3, pw_dw2, pw_dw1, pw_dw0};
+      pi_entry[`MKB_Q_HDR] = {pw_dw3, pw_dw2, pw_dw1, pw_dw0};
       pi_entry[`MKB_Q_HPAR] = pw_hpar;
       pi_entry[`MKB_Q_REPORTED] = pi_bad;
       pi_entry[`MKB_Q_KIND] = `MKB_KIND_TLP;
-      pi_entry[`MKB_Q_SRC]  = `MKB_SRC_PBUF;
+      pi_entry[`MKB_Q_SRC] = `MKB_SRC_PBUF;
       pi_entry[`MKB_Q_SLOT] = s_pi_rec[`MKB_PI_SLOT];
       pi_entry[`MKB_Q_LAST] = s_pi_rec[`MKB_PI_LAST];
-      pi_entry[`MKB_Q_CUT]  = s_pi_rec[`MKB_PI_CUT];
-      pi_entry[`MKB_Q_RDW]  = s_pi_rec[`MKB_PI_RDW];
+      pi_entry[`MKB_Q_CUT] = s_pi_rec[`MKB_PI_CUT];
+      pi_entry[`MKB_Q_RDW] = s_pi_rec[`MKB_PI_RDW];
     end
   end
 
@@ -258,6 +261,7 @@ module mkb_edit (
   reg pq_valid_reg;
   reg pq_valid_next;
   reg [`MKB_Q_W-1:0] pq_rec_reg;
+  reg pq_local_reg;
   reg lq_valid_reg;
   reg lq_valid_next;
   reg [`MKB_Q_W-1:0] lq_rec_reg;
@@ -267,8 +271,13 @@ module mkb_edit (
   reg [`MKB_Q_W-1:0] cq_rec_reg;
   reg msg_valid_reg;
   reg msg_valid_next;
-  reg msg_wait_reg;
-  reg msg_wait_next;
+  reg local_wait_reg;
+  reg local_wait_next;
+
+  // Records caught by a down, one flag per output
+  reg lq_spoil_reg;
+  reg nq_spoil_reg;
+  reg cq_spoil_reg;
 
   // Parity reports waiting for the log port, one per input
   reg pi_report_reg;
@@ -278,14 +287,44 @@ module mkb_edit (
   reg [`MKB_HDR_W-1:0] ri_report_hdr_reg;
   reg [`MKB_HDR_W-1:0] lr_report_hdr_reg;
 
-  // Arbitrate the posted output
-  wire pq_free = !pq_valid_reg || m_pq_ready;
-  wire msg_first = msg_valid_reg && msg_wait_reg;
-  wire pi_open = !pi_report_reg;
-  wire take_pi = pq_free && s_pi_valid && !msg_first && pi_open;
-  wire take_msg = pq_free && msg_valid_reg && (msg_first || !(s_pi_valid && pi_open));
+  // MSI-X writes and error messages
+  wire irq_valid;
+  wire irq_take;
+  wire [`MKB_Q_W-1:0] irq_rec;
 
-  assign s_pi_ready = pq_free && !msg_first && pi_open;
+  mkb_edit_irq u_irq (
+      .clk(clk),
+      .rst_n(rst_n),
+      .down(down),
+      .own_id(own_id),
+      .retired_cnt(retired_cnt),
+      .s_msi_valid(s_msi_valid),
+      .s_msi_ready(s_msi_ready),
+      .s_msi_addr(s_msi_addr),
+      .s_msi_data(s_msi_data),
+      .s_msi_fenced(s_msi_fenced),
+      .s_msi_fence(s_msi_fence),
+      .s_msg_valid(s_msg_valid),
+      .s_msg_ready(s_msg_ready),
+      .s_msg_code(s_msg_code),
+      .m_valid(irq_valid),
+      .m_take(irq_take),
+      .m_rec(irq_rec)
+  );
+
+  // Arbitrate the posted output
+  // Records made on this side take turns with forwarded items, so a waiting
+  // MSI-X write never holds up the writes that its fence waits for.
+  wire pq_free = !pq_valid_reg || m_pq_ready;
+  wire local_any = !down && (msg_valid_reg || irq_valid);
+  wire local_first = local_any && local_wait_reg;
+  wire pi_open = !pi_report_reg;
+  wire take_pi = pq_free && s_pi_valid && !local_first && pi_open;
+  wire take_local = pq_free && local_any && (local_first || !(s_pi_valid && pi_open));
+  wire take_msg = take_local && msg_valid_reg;
+
+  assign irq_take   = take_local && !msg_valid_reg;
+  assign s_pi_ready = pq_free && !local_first && pi_open;
 
   // Accept local records
   wire lq_free = !lq_valid_reg || m_lq_ready;
@@ -308,37 +347,59 @@ module mkb_edit (
   assign s_cp_ready = cq_free;
 
   // Next state
+  // A PME_TO_Ack, MSI-X write or error message that is held or arrives while
+  // the side is down is dropped, in the posted output register too.
   always @(*) begin
-    pq_valid_next = pq_valid_reg && !m_pq_ready;
-    if (take_pi || take_msg) pq_valid_next = 1'b1;
+    pq_valid_next = pq_valid_reg && !m_pq_ready && !(down && pq_local_reg);
+    if (take_pi || take_local) pq_valid_next = 1'b1;
 
     lq_valid_next = lq_valid_reg && !m_lq_ready;
     if (take_cpl) lq_valid_next = 1'b1;
 
-    msg_valid_next = msg_valid_reg && !take_msg;
-    if (hold_msg) msg_valid_next = 1'b1;
+    msg_valid_next  = !down && ((msg_valid_reg && !take_msg) || hold_msg);
 
-    msg_wait_next = msg_wait_reg;
-    if (take_msg) msg_wait_next = 1'b0;
-    else if (take_pi && msg_valid_reg) msg_wait_next = 1'b1;
+    local_wait_next = local_wait_reg;
+    if (take_local || down) local_wait_next = 1'b0;
+    else if (take_pi && local_any) local_wait_next = 1'b1;
   end
 
   // Control registers
   always @(posedge clk) begin
     if (!rst_n) begin
-      pq_valid_reg  <= 1'b0;
-      lq_valid_reg  <= 1'b0;
-      nq_valid_reg  <= 1'b0;
-      cq_valid_reg  <= 1'b0;
-      msg_valid_reg <= 1'b0;
-      msg_wait_reg  <= 1'b0;
+      pq_valid_reg   <= 1'b0;
+      lq_valid_reg   <= 1'b0;
+      nq_valid_reg   <= 1'b0;
+      cq_valid_reg   <= 1'b0;
+      msg_valid_reg  <= 1'b0;
+      local_wait_reg <= 1'b0;
     end else begin
-      pq_valid_reg  <= pq_valid_next;
-      lq_valid_reg  <= lq_valid_next;
-      nq_valid_reg  <= take_ri || (nq_valid_reg && !m_nq_ready);
-      cq_valid_reg  <= take_cp || (cq_valid_reg && !m_cq_ready);
-      msg_valid_reg <= msg_valid_next;
-      msg_wait_reg  <= msg_wait_next;
+      pq_valid_reg   <= pq_valid_next;
+      lq_valid_reg   <= lq_valid_next;
+      nq_valid_reg   <= take_ri || (nq_valid_reg && !m_nq_ready);
+      cq_valid_reg   <= take_cp || (cq_valid_reg && !m_cq_ready);
+      msg_valid_reg  <= msg_valid_next;
+      local_wait_reg <= local_wait_next;
+    end
+  end
+
+  // Mark records caught by a down
+  // mkb_order flushes only while the side is down and for as long as its own
+  // queues drain, so a record still here after that would be sent. A local
+  // completion, read or completion piece taken or held during a down leaves
+  // with DW0 parity inverted and the reported flag set, so that order and tx
+  // discard it quietly and still return its credit, free its tag or skip its
+  // payload lines. A forwarded write is left alone, because order drops it
+  // toward a side that is not usable and counts it as PEER_DROP, and usable
+  // stays low until the tracker flush after the down is over.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      lq_spoil_reg <= 1'b0;
+      nq_spoil_reg <= 1'b0;
+      cq_spoil_reg <= 1'b0;
+    end else begin
+      lq_spoil_reg <= take_cpl ? down : (lq_spoil_reg || down);
+      nq_spoil_reg <= take_ri ? down : (nq_spoil_reg || down);
+      cq_spoil_reg <= take_cp ? down : (cq_spoil_reg || down);
     end
   end
 
@@ -351,6 +412,8 @@ module mkb_edit (
   always @(posedge clk) begin
     if (take_pi) pq_rec_reg <= pi_entry;
     else if (take_msg) pq_rec_reg <= msg_entry;
+    else if (take_local) pq_rec_reg <= irq_rec;
+    if (take_pi || take_local) pq_local_reg <= take_local;
     if (take_cpl) lq_rec_reg <= cpl_entry;
     if (take_ri) nq_rec_reg <= ri_entry;
     if (take_cp) cq_rec_reg <= cp_entry;
@@ -418,14 +481,29 @@ module mkb_edit (
     end
   endgenerate
 
+  // Spoil a marked record
+  // A record that is already reported keeps its inverted parity.
+  function [`MKB_Q_W-1:0] spoiled;
+    input [`MKB_Q_W-1:0] rec;
+    input mark;
+    reg [`MKB_HPAR_W-1:0] hpar;
+    begin
+      spoiled = rec;
+      hpar = rec[`MKB_Q_HPAR];
+      hpar[0] = hpar[0] ^ (mark & ~rec[`MKB_Q_REPORTED]);
+      spoiled[`MKB_Q_HPAR] = hpar;
+      spoiled[`MKB_Q_REPORTED] = rec[`MKB_Q_REPORTED] | mark;
+    end
+  endfunction
+
   assign m_pq_valid = pq_valid_reg;
   assign m_pq_rec = pq_rec_reg;
   assign m_lq_valid = lq_valid_reg;
-  assign m_lq_rec = lq_rec_reg;
+  assign m_lq_rec = spoiled(lq_rec_reg, lq_spoil_reg);
   assign m_nq_valid = nq_valid_reg;
-  assign m_nq_rec = nq_rec_reg;
+  assign m_nq_rec = spoiled(nq_rec_reg, nq_spoil_reg);
   assign m_cq_valid = cq_valid_reg;
-  assign m_cq_rec = cq_rec_reg;
+  assign m_cq_rec = spoiled(cq_rec_reg, cq_spoil_reg);
   assign m_log_valid = log_valid_reg;
   assign m_log_local = log_local_reg;
   assign m_log_code = `MKB_EVT_HDR_PARITY;

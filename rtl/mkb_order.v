@@ -298,6 +298,7 @@ module mkb_order (
   reg  [    `MKB_TAG_W-1:0] npdrop_tag_reg;
   reg                       skip_valid_reg;
   wire                      posted_drop_slot;
+  wire                      posted_own_bad;
 
   // Flush while down and until the old queues are empty
   assign flush = down | drain_reg;
@@ -797,6 +798,11 @@ module mkb_order (
   assign out_drop_lines = out_drop & (out_rec_reg[`MKB_Q_SRC] == `MKB_SRC_CPLBUF);
   assign posted_drop_slot = posted_leave & ~posted_send & posted_head_pbuf & posted_head_last;
 
+  // Count a posted parity discard on the side that owns the TLP
+  // Forwarded writes belong to the other side. PME_TO_Ack, MSI-X writes and
+  // error messages are made by this side's function.
+  assign posted_own_bad = posted_take & posted_par_bad & ~posted_head_rec[`MKB_Q_REPORTED];
+
   // Report discards
   // Every dropped read whose tag DW passes parity is reported, flushed ones
   // too, so that the tracker can free its tag. A dropped piece with payload
@@ -811,13 +817,14 @@ module mkb_order (
       npdrop_valid_reg <= 1'b0;
       skip_valid_reg   <= 1'b0;
     end else begin
-      odisc_valid_reg  <= out_drop_slot | posted_drop_slot;
-      lcpl_done_reg    <= local_leave;
-      peer_drop_reg    <= out_drop_slot | (posted_force & posted_head_pbuf & posted_head_last);
-      parity_evt_reg   <= posted_take & posted_par_bad & ~posted_head_rec[`MKB_Q_REPORTED];
-      parity_local_reg <= local_take & local_par_bad & ~local_reported;
+      odisc_valid_reg <= out_drop_slot | posted_drop_slot;
+      lcpl_done_reg <= local_leave;
+      peer_drop_reg <= out_drop_slot | (posted_force & posted_head_pbuf & posted_head_last);
+      parity_evt_reg <= posted_own_bad & posted_head_pbuf;
+      parity_local_reg <= (local_take & local_par_bad & ~local_reported)
+          | (posted_own_bad & ~posted_head_pbuf);
       npdrop_valid_reg <= out_drop_np | (np_force & np_tag_ok);
-      skip_valid_reg   <= out_drop_lines | (cpl_force & (cpl_head_src == `MKB_SRC_CPLBUF));
+      skip_valid_reg <= out_drop_lines | (cpl_force & (cpl_head_src == `MKB_SRC_CPLBUF));
     end
     odisc_slot_reg <= out_drop_slot ? out_rec_reg[`MKB_Q_SLOT] : posted_head_rec[`MKB_Q_SLOT];
     npdrop_tag_reg <= out_drop_np ? out_dw1[15:8] : np_head_tag;

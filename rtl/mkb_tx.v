@@ -115,8 +115,10 @@ module mkb_tx #(
   wire [`MKB_CHG_DATA_W-1:0] rec_refund_data = current_rec[`MKB_Q_CHG_DATA];
 
   // Classify by the charge class, which order writes from the queue
+  // Posted records made by this side's function count on this side, like completions.
   wire rec_read = rec_refund_class == `MKB_CLASS_NP;
-  wire rec_local = rec_refund_class == `MKB_CLASS_CPL;
+  wire rec_local = (rec_refund_class == `MKB_CLASS_CPL) ||
+                   (rec_refund_class == `MKB_CLASS_P && !rec_pbuf);
   wire rec_tag_ok = !(^{rec_hdr[63:32], rec_hpar[1]});
   wire rec_reported = current_rec[`MKB_Q_REPORTED];
 

@@ -360,6 +360,13 @@ module mkb_order_sva (
       posted_head_rec[`MKB_Q_REPORTED]
   )));
 
+  // A posted record with inline data is one or two DWs, charged PH 1 and PD 1
+  a_inline_posted_charge :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_tx_valid && m_tx_rec[`MKB_Q_CHG_CLS] == `MKB_CLASS_P &&
+      m_tx_rec[`MKB_Q_SRC] == `MKB_SRC_INLINE |-> m_tx_rec[`MKB_Q_CHG_HDR] &&
+      m_tx_rec[`MKB_Q_CHG_DATA] == `MKB_CHG_DATA_W'(1));
+
   // Coverage of the interesting corners
   c_posted_passed_three :
   cover property (@(posedge clk) posted_passes_reg == 3'd3 && arb_grant[POSTED]);
@@ -367,6 +374,9 @@ module mkb_order_sva (
   cover property (@(posedge clk) np_force && !flush);
   c_posted_full :
   cover property (@(posedge clk) posted_level_reg == 4'd8);
+  c_inline_posted :
+  cover property (@(posedge clk) m_tx_valid && m_tx_ready &&
+      m_tx_rec[`MKB_Q_CHG_CLS] == `MKB_CLASS_P && m_tx_rec[`MKB_Q_SRC] == `MKB_SRC_INLINE);
 
 endmodule
 

@@ -34,6 +34,16 @@ module tb_mkb_edit;
   logic m_cq_valid;
   logic m_cq_ready = 1'b0;
   logic [`MKB_Q_W-1:0] m_cq_rec;
+  logic [`MKB_FENCE_W-1:0] retired_cnt = 16'hff00;
+  logic s_msi_valid = 1'b0;
+  logic s_msi_ready;
+  logic [63:0] s_msi_addr = '0;
+  logic [31:0] s_msi_data = '0;
+  logic s_msi_fenced = 1'b0;
+  logic [`MKB_FENCE_W-1:0] s_msi_fence = '0;
+  logic s_msg_valid = 1'b0;
+  logic s_msg_ready;
+  logic [7:0] s_msg_code = '0;
   logic [`MKB_EVT_N-1:0] m_evt;
   logic [`MKB_EVT_N-1:0] m_evt_local;
   logic m_log_valid;
@@ -70,6 +80,16 @@ module tb_mkb_edit;
       .m_cq_valid(m_cq_valid),
       .m_cq_ready(m_cq_ready),
       .m_cq_rec(m_cq_rec),
+      .retired_cnt(retired_cnt),
+      .s_msi_valid(s_msi_valid),
+      .s_msi_ready(s_msi_ready),
+      .s_msi_addr(s_msi_addr),
+      .s_msi_data(s_msi_data),
+      .s_msi_fenced(s_msi_fenced),
+      .s_msi_fence(s_msi_fence),
+      .s_msg_valid(s_msg_valid),
+      .s_msg_ready(s_msg_ready),
+      .s_msg_code(s_msg_code),
       .m_evt(m_evt),
       .m_evt_local(m_evt_local),
       .m_log_valid(m_log_valid),
@@ -116,6 +136,38 @@ module tb_mkb_edit;
   int split_since_msg = 0;
   longint pi_fire_cycle = -10;
   bit check_latency = 1'b0;
+
+  // Interrupt and message stimulus and model
+  typedef struct {
+    bit [63:0] addr;
+    bit [31:0] data;
+    bit fenced;
+    int ahead;
+  } msi_stim_t;
+  msi_stim_t msi_q[$];
+  bit [7:0] msg_q[$];
+  bit [`MKB_Q_W-1:0] msi_exp[$];
+  bit [15:0] msi_fence_exp[$];
+  bit msi_fenced_exp[$];
+  bit msi_reached[$];
+  bit msi_caught[$];
+  bit [`MKB_Q_W-1:0] err_exp[$];
+  bit err_caught[$];
+  bit msg_caught[$];
+  bit lq_caught[$];
+  bit nq_caught[$];
+  bit cq_caught[$];
+  int msi_pct = 40;
+  int msg_pct = 40;
+  int msi_narrow_out = 0;
+  int msi_wide_out = 0;
+  int msi_fenced_out = 0;
+  int err_out[3];
+  int local_dropped = 0;
+  int caught_out = 0;
+  int pending_at_msi = -1;
+  bit random_downs = 1'b0;
+  int err_past_msi = 0;
 
   task automatic check(input bit ok, input string what);
     if (ok) passed++;
@@ -165,7 +217,7 @@ module tb_mkb_edit;
       dw[2] = addr[31:0];
       dw[3] = 32'd0;
     end
-    q[`MKB_Q_HDR]  = {dw[3], dw[2], dw[1], dw[0]};
+    q[`MKB_Q_HDR] = {dw[3], dw[2], dw[1], dw[0]};
     q[`MKB_Q_HPAR] = dw_parity(q[`MKB_Q_HDR]) ^ {3'b000, bad};
     q[`MKB_Q_REPORTED] = bad;
     if (bad) remote_report_exp.push_back(orig);
@@ -212,7 +264,7 @@ module tb_mkb_edit;
       q[`MKB_Q_FENCE] = r[`MKB_LR_FENCE];
       q[`MKB_Q_FDONE] = r[`MKB_LR_FDONE];
     end
-    q[`MKB_Q_HDR]  = {dw[3], dw[2], dw[1], dw[0]};
+    q[`MKB_Q_HDR] = {dw[3], dw[2], dw[1], dw[0]};
     q[`MKB_Q_HPAR] = dw_parity(q[`MKB_Q_HDR]) ^ {3'b000, bad};
     q[`MKB_Q_REPORTED] = bad;
     if (bad) local_report_exp.push_back(q[`MKB_Q_HDR]);
@@ -241,8 +293,9 @@ module tb_mkb_edit;
     dw[0][13] = orig[13] && fcfg[`MKB_FC_RO_EN];
     dw[0][12] = orig[12] && fcfg[`MKB_FC_NS_EN];
     dw[0][9:0] = item[`MKB_RI_ELEN];
-    dw[1] = {fcfg[7:0], fcfg[12:8], 3'b000, item[`MKB_RI_TAG], item[`MKB_RI_ELBE],
-             item[`MKB_RI_EFBE]};
+    dw[1] = {
+      fcfg[7:0], fcfg[12:8], 3'b000, item[`MKB_RI_TAG], item[`MKB_RI_ELBE], item[`MKB_RI_EFBE]
+    };
     if (addr[63:32] != 0) begin
       dw[2] = addr[63:32];
       dw[3] = addr[31:0];
@@ -290,6 +343,91 @@ module tb_mkb_edit;
     return q;
   endfunction
 
+  // Reference MSI-X write, data byte 0 first on the wire
+  function automatic bit [`MKB_Q_W-1:0] expect_msi(input bit [63:0] addr, input bit [31:0] data);
+    bit [`MKB_Q_W-1:0] q;
+    bit [31:0] dw[4];
+    bit wide;
+    q = '0;
+    dw = '{default: 32'd0};
+    wide = addr[63:32] != 0;
+    dw[0] = {wide ? 3'b011 : 3'b010, 5'b00000, 14'd0, 10'd1};
+    dw[1] = {fcfg[7:0], fcfg[12:8], 3'b000, 8'h00, 4'b0000, 4'b1111};
+    if (wide) begin
+      dw[2] = addr[63:32];
+      dw[3] = {addr[31:2], 2'b00};
+    end else begin
+      dw[2] = {addr[31:2], 2'b00};
+    end
+    q[`MKB_Q_HDR]   = {dw[3], dw[2], dw[1], dw[0]};
+    q[`MKB_Q_HPAR]  = dw_parity(q[`MKB_Q_HDR]);
+    q[`MKB_Q_DATA]  = {32'd0, data[7:0], data[15:8], data[23:16], data[31:24]};
+    q[`MKB_Q_KIND]  = `MKB_KIND_TLP;
+    q[`MKB_Q_SRC]   = `MKB_SRC_INLINE;
+    q[`MKB_Q_FDONE] = 1'b1;
+    return q;
+  endfunction
+
+  // Reference error message, routed to the root complex
+  function automatic bit [`MKB_Q_W-1:0] expect_err(input bit [7:0] code);
+    bit [`MKB_Q_W-1:0] q;
+    bit [31:0] dw[4];
+    q = '0;
+    dw = '{default: 32'd0};
+    dw[0] = {3'b001, 5'b10000, 24'd0};
+    dw[1] = {fcfg[7:0], fcfg[12:8], 3'b000, 8'h00, code};
+    q[`MKB_Q_HDR] = {dw[3], dw[2], dw[1], dw[0]};
+    q[`MKB_Q_HPAR] = dw_parity(q[`MKB_Q_HDR]);
+    q[`MKB_Q_KIND] = `MKB_KIND_TLP;
+    q[`MKB_Q_SRC] = `MKB_SRC_NONE;
+    q[`MKB_Q_FDONE] = 1'b1;
+    return q;
+  endfunction
+
+  // A record caught by a down leaves as a reported parity error
+  function automatic bit [`MKB_Q_W-1:0] caught_form(input bit [`MKB_Q_W-1:0] q);
+    if (!q[`MKB_Q_REPORTED]) q[128] = ~q[128];
+    q[`MKB_Q_REPORTED] = 1'b1;
+    return q;
+  endfunction
+
+  // Retire counts not yet seen on the posted output
+  function automatic int pending_rcnt();
+    int total;
+    total = 0;
+    foreach (pi_q[k]) total += int'(pi_q[k][`MKB_PI_RCNT]);
+    foreach (pq_exp[k]) total += int'(pq_exp[k][`MKB_Q_RCNT]);
+    return total;
+  endfunction
+
+  function automatic bit [15:0] resolve_fence(input int ahead);
+    int pending;
+    pending = pending_rcnt();
+    if (ahead > pending) ahead = pending;
+    return retired_cnt + 16'(ahead);
+  endfunction
+
+  function automatic msi_stim_t make_msi();
+    msi_stim_t m;
+    m.addr = {$urandom, $urandom};
+    if ($urandom_range(1)) m.addr[63:32] = 32'd0;
+    m.addr[1:0] = 2'b00;
+    m.data = $urandom;
+    m.fenced = $urandom_range(1);
+    m.ahead = ($urandom_range(3) == 0) ? -$urandom_range(500) : $urandom_range(3000);
+    return m;
+  endfunction
+
+  function automatic bit [7:0] make_code();
+    case ($urandom_range(
+        2
+    ))
+      0: return `MKB_MSG_ERR_COR;
+      1: return `MKB_MSG_ERR_NONFATAL;
+      default: return `MKB_MSG_ERR_FATAL;
+    endcase
+  endfunction
+
   // Random stimulus
   function automatic bit [`MKB_RI_W-1:0] make_read();
     bit [`MKB_RI_W-1:0] it;
@@ -313,13 +451,15 @@ module tb_mkb_edit;
     bit [`MKB_CP_W-1:0] cp;
     for (int k = 0; k < `MKB_CP_W; k += 32) cp[k+:32] = $urandom;
     cp = cp & {`MKB_CP_W{1'b1}};
-    case ($urandom_range(4))
+    case ($urandom_range(
+        4
+    ))
       0: cp[`MKB_CP_STATUS] = `MKB_CPL_UR;
       1: cp[`MKB_CP_STATUS] = `MKB_CPL_CA;
       default: cp[`MKB_CP_STATUS] = `MKB_CPL_SC;
     endcase
     cp[`MKB_CP_DATA] = cp[`MKB_CP_STATUS] == `MKB_CPL_SC && $urandom_range(7) != 0;
-    cpl_kinds[{cp[`MKB_CP_DATA], cp[`MKB_CP_POISON], cp[`MKB_CP_STATUS] != `MKB_CPL_SC}]++;
+    cpl_kinds[{cp[`MKB_CP_DATA], cp[`MKB_CP_POISON], cp[`MKB_CP_STATUS]!=`MKB_CPL_SC}]++;
     return cp;
   endfunction
 
@@ -351,6 +491,31 @@ module tb_mkb_edit;
     return r;
   endfunction
 
+  // Remove the oldest record of a kind
+  function automatic void drop_msi();
+    err_past_msi = 0;
+    void'(msi_exp.pop_front());
+    void'(msi_fence_exp.pop_front());
+    void'(msi_fenced_exp.pop_front());
+    void'(msi_reached.pop_front());
+    void'(msi_caught.pop_front());
+    local_dropped++;
+  endfunction
+
+  function automatic void drop_err();
+    void'(err_exp.pop_front());
+    void'(err_caught.pop_front());
+    local_dropped++;
+  endfunction
+
+  function automatic void drop_msg();
+    if (msg_exp[0][`MKB_Q_REPORTED]) bad_local_in--;
+    void'(msg_exp.pop_front());
+    void'(msg_caught.pop_front());
+    local_dropped++;
+    split_since_msg = 0;
+  endfunction
+
   // Drive inputs
   always @(posedge clk) begin
     if (rst_n) begin
@@ -373,8 +538,13 @@ module tb_mkb_edit;
         bit [`MKB_LR_W-1:0] r;
         r = lr_q.pop_front();
         if (^r) bad_local_in++;
-        if (r[`MKB_LR_KIND] == `MKB_LK_PME_TO_ACK) msg_exp.push_back(expect_local(r));
-        else lq_exp.push_back(expect_local(r));
+        if (r[`MKB_LR_KIND] == `MKB_LK_PME_TO_ACK) begin
+          msg_exp.push_back(expect_local(r));
+          msg_caught.push_back(down);
+        end else begin
+          lq_exp.push_back(expect_local(r));
+          lq_caught.push_back(down);
+        end
         busy = 1'b0;
       end
       if (!busy) begin
@@ -389,6 +559,7 @@ module tb_mkb_edit;
         bit [`MKB_RI_W-1:0] r;
         r = ri_q.pop_front();
         nq_exp.push_back(expect_read(r));
+        nq_caught.push_back(down);
         if (r[193:162] != 0) wide_reads++;
         busy = 1'b0;
       end
@@ -402,6 +573,7 @@ module tb_mkb_edit;
       busy = s_cp_valid;
       if (s_cp_valid && s_cp_ready) begin
         cq_exp.push_back(expect_piece(cp_q.pop_front()));
+        cq_caught.push_back(down);
         busy = 1'b0;
       end
       if (!busy) begin
@@ -410,6 +582,43 @@ module tb_mkb_edit;
           s_cp_rec   <= cp_q[0];
         end else s_cp_valid <= 1'b0;
       end
+
+      busy = s_msi_valid;
+      if (s_msi_valid && s_msi_ready) begin
+        msi_exp.push_back(expect_msi(s_msi_addr, s_msi_data));
+        msi_fence_exp.push_back(s_msi_fence);
+        msi_fenced_exp.push_back(s_msi_fenced);
+        msi_reached.push_back(!s_msi_fenced);
+        msi_caught.push_back(down);
+        busy = 1'b0;
+      end
+      if (!busy) begin
+        if (msi_q.size() > 0 && $urandom_range(99) < msi_pct) begin
+          msi_stim_t m;
+          m = msi_q.pop_front();
+          s_msi_valid  <= 1'b1;
+          s_msi_addr   <= m.addr;
+          s_msi_data   <= m.data;
+          s_msi_fenced <= m.fenced;
+          s_msi_fence  <= resolve_fence(m.ahead);
+        end else s_msi_valid <= 1'b0;
+      end
+
+      busy = s_msg_valid;
+      if (s_msg_valid && s_msg_ready) begin
+        err_exp.push_back(expect_err(s_msg_code));
+        err_caught.push_back(down);
+        busy = 1'b0;
+      end
+      if (!busy) begin
+        if (msg_q.size() > 0 && $urandom_range(99) < msg_pct) begin
+          s_msg_valid <= 1'b1;
+          s_msg_code  <= msg_q.pop_front();
+        end else s_msg_valid <= 1'b0;
+      end
+
+      // Short downs under traffic
+      if (random_downs) down <= down ? ($urandom_range(2) == 0) : ($urandom_range(199) == 0);
 
       m_nq_ready <= ($urandom_range(99) < nq_pct);
       m_cq_ready <= ($urandom_range(99) < cq_pct);
@@ -423,13 +632,66 @@ module tb_mkb_edit;
     if (rst_n) begin
       if (check_latency && pi_fire_cycle == cycle - 1)
         check(m_pq_valid, "split item not out next cycle");
+      if (down) check(s_msi_ready && s_msg_ready, "interrupts and messages accepted while down");
       if (m_pq_valid && m_pq_ready) begin
-        bit is_msg;
-        is_msg = m_pq_rec[`MKB_Q_KIND] == `MKB_KIND_TLP && m_pq_rec[`MKB_Q_SRC] == `MKB_SRC_NONE;
-        if (is_msg) begin
+        bit is_local;
+        bit is_msi;
+        bit is_err;
+        is_local = m_pq_rec[`MKB_Q_KIND] == `MKB_KIND_TLP && m_pq_rec[`MKB_Q_SRC] != `MKB_SRC_PBUF;
+        is_msi   = is_local && m_pq_rec[`MKB_Q_SRC] == `MKB_SRC_INLINE;
+        is_err   = is_local && !is_msi && m_pq_rec[28:24] == 5'b10000;
+        retired_cnt <= retired_cnt + 16'(m_pq_rec[`MKB_Q_RCNT]);
+        if (is_msi) begin
+          while (msi_exp.size() > 0 && msi_caught[0] && !down) drop_msi();
+          if (msi_exp.size() == 0)
+            check(0, $sformatf("unexpected MSI-X write %h", m_pq_rec[127:0]));
+          else begin
+            check(m_pq_rec == msi_exp[0], $sformatf(
+                  "MSI-X entry got %h/%h exp %h/%h",
+                  m_pq_rec[195:0],
+                  m_pq_rec[`MKB_Q_SRC],
+                  msi_exp[0][195:0],
+                  msi_exp[0][`MKB_Q_SRC]
+                  ));
+            check(msi_reached[0], "MSI-X write left before its fence was reached");
+            if (m_pq_rec[29]) msi_wide_out++;
+            else msi_narrow_out++;
+            if (msi_fenced_exp[0]) msi_fenced_out++;
+            pending_at_msi = pi_q.size() + pq_exp.size();
+            err_past_msi   = 0;
+            drop_msi();
+            local_dropped--;
+          end
+        end else if (is_err) begin
+          while (err_exp.size() > 0 && err_caught[0] && !down) drop_err();
+          if (err_exp.size() == 0) check(0, "unexpected error message");
+          else begin
+            check(m_pq_rec == err_exp[0], $sformatf(
+                  "error message got %h exp %h", m_pq_rec[127:0], err_exp[0][127:0]));
+            if (msi_exp.size() > 0 && msi_reached[0] && !msi_caught[0]) begin
+              err_past_msi++;
+              check(err_past_msi <= 2, "MSI-X write starved by error messages");
+            end
+            case (m_pq_rec[39:32])
+              `MKB_MSG_ERR_COR: err_out[0]++;
+              `MKB_MSG_ERR_NONFATAL: err_out[1]++;
+              default: err_out[2]++;
+            endcase
+            drop_err();
+            local_dropped--;
+          end
+        end else if (is_local) begin
+          while (msg_exp.size() > 0 && msg_caught[0] && !down) drop_msg();
           if (msg_exp.size() == 0) check(0, "unexpected message");
-          else check(m_pq_rec == msg_exp.pop_front(), "message entry");
-          if (^m_pq_rec[31:0] != m_pq_rec[128]) bad_local_out++;
+          else begin
+            check(m_pq_rec == msg_exp[0], "message entry");
+            if (^m_pq_rec[31:0] != m_pq_rec[128]) begin
+              if (msg_caught[0]) bad_local_in--;
+              else bad_local_out++;
+            end
+            void'(msg_exp.pop_front());
+            void'(msg_caught.pop_front());
+          end
           split_since_msg = 0;
         end else begin
           if (pq_exp.size() == 0) check(0, "unexpected posted entry");
@@ -439,7 +701,7 @@ module tb_mkb_edit;
             check(m_pq_rec == e, $sformatf("posted entry got %h exp %h", m_pq_rec[131:0], e[131:0]
                   ));
           end
-          if (msg_exp.size() > 0) begin
+          if (msg_exp.size() > 0 && !msg_caught[0] && !down) begin
             split_since_msg++;
             check(split_since_msg <= 2, "message starved");
           end
@@ -447,14 +709,27 @@ module tb_mkb_edit;
       end
       if (m_lq_valid && m_lq_ready) begin
         if (lq_exp.size() == 0) check(0, "unexpected completion");
-        else check(m_lq_rec == lq_exp.pop_front(), "completion entry");
-        if (^m_lq_rec[31:0] != m_lq_rec[128]) bad_local_out++;
+        else begin
+          bit [`MKB_Q_W-1:0] e;
+          bit c;
+          e = lq_exp.pop_front();
+          c = lq_caught.pop_front();
+          check(m_lq_rec == (c ? caught_form(e) : e), $sformatf("completion entry, caught %0d", c));
+          if (c) begin
+            caught_out++;
+            if (e[`MKB_Q_REPORTED]) bad_local_in--;
+          end else if (^m_lq_rec[31:0] != m_lq_rec[128]) bad_local_out++;
+        end
       end
       if (m_nq_valid && m_nq_ready) begin
         if (nq_exp.size() == 0) check(0, "unexpected read request");
         else begin
           bit [`MKB_Q_W-1:0] e;
           e = nq_exp.pop_front();
+          if (nq_caught.pop_front()) begin
+            e = caught_form(e);
+            caught_out++;
+          end
           check(m_nq_rec == e, $sformatf("read request got %h exp %h", m_nq_rec[131:0], e[131:0]));
         end
         reads_out++;
@@ -464,20 +739,26 @@ module tb_mkb_edit;
         else begin
           bit [`MKB_Q_W-1:0] e;
           e = cq_exp.pop_front();
-          check(m_cq_rec == e, $sformatf("completion piece got %h exp %h", m_cq_rec[131:0],
-                                         e[131:0]));
+          if (cq_caught.pop_front()) begin
+            e = caught_form(e);
+            caught_out++;
+          end
+          check(m_cq_rec == e, $sformatf("completion piece got %h exp %h", m_cq_rec[131:0], e[131:0]
+                ));
         end
         cpls_out++;
       end
 
       // Parity reports on the owner side
       if (m_evt[`MKB_EVT_HDR_PARITY]) parity_seen++;
-      check((m_evt & ~(`MKB_EVT_N'(1) << `MKB_EVT_HDR_PARITY)) == '0 &&
+      check(
+          (m_evt & ~(`MKB_EVT_N'(1) << `MKB_EVT_HDR_PARITY)) == '0 &&
                 (m_evt_local & ~(`MKB_EVT_N'(1) << `MKB_EVT_HDR_PARITY)) == '0,
-            "edit raises only HDR_PARITY");
-      check(m_evt[`MKB_EVT_HDR_PARITY] == (m_log_valid && !m_log_local) &&
+          "edit raises only HDR_PARITY");
+      check(
+          m_evt[`MKB_EVT_HDR_PARITY] == (m_log_valid && !m_log_local) &&
                 m_evt_local[`MKB_EVT_HDR_PARITY] == (m_log_valid && m_log_local),
-            "every parity event is logged on its own side");
+          "every parity event is logged on its own side");
       if (m_log_valid) begin
         check(m_log_code == `MKB_EVT_HDR_PARITY, "log code");
         if (m_log_local) begin
@@ -488,36 +769,72 @@ module tb_mkb_edit;
           int found;
           reports_remote++;
           found = -1;
-          foreach (remote_report_exp[k]) if (found < 0 && remote_report_exp[k] == m_log_hdr) found = k;
+          foreach (remote_report_exp[k])
+          if (found < 0 && remote_report_exp[k] == m_log_hdr) found = k;
           check(found >= 0, $sformatf("report for the other side with header %h", m_log_hdr));
           if (found >= 0) remote_report_exp.delete(found);
         end
       end
+      // Fences reached so far
+      foreach (msi_exp[k]) begin
+        bit [15:0] age;
+        age = retired_cnt - msi_fence_exp[k];
+        if (!age[15]) msi_reached[k] = 1'b1;
+      end
+
+      // Records made on this side and caught by an earlier down never leave
+      if (!down) begin
+        while (msi_exp.size() > 0 && msi_caught[0]) drop_msi();
+        while (err_exp.size() > 0 && err_caught[0]) drop_err();
+        while (msg_exp.size() > 0 && msg_caught[0]) drop_msg();
+      end
+
+      // Every record still held is caught by this down
+      if (down) begin
+        split_since_msg = 0;
+        foreach (msi_caught[k]) msi_caught[k] = 1'b1;
+        foreach (err_caught[k]) err_caught[k] = 1'b1;
+        foreach (msg_caught[k]) msg_caught[k] = 1'b1;
+        foreach (lq_caught[k]) lq_caught[k] = 1'b1;
+        foreach (nq_caught[k]) nq_caught[k] = 1'b1;
+        foreach (cq_caught[k]) cq_caught[k] = 1'b1;
+      end
+
       cycle <= cycle + 1;
       if (cycle > WATCHDOG) $fatal(1, "tb_mkb_edit: watchdog");
     end
   end
 
+  function automatic bit busy();
+    return pi_q.size() > 0 || lr_q.size() > 0 || pq_exp.size() > 0 || lq_exp.size() > 0 ||
+        msg_exp.size() > 0 || s_pi_valid || s_lr_valid || ri_q.size() > 0 || cp_q.size() > 0 ||
+        nq_exp.size() > 0 || cq_exp.size() > 0 || s_ri_valid || s_cp_valid || msi_q.size() > 0 ||
+        msg_q.size() > 0 || msi_exp.size() > 0 || err_exp.size() > 0 || s_msi_valid ||
+        s_msg_valid || down;
+  endfunction
+
   task automatic run_round(input int items, input int locals, input int reads = 0,
-                           input int pieces = 0);
+                           input int pieces = 0, input int msis = 0, input int msgs = 0);
     int n;
     for (int k = 0; k < items; k++) pi_q.push_back(make_item());
     for (int k = 0; k < locals; k++) lr_q.push_back(make_local());
     for (int k = 0; k < reads; k++) ri_q.push_back(make_read());
     for (int k = 0; k < pieces; k++) cp_q.push_back(make_piece());
+    for (int k = 0; k < msis; k++) msi_q.push_back(make_msi());
+    for (int k = 0; k < msgs; k++) msg_q.push_back(make_code());
     n = 0;
-    while ((pi_q.size() > 0 || lr_q.size() > 0 || pq_exp.size() > 0 || lq_exp.size() > 0 ||
-            msg_exp.size() > 0 || s_pi_valid || s_lr_valid || ri_q.size() > 0 ||
-            cp_q.size() > 0 || nq_exp.size() > 0 || cq_exp.size() > 0 || s_ri_valid ||
-            s_cp_valid) && n < 20000) begin
+    while (busy() && n < 20000) begin
       @(posedge clk);
       n++;
+      if (n > 15000) random_downs = 1'b0;
     end
     check(n < 20000, "drain timeout");
     repeat (5) @(posedge clk);
     check(remote_report_exp.size() == 0 && local_report_exp.size() == 0, $sformatf(
           "%0d reports for the other side and %0d for this side not seen",
-          remote_report_exp.size(), local_report_exp.size()));
+          remote_report_exp.size(),
+          local_report_exp.size()
+          ));
     check(bad_local_out == bad_local_in, $sformatf(
           "%0d bad local records in, %0d entries with bad parity out", bad_local_in, bad_local_out
           ));
@@ -550,7 +867,7 @@ module tb_mkb_edit;
       $display("tb_mkb_edit: round %0d, RO %0d NS %0d IDO %0d/%0d, ready %0d%%/%0d%%", round,
                fcfg[`MKB_FC_RO_EN], fcfg[`MKB_FC_NS_EN], fcfg[`MKB_FC_IDO_REQ_EN],
                fcfg[`MKB_FC_IDO_CPL_EN], pq_pct, lq_pct);
-      run_round(300, 200, 300, 300);
+      run_round(300, 200, 300, 300, 40, 40);
     end
 
     // Posted items keep flowing while reads and completions are stuck
@@ -573,11 +890,134 @@ module tb_mkb_edit;
     cq_pct = 70;
     run_round(0, 0, 0, 0);
 
+    // A fenced MSI-X write waits while the posted items ahead of it flow past
+    $display("tb_mkb_edit: fenced MSI-X write with posted items flowing past");
+    pq_pct  = 100;
+    pi_pct  = 100;
+    msi_pct = 100;
+    bad_pct = 0;
+    for (int trial = 0; trial < 4; trial++) begin
+      int start_cycle;
+      int flow_cycles;
+      msi_stim_t m;
+      retired_cnt <= (trial % 2 == 0) ? 16'hfff0 : 16'h7ff8;
+      @(posedge clk);
+      for (int k = 0; k < 100; k++) begin
+        bit [`MKB_PI_W-1:0] it;
+        it = make_item();
+        it[`MKB_PI_KIND] = `MKB_KIND_TLP;
+        if (it[`MKB_PI_RCNT] == 0) it[`MKB_PI_RCNT] = 7'd1;
+        pi_q.push_back(it);
+      end
+      m = make_msi();
+      m.fenced = 1'b1;
+      m.ahead = 1 << 20;
+      if (trial >= 2) m.addr[63:32] = 32'h0000_0001 + trial;
+      msi_q.push_back(m);
+      start_cycle = int'(cycle);
+      pending_at_msi = -1;
+      while (pi_q.size() > 0 || pq_exp.size() > 0) @(posedge clk);
+      flow_cycles = int'(cycle) - start_cycle;
+      run_round(0, 0);
+      $display("tb_mkb_edit: trial %0d, 100 items passed in %0d cycles, %0d left at the write",
+               trial, flow_cycles, pending_at_msi);
+      check(flow_cycles <= 104, "posted items flow at full rate past a waiting MSI-X write");
+      check(pending_at_msi == 0, "fenced MSI-X write leaves after every item ahead of its fence");
+    end
+
+    bad_pct = 5;
+
+    // Interrupts and messages offered while down are taken and dropped
+    $display("tb_mkb_edit: interrupts and messages dropped while down");
+    begin
+      int dropped_before;
+      dropped_before = local_dropped;
+      down <= 1'b1;
+      for (int k = 0; k < 20; k++) msi_q.push_back(make_msi());
+      for (int k = 0; k < 20; k++) msg_q.push_back(make_code());
+      for (int k = 0; k < 20; k++) lr_q.push_back(make_local());
+      for (int k = 0; k < 20; k++) ri_q.push_back(make_read());
+      for (int k = 0; k < 20; k++) cp_q.push_back(make_piece());
+      for (int k = 0; k < 50; k++) pi_q.push_back(make_item());
+      msg_pct = 100;
+      while (msi_q.size() > 0 || msg_q.size() > 0 || s_msi_valid || s_msg_valid) @(posedge clk);
+      repeat (3) @(posedge clk);
+      down <= 1'b0;
+      run_round(0, 0);
+      $display("tb_mkb_edit: %0d records made on this side dropped",
+               local_dropped - dropped_before);
+      check(local_dropped - dropped_before >= 40,
+            "every interrupt and message taken while down dropped");
+    end
+
+    // One-cycle down while every output and holding register is full
+    $display("tb_mkb_edit: one-cycle down with records held");
+    for (int trial = 0; trial < 6; trial++) begin
+      int dropped_before;
+      int caught_before;
+      int held_local;
+      int held_queue;
+      dropped_before = local_dropped;
+      caught_before = caught_out;
+      pq_pct = 0;
+      lq_pct = 0;
+      nq_pct = 0;
+      cq_pct = 0;
+      for (int k = 0; k < 3; k++) pi_q.push_back(make_item());
+      for (int k = 0; k < 3; k++) begin
+        bit [`MKB_LR_W-1:0] r;
+        r = make_local();
+        r[`MKB_LR_KIND] = (k == 2) ? `MKB_LK_PME_TO_ACK : `MKB_LK_CPLD;
+        r[`MKB_LR_PAR] = 1'b0;
+        r[`MKB_LR_PAR] = ^r;
+        lr_q.push_back(r);
+      end
+      for (int k = 0; k < 3; k++) ri_q.push_back(make_read());
+      for (int k = 0; k < 3; k++) cp_q.push_back(make_piece());
+      for (int k = 0; k < 2; k++) msi_q.push_back(make_msi());
+      for (int k = 0; k < 2; k++) msg_q.push_back(make_code());
+      repeat (40) @(posedge clk);
+      held_local = msi_exp.size() + err_exp.size() + msg_exp.size();
+      held_queue = lq_exp.size() + nq_exp.size() + cq_exp.size();
+      down <= 1'b1;
+      @(posedge clk);
+      down <= 1'b0;
+      @(posedge clk);
+      pq_pct = 30 + 70 * (trial % 2);
+      lq_pct = 100;
+      nq_pct = 100;
+      cq_pct = 100;
+      run_round(0, 0);
+      $display("tb_mkb_edit: trial %0d, %0d held records of this side dropped, %0d marked", trial,
+               local_dropped - dropped_before, caught_out - caught_before);
+      check(local_dropped - dropped_before >= held_local && held_local > 0,
+            "held interrupts and messages dropped by a one-cycle down");
+      check(caught_out - caught_before == held_queue && held_queue >= 3,
+            "held queue records leave marked after a one-cycle down");
+    end
+
+    // Short downs in random traffic
+    $display("tb_mkb_edit: random short downs under traffic");
+    pq_pct = 70;
+    lq_pct = 70;
+    nq_pct = 70;
+    cq_pct = 70;
+    msg_pct = 40;
+    random_downs = 1'b1;
+    run_round(400, 200, 300, 300, 60, 60);
+    random_downs = 1'b0;
+    run_round(0, 0);
+
     $display("tb_mkb_edit: %0d read requests (%0d 4-DW), %0d completion pieces", reads_out,
              wide_reads, cpls_out);
     foreach (cpl_kinds[k])
-      $display("tb_mkb_edit: pieces with data %0d, poison %0d, error status %0d: %0d", k[2], k[1],
-               k[0], cpl_kinds[k]);
+    $display(
+        "tb_mkb_edit: pieces with data %0d, poison %0d, error status %0d: %0d",
+        k[2],
+        k[1],
+        k[0],
+        cpl_kinds[k]
+    );
     foreach (cpl_kinds[k]) begin
       if (k != 3'b101 && k != 3'b111) check(cpl_kinds[k] > 5, $sformatf("piece kind %0d seen", k));
     end
@@ -586,6 +1026,14 @@ module tb_mkb_edit;
     check(reports_remote > 20 && reports_local > 20, "parity reports on both sides");
     check(parity_seen == reports_remote, "one event per report for the other side");
 
+    $display("tb_mkb_edit: MSI-X writes %0d with 3-DW and %0d with 4-DW headers, %0d fenced",
+             msi_narrow_out, msi_wide_out, msi_fenced_out);
+    $display("tb_mkb_edit: ERR_COR %0d, ERR_NONFATAL %0d, ERR_FATAL %0d", err_out[0], err_out[1],
+             err_out[2]);
+    $display("tb_mkb_edit: %0d records of this side dropped and %0d marked by downs",
+             local_dropped, caught_out);
+    check(msi_narrow_out > 20 && msi_wide_out > 20 && msi_fenced_out > 20, "MSI-X header kinds");
+    foreach (err_out[k]) check(err_out[k] > 20, $sformatf("error message kind %0d", k));
     $display("tb_mkb_edit: %0d bad local records passed on", bad_local_in);
     $display("tb_mkb_edit: %0d passed, %0d failed", passed, failed);
     if (failed > 0) $fatal(1, "tb_mkb_edit: failures");

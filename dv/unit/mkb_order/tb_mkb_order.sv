@@ -240,6 +240,8 @@ module tb_mkb_order;
   bit prev_ready;
   rec_t prev_rec;
   int posted_offers;
+  int inline_offers[2];
+  int own_posted_parity;
   int local_offers;
   int odisc_count;
   int silent_drops;
@@ -346,7 +348,7 @@ module tb_mkb_order;
         hdr[`MKB_H_MSGCODE] = `MKB_MSG_PME_TO_ACK;
         item.rec[`MKB_Q_SRC] = `MKB_SRC_NONE;
       end else begin
-        hdr[`MKB_H_FMT] = `MKB_FMT_3DW_D;
+        hdr[`MKB_H_FMT] = ($urandom_range(1, 0) == 1) ? `MKB_FMT_4DW_D : `MKB_FMT_3DW_D;
         hdr[`MKB_H_TYPE] = `MKB_TYPE_MEM;
         hdr[`MKB_H_LEN] = 10'd1;
         item.rec[`MKB_Q_SRC] = `MKB_SRC_INLINE;
@@ -837,6 +839,11 @@ module tb_mkb_order;
                 "posted TLP offered one cycle after entry");
         end
         charge(1, m_tx_rec);
+        if (m_tx_rec[`MKB_Q_SRC] == `MKB_SRC_INLINE) begin
+          check(m_tx_rec[`MKB_Q_CHG_HDR] == 1'b1 && m_tx_rec[`MKB_Q_CHG_DATA] == 9'd1,
+                "one-DW posted write is charged PH 1 and PD 1");
+          inline_offers[m_tx_rec[29]]++;
+        end
         model_retired += posted_model[0].rcnt;
         void'(posted_model.pop_front());
         posted_offers++;
@@ -915,7 +922,8 @@ module tb_mkb_order;
     end
 
     // Posted parity drop without a slot
-    if (parity_evt && !parity_done) begin
+    // Posted TLPs made on this side count here, forwarded writes on the other side.
+    if ((parity_evt || (parity_local && !lcpl_done)) && !parity_done) begin
       found = 0;
       while (posted_model.size() > 0) begin
         free_retires();
@@ -931,6 +939,8 @@ module tb_mkb_order;
       check(found, "HDR_PARITY matches an entry with bad parity");
       if (found) begin
         check(m_log_hdr == logged(posted_model[0].rec), "logged header of a posted entry");
+        check(parity_local == !posted_model[0].pbuf, "posted parity discard counted by its owner");
+        if (parity_local) own_posted_parity++;
         model_retired += posted_model[0].rcnt;
         void'(posted_model.pop_front());
         posted_wait = 0;
@@ -963,8 +973,11 @@ module tb_mkb_order;
     begin
       int first;
       first = -1;
+      // A reported bad entry leaves without a trace, so the model only learns
+      // of it at the next event. It is left out here and accounted for by the
+      // retired count.
       foreach (posted_model[index]) begin
-        if (first < 0 && !posted_model[index].retire) first = index;
+        if (first < 0 && !posted_model[index].retire && !silent(posted_model[index])) first = index;
       end
       if (first >= 0 && !posted_model[first].drop_ok && !down && usable && m_tx_ready
           && quiet_after_down == 0
@@ -1595,6 +1608,13 @@ module tb_mkb_order;
     check(dut_retired_abs == taken_total, "every retire count taken in was retired");
     $display("tb_mkb_order: posted sent %0d, completions sent %0d, slots discarded %0d",
              posted_offers, local_offers, odisc_count);
+    $display("tb_mkb_order: one-DW inline posted writes sent %0d with 3-DW, %0d with 4-DW headers",
+             inline_offers[0], inline_offers[1]);
+    $display("tb_mkb_order: %0d parity discards of posted TLPs made on this side",
+             own_posted_parity);
+    check(own_posted_parity > 0, "parity discards of posted TLPs made on this side seen");
+    check(inline_offers[0] > 20 && inline_offers[1] > 20,
+          "inline posted writes of both sizes sent");
     $display("tb_mkb_order: silent drops %0d, completion drops %0d, take-backs %0d", silent_drops,
              local_drops, takebacks);
     $display("tb_mkb_order: reads sent %0d, reads dropped %0d, forwarded completions sent %0d",

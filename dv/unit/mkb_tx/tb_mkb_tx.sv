@@ -192,6 +192,8 @@ module tb_mkb_tx;
   longint last_beat_cycle = -1;
   int beats_seen = 0;
   int tlps_seen = 0;
+  int inline_posted_seen[2];
+  int own_posted_parity_seen = 0;
   int poisoned_seen = 0;
   int nullified_seen = 0;
   bit in_tlp = 1'b0;
@@ -592,6 +594,8 @@ module tb_mkb_tx;
             if (cur_dw[r.hlen+k] != exp) ok = 1'b0;
           end
           check(ok, $sformatf("payload id %0d len %0d rdw %0d", id, r.len, r.rdw));
+          if (ok && r.src == `MKB_SRC_INLINE && r.chg_cls == 0 && r.len == 1)
+            inline_posted_seen[r.hlen==4]++;
         end
       end
     end
@@ -733,12 +737,19 @@ module tb_mkb_tx;
         else begin
           int id;
           id = parity_q.pop_front();
-          check(
-              m_evt_local[`MKB_EVT_HDR_PARITY] == (recs[id].chg_cls == 2) &&
-                m_log_local == (recs[id].chg_cls == 2),
-              $sformatf("parity discard of class %0d counted on the wrong side", recs[id].chg_cls));
+          // Completions and posted TLPs made on this side count here
+          begin
+            bit own;
+            own = recs[id].chg_cls == 2 || (recs[id].chg_cls == 0 && recs[id].src != `MKB_SRC_PBUF);
+            check(m_evt_local[`MKB_EVT_HDR_PARITY] == own && m_log_local == own, $sformatf(
+                  "parity discard of class %0d source %0d counted on the wrong side",
+                  recs[id].chg_cls,
+                  recs[id].src
+                  ));
+            if (own) local_parity_seen++;
+            if (own && recs[id].chg_cls == 0) own_posted_parity_seen++;
+          end
           check(m_log_code == 4'd3 && m_log_hdr == recs[id].hdr, "parity log code and header");
-          if (recs[id].chg_cls == 2) local_parity_seen++;
         end
       end
       if (m_evt[`MKB_EVT_TX_NULLIFIED]) null_evts++;
@@ -1144,6 +1155,12 @@ module tb_mkb_tx;
     $display("tb_mkb_tx: %0d completion lines, %0d read departures, %0d reads discarded for parity",
              lines_taken, deps_seen, dep_holds_seen);
     $display("tb_mkb_tx: %0d parity discards counted on the completion side", local_parity_seen);
+    $display("tb_mkb_tx: one-DW inline posted writes %0d with 3-DW and %0d with 4-DW headers",
+             inline_posted_seen[0], inline_posted_seen[1]);
+    $display("tb_mkb_tx: %0d parity discards of posted TLPs made on this side",
+             own_posted_parity_seen);
+    check(inline_posted_seen[0] > 10 && inline_posted_seen[1] > 10,
+          "one-DW inline posted writes of both header sizes sent");
     check(parity_q.size() == 0, "every parity discard was counted");
     check(dep_hold_q.size() == 0, "every read discarded for parity was reported");
     foreach (reads_owed[tag]) begin

@@ -5,11 +5,15 @@ rtl/mkb_cfg_bar0.v
 rtl/mkb_cfg_count.v
 rtl/mkb_cfg_func.v
 rtl/mkb_cfg_glob.v
+rtl/mkb_cfg_occ.v
 rtl/mkb_cplbuf.v
 rtl/mkb_cplbuf_column.v
 rtl/mkb_cplbuf_emit.v
 rtl/mkb_cplbuf_fill.v
+rtl/mkb_db.v
 rtl/mkb_edit.v
+rtl/mkb_edit_irq.v
+rtl/mkb_err.v
 rtl/mkb_order.v
 rtl/mkb_order_arb.v
 rtl/mkb_order_credit.v
@@ -34,6 +38,9 @@ rtl/mkb_split_read.v
 rtl/mkb_tag.v
 rtl/mkb_tag_cpl.v
 rtl/mkb_tag_search.v
+rtl/mkb_tag_sweep.v
+rtl/mkb_tag_count.v
+rtl/mkb_tag_entry.v
 rtl/mkb_tx.v
 rtl/mkb_tx_pack.v
 rtl/mkb_xlat.v

@@ -108,9 +108,84 @@ module mkb_top (
 );
 
   // Completion policy from the APB registers
-  wire [15:0] cpl_timeout_us;
+  wire [`MKB_STAMP_W-1:0] timeout_ticks;
   wire [31:0] quarantine_us;
   wire [1:0] cpl_mode;
+
+  // Containment, occupancy and interrupt nets
+  wire flush_busy_a2b;
+  wire flush_busy_b2a;
+  wire [8:0] tag_busy_a2b;
+  wire [8:0] tag_busy_b2a;
+  wire [8:0] tag_quarantined_a2b;
+  wire [8:0] tag_quarantined_b2a;
+  wire [5:0] read_count_a2b;
+  wire [5:0] read_count_b2a;
+  wire peer_event_a;
+  wire peer_event_b;
+  wire error_event_a;
+  wire error_event_b;
+  wire msi_a_valid;
+  wire msi_a_ready;
+  wire [63:0] msi_a_addr;
+  wire [31:0] msi_a_data;
+  wire msi_a_fenced;
+  wire [`MKB_FENCE_W-1:0] msi_a_fence;
+  wire msi_b_valid;
+  wire msi_b_ready;
+  wire [63:0] msi_b_addr;
+  wire [31:0] msi_b_data;
+  wire msi_b_fenced;
+  wire [`MKB_FENCE_W-1:0] msi_b_fence;
+  wire msg_a_valid;
+  wire msg_a_ready;
+  wire [7:0] msg_a_code;
+  wire msg_b_valid;
+  wire msg_b_ready;
+  wire [7:0] msg_b_code;
+
+  // Register access toward the doorbell units
+  wire db_valid;
+  wire db_write;
+  wire db_func;
+  wire [11:0] db_addr;
+  wire [7:0] db_be;
+  wire db_qw;
+  wire [63:0] db_wdata;
+  wire [63:0] db_a_rdata;
+  wire [63:0] db_b_rdata;
+
+  // AER access and error feed per side
+  wire aer_a_valid;
+  wire aer_a_write;
+  wire [3:0] aer_a_addr;
+  wire [3:0] aer_a_be;
+  wire [31:0] aer_a_wdata;
+  wire [31:0] aer_a_rdata;
+  wire [`MKB_EVT_N-1:0] err_a_evt;
+  wire err_a_log_valid;
+  wire [`MKB_LOG_CODE_W-1:0] err_a_log_code;
+  wire [`MKB_HDR_W-1:0] err_a_log_hdr;
+  wire [`MKB_LOG_CODE_W-1:0] err_a_log_last_code;
+  wire [`MKB_HDR_W-1:0] err_a_log_last_hdr;
+  wire err_a_status_cor;
+  wire err_a_status_nonfatal;
+  wire err_a_status_fatal;
+  wire aer_b_valid;
+  wire aer_b_write;
+  wire [3:0] aer_b_addr;
+  wire [3:0] aer_b_be;
+  wire [31:0] aer_b_wdata;
+  wire [31:0] aer_b_rdata;
+  wire [`MKB_EVT_N-1:0] err_b_evt;
+  wire err_b_log_valid;
+  wire [`MKB_LOG_CODE_W-1:0] err_b_log_code;
+  wire [`MKB_HDR_W-1:0] err_b_log_hdr;
+  wire [`MKB_LOG_CODE_W-1:0] err_b_log_last_code;
+  wire [`MKB_HDR_W-1:0] err_b_log_last_hdr;
+  wire err_b_status_cor;
+  wire err_b_status_nonfatal;
+  wire err_b_status_fatal;
 
   // Side A and direction A2B nets
   wire [`MKB_FCFG_W-1:0] fcfg_a;
@@ -642,6 +717,7 @@ module mkb_top (
       .m_rr_valid(rr_a2b_valid),
       .m_rr_rec(rr_a2b_rec),
       .s_npret_valid(npret_a2b_valid),
+      .reads_idle(read_count_a2b == 6'd0),
       .m_evt(evt_xlat_a),
       .m_log_valid(log_xlat_a_valid),
       .m_log_code(log_xlat_a_code),
@@ -730,6 +806,9 @@ module mkb_top (
       .m_alloc_rec(alloc_a2b_rec),
       .m_alloc_tag(alloc_a2b_tag),
       .now_stamp(stamp_a2b),
+      .ingress_down(down_a),
+      .timeout_ticks(timeout_ticks),
+      .read_count(read_count_a2b),
       .m_ri_valid(ri_a2b_valid),
       .m_ri_ready(ri_a2b_ready),
       .m_ri_rec(ri_a2b_rec),
@@ -854,6 +933,7 @@ module mkb_top (
       .m_rr_valid(rr_b2a_valid),
       .m_rr_rec(rr_b2a_rec),
       .s_npret_valid(npret_b2a_valid),
+      .reads_idle(read_count_b2a == 6'd0),
       .m_evt(evt_xlat_b),
       .m_log_valid(log_xlat_b_valid),
       .m_log_code(log_xlat_b_code),
@@ -942,6 +1022,9 @@ module mkb_top (
       .m_alloc_rec(alloc_b2a_rec),
       .m_alloc_tag(alloc_b2a_tag),
       .now_stamp(stamp_b2a),
+      .ingress_down(down_b),
+      .timeout_ticks(timeout_ticks),
+      .read_count(read_count_b2a),
       .m_ri_valid(ri_b2a_valid),
       .m_ri_ready(ri_b2a_ready),
       .m_ri_rec(ri_b2a_rec),
@@ -958,7 +1041,13 @@ module mkb_top (
       .rst_n(rst_n),
       .egress_fcfg(fcfg_b),
       .cpl_mode(cpl_mode[0]),
-      .cpl_timeout_us(cpl_timeout_us),
+      .ingress_down(down_a),
+      .egress_down(down_b),
+      .timeout_ticks(timeout_ticks),
+      .quarantine_us(quarantine_us),
+      .flush_busy(flush_busy_a2b),
+      .busy_count(tag_busy_a2b),
+      .quarantine_count(tag_quarantined_a2b),
       .now_stamp(stamp_a2b),
       .free_count(tfree_a2b_count),
       .s_alloc_valid(alloc_a2b_valid),
@@ -995,6 +1084,7 @@ module mkb_top (
   mkb_cplbuf u_cplbuf_a2b (
       .clk(clk),
       .rst_n(rst_n),
+      .ingress_down(down_a),
       .ingress_fcfg(fcfg_a),
       .s_cd_valid(cd_b_valid),
       .s_cd_first(cd_b_first),
@@ -1028,7 +1118,13 @@ module mkb_top (
       .rst_n(rst_n),
       .egress_fcfg(fcfg_a),
       .cpl_mode(cpl_mode[1]),
-      .cpl_timeout_us(cpl_timeout_us),
+      .ingress_down(down_b),
+      .egress_down(down_a),
+      .timeout_ticks(timeout_ticks),
+      .quarantine_us(quarantine_us),
+      .flush_busy(flush_busy_b2a),
+      .busy_count(tag_busy_b2a),
+      .quarantine_count(tag_quarantined_b2a),
       .now_stamp(stamp_b2a),
       .free_count(tfree_b2a_count),
       .s_alloc_valid(alloc_b2a_valid),
@@ -1065,6 +1161,7 @@ module mkb_top (
   mkb_cplbuf u_cplbuf_b2a (
       .clk(clk),
       .rst_n(rst_n),
+      .ingress_down(down_b),
       .ingress_fcfg(fcfg_b),
       .s_cd_valid(cd_a_valid),
       .s_cd_first(cd_a_first),
@@ -1122,6 +1219,16 @@ module mkb_top (
       .m_cq_valid(cq_a_valid),
       .m_cq_ready(cq_a_ready),
       .m_cq_rec(cq_a_rec),
+      .retired_cnt(retired_cnt_b),
+      .s_msi_valid(msi_a_valid),
+      .s_msi_ready(msi_a_ready),
+      .s_msi_addr(msi_a_addr),
+      .s_msi_data(msi_a_data),
+      .s_msi_fenced(msi_a_fenced),
+      .s_msi_fence(msi_a_fence),
+      .s_msg_valid(msg_a_valid),
+      .s_msg_ready(msg_a_ready),
+      .s_msg_code(msg_a_code),
       .m_evt(evt_edit_a),
       .m_evt_local(evt_edit_a_local),
       .m_log_valid(log_edit_a_valid),
@@ -1252,6 +1359,16 @@ module mkb_top (
       .m_cq_valid(cq_b_valid),
       .m_cq_ready(cq_b_ready),
       .m_cq_rec(cq_b_rec),
+      .retired_cnt(retired_cnt_a),
+      .s_msi_valid(msi_b_valid),
+      .s_msi_ready(msi_b_ready),
+      .s_msi_addr(msi_b_addr),
+      .s_msi_data(msi_b_data),
+      .s_msi_fenced(msi_b_fenced),
+      .s_msi_fence(msi_b_fence),
+      .s_msg_valid(msg_b_valid),
+      .s_msg_ready(msg_b_ready),
+      .s_msg_code(msg_b_code),
       .m_evt(evt_edit_b),
       .m_evt_local(evt_edit_b_local),
       .m_log_valid(log_edit_b_valid),
@@ -1356,10 +1473,6 @@ module mkb_top (
   mkb_cfg u_cfg (
       .clk(clk),
       .rst_n(rst_n),
-      .link_up_a(link_up_a),
-      .hot_reset_a(hot_reset_a),
-      .link_up_b(link_up_b),
-      .hot_reset_b(hot_reset_b),
       .s_apb_a_paddr(s_apb_a_paddr),
       .s_apb_a_psel(s_apb_a_psel),
       .s_apb_a_penable(s_apb_a_penable),
@@ -1528,9 +1641,179 @@ module mkb_top (
         log_xlat_b_hdr,
         log_rx_b_hdr
       }),
-      .cpl_timeout_us(cpl_timeout_us),
+      .timeout_ticks(timeout_ticks),
       .quarantine_us(quarantine_us),
-      .cpl_mode(cpl_mode)
+      .cpl_mode(cpl_mode),
+      .m_aer_a_valid(aer_a_valid),
+      .m_aer_a_write(aer_a_write),
+      .m_aer_a_addr(aer_a_addr),
+      .m_aer_a_be(aer_a_be),
+      .m_aer_a_wdata(aer_a_wdata),
+      .s_aer_a_rdata(aer_a_rdata),
+      .m_err_a_evt(err_a_evt),
+      .m_err_a_log_valid(err_a_log_valid),
+      .m_err_a_log_code(err_a_log_code),
+      .m_err_a_log_hdr(err_a_log_hdr),
+      .m_err_a_log_last_code(err_a_log_last_code),
+      .m_err_a_log_last_hdr(err_a_log_last_hdr),
+      .s_err_a_status_cor(err_a_status_cor),
+      .s_err_a_status_nonfatal(err_a_status_nonfatal),
+      .s_err_a_status_fatal(err_a_status_fatal),
+      .m_aer_b_valid(aer_b_valid),
+      .m_aer_b_write(aer_b_write),
+      .m_aer_b_addr(aer_b_addr),
+      .m_aer_b_be(aer_b_be),
+      .m_aer_b_wdata(aer_b_wdata),
+      .s_aer_b_rdata(aer_b_rdata),
+      .m_err_b_evt(err_b_evt),
+      .m_err_b_log_valid(err_b_log_valid),
+      .m_err_b_log_code(err_b_log_code),
+      .m_err_b_log_hdr(err_b_log_hdr),
+      .m_err_b_log_last_code(err_b_log_last_code),
+      .m_err_b_log_last_hdr(err_b_log_last_hdr),
+      .s_err_b_status_cor(err_b_status_cor),
+      .s_err_b_status_nonfatal(err_b_status_nonfatal),
+      .s_err_b_status_fatal(err_b_status_fatal),
+      .m_db_valid(db_valid),
+      .m_db_write(db_write),
+      .m_db_func(db_func),
+      .m_db_addr(db_addr),
+      .m_db_be(db_be),
+      .m_db_qw(db_qw),
+      .m_db_wdata(db_wdata),
+      .s_db_rdata(db_a_rdata | db_b_rdata),
+      .tag_busy_a2b(tag_busy_a2b),
+      .tag_quarantined_a2b(tag_quarantined_a2b),
+      .read_count_a2b(read_count_a2b),
+      .pbuf_free_slots_a2b(pfree_a2b_slots),
+      .pbuf_free_units_a2b(pfree_a2b_units),
+      .tag_busy_b2a(tag_busy_b2a),
+      .tag_quarantined_b2a(tag_quarantined_b2a),
+      .read_count_b2a(read_count_b2a),
+      .pbuf_free_slots_b2a(pfree_b2a_slots),
+      .pbuf_free_units_b2a(pfree_b2a_units)
+  );
+
+  // Side A errors and containment
+  mkb_err #(
+      .SIDE(0)
+  ) u_err_a (
+      .clk(clk),
+      .rst_n(rst_n),
+      .link_up(link_up_a),
+      .hot_reset(hot_reset_a),
+      .fcfg(fcfg_a),
+      .flush_busy(flush_busy_b2a),
+      .down(down_a),
+      .usable(usable_a),
+      .peer_event(peer_event_a),
+      .error_event(error_event_a),
+      .s_aer_valid(aer_a_valid),
+      .s_aer_write(aer_a_write),
+      .s_aer_addr(aer_a_addr),
+      .s_aer_be(aer_a_be),
+      .s_aer_wdata(aer_a_wdata),
+      .m_aer_rdata(aer_a_rdata),
+      .s_evt(err_a_evt),
+      .s_log_valid(err_a_log_valid),
+      .s_log_code(err_a_log_code),
+      .s_log_hdr(err_a_log_hdr),
+      .s_log_last_code(err_a_log_last_code),
+      .s_log_last_hdr(err_a_log_last_hdr),
+      .m_status_cor(err_a_status_cor),
+      .m_status_nonfatal(err_a_status_nonfatal),
+      .m_status_fatal(err_a_status_fatal),
+      .m_msg_valid(msg_a_valid),
+      .m_msg_ready(msg_a_ready),
+      .m_msg_code(msg_a_code)
+  );
+
+  // Side A doorbells, scratchpads and MSI-X
+  mkb_db #(
+      .SIDE(0)
+  ) u_db_a (
+      .clk(clk),
+      .rst_n(rst_n),
+      .down(down_a),
+      .fcfg(fcfg_a),
+      .s_acc_valid(db_valid),
+      .s_acc_write(db_write),
+      .s_acc_func(db_func),
+      .s_acc_addr(db_addr),
+      .s_acc_be(db_be),
+      .s_acc_qw(db_qw),
+      .s_acc_wdata(db_wdata),
+      .m_acc_rdata(db_a_rdata),
+      .peer_posted_cnt(posted_cnt_b),
+      .peer_event(peer_event_b),
+      .error_event(error_event_a),
+      .m_msi_valid(msi_a_valid),
+      .m_msi_ready(msi_a_ready),
+      .m_msi_addr(msi_a_addr),
+      .m_msi_data(msi_a_data),
+      .m_msi_fenced(msi_a_fenced),
+      .m_msi_fence(msi_a_fence)
+  );
+
+  // Side B errors and containment
+  mkb_err #(
+      .SIDE(1)
+  ) u_err_b (
+      .clk(clk),
+      .rst_n(rst_n),
+      .link_up(link_up_b),
+      .hot_reset(hot_reset_b),
+      .fcfg(fcfg_b),
+      .flush_busy(flush_busy_a2b),
+      .down(down_b),
+      .usable(usable_b),
+      .peer_event(peer_event_b),
+      .error_event(error_event_b),
+      .s_aer_valid(aer_b_valid),
+      .s_aer_write(aer_b_write),
+      .s_aer_addr(aer_b_addr),
+      .s_aer_be(aer_b_be),
+      .s_aer_wdata(aer_b_wdata),
+      .m_aer_rdata(aer_b_rdata),
+      .s_evt(err_b_evt),
+      .s_log_valid(err_b_log_valid),
+      .s_log_code(err_b_log_code),
+      .s_log_hdr(err_b_log_hdr),
+      .s_log_last_code(err_b_log_last_code),
+      .s_log_last_hdr(err_b_log_last_hdr),
+      .m_status_cor(err_b_status_cor),
+      .m_status_nonfatal(err_b_status_nonfatal),
+      .m_status_fatal(err_b_status_fatal),
+      .m_msg_valid(msg_b_valid),
+      .m_msg_ready(msg_b_ready),
+      .m_msg_code(msg_b_code)
+  );
+
+  // Side B doorbells, scratchpads and MSI-X
+  mkb_db #(
+      .SIDE(1)
+  ) u_db_b (
+      .clk(clk),
+      .rst_n(rst_n),
+      .down(down_b),
+      .fcfg(fcfg_b),
+      .s_acc_valid(db_valid),
+      .s_acc_write(db_write),
+      .s_acc_func(db_func),
+      .s_acc_addr(db_addr),
+      .s_acc_be(db_be),
+      .s_acc_qw(db_qw),
+      .s_acc_wdata(db_wdata),
+      .m_acc_rdata(db_b_rdata),
+      .peer_posted_cnt(posted_cnt_a),
+      .peer_event(peer_event_a),
+      .error_event(error_event_b),
+      .m_msi_valid(msi_b_valid),
+      .m_msi_ready(msi_b_ready),
+      .m_msi_addr(msi_b_addr),
+      .m_msi_data(msi_b_data),
+      .m_msi_fenced(msi_b_fenced),
+      .m_msi_fence(msi_b_fence)
   );
 
 endmodule

@@ -18,6 +18,7 @@ module mkb_xlat (
     output wire                           m_rr_valid,
     output wire [          `MKB_RR_W-1:0] m_rr_rec,
     input  wire                           s_npret_valid,
+    input  wire                           reads_idle,
     output wire                           m_lr_valid,
     input  wire                           m_lr_ready,
     output wire [          `MKB_LR_W-1:0] m_lr_rec,
@@ -589,7 +590,9 @@ module mkb_xlat (
 
   // Drain the old link before accepting requests again
   wire pipe_empty = ~s1_valid_reg & ~s2_valid_reg & ~s3_valid_reg & (lr_count_reg == 2'd0);
-  wire np_clean = pipe_empty & npc_empty;
+  // Reads of the old link still in the read queue would take credits of the
+  // new one, so the advertisement also waits for the read queue to empty.
+  wire np_clean = pipe_empty & npc_empty & reads_idle;
 
   always @(posedge clk) begin
     if (!rst_n) begin

@@ -2,7 +2,10 @@ rtl/sva/mkb_cfg_apb_sva.sv
 rtl/sva/mkb_cfg_count_sva.sv
 rtl/sva/mkb_cfg_sva.sv
 rtl/sva/mkb_cplbuf_sva.sv
+rtl/sva/mkb_cplbuf_emit_sva.sv
+rtl/sva/mkb_db_sva.sv
 rtl/sva/mkb_edit_sva.sv
+rtl/sva/mkb_err_sva.sv
 rtl/sva/mkb_order_queue_sva.sv
 rtl/sva/mkb_order_sva.sv
 rtl/sva/mkb_pbuf_sva.sv

@@ -9,6 +9,8 @@ jobs=$(nproc)
 build_one() {
   local unit=$1 dir=$2/$1
   mkdir -p "$dir"
+  # Remove the old binary, so a failed build can never run a stale testbench
+  rm -f "$dir/obj/Vtb_$unit"
   if verilator --binary --assert --timing -Wno-fatal --x-initial unique --x-assign unique \
        --build-jobs 2 -Irtl -f "dv/unit/$unit/tb.f" --top-module "tb_$unit" -Mdir "$dir/obj" \
        >"$dir/build.log" 2>&1; then

@@ -102,6 +102,7 @@ module tb_mkb_xlat;
       .m_rr_valid       (m_rr_valid),
       .m_rr_rec         (m_rr_rec),
       .s_npret_valid    (s_npret_valid),
+      .reads_idle       (1'b1),
       .m_lr_valid       (m_lr_valid),
       .m_lr_ready       (m_lr_ready),
       .m_lr_rec         (m_lr_rec),

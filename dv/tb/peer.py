@@ -30,6 +30,7 @@ class Responder:
         self.sequence = 0
         self.answered = 0
         self.faults = []
+        self.rcb_cut = 0.5
         side.egress_filter = lambda raw: raw.type == T.TYPE_MEM and not raw.has_data
         env.hooks.append(self.tick)
         self.task = cocotb.start_soon(self.collect())
@@ -90,7 +91,7 @@ class Responder:
         position = 0
         while address < end:
             limit = min(end, (address // self.mps + 1) * self.mps)
-            if random.random() < 0.5:
+            if random.random() < self.rcb_cut:
                 limit = min(limit, (address // self.rcb + 1) * self.rcb)
             count = ((limit + 3) // 4) - (address // 4)
             cpl = T.completion(self.completer, T.CPL_SC, rid, tag, (end - address) & 0xFFF, address & 0x7F,
@@ -107,3 +108,42 @@ class Responder:
             if base <= address and address + length <= base + region.size:
                 return bytes(region.mem[address - base:address - base + length])
         return bytes(length)
+
+
+class HeldPeer(Responder):
+    """Completer that holds the reads it takes until the test answers them.
+
+    hold(raw) decides per read; a read it declines is answered after delay as by a Responder.
+    """
+
+    def __init__(self, env, side, hold=None, delay=(0, 0), mps=256, completer=PEER_ID):
+        super().__init__(env, side, delay=delay, mps=mps, completer=completer)
+        self.rcb_cut = 0.0
+        self.hold = hold or (lambda raw: True)
+        self.held = []
+        self.seen = []
+
+    def schedule(self, raw):
+        raw.seen_cycle = self.env.cycle
+        self.seen.append(raw)
+        if self.hold(raw):
+            self.held.append(raw)
+            return
+        super().schedule(raw)
+
+    def answer(self, raw, at=None, status=None):
+        """Queue the completions of one held read for cycle at (default now)."""
+        if raw in self.held:
+            self.held.remove(raw)
+        release = self.env.cycle if at is None else at
+        for cpl in self.completions(raw, status):
+            self.sequence += 1
+            self.due.append((release, self.sequence, cpl))
+        self.due.sort(key=lambda item: item[:2])
+
+    def answer_all(self):
+        for raw in list(self.held):
+            self.answer(raw)
+
+    def addresses(self):
+        return [T.parse(raw.dws)["address"] for raw in self.seen]

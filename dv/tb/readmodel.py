@@ -106,3 +106,81 @@ def piece_payload(piece, data_at):
     """Payload DWs of a piece, data_at(dw_address) giving the DW stored at that address."""
     first_dw = piece.first_byte & ~3
     return [data_at(first_dw + 4 * k) for k in range(piece.length_dw)]
+
+
+# Timeouts, quarantine and failed reads
+
+TICK_CYCLES = 128
+CYCLES_PER_US = 400
+ANSWER_SLACK_CYCLES = 2 * CYCLES_PER_US
+CPL_TIMEOUT_RANGE = (10, 64000)
+STATUS_SC = 0
+STATUS_CA = 4
+ALL_ONES = 0xFFFFFFFF
+
+Answer = namedtuple("Answer", "status first_byte byte_count_field lower_address length_dw all_ones")
+
+
+def clamp_timeout(microseconds):
+    return min(max(microseconds, CPL_TIMEOUT_RANGE[0]), CPL_TIMEOUT_RANGE[1])
+
+
+def timeout_ticks(microseconds):
+    """Ticks of 128 cycles that must pass, more than which fail a read: ceil(CPL_TIMEOUT * 25 / 8)."""
+    return (clamp_timeout(microseconds) * 25 + 7) // 8
+
+
+def failure_cycles(microseconds):
+    """Earliest and latest cycle, after the read's stamp cycle, at which its tick count runs out.
+
+    The tick phase is unknown, so a read stamped in the last cycle of a tick runs out one cycle after
+    ticks * 128, and one stamped in the first cycle runs out at (ticks + 1) * 128.
+    """
+    ticks = timeout_ticks(microseconds)
+    return ticks * TICK_CYCLES + 1, (ticks + 1) * TICK_CYCLES
+
+
+def answer_window(arrival, microseconds):
+    """First and last cycle in which the first beat of a timed-out read's answer may leave."""
+    start = arrival + clamp_timeout(microseconds) * CYCLES_PER_US
+    return start, start + ANSWER_SLACK_CYCLES
+
+
+def quarantine_window(entered, microseconds):
+    """First and last cycle at which a tag that entered quarantine in cycle entered may be free."""
+    period = microseconds * CYCLES_PER_US
+    return entered + period, entered + 2 * period
+
+
+def failed_read_answer(addr, length_dw, first_be, last_be, mrrs_bytes, requester_mps_bytes, failed, all_ones_mode,
+                       status=STATUS_CA):
+    """Answer of a read whose sub-requests numbered in failed did not complete.
+
+    In completer-abort mode the pieces of the sub-requests before the first failed one are followed by one
+    completion with the failure status, the remaining Byte Count and the Lower Address of the failed
+    sub-request's first byte. In all-ones mode every piece is sent and those of failed sub-requests carry
+    all ones.
+    """
+    subs, cut = read_pieces(addr, length_dw, first_be, last_be, mrrs_bytes, requester_mps_bytes)
+    first_byte, byte_count = byte_range(addr, length_dw, first_be, last_be)
+    end = first_byte + byte_count
+    result = []
+    for piece in cut:
+        owner = max(number for number, sub in enumerate(subs) if sub.first_byte <= piece.first_byte)
+        if owner in failed and not all_ones_mode:
+            sub = subs[owner]
+            result.append(Answer(status, sub.first_byte, (end - sub.first_byte) % MAX_BYTE_COUNT,
+                                 sub.first_byte & 0x7F, 0, False))
+            return result
+        result.append(Answer(STATUS_SC, piece.first_byte, piece.byte_count_field, piece.lower_address,
+                             piece.length_dw, owner in failed))
+    return result
+
+
+def answer_without_tags(addr, length_dw, first_be, last_be, requester_mps_bytes, all_ones_mode):
+    """Answer of a read that never got tags: one CA with the full Byte Count, or all ones cut like data."""
+    first_byte, byte_count = byte_range(addr, length_dw, first_be, last_be)
+    if not all_ones_mode:
+        return [Answer(STATUS_CA, first_byte, byte_count % MAX_BYTE_COUNT, first_byte & 0x7F, 0, False)]
+    return failed_read_answer(addr, length_dw, first_be, last_be, SLOT_BYTES, requester_mps_bytes,
+                              set(range(MAX_BYTE_COUNT // 128 + 1)), True)

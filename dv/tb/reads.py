@@ -12,6 +12,8 @@ MAX_BYTE_COUNT = 4096
 CYCLES_PER_US = 400
 # The specification allows 2 us between the timeout and the answer.
 TIMEOUT_SLACK_CYCLES = 2 * CYCLES_PER_US
+# A completion that enters this close to its read's timeout may still reach the tracker after the sweep.
+MEET_MARGIN_CYCLES = 64
 
 
 class SubRequest:
@@ -36,6 +38,7 @@ class SubRequest:
         self.fence = []
         self.quarantined = False
         self.emitted = []
+        self.contested = None
 
     @property
     def hdr_dw(self):
@@ -115,8 +118,11 @@ class ReadTracker:
             return
         self.env.log.info("read %r timed out (arrived in cycle %d)", read.raw, read.cycle)
         self.env.cover["read timed out"] += 1
-        self.model.event(read.index, EVT_CPL_TIMEOUT)
+        # Counted where the sub-request's completion would have entered
+        self.model.event(1 - read.index, EVT_CPL_TIMEOUT)
         for sub in read.subs[read.head:]:
+            if sub.contested is not None:
+                self.lose_meeting(sub)
             if sub.state == "queued":
                 sub.optional = True
                 sub.state = "failed"
@@ -144,10 +150,42 @@ class ReadTracker:
     def unpredicted(self, index, raw):
         """A completion toward side index that nothing predicted: accept it if it is a timeout answer."""
         read = self.read_for(index, T.parse(raw.dws))
-        if read is None or not self.may_time_out(read):
+        if read is None:
+            return False
+        contested = [sub for sub in read.subs[read.head:] if sub.contested is not None]
+        if contested and not self.looks_failed(raw, contested[0]):
+            # The completions that met the timeout won: apply them in arrival order
+            for sub in contested:
+                self.win_meeting(sub)
+            return True
+        if not self.may_time_out(read):
             return False
         self.time_out(read)
         return True
+
+    def looks_failed(self, raw, sub):
+        """Whether the answer shows the failure rather than the data of a contested completion."""
+        fields = T.parse(raw.dws)
+        if fields["status"] != T.CPL_SC:
+            return True
+        data = raw.payload()
+        stored = sub.contested[0].payload()
+        return bool(data) and all(value == 0xFFFFFFFF for value in data) and \
+            not all(value == 0xFFFFFFFF for value in stored)
+
+    def win_meeting(self, sub):
+        raw, fields, index = sub.contested
+        sub.contested = None
+        self.env.cover["completion met the timeout and won"] += 1
+        self.env.log.info("completion %r won against the timeout of its read", raw)
+        self.accept(index, raw, fields, sub)
+
+    def lose_meeting(self, sub):
+        raw, fields, index = sub.contested
+        sub.contested = None
+        self.env.cover["completion met the timeout and lost"] += 1
+        self.env.log.info("completion %r lost against the timeout of its read", raw)
+        self.model.event(index, EVT_CPL_UNEXP, raw.dws[:raw.hdr_dw])
 
     # Completion buffer errors
     def buffer_error(self, index, address, length, uncorrectable=True):
@@ -234,14 +272,29 @@ class ReadTracker:
                 self.time_out(sub.read)
                 if sub.state == "orphan":
                     sub.state = "quarantined"
-            elif late >= 0:
-                self.env.log.warning("completion %r arrives inside the timeout window of its read", raw)
+            elif late >= -MEET_MARGIN_CYCLES and sub.contested is None and sub.state == "pending" and \
+                    not self.reject_reason(index, raw, fields, sub) and self.finishes(raw, fields, sub):
+                # Either outcome is allowed, so the answer on the requester's side decides.
+                self.env.log.info("completion %r meets the timeout of its read (%d cycles after it)", raw, late)
+                sub.contested = (raw, fields, index)
+                self.env.cover["completion meets the timeout"] += 1
+                return ("cpl_contested",)
         reason = self.reject_reason(index, raw, fields, sub)
         if reason:
             self.env.log.info("side %s: unexpected completion %r (%s)", "ab"[index], raw, reason)
             self.model.event(index, EVT_CPL_UNEXP, header)
             self.env.cover["unexpected completion, %s" % reason] += 1
             return ("unexpected_cpl", reason)
+        return self.accept(index, raw, fields, sub)
+
+    @staticmethod
+    def finishes(raw, fields, sub):
+        """Whether a completion that passed the checks ends its sub-request."""
+        if fields["status"] != T.CPL_SC:
+            return True
+        return 4 * raw.length - (fields["lower_address"] & 3) >= sub.lacking
+
+    def accept(self, index, raw, fields, sub):
         sub.completer = fields["cid"]
         status = fields["status"]
         if status != T.CPL_SC:

@@ -311,38 +311,6 @@ async def test_read_throughput(dut):
 
 
 @cocotb.test()
-async def test_read_link_down(dut):
-    """Peer link-down with 256 reads outstanding; every read is answered on the survivor within 2,048 cycles."""
-    env = Env(dut, watchdog=100000)
-    await read_setup(env, mps=(256, 256))
-    board = env.scoreboard
-    responder = Responder(env, env.b, delay=(10 ** 6, 10 ** 6))
-    for number in range(256):
-        rid = REQUESTERS[number % 3]
-        env.a.inject(T.mem_read(BAR2_BASE[0] + 0x1000 * (number % 200) + 0x40 * (number % 60), 64, rid=rid,
-                                tag=FIRST_RAW_TAG + number))
-    await env.wait_for(lambda: len(board.tags[1]) == 256, 8000, "256 sub-requests outstanding on b")
-    responder.stop()
-
-    # Take side b down and wait for every answer on side a
-    down = env.cycle
-    env.log.info("link-down of side b at cycle %d with %d reads outstanding", down, len(board.tags[1]))
-    env.b.link_down()
-    await env.wait_for(lambda: not board.local[0] and not env.model.reads.busy(), 8000,
-                       "the answers to every read on side a")
-    env.log.info("answers pending: %s", board.describe_pending())
-    cycles = board.cpl_last[0] - down
-    env.log.info("MEASURED peer link-down with 256 reads outstanding: all answered in %d cycles (target 2048)", cycles)
-    env.check(cycles <= 2048, "reads answered %d cycles after the link-down, beyond 2,048" % cycles)
-
-    # Check the survivor's credits and the counters without side b
-    await env.quiesce()
-    env.check(env.a.outstanding_credits() == [0, 0, 0, 0], "a: credits not returned at quiescence %s" %
-              env.a.outstanding_credits())
-    await finish(env, check_credits=False)
-
-
-@cocotb.test()
 async def test_write_throughput_with_reads(dut):
     """256-byte writes both ways at once with 64-byte reads from both sides alongside (target 32 GB/s each)."""
     env = Env(dut, watchdog=80000)

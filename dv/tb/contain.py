@@ -1,0 +1,204 @@
+# Containment and timeout helpers
+
+from . import tlp as T
+from .bringup import (attach_memory, bring_up, config_read, config_write, open_windows, read_raw, set_device_control,
+                      DEVICE)
+from .readmodel import byte_range, MAX_BYTE_COUNT
+
+APB_CPL_TIMEOUT = 0x100
+APB_QUARANTINE = 0x104
+APB_CPL_MODE = 0x108
+APB_COUNTER = 0x280
+APB_SIDE_STRIDE = 0x100
+APB_OCC_TAGS = 0x180
+APB_OCC_QUEUES = 0x184
+APB_OCC_PBUF = 0x188
+APB_OCC_STRIDE = 0x10
+CMD_MEMORY = 0x2
+CMD_BUS_MASTER = 0x4
+
+
+class Occupancy:
+    """One direction's occupancy registers, decoded."""
+
+    def __init__(self, tags, queues, pbuf):
+        self.tags_busy = tags & 0x1FF
+        self.tags_quarantined = (tags >> 16) & 0x1FF
+        self.reads_waiting = queues & 0x3F
+        self.pbuf_headers = (queues >> 16) & 0x7F
+        self.pbuf_units = pbuf & 0x7FF
+        self.raw = (tags, queues, pbuf)
+
+    def fields(self):
+        return (self.tags_busy, self.tags_quarantined, self.reads_waiting, self.pbuf_headers, self.pbuf_units)
+
+    def __repr__(self):
+        return "tags %d (quarantined %d), reads waiting %d, posted headers %d, posted units %d" % self.fields()
+
+
+async def occupancy(env, direction):
+    values = []
+    for offset in (APB_OCC_TAGS, APB_OCC_QUEUES, APB_OCC_PBUF):
+        value, slverr = await read_raw(env, offset + APB_OCC_STRIDE * direction)
+        env.check(not slverr, "APB read of occupancy register 0x%04x ended with pslverr" % (
+            offset + APB_OCC_STRIDE * direction))
+        values.append(value)
+    return Occupancy(*values)
+
+
+async def check_idle_occupancy(env, quarantined=(0, 0), what="at quiescence"):
+    """Every occupancy field of both directions is 0, except the tags still in quarantine."""
+    for direction, name in enumerate(("A2B", "B2A")):
+        seen = await occupancy(env, direction)
+        env.log.info("%s occupancy %s: %r", name, what, seen)
+        want = (quarantined[direction], quarantined[direction], 0, 0, 0)
+        env.check(seen.fields() == want, "%s occupancy %s: %r, expected tags %d (quarantined %d) and nothing else" % (
+            name, what, seen, want[0], want[1]))
+
+
+async def counter_raw(env, index, event):
+    value, _ = await read_raw(env, APB_COUNTER + APB_SIDE_STRIDE * index + 4 * event)
+    return value
+
+
+async def program_timeouts(env, timeout_us=None, quarantine_us=None, mode=None):
+    if timeout_us is not None:
+        await env.a.apb.write(APB_CPL_TIMEOUT, timeout_us)
+    if quarantine_us is not None:
+        await env.a.apb.write(APB_QUARANTINE, quarantine_us)
+    if mode is not None:
+        await env.a.apb.write(APB_CPL_MODE, mode)
+    await env.a.apb.read(APB_CPL_MODE)
+
+
+class Answers:
+    """Every completion that leaves on one side, by requester ID and tag, with the side's link events."""
+
+    def __init__(self, env, side):
+        self.env = env
+        self.side = side
+        self.seen = {}
+        original = side.tx.on_tlp
+
+        def hook(raw):
+            if raw.type == T.TYPE_CPL:
+                fields = T.parse(raw.dws)
+                self.seen.setdefault((fields["rid"], fields["tag"]), []).append(raw)
+            original(raw)
+        side.tx.on_tlp = hook
+
+    def of(self, raw):
+        fields = T.parse(raw.dws)
+        return self.seen.get((fields["rid"], fields["tag"]), [])
+
+    def complete(self, raw):
+        return completion_set_done(raw, self.of(raw))
+
+
+async def wait_answers(env, answers, reads, max_cycles, what):
+    """Wait until every read has its whole completion set, and say which did not."""
+    for _ in range(max_cycles):
+        if all(answers.complete(raw) for raw in reads):
+            return
+        await env.next_cycle()
+    missing = [raw for raw in reads if not answers.complete(raw)]
+    env.fail("%s: %d of %d reads unanswered after %d cycles, the first %r arrived in cycle %s" % (
+        what, len(missing), len(reads), max_cycles, missing[0], missing[0].done_cycle))
+
+
+def completion_set_done(request, completions):
+    """Whether the completions of a read form a finished set (last byte reached or an error status)."""
+    fields = T.parse(request.dws)
+    first_byte, byte_count = byte_range(fields["address"], fields["length"], fields["first_be"], fields["last_be"])
+    remaining = byte_count
+    for cpl in completions:
+        cfields = T.parse(cpl.dws)
+        if cfields["status"] != T.CPL_SC:
+            return True
+        remaining -= min(remaining, 4 * cpl.length - (cfields["lower_address"] & 3))
+    return remaining == 0
+
+
+def check_completion_set(env, request, completions, what=""):
+    """One completion set with whole byte counts in address order, ending at the last byte or an error status."""
+    fields = T.parse(request.dws)
+    first_byte, byte_count = byte_range(fields["address"], fields["length"], fields["first_be"], fields["last_be"])
+    label = "%s%r" % (what and what + ": ", request)
+    env.check(completions, "%s got no completion" % label)
+    remaining = byte_count
+    address = first_byte
+    ended = False
+    for number, cpl in enumerate(completions):
+        cfields = T.parse(cpl.dws)
+        env.check(not ended, "%s: completion %d %r follows the end of its set" % (label, number, cpl))
+        env.check(not cpl.nullify, "%s: completion %d was nullified" % (label, number))
+        field = remaining % MAX_BYTE_COUNT
+        env.check(cfields["byte_count"] == field, "%s: completion %d has Byte Count %d, %d bytes remain" % (
+            label, number, cfields["byte_count"], remaining))
+        env.check(cfields["lower_address"] == address & 0x7F, "%s: completion %d has Lower Address %#x, next byte %#x"
+                  % (label, number, cfields["lower_address"], address))
+        if cfields["status"] != T.CPL_SC:
+            env.check(not cpl.has_data, "%s: error completion %d carries data" % (label, number))
+            ended = True
+            continue
+        carried = 4 * cpl.length - (cfields["lower_address"] & 3)
+        env.check(carried > 0 and (carried >= remaining or (address + carried) % 64 == 0),
+                  "%s: completion %d ends off a 64-byte boundary" % (label, number))
+        carried = min(carried, remaining)
+        remaining -= carried
+        address += carried
+        ended = remaining == 0
+    env.check(ended, "%s: %d bytes never arrived" % (label, remaining))
+
+
+async def relink(env, index, mps=None, mrrs=None, windows=True):
+    """Bring a side back: link up, enumeration, Memory Space and Bus Master Enable, windows."""
+    side = (env.a, env.b)[index]
+    await side.link_up()
+    env.log.info("side %s: link up again at cycle %d", side.name, side.link_up_cycle)
+    await side.rc.enumerate(timeout=20, timeout_unit="us")
+    device = side.rc.find_device(DEVICE)
+    env.check(device is not None, "%s: root complex did not find the function again" % side.name)
+    await device.enable_device()
+    await device.set_master()
+    side.device = device
+    if mps is not None or mrrs is not None:
+        await set_device_control(env, index, mps=mps, mrrs=mrrs)
+    if windows:
+        await open_windows(env, indices=(index,))
+    await env.quiesce()
+
+
+async def set_bus_master(env, index):
+    """Set Bus Master Enable and return the configuration write as the bridge received it."""
+    side = (env.a, env.b)[index]
+    command = await config_read(env, index, 0x04)
+    await config_write(env, index, 0x04, (command & 0xFFFF) | CMD_MEMORY | CMD_BUS_MASTER)
+    name = side.name
+    return [raw for seen, raw, outcome in env.model.outcomes if seen == name and raw.type == T.TYPE_CFG0
+            and raw.has_data][-1]
+
+
+async def contain_setup(env, mps=256, mrrs=512, timeout_us=None, quarantine_us=None, mode=None):
+    """Both sides up with both direct windows open, the requester MPS and egress MRRS given in bytes."""
+    code = mps.bit_length() - 8
+    attach_memory(env)
+    await bring_up(env, mps=(code, code))
+    for index in range(2):
+        await set_device_control(env, index, mps=mps, mrrs=mrrs)
+    await program_timeouts(env, timeout_us, quarantine_us, mode)
+    await env.quiesce()
+
+
+async def take_down(env, index, hot):
+    """Link-down or hot reset of one side; return the cycle in which link_up or hot_reset is first driven."""
+    side = (env.a, env.b)[index]
+    down = env.cycle + 1
+    if hot:
+        env.log.info("hot reset of side %s at cycle %d", side.name, down)
+        side.hot_reset()
+        await env.next_cycle()
+    else:
+        env.log.info("link-down of side %s at cycle %d", side.name, down)
+    side.link_down()
+    return down

@@ -130,6 +130,31 @@ def random_write(index, window=None, max_bytes=512, rids=ALLOWED_RIDS, attr=None
     return T.mem_write(base + offset, data, rid=random.choice(rids), tc=random.randint(0, 7), attr=attr)
 
 
+def lut_write(env, index, segment=None, max_bytes=512, rids=ALLOWED_RIDS, size=None, data=None):
+    """A random posted write into one segment of side index's lookup-table window."""
+    base, span = window_span(env, index, 1)
+    segment_size = span >> 8
+    if segment is None:
+        segment = random.randrange(256)
+    if data is None:
+        if size is None:
+            size = random.choice((random.randint(1, 16), random.randint(1, max_bytes), max_bytes, 64))
+        size = min(size, max_bytes)
+        data = bytes(random.getrandbits(8) for _ in range(size))
+    size = len(data)
+    while True:
+        offset = random.randrange(0, segment_size - size)
+        if random.random() < 0.5:
+            offset &= ~3
+        first_dw = offset & ~3
+        ndw = ((offset & 3) + size + 3) // 4
+        if (first_dw & 0xFFF) + 4 * ndw <= 0x1000 and 4 * ndw <= max_bytes:
+            break
+    attr = random.choice((0, 0, T.ATTR_RO, T.ATTR_NS))
+    return T.mem_write(base + segment * segment_size + offset, data, rid=random.choice(rids),
+                       tc=random.randint(0, 7), attr=attr)
+
+
 async def read_counters(env):
     """Read every counter and both logs of both sides over APB (checked against the model)."""
     for index in range(2):

@@ -27,6 +27,17 @@ BRIDGE_ID = 0x4D4B4201
 BAR0_SIZE_LOG2 = 14
 MSIX_ENTRIES = 32
 
+# Vector map entries of the two events
+VECTOR_PEER_LINK = 32
+VECTOR_ERROR = 33
+
+# AER masks at reset, which the model does not let software change
+AER_UNCOR_MASK = 1 << 22
+AER_COR_MASK = (1 << 13) | (1 << 14)
+
+# An APB write of a lookup-table entry may meet a TLP of the function's side within this many cycles
+LUT_RACE_CYCLES = 64
+
 # Receive credit advertisement
 PH_MAX, PD_MAX, PH_RES, PD_RES, PH_MIN, PD_MIN = 63, 992, 1, 32, 1, 32
 NPH_INIT, NPD_INIT = 32, 64
@@ -68,7 +79,8 @@ class Function:
         self.lut = [(0, 0)] * 256
         # LO shadows by writer (apb_a, apb_b, host), each tagged with its register
         self.shadow = {}
-        self.spad = [0] * 16
+        # Doorbell bits whose set may meet a clear, so whether a set finds them already set is open
+        self.racing_bits = 0
         self.aer_uncor = 0
         self.aer_cor = 0
         self.down_reset()
@@ -91,10 +103,12 @@ class Function:
         self.xlat = {2: 0, 4: 0}
         self.shadow = {writer: entry for writer, entry in self.shadow.items()
                        if writer != "host" and entry[0][0] != "xlat"}
+        self.spad = [0] * 16
         self.db_status = 0
         self.db_mask = 0
-        self.vector_map = [0] * 34
+        self.vector_map = [entry % MSIX_ENTRIES for entry in range(34)]
         self.msix_table = [[0, 0, 0, 1] for _ in range(MSIX_ENTRIES)]
+        self.pba = 0
 
     # Sizes from APB
     @property
@@ -214,6 +228,7 @@ class Function:
             self.command = merged & 0x0546
             if be & 0xC:
                 self.status_err &= ~((value >> 16) & (mask >> 16))
+            self.service_pending()
         elif offset == 0x0C:
             self.cache_line = merged & 0xFF
         elif offset == 0x3C:
@@ -226,6 +241,7 @@ class Function:
                 self.power_state = state
         elif offset == CAP_MSIX:
             self.msix_control = (merged >> 16) & 0xC000
+            self.service_pending()
         elif offset == CAP_EXP + 0x08:
             self.devctl = merged & 0x7DFF & ~(0x3 << 9)
         elif offset == CAP_EXP + 0x28:
@@ -269,6 +285,8 @@ class Function:
         if 0x2000 <= offset < 0x2200:
             entry = (offset - 0x2000) // 16
             return self.msix_table[entry][(offset >> 2) & 3]
+        if offset == 0x3000:
+            return self.pba
         return 0
 
     def bar0_write(self, offset, value, writer="host"):
@@ -292,9 +310,12 @@ class Function:
         elif offset == 0x400:
             self.db_status &= ~value
         elif offset == 0x404:
+            unmasked = self.db_mask & ~value & self.db_status
             self.db_mask = value
+            self.raise_doorbells(unmasked)
         elif offset == 0x408:
-            peer.db_status |= value
+            if self.model.link_up(1 - self.index):
+                peer.ring(value, writer)
         elif 0x500 <= offset < 0x540:
             self.spad[(offset - 0x500) // 4] = value
         elif 0x540 <= offset < 0x580:
@@ -304,13 +325,77 @@ class Function:
         elif 0x800 <= offset < 0x1000:
             entry = (offset - 0x800) // 8
             if offset & 4:
+                old = self.lut[entry]
                 self.lut[entry] = (self.shadow_low(writer, ("lut", entry), self.lut[entry][0]), value)
+                if writer != "host" and old != self.lut[entry]:
+                    self.model.lut_rewritten(self.index, entry, old)
             else:
                 self.shadow[writer] = (("lut", entry), value & 0xFFFFF001)
         elif 0x2000 <= offset < 0x2200:
             entry = (offset - 0x2000) // 16
             word = (offset >> 2) & 3
-            self.msix_table[entry][word] = value & (1 if word == 3 else 0xFFFFFFFF)
+            self.msix_table[entry][word] = value & (1 if word == 3 else 0xFFFFFFFC if word == 0 else 0xFFFFFFFF)
+            if word == 3:
+                self.service_pending()
+
+    # Doorbells and MSI-X
+    def ring(self, bits, writer):
+        """DB_PEER_SET of the peer function sets bits here and raises their vectors."""
+        again = (self.db_status | self.racing_bits) & bits
+        self.db_status |= bits
+        fence = None
+        if writer == "host":
+            # The interrupt follows every write that the ringing side received before the doorbell.
+            board = self.model.env.scoreboard
+            fence = {piece.source for piece in board.posted[self.index] if not getattr(piece, "optional", False)}
+        self.raise_doorbells(bits & ~again, fence)
+        self.raise_doorbells(bits & again, fence, certain=False)
+
+    def raise_doorbells(self, bits, fence=None, certain=True):
+        bits &= ~self.db_mask
+        vectors = sorted({self.vector_map[bit] for bit in range(32) if bits >> bit & 1})
+        for vector in vectors:
+            self.raise_vector(vector, "doorbell", fence, certain)
+
+    def msix_enabled(self):
+        return bool(self.msix_control & 0x8000)
+
+    def may_send(self, vector):
+        return (self.msix_enabled() and not self.msix_control & 0x4000 and not self.msix_table[vector][3] & 1
+                and bool(self.command & 4))
+
+    def raise_vector(self, vector, cause, fence=None, certain=True):
+        """Send the vector's write, set its pending bit, or drop it while MSI-X is disabled."""
+        env = self.model.env
+        if not self.msix_enabled():
+            env.cover["vector dropped, MSI-X disabled"] += 1
+            return
+        if not self.may_send(vector):
+            self.pba |= 1 << vector
+            env.cover["vector pending"] += 1
+            return
+        self.send(vector, cause, fence, certain)
+
+    def service_pending(self):
+        for vector in range(MSIX_ENTRIES):
+            if self.pba >> vector & 1 and self.may_send(vector):
+                self.pba &= ~(1 << vector)
+                self.send(vector, "pending")
+
+    def send(self, vector, cause, fence=None, certain=True):
+        low, high, data, _ = self.msix_table[vector]
+        address = (high << 32) | low
+        if high:
+            header = [T.dw0(T.FMT_4DW_D, T.TYPE_MEM, 1), (self.rid() << 16) | 0xF, high, low]
+        else:
+            header = [T.dw0(T.FMT_3DW_D, T.TYPE_MEM, 1), (self.rid() << 16) | 0xF, low]
+        write = T.RawTlp(header + [swap32(data)])
+        write.vector = vector
+        write.cause = cause
+        write.fence = fence or set()
+        write.address = address
+        self.model.env.scoreboard.expect_msix(self.index, write, certain)
+        self.model.env.cover["MSI-X write, %s" % cause] += 1
 
     def shadow_low(self, writer, register, live):
         """LO half that a HI write commits: the writer's shadow if it holds this register, else the live LO."""
@@ -342,15 +427,20 @@ class Function:
     def translate(self, number, address):
         size = self.bar_size(number)
         if number == 1:
-            segment_log2 = size - 8
-            entry = (address >> segment_log2) & 0xFF
-            low, high = self.lut[entry]
-            if not low & 1:
-                return None
-            target = ((high << 32) | low) & ~mask_bits(segment_log2) & mask_bits(64)
-            return target | (address & mask_bits(segment_log2))
+            return self.lut_translate(self.lut[self.lut_entry(address)], address)
         base = self.xlat[number]
         return (base & ~mask_bits(size) & mask_bits(64)) | (address & mask_bits(size))
+
+    def lut_entry(self, address):
+        return (address >> (self.bar_size(1) - 8)) & 0xFF
+
+    def lut_translate(self, value, address):
+        segment_log2 = self.bar_size(1) - 8
+        low, high = value
+        if not low & 1:
+            return None
+        target = ((high << 32) | low) & ~mask_bits(segment_log2) & mask_bits(64)
+        return target | (address & mask_bits(segment_log2))
 
     def window_enabled(self, number):
         bit = {1: 0, 2: 1, 4: 2}[number]
@@ -378,6 +468,14 @@ class BridgeModel:
         self.log_open = [False, False]
         self.outcomes = []
         self.reads = ReadTracker(self)
+        self.lut_changes = [[], []]
+        self.seen_link = [False, False]
+        self.seen_usable = [False, False]
+
+        # Watch link and usable edges every cycle, once the environment has its hook list
+        hooks = getattr(self.env, "hooks", None)
+        if hooks is not None and self.watch_sides not in hooks:
+            hooks.append(self.watch_sides)
 
     @staticmethod
     def default_apb_side():
@@ -390,6 +488,50 @@ class BridgeModel:
     def usable(self, index):
         function = self.function[index]
         return self.link_up(index) and bool(function.command & 4) and function.bus_valid
+
+    def watch_sides(self, cycle):
+        """Raise the peer-link vector when a side's link comes up and when it becomes usable."""
+        for index in range(2):
+            side = self.env.sides["ab"[index]]
+            link = side.link and not side.down_noted
+            usable = link and self.usable(index)
+            if link and not self.seen_link[index]:
+                self.env.log.info("side %s link up: peer-link vector of function %s", "ab"[index], "ab"[1 - index])
+                self.function[1 - index].raise_vector(self.function[1 - index].vector_map[VECTOR_PEER_LINK],
+                                                      "peer link up")
+            if usable and not self.seen_usable[index]:
+                self.env.log.info("side %s usable: peer-link vector of function %s", "ab"[index], "ab"[1 - index])
+                self.function[1 - index].raise_vector(self.function[1 - index].vector_map[VECTOR_PEER_LINK],
+                                                      "peer usable")
+            self.seen_link[index] = link
+            self.seen_usable[index] = usable
+
+    def lut_rewritten(self, index, entry, old):
+        """Let TLPs near an APB rewrite of an entry use either value, never a mix."""
+        now = self.env.cycle
+        board = self.env.scoreboard
+        self.lut_changes[index].append((now, entry, old))
+        board.lut_rewritten(index, entry)
+
+        # Writes that arrived shortly before the rewrite may already use the new value
+        sources = []
+        for piece in board.posted[1 - index]:
+            source = piece.source
+            if getattr(source, "lut_key", None) == (index, entry) and source.classified >= now - LUT_RACE_CYCLES \
+                    and source not in sources and not getattr(piece, "optional", False):
+                sources.append(source)
+        function = self.function[index]
+        for source in sources:
+            fields = T.parse(source.dws)
+            address = function.lut_translate(function.lut[entry], fields["address"])
+            if address is None:
+                continue
+            pieces = self.forward(index, source, fields, address)
+            queued = [piece for piece in board.posted[1 - index] if piece.source is source]
+            if len(queued) < len(pieces):
+                source.lut_label = "old"
+            for piece in queued:
+                piece.variants = {"old": piece.dws, "new": pieces[piece.piece_index].dws}
 
     def side_down(self, index, partial=None):
         """Containment of a side that went down, as far as the model can predict it."""
@@ -411,7 +553,10 @@ class BridgeModel:
         board.posted[index] = []
         board.local[index] = []
         board.requests[index] = []
+        board.msix[index] = []
         self.reads.side_down(index)
+        survivor = self.function[1 - index]
+        survivor.raise_vector(survivor.vector_map[VECTOR_PEER_LINK], "peer down")
         for source in sources:
             self.event(1 - index, EVT_PEER_DROP)
         if sources:
@@ -425,10 +570,17 @@ class BridgeModel:
         self.env.cover["event %s" % EVENT_NAMES[event]] += 1
         self.counters[index][event] = min(self.counters[index][event] + 1, 0xFFFFFFFF)
         function = self.function[index]
+        rising = 0
         if event in AER_UNCOR_BIT:
-            function.aer_uncor |= 1 << AER_UNCOR_BIT[event]
+            bit = 1 << AER_UNCOR_BIT[event]
+            rising |= bit & ~function.aer_uncor & ~AER_UNCOR_MASK
+            function.aer_uncor |= bit
         if event in AER_COR_BIT:
-            function.aer_cor |= 1 << AER_COR_BIT[event]
+            bit = 1 << AER_COR_BIT[event]
+            rising |= bit & ~function.aer_cor & ~AER_COR_MASK
+            function.aer_cor |= bit
+        if rising:
+            function.raise_vector(function.vector_map[VECTOR_ERROR], "error")
         if header is not None:
             entry = (event, list(header[:4]) + [0] * (4 - len(header[:4])))
             if self.log_first[index] is None:
@@ -614,8 +766,27 @@ class BridgeModel:
             self.event(index, EVT_PEER_DROP, header)
             return ("peer_drop",)
         pieces = self.forward(index, raw, fields, egress_address)
+        if number == 1:
+            self.lut_variants(index, raw, fields, pieces)
         self.cover_write(index, raw, fields, pieces)
         return ("forward", pieces)
+
+    def lut_variants(self, index, raw, fields, pieces):
+        """A write just after an APB rewrite of its entry may still use the old value."""
+        function = self.function[index]
+        entry = function.lut_entry(fields["address"])
+        raw.lut_key = (index, entry)
+        raw.classified = self.env.cycle
+        for cycle, changed, old in self.lut_changes[index]:
+            if changed != entry or self.env.cycle - cycle > LUT_RACE_CYCLES:
+                continue
+            address = function.lut_translate(old, fields["address"])
+            if address is None:
+                continue
+            before = self.forward(index, raw, fields, address)
+            if len(before) == len(pieces):
+                for piece, old_piece in zip(pieces, before):
+                    piece.variants = {"old": old_piece.dws, "new": piece.dws}
 
     def cover_write(self, index, raw, fields, pieces):
         cover = self.env.cover

@@ -29,6 +29,11 @@ class Scoreboard:
         self.cpl_bytes = [0, 0]
         self.cpl_first = [None, None]
         self.cpl_last = [None, None]
+        # MSI-X writes expected toward each side's host, and their arrival cycles
+        self.msix = [[], []]
+        self.msix_seen = [[], []]
+        # Lookup-table entries for which a racing TLP already used the new value
+        self.lut_new_seen = set()
 
     def expect(self, index, raw, outcome):
         kind = outcome[0]
@@ -56,16 +61,75 @@ class Scoreboard:
             item.source = raw
             self.local[index].append(item)
 
+    def expect_msix(self, index, write, certain=True):
+        """Expect an MSI-X write toward host index; a raise that may merge with an unsent one is optional."""
+        merged = any(item.vector == write.vector for item in self.msix[index])
+        write.optional = merged or not certain
+        write.expect_cycle = self.env.cycle
+        self.msix[index].append(write)
+        self.env.log.info("%s: expect MSI-X write, vector %d (%s%s) to %#x data %#010x", "ab"[index], write.vector,
+                          write.cause, ", may merge" if write.optional else "", write.address,
+                          swap_back(write.dws[-1]))
+
+    def match_msix(self, index, raw):
+        """Take an egress write as an MSI-X write if it equals one expected toward this host."""
+        if raw.length != 1 or raw.nullify:
+            return False
+        seen = masked_tag(raw.dws)
+        for item in self.msix[index]:
+            if masked_tag(item.dws) != seen:
+                continue
+            waiting = [piece for piece in self.posted[index] if piece.source in item.fence
+                       and not getattr(piece, "optional", False)]
+            self.env.check(not waiting, "%s: MSI-X write of vector %d passed an earlier posted write %r" % (
+                "ab"[index], item.vector, waiting[0] if waiting else None))
+            if item.fence:
+                self.env.cover["MSI-X write fenced behind posted writes"] += 1
+            self.msix[index].remove(item)
+            self.msix_seen[index].append((self.env.cycle, item))
+            self.env.log.info("%s: MSI-X write of vector %d arrived in cycle %d, expected from cycle %d", "ab"[index],
+                              item.vector, raw.first_beat_cycle, item.expect_cycle)
+            self.matched[index] += 1
+            return True
+        return False
+
+    def describe_msix(self, index, raw):
+        if raw.length != 1:
+            return ""
+        if not self.msix[index]:
+            return " (no MSI-X write expected)"
+        return "\n  MSI-X writes expected: %s" % ", ".join(dump(item.dws) for item in self.msix[index][:4])
+
+    def lut_rewritten(self, index, entry):
+        self.lut_new_seen.discard((index, entry))
+
+    def lut_choice(self, name, expected, label):
+        """A racing TLP uses one value of the entry for all its pieces, and never the old one after the new."""
+        source = expected.source
+        key = source.lut_key
+        previous = getattr(source, "lut_label", None)
+        self.env.check(previous in (None, label), "%s: %r mixes the %s and %s lookup-table entry" % (
+            name, source, previous, label))
+        source.lut_label = label
+        if label == "new":
+            self.lut_new_seen.add(key)
+        else:
+            self.env.check(key not in self.lut_new_seen, "%s: %r used the old lookup-table entry %d after a "
+                           "later TLP used the new one" % (name, source, key[1]))
+        self.env.cover["racing lookup-table TLP used the %s entry" % label] += 1
+
     def pending(self):
-        required = sum(1 for q in self.posted + self.requests for item in q if not getattr(item, "optional", False))
+        required = sum(1 for q in self.posted + self.requests + self.msix for item in q
+                       if not getattr(item, "optional", False))
         return required + sum(len(q) for q in self.local) + self.env.model.reads.busy()
 
     def describe_pending(self):
-        text = "posted %d/%d local %d/%d requests %d/%d, open reads %d, tags outstanding %d/%d" % (
+        text = "posted %d/%d local %d/%d MSI-X %d/%d requests %d/%d, open reads %d, tags outstanding %d/%d" % (
             len(self.posted[0]), len(self.posted[1]), len(self.local[0]), len(self.local[1]),
+            len(self.msix[0]), len(self.msix[1]),
             len(self.requests[0]), len(self.requests[1]), len(self.env.model.reads.open_reads),
             len(self.tags[0]), len(self.tags[1]))
-        waiting = [item for queue in self.posted + self.requests + self.local for item in queue
+        waiting = [item for queue in self.posted + self.requests + self.local + self.msix for item in queue
                    if not getattr(item, "optional", False)]
         waiting += [sub for tags in self.env.model.reads.by_tag for sub in tags.values()]
         if waiting:
@@ -77,6 +141,8 @@ class Scoreboard:
         index = "ab".index(name)
         env = self.env
         typ = raw.type
+        if typ == T.TYPE_MEM and raw.has_data and self.match_msix(index, raw):
+            return
         if typ == T.TYPE_MEM and raw.has_data:
             queue = self.posted[index]
             if raw.nullify:
@@ -86,7 +152,7 @@ class Scoreboard:
             else:
                 while queue and getattr(queue[0], "optional", False):
                     queue.pop(0)
-            env.check(queue, "%s: unexpected memory write %r" % (name, raw))
+            env.check(queue, "%s: unexpected memory write %r%s" % (name, raw, self.describe_msix(index, raw)))
             expected = queue[0]
             if raw.nullify:
                 env.check(expected.allow_nullify or expected.expect_nullify,
@@ -109,9 +175,17 @@ class Scoreboard:
                 hdr = expected.hdr_dw
                 want = want[:hdr] + [len(expected.dws)]
                 seen = seen[:hdr] + [len(raw.dws)]
-            if seen != want:
-                env.fail("%s: egress write mismatch\n  seen     %s\n  expected %s" % (
-                    name, dump(raw.dws), dump(want)))
+            variants = getattr(expected, "variants", None)
+            if variants and not expected.expect_poison:
+                label = next((label for label, dws in variants.items() if dws == seen), None)
+                if label is None:
+                    env.fail("%s: egress write mismatch\n  seen     %s\n  expected %s" % (
+                        name, dump(raw.dws), "\n  or       ".join(dump(dws) for dws in variants.values())))
+                else:
+                    self.lut_choice(name, expected, label)
+            elif seen != want:
+                env.fail("%s: egress write mismatch\n  seen     %s\n  expected %s%s" % (
+                    name, dump(raw.dws), dump(want), self.describe_msix(index, raw)))
             queue.pop(0)
             self.matched[index] += 1
             source = expected.source
@@ -265,9 +339,18 @@ class Scoreboard:
             self.env.fail("%s: completion for %r: %s" % (name, source, "; ".join(problems)))
 
     def final_check(self):
-        for queue in self.posted + self.requests:
+        for queue in self.posted + self.requests + self.msix:
             queue[:] = [item for item in queue if not getattr(item, "optional", False)]
         self.env.check(self.pending() == 0, "TLPs predicted but never seen: %s" % self.describe_pending())
+
+
+def masked_tag(dws):
+    """Header and data without the tag, which a posted write need not carry as 0."""
+    return [dws[0] & ~((1 << 23) | (1 << 19)), dws[1] & ~0xFF00] + list(dws[2:])
+
+
+def swap_back(value):
+    return int.from_bytes(value.to_bytes(4, "big"), "little")
 
 
 def dump(dws):

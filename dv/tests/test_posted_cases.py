@@ -5,7 +5,9 @@ import random
 import cocotb
 
 from tb import tlp as T
-from tb.bringup import bring_up, finish, ALLOWED_RIDS, BAR2_BASE, BAR4_BASE
+from tb.bringup import (bring_up, finish, bar0, bar0_read, attach_memory, open_lookup_window, lut_write, window_span,
+                        ALLOWED_RIDS, BAR2_BASE, BAR4_BASE, XLAT2, XLAT4)
+from tb.msix import APB_BAR0
 from tb.env import Env
 from tb.model import EVENT_NAMES, EVT_RX_NULLIFIED, EVT_RX_OVERFLOW, PH_MAX, PD_MAX
 from tb.stream import HDR_MOD, DATA_MOD
@@ -16,6 +18,8 @@ UNIT_BYTES = 16
 QUIET_CYCLES = 300
 RETURN_CYCLES = 64
 TRICKLE_CYCLES = 12
+LUT_OFFSET = 0x800
+LUT_READ_TAG = 0x80
 
 
 def hold_posted(side):
@@ -342,3 +346,98 @@ async def test_overflow_beyond_credits(dut):
     # Check the refund timing last, so that a late refund does not hide the other results
     late = [message for message in late if message]
     env.check(not late, "; ".join(late))
+
+
+def lut_host_write(env, index, entry, low=None, high=None):
+    """BAR0 write of a lookup-table entry from the side's own host: LO, HI, or both as one aligned QW."""
+    base = bar0(env, index) + LUT_OFFSET + 8 * entry
+    if low is not None and high is not None:
+        return T.mem_write(base, low.to_bytes(4, "little") + high.to_bytes(4, "little"), rid=0x0000)
+    if low is not None:
+        return T.mem_write(base, low.to_bytes(4, "little"), rid=0x0000)
+    return T.mem_write(base + 4, high.to_bytes(4, "little"), rid=0x0000)
+
+
+def segment_read(env, index, segment, tag):
+    base, span = window_span(env, index, 1)
+    size = span >> 8
+    offset = random.randrange(0, size - 256, 4)
+    return T.mem_read(base + segment * size + offset, random.choice((4, 64, 200)), rid=ALLOWED_RIDS[0], tag=tag)
+
+
+async def lut_stream(env, index, segment, count, max_bytes, gap=0):
+    """Writes into one segment, spaced gap cycles apart."""
+    side = (env.a, env.b)[index]
+    writes = []
+    for _ in range(count):
+        writes.append(side.inject(lut_write(env, index, segment=segment, max_bytes=max_bytes)))
+        if gap:
+            await env.cycles(gap)
+    return writes
+
+
+@cocotb.test()
+async def test_lut_rewrite(dut):
+    """A lookup-table entry rewritten while TLPs hit its segment: old or new value, never a mix."""
+    env = Env(dut, watchdog=300000)
+    attach_memory(env)
+    await bring_up(env, mps=(2, 0))
+    board = env.scoreboard
+    tag = LUT_READ_TAG
+    for index in range(2):
+        side = (env.a, env.b)[index]
+        name = side.name
+        max_bytes = (512, 128)[index]
+        targets = await open_lookup_window(env, index)
+        segment = next(k for k, target in enumerate(targets) if target < 1 << 32 and k > 16)
+        original = targets[segment]
+        above = XLAT2[index] + 0x5000
+        below = XLAT4[index] + 0x7000
+        env.log.info("side %s: segment %d maps to %#x", name, segment, original)
+
+        # LO then HI from the side's own host, writes and reads in between
+        env.log.info("side %s: host rewrites entry %d LO then HI to %#x", name, segment, above)
+        await lut_stream(env, index, segment, 4, max_bytes)
+        side.inject(lut_host_write(env, index, segment, low=(above & 0xFFFFF000) | 1))
+        await lut_stream(env, index, segment, 4, max_bytes)
+        side.inject(segment_read(env, index, segment, tag))
+        side.inject(lut_host_write(env, index, segment, high=above >> 32))
+        side.inject(segment_read(env, index, segment, tag + 1))
+        await lut_stream(env, index, segment, 6, max_bytes)
+        tag += 2
+        await env.quiesce()
+        await bar0_read(env, index, LUT_OFFSET + 8 * segment)
+        await bar0_read(env, index, LUT_OFFSET + 8 * segment + 4)
+
+        # One aligned QW from the host
+        env.log.info("side %s: host rewrites entry %d by a QW to %#x", name, segment, below)
+        await lut_stream(env, index, segment, 4, max_bytes)
+        side.inject(lut_host_write(env, index, segment, low=(below & 0xFFFFF000) | 1, high=below >> 32))
+        side.inject(segment_read(env, index, segment, tag))
+        await lut_stream(env, index, segment, 6, max_bytes)
+        tag += 1
+        await env.quiesce()
+        await bar0_read(env, index, LUT_OFFSET + 8 * segment + 4)
+
+        # APB rewrites in the middle of a stream, which may land on either side of any TLP near them
+        for number, (apb, target) in enumerate(((env.a.apb, above + 0x4000), (env.b.apb, original))):
+            env.log.info("side %s: APB %s rewrites entry %d to %#x during a stream", name, "ab"[number], segment,
+                         target)
+            side.rx.idle_prob = 0.5
+            stream = cocotb.start_soon(lut_stream(env, index, segment, 40, max_bytes, gap=6))
+            await env.cycles(90 + 20 * number)
+            await apb.write(APB_BAR0[index] + LUT_OFFSET + 8 * segment, (target & 0xFFFFF000) | 1)
+            await apb.write(APB_BAR0[index] + LUT_OFFSET + 8 * segment + 4, target >> 32)
+            await stream
+            await env.quiesce()
+            side.rx.idle_prob = 0.0
+            await bar0_read(env, index, LUT_OFFSET + 8 * segment)
+            side.inject(segment_read(env, index, segment, tag))
+            tag += 1
+            await lut_stream(env, index, segment, 2, max_bytes)
+            await env.quiesce()
+        for label in ("old", "new"):
+            env.log.info("racing TLPs that used the %s entry so far: %d", label,
+                         env.cover["racing lookup-table TLP used the %s entry" % label])
+    env.check(not board.posted[0] and not board.posted[1], "writes left in the scoreboard")
+    await finish(env)

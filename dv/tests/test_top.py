@@ -8,7 +8,8 @@ from cocotb.triggers import Event
 from tb import tlp as T
 from tb.bringup import (bar0, bring_up, program_ids, config_read, config_write, bar0_read, bar0_write,
                         random_write, read_counters, read_raw, finish, counter, open_windows, DEVICE,
-                        ALLOWED_RIDS, BAR2_BASE, BAR4_BASE)
+                        ALLOWED_RIDS, BAR2_BASE, BAR4_BASE, attach_memory, open_lookup_window, lut_write,
+                        random_read)
 from tb.env import Env
 from tb.model import (swap32, INIT_ADVERTISEMENT, EVT_UR, EVT_CA, EVT_PEER_DROP, EVT_BAR0_DROP,
                       EVT_ECC_COR, EVT_ECC_UNCOR, EVT_HDR_PARITY, CAP_EXP, CAP_AER,
@@ -202,32 +203,98 @@ async def test_scratchpads(dut):
     for slot in (0, 15):
         await bar0_read(env, 0, 0x540 + 4 * slot)
         await bar0_write(env, 0, 0x540 + 4 * slot, 0xA5A5_0000 + slot)
+        await bar0_read(env, 0, 0x540 + 4 * slot)
         await bar0_read(env, 1, 0x500 + 4 * slot)
         await bar0_read(env, 1, 0x540 + 4 * slot)
+
+    # Write through APB, with partial strobes, and read back through the peer's view
+    for index in range(2):
+        apb_base = (0x4000, 0x8000)[index]
+        for slot in (3, 8):
+            await env.a.apb.write(apb_base + 0x500 + 4 * slot, random.getrandbits(32))
+            await env.b.apb.write(apb_base + 0x500 + 4 * slot, random.getrandbits(32), strb=0x6)
+            await bar0_read(env, 1 - index, 0x540 + 4 * slot)
+            await env.a.apb.read((0x8000, 0x4000)[index] + 0x540 + 4 * slot)
+        await env.b.apb.write(apb_base + 0x540 + 4 * 7, 0x5A5A_0000 | index)
+        await bar0_read(env, 1 - index, 0x500 + 4 * 7)
+
+    # Both hosts write SPAD[5] of function B at once, each through its own view
+    env.log.info("both hosts write one scratchpad")
+    last = {}
+    for offset in range(-6, 7, 2):
+        values = {"a": 0xAA00_0000 | (offset & 0xFF), "b": 0xBB00_0000 | (offset & 0xFF)}
+        writes = {"a": host_write_at(env, 0, 0x540 + 4 * 5, values["a"]),
+                  "b": host_write_at(env, 1, 0x500 + 4 * 5, values["b"])}
+        first, second = ("a", "b") if offset >= 0 else ("b", "a")
+        env.sides[first].inject(writes[first])
+        await env.cycles(abs(offset))
+        env.sides[second].inject(writes[second])
+        await env.quiesce()
+        seen, _ = await read_raw(env, 0x8000 + 0x500 + 4 * 5)
+        env.check(seen in values.values(), "offset %d: SPAD[5] holds 0x%08x, expected 0x%08x or 0x%08x" % (
+            offset, seen, values["a"], values["b"]))
+        env.model.function[1].spad[5] = seen
+        winner = "a" if seen == values["a"] else "b"
+        last[winner] = last.get(winner, 0) + 1
+        env.cover["scratchpad race, host %s last" % winner] += 1
+        await bar0_read(env, 0, 0x540 + 4 * 5)
+        await bar0_read(env, 1, 0x500 + 4 * 5)
+    env.log.info("last writer per round: %s", last)
     await finish(env)
 
 
-async def posted_traffic(env, count, max_bytes, ready_prob=1.0, rx_idle=0.0):
+def host_write_at(env, index, offset, value):
+    """BAR0 write of one DW from host index as raw stimulus."""
+    return T.mem_write(bar0(env, index) + offset, value.to_bytes(4, "little"), rid=0x0000)
+
+
+async def posted_traffic(env, count, max_bytes, ready_prob=1.0, rx_idle=0.0, lookup=False):
     env.a.tx.ready_prob = ready_prob
     env.b.tx.ready_prob = ready_prob
     env.a.rx.idle_prob = rx_idle
     env.b.rx.idle_prob = rx_idle
     for number in range(count):
-        env.a.inject(random_write(0, max_bytes=max_bytes[0]))
-        env.b.inject(random_write(1, max_bytes=max_bytes[1]))
+        for index, side in enumerate((env.a, env.b)):
+            if lookup and random.random() < 0.4:
+                side.inject(lut_write(env, index, max_bytes=max_bytes[index]))
+            else:
+                side.inject(random_write(index, max_bytes=max_bytes[index]))
     await env.quiesce(max_cycles=40 * count + 2000)
     env.log.info("forwarded %d pieces toward a and %d toward b", env.scoreboard.matched[0], env.scoreboard.matched[1])
 
 
+async def lookup_reads(env, count, max_bytes):
+    """Reads through the lookup-table window mixed with writes through every window, both ways."""
+    tags = {}
+    for number in range(count):
+        for index, side in enumerate((env.a, env.b)):
+            rid = random.choice(ALLOWED_RIDS)
+            tag = tags.get((index, rid), RAW_TAG)
+            tags[(index, rid)] = tag + 1
+            side.inject(random_read(env, index, rid, tag, window=1, max_bytes=1024))
+            side.inject(lut_write(env, index, max_bytes=max_bytes[index]) if number % 2
+                        else random_write(index, max_bytes=max_bytes[index]))
+    await env.quiesce(max_cycles=60 * count + 4000)
+    env.log.info("%d reads forwarded", env.cover["outcome read"])
+
+
 @cocotb.test()
 async def test_posted_random(dut):
-    """Direct-window writes both ways at once, random sizes and alignment, A MPS 512, B MPS 128."""
-    env = Env(dut, watchdog=200000)
+    """Writes both ways at once through all three windows, random sizes and alignment, A MPS 512, B MPS 128."""
+    env = Env(dut, watchdog=300000)
+    attach_memory(env)
     await bring_up(env, mps=(2, 0))
+    for index in range(2):
+        await open_lookup_window(env, index)
     env.log.info("phase 1: free flow")
-    await posted_traffic(env, 150, (512, 128))
+    await posted_traffic(env, 150, (512, 128), lookup=True)
     env.log.info("phase 2: transmit backpressure and ingress gaps")
-    await posted_traffic(env, 150, (512, 128), ready_prob=0.5, rx_idle=0.3)
+    await posted_traffic(env, 150, (512, 128), ready_prob=0.5, rx_idle=0.3, lookup=True)
+    env.log.info("phase 3: reads through the lookup-table window among writes")
+    for side in (env.a, env.b):
+        side.tx.ready_prob = 1.0
+        side.rx.idle_prob = 0.0
+    await lookup_reads(env, 40, (512, 128))
     await finish(env)
 
 

@@ -10,6 +10,13 @@ module mkb_cfg_count_sva (
     input logic [`MKB_EVT_N*32-1:0] counter_reg
 );
 
+  // Watch only once reset has been seen, because the state before it is random
+  logic reset_seen = 1'b0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) reset_seen <= 1'b1;
+  end
+
   // Counters only move up, and stop at all ones, unless cleared
   logic [`MKB_EVT_N*32-1:0] previous_reg;
   logic [`MKB_EVT_N-1:0] cleared_reg;
@@ -27,7 +34,7 @@ module mkb_cfg_count_sva (
   generate
     for (index = 0; index < `MKB_EVT_N; index = index + 1) begin : g_counter
       assert_no_wrap :
-      assert property (@(posedge clk) disable iff (!rst_n)
+      assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
           checking_reg && !cleared_reg[index] |->
           counter_reg[index*32+:32] >= previous_reg[index*32+:32])
       else

@@ -29,6 +29,13 @@ module mkb_cplbuf_emit_sva (
     input logic       push_valid
 );
 
+  // Watch only once reset has been seen, because the state before it is random
+  logic reset_seen = 1'b0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) reset_seen <= 1'b1;
+  end
+
   localparam int PL_DEPTH = 8;
   localparam int CP_DEPTH = 8;
 
@@ -44,7 +51,7 @@ module mkb_cplbuf_emit_sva (
 
   // Everything in flight when the ingress side goes down is marked
   a_down_marks :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       ingress_down |=> !live_queued() && (!pg_valid_reg || pg_dead_reg) &&
       (!ip_valid_reg || ip_dead_reg) && (stg_valid_reg & ~stg_dead_reg) == 4'd0 &&
       (!r1_valid_reg || r1_dead_reg) && (!r2_valid_reg || r2_dead_reg) &&
@@ -52,22 +59,22 @@ module mkb_cplbuf_emit_sva (
   else $error("record left unmarked by a link down");
 
   a_down_flush :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       ingress_down |=> cp_count_reg == 4'd0 && pl_unsent_reg == 5'd0)
   else $error("pieces of a link that went down kept");
 
   a_down_silent :
-  assert property (@(posedge clk) disable iff (!rst_n) ingress_down |-> !push_valid)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) ingress_down |-> !push_valid)
   else $error("piece queued while the ingress side is down");
 
   // Queue space held never passes the queue depth
   a_line_claims :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       int'(pl_count_reg) + int'(flight_lines_reg) <= PL_DEPTH && pl_unsent_reg <= 5'd16)
   else $error("payload lines claimed past the queue");
 
   a_piece_claims :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       int'(cp_count_reg) + int'(flight_pieces_reg) <= CP_DEPTH)
   else $error("piece records claimed past the queue");
 

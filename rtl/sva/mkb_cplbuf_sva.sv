@@ -36,6 +36,13 @@ module mkb_cplbuf_sva #(
     input logic [                         9:0] push_len
 );
 
+  // Watch only once reset has been seen, because the state before it is random
+  logic reset_seen = 1'b0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) reset_seen <= 1'b1;
+  end
+
   localparam TW = `MKB_TAG_W;
 
   function automatic logic [1:0] column_of(input int k);
@@ -73,18 +80,18 @@ module mkb_cplbuf_sva #(
   // A link down of the ingress side withdraws every piece that edit has not taken, and the
   // lines of those pieces one cycle later.
   a_cp_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       m_cp_valid && !m_cp_ready ##1 !ingress_down |-> m_cp_valid && $stable(
       m_cp_rec
   ))
   else $error("piece record changed while waiting");
 
   a_down_no_piece :
-  assert property (@(posedge clk) disable iff (!rst_n) ingress_down |-> !m_cp_valid)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) ingress_down |-> !m_cp_valid)
   else $error("piece offered while the ingress side is down");
 
   a_pl_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       m_pl_valid && !m_pl_ready && !ingress_down |=> m_pl_valid && $stable(
       m_pl_data
   ) && $stable(
@@ -93,7 +100,7 @@ module mkb_cplbuf_sva #(
   else $error("payload line changed while waiting");
 
   a_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !s_em_ready && !m_cp_valid && !m_pl_valid &&
+  assert property (@(posedge clk) disable iff (!reset_seen) !rst_n |-> !s_em_ready && !m_cp_valid && !m_pl_valid &&
       !m_free_valid && m_evt == '0)
   else $error("transfer offered in reset");
 
@@ -102,42 +109,42 @@ module mkb_cplbuf_sva #(
   generate
     for (col = 0; col < 4; col++) begin : g_col
       a_queue_overflow :
-      assert property (@(posedge clk) disable iff (!rst_n) !col_overflow[col])
+      assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) !col_overflow[col])
       else $error("write queue of column %0d overflowed", col);
 
       a_two_writes :
-      assert property (@(posedge clk) disable iff (!rst_n) writes_to(2'(col)) <= 3'd2)
+      assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) writes_to(2'(col)) <= 3'd2)
       else $error("more than two writes into column %0d in one cycle", col);
 
       a_read_idle :
-      assert property (@(posedge clk) disable iff (!rst_n) rd_valid[col] |-> !col_busy[col])
+      assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) rd_valid[col] |-> !col_busy[col])
       else $error("read of column %0d while it writes", col);
 
       a_read_after_write :
-      assert property (@(posedge clk) disable iff (!rst_n) rd_valid[col] |-> !queued(col, rd_row))
+      assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) rd_valid[col] |-> !queued(col, rd_row))
       else $error("read of slot %0h in column %0d overtakes a queued write", rd_row, col);
 
       a_free_after_write :
-      assert property (@(posedge clk) disable iff (!rst_n) m_free_valid |-> !queued(
+      assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) m_free_valid |-> !queued(
           col, m_free_slot
       ))
       else $error("slot %0h freed before its write in column %0d", m_free_slot, col);
 
       a_read_response :
-      assert property (@(posedge clk) disable iff (!rst_n) rd_valid[col] |=> col_rd_valid[col])
+      assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) rd_valid[col] |=> col_rd_valid[col])
       else $error("column %0d read without a response", col);
     end
   endgenerate
 
   // Pieces and their lines
   a_piece_lines :
-  assert property (@(posedge clk) disable iff (!rst_n) push_valid |-> push_lines == lines_of(
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) push_valid |-> push_lines == lines_of(
       push_data, push_len
   ))
   else $error("piece pushed with %0d lines for Length %0d", push_lines, push_len);
 
   a_piece_len :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       push_valid |-> (push_data ? (push_len != 10'd0 && push_len <= 10'd64) : push_len == 10'd0))
   else $error("piece Length %0d out of range", push_len);
 
@@ -147,7 +154,7 @@ module mkb_cplbuf_sva #(
   logic [31:0] lines_taken;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n || !reset_seen) begin
       lines_pushed   <= 32'd0;
       lines_released <= 32'd0;
       lines_taken    <= 32'd0;
@@ -162,26 +169,26 @@ module mkb_cplbuf_sva #(
   end
 
   a_lines_before_record :
-  assert property (@(posedge clk) disable iff (!rst_n) lines_released <= lines_pushed)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) lines_released <= lines_pushed)
   else $error("piece record released before its lines");
 
   a_lines_taken :
-  assert property (@(posedge clk) disable iff (!rst_n) lines_taken <= lines_pushed)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) lines_taken <= lines_pushed)
   else $error("more lines taken than pushed");
 
   // Outputs are known
   a_known :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) !$isunknown(
       {m_cp_valid, m_pl_valid, m_free_valid, m_evt, s_em_ready, m_hold}
   ))
   else $error("unknown control output");
 
   a_free_known :
-  assert property (@(posedge clk) disable iff (!rst_n) m_free_valid |-> !$isunknown(m_free_slot))
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) m_free_valid |-> !$isunknown(m_free_slot))
   else $error("unknown free slot");
 
   a_cp_known :
-  assert property (@(posedge clk) disable iff (!rst_n) m_cp_valid |-> !$isunknown(m_cp_rec))
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) m_cp_valid |-> !$isunknown(m_cp_rec))
   else $error("unknown piece record");
 
 endmodule

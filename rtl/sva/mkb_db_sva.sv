@@ -24,6 +24,13 @@ module mkb_db_sva #(
     input logic [`MKB_FENCE_W-1:0] m_msi_fence
 );
 
+  // Watch only once reset has been seen, because the state before it is random
+  logic reset_seen = 1'b0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) reset_seen <= 1'b1;
+  end
+
   // Byte offsets this instance answers for
   function automatic logic owned(input logic func, input logic [11:0] dw);
     logic [13:0] offset;
@@ -46,18 +53,18 @@ module mkb_db_sva #(
 
   // Access shape
   a_qw_aligned :
-  assert property (@(posedge clk) disable iff (!rst_n) s_acc_valid && s_acc_qw |-> !s_acc_addr[0]);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) s_acc_valid && s_acc_qw |-> !s_acc_addr[0]);
 
   // Read data only for own accesses, and only in the low DW of a DW read
   a_rdata_idle :
-  assert property (@(posedge clk) disable iff (!rst_n) !owned_read |=> m_acc_rdata == 64'd0);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) !owned_read |=> m_acc_rdata == 64'd0);
   a_rdata_dw :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       s_acc_valid && !s_acc_qw |=> m_acc_rdata[63:32] == 32'd0);
 
   // MSI-X write held until taken
   a_msi_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       m_msi_valid && !m_msi_ready && !down |=> m_msi_valid && $stable(
       m_msi_addr
   ) && $stable(
@@ -70,10 +77,10 @@ module mkb_db_sva #(
 
   // Nothing leaves while the function is in reset
   a_msi_down :
-  assert property (@(posedge clk) disable iff (!rst_n) down |=> !m_msi_valid);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) down |=> !m_msi_valid);
 
   a_msi_dw_aligned :
-  assert property (@(posedge clk) disable iff (!rst_n) m_msi_valid |-> m_msi_addr[1:0] == 2'b00);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) m_msi_valid |-> m_msi_addr[1:0] == 2'b00);
 
 endmodule
 /* verilator lint_on UNUSEDSIGNAL */

@@ -18,35 +18,42 @@ module mkb_err_sva (
     input logic [            7:0] m_msg_code
 );
 
+  // Watch only once reset has been seen, because the state before it is random
+  logic reset_seen = 1'b0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) reset_seen <= 1'b1;
+  end
+
   // Message held until taken, withdrawn only by a down side
   assert_msg_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       m_msg_valid && !m_msg_ready |=> down || (m_msg_valid && $stable(
       m_msg_code
   )));
 
   assert_no_msg_while_down :
-  assert property (@(posedge clk) disable iff (!rst_n) down |-> !m_msg_valid);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) down |-> !m_msg_valid);
 
   assert_msg_code_known :
-  assert property (@(posedge clk) disable iff (!rst_n) m_msg_valid |->
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) m_msg_valid |->
       m_msg_code == `MKB_MSG_ERR_COR || m_msg_code == `MKB_MSG_ERR_NONFATAL ||
       m_msg_code == `MKB_MSG_ERR_FATAL);
 
   // Usable only while up, enabled and not flushing
   assert_usable_up :
-  assert property (@(posedge clk) disable iff (!rst_n) usable |-> !down);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) usable |-> !down);
 
   assert_usable_not_flushing :
-  assert property (@(posedge clk) disable iff (!rst_n) flush_busy |=> !usable);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) flush_busy |=> !usable);
 
   assert_usable_enabled :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       !(fcfg[`MKB_FC_BME] && fcfg[`MKB_FC_BUS_VALID]) |=> !usable);
 
   // Every change of down is reported to the peer
   assert_down_change_event :
-  assert property (@(posedge clk) disable iff (!rst_n) $past(
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) $past(
       rst_n
   ) && (down != $past(
       down

@@ -18,19 +18,26 @@ module mkb_order_queue_sva #(
     input logic [`MKB_FENCE_W-1:0] fence_reg [0:DEPTH-1]
 );
 
+  // Watch only once reset has been seen, because the state before it is random
+  logic reset_seen = 1'b0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) reset_seen <= 1'b1;
+  end
+
   // Never overflow or underflow
   a_level :
-  assert property (@(posedge clk) disable iff (!rst_n) level_reg <= (PTR_W + 1)'(DEPTH));
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) level_reg <= (PTR_W + 1)'(DEPTH));
   a_write_room :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       write |-> level_reg < (PTR_W + 1)'(DEPTH) || pop);
   a_pop_valid :
-  assert property (@(posedge clk) disable iff (!rst_n) pop |-> head_valid);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) pop |-> head_valid);
 
   // The sweep marks a fence only once it is reached
   for (genvar slot = 0; slot < DEPTH; slot++) begin : g_fdone
     a_fdone_reached :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
         (!fdone_reg[slot] && !(write && tail_reg == PTR_W'(slot)))
         |=> (!fdone_reg[slot]
             || `MKB_FENCE_W'($past(

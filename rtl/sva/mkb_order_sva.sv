@@ -70,6 +70,13 @@ module mkb_order_sva (
     input logic [`MKB_FC_DATA_W-1:0] consumed_cpld
 );
 
+  // Watch only once reset has been seen, because the state before it is random
+  logic reset_seen = 1'b0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) reset_seen <= 1'b1;
+  end
+
   localparam int POSTED = 0;
   localparam int NUM_QUEUES = 4;
 
@@ -129,22 +136,22 @@ module mkb_order_sva (
 
   // Queues never overflow
   a_posted_level :
-  assert property (@(posedge clk) disable iff (!rst_n) posted_level_reg <= 4'd8);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) posted_level_reg <= 4'd8);
   a_posted_write_room :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       posted_write |-> (posted_level_reg < 4'd8 || posted_pop));
   // Output handshake holds until taken, except when the link goes down
   a_tx_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       (m_tx_valid && !m_tx_ready) |=> (flush || (m_tx_valid && $stable(
       m_tx_rec
   ))));
   a_tx_quiet_in_flush :
-  assert property (@(posedge clk) disable iff (!rst_n) flush |-> !m_tx_valid);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) flush |-> !m_tx_valid);
 
   // Local completion records carry no posted fields
   a_lq_record :
-  assert property (@(posedge clk) disable iff (!rst_n) s_lq_valid |-> (s_lq_rec[`MKB_Q_KIND] ==
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) s_lq_valid |-> (s_lq_rec[`MKB_Q_KIND] ==
   `MKB_KIND_TLP
   && s_lq_rec[`MKB_Q_RCNT] == '0 && s_lq_rec[`MKB_Q_SRC] != `MKB_SRC_PBUF));
 
@@ -152,7 +159,7 @@ module mkb_order_sva (
   logic [1:0] last_win_reg;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) last_win_reg <= 2'd0;
+    if (!rst_n || !reset_seen) last_win_reg <= 2'd0;
     else if (arb_grant[0]) last_win_reg <= 2'd0;
     else if (arb_grant[1]) last_win_reg <= 2'd1;
     else if (arb_grant[2]) last_win_reg <= 2'd2;
@@ -160,15 +167,15 @@ module mkb_order_sva (
   end
 
   a_grant_needs_go :
-  assert property (@(posedge clk) disable iff (!rst_n) arb_grant != '0 |-> arb_go);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) arb_grant != '0 |-> arb_go);
   a_grant_round_robin :
-  assert property (@(posedge clk) disable iff (!rst_n) arb_go |-> arb_grant == round_robin(
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) arb_go |-> arb_grant == round_robin(
       last_win_reg, arb_req
   ));
   a_grant_requested :
-  assert property (@(posedge clk) disable iff (!rst_n) (arb_grant & ~arb_req) == '0);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) (arb_grant & ~arb_req) == '0);
   a_grant_when_asked :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       (arb_go && arb_req != '0) |-> arb_grant != '0);
 
   // Posted is passed over at most three times in a row, each time by a head
@@ -177,7 +184,7 @@ module mkb_order_sva (
   logic [2:0] posted_passes_reg;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n || !reset_seen) begin
       posted_passes_reg <= 3'd0;
     end else if (arb_grant[POSTED] || !arb_req[POSTED]) begin
       posted_passes_reg <= 3'd0;
@@ -187,94 +194,94 @@ module mkb_order_sva (
   end
 
   a_posted_pass_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) posted_passes_reg < 3'(NUM_QUEUES));
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) posted_passes_reg < 3'(NUM_QUEUES));
   a_posted_passed_by_a_send :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       arb_go && arb_req[POSTED] && !arb_grant[POSTED] |-> (arb_grant & ~4'b0001) != '0);
 
   // A stalled read or completion head never asks
   a_np_stall_silent :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       arb_req[2] && !np_par_bad |-> (inf_nph || hdr_fits(
       limit_nph, consumed_nph
   )));
   a_cpl_stall_silent :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       arb_req[3] && !cpl_par_bad |-> (inf_cplh || hdr_fits(
       limit_cplh, consumed_cplh
   )));
 
   // Credits never overrun the limit
   a_ph_fits :
-  assert property (@(posedge clk) disable iff (!rst_n) posted_send |-> (inf_ph || hdr_fits(
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) posted_send |-> (inf_ph || hdr_fits(
       limit_ph, consumed_ph
   )));
   a_pd_fits :
-  assert property (@(posedge clk) disable iff (!rst_n) posted_send |-> (inf_pd || data_fits(
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) posted_send |-> (inf_pd || data_fits(
       limit_pd, consumed_pd, data_need(posted_head_rec[`MKB_Q_HDR])
   )));
   a_cplh_fits :
-  assert property (@(posedge clk) disable iff (!rst_n) local_send |-> (inf_cplh || hdr_fits(
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) local_send |-> (inf_cplh || hdr_fits(
       limit_cplh, consumed_cplh
   )));
   a_cpld_fits :
-  assert property (@(posedge clk) disable iff (!rst_n) local_send |-> (inf_cpld || data_fits(
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) local_send |-> (inf_cpld || data_fits(
       limit_cpld, consumed_cpld, data_need(local_head_rec[`MKB_Q_HDR])
   )));
 
   a_nph_fits :
-  assert property (@(posedge clk) disable iff (!rst_n) np_charged |-> (inf_nph || hdr_fits(
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) np_charged |-> (inf_nph || hdr_fits(
       limit_nph, consumed_nph
   )));
   a_npd_fits :
-  assert property (@(posedge clk) disable iff (!rst_n) np_charged && data_need(
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) np_charged && data_need(
       np_head_rec[`MKB_Q_HDR]
   ) != '0 |-> (inf_npd || data_fits(
       limit_npd, consumed_npd, data_need(np_head_rec[`MKB_Q_HDR])
   )));
   a_cplh_fits_forwarded :
-  assert property (@(posedge clk) disable iff (!rst_n) cpl_charged |-> (inf_cplh || hdr_fits(
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) cpl_charged |-> (inf_cplh || hdr_fits(
       limit_cplh, consumed_cplh
   )));
   a_cpld_fits_forwarded :
-  assert property (@(posedge clk) disable iff (!rst_n) cpl_charged |-> (inf_cpld || data_fits(
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) cpl_charged |-> (inf_cpld || data_fits(
       limit_cpld, consumed_cpld, data_need(cpl_head_rec[`MKB_Q_HDR])
   )));
   a_one_charge :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) $onehot0(
       {posted_send, local_send, np_take, cpl_take}
   ));
 
   // Cancelled reads are dropped, never sent, and reported with their tag
   a_cancelled_not_sent :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       np_take |-> !(!(^{np_head_rec[63:32], np_head_rec[129]})
                     && cancel_vec[np_head_rec[47:40]]));
   a_drop_only_cancelled :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       np_force && !flush |-> cancel_vec[np_head_rec[47:40]]);
   a_npdrop_reported :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       np_force && !flush |=> m_npdrop_valid && m_npdrop_tag == $past(
       np_head_rec[47:40]
   ));
   a_forwarded_completion_flushed_only :
-  assert property (@(posedge clk) disable iff (!rst_n) cpl_force |-> flush);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) cpl_force |-> flush);
   a_skip_for_lines :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       cpl_force && cpl_head_rec[`MKB_Q_SRC] == `MKB_SRC_CPLBUF |=> m_skip_valid);
 
   // Fences are honored at selection
   a_fence_at_select :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       local_send |-> (local_head_rec[`MKB_Q_FDONE]
           || `MKB_FENCE_W'(retired_cnt - local_head_rec[`MKB_Q_FENCE]) < 16'h8000));
   a_np_fence_at_select :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       np_charged |-> (np_head_rec[`MKB_Q_FDONE]
           || `MKB_FENCE_W'(retired_cnt - np_head_rec[`MKB_Q_FENCE]) < 16'h8000));
   a_cpl_fence_at_select :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       cpl_charged |-> (cpl_head_rec[`MKB_Q_FDONE]
           || `MKB_FENCE_W'(retired_cnt - cpl_head_rec[`MKB_Q_FENCE]) < 16'h8000));
 
@@ -284,7 +291,7 @@ module mkb_order_sva (
   logic [`MKB_FENCE_W-1:0] queued_total;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n || !reset_seen) begin
       taken_total <= '0;
     end else if (s_pq_valid && s_pq_ready) begin
       taken_total <= taken_total + `MKB_FENCE_W'(s_pq_rec[`MKB_Q_RCNT]);
@@ -301,7 +308,7 @@ module mkb_order_sva (
   end
 
   a_retire_sum :
-  assert property (@(posedge clk) disable iff (!rst_n) retired_cnt + queued_total == taken_total);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) retired_cnt + queued_total == taken_total);
 
   // Retired count advances by exactly the counts that left this cycle
   logic [`MKB_FENCE_W-1:0] left_total;
@@ -323,7 +330,7 @@ module mkb_order_sva (
   end
 
   a_retire_step :
-  assert property (@(posedge clk) disable iff (!rst_n) ##1 retired_cnt == `MKB_FENCE_W'($past(
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) ##1 retired_cnt == `MKB_FENCE_W'($past(
       retired_cnt
   ) + $past(
       left_total
@@ -331,7 +338,7 @@ module mkb_order_sva (
 
   // The record handed on carries what was charged for it, nothing for a bad header
   a_charge_written :
-  assert property (@(posedge clk) disable iff (!rst_n) m_tx_valid && parity_ok(
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) m_tx_valid && parity_ok(
       m_tx_rec
   ) |-> m_tx_rec[`MKB_Q_CHG_HDR] == 1'b1 && m_tx_rec[`MKB_Q_CHG_CLS] == class_of(
       m_tx_rec[`MKB_Q_HDR]
@@ -339,22 +346,22 @@ module mkb_order_sva (
       m_tx_rec[`MKB_Q_HDR]
   ));
   a_bad_header_uncharged :
-  assert property (@(posedge clk) disable iff (!rst_n) m_tx_valid && !parity_ok(
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) m_tx_valid && !parity_ok(
       m_tx_rec
   ) |-> m_tx_rec[`MKB_Q_CHG_HDR] == 1'b0 && m_tx_rec[`MKB_Q_CHG_DATA] == '0 &&
       m_tx_rec[`MKB_Q_CHG_CLS] != `MKB_CLASS_P);
 
   // Parity discards here are logged once, on one side
   a_log_with_event :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       m_log_valid == (m_evt[`MKB_EVT_HDR_PARITY] || m_evt_local[`MKB_EVT_HDR_PARITY]));
   a_log_side :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       m_log_valid |-> m_log_local == m_evt_local[`MKB_EVT_HDR_PARITY]);
 
   // Every discarded slot reports a reason
   a_odisc_reason :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       m_odisc_valid |-> (m_evt[`MKB_EVT_PEER_DROP] || m_evt[`MKB_EVT_HDR_PARITY]
           || $past(
       posted_head_rec[`MKB_Q_REPORTED]
@@ -362,7 +369,7 @@ module mkb_order_sva (
 
   // A posted record with inline data is one or two DWs, charged PH 1 and PD 1
   a_inline_posted_charge :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       m_tx_valid && m_tx_rec[`MKB_Q_CHG_CLS] == `MKB_CLASS_P &&
       m_tx_rec[`MKB_Q_SRC] == `MKB_SRC_INLINE |-> m_tx_rec[`MKB_Q_CHG_HDR] &&
       m_tx_rec[`MKB_Q_CHG_DATA] == `MKB_CHG_DATA_W'(1));

@@ -54,6 +54,13 @@ module mkb_pbuf_sva (
     input logic [     `MKB_PB_UNIT_W:0] pending_units_reg
 );
 
+  // Watch only once reset has been seen, because the state before it is random
+  logic reset_seen = 1'b0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) reset_seen <= 1'b1;
+  end
+
   localparam SLOT_W = `MKB_PB_SLOT_W;
   localparam UNIT_W = `MKB_PB_UNIT_W;
   localparam PTR_W = `MKB_PB_DWP_W;
@@ -74,94 +81,94 @@ module mkb_pbuf_sva (
 
   // Ring writes stay inside allocated, unfreed units
   a_write_live :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       merge_valid |-> ({1'b0, write_from_head} + {7'd0, merge_count}) <= live_dw)
   else $error("ring write outside the live window");
 
   a_queue_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n) !queue_overflow)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) !queue_overflow)
   else $error("line write queue overflow");
 
   a_live_units :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       ({1'b0, free_units} + live_units) == (`MKB_PB_UNITS + 0))
   else $error("free units disagree with the live window");
 
   a_live_slots :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       ({1'b0, free_slots} + {1'b0, alloc_cnt - head_cnt}) == (`MKB_PB_SLOTS + 0))
   else $error("free slots disagree with the live slots");
 
   // Allocation follows the counters
   a_alloc_slot0 :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       s_pa_valid[0] |-> s_pa_slot[SLOT_W-1:0] == alloc_cnt[SLOT_W-1:0])
   else $error("lane 0 allocation out of order");
 
   a_alloc_unit0 :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       s_pa_valid[0] && s_pa_units[`MKB_PB_UNITS_W-1:0] != 0 |-> s_pa_unit[UNIT_W-1:0] == unit_tail[UNIT_W-1:0])
   else $error("lane 0 start unit is not the ring tail");
 
   a_alloc_slot1 :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       s_pa_valid[1] |-> s_pa_slot[2*SLOT_W-1:SLOT_W] == alloc_cnt[SLOT_W-1:0] + {{(SLOT_W - 1) {1'b0}}, s_pa_valid[0]})
   else $error("lane 1 allocation out of order");
 
   a_alloc_unit1 :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       s_pa_valid[1] && s_pa_units[2*`MKB_PB_UNITS_W-1:`MKB_PB_UNITS_W] != 0 |->
       s_pa_unit[2*UNIT_W-1:UNIT_W] == unit_tail[UNIT_W-1:0] +
       (s_pa_valid[0] ? {{(UNIT_W - `MKB_PB_UNITS_W) {1'b0}}, s_pa_units[`MKB_PB_UNITS_W-1:0]} : {UNIT_W{1'b0}}))
   else $error("lane 1 start unit is not the ring tail");
 
   a_alloc_space :
-  assert property (@(posedge clk) disable iff (!rst_n) s_pa_valid[0] |-> free_slots != 0)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) s_pa_valid[0] |-> free_slots != 0)
   else $error("allocation with no free slot");
 
   // Slots are taken and freed in order, each done once
   a_take_order :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       (take_cnt - head_cnt) <= (alloc_cnt - head_cnt))
   else $error("take pointer passed the allocation pointer");
 
   a_pop_valid :
-  assert property (@(posedge clk) disable iff (!rst_n) m_slot_pop |-> m_slot_valid)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) m_slot_pop |-> m_slot_valid)
   else $error("pop without an offered slot");
 
   a_done_rel :
-  assert property (@(posedge clk) disable iff (!rst_n) s_rel_valid |-> in_taken(
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) s_rel_valid |-> in_taken(
       s_rel_slot
   ) && !done_flags[s_rel_slot])
   else $error("release of a slot that is not taken or already done");
 
   a_done_disc :
-  assert property (@(posedge clk) disable iff (!rst_n) s_disc_valid |-> in_taken(
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) s_disc_valid |-> in_taken(
       s_disc_slot
   ) && !done_flags[s_disc_slot])
   else $error("discard of a slot that is not taken or already done");
 
   a_done_odisc :
-  assert property (@(posedge clk) disable iff (!rst_n) s_odisc_valid |-> in_taken(
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) s_odisc_valid |-> in_taken(
       s_odisc_slot
   ) && !done_flags[s_odisc_slot])
   else $error("order discard of a slot that is not taken or already done");
 
   a_done_once :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       !(s_rel_valid && s_disc_valid && s_rel_slot == s_disc_slot) &&
       !(s_rel_valid && s_odisc_valid && s_rel_slot == s_odisc_slot) &&
       !(s_disc_valid && s_odisc_valid && s_disc_slot == s_odisc_slot))
   else $error("two done reports for one slot in one cycle");
 
   a_free_head :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       free_valid |-> done_flags[head_cnt[SLOT_W-1:0]] && head_cnt != take_cnt)
   else $error("slot freed out of order");
 
   // Offer is stable until popped
   a_offer_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       m_slot_valid && !m_slot_pop |=> m_slot_valid && $stable(
       m_slot_idx
   ) && $stable(
@@ -173,7 +180,7 @@ module mkb_pbuf_sva (
   // reaches owed a few cycles after the partner may reuse its credits, so
   // owed is allowed below zero by no more than the pending consumption.
   a_owed_ph :
-  assert property (@(posedge clk) disable iff (!rst_n) credit_init || ($signed(
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) credit_init || ($signed(
       owed_ph
   ) + $signed(
       {7'd0, pending_slots_reg}
@@ -181,7 +188,7 @@ module mkb_pbuf_sva (
   else $error("PH owed negative");
 
   a_owed_pd :
-  assert property (@(posedge clk) disable iff (!rst_n) credit_init || ($signed(
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) credit_init || ($signed(
       owed_pd
   ) + $signed(
       {3'd0, pending_units_reg}
@@ -189,7 +196,7 @@ module mkb_pbuf_sva (
   else $error("PD owed negative");
 
   a_ret_ph :
-  assert property (@(posedge clk) disable iff (!rst_n) m_fc_ph_ret != 0 |-> !down && !$past(
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) m_fc_ph_ret != 0 |-> !down && !$past(
       credit_init
   ) && ($signed(
       $past(owed_ph)
@@ -201,7 +208,7 @@ module mkb_pbuf_sva (
   else $error("PH return above the formula");
 
   a_ret_pd :
-  assert property (@(posedge clk) disable iff (!rst_n) m_fc_pd_ret != 0 |-> !down && !$past(
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) m_fc_pd_ret != 0 |-> !down && !$past(
       credit_init
   ) && ($signed(
       $past(owed_pd)
@@ -214,7 +221,7 @@ module mkb_pbuf_sva (
 
   // The stream is held exactly while a nullified slot is held and owed reaches into the reserve
   a_hold :
-  assert property (@(posedge clk) disable iff (!rst_n) $past(
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) $past(
       rst_n
   ) |-> m_hold == $past(
       !credit_init && null_held != 0 && ($signed(
@@ -235,7 +242,7 @@ module mkb_pbuf_sva (
 
   // Read handshake and response timing
   a_rd_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       s_rd_valid && !s_rd_ready |=> s_rd_valid && $stable(
       s_rd_line
   ) && $stable(
@@ -248,15 +255,15 @@ module mkb_pbuf_sva (
   else $error("read request changed while waiting");
 
   a_rd_slot_live :
-  assert property (@(posedge clk) disable iff (!rst_n) s_rd_valid |-> in_taken(s_rd_slot))
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) s_rd_valid |-> in_taken(s_rd_slot))
   else $error("read of a slot that is not live");
 
   a_rd_latency :
-  assert property (@(posedge clk) disable iff (!rst_n) rd_accept |-> ##2 m_rd_valid)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) rd_accept |-> ##2 m_rd_valid)
   else $error("read response not two cycles after acceptance");
 
   a_rd_spurious :
-  assert property (@(posedge clk) disable iff (!rst_n) m_rd_valid |-> $past(rd_accept, 2))
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) m_rd_valid |-> $past(rd_accept, 2))
   else $error("read response without an accepted read");
 
 endmodule

@@ -54,6 +54,13 @@ module mkb_rx_sva (
     input logic                           skid_valid_reg
 );
 
+  // Watch only once reset has been seen, because the state before it is random
+  logic reset_seen = 1'b0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) reset_seen <= 1'b1;
+  end
+
   localparam int FIFO_DEPTH = 6;
 
   // Lane sums
@@ -65,60 +72,60 @@ module mkb_rx_sva (
 
   // Nothing leaves or enters in reset
   a_reset_quiet :
-  assert property (@(posedge clk) !rst_n |-> !s_rx_ready && !m_req_valid && !m_pw_valid &&
+  assert property (@(posedge clk) disable iff (!reset_seen) !rst_n |-> !s_rx_ready && !m_req_valid && !m_pw_valid &&
                    m_pa_valid == 2'b00 && m_pe_valid == 2'b00 && m_cs_valid == 2'b00 &&
                    m_cd_valid == 2'b00 && m_ce_valid == 2'b00 && m_evt == '0 &&
                    m_log_valid == 2'b00 && m_drop_valid == 2'b00);
 
   // Record handshake
   a_req_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
                    m_req_valid && !m_req_ready |=> m_req_valid && $stable(
       m_req_rec
   ));
 
   // FIFO bound
   a_req_depth :
-  assert property (@(posedge clk) disable iff (!rst_n) int'(req_count) <= FIFO_DEPTH);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) int'(req_count) <= FIFO_DEPTH);
 
   // Lanes are packed toward lane 0
   a_pa_packed :
-  assert property (@(posedge clk) disable iff (!rst_n) m_pa_valid[1] |-> m_pa_valid[0]);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) m_pa_valid[1] |-> m_pa_valid[0]);
   a_pe_packed :
-  assert property (@(posedge clk) disable iff (!rst_n) m_pe_valid[1] |-> m_pe_valid[0]);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) m_pe_valid[1] |-> m_pe_valid[0]);
   a_drop_packed :
-  assert property (@(posedge clk) disable iff (!rst_n) m_drop_valid[1] |-> m_drop_valid[0]);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) m_drop_valid[1] |-> m_drop_valid[0]);
   a_log_packed :
-  assert property (@(posedge clk) disable iff (!rst_n) m_log_valid[1] |-> m_log_valid[0]);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) m_log_valid[1] |-> m_log_valid[0]);
 
   // Write size
   a_pw_count :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
                    m_pw_valid |-> m_pw_count >= 6'd1 && m_pw_count <= 6'd32);
 
   // Allocation within the space pbuf reported, counting the previous cycle's lanes
   a_alloc_slots :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
                    m_pa_valid != 2'b00 |-> 7'(pa_slots) + 7'($past(
       pa_slots
   )) <= $past(
       pfree_slots
   ));
   a_alloc_units :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
                    m_pa_valid != 2'b00 |-> 11'(pa_units) + 11'($past(
       pa_units
   )) <= $past(
       pfree_units
   ));
   a_alloc_size :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
                    (m_pa_valid[0] |-> m_pa_units[5:0] <= 6'd32) and
                    (m_pa_valid[1] |-> m_pa_units[11:6] <= 6'd32));
 
   // Posted count follows the allocations
   a_posted_count :
-  assert property (@(posedge clk) disable iff (!rst_n) $past(
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) $past(
       rst_n
   ) |-> posted_cnt == $past(
       posted_cnt
@@ -131,7 +138,7 @@ module mkb_rx_sva (
   endfunction
 
   a_req_parity :
-  assert property (@(posedge clk) disable iff (!rst_n) m_req_valid |-> par_ok(
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) m_req_valid |-> par_ok(
       m_req_rec[`MKB_REQ_HDR], m_req_rec[`MKB_REQ_HPAR]
   ));
   // Completion lanes: start, data, end in that order within a half, one completion open at a time
@@ -155,16 +162,16 @@ module mkb_rx_sva (
   end
 
   always_ff @(posedge clk) begin
-    if (!rst_n) cpl_open <= 1'b0;
+    if (!rst_n || !reset_seen) cpl_open <= 1'b0;
     else cpl_open <= cpl_open_next;
   end
 
   a_cs_closed :
-  assert property (@(posedge clk) disable iff (!rst_n) !lane_bad[0]);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) !lane_bad[0]);
   a_cd_open :
-  assert property (@(posedge clk) disable iff (!rst_n) !lane_bad[1]);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) !lane_bad[1]);
   a_ce_open :
-  assert property (@(posedge clk) disable iff (!rst_n) !lane_bad[2]);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) !lane_bad[2]);
 
   // Completion headers are 3-DW completions
   function automatic logic cpl_hdr_ok(input logic [7:0] fmt_type, input logic [31:0] dw3);
@@ -172,7 +179,7 @@ module mkb_rx_sva (
   endfunction
 
   a_cs_hdr :
-  assert property (@(posedge clk) disable iff (!rst_n) (m_cs_valid[0] |-> cpl_hdr_ok(
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) (m_cs_valid[0] |-> cpl_hdr_ok(
       m_cs_hdr[31:24], m_cs_hdr[127:96]
   )) and(m_cs_valid[1] |-> cpl_hdr_ok(
       m_cs_hdr[159:152], m_cs_hdr[255:224]
@@ -180,7 +187,7 @@ module mkb_rx_sva (
 
   // Payload ranges stay inside the half and after a header that starts there
   a_cd_range :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
                    (m_cd_valid[0] |-> m_cd_first[3:0] <= m_cd_last[3:0] &&
                     (!m_cs_valid[0] || m_cd_first[3:0] == 4'd3)) and
                    (m_cd_valid[1] |-> m_cd_first[7:4] <= m_cd_last[7:4] &&
@@ -188,17 +195,17 @@ module mkb_rx_sva (
 
   // Logs carry the malformed code
   a_log_code :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
                    (m_log_valid[0] |-> m_log_code[3:0] == 4'(`MKB_EVT_RX_MALFORMED)) and
                    (m_log_valid[1] |-> m_log_code[7:4] == 4'(`MKB_EVT_RX_MALFORMED)));
 
   // The posted buffer hold stops the stream in the same cycle
   a_pbuf_hold :
-  assert property (@(posedge clk) disable iff (!rst_n) pbuf_hold |-> !s_rx_ready);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) pbuf_hold |-> !s_rx_ready);
 
   // Digest is stripped
   a_req_no_td :
-  assert property (@(posedge clk) disable iff (!rst_n) m_req_valid |-> !m_req_rec[`MKB_H_TD]);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) m_req_valid |-> !m_req_rec[`MKB_H_TD]);
 
   // Unknown end only for posted classes
   function automatic logic posted_class(input logic [3:0] cls);
@@ -207,7 +214,7 @@ module mkb_rx_sva (
   endfunction
 
   a_req_end_known :
-  assert property (@(posedge clk) disable iff (!rst_n) m_req_valid && !posted_class(
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) m_req_valid && !posted_class(
       m_req_rec[`MKB_REQ_CLS]
   ) |-> m_req_rec[`MKB_REQ_END_KNOWN] && m_req_rec[`MKB_REQ_END_OK]);
 
@@ -221,7 +228,7 @@ module mkb_rx_sva (
   assign pe_slot1 = m_pe_slot[11:6];
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n || !reset_seen) begin
       next_slot  <= '0;
       open_slots <= '0;
     end else begin
@@ -236,19 +243,19 @@ module mkb_rx_sva (
   end
 
   a_slot_order :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
                    (m_pa_valid[0] |-> pa_slot0 == next_slot) and
                    (m_pa_valid[1] |-> pa_slot1 == next_slot + 6'd1));
   a_slot_free :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
                    (m_pa_valid[0] |-> !open_slots[pa_slot0]) and
                    (m_pa_valid[1] |-> !open_slots[pa_slot1]));
   a_end_once :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
                    (m_pe_valid[0] |-> open_slots[pe_slot0]) and
                    (m_pe_valid[1] |-> open_slots[pe_slot1] && pe_slot1 != pe_slot0));
   a_end_status :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
                    (m_pe_valid[0] |-> m_pe_status[1:0] != `MKB_END_PENDING) and
                    (m_pe_valid[1] |-> m_pe_status[3:2] != `MKB_END_PENDING));
 
@@ -260,56 +267,56 @@ module mkb_rx_sva (
   assign fence_step = m_req_rec[`MKB_REQ_FENCE] - last_fence;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) last_fence <= '0;
+    if (!rst_n || !reset_seen) last_fence <= '0;
     else if (req_take && req_plain) last_fence <= m_req_rec[`MKB_REQ_FENCE];
   end
 
   a_fence_monotonic :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
                    req_take && req_plain |-> fence_step < 16'h8000);
 
   // Ready stays low with no room for another beat of starts
   a_ready_room :
-  assert property (@(posedge clk) disable iff (!rst_n) s_rx_ready |-> int'(req_count) <= FIFO_DEPTH - 2);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) s_rx_ready |-> int'(req_count) <= FIFO_DEPTH - 2);
 
   // Ring units are handed out back to back
   logic [`MKB_PB_UNIT_W-1:0] next_unit;
   always_ff @(posedge clk) begin
-    if (!rst_n) next_unit <= '0;
+    if (!rst_n || !reset_seen) next_unit <= '0;
     else next_unit <= next_unit + 10'(pa_units);
   end
 
   a_unit_order :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
                    (m_pa_valid[0] |-> m_pa_unit[9:0] == next_unit) and
                    (m_pa_valid[1] |-> m_pa_unit[19:10] == next_unit + 10'(m_pa_units[5:0])));
 
   // Two starts in one beat need the first TLP to end in half 0
   a_in_two_starts :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
                    s_rx_valid && s_rx_ready && s_rx_sop == 2'b11 |-> s_rx_eop[0]);
 
   // Credits returned for a dropped TLP never exceed a 4 KiB payload
   a_drop_units :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
                    (m_drop_valid[0] |-> m_drop_units[8:0] <= 9'd256) and
                    (m_drop_valid[1] |-> m_drop_units[17:9] <= 9'd256));
 
   // No log entry in the first cycle out of reset
   a_log_after_reset :
-  assert property (@(posedge clk) disable iff (!rst_n) m_log_valid != 2'b00 |-> $past(rst_n));
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) m_log_valid != 2'b00 |-> $past(rst_n));
 
   // A jumping write stops the next beat, so the align stage parks at most one
   a_jump_stall :
-  assert property (@(posedge clk) disable iff (!rst_n) jump_gen |=> !s_rx_ready);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) jump_gen |=> !s_rx_ready);
 
   // The skid register takes one beat and ready stays low while it is full
   a_skid_room :
-  assert property (@(posedge clk) disable iff (!rst_n) skid_valid_reg |-> !s_rx_ready);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) skid_valid_reg |-> !s_rx_ready);
 
   // A stalled beat stays in s1 unchanged for its next try
   a_keep_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) s1_keep && !down |=> s1_valid_reg && $stable(
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) s1_keep && !down |=> s1_valid_reg && $stable(
       s1_data_reg
   ) && $stable(
       s1_sop_reg
@@ -317,7 +324,7 @@ module mkb_rx_sva (
 
   // Down discards, nothing new is allocated
   a_down_no_alloc :
-  assert property (@(posedge clk) disable iff (!rst_n) $past(down) |-> m_pa_valid == 2'b00);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) $past(down) |-> m_pa_valid == 2'b00);
 
 endmodule
 

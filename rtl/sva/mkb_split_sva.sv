@@ -30,6 +30,13 @@ module mkb_split_sva (
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
+  // Watch only once reset has been seen, because the state before it is random
+  logic reset_seen = 1'b0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) reset_seen <= 1'b1;
+  end
+
   // Shadow of the record being cut
   logic [61:0] exp_addr;
   logic [11:0] exp_rem;
@@ -37,7 +44,7 @@ module mkb_split_sva (
   logic        cutting;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n || !reset_seen) begin
       cutting <= 1'b0;
       exp_rem <= '0;
     end else begin
@@ -57,33 +64,33 @@ module mkb_split_sva (
 
   // Pieces cover the record exactly and stay inside one MPS block
   a_piece_addr :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       emit && !st_retire_reg |-> cutting && st_addr_reg == exp_addr)
   else $error("piece does not start where the previous one ended");
 
   a_piece_len :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       emit && !st_retire_reg |-> plen != 0 && {1'b0, plen} <= exp_rem && (st_last == ({1'b0, plen} == exp_rem)))
   else $error("piece length does not cover the record");
 
   a_piece_mps :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       emit && !st_retire_reg |->
       ({1'b0, st_addr_reg[9:0] & (exp_mps[9:0] - 10'd1)} + {1'b0, plen}) <= {1'b0, exp_mps})
   else $error("piece crosses an MPS boundary");
 
   a_take_done :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       take && send |-> !cutting || (emit && st_last))
   else $error("new record taken before the last piece");
 
   // Handshakes
   a_pop_valid :
-  assert property (@(posedge clk) disable iff (!rst_n) s_slot_pop |-> s_slot_valid)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) s_slot_pop |-> s_slot_valid)
   else $error("pop without an offered slot");
 
   a_pi_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       m_pi_valid && !m_pi_ready |=> m_pi_valid && $stable(
       m_pi_rec
   ))
@@ -91,25 +98,25 @@ module mkb_split_sva (
 
   // A held slot stays offered and is popped exactly when its end arrives
   a_hold_offered :
-  assert property (@(posedge clk) disable iff (!rst_n) hold_reg |-> s_slot_valid && !take)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) hold_reg |-> s_slot_valid && !take)
   else $error("held slot no longer offered");
 
   a_hold_pop :
-  assert property (@(posedge clk) disable iff (!rst_n) hold_reg |-> s_slot_pop == end_known)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) hold_reg |-> s_slot_pop == end_known)
   else $error("held slot popped before its end or kept after it");
 
   a_hold_take :
-  assert property (@(posedge clk) disable iff (!rst_n) take && hold_end |-> !s_slot_pop)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) take && hold_end |-> !s_slot_pop)
   else $error("poisoned cut-through slot popped at take");
 
   a_poison_alone :
-  assert property (@(posedge clk) disable iff (!rst_n) m_evt[`MKB_EVT_RX_POISONED] |-> $past(
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) m_evt[`MKB_EVT_RX_POISONED] |-> $past(
       s_slot_pop
   ))
   else $error("poisoned write counted without a popped slot");
 
   a_slot_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       s_slot_valid && !s_slot_pop |=> s_slot_valid && $stable(
       s_slot_idx
   ))

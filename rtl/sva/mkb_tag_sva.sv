@@ -49,6 +49,13 @@ module mkb_tag_sva (
     input logic                   m_log_valid
 );
 
+  // Watch only once reset has been seen, because the state before it is random
+  logic reset_seen = 1'b0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) reset_seen <= 1'b1;
+  end
+
   localparam int N = `MKB_TAGS;
   localparam logic [3:0] ST_IDLE = 4'd0;
   localparam logic [3:0] ST_RESERVED = 4'd1;
@@ -116,7 +123,7 @@ module mkb_tag_sva (
   end
 
   a_free_count :
-  assert property (@(posedge clk) disable iff (!rst_n) free_count + freed_pending == idle_total)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) free_count + freed_pending == idle_total)
   else
     $error(
         "free count %0d plus %0d frees in flight differs from %0d idle tags",
@@ -126,20 +133,20 @@ module mkb_tag_sva (
     );
 
   a_queued_idle :
-  assert property (@(posedge clk) disable iff (!rst_n) queued_idle_ok)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) queued_idle_ok)
   else $error("a tag in the ready FIFO is in use");
 
   a_ready_fifo :
-  assert property (@(posedge clk) disable iff (!rst_n) fifo_ok)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) fifo_ok)
   else $error("ready-tag FIFO holds a duplicate or an unmarked tag");
 
   a_cancel_vec :
-  assert property (@(posedge clk) disable iff (!rst_n) cancel_ok)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) cancel_ok)
   else $error("cancel vector differs from the cancelled entries");
 
   // No tag handed out unless idle
   a_alloc_idle :
-  assert property (@(posedge clk) disable iff (!rst_n) !alloc_fire || (state_of(
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) !alloc_fire || (state_of(
       alloc_tag
   ) == ST_IDLE && queued_reg[alloc_tag]))
   else $error("tag %0d handed out in state %0d", alloc_tag, state_of(alloc_tag));
@@ -148,7 +155,7 @@ module mkb_tag_sva (
   logic [1:0] cs_delay[0:2];
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n || !reset_seen) begin
       cs_delay[0] <= '0;
       cs_delay[1] <= '0;
       cs_delay[2] <= '0;
@@ -160,16 +167,16 @@ module mkb_tag_sva (
   end
 
   a_verdict_latency :
-  assert property (@(posedge clk) disable iff (!rst_n) m_cv_valid == cs_delay[2])
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) m_cv_valid == cs_delay[2])
   else $error("verdict lanes %b, starts three cycles ago %b", m_cv_valid, cs_delay[2]);
 
   a_accept_valid :
-  assert property (@(posedge clk) disable iff (!rst_n) (m_cv_accept & ~m_cv_valid) == 2'b00)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) (m_cv_accept & ~m_cv_valid) == 2'b00)
   else $error("accept without a verdict");
 
   // Second-port operations meet the states they are meant for
   a_dep0_state :
-  assert property (@(posedge clk) disable iff (!rst_n) !dep_valid_reg[0] || state_of(
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) !dep_valid_reg[0] || state_of(
       dep_tag_reg[7:0]
   ) == ST_RESERVED || cancelled(
       state_of(dep_tag_reg[7:0])
@@ -177,7 +184,7 @@ module mkb_tag_sva (
   else $error("departure of tag %0d in state %0d", dep_tag_reg[7:0], state_of(dep_tag_reg[7:0]));
 
   a_dep1_state :
-  assert property (@(posedge clk) disable iff (!rst_n) !dep_valid_reg[1] || state_of(
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) !dep_valid_reg[1] || state_of(
       dep_tag_reg[15:8]
   ) == ST_RESERVED || cancelled(
       state_of(dep_tag_reg[15:8])
@@ -186,13 +193,13 @@ module mkb_tag_sva (
 
   // The egress flush may drop a reserved entry before the sweep reaches it
   a_npdrop_state :
-  assert property (@(posedge clk) disable iff (!rst_n) !npdrop_valid_reg || cancelled(
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) !npdrop_valid_reg || cancelled(
       state_of(npdrop_tag_reg)
   ) || (flush_busy && state_of(npdrop_tag_reg) == ST_RESERVED))
   else $error("drop report for tag %0d in state %0d", npdrop_tag_reg, state_of(npdrop_tag_reg));
 
   a_free_state :
-  assert property (@(posedge clk) disable iff (!rst_n) !free_valid_reg || answered(
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) !free_valid_reg || answered(
       state_of(free_tag_reg)
   ))
   else $error("slot %0d freed in state %0d", free_tag_reg, state_of(free_tag_reg));
@@ -200,14 +207,14 @@ module mkb_tag_sva (
   // The chain successor must be linked before the answered slot is freed,
   // because the link is lost with the entry
   a_free_linked :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       !free_valid_reg || last_reg[free_tag_reg] || next_valid_reg[free_tag_reg])
   else $error("slot %0d freed before its successor was allocated", free_tag_reg);
 
   // Records only for complete or failed chain heads, once each, except the
   // drops left by an originator link-down
   a_pick_head :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       !pick_fire || ((head_reg[pick_tag] || drop_reg[pick_tag]) && ready(
       state_of(pick_tag)
   )))
@@ -218,7 +225,7 @@ module mkb_tag_sva (
 
   // Commits only to live entries
   a_commit_live :
-  assert property (@(posedge clk) disable iff (!rst_n) !cm_valid[0] || state_of(
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) !cm_valid[0] || state_of(
       cm_tag[7:0]
   ) == ST_PENDING || state_of(
       cm_tag[7:0]
@@ -228,25 +235,25 @@ module mkb_tag_sva (
   // Handshakes. An originator link-down may turn a stalled record into a
   // drop or withdraw an answer without tags.
   a_em_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       m_em_valid && !m_em_ready && !ingress_down_reg |=> ingress_down_reg || (m_em_valid && $stable(
       m_em_rec
   )))
   else $error("emitter record changed while stalled");
 
   a_log_event :
-  assert property (@(posedge clk) disable iff (!rst_n) !m_log_valid || m_evt[`MKB_EVT_CPL_UNEXP])
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) !m_log_valid || m_evt[`MKB_EVT_CPL_UNEXP])
   else $error("log without its event");
 
   a_free_count_range :
-  assert property (@(posedge clk) disable iff (!rst_n) free_count <= 9'd256)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) free_count <= 9'd256)
   else $error("free count %0d out of range", free_count);
 
   // No tag handed out twice before it returns to idle
   logic [N-1:0] owned;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n || !reset_seen) begin
       owned <= '0;
     end else begin
       for (int i = 0; i < N; i++) begin
@@ -257,7 +264,7 @@ module mkb_tag_sva (
   end
 
   a_alloc_once :
-  assert property (@(posedge clk) disable iff (!rst_n) !alloc_fire || !owned[alloc_tag])
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) !alloc_fire || !owned[alloc_tag])
   else $error("tag %0d handed out twice", alloc_tag);
 
   // A cancelled tag stays allocated until its drop or departure report
@@ -265,7 +272,7 @@ module mkb_tag_sva (
   logic report_ok;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n || !reset_seen) begin
       report_due <= '0;
     end else begin
       for (int i = 0; i < N; i++) begin
@@ -288,7 +295,7 @@ module mkb_tag_sva (
   end
 
   a_cancel_report :
-  assert property (@(posedge clk) disable iff (!rst_n) report_ok)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) report_ok)
   else $error("cancelled tag freed before its drop or departure report");
 
   // The flush holds the peer back for the whole link-down. A side that is
@@ -297,19 +304,19 @@ module mkb_tag_sva (
   logic down_seen;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) down_seen <= 1'b1;
+    if (!rst_n || !reset_seen) down_seen <= 1'b1;
     else if (!egress_down) down_seen <= 1'b0;
   end
 
   logic flush_due;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) flush_due <= 1'b0;
+    if (!rst_n || !reset_seen) flush_due <= 1'b0;
     else flush_due <= egress_down && (flush_due || !down_seen);
   end
 
   a_flush_busy :
-  assert property (@(posedge clk) disable iff (!rst_n) !(egress_down && flush_due) || flush_busy)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) !(egress_down && flush_due) || flush_busy)
   else $error("flush_busy low while the peer is down");
 
 endmodule

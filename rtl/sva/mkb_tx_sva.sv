@@ -49,20 +49,27 @@ module mkb_tx_sva #(
     input logic [                6:0] ahead
 );
 
+  // Watch only once reset has been seen, because the state before it is random
+  logic reset_seen = 1'b0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) reset_seen <= 1'b1;
+  end
+
   // Track the TLP open on the wire
   logic open_reg;
   wire  mid_open = (open_reg || m_tx_sop[0]) && !m_tx_eop[0];
   wire  end_open = (mid_open || m_tx_sop[1]) && !m_tx_eop[1];
 
   always_ff @(posedge clk) begin
-    if (!rst_n) open_reg <= 1'b0;
+    if (!rst_n || !reset_seen) open_reg <= 1'b0;
     else if (m_tx_valid && m_tx_ready) open_reg <= end_open;
   end
 
   // Count cycles since the posted buffer last held off a read
   logic [3:0] since_wait_reg;
   always_ff @(posedge clk) begin
-    if (!rst_n || (m_rd_valid && !m_rd_ready)) since_wait_reg <= 4'd0;
+    if (!rst_n || !reset_seen || (m_rd_valid && !m_rd_ready)) since_wait_reg <= 4'd0;
     else if (since_wait_reg != 4'd15) since_wait_reg <= since_wait_reg + 4'd1;
   end
 
@@ -99,7 +106,7 @@ module mkb_tx_sva #(
   wire second_cut = cut_fifo_reg[cut_head_reg+5'd1];
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n || !reset_seen) begin
       cut_head_reg  <= 5'd0;
       cut_tail_reg  <= 5'd0;
       cut_count_reg <= 6'd0;
@@ -129,83 +136,83 @@ module mkb_tx_sva #(
   wire owes = s_tx_valid && s_tx_ready && (s_tx_rec[`MKB_Q_SRC] == `MKB_SRC_PBUF) &&
               s_tx_rec[`MKB_Q_LAST] && (s_tx_rec[`MKB_Q_KIND] == `MKB_KIND_TLP);
   always_ff @(posedge clk) begin
-    if (!rst_n) owed_reg <= 8'd0;
+    if (!rst_n || !reset_seen) owed_reg <= 8'd0;
     else owed_reg <= owed_reg + {7'd0, owes} - {7'd0, m_release_valid};
   end
 
   // Stream starts and ends
   a_sop_closed_h0 :
-  assert property (@(posedge clk) disable iff (!rst_n) m_tx_valid && m_tx_sop[0] |-> !open_reg);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) m_tx_valid && m_tx_sop[0] |-> !open_reg);
   a_sop_closed_h1 :
-  assert property (@(posedge clk) disable iff (!rst_n) m_tx_valid && m_tx_sop[1] |-> !mid_open);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) m_tx_valid && m_tx_sop[1] |-> !mid_open);
   a_eop_open_h0 :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       m_tx_valid && m_tx_eop[0] |-> open_reg || m_tx_sop[0]);
   a_eop_open_h1 :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       m_tx_valid && m_tx_eop[1] |-> mid_open || m_tx_sop[1]);
   a_nullify_with_eop :
-  assert property (@(posedge clk) disable iff (!rst_n) m_tx_valid |-> (m_tx_nullify & ~m_tx_eop) == 2'b00);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) m_tx_valid |-> (m_tx_nullify & ~m_tx_eop) == 2'b00);
   a_eop_after_sop_h0 :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       m_tx_valid && m_tx_sop[0] && m_tx_eop[0] |-> m_tx_last_dw[3:0] >= 4'd2);
   a_eop_after_sop_h1 :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       m_tx_valid && m_tx_sop[1] && m_tx_eop[1] |-> m_tx_last_dw[7:4] >= 4'd2);
   a_half1_idle_after_end :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       m_tx_valid && !mid_open && !m_tx_sop[1] |-> !m_tx_eop[1]);
 
   // Every start belongs to an accepted TLP
   a_start_accepted :
-  assert property (@(posedge clk) disable iff (!rst_n) {4'd0, pops} <= cut_count_reg);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) {4'd0, pops} <= cut_count_reg);
   a_start_queue_bounded :
-  assert property (@(posedge clk) disable iff (!rst_n) cut_count_reg < 6'd32);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) cut_count_reg < 6'd32);
 
   // Valid drops inside a TLP only while cut-through payload is still awaited
   a_no_gap_in_tlp :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       open_reg && !m_tx_valid |-> open_cut_reg && since_wait_reg < 4'd8);
 
   // Link down ends an open TLP with a nullified beat of its own
   a_down_ends_open_tlp :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       down && (sent ? end_open : open_reg) |=> m_tx_valid && (m_tx_sop == 2'b00) &&
       (m_tx_eop == 2'b01) && (m_tx_nullify == 2'b01));
 
   // Read responses follow acceptance by two cycles
   a_read_latency :
-  assert property (@(posedge clk) disable iff (!rst_n) s_rd_valid == $past(
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) s_rd_valid == $past(
       m_rd_valid && m_rd_ready, 2
   ));
 
   // No read of a record from before a link down is issued after it
   a_no_stale_read :
-  assert property (@(posedge clk) disable iff (!rst_n) $past(
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) $past(
       down
   ) && m_rd_valid |-> !held_busy_reg && !skid_valid_reg && s_tx_valid &&
       (m_rd_slot == s_tx_rec[`MKB_Q_SLOT]) && (m_rd_line == first_line(
       s_tx_rec
   )));
   a_queue_room :
-  assert property (@(posedge clk) disable iff (!rst_n) m_rd_valid && !$past(
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) m_rd_valid && !$past(
       m_rd_valid && !m_rd_ready
   ) |-> ahead < 7'(QUEUE_BEATS - 1));
   a_queue_room_kept :
-  assert property (@(posedge clk) disable iff (!rst_n) m_rd_valid |-> ahead < 7'(QUEUE_BEATS));
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) m_rd_valid |-> ahead < 7'(QUEUE_BEATS));
 
   // A parked record offers its read until it is taken
   a_skid_offers :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       skid_valid_reg && !down && (skid_rec_reg[`MKB_Q_SRC] == `MKB_SRC_PBUF) |-> m_rd_valid);
   a_skid_parks :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       s_tx_valid && s_tx_ready && m_rd_valid && !m_rd_ready && !held_busy_reg && !down
       |=> skid_valid_reg && (skid_rec_reg == $past(
       s_tx_rec
   )));
   a_skid_reads_parked :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       skid_valid_reg && m_rd_valid |-> (m_rd_slot == skid_rec_reg[`MKB_Q_SLOT]) &&
       (m_rd_line == first_line(
       skid_rec_reg
@@ -213,53 +220,53 @@ module mkb_tx_sva #(
 
   // Completion lines: the last flag ends exactly the lines the header asks for
   a_line_last :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       s_pl_valid && line_take |-> s_pl_last == line_last_expected);
 
   // A piece's later lines are on offer once its first line was taken
   a_line_continuous :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       held_busy_reg && held_stream_reg && !down |-> s_pl_valid);
 
   // Skipped lines never belong to a piece still being sent
   a_skip_not_owned :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       skip_take |-> !(held_busy_reg && held_stream_reg) && !line_take);
   a_skip_bounded :
-  assert property (@(posedge clk) disable iff (!rst_n) skip_count_reg < 4'd14);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) skip_count_reg < 4'd14);
   a_stream_ready_owned :
-  assert property (@(posedge clk) disable iff (!rst_n) s_pl_ready |-> line_take || skip_take);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) s_pl_ready |-> line_take || skip_take);
 
   // Read departures leave with their header beat
   for (genvar h = 0; h < 2; h++) begin : g_dep
     a_dep_on_link :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
         link_dep_valid[h] |-> m_tx_valid && m_tx_ready && m_tx_sop[h]);
     a_dep_of_read :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
         m_tx_valid && m_tx_ready && m_tx_sop[h] && !m_tx_data[512*h+30] &&
         (m_tx_data[512*h+24+:5] == 5'd0)
         |-> link_dep_valid[h] && m_dep_valid[h] && (m_dep_tag[8*h+:8] == m_tx_data[512*h+40+:8]));
   end
   // Reads thrown away at a link down are reported before new reads leave
   a_read_level :
-  assert property (@(posedge clk) disable iff (!rst_n) read_level_reg <= 6'd32);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) read_level_reg <= 6'd32);
   a_gone_queued :
-  assert property (@(posedge clk) disable iff (!rst_n) gone_count_reg <= read_level_reg);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) gone_count_reg <= read_level_reg);
   a_no_departure_while_reporting :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       gone_count_reg != 6'd0 |-> link_dep_valid == 2'b00);
 
   a_dep_lanes_in_order :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       m_dep_valid[1] && !link_dep_valid[1] |-> m_dep_valid[0]);
 
   // Releases
   a_release_owed :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       m_release_valid |-> owed_reg != 8'd0 || owes);
   a_release_bounded :
-  assert property (@(posedge clk) disable iff (!rst_n) owed_reg <= 8'd6);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) owed_reg <= 8'd6);
 
   // Handshake stability, except that link down may replace a beat on offer
   a_tx_stable :
@@ -288,7 +295,7 @@ module mkb_tx_sva #(
       m_rd_hold
   )));
   a_rec_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       s_tx_valid && !s_tx_ready |=> s_tx_valid && $stable(
       s_tx_rec
   ));

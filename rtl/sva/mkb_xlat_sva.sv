@@ -71,6 +71,13 @@ module mkb_xlat_sva (
     input logic                       drain_reg
 );
 
+  // Watch only once reset has been seen, because the state before it is random
+  logic reset_seen = 1'b0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) reset_seen <= 1'b1;
+  end
+
   localparam ALLOW_TOTAL = `MKB_ALLOW_N * `MKB_WIN_N;
 
   // Shadow the allow lists from table writes, kept across link down
@@ -80,7 +87,7 @@ module mkb_xlat_sva (
   assign allow_idx = s_tbl_addr[6:0];
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n || !reset_seen) begin
       for (int i = 0; i < ALLOW_TOTAL; i++) begin
         allow_valid[i] <= 1'b0;
         allow_rid[i]   <= 16'd0;
@@ -103,7 +110,7 @@ module mkb_xlat_sva (
 
   // Forward only allowed requesters through enabled windows
   always_ff @(posedge clk) begin
-    if (rst_n && s2_move && (s2_fwd || s2_rd_fwd)) begin
+    if (rst_n && reset_seen && s2_move && (s2_fwd || s2_rd_fwd)) begin
       assert (shadow_allows(s2_win_idx_reg, s2_hdr_reg[`MKB_H_RID]))
       else $error("mkb_xlat_sva: forwarded a requester missing from the allow list");
       assert ((s2_win_idx_reg == 2'd0 && fcfg[`MKB_FC_WIN1_EN]) ||
@@ -122,7 +129,7 @@ module mkb_xlat_sva (
       (req_cls == `MKB_CLS_MSGD) || (req_cls == `MKB_CLS_UNSUP_P);
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n || !reset_seen) begin
       slot_q.delete();
     end else begin
       if (m_pd_valid) begin
@@ -146,7 +153,7 @@ module mkb_xlat_sva (
   // Register port, one access outstanding
   logic reg_out;
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n || !reset_seen) begin
       reg_out <= 1'b0;
     end else if (s_rsp_valid) begin
       reg_out <= 1'b0;
@@ -156,124 +163,124 @@ module mkb_xlat_sva (
   end
 
   a_reg_one :
-  assert property (@(posedge clk) disable iff (!rst_n) m_reg_valid |-> !reg_out);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) m_reg_valid |-> !reg_out);
   a_reg_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       m_reg_valid && !m_reg_ready |=> m_reg_valid && $stable(
       {m_reg_write, m_reg_space, m_reg_addr, m_reg_be, m_reg_qw, m_reg_wdata}
   ));
   m_rsp_owed :
-  assume property (@(posedge clk) disable iff (!rst_n)
+  assume property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       s_rsp_valid |-> reg_out || (m_reg_valid && m_reg_ready));
   m_rsp_status :
-  assume property (@(posedge clk) disable iff (!rst_n) s_rsp_valid |-> s_rsp_status != 2'd3);
+  assume property (@(posedge clk) disable iff (!rst_n || !reset_seen) s_rsp_valid |-> s_rsp_status != 2'd3);
 
   // Local records
   a_lr_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       m_lr_valid && !m_lr_ready && !down |=> m_lr_valid && $stable(
       m_lr_rec
   ));
   a_lr_parity :
-  assert property (@(posedge clk) disable iff (!rst_n) m_lr_valid |-> !(^m_lr_rec));
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) m_lr_valid |-> !(^m_lr_rec));
   a_lr_cpld :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       m_lr_valid && m_lr_rec[`MKB_LR_KIND] == `MKB_LK_CPLD |->
       m_lr_rec[`MKB_LR_STATUS] == `MKB_CPL_SC &&
       (m_lr_rec[`MKB_LR_LEN] == 10'd1 || m_lr_rec[`MKB_LR_LEN] == 10'd2));
   a_lr_count :
-  assert property (@(posedge clk) disable iff (!rst_n) lr_count_reg <= 2'd2);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) lr_count_reg <= 2'd2);
   a_lr_fdone :
-  assert property (@(posedge clk) disable iff (!rst_n) m_lr_valid |-> !m_lr_rec[`MKB_LR_FDONE]);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) m_lr_valid |-> !m_lr_rec[`MKB_LR_FDONE]);
 
   // Table port
   m_tbl_hold :
-  assume property (@(posedge clk) disable iff (!rst_n)
+  assume property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       s_tbl_valid && !s_tbl_ready |=> s_tbl_valid && $stable(
       {s_tbl_write, s_tbl_addr, s_tbl_wdata}
   ));
   a_tbl_progress :
-  assert property (@(posedge clk) disable iff (!rst_n) s_tbl_valid && !s_tbl_ready |=> s_tbl_ready);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) s_tbl_valid && !s_tbl_ready |=> s_tbl_ready);
   a_tbl_answer :
-  assert property (@(posedge clk) disable iff (!rst_n) m_tbl_rvalid == $past(
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) m_tbl_rvalid == $past(
       s_tbl_valid && s_tbl_ready && !s_tbl_write
   ));
   a_tbl_ram_once :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       !(lut_read && s_tbl_valid && s_tbl_ready && !s_tbl_addr[8]));
 
   // Requests and pipeline
   a_ready_reset :
-  assert property (@(posedge clk) !rst_n |-> !s_req_ready && !s_tbl_ready);
+  assert property (@(posedge clk) disable iff (!reset_seen) !rst_n |-> !s_req_ready && !s_tbl_ready);
   a_ready_down :
-  assert property (@(posedge clk) disable iff (!rst_n) down || drain_reg |-> !s_req_ready);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) down || drain_reg |-> !s_req_ready);
   m_req_hold :
-  assume property (@(posedge clk) disable iff (!rst_n)
+  assume property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       s_req_valid && !s_req_ready && !down |=> s_req_valid && $stable(
       s_req_rec
   ));
   m_np_end :
-  assume property (@(posedge clk) disable iff (!rst_n)
+  assume property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       s_req_valid && !req_posted |->
       s_req_rec[`MKB_REQ_END_KNOWN] && s_req_rec[`MKB_REQ_END_OK]);
   m_cls_known :
-  assume property (@(posedge clk) disable iff (!rst_n) s_req_valid |-> req_cls <= `MKB_CLS_UNSUP_P);
+  assume property (@(posedge clk) disable iff (!rst_n || !reset_seen) s_req_valid |-> req_cls <= `MKB_CLS_UNSUP_P);
   a_reg_alone :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       s3_valid_reg && s3_reg_reg |-> !s2_valid_reg);
   a_reg_holds_next :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       (s2_valid_reg && s2_reg_reg) || (s3_valid_reg && s3_reg_reg) |-> !s1_move);
   a_reg_at_commit :
-  assert property (@(posedge clk) disable iff (!rst_n) m_reg_valid |-> s3_valid_reg && s3_reg_reg);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) m_reg_valid |-> s3_valid_reg && s3_reg_reg);
   a_s1_move :
-  assert property (@(posedge clk) disable iff (!rst_n) s1_move |-> s1_valid_reg);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) s1_move |-> s1_valid_reg);
   a_stage_order :
-  assert property (@(posedge clk) disable iff (!rst_n) s1_move |-> !s2_valid_reg || s2_move);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) s1_move |-> !s2_valid_reg || s2_move);
 
   // Descriptors
   a_pd_dec :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       m_pd_valid |-> m_pd_desc[`MKB_PD_DEC] != 2'd3);
   a_pd_apar :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       m_pd_valid |-> m_pd_desc[195] == ^m_pd_desc[193:162] &&
       m_pd_desc[194] == ^m_pd_desc[161:132]);
   a_pd_fwd_write :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       m_pd_valid && m_pd_desc[`MKB_PD_DEC] == `MKB_DEC_FORWARD |->
       m_pd_desc[31:30] == 2'b01);
   a_pd_fwd_reason :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       m_pd_valid && m_pd_desc[`MKB_PD_DEC] == `MKB_DEC_FORWARD |->
       m_pd_desc[`MKB_PD_REASON] == (m_pd_desc[`MKB_H_EP] ? 4'(`MKB_EVT_RX_POISONED) : 4'd0));
   a_pd_fwd_type :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       m_pd_valid && m_pd_desc[`MKB_PD_DEC] == `MKB_DEC_FORWARD |->
       m_pd_desc[28:24] == `MKB_TYPE_MEM);
 
   // Forwarded reads
   a_rr_read :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       m_rr_valid |-> m_rr_rec[31:29] inside {3'b000, 3'b001} && m_rr_rec[28:24] == `MKB_TYPE_MEM);
   a_rr_apar :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       m_rr_valid |-> m_rr_rec[195] == ^m_rr_rec[193:162] && m_rr_rec[194] == ^m_rr_rec[161:132]);
   a_rr_hpar :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       m_rr_valid |-> (^{m_rr_rec[31:0], m_rr_rec[128]}) == 1'b0 &&
       (^{m_rr_rec[63:32], m_rr_rec[129]}) == 1'b0 && (^{m_rr_rec[95:64], m_rr_rec[130]}) == 1'b0 &&
       (^{m_rr_rec[127:96], m_rr_rec[131]}) == 1'b0);
   a_rr_not_down :
-  assert property (@(posedge clk) disable iff (!rst_n) m_rr_valid |-> !$past(down));
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) m_rr_valid |-> !$past(down));
   a_rr_alone :
-  assert property (@(posedge clk) disable iff (!rst_n) !(s2_fwd && s2_rd_fwd));
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) !(s2_fwd && s2_rd_fwd));
 
   // Credits and flow control
   m_lcpl_owed :
-  assume property (@(posedge clk) disable iff (!rst_n) lcpl_done |-> !npc_empty);
+  assume property (@(posedge clk) disable iff (!rst_n || !reset_seen) lcpl_done |-> !npc_empty);
   a_npc_room :
-  assert property (@(posedge clk) disable iff (!rst_n) !(npc_full && lr_take && lr_side_reg[0][2]));
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) !(npc_full && lr_take && lr_side_reg[0][2]));
 
   // Advertise only once the old link has drained
   logic old_link_gone;
@@ -281,24 +288,24 @@ module mkb_xlat_sva (
       lr_count_reg == 2'd0;
 
   a_init_valid :
-  assert property (@(posedge clk) disable iff (!rst_n) m_rxfc_init_valid |-> $past(pfc_init_valid));
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) m_rxfc_init_valid |-> $past(pfc_init_valid));
   a_init_drain :
-  assert property (@(posedge clk) disable iff (!rst_n) $past(
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) $past(
       down || drain_reg
   ) && (down || drain_reg) && m_rxfc_init_valid |-> old_link_gone);
   a_init_rise :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       pfc_init_valid && old_link_gone |=> m_rxfc_init_valid);
   a_ret_quiet :
-  assert property (@(posedge clk) disable iff (!rst_n) $past(
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) $past(
       down || drain_reg
   ) |-> m_rxfc_nph_ret == 0 && m_rxfc_npd_ret == 0);
 
   // Events and logs
   a_log_event :
-  assert property (@(posedge clk) disable iff (!rst_n) m_log_valid |-> m_evt[m_log_code]);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) m_log_valid |-> m_evt[m_log_code]);
   a_event_log :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       m_evt[`MKB_EVT_UR] || m_evt[`MKB_EVT_CA] || m_evt[`MKB_EVT_HDR_PARITY] |-> m_log_valid);
 
 endmodule

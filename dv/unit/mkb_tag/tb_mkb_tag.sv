@@ -2248,7 +2248,14 @@ module tb_mkb_tag;
     rst_n = 1'b0;
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
-    @(negedge clk);
+
+    // The occupancy counts read 0 from the first cycle out of reset
+    for (int n = 0; n < 4; n++) begin
+      check(busy_count == 9'd0 && quarantine_count == 9'd0, $sformatf(
+            "occupancy %0d cycles after reset: busy %0d, quarantined %0d", n, busy_count,
+            quarantine_count));
+      @(negedge clk);
+    end
     check(free_count == 9'd256, "free count after reset");
 
     knobs(0);

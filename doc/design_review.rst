@@ -74,7 +74,9 @@ covers it. A finding whose test does not exist yet says so.
      - Departures are reported. A tag that fails before departure is
        cancelled, its sub-request dropped at the head of its queue, and the
        tag freed only then.
-     - Completion model (``make model``); tracker tests not written yet.
+     - Completion model (``make model``); unit test of mkb_tag
+       (``tag_queued_timeout``); top-level ``cancelled_tag`` and
+       ``fast_rearm``.
    * - R7
      - In completer-abort mode the rest of a failed chain becomes orphans
        that are freed at timeout without quarantine. Late completions that
@@ -83,7 +85,9 @@ covers it. A finding whose test does not exist yet says so.
      - Every sent tag without all its bytes or an error-status completion is
        quarantined before it is freed. Only the link-down flush frees sent
        tags at once.
-     - Completion model (``make model``); tracker tests not written yet.
+     - Completion model (``make model``); unit test of mkb_tag
+       (``tag_orphan_timeout``, quarantine length); top-level
+       ``orphan_quarantine`` and ``originator_down_timeout``.
    * - R8
      - A 512-byte read returns as two 256-byte pieces. The second line of the
        second slot shows a double-bit error after the header left, the piece
@@ -103,7 +107,11 @@ covers it. A finding whose test does not exist yet says so.
      - The tracker has a completion port for two completions per cycle and a
        second port for allocate, departure, free, timeout and flush, with a
        guaranteed share for the timeout sweep.
-     - Pipeline model (``make model``); tracker tests not written yet.
+     - Pipeline model (``make model``); unit test of mkb_tag (two completions
+       per cycle with the sweep running); top-level ``read_throughput``
+       (31.6 GB/s) and ``read_waits_for_tags``, in which 300 reads time out
+       within the 2 us window. A burst of four 64-byte completions per
+       sub-request during a timeout has no test of its own.
    * - R10
      - Host A holds posted credits, the posted buffer toward A fills, and B
        gets a hot reset. B's next advertisement is PH 0, which PCIe reads as
@@ -176,7 +184,9 @@ covers it. A finding whose test does not exist yet says so.
      - Reads are stamped when they enter the read queue and carry the stamp
        into their tags. A read whose time runs out before it has tags is
        answered without tags.
-     - Completion model (``make model``); tracker tests not written yet.
+     - Completion model (``make model``); unit test of mkb_split (expiry
+       at the threshold and across the stamp wrap); top-level
+       ``read_waits_for_tags`` (300 reads to a silent peer at 10 and 20 us).
    * - R17
      - A header parity error in a queued write flips an address bit. The plan
        poisons the write and sends it to an address 1 MiB away, where the
@@ -206,7 +216,8 @@ covers it. A finding whose test does not exist yet says so.
        is dropped without an error, and the tag is freed at the last byte.
        Entries complete at the reset are freed once their queued output is
        discarded.
-     - Completion model (``make model``); tracker tests not written yet.
+     - Completion model (``make model``); unit test of mkb_tag
+       (``tag_originator_down``); top-level ``orphan_completions``.
    * - R20
      - A posted write arrives nullified after its header. The link partner
        never counted it, so its credits are free again at once, but its slot

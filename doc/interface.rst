@@ -639,7 +639,8 @@ ID and tag cannot be trusted. Its credits return, and the requester's own
 completion timeout ends the request. ``HDR_PARITY`` is counted and logged
 on the side where the TLP, or the read it belongs to, entered: forwarded
 writes and read sub-requests on their ingress side, completion pieces and
-local completions on the side of the requester they answer. A TLP found bad
+local completions on the side of the requester they answer, and messages
+and MSI-X writes that the bridge makes itself on their own side. A TLP found bad
 in one unit is counted there once and discarded by the units after it
 without a second count.
 
@@ -657,8 +658,9 @@ bits are sticky: a link-down or hot reset keeps them, ``rst_n`` clears them.
 The First Error Pointer moves only while the status bit it points to is
 clear. It then takes the lowest unmasked status bit that goes from 0 to 1 in
 that cycle, from any source. The header log is updated only when that error
-comes with a logged header (malformed TLP, UR, CA, header parity) in the same
-or the previous cycle, and otherwise keeps its value.
+comes with a logged header (malformed TLP, UR, CA, unexpected completion,
+header parity) in the same or the previous cycle, and otherwise keeps its
+value.
 
 .. list-table:: Error sources
    :header-rows: 1
@@ -669,7 +671,7 @@ or the previous cycle, and otherwise keeps its value.
      - Malformed TLP
    * - Unsupported request
      - Unsupported Request Error
-   * - Allow-list miss, BAR0 access of a wrong size
+   * - Allow-list miss, BAR0 read of a wrong size
      - Completer Abort
    * - Poisoned TLP received
      - Poisoned TLP Received
@@ -692,9 +694,14 @@ ERR_FATAL needs Fatal Error Reporting Enable or SERR# Enable. The message is a
 Msg routed to the root complex (routing 000b) with the function's requester ID
 and TC 0, and it leaves in the posted queue of the function's own side. Each
 kind has one pending message, so errors of a kind that arrive while its
-message waits are merged into it. No message is sent while the side is down.
+message waits are merged into it. The reporting enables are sampled when the
+error occurs. When several kinds wait, ERR_FATAL leaves first, then
+ERR_NONFATAL, then ERR_COR. No message is sent while the side is down, and a
+waiting message is dropped when the side goes down. Unsupported Request
+Reporting Enable is not implemented, so a UR is reported by the enables above.
 Advisory Non-Fatal Error handling is not implemented, so a UR or CA is
-reported by its severity like any other uncorrectable error.
+reported by its severity like any other uncorrectable error. A BAR0 write of
+a wrong size is counted in ``BAR0_DROP`` and logged, and it sets no AER bit.
 
 Counters
 ~~~~~~~~
@@ -820,7 +827,10 @@ You see the tracker at the ports through these rules:
 - A tag whose sub-request left and which has neither all its bytes nor an
   error-status completion is quarantined for the ``QUARANTINE`` period before
   it is freed, whatever failed it. Only the link-down flush frees such tags at
-  once.
+  once, and it also frees orphans and quarantined tags of that direction at
+  once. A ``QUARANTINE`` of 0 is treated as 1 us.
+- A read that fails by timeout counts one ``CPL_TIMEOUT``, however many of its
+  sub-requests time out.
 - A completion for an orphan is checked and counted normally, its data is
   dropped without an error, and the tag is freed at its last byte.
 - A completion that finds its tag idle, reserved, complete, failed or
@@ -865,9 +875,12 @@ while its ``DB_MASK`` bit is clear, and for each bit whose ``DB_MASK`` bit is
 cleared while its ``DB_STATUS`` bit is set. The vector is the one that
 ``VECTOR_MAP`` selects for that bit. The peer-link vector (``VECTOR_MAP[32]``)
 is raised when the peer side goes down, when its link comes up and when it
-becomes usable. The error vector (``VECTOR_MAP[33]``) is raised when an
+becomes usable, so a hot reset raises it twice (down, then up). The error vector (``VECTOR_MAP[33]``) is raised when an
 unmasked AER status bit of the function goes from 0 to 1. ``VECTOR_MAP``
-entry i resets to i mod 32.
+entry i resets to i mod 32, and ``DB_MASK`` resets to 0. A ``DB_PEER_SET`` bit
+that is already set in ``DB_STATUS`` raises its vector again. A QW write to
+``DB_STATUS`` and ``DB_MASK`` applies the clear first, so a bit that it clears
+and unmasks raises nothing.
 
 A raised vector sends one MSI-X write to the function's own host when MSI-X
 Enable is set, Function Mask is clear, the vector's Mask bit is clear and Bus
@@ -875,7 +888,11 @@ Master Enable is set. If MSI-X Enable is set but the vector cannot be sent for
 one of the other reasons, its pending bit is set instead, and the write is
 sent and the pending bit cleared once all of them allow it. While MSI-X Enable
 is clear, a raised vector is dropped and its pending bit is left unchanged.
-A vector raised again before its write has left is sent once. The write is a
+A vector raised again before its write has left the doorbell unit is sent
+once. The doorbell unit hands a write on as soon as the header editor can take
+it, and the editor holds one MSI-X write per side while that write waits for
+its fence (see below). A vector raised while its earlier write waits in the
+editor therefore sends a second write. The write is a
 one-DW MWr of the table entry's Message Data to its Message Address, 3-DW
 header below 4 GiB, with the function's requester ID, TC 0 and no attributes.
 The data is sent in the byte order of a BAR0 register.
@@ -887,7 +904,9 @@ finds the peer's earlier writes in its memory.
 
 The MSI-X table entries are 16 bytes: Message Address low (bits [1:0] read 0),
 Message Address high, Message Data and Vector Control (bit 0 Mask, resets to
-1). The PBA is read only. Doorbells, masks, scratchpads, the vector map, the
+1). The PBA is read only. It shows the vectors that are raised and cannot be
+sent now, so while MSI-X Enable is clear it shows every pending bit, and a
+vector that waits only for the posted path reads 0. Doorbells, masks, scratchpads, the vector map, the
 MSI-X table and the PBA reset when the function resets, which includes a
 link-down or hot reset of its side.
 

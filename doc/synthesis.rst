@@ -126,8 +126,8 @@ TNS are in picoseconds.
      - 0.0
      - ``make synth``
    * - mkb_xlat
-     - 24,895
-     - 748.1
+     - 24,810
+     - 820.7
      - 0.0
      - ``make synth``
    * - mkb_pbuf
@@ -136,8 +136,8 @@ TNS are in picoseconds.
      - 0.0
      - ``make synth``
    * - mkb_split
-     - 9,348
-     - 632.0
+     - 9,778
+     - 692.7
      - 0.0
      - ``make synth``
    * - mkb_tag
@@ -146,28 +146,38 @@ TNS are in picoseconds.
      - not known
      - ``make synth`` stopped after 81 minutes in ABC
    * - mkb_cplbuf
-     - 364,499
-     - 1112.8
+     - 361,070
+     - 1002.5
      - 0.0
      - ``make synth``
    * - mkb_edit
-     - 4,805
-     - 1284.9
+     - 5,999
+     - 1246.0
      - 0.0
      - ``make synth``
    * - mkb_order
-     - 67,345
-     - 600.0
+     - 68,118
+     - 534.8
      - 0.0
      - ``make synth``
    * - mkb_tx
-     - 82,332
-     - 669.0
+     - 82,272
+     - 715.9
      - 0.0
      - ``make synth``
    * - mkb_cfg
-     - 39,943
-     - 1179.0
+     - 38,021
+     - 1130.0
+     - 0.0
+     - ``make synth``
+   * - mkb_err
+     - 2,020
+     - 1291.8
+     - 0.0
+     - ``make synth``
+   * - mkb_db
+     - 27,607
+     - 1288.2
      - 0.0
      - ``make synth``
 
@@ -193,20 +203,27 @@ synthesis, so the units stay apart and their cells can be counted, and times
 the netlist at the slow corner with every path across units. The timing report
 adds one line per top-level instance with its leaf cells.
 
-It was run once with the read path in, on the tree just before the last
-change to the posted buffer's read stage (``mkb_pbuf_ring``). Synthesis took
-81 minutes. The design has 1,979,097 cells, and the worst setup slack was
--289.0 ps with 1,027 failing endpoints, every one of them in the first read
-stage of ``u_pbuf_b2a`` (1,024 data flops, the bypass, bad and valid flags).
-The failing paths cross units: from the output skid of ``u_tx_a`` through the
-read request and the read admission of ``u_pbuf_b2a`` to the enable of those
-flops, where one net drives every data flop of the stage. The change that
-followed captures that stage every cycle, so the admission no longer drives
-the data flops, and ``make synth`` of ``mkb_pbuf`` then met +261.9 ps. The
-whole-design run has not been repeated on this tree, so the fix is not yet
-confirmed across the units. Every other path of the design met the clock.
+It was run twice with the read path in, each time on the tree before mkb_err,
+mkb_db and the containment changes to the tracker, the splitter, the
+completion buffer and the egress units.
 
-.. list-table:: Cells per instance in that run
+The first run, on the tree just before the last change to the posted buffer's
+read stage (``mkb_pbuf_ring``), had -289.0 ps worst setup slack at 1,027
+endpoints, every one of them in the first read stage of ``u_pbuf_b2a``. The
+failing paths crossed units, from the output skid of ``u_tx_a`` through the
+read request and the read admission of ``u_pbuf_b2a``, where one enable net
+drove every data flop of the stage. That stage now captures every cycle, so
+the admission no longer drives its data flops.
+
+The second run, with that change, took 81 minutes of synthesis. The design has
+1,975,402 cells, and one endpoint fails by 18.2 ps: ``r1_valid_reg`` of
+``u_pbuf_b2a.u_ring``, from ``skid_valid_reg`` of ``u_tx_a`` through the read
+admission compare. Two unbuffered nets of fanout 26 and 19 take 643 ps and
+625 ps of the 2,487 ps on that path, because buffering is left to placement.
+Every other path of the design meets the clock. The cells per instance were
+within 2 % of the first run.
+
+.. list-table:: Cells per instance in the second run
    :header-rows: 1
    :widths: 40 30
 
@@ -215,21 +232,21 @@ confirmed across the units. Every other path of the design met the clock.
    * - u_rx_a, u_rx_b
      - 46,292, 46,544
    * - u_xlat_a, u_xlat_b
-     - 24,412, 24,618
+     - 24,412, 24,628
    * - u_pbuf_a2b, u_pbuf_b2a
-     - 83,386, 83,304
+     - 83,387, 82,191
    * - u_split_a2b, u_split_b2a
      - 9,396, 9,315
    * - u_tag_a2b, u_tag_b2a
-     - 288,161, 288,934
+     - 288,161, 287,517
    * - u_cplbuf_a2b, u_cplbuf_b2a
-     - 361,502, 360,586
+     - 360,262, 359,347
    * - u_edit_a, u_edit_b
      - 4,829, 4,829
    * - u_order_a, u_order_b
      - 66,799, 66,833
    * - u_tx_a, u_tx_b
-     - 82,176, 82,226
+     - 83,162, 82,543
    * - u_cfg
      - 43,398
    * - top-level glue
@@ -237,7 +254,10 @@ confirmed across the units. Every other path of the design met the clock.
 
 Note that the tracker is mapped in this hierarchical run, although its own
 flat run (``make synth`` of ``mkb_tag``) did not finish. Its two instances
-and the two completion buffers hold two thirds of the design's cells.
+and the two completion buffers hold two thirds of the design's cells. The
+tracker has since grown by its timeout sweep, quarantine and flush (an
+estimate from generic synthesis is about 20 % more cells), and it has not been
+synthesized with the flow since.
 
 What was not run
 ----------------
@@ -247,7 +267,7 @@ The following has not been run, so its results are not known:
 * place and route of any unit (``make pnr``), so no wire parasitics, clock
   tree or reset buffering enters the numbers above
 * hold checks, and setup checks at the fast corner
-* synthesis of ``mkb_top`` as a whole on this tree (the run above is on the
-  tree before the last posted buffer change), and a flat run of ``mkb_tag``
-  that finishes
+* synthesis of ``mkb_top`` as a whole on this tree (both runs above are on
+  the tree before the containment, AER and doorbell changes), and a flat run
+  of ``mkb_tag`` that finishes
 * gate-level simulation of the netlists

@@ -30,15 +30,17 @@ A test that still fails for a known reason is listed in
 ``dv/known_failures.txt``, one line per test with its name and the open item
 that makes it fail::
 
-   top/scratchpads  scratchpads, doorbells and the MSI-X table are not built yet
+   top/example  the open item that makes it fail
+
+The list is empty in this tree.
 
 A listed test that fails is reported as a known failure and does not fail the
 run. A listed test that passes is reported as an unexpected pass, so that you
 can take it off the list. Every test stays in the suite either way. The run
 ends with two lines::
 
-   19 passed, 0 failed
-   5 known failures, 0 unexpected passes
+   89 passed, 0 failed
+   0 known failures, 0 unexpected passes
 
 The second number of the first line counts only failures that are not listed.
 The runner exits non-zero when that number is not zero, when a test could not
@@ -398,10 +400,6 @@ scoreboard.
      - 240 writes of 256 bytes each way at once, credits granted freely, with
        a 64-byte read from each side after every eighth write. Target 32 GB/s
        or more each way for the writes
-   * - ``test_read_link_down``
-     - 256 reads pending toward B when B's link goes down must all be
-       answered on A within 2,048 cycles. Listed as a known failure, because
-       the containment flush is not built
    * - ``test_read_byte_enables`` (R1)
      - A flush read, a one-DW read with First BE 0110 and a 3-DW read with
        partial byte enables get Byte Count 1, Byte Count 2 with Lower Address
@@ -489,6 +487,154 @@ the corrupted line is read from the RAM three cycles before the header beat
 leaves, and the outcome is checked through the unpoisoned header and the
 nullify, not through the read order.
 
+Containment and timeout tests
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Unless a test says otherwise, ``CPL_TIMEOUT`` is 10 us and ``QUARANTINE``
+20 us to keep the runs short. The read model (``dv/tb/readmodel.py``)
+predicts the answer of every failed read in both completion modes and the
+window in which it must arrive, from the tick arithmetic of the
+specification.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 68
+
+   * - Test
+     - What it checks
+   * - ``test_read_link_down``, ``test_read_link_down_all_ones``
+     - 256 reads outstanding on B, then B's link goes down. Every read is
+       answered on A in the selected mode within 2,048 cycles, and credits
+       and occupancy are back at quiescence
+   * - ``test_rearm``
+     - After the flush, B comes back without Bus Master Enable (writes are
+       dropped and reads answered on A), and then the first forwarded write
+       and read leave within 256 cycles of Bus Master Enable
+   * - ``test_fast_rearm`` (tracker case 5)
+     - Reads wait toward B with its NPH credits withheld, and B goes down and
+       straight back up with Bus Master Enable. No queued sub-request leaves
+       on B and each read gets its answer
+   * - ``test_contain_random``
+     - Three link-downs and three hot resets of either side under random
+       mixed traffic from several requester IDs. At quiescence every
+       accepted read ended in exactly one completion set in address order
+       with whole byte counts, no write was lost except those counted as
+       dropped toward a dead peer, and ``OCC_TAGS``, ``OCC_QUEUES`` and
+       ``OCC_PBUF`` read 0
+   * - ``test_read_waits_for_tags`` (R16)
+     - B answers nothing and A issues 300 reads of 256 bytes, more than there
+       are tags, at 10 us and at 20 us. Every read is answered between its
+       timeout and its timeout plus 2 us, counted from its arrival, and
+       ``CPL_TIMEOUT`` and AER Completion Timeout are set on B
+   * - ``test_completion_meets_timeout``
+     - 75 completions aimed from 3,800 to 4,688 cycles after their reads, so
+       some meet the timeout sweep. Each read ends in exactly one completion
+       set
+   * - ``test_hot_reset_split_read``
+     - A hot reset of B with 8 of the 16 completions of a 4 KiB read back, in
+       both modes
+   * - ``test_orphan_completions`` (R19)
+     - B issues 256 reads toward A and goes down before A answers. A's late
+       completions are dropped without error (``CPL_UNEXP`` 0, AER clear),
+       and 256 new reads from B are answered well before their timeout
+   * - ``test_originator_down_timeout`` (tracker case 1)
+     - An orphan that is never answered is quarantined, and its late answer
+       is counted as unexpected
+   * - ``test_cancelled_tag`` (R6, tracker case 6)
+     - A read times out while its sub-request waits for credits. It is
+       answered, and the sub-request never leaves
+   * - ``test_orphan_quarantine`` (R7, tracker case 7)
+     - A two-step read times out, a new read gets another tag, and the late
+       answer to the old read is an Unexpected Completion
+
+The mkb_tag unit testbench runs the directed tracker cases of the protocol
+models with cycle control (``tag_originator_down``, ``tag_blocked_answer``,
+``tag_back_to_back``, ``tag_idle_reuse``, ``tag_fast_rearm``,
+``tag_queued_timeout``, ``tag_orphan_timeout``), timeouts of pending,
+reserved and orphaned tags, the quarantine length, a flush of 256 pending
+tags, and a random storm of link-downs of both sides with lost completions
+and UR answers. The mkb_split testbench checks the read-queue timeout at its
+threshold and across the wrap of the 18-bit stamp.
+
+AER tests
+~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 68
+
+   * - Test
+     - What it checks
+   * - ``test_aer_status``
+     - Malformed TLP, UR, CA, poisoned TLP, unexpected completion, receiver
+       overflow and completion timeout each set their status bit, the First
+       Error Pointer and the header log, and send no message by default
+   * - ``test_aer_messages``
+     - ERR_COR, ERR_NONFATAL and ERR_FATAL under each reporting enable and
+       SERR# Enable, with severity and mask changes
+   * - ``test_aer_internal_errors``
+     - Corrected and uncorrectable buffer errors, masked, unmasked and with
+       SERR# Enable only
+   * - ``test_aer_sticky``
+     - Status, masks, severity, pointer and header log keep their values
+       across a link-down and a hot reset and are cleared by ``rst_n``
+
+Doorbell, MSI-X and lookup-table tests
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The model keeps doorbells, masks, scratchpads, the vector map, the MSI-X
+table and the PBA of each function, and the scoreboard checks every MSI-X
+write at the receiving side's transmit stream (address, data, requester ID,
+format, TC and attributes) and that no earlier posted write of the ringing
+side arrives after it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 68
+
+   * - Test
+     - What it checks
+   * - ``test_scratchpads``
+     - Own and peer scratchpads through BAR0 and APB, partial strobes, and
+       both hosts writing one scratchpad
+   * - ``test_doorbell_msix``
+     - A ring from each side, remapped bits, two bits on one vector and a
+       ring over APB, each with its MSI-X write
+   * - ``test_masked_vector``
+     - A masked vector sets its pending bit and sends one write on unmask,
+       and clearing ``DB_MASK`` with the status bit set raises the vector
+   * - ``test_function_mask_and_enable``
+     - Function Mask holds vectors pending, and MSI-X Enable clear drops a
+       raised vector and keeps the PBA
+   * - ``test_bus_master_enable``
+     - Bus Master Enable clear leaves a vector pending, and setting it sends
+       the write
+   * - ``test_doorbell_race``
+     - A set and a clear meet on one ``DB_STATUS`` from host and APB pairs on
+       both sides, both orders are seen and no bit is lost
+   * - ``test_msix_after_posted``
+     - The MSI-X write of a doorbell arrives after 40 held writes and after
+       writes under backpressure
+   * - ``test_vector_raised_twice``
+     - A vector raised while its write waits in the editor sends a second
+       write, and a third raise merges into that second write
+   * - ``test_peer_link_vector``, ``test_error_vector``
+     - The peer-link vector on link-down, hot reset, link up and Bus Master
+       Enable, and the error vector on a UR, once per status bit
+   * - ``test_msix_reset_on_link_down``
+     - Doorbells, scratchpads, the vector map, the table and the PBA reset on
+       a link-down and a hot reset of their side
+   * - ``test_msix_table_qw``
+     - QW writes and reads of the table and the PBA, and writes sent from
+       QW-written values with 3-DW and 4-DW addresses
+   * - ``test_lut_rewrite``
+     - A lookup-table entry rewritten LO then HI and by an aligned QW from the
+       same host while writes hit it (strictly old, then new), and over APB
+       during a stream (old before new, never a mix)
+
+``test_posted_random`` also forwards writes and reads through the
+lookup-table window.
+
 Cover points
 ------------
 
@@ -531,7 +677,15 @@ Measured results
      - 34.2 GB/s A2B, 34.1 GB/s B2A
    * - Traffic after the peer's link up
      - 256 cycles or fewer from Bus Master Enable
-     - 35 cycles, both sides
+     - 35 cycles, both sides (``test_link_down``), 34 cycles to the first write and 37 to the first read
+       sub-request after a flush (``test_rearm``)
+   * - Peer link-down with 256 reads outstanding
+     - all answered within 2,048 cycles
+     - 298 cycles (completer abort), 353 cycles (all ones)
+   * - Timed-out read, 300 reads to a silent peer
+     - between the timeout and the timeout plus 2 us (800 cycles)
+     - at 10 us from 165 cycles after the timeout to 350 cycles before the
+       end of the window, at 20 us from 114 cycles to 389 cycles before it
    * - 256-byte posted writes, each direction at once, with reads alongside
      - 32 GB/s or more
      - 32.8 GB/s each way
@@ -552,134 +706,26 @@ once that write's completion has left, so it is an upper bound.
 Not tested yet
 --------------
 
-- Completion timeouts, quarantine and the containment of reads at a
-  link-down (steps 2 and 4 of the containment sequence), because the timeout
-  sweep and the flush are not built. ``test_read_link_down`` is listed as a
-  known failure for this reason.
-- The peer-link event.
-- Doorbells, MSI-X writes, the vector map and the PBA.
-- AER masks, the header log, the First Error Pointer, the Device Status
-  error bits and ERR messages.
 - Header parity errors on the egress side after the posted buffer, and on
   non-posted requests. The unit tests of mkb_split, mkb_edit, mkb_order and
-  mkb_tx inject them.
+  mkb_tx inject them. No header parity error is injected in the AER tests,
+  so Uncorrectable Internal Error is reached through ECC errors only.
 - The advertisement in the first two cycles after ``link_up_x`` falls.
   The bridge still shows the values of the previous link there with
   ``init_valid`` high, so ``test_second_link_down`` starts its per-cycle
   check in the third cycle.
-- Writes through lookup-table windows with valid entries (reads through them
-  are tested), and D3hot.
-- Seeds other than those that CI runs. On seeds 10 to 12 the bound checkers
-  ``mkb_cfg_apb_sva`` and ``mkb_split_read_sva`` fire at time 0 on
-  Verilator's random initial state, before reset has been seen, so those
-  seeds fail every test. The checkers need to stay off until ``rst_n`` has
-  been low once.
-
-Planned tests
--------------
-
-These tests need the completion-timeout sweep, quarantine or the containment
-flush, which are not built yet. The first group runs at the top level and
-covers the review findings that have no test. Unless a row says
-otherwise, ``CPL_TIMEOUT`` is set to 10 us and ``QUARANTINE`` to 20 us to keep
-the runs short, and B answers every read at once with 256-byte completions.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 22 39 39
-
-   * - Planned test
-     - Stimulus
-     - Expected outcome
-   * - ``test_cancelled_tag`` (R6)
-     - B grants no NPH credit. A read from A times out while its sub-request
-       waits, a second read from A arrives, and NPH credits are then
-       released
-     - The first read is answered with CA between 10 and 12 us after its
-       arrival, and its sub-request never leaves on B. Two requests with one
-       tag are never outstanding on B, and the second read returns B's data
-   * - ``test_orphan_quarantine`` (R7)
-     - Completer-abort mode. B leaves both sub-requests of a 512-byte read
-       unanswered, so the first times out and the second becomes an orphan.
-       A issues a new read, and B then answers the old second sub-request
-     - The old read ends with one CA carrying the full Byte Count. The late
-       completion is dropped and logged as an Unexpected Completion, and the
-       new read returns its own data. No tag of the old read serves a new
-       sub-request before 20 us have passed after its timeout
-   * - ``test_completion_rate`` (R9)
-     - B answers 256-byte reads from A as four 64-byte completions each,
-       back to back with free credits. One read with a withheld answer times
-       out during the burst
-     - Read data reaches A at more than 17 GB/s, and the withheld read is
-       answered with CA between 10 and 12 us after its arrival
-   * - ``test_read_waits_for_tags`` (R16)
-     - B keeps its link up and answers nothing. A issues 257 reads, so the
-       last one waits for a tag
-     - Every read, the 257th included, is answered between its timeout and
-       its timeout plus 2 us, counted from its arrival. The 257th is answered
-       without a tag
-   * - ``test_orphan_completions`` (R19)
-     - B issues 256 reads toward A, and B's link goes down before A answers
-       them. A then answers every read, and B comes up and issues 256 new
-       reads
-     - The late completions are checked and dropped without error, so
-       ``CPL_UNEXP`` stays 0 and A's AER status stays clear. Each tag is freed
-       at its last byte, and the new reads from B are answered well before
-       their timeout
-
-The directed tracker cases of the protocol models run as unit tests of
-mkb_tag and mkb_cplbuf, whose ports give the cycle control they need.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 22 39 39
-
-   * - Planned test
-     - Stimulus
-     - Expected outcome
-   * - ``tag_originator_down`` (case 1)
-     - A 256-byte read from A has left on B. A's link goes down, B returns
-       the completion, A comes up and issues a new read
-     - The tag becomes an orphan at the link-down and is freed by the
-       completion, whose data is dropped without error. The new read gets the
-       tag only afterwards. Without the completion the orphan times out and
-       is quarantined
-   * - ``tag_blocked_answer`` (case 2)
-     - A two-step read has its first sub-request complete behind a full
-       completion queue toward A and its second pending. B goes down, comes
-       up and sets Bus Master Enable
-     - The second tag is not handed out again before the emitter has sent
-       the first piece and the CA (or all-ones) answer for the second
-       sub-request
-   * - ``tag_back_to_back`` (case 3)
-     - (a) Two half completions for one tag one cycle apart. (b) A completion
-       finishes a sub-request and the sweep visits its tag in the next cycle.
-       (c) The sweep visits a reserved tag in two consecutive cycles
-     - (a) The tag is complete after the second. (b) It stays complete. (c)
-       The second visit finds it failed and changes nothing
-   * - ``tag_idle_reuse`` (case 4)
-     - A flush or sweep for an idle tag is taken on the second port, and the
-       tag is handed to a new read while that operation is in the pipeline
-     - The tag stays reserved by the new read, enters the free list once and
-       is not handed out again
-   * - ``tag_fast_rearm`` (case 5)
-     - A read's tag is reserved and its sub-request queued in order[B] when
-       B goes down. B comes up with Bus Master Enable set before the flush has
-       finished
-     - No read toward B is served until the flush has committed and order[B]
-       is empty. The queued sub-request never leaves on B, and the read gets
-       CA (or all ones)
-   * - ``tag_queued_timeout`` (case 6)
-     - B withholds non-posted credits, a read's tag times out while its
-       sub-request waits in order[B], and a new read arrives. In a variant
-       the sub-request leaves in the cycle it is cancelled
-     - The new read does not get the tag until the sub-request has been
-       dropped at the head of order[B]. In the variant the tag ends
-       quarantined
-   * - ``tag_orphan_timeout`` (case 7)
-     - Completer-abort mode. A two-step read's first tag times out, so the
-       second becomes an orphan and times out too. B answers the second
-       sub-request after a new read was issued
-     - The orphan is quarantined, the new read gets a different tag, and the
-       late completion is dropped as an Unexpected Completion
-
+- D3hot.
+- Tracker cases 2, 3 and 4 of the protocol models at the top level. They need
+  cycle control and run in the mkb_tag unit testbench.
+- The 64 ms timeout setting at the top level. The mkb_tag testbench checks
+  the expiry compare at that setting with a read whose stamp is 199,990 ticks
+  old, so the tick counter itself never runs for the full 200,000 ticks.
+- Seeds other than those that CI runs, except five tests run once on seed
+  10. There ``test_contain_random`` fails: a completion received in the
+  cycle before the peer's link-down is returned as data, which the
+  specification requires, while the model expects the read to be flushed
+  with CA. Every bound checker now stays off until it has seen reset, so
+  Verilator's random initial state no longer fires them at time 0.
+- The shim ignores receive beats in the cycles before a side is actually
+  down, so ``test_contain_random`` accepts one ``TX_NULLIFIED`` on the ingress
+  side when a write was leaving at the link-down.

@@ -27,7 +27,10 @@ per sub-request before the first one leaves. The peer's completions enter on
 the other side and go straight from `mkb_rx` to the tracker and the completion
 buffer, which rebuilds the original request's completions in address order.
 Local completions (configuration and BAR0 reads) go from `mkb_xlat` of a side
-through `mkb_edit` and `mkb_order` of the same side.
+through `mkb_edit` and `mkb_order` of the same side. Per side, `mkb_err` keeps
+the AER registers, raises error messages and decides when the side is usable,
+and `mkb_db` keeps the doorbells, scratchpads and MSI-X state and hands MSI-X
+writes to `mkb_edit` of its own side.
 
 ## Features
 
@@ -55,7 +58,25 @@ The features below are built and run at the top level.
   search, a completion port for two completions per cycle with in-order
   bypass, Byte Count, Lower Address, length, requester and completer checks,
   Unexpected Completion drop, count and log, UR, CA and CRS handling in
-  completer-abort and all-ones mode, cancels and orphans.
+  completer-abort and all-ones mode, cancels and orphans. A timeout sweep
+  visits one entry per cycle, so every read ends between its programmed
+  timeout and that timeout plus 2 us, also when it still waits for tags.
+  Sent tags without all their bytes are quarantined before reuse.
+- Containment of a peer link-down or hot reset: the tracker of the dead
+  direction is flushed with synthesized completions in the selected mode,
+  queued writes and reads toward the dead side are discarded and counted,
+  reads from it become orphans, and the side is re-armed once its host sets
+  Bus Master Enable and the flush is over.
+- AER status, masks, severity, First Error Pointer and header log per
+  function (sticky across a link-down), and ERR_COR, ERR_NONFATAL and
+  ERR_FATAL messages under the reporting enables and SERR# Enable.
+- 32 doorbell bits, 16 scratchpads and 32 MSI-X vectors per function, with
+  the vector map, Vector Control mask, Function Mask and pending bits. A
+  doorbell's MSI-X write follows every posted write that the ringing side
+  sent before the doorbell. Peer-link and error events raise their own
+  vectors.
+- Occupancy registers on APB for tags, quarantined tags, the read queue and
+  the posted buffer of each direction.
 - A 64 KiB completion buffer per direction in rotated 64-byte granule columns
   with SECDED, store-and-forward re-cutting at the requester's Max Payload
   Size and the Read Completion Boundary, poison on peer poison or an
@@ -66,8 +87,8 @@ The features below are built and run at the top level.
 - Ordering fences with a reached flag, retire counting of dropped writes in
   place, round-robin selection among posted, local completion, non-posted and
   forwarded completion queues, in which posted writes are never blocked.
-- Two Type 0 functions with Power Management, PCI Express, MSI-X (capability
-  only) and AER capabilities, BAR0 registers, and an APB register file on two
+- Two Type 0 functions with Power Management, PCI Express, MSI-X and AER
+  capabilities, BAR0 registers, and an APB register file on two
   APB4 ports with per-side counters and error logs.
 - PME_Turn_Off answered with PME_TO_Ack, Set_Slot_Power_Limit captured,
   Vendor_Defined Type 1 dropped silently.
@@ -103,7 +124,7 @@ the releases named for this project, and they run together on Verilator
 | `make synth-top` | ASAP7 synthesis and slow-corner timing of the whole design with its hierarchy kept, outside CI |
 
 The test command is `bash .ci/run`, which runs `make lint`, `make test`,
-`make elab` and `make mutants`, in about 21 minutes on 8 cores.
+`make elab` and `make mutants`, in about 30 minutes on 8 cores.
 
 ## Measured results
 
@@ -116,65 +137,59 @@ The test command is `bash .ci/run`, which runs `make lint`, `make test`,
 | Completion data for 512-byte reads, 128 outstanding, peer answers after 2 us | link rate, about 31.5 GB/s | 31.6 GB/s | `make test` (top/read_throughput) |
 | 64-byte reads back to back (review finding R13) | more than 12.8 GB/s | 18.6 GB/s | `make test` (top/completion_columns) |
 | Peer Bus Master Enable set to first forwarded write | 256 cycles | 35 cycles | `make test` (top/link_down) |
-| Peer link-down with 256 reads outstanding, all completed on the survivor | 2,048 cycles | not met, the reads are never answered (known issue) | `make test` (top/read_link_down) |
-| Worst setup slack per unit, slow corner, 2.5 ns, unplaced netlist | 0 ps or more | +261.9 ps (mkb_pbuf) to +1,284.9 ps (mkb_edit) for every unit that finished, table in `doc/synthesis.rst`; `mkb_tag` did not finish | `make synth` |
-| Worst setup slack of the whole design, slow corner, 2.5 ns, unplaced netlist | 0 ps or more | -289.0 ps at 1,027 endpoints of one posted-buffer read stage, on the tree before its fix; not re-run since | `make synth-top` |
-| Mutants killed by their unit tests | 30 or more, at most two waived | 36 rows: 33 killed, 1 proved equivalent by eqy, 2 waived with their reasons (`dv/mutants/`) | `make mutants` |
+| Peer link-down with 256 reads outstanding, all completed on the survivor | 2,048 cycles | 298 cycles (completer abort), 353 cycles (all ones) | `make test` (top/read_link_down, top/read_link_down_all_ones) |
+| Peer Bus Master Enable set to first forwarded TLP after a link-down flush | 256 cycles | 34 cycles (write), 37 cycles (read sub-request) | `make test` (top/rearm) |
+| Timed-out read, 300 reads to a silent peer, from arrival to answer | between the timeout and the timeout plus 2 us | at 10 us: 165 cycles after the timeout at the earliest, 350 cycles before the end of the window at the latest; at 20 us: 114 and 389 cycles | `make test` (top/read_waits_for_tags) |
+| Worst setup slack per unit, slow corner, 2.5 ns, unplaced netlist | 0 ps or more | +261.9 ps (mkb_pbuf) to +1,291.8 ps (mkb_err) for every unit that finished, table in `doc/synthesis.rst`; `mkb_tag` did not finish | `make synth` |
+| Worst setup slack of the whole design, slow corner, 2.5 ns, unplaced netlist | 0 ps or more | -18.2 ps at one endpoint of the posted buffer's read stage (known issue), on the tree before the containment, AER and doorbell changes | `make synth-top` |
+| Mutants killed by their unit tests | 30 or more, at most two waived | 40 rows: 37 killed, 1 proved equivalent by eqy, 2 waived with their reasons (`dv/mutants/`) | `make mutants` |
 | Murphi completion model | passes in 5 minutes | 2.9 million states, about 1 minute | `make model` |
 | Murphi pipeline model | passes in 5 minutes | 4.5 million states, about 2.5 minutes | `make model` |
 
-The timed-out read window is not measured, because the completion-timeout
-sweep is not built yet.
-
 ## Known issues
 
-- The completion-timeout sweep, quarantine and the containment flush are not
-  built. A read whose completions never arrive keeps its tags, `CPL_TIMEOUT`
-  and `QUARANTINE` are stored but not used, and reads pending toward a peer
-  that goes down are never answered on the survivor. The top-level test
-  `read_link_down` fails for this reason and is listed in
-  `dv/known_failures.txt`. The reads waiting in the read queue of a side that
-  goes down are not discarded either, so that side's `init_valid` does not
-  wait for them.
-- The directed tracker cases found by the Murphi models (`doc/models.rst`)
-  and the review cases R6, R7, R9, R16 and R19 need the timeout sweep or the
-  flush and are not tests yet.
-- `mkb_err` is not built, so ERR_COR, ERR_NONFATAL and ERR_FATAL messages are
-  never sent and no peer-link event is raised. AER status, masks, severity,
-  First Error Pointer and header log are kept by `mkb_cfg`.
-- `mkb_db` is not built. Doorbells, scratchpads, the vector map, the MSI-X
-  table and the PBA read 0 and ignore writes, and no MSI-X write is sent. The
-  top-level test `scratchpads` fails for this reason and is listed in
-  `dv/known_failures.txt`. Random traffic sends reads but no writes through
-  the lookup-table window.
+- The whole design misses 2.5 ns by 18.2 ps at one endpoint before
+  placement (`make synth-top`, on the tree before the containment, AER and
+  doorbell changes): the first read stage of `u_pbuf_b2a` from the output
+  skid of `u_tx_a` through the read admission. This is the best figure after
+  two attempts; the path is dominated by two nets that synthesis leaves
+  unbuffered. The whole design has not been synthesized with `mkb_err`,
+  `mkb_db` and the containment changes.
+- `make synth` of `mkb_tag` alone does not finish (stopped after 81 minutes
+  in ABC). The tracker was about 288,000 cells per instance in the
+  whole-design run and has since grown by the timeout sweep, quarantine and
+  flush, by about 20 % in generic synthesis; `mkb_tag.v` has about 630 lines
+  of logic and `mkb_order.v` about 745, above the 600 at which a module is
+  split. `mkb_cplbuf` is about 360,000 cells per instance, mostly flops in its
+  column write queues, its payload line queue and its rotation stages.
+- The 64 ms timeout setting is checked only in the `mkb_tag` unit testbench,
+  with a read whose stamp is 199,990 ticks old, so the tick counter never
+  runs the full 200,000 ticks in a test.
+- Advisory Non-Fatal Error handling and Unsupported Request Reporting Enable
+  are not implemented. A UR or CA is reported by its severity, and a BAR0
+  write of a wrong size sets no AER bit.
+- A fenced MSI-X write waits in `mkb_edit` until the peer's earlier posted
+  writes are retired, with no time limit, so posted credits withheld for
+  ever on that side hold it until the side goes down.
 - The receive stream, and with it the completions on it, is held while the
   request queue is full during a burst of configuration or BAR0 accesses,
   while a posted write waits for space behind nullified writes, and while a
   column queue of the completion buffer is nearly full. An adversarial
   completer that aims 32-byte completions at one column can hold the stream
   for about half the cycles.
-- `mkb_cplbuf` is about 364,000 cells per instance before placement, mostly
-  flops in its column write queues, its payload line queue and its 1024-bit
-  rotation stages. `mkb_tx` keeps its nine-beat output queue, which the
-  cut-through and 16-cycle posted latency need (eight lets valid drop inside a
-  TLP).
-- `make synth` of `mkb_tag` alone did not finish (stopped after 81 minutes
-  in ABC). The whole-design run (`make synth-top`), 1,979,097 cells, mapped
-  it and met 2.5 ns everywhere except 1,027 endpoints of the first read stage
-  of `u_pbuf_b2a` (-289 ps), reached from `u_tx_a` through the read
-  admission. That stage was then changed so the admission no longer drives
-  its data flops (`mkb_pbuf` alone: +261.9 ps), but the whole-design run has
-  not been repeated to confirm it. The tracker instances are about 288,000
-  cells each.
 - A header parity error in the tag DW of a read sub-request cannot be
   reported to the tracker, so that tag stays reserved. Completion piece
   records from the completion buffer carry no parity.
 - The tracker logs at most four unexpected completions of a burst. Every one
   is counted.
-- `mkb_order` has about 745 lines of logic, above the 600 at which a module
-  is split.
 - No SymbiYosys proof, coverage run or layout exists yet. `make pnr` stops
   with a message. `make synth` times units before placement, with no hold or
   fast-corner check.
-- On some random seeds that CI does not run (10 to 12), two bound checkers
-  fire at time 0 before reset has been seen.
+- On seed 10, which CI does not run, `top/contain_random` fails: a
+  completion that the bridge received in the cycle before the peer's
+  link-down is returned as data, as the specification requires, while the
+  test's model expects the read to be flushed with CA. The model's view of
+  the last beats before a link-down needs fixing.
+- The top-level shim ignores receive beats in the cycles before a side is
+  actually down, so `top/contain_random` accepts one `TX_NULLIFIED` on the
+  ingress side when a write was leaving at a link-down.

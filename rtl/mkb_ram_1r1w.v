@@ -79,21 +79,45 @@ module mkb_ram_1r1w #(
             .wmask_in({64{1'b1}})
         );
       end
-    end else if (DEPTH == 64 && WIDTH % 64 == 0) begin : g_rf64
+    end else if (DEPTH <= 64) begin : g_rf64
+      // Shallow queues take the 64-row macro, address and width padded
+      localparam RF_TILES = (WIDTH + 63) / 64;
+      localparam PAD_W = 64 * RF_TILES;
+      wire [PAD_W-1:0] wdata_pad;
+      wire [PAD_W-1:0] rdata_pad;
+      wire [      5:0] raddr_pad;
+      wire [      5:0] waddr_pad;
       genvar i;
-      for (i = 0; i < TILES; i = i + 1) begin : g_tile
+
+      if (ADDR_W < 6) begin : g_addr_pad
+        assign raddr_pad = {{(6 - ADDR_W) {1'b0}}, raddr};
+        assign waddr_pad = {{(6 - ADDR_W) {1'b0}}, waddr};
+      end else begin : g_addr_full
+        assign raddr_pad = raddr;
+        assign waddr_pad = waddr;
+      end
+
+      if (PAD_W > WIDTH) begin : g_pad
+        assign wdata_pad = {{(PAD_W - WIDTH) {1'b0}}, wdata};
+      end else begin : g_full
+        assign wdata_pad = wdata;
+      end
+
+      for (i = 0; i < RF_TILES; i = i + 1) begin : g_tile
         fakeregfile_64x64 u_macro (
             .rclk(clk),
             .ren_in(re),
-            .raddr_in(raddr),
-            .rdata_out(rdata[64*i+63:64*i]),
+            .raddr_in(raddr_pad),
+            .rdata_out(rdata_pad[64*i+63:64*i]),
             .wclk(clk),
             .wen_in(we),
-            .waddr_in(waddr),
-            .wdata_in(wdata[64*i+63:64*i]),
+            .waddr_in(waddr_pad),
+            .wdata_in(wdata_pad[64*i+63:64*i]),
             .wmask_in({64{1'b1}})
         );
       end
+
+      assign rdata = rdata_pad[WIDTH-1:0];
     end else if (DEPTH == 256) begin : g_rf256
       // Two banks of 128 rows, the width padded to whole tiles
       localparam RF_TILES = (WIDTH + 63) / 64;

@@ -981,6 +981,40 @@ module tb_mkb_err;
     check(data == 32'h0046_2030, "severity back to its reset value");
   endtask
 
+  // A log entry offered during reset must not give its header to an error right after reset
+  task automatic test_log_across_reset();
+    bit [31:0] data;
+    bit [127:0] header;
+    $display("tb_mkb_err: log entry during reset, error in the first cycle after it");
+    header = {$urandom, $urandom, $urandom, $urandom} | 128'd1;
+    quiet();
+    rst_n = 1'b0;
+    ticks(2);
+
+    // Offer a malformed TLP's log entry in the last reset cycle
+    log_valid = 1'b1;
+    log_code = 4'(`MKB_EVT_RX_MALFORMED);
+    log_hdr = header;
+    log_last_code = 4'(`MKB_EVT_RX_MALFORMED);
+    log_last_hdr = header;
+    tick();
+    rst_n = 1'b1;
+
+    // Raise the error alone in the first cycle after reset
+    pulse(one_event(`MKB_EVT_RX_MALFORMED));
+    aer_read_reg(1, data);
+    check(data == 32'h0004_0000, $sformatf("malformed status after reset, read %08h", data));
+    aer_read_reg(6, data);
+    check(data[4:0] == 5'd18, $sformatf("first error pointer %0d after reset", data[4:0]));
+    for (int index = 7; index <= 10; index++) begin
+      aer_read_reg(index, data);
+      check(data == 0, $sformatf("header log DW %0d is %08h, taken from a reset cycle", index - 7,
+                                 data));
+    end
+    aer_write_reg(1, 4'hf, 32'hffff_ffff);
+    ticks(2);
+  endtask
+
   initial begin
     if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
     $display("tb_mkb_err: seed %0d", seed);
@@ -995,6 +1029,7 @@ module tb_mkb_err;
     test_side_state();
     test_random(60000);
     test_short_reset();
+    test_log_across_reset();
     test_random(20000);
     ticks(5);
 

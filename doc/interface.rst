@@ -687,7 +687,9 @@ the write must not reach any memory. The buffer space and credits of a
 discarded write return as for a dropped one. A non-posted request whose
 header fails parity is discarded without a completion, because its requester
 ID and tag cannot be trusted. Its credits return, and the requester's own
-completion timeout ends the request. ``HDR_PARITY`` is counted and logged
+completion timeout ends the request. A read that waits for tags is also
+protected by SECDED while it is stored (see `Read queue records`_), so a
+single bit error there is corrected. ``HDR_PARITY`` is counted and logged
 on the side where the TLP, or the read it belongs to, entered: forwarded
 writes and read sub-requests on their ingress side, completion pieces and
 local completions on the side of the requester they answer, and messages
@@ -751,6 +753,79 @@ write that stores it or later.
      - already counted by ``mkb_edit``
    * - [143:142]
      - payload source, 0
+
+Read queue records
+~~~~~~~~~~~~~~~~~~
+
+A read that waits for tags is stored in the read queue RAM of its direction
+as one record of 231 bits: the header and its four parity bits, the
+translated address and its two parity bits, the fence and the arrival stamp.
+The record is protected by SECDED (72,64) as four code words. The last code
+word carries 39 record bits and 25 zero bits that are not stored, so a queue
+word is 263 bits wide. The record is checked and corrected as the read leaves
+the queue for the cutter, and its header and address parity are checked after
+the correction.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Stored record
+     - Outcome
+   * - No error
+     - The read is cut and issued as described under `Reads`_.
+   * - One bit wrong in one or more code words
+     - The record is corrected and the read is cut and issued as if nothing
+       had happened. ``ECC_COR`` is counted once for the read on its ingress
+       side, and AER records a Corrected Internal Error there.
+   * - Two bits wrong in one code word
+     - The read is discarded without a completion and its NPH credit returns.
+       ``ECC_UNCOR`` is counted once on the ingress side, and AER records an
+       Uncorrectable Internal Error there. The error logs are not written,
+       because the stored header cannot be trusted.
+   * - Header or address parity fails after the correction
+     - The record was already bad when it was stored. The read is discarded
+       without a completion, counted in ``HDR_PARITY`` and logged, as
+       described under `Poison and nullify`_.
+
+A single bit error in the queue therefore never costs a read its completion
+set. A read is lost only after two bit errors in one code word of its record,
+or a fault before the record is stored, and the requester's own completion
+timeout then ends it. Three or more bit errors in one code word can be
+miscorrected. A correction that would land in one of the unstored zero bits is
+treated as uncorrectable.
+
+A test can corrupt a waiting read through the injection port of the RAM
+model of the read queue, the ``mkb_ram_1r1w`` instance ``u_read.u_queue`` in
+``u_split_a2b`` and ``u_split_b2a``. A read that is alone in an empty queue
+can be taken from a bypass register instead of the RAM, so the flip reaches
+the read only while another read waits ahead of it. The word is laid out as
+follows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Bits
+     - Field
+   * - [17:0]
+     - arrival stamp
+   * - [18]
+     - fence reached at arrival
+   * - [34:19]
+     - fence
+   * - [36:35]
+     - address parity, bit 36 even parity with address bits [63:32] and bit
+       35 with bits [31:2]
+   * - [98:37]
+     - translated address bits [63:2]
+   * - [102:99]
+     - header parity, bit 99+i even parity with DW i
+   * - [230:103]
+     - header, DW i in bits [32i+134:32i+103]
+   * - [262:231]
+     - check bits, bits [231+8w+7:231+8w] for code word w, which holds
+       record bits [64w+63:64w] (word 3 holds [230:192])
 
 AER
 ~~~

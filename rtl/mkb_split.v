@@ -238,7 +238,9 @@ module mkb_split (
   wire posted_report = (take && !send && drop_counted) || (take && poisoned && end_ok) ||
       (hold_done && end_ok);
   wire read_report;
+  wire read_report_uncor;
   wire [`MKB_HDR_W-1:0] read_report_hdr;
+  wire read_ecc_cor;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -256,10 +258,14 @@ module mkb_split (
       if ((take && poisoned && end_ok) || (hold_done && end_ok)) begin
         evt_reg[`MKB_EVT_RX_POISONED] <= 1'b1;
       end
-      if (read_report) begin
+      // Log a read discarded for header parity, but not one whose stored record was uncorrectable
+      if (read_report && read_report_uncor) begin
+        evt_reg[`MKB_EVT_ECC_UNCOR] <= 1'b1;
+      end else if (read_report) begin
         evt_reg[`MKB_EVT_HDR_PARITY] <= 1'b1;
         log_valid_reg                <= 1'b1;
       end
+      if (read_ecc_cor) evt_reg[`MKB_EVT_ECC_COR] <= 1'b1;
     end
   end
 
@@ -299,7 +305,9 @@ module mkb_split (
       .m_ri_rec      (m_ri_rec),
       .report_busy   (posted_report),
       .m_parity_valid(read_report),
-      .m_parity_hdr  (read_report_hdr)
+      .m_parity_uncor(read_report_uncor),
+      .m_parity_hdr  (read_report_hdr),
+      .m_ecc_cor     (read_ecc_cor)
   );
 
   assign s_slot_pop = (take && !hold_end) || hold_done;

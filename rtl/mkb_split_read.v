@@ -24,7 +24,9 @@ module mkb_split_read (
     output wire [   `MKB_RI_W-1:0] m_ri_rec,
     input  wire                    report_busy,
     output wire                    m_parity_valid,
-    output wire [  `MKB_HDR_W-1:0] m_parity_hdr
+    output wire                    m_parity_uncor,
+    output wire [  `MKB_HDR_W-1:0] m_parity_hdr,
+    output wire                    m_ecc_cor
 );
 
   localparam PTR_W = 5;
@@ -32,9 +34,14 @@ module mkb_split_read (
   localparam ENTRY_W = `MKB_HDR_W + BODY_W;
   localparam RI_DEPTH = 2;
 
-  // The queue sits in the smallest register file macro, 64 rows of 256 bits
+  // SECDED (72,64) over the record, the last code word padded with zeros that are not stored
+  localparam ECC_WORDS = (ENTRY_W + 63) / 64;
+  localparam ECC_DATA_W = 64 * ECC_WORDS;
+  localparam ECC_PAD = ECC_DATA_W - ENTRY_W;
+
+  // The queue sits in 64-row register file macros
   localparam RAM_DEPTH = 64;
-  localparam RAM_W = 256;
+  localparam RAM_W = ENTRY_W + 8 * ECC_WORDS;
 
   // Body fields
   localparam B_STAMP = 0;
@@ -56,6 +63,7 @@ module mkb_split_read (
   reg [`MKB_HDR_W-1:0] setup_hdr_reg;
   reg [BODY_W-1:0] setup_body_reg;
   reg setup_bad_reg;
+  reg setup_uncor_reg;
   reg setup_expired_reg;
   reg setup_zero_reg;
   reg setup_wide_reg;
@@ -105,6 +113,7 @@ module mkb_split_read (
   reg [1:0] ri_count_reg;
 
   reg npret_reg;
+  reg ecc_cor_reg;
   reg [5:0] read_count_reg;
   reg down_last_reg;
 
@@ -150,10 +159,33 @@ module mkb_split_read (
   // register instead, so a read that enters an empty queue is at the head one cycle later.
   wire [PTR_W-1:0] queue_next_rd = queue_pop ? queue_rd_reg + {{(PTR_W - 1) {1'b0}}, 1'b1} :
       queue_rd_reg;
-  // The macro tiling rounds the width up to 256, and the pad bits are never read
-  /* verilator lint_off UNUSEDSIGNAL */
   wire [RAM_W-1:0] queue_rdata;
-  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Encode the record and check the stored word
+  wire [ECC_DATA_W-1:0] rr_data = {{ECC_PAD{1'b0}}, rr_entry};
+  wire [ECC_DATA_W-1:0] queue_data = {{ECC_PAD{1'b0}}, queue_rdata[ENTRY_W-1:0]};
+  wire [8*ECC_WORDS-1:0] rr_check;
+  wire [ECC_DATA_W-1:0] queue_fixed;
+  wire [ECC_WORDS-1:0] word_single;
+  wire [ECC_WORDS-1:0] word_double;
+
+  genvar w;
+  generate
+    for (w = 0; w < ECC_WORDS; w = w + 1) begin : g_ecc
+      mkb_secded_enc u_enc (
+          .data (rr_data[64*w+:64]),
+          .check(rr_check[8*w+:8])
+      );
+
+      mkb_secded_dec u_dec (
+          .data      (queue_data[64*w+:64]),
+          .check     (queue_rdata[ENTRY_W+8*w+:8]),
+          .data_out  (queue_fixed[64*w+:64]),
+          .single_err(word_single[w]),
+          .double_err(word_double[w])
+      );
+    end
+  endgenerate
 
   mkb_ram_1r1w #(
       .DEPTH(RAM_DEPTH),
@@ -162,7 +194,7 @@ module mkb_split_read (
       .clk  (clk),
       .we   (queue_push),
       .waddr({1'b0, queue_wr_reg}),
-      .wdata({{(RAM_W - ENTRY_W) {1'b0}}, rr_entry}),
+      .wdata({rr_check, rr_entry}),
       .re   (1'b1),
       .raddr({1'b0, queue_next_rd}),
       .rdata(queue_rdata)
@@ -180,7 +212,11 @@ module mkb_split_read (
     if (queue_push) bypass_reg <= rr_entry;
   end
 
-  wire [ENTRY_W-1:0] head_entry = bypass_valid_reg ? bypass_reg : queue_rdata[ENTRY_W-1:0];
+  // A correction that lands in the pad is a miscorrected multiple error
+  wire head_uncor = !bypass_valid_reg && ((|word_double) || (|queue_fixed[ECC_DATA_W-1:ENTRY_W]));
+  wire head_cor = !bypass_valid_reg && (|word_single) && !head_uncor;
+
+  wire [ENTRY_W-1:0] head_entry = bypass_valid_reg ? bypass_reg : queue_fixed[ENTRY_W-1:0];
   wire [BODY_W-1:0] head_body = head_entry[BODY_W-1:0];
 
   // Head fields
@@ -195,7 +231,7 @@ module mkb_split_read (
 
   // Check the header DWs and address that the cut and the tag entry use
   wire head_bad = (^{hdr[31:0], hpar[0]}) || (^{hdr[63:32], hpar[1]}) ||
-      (^{addr[61:30], apar[1]}) || (^{addr[29:0], apar[0]});
+      (^{addr[61:30], apar[1]}) || (^{addr[29:0], apar[0]}) || head_uncor;
 
   // Find the first and last enabled byte
   reg [1:0] fbe_low;
@@ -280,6 +316,7 @@ module mkb_split_read (
       setup_hdr_reg        <= hdr;
       setup_body_reg       <= head_body;
       setup_bad_reg        <= head_bad;
+      setup_uncor_reg      <= head_uncor;
       setup_zero_reg       <= one_dw && fbe == 4'h0;
       setup_wide_reg       <= step256;
       setup_last_k_reg     <= last_k;
@@ -481,6 +518,15 @@ module mkb_split_read (
     end
   end
 
+  // Count a corrected record once, as it leaves the queue
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ecc_cor_reg <= 1'b0;
+    end else begin
+      ecc_cor_reg <= queue_pop && head_cor;
+    end
+  end
+
   // Count the reads that wait for tags, one cycle late
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -498,6 +544,8 @@ module mkb_split_read (
   assign m_npret_valid = npret_reg;
   assign read_count = read_count_reg;
   assign m_parity_valid = discard;
+  assign m_parity_uncor = setup_uncor_reg;
   assign m_parity_hdr = setup_hdr_reg;
+  assign m_ecc_cor = ecc_cor_reg;
 
 endmodule

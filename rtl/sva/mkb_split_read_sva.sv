@@ -23,6 +23,7 @@ module mkb_split_read_sva (
     input logic                 discard,
     input logic                 setup_valid_reg,
     input logic                 setup_bad_reg,
+    input logic                 setup_uncor_reg,
     input logic                 setup_expired_reg,
     input logic                 cut_free,
     input logic                 cut_dead_reg,
@@ -72,6 +73,12 @@ module mkb_split_read_sva (
   a_discard_bad :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) discard |-> setup_bad_reg && !launch)
   else $error("discarded a good read");
+
+  // A record with an uncorrectable error never starts
+  a_uncor_discarded :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      setup_valid_reg && setup_uncor_reg |-> setup_bad_reg && !launch)
+  else $error("read with an uncorrectable record started");
 
   a_chain_count :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)

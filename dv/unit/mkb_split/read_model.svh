@@ -1,5 +1,10 @@
 // Reference model of read cutting
 
+// Read queue word: the record of 231 bits, then 8 SECDED check bits per 64-bit word
+localparam int QUEUE_ENTRY_W = `MKB_RR_W + `MKB_STAMP_W;
+localparam int QUEUE_WORDS = (QUEUE_ENTRY_W + 63) / 64;
+localparam int QUEUE_W = QUEUE_ENTRY_W + 8 * QUEUE_WORDS;
+
 // One expected sub-request
 typedef struct {
   logic [61:0] addr;
@@ -19,6 +24,8 @@ typedef struct {
   logic [`MKB_STAMP_W-1:0] stamp;
   int entry;
   bit bad;
+  bit uncor;
+  logic [QUEUE_W-1:0] flip;
   bit zero;
   int total;
   logic [11:0] faddr;

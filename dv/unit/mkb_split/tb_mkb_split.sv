@@ -383,6 +383,7 @@ module tb_mkb_split;
   int pieces_taken = 0;
 
   task automatic check_outputs();
+    logic [`MKB_EVT_N-1:0] evt;
     if (pi_valid_prev && pi_ready_prev) begin
       if (exp_items.size() == 0) begin
         check(0, "posted item with nothing expected");
@@ -401,12 +402,22 @@ module tb_mkb_split;
       if (exp_disc.size() == 0) check(0, "release with nothing expected");
       else check(int'(m_disc_slot) == exp_disc.pop_front(), "released slot");
     end
-    if (m_evt == (1 << `MKB_EVT_HDR_PARITY) && m_log_valid &&
+    evt = m_evt;
+    if (evt[`MKB_EVT_ECC_COR]) begin
+      n_ecc_cor_seen++;
+      evt[`MKB_EVT_ECC_COR] = 1'b0;
+    end
+    if (evt[`MKB_EVT_ECC_UNCOR]) begin
+      n_ecc_uncor_seen++;
+      check(evt == (1 << `MKB_EVT_ECC_UNCOR) && !m_log_valid,
+            "uncorrectable read record counted alone and not logged");
+      evt = '0;
+    end else if (evt == (1 << `MKB_EVT_HDR_PARITY) && m_log_valid &&
         m_log_code == `MKB_EVT_HDR_PARITY && read_parity_hdr.size() > 0 &&
         m_log_hdr == read_parity_hdr[0]) begin
       void'(read_parity_hdr.pop_front());
       n_read_parity_seen++;
-    end else if (m_evt != 0) begin
+    end else if (evt != 0) begin
       if (exp_evt_code.size() == 0) begin
         check(0, $sformatf("event %h with nothing expected", m_evt));
       end else begin
@@ -414,7 +425,7 @@ module tb_mkb_split;
         logic [`MKB_EVT_N-1:0] mask;
         code = exp_evt_code.pop_front();
         mask = exp_evt_mask.pop_front();
-        check(m_evt == mask, $sformatf("event %h expected %h", m_evt, mask));
+        check(evt == mask, $sformatf("event %h expected %h", m_evt, mask));
         if (m_evt[`MKB_EVT_RX_POISONED]) n_poisoned_seen++;
         if (code < 0) begin
           check(!m_log_valid, "log entry for a poisoned write");
@@ -426,7 +437,7 @@ module tb_mkb_split;
           check(m_log_hdr == exp_log_hdr.pop_front(), "log header");
         end
       end
-    end else begin
+    end else if (!m_evt[`MKB_EVT_ECC_UNCOR]) begin
       check(!m_log_valid, "log without an event");
     end
   endtask
@@ -443,6 +454,15 @@ module tb_mkb_split;
   int read_offset = 0;
   int stamp_pct = 40;
   bit hold_usable = 0;
+
+  // Bit errors in the read queue RAM
+  bit flips_on = 0;
+  bit flip_next = 0;
+  int n_flip_kind[3];
+  int n_ecc_cor_due = 0;
+  int n_ecc_cor_seen = 0;
+  int n_ecc_uncor_due = 0;
+  int n_ecc_uncor_seen = 0;
 
   // Read environment state
   read_t read_pending[$];
@@ -491,6 +511,44 @@ module tb_mkb_split;
   int max_subs = 0;
   int n_zero = 0;
 
+  // Bit index of one position of a stored code word, data bits first and then check bits
+  function automatic int word_bit(input int word, input int index);
+    int data_bits;
+    data_bits = (word == QUEUE_WORDS - 1) ? QUEUE_ENTRY_W - 64 * word : 64;
+    if (index < data_bits) return 64 * word + index;
+    return QUEUE_ENTRY_W + 8 * word + index - data_bits;
+  endfunction
+
+  function automatic int word_size(input int word);
+    return ((word == QUEUE_WORDS - 1) ? QUEUE_ENTRY_W - 64 * word : 64) + 8;
+  endfunction
+
+  // Pick the bits to flip as the record is written: one bit, two in one code word, or one in
+  // each of two code words
+  task automatic choose_flip(ref read_t r);
+    int kind;
+    int word;
+    int other;
+    int a;
+    int b;
+    kind = rnd(0, 2);
+    r.flip = '0;
+    word = rnd(0, QUEUE_WORDS - 1);
+    a = rnd(0, word_size(word) - 1);
+    r.flip[word_bit(word, a)] = 1'b1;
+    if (kind == 1) begin
+      b = rnd(0, word_size(word) - 2);
+      if (b >= a) b++;
+      r.flip[word_bit(word, b)] = 1'b1;
+      r.uncor = 1;
+      r.bad = 1;
+    end else if (kind == 2) begin
+      other = (word + rnd(1, QUEUE_WORDS - 1)) % QUEUE_WORDS;
+      r.flip[word_bit(other, rnd(0, word_size(other) - 1))] = 1'b1;
+    end
+    n_flip_kind[kind]++;
+  endtask
+
   // Build a random read that keeps inside its 4 KiB page
   task automatic make_read();
     read_t r;
@@ -533,6 +591,8 @@ module tb_mkb_split;
     hpar = {^hdr[127:96], ^hdr[95:64], ^hdr[63:32], ^hdr[31:0]};
     apar = {^addr[63:32], ^addr[31:2]};
     r.bad = 0;
+    r.uncor = 0;
+    r.flip = '0;
     if (chance(read_parity_pct)) begin
       r.bad = 1;
       case (rnd(0, 3))
@@ -551,6 +611,10 @@ module tb_mkb_split;
     r.rec[`MKB_RR_FDONE] = 1'($urandom);
     r.mrrs = read_mrrs;
     model_cut(r);
+    if (flip_next) begin
+      choose_flip(r);
+      flip_next = 0;
+    end
     read_pending.push_back(r);
     n_reads++;
     if (r.bad) n_reads_bad++;
@@ -568,6 +632,11 @@ module tb_mkb_split;
       s_rr_valid = 1'b1;
       s_rr_rec = read_pending[0].rec;
       read_credits++;
+      if (read_pending[0].flip != 0 && !ingress_down) begin
+        dut.u_read.u_queue.inj_addr  = {1'b0, dut.u_read.queue_wr_reg};
+        dut.u_read.u_queue.inj_mask  = read_pending[0].flip;
+        dut.u_read.u_queue.inj_valid = 1'b1;
+      end
     end
     if (chance(stamp_pct)) now_stamp = now_stamp + 1'b1;
     m_alloc_ready = chance(alloc_ready_pct);
@@ -732,7 +801,9 @@ module tb_mkb_split;
           n_down_arrivals++;
         end else begin
           read_model.push_back(r);
-          if (r.bad) read_parity_hdr.push_back(r.rec[`MKB_RR_HDR]);
+          if (r.uncor) n_ecc_uncor_due++;
+          else if (r.bad) read_parity_hdr.push_back(r.rec[`MKB_RR_HDR]);
+          if (r.flip != 0 && !r.uncor) n_ecc_cor_due++;
         end
       end
 
@@ -743,7 +814,7 @@ module tb_mkb_split;
         check(read_count == 6'd0, $sformatf("read count %0d two cycles after link down",
                                             read_count));
       end
-      if (read_parity_pct == 0 && read_parity_hdr.size() == 0 && cycle >= 2) begin
+      if (read_parity_pct == 0 && read_parity_hdr.size() == 0 && !flips_on && cycle >= 2) begin
         int was;
         was = wait_hist[(cycle-2)%HIST];
         check(int'(read_count) <= was && int'(read_count) + 1 >= was, $sformatf(
@@ -939,6 +1010,71 @@ module tb_mkb_split;
     check(n_expired - base > 20, "reads expired at the head");
     timeout_ticks = '1;
     free_pct = 30;
+  endtask
+
+  // Reads wait behind a head read that has no tags, with bit errors put into their stored records
+  task automatic ecc_phase(input int rounds);
+    int held;
+    int count;
+    int cor_before;
+    int uncor_before;
+    int discards_before;
+    $display("tb_mkb_split: single and double bit errors in queued read records, %0d rounds",
+             rounds);
+    run_reads_until_idle(50000);
+    cor_before = n_ecc_cor_due;
+    uncor_before = n_ecc_uncor_due;
+    discards_before = n_npret_discard;
+    hold_usable = 1;
+    rr_pct = 100;
+    alloc_ready_pct = 80;
+    ri_ready_pct = 80;
+    timeout_ticks = '1;
+    flips_on = 1;
+    for (int k = 0; k < rounds; k++) begin
+      read_mrrs = rnd(0, 2);
+      egress_fcfg[`MKB_FC_MRRS] = 3'(read_mrrs);
+
+      // Take every tag, so the head read waits in the setup register
+      held = tags_held;
+      tags_held = tags_held + tags_free;
+      tags_free = 0;
+      free_pct = 0;
+      want_reads = 1;
+      while (want_reads > 0 || read_pending.size() > 0) step();
+      repeat (3) step();
+
+      // Queue reads behind it, each with its record corrupted in the RAM
+      count = rnd(4, 30);
+      for (int j = 0; j < count; j++) begin
+        flip_next = 1;
+        want_reads = 1;
+        while (want_reads > 0 || read_pending.size() > 0) step();
+      end
+      repeat (rnd(1, 20)) step();
+
+      // Give the tags back
+      tags_free = tags_held - held;
+      tags_held = held;
+      free_pct = 30;
+      run_reads_until_idle(100000);
+    end
+    flips_on = 0;
+    hold_usable = 0;
+    $display("tb_mkb_split: %0d single, %0d double and %0d split flips", n_flip_kind[0],
+             n_flip_kind[1], n_flip_kind[2]);
+    $display("tb_mkb_split: %0d corrected and %0d uncorrectable records reported",
+             n_ecc_cor_seen, n_ecc_uncor_seen);
+    check(n_ecc_cor_due - cor_before > 20 && n_ecc_uncor_due - uncor_before > 10,
+          "both kinds of bit error were put in");
+    check(n_ecc_cor_seen == n_ecc_cor_due, $sformatf(
+          "ECC_COR counted %0d times for %0d corrected records", n_ecc_cor_seen, n_ecc_cor_due));
+    check(n_ecc_uncor_seen == n_ecc_uncor_due, $sformatf(
+          "ECC_UNCOR counted %0d times for %0d uncorrectable records", n_ecc_uncor_seen,
+          n_ecc_uncor_due));
+    check(n_npret_discard - discards_before == n_ecc_uncor_due - uncor_before, $sformatf(
+          "%0d NPH credits returned for %0d discarded reads", n_npret_discard - discards_before,
+          n_ecc_uncor_due - uncor_before));
   endtask
 
   // Take the ingress side down at random points of a read stream
@@ -1241,6 +1377,7 @@ module tb_mkb_split;
           n_npret_discard, n_reads_bad));
     check(n_read_parity_seen == n_reads_bad, "every discarded read counted");
 
+    ecc_phase(12);
     expiry_phase(0);
     expiry_phase(1);
     random_expiry_phase();

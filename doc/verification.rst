@@ -1430,15 +1430,28 @@ Survivors
 A survivor gets a new check in its unit testbench, or it is proved
 equivalent with ``scripts/prove_equivalent.sh <id>``, which is recorded in
 ``dv/mutants/equivalent.tsv``. The script first runs eqy on the mutated
-module, with registers matched by name and the RAM macros as black boxes. A
-mutant whose difference lies only in states that cannot be reached fails
-eqy, so the script then builds a miter of the two copies, first of the
-mutated module and then of the whole unit, in which both copies start with
-every register at zero and see the same free inputs, reset included, and
-proves with abc pdr that their outputs never differ. The miter is not built
-for units that hold RAM macros. A survivor that neither method proves is
-waived in ``dv/mutants/waivers.tsv`` with its reason, and at most five rows
-may be waived.
+module, with registers matched by name and the RAM macros as black boxes.
+Set ``PROVE_METHOD=miter`` to skip it. A mutant whose difference lies only in
+states that cannot be reached fails eqy, so the script then builds a miter of
+the two copies in SymbiYosys, first of the mutated module and then of the
+whole unit. ``formal/miter_harness.py`` writes the harness from the unit's
+port list. Both copies start with every register at zero, see ``rst_n`` low
+in the first cycle and the same free inputs after it, and the harness asserts
+in every later cycle that each output of the two copies is equal. The RAM
+simulation models are read in, with their injection ports idle. ABC first
+merges the registers that the two copies share by signal correspondence
+(``&scorr``), which starts from the common reset state, and pdr then proves
+that the assertions hold in every reachable state.
+
+The rules of ``formal/miter_rules.tsv`` adapt a miter to one mutant. A
+qualified output is compared only while its qualifier holds, for example a
+data output only while its valid is set, where the unit that reads it ignores
+it otherwise. An assumption restricts the inputs of a module that is proved
+alone to what its unit can give it. Every rule gives its reason, and a rule
+whose reason rests on a simulation check rather than on the wiring says so.
+A survivor that neither method proves is waived in
+``dv/mutants/waivers.tsv`` with its reason. The requirements allow two
+waived rows.
 
 Mutant results
 ~~~~~~~~~~~~~~
@@ -1495,10 +1508,10 @@ on an earlier tree, and the later ones have never been run.
      - 1 (M33)
    * - ``mkb_err``
      - 8
-     - 6
+     - 7
      - 0
      - 0
-     - 1
+     - 0
      - 1 (M46)
    * - ``mkb_order``
      - 8
@@ -1517,8 +1530,8 @@ on an earlier tree, and the later ones have never been run.
    * - ``mkb_rx``
      - 10
      - 7
-     - 1
      - 2
+     - 1
      - 0
      - 0
    * - ``mkb_split``
@@ -1551,33 +1564,45 @@ on an earlier tree, and the later ones have never been run.
      - 3 (M21, M22, M38)
    * - All
      - 101
-     - 77
-     - 2
-     - 5
-     - 5
+     - 78
+     - 3
+     - 4
+     - 4
      - 12
 
 The survivors are these:
 
 - M37 (``mkb_rx_cpl``) and M94 (``mkb_cfg_bar0``) are proved equivalent by
   eqy, as ``dv/mutants/equivalent.tsv`` records.
-- Five rows are waived, each with its reason in ``dv/mutants/waivers.tsv``:
-  M52 and M56 (``mkb_rx``), M96 (``mkb_cfg``), M49 (``mkb_tag``) and M115
-  (``mkb_cplbuf``). Their changed values are never read, or drive an output
-  that is left unconnected, but eqy cannot show it, because it compares
-  every output of the mutated module and lets registers start from states
-  that cannot be reached. The miter of ``mkb_rx`` from reset did not finish
-  in 8 minutes, and the units with RAM macros have no miter proof.
-- M88 (``mkb_err``) survives. It marks the previous cycle's log entry valid
-  in the first cycle after reset, so an uncorrectable error in that cycle
-  can take its header from a log entry seen during reset. No test drives a
-  log code during reset and raises an error in the first cycle after it.
-  The ``mkb_err`` testbench has no such check in this tree, so
-  ``make mutants`` fails on this row.
+- M52 (``mkb_rx_fifo``) is proved equivalent by the miter of
+  ``mkb_rx_fifo`` from reset (``PROVE_METHOD=miter
+  scripts/prove_equivalent.sh M52``). The proof assumes the FIFO's contract
+  in ``formal/miter_rules.tsv``. ``mkb_rx`` meets it by its wiring, except
+  the bound of six entries, which only its checker asserts in simulation. The
+  same harness finds a counterexample at step 10 when the last entry is
+  loaded with the wrong write port, so the assumptions do not hide a real
+  difference.
+- Four rows are waived, each with its reason in ``dv/mutants/waivers.tsv``:
+  M56 (``mkb_rx``), M96 (``mkb_cfg``), M49 (``mkb_tag``) and M115
+  (``mkb_cplbuf``). That is two more than the requirements allow. Their
+  changed values are never read, or drive an output that is left
+  unconnected, but eqy cannot show it, because it lets registers start from
+  states that cannot be reached. The miters of ``mkb_rx`` (M56) and
+  ``mkb_cfg`` (M96) from reset were built and did not finish within 15 and
+  40 minutes on a loaded machine. M49 and M115 are in units that other
+  changes are reworking and were not tried again.
+- M88 (``mkb_err``) is killed by the ``mkb_err`` testbench step that offers
+  a log entry in the last reset cycle and raises a malformed TLP alone in the
+  first cycle after it. The header log must stay zero, and the mutant copies
+  the entry seen during reset (``scripts/mutants.sh build/mutants M88``).
 - M105 (``mkb_pbuf``) survives. It no longer holds off a read of the line
   whose tail write is still pending and holds off reads of every other line
-  instead. No test makes a cut-through read reach the pending tail line, so
-  the stale word is never read, and ``make mutants`` fails on this row.
+  instead. No test makes a read reach the pending tail line, so the stale
+  word is never read, and ``make mutants`` fails on this row. The test that
+  kills it streams posted writes of 16 to 32 bytes on every cycle, so that
+  several share one 128-byte ring line while its tail write stays pending,
+  and reads each write as early as the ring allows. The payload must arrive
+  intact.
 - M106 (``mkb_tag``) survives. It stamps a tag's quarantine generation in
   every cycle before the tag enters quarantine instead of in the cycle it
   enters, so a tag that enters as the generation advances is released one
@@ -1586,10 +1611,8 @@ The survivors are these:
 - M109 and M110 (``mkb_tag``) survive. They set the reset values of
   ``last_reg`` and ``flush_block_reg`` to all ones. They were not analysed,
   so it is open whether they are equivalent or need a check in the
-  ``mkb_tag`` testbench, and ``make mutants`` fails on both rows.
-
-The waiver limit of five is reached, so the next survivor that is not
-proved equivalent needs a new check.
+  ``mkb_tag`` testbench, and ``make mutants`` fails on both rows. The
+  ``mkb_tag`` rows wait for the rework of that unit.
 
 CI subset
 ~~~~~~~~~

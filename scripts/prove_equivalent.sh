@@ -39,40 +39,50 @@ use sat
 depth 5
 EQY
 
-# Try eqy first, which matches the registers of both copies
-echo "prove: $id ($file:$line) in $module, eqy"
-if (cd "$out" && timeout "$limit" eqy -j 1 -f prove.eqy >eqy.log 2>&1) &&
-   grep -q "Successfully proved designs equivalent" "$out/eqy.log" "$out"/prove/logfile.txt 2>/dev/null; then
-  echo "prove: $id proved equivalent by eqy"
-  exit 0
+# Try eqy first, which matches the registers of both copies, unless PROVE_METHOD=miter
+if [[ ${PROVE_METHOD:-all} != miter ]]; then
+  echo "prove: $id ($file:$line) in $module, eqy"
+  if (cd "$out" && timeout "$limit" eqy -j 1 -f prove.eqy >eqy.log 2>&1) &&
+     grep -q "Successfully proved designs equivalent" "$out/eqy.log" "$out"/prove/logfile.txt 2>/dev/null; then
+    echo "prove: $id proved equivalent by eqy"
+    exit 0
+  fi
+  grep -h "Failed to prove\|partition" "$out/eqy.log" | tail -3 || true
 fi
-grep -h "Failed to prove\|partition" "$out/eqy.log" | tail -3 || true
 
-# Otherwise prove equivalence from a common start, because a mutant that differs only in
-# unreachable states fails eqy. Both copies start with every register at zero and see the
-# same free inputs, reset included, and abc pdr proves that their outputs never differ. The
-# mutated module alone is tried first, then the whole unit, whose outputs are what counts.
-if grep -l "mkb_ram_" "$file" $others | grep -q "rtl/$unit"; then
-  echo "prove: $id NOT proved (the unit holds RAM macros, so it has no miter proof)"
-  exit 1
-fi
+# Otherwise build a miter of the two copies from reset, because a mutant that differs only in
+# unreachable states fails eqy. Both copies start with every register at zero, see reset in
+# the first cycle and the same free inputs after it, and abc pdr proves that their outputs
+# never differ. The RAM simulation models are read in. Logic that the two copies share is
+# merged before the proof, so the solver sees only the cone of the mutated line. The mutated
+# module alone is tried first, then the whole unit, whose outputs are what counts.
 read_side() {
   echo "read_verilog -sv -I$PWD/rtl $PWD/$out/$2/$name$others"
-  echo "hierarchy -top $1; proc; flatten; memory_map; opt_clean"
-  echo "rename $1 $2"
-  echo "design -stash $2"
+  echo "hierarchy -top $1; proc; flatten; memory -nomap; memory_map; opt_clean"
+  echo "rename $1 ${2}_unit"
 }
 for top in $(printf '%s\n' "$module" "$unit" | uniq); do
   dir=$out/miter_$top
   mkdir -p "$dir"
+  echo "prove: $id miter of $top from reset, abc pdr"
+
+  # Take the port list from the original copy and write the harness
+  { read_side "$top" gold; echo "write_json ports.json"; } >"$dir/ports.ys"
+  if ! (cd "$dir" && yosys -q -l ports.log ports.ys >/dev/null 2>&1); then
+    echo "prove: $id could not read $top (see $dir/ports.log)"; continue
+  fi
+  python3 formal/miter_harness.py "$dir/ports.json" gold_unit "$top" formal/miter_rules.tsv "$id" "$dir/miter_top.sv" ||
+    continue
+
+  # Join both copies under the harness and merge what they share
   {
-    read_side "$top" gold
     read_side "$top" gate
-    echo "design -copy-from gold -as gold gold"
-    echo "design -copy-from gate -as gate gate"
-    echo "miter -equiv -flatten -make_assert gold gate miter"
-    echo "hierarchy -top miter"
-    echo "setundef -zero -init"
+    echo "design -stash gate"
+    read_side "$top" gold
+    echo "read_verilog -formal miter_top.sv"
+    echo "design -copy-from gate -as gate_unit gate_unit"
+    echo "hierarchy -top miter_top; proc; flatten; setundef -zero -init"
+    echo "opt -share_all; opt_clean -purge; stat"
     echo "write_rtlil miter.il"
   } >"$dir/miter.ys"
   cat >"$dir/miter.sby" <<SBY
@@ -80,17 +90,20 @@ for top in $(printf '%s\n' "$module" "$unit" | uniq); do
 mode prove
 
 [engines]
-abc pdr
+abc &get -n; &scorr; &put; dc2; pdr
 
 [script]
 read_rtlil miter.il
-prep -top miter
+prep -top miter_top
 
 [files]
 miter.il
 SBY
-  echo "prove: $id miter of $top from reset, abc pdr"
-  (cd "$dir" && yosys -q -l yosys.log miter.ys >/dev/null && timeout "$limit" sby -f miter.sby >sby.log 2>&1) || true
+  if ! (cd "$dir" && yosys -l yosys.log miter.ys >/dev/null 2>&1); then
+    echo "prove: $id could not build the miter of $top (see $dir/yosys.log)"; continue
+  fi
+  echo "prove: $id merged miter, $(grep -E '^ +[0-9]+ +cells$' "$dir/yosys.log" | tail -1 | tr -s ' ' | sed 's/^ //')"
+  (cd "$dir" && timeout "$limit" sby -f miter.sby >sby.log 2>&1) || true
   if grep -q "DONE (PASS" "$dir/sby.log" 2>/dev/null; then
     echo "prove: $id proved equivalent by the miter of $top"
     exit 0

@@ -1588,9 +1588,12 @@ The survivors are these:
   changed values are never read, or drive an output that is left
   unconnected, but eqy cannot show it, because it lets registers start from
   states that cannot be reached. The miters of ``mkb_rx`` (M56) and
-  ``mkb_cfg`` (M96) from reset were built and did not finish within 15 and
-  40 minutes on a loaded machine. M49 and M115 are in units that other
-  changes are reworking and were not tried again.
+  ``mkb_cfg`` (M96) from reset were built but not proved. For M56 the
+  signal correspondence had not finished after 15 minutes, and the M96 run
+  reached its limit of 2,400 s in pdr. Signal correspondence merged only a
+  few percent of the registers of the two ``mkb_cfg`` copies, which points
+  to a fault in how the miter starts them, not found yet. M49 and M115 are
+  in units that other changes are reworking and were not tried again.
 - M88 (``mkb_err``) is killed by the ``mkb_err`` testbench step that offers
   a log entry in the last reset cycle and raises a malformed TLP alone in the
   first cycle after it. The header log must stay zero, and the mutant copies

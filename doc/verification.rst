@@ -1462,7 +1462,10 @@ from runs of ``scripts/mutants.sh``, the script behind ``make mutants``, with
 the last merges, which changed only the shared definitions file and the RAM
 wrappers for their units, except that the link-down handling of ``mkb_rx``
 changed after its rows ran, without changing their lines. Every later row ran
-on its unit as it is in this tree. No single ``make mutants`` pass over the
+on its unit as it is in this tree. The nine ``mkb_split`` rows ran again
+after the read queue gained SECDED (``MKB_JOBS=2 scripts/mutants.sh
+build/mutants M28 M29 M30 M63 M64 M65 M66 M67 M68``), and all were killed.
+No single ``make mutants`` pass over the
 whole table was made, because at the load of that machine one mutant took
 about four minutes of wall-clock time, so the rows in the last column have no
 verdict on this tree. The rows numbered below M51 in that column were killed
@@ -1536,11 +1539,11 @@ on an earlier tree, and the later ones have never been run.
      - 0
    * - ``mkb_split``
      - 9
-     - 7
+     - 9
      - 0
      - 0
      - 0
-     - 2 (M29, M30)
+     - 0
    * - ``mkb_tag``
      - 8
      - 4
@@ -1564,11 +1567,11 @@ on an earlier tree, and the later ones have never been run.
      - 3 (M21, M22, M38)
    * - All
      - 101
-     - 78
+     - 80
      - 3
      - 4
      - 4
-     - 12
+     - 10
 
 The survivors are these:
 

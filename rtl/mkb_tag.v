@@ -3,7 +3,9 @@
 `include "mkb_defs.vh"
 
 module mkb_tag #(
-    parameter TAGS = `MKB_TAGS
+    parameter TAGS = `MKB_TAGS,
+    parameter US_CYCLES = 400,
+    parameter TICK_CYCLES = `MKB_TICK_CYCLES
 ) (
     input  wire                        clk,
     input  wire                        rst_n,
@@ -218,7 +220,9 @@ module mkb_tag #(
   wire flush_mode = egress_down_reg || flush_visits_reg != TAG_COUNT;
 
   mkb_tag_sweep #(
-      .TAGS(TAGS)
+      .TAGS(TAGS),
+      .US_CYCLES(US_CYCLES),
+      .TICK_CYCLES(TICK_CYCLES)
   ) u_sweep (
       .clk(clk),
       .rst_n(rst_n),

@@ -3,7 +3,9 @@
 `include "mkb_defs.vh"
 
 module mkb_tag_sweep #(
-    parameter TAGS = `MKB_TAGS
+    parameter TAGS = `MKB_TAGS,
+    parameter US_CYCLES = 400,
+    parameter TICK_CYCLES = `MKB_TICK_CYCLES
 ) (
     input  wire                              clk,
     input  wire                              rst_n,
@@ -29,10 +31,12 @@ module mkb_tag_sweep #(
   localparam IW = $clog2(TAGS);
   localparam [31:0] INDEX_LAST_WIDE = TAGS - 1;
   localparam [7:0] INDEX_LAST = INDEX_LAST_WIDE[7:0];
-  localparam integer TICK_W = $clog2(`MKB_TICK_CYCLES);
-  localparam [31:0] TICK_LAST_WIDE = `MKB_TICK_CYCLES - 1;
+  localparam integer TICK_W = TICK_CYCLES > 1 ? $clog2(TICK_CYCLES) : 1;
+  localparam [31:0] TICK_LAST_WIDE = TICK_CYCLES - 1;
   localparam [TICK_W-1:0] TICK_LAST = TICK_LAST_WIDE[TICK_W-1:0];
-  localparam [8:0] US_LAST = 9'd399;
+  localparam integer US_W = US_CYCLES > 1 ? $clog2(US_CYCLES) : 1;
+  localparam [31:0] US_LAST_WIDE = US_CYCLES - 1;
+  localparam [US_W-1:0] US_LAST = US_LAST_WIDE[US_W-1:0];
 
   // Count ticks
   reg [TICK_W-1:0] tick_reg;
@@ -53,9 +57,10 @@ module mkb_tag_sweep #(
   assign now_stamp = stamp_reg;
 
   // Count microseconds and quarantine generations. A period of 0 us is
-  // taken as 1 us, because a generation must outlast one sweep round (256
-  // cycles) or the 2-bit age of an entry could wrap before its visit.
-  reg [8:0] prescale_reg;
+  // taken as 1 us, because a generation must outlast one sweep round (TAGS
+  // cycles) or the 2-bit age of an entry could wrap before its visit. For the
+  // same reason US_CYCLES must be at least TAGS.
+  reg [US_W-1:0] prescale_reg;
   reg [31:0] us_count_reg;
   reg [31:0] period_last_reg;
   reg [1:0] gen_reg;
@@ -63,12 +68,12 @@ module mkb_tag_sweep #(
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      prescale_reg <= 9'd0;
+      prescale_reg <= {US_W{1'b0}};
       us_count_reg <= 32'd0;
       period_last_reg <= 32'd0;
       gen_reg <= 2'd0;
     end else begin
-      prescale_reg <= us_tick ? 9'd0 : prescale_reg + 9'd1;
+      prescale_reg <= us_tick ? {US_W{1'b0}} : prescale_reg + 1'b1;
       period_last_reg <= quarantine_us == 32'd0 ? 32'd0 : quarantine_us - 32'd1;
       if (us_tick) begin
         if (us_count_reg >= period_last_reg) begin

@@ -6,7 +6,9 @@
 // tag, so it does not read every field of the records it watches.
 /* verilator lint_off UNUSEDSIGNAL */
 module mkb_tag_port_sva #(
-    parameter TAGS = `MKB_TAGS
+    parameter TAGS = `MKB_TAGS,
+    parameter US_CYCLES = 400,
+    parameter TICK_CYCLES = `MKB_TICK_CYCLES
 ) (
     input logic                    clk,
     input logic                    rst_n,
@@ -40,7 +42,7 @@ module mkb_tag_port_sva #(
 );
 
   localparam int VLAT = `MKB_TAG_VLAT;
-  localparam int CYCLES_PER_US = 400;
+  localparam int CYCLES_PER_US = US_CYCLES;
 
   // A real completion comes at least this many cycles after its departure,
   // because the departure report is recorded before any completion can
@@ -48,9 +50,10 @@ module mkb_tag_port_sva #(
   localparam int DEP_GAP = 4;
 
   // A record is overdue this many ticks after the timeout and after its
-  // allocation. The specification allows 2 us, which is 6.25 ticks.
-  localparam int LATE_TICKS = 8;
-  localparam int LATE_CYCLES = LATE_TICKS * `MKB_TICK_CYCLES;
+  // allocation. The specification allows 2 us (6.25 ticks at the default
+  // timebase), rounded up here with one tick to spare.
+  localparam int LATE_TICKS = (2 * US_CYCLES + TICK_CYCLES - 1) / TICK_CYCLES + 1;
+  localparam int LATE_CYCLES = LATE_TICKS * TICK_CYCLES;
 
   // Watch only once reset has been seen, because the state before it is random
   logic reset_seen = 1'b0;
@@ -370,4 +373,8 @@ module mkb_tag_port_sva #(
 endmodule
 /* verilator lint_on UNUSEDSIGNAL */
 
-bind mkb_tag mkb_tag_port_sva #(.TAGS(TAGS)) u_mkb_tag_port_sva (.*);
+bind mkb_tag mkb_tag_port_sva #(
+    .TAGS(TAGS),
+    .US_CYCLES(US_CYCLES),
+    .TICK_CYCLES(TICK_CYCLES)
+) u_mkb_tag_port_sva (.*);

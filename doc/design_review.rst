@@ -8,7 +8,8 @@ plan added findings R14 to R19, R20 was found while the posted buffer
 was designed, R21 while the completion buffer was designed, and R22 while
 the egress queues were checked against the tracker. R23 and R24 record two
 tracker cases that the rebuild of the tracker around RAM had to keep, and
-R25 was found by the random soak test. Each finding below has its failing
+R25 was found by the random soak test. R26 was found by the random phase
+of the tracker's unit testbench. Each finding below has its failing
 case, its severity, the fix that is now in the specification, and the test
 or run that covers it. A finding whose test does not exist yet says so.
 
@@ -301,7 +302,8 @@ or run that covers it. A finding whose test does not exist yet says so.
      - The flush fails every pending and reserved tag at one per cycle on
        the second tracker port and frees it without quarantine, and the
        emitter answers each failed read with one completion in the selected
-       mode.
+       mode. A tag whose sub-request leaves after the link is back keeps its
+       quarantine (R26).
      - Unit test of mkb_tag (``directed_flush``, 256 reads in both modes);
        top-level ``read_link_down`` and ``read_link_down_all_ones`` (256
        reads answered within the bound, figures in the README); bounded
@@ -323,3 +325,18 @@ or run that covers it. A finding whose test does not exist yet says so.
        passed the match.
      - Top-level ``hot_reset_pulse_beat``, a known failure until the second
        part is fixed.
+   * - R26
+     - The peer link goes down for a few cycles with a read reserved. The
+       link comes back and the sub-request leaves before the flush pass
+       reaches its tag. The pass then fails the pending tag and frees it at
+       once, as sent on the dead link. The tag is handed out again about
+       200 cycles later, and a late completion of the old read on the new
+       link would be taken as data of the new one.
+     - high
+     - The tracker marks a tag whose sub-request leaves while the egress
+       link is up. The flush pass still fails its read but quarantines the
+       tag as after a timeout, and a departure after the pass failed a
+       reserved tag keeps the quarantine too.
+     - Unit test of mkb_tag (``tag_departure_after_rearm``, departures from
+       40 cycles before to 40 cycles after the visit, and the port checker
+       ``a_alloc_link`` in the random storm).

@@ -1005,6 +1005,12 @@ You see the tracker at the ports through these rules:
   it is freed, whatever failed it. Only the link-down flush frees such tags at
   once, and it also frees orphans and quarantined tags of that direction at
   once. A ``QUARANTINE`` of 0 is treated as 1 us.
+- The flush frees at once only the tags sent on the link that went down. A
+  sub-request that leaves after the egress side is up again, while the flush
+  pass is still running, may be answered on the new link. The pass still
+  fails its read, but its tag is quarantined as after a timeout. A departure
+  counts as sent on the new link unless the egress side was down both in the
+  cycle of the departure report and in the next.
 - A read that fails by timeout counts one ``CPL_TIMEOUT``, however many of its
   sub-requests time out.
 - A completion for an orphan is checked and counted normally, its data is

@@ -101,6 +101,7 @@ module mkb_tag #(
   reg [N-1:0] last_reg;
   reg [2*N-1:0] src_reg;
   reg [N-1:0] forced_reg;
+  reg [N-1:0] live_reg;
 
   // Register the link events
   reg ingress_down_reg;
@@ -158,10 +159,10 @@ module mkb_tag #(
 
   assign s_alloc_ready = rst_n && (notag ? !notag_busy : ready_count_reg != 3'd0);
   assign s_alloc_tag   = ready_tag_reg[ready_head_reg];
-  wire alloc_fire = s_alloc_valid && s_alloc_ready && !notag;
-  wire notag_fire = s_alloc_valid && s_alloc_ready && notag;
-  wire [7:0] alloc_tag = ready_tag_reg[ready_head_reg];
-  wire link_fire = alloc_fire && !first;
+  wire                  alloc_fire = s_alloc_valid && s_alloc_ready && !notag;
+  wire                  notag_fire = s_alloc_valid && s_alloc_ready && notag;
+  wire [           7:0] alloc_tag = ready_tag_reg[ready_head_reg];
+  wire                  link_fire = alloc_fire && !first;
 
   // Completion port
   wire [           1:0] cm_valid;
@@ -445,7 +446,11 @@ module mkb_tag #(
       .hit  (free_pick_hit)
   );
 
-  // Next state of every entry
+  // Next state of every entry. A departure counts as sent on a live link
+  // unless the egress side was down both in its cycle and the next.
+  wire dep_live = !(egress_down_reg && egress_down);
+  wire pass_start;
+  wire [N-1:0] live_next;
   wire [4*N-1:0] state_next;
   wire [N-1:0] flushed_next;
   wire [N-1:0] forced_vec;
@@ -467,7 +472,10 @@ module mkb_tag #(
       .walk_valid(walk_valid),
       .walk_tag(walk_tag),
       .ingress_down(ingress_down_reg),
+      .live(live_reg),
+      .pass_start(pass_start),
       .dep_valid(dep_valid_reg),
+      .dep_live(dep_live),
       .dep_tag(dep_tag_reg),
       .npdrop_valid(npdrop_valid_reg),
       .npdrop_tag(npdrop_tag_reg),
@@ -488,6 +496,7 @@ module mkb_tag #(
       .flushed_next(flushed_next),
       .forced(forced_vec),
       .timed(timed_vec),
+      .live_next(live_next),
       .freed(freed_vec),
       .enter_quarantine(enter_quar_vec)
   );
@@ -496,6 +505,7 @@ module mkb_tag #(
   always @(posedge clk) begin
     if (!rst_n) begin
       state_reg <= {4 * N{1'b0}};
+      live_reg <= {N{1'b0}};
       head_reg <= {N{1'b0}};
       queued_reg <= {N{1'b0}};
       next_valid_reg <= {N{1'b0}};
@@ -512,6 +522,7 @@ module mkb_tag #(
     end else begin
       state_reg   <= state_next;
       flushed_reg <= flushed_next;
+      live_reg    <= live_next;
       for (i = 0; i < N; i = i + 1) begin
         if (enter_quar_vec[i]) gen_reg[2*i+:2] <= gen_now;
         if (alloc_hit[i]) begin
@@ -610,6 +621,8 @@ module mkb_tag #(
   // egress_down, and the pass always runs to the end.
   reg egress_prev_reg;
   reg [2:0] pass_done_reg;
+
+  assign pass_start = egress_down_reg && !egress_prev_reg;
   reg [BLOCKS-1:0] flush_block_reg;
   reg flush_left_reg;
   reg [BLOCKS-1:0] flush_block;
@@ -629,7 +642,7 @@ module mkb_tag #(
       flush_left_reg <= 1'b0;
     end else begin
       egress_prev_reg <= egress_down_reg;
-      if (egress_down_reg && !egress_prev_reg) begin
+      if (pass_start) begin
         flush_visits_reg <= 9'd0;
       end else if (visit_step && visit_flush && flush_visits_reg != TAG_COUNT) begin
         flush_visits_reg <= flush_visits_reg + 9'd1;

@@ -10,6 +10,8 @@ module mkb_tag_entry (
     input  wire       abort_hit,
     input  wire       ingress_down,
     input  wire       dep_hit,
+    input  wire       dep_live,
+    input  wire       live,
     input  wire       npdrop_hit,
     input  wire       free_hit,
     input  wire       visit_hit,
@@ -43,8 +45,9 @@ module mkb_tag_entry (
   localparam [3:0] ST_ANSWER_CANCEL = 4'd12;
   localparam [3:0] ST_CANCEL_QUAR = 4'd13;
 
-  reg [3:0] st;
-  reg       dropped;
+  reg  [3:0] st;
+  reg        dropped;
+  wire       sent_live = live || (dep_hit && dep_live);
 
   // The completion lanes come first, so the second-port operations and the
   // sweep of the same cycle see their result
@@ -89,7 +92,10 @@ module mkb_tag_entry (
       else if (st == ST_PENDING) st = ST_ORPHAN;
     end
 
-    // Apply departures and drops
+    // Apply departures and drops. A departure while the egress link is up
+    // may be answered, so the entry keeps its quarantine even when a flush
+    // pass is still running.
+    if (dep_hit && dep_live) flushed_next = 1'b0;
     if (dep_hit) begin
       case (st)
         ST_RESERVED: st = ST_PENDING;
@@ -125,8 +131,14 @@ module mkb_tag_entry (
       endcase
     end
 
-    // Flush or time out the swept entry
-    if (visit_hit && visit_flush) begin
+    // Flush or time out the swept entry. The pass still fails an entry sent
+    // after the link came back, but quarantines it like a timeout.
+    if (visit_hit && visit_flush && sent_live) begin
+      if (st == ST_PENDING) begin
+        st = ST_FAILED_QUAR;
+        forced = 1'b1;
+      end
+    end else if (visit_hit && visit_flush) begin
       case (st)
         ST_RESERVED: begin
           st = ST_FAIL_CANCEL;

@@ -13,7 +13,10 @@ module mkb_tag_state #(
     input  wire              walk_valid,
     input  wire [       7:0] walk_tag,
     input  wire              ingress_down,
+    input  wire [  TAGS-1:0] live,
+    input  wire              pass_start,
     input  wire [       1:0] dep_valid,
+    input  wire              dep_live,
     input  wire [      15:0] dep_tag,
     input  wire              npdrop_valid,
     input  wire [       7:0] npdrop_tag,
@@ -34,6 +37,7 @@ module mkb_tag_state #(
     output reg  [  TAGS-1:0] flushed_next,
     output reg  [  TAGS-1:0] forced,
     output reg  [  TAGS-1:0] timed,
+    output reg  [  TAGS-1:0] live_next,
     output reg  [  TAGS-1:0] freed,
     output reg  [  TAGS-1:0] enter_quarantine
 );
@@ -109,6 +113,8 @@ module mkb_tag_state #(
           .abort_hit(same[WALK]),
           .ingress_down(ingress_down),
           .dep_hit(same[DEP0] || same[DEP1]),
+          .dep_live(dep_live),
+          .live(live[index]),
           .npdrop_hit(same[NPDROP]),
           .free_hit(same[FREE]),
           .visit_hit(same[VISIT]),
@@ -181,6 +187,8 @@ module mkb_tag_state #(
         forced[i] = 1'b0;
         timed[i] = 1'b0;
       end
+      live_next[i] = !alloc_hit[i] && !pass_start && (live[i] ||
+          (dep_live && (port_hit[DEP0*TAGS+i] || port_hit[DEP1*TAGS+i])));
       state_next[4*i+:4] = st;
       freed[i] = state[4*i+:4] != ST_IDLE && st == ST_IDLE;
       enter_quarantine[i] = state[4*i+:4] != ST_QUARANTINED && st == ST_QUARANTINED;

@@ -7,24 +7,24 @@ module mkb_tag_sweep #(
     parameter US_CYCLES = 400,
     parameter TICK_CYCLES = `MKB_TICK_CYCLES
 ) (
-    input  wire                              clk,
-    input  wire                              rst_n,
-    input  wire [          `MKB_STAMP_W-1:0] timeout_ticks,
-    input  wire [                      31:0] quarantine_us,
-    input  wire                              flush_mode,
-    input  wire [                4*TAGS-1:0] ent_state,
-    input  wire [                2*TAGS-1:0] ent_gen,
-    input  wire                              alloc_fire,
-    input  wire [            `MKB_TAG_W-1:0] alloc_tag,
-    input  wire [          `MKB_STAMP_W-1:0] alloc_stamp,
-    output wire [          `MKB_STAMP_W-1:0] now_stamp,
-    output wire [                       1:0] gen_now,
-    output reg                               visit_step,
-    output reg                               visit_valid,
-    output reg  [            `MKB_TAG_W-1:0] visit_tag,
-    output reg                               visit_flush,
-    output reg                               visit_expired,
-    output reg                               visit_over
+    input  wire                    clk,
+    input  wire                    rst_n,
+    input  wire [`MKB_STAMP_W-1:0] timeout_ticks,
+    input  wire [            31:0] quarantine_us,
+    input  wire                    flush_mode,
+    input  wire [      4*TAGS-1:0] ent_state,
+    input  wire [      2*TAGS-1:0] ent_gen,
+    input  wire                    alloc_fire,
+    input  wire [  `MKB_TAG_W-1:0] alloc_tag,
+    input  wire [`MKB_STAMP_W-1:0] alloc_stamp,
+    output wire [`MKB_STAMP_W-1:0] now_stamp,
+    output wire [             1:0] gen_now,
+    output reg                     visit_step,
+    output reg                     visit_valid,
+    output reg  [  `MKB_TAG_W-1:0] visit_tag,
+    output reg                     visit_flush,
+    output reg                     visit_expired,
+    output reg                     visit_over
 );
 
   localparam [3:0] ST_QUARANTINED = 4'd10;

@@ -1602,7 +1602,7 @@ module tb_mkb_tag;
     tick(300);
     check(flush_busy, "flush ended with a timed-out tag still owed");
     pulse_free(tag_p);
-    pulse_dep(tag_r);
+    pulse_drop(tag_r);
     tick(8);
     check(quarantine_count == 9'd0 && busy_count == 9'd0 && !flush_busy, $sformatf(
           "%0d quarantined and %0d busy after the flush freed timed-out tags",
@@ -1777,6 +1777,64 @@ module tb_mkb_tag;
     tick(8);
     check(!flush_busy, "flush_busy still high after the drop report");
     directed_end("tag_fast_rearm");
+  endtask
+
+  // A sub-request reserved across a peer link-down that leaves once the link
+  // is back, before or after the flush pass reaches its tag. The pass fails
+  // the read, and the tag must wait out its quarantine because a completion
+  // may still come on the new link. The sweep position is read from the
+  // design only to time the departure against the visit.
+  task automatic directed_departure_after_rearm();
+    longint at;
+    longint left;
+    longint released;
+    int tag;
+    int gaps[9] = '{-40, -3, -2, -1, 0, 1, 2, 3, 40};
+    directed_start("tag_departure_after_rearm");
+    cpl_mode = 1'b0;
+    quarantine_us = 32'd2;
+    foreach (gaps[k]) begin
+      read_one(70 + k, 64, tag);
+
+      // Take the link down briefly, 60 cycles before the visit of the tag
+      #1;
+      while (int'(u_dut.u_sweep.index_reg) != (tag + 256 - 60) % 256) begin
+        tick();
+        #1;
+      end
+      egress_down = 1'b1;
+      tick(4);
+      egress_down = 1'b0;
+
+      // Send the sub-request on the new link around the visit
+      #1;
+      while (int'(u_dut.u_sweep.index_reg) != (tag + 256 + gaps[k]) % 256) begin
+        tick();
+        #1;
+      end
+      left = cycle;
+      pulse_dep(tag);
+
+      // Expect the flush answer, free the slot and watch the quarantine
+      expect_record("read failed by the flush", tag, int'(`MKB_EMK_FAIL), int'(`MKB_CPL_CA),
+                    70 + k, at);
+      pulse_free(tag);
+      tick(4);
+      check(quarantine_count == 9'd1, $sformatf(
+            "tag %0d sent after the link came back (gap %0d) not quarantined", tag, gaps[k]));
+      released = -1;
+      while (released < 0 && cycle < left + 4000) begin
+        tick();
+        if (quarantine_count == 9'd0) released = cycle;
+      end
+      check(released >= left + 800, $sformatf(
+            "tag %0d released %0d cycles after it left, the quarantine is 800 (gap %0d)", tag,
+            released - left, gaps[k]));
+      $display("tb_mkb_tag: gap %0d, tag %0d released %0d cycles after it left", gaps[k], tag,
+               released - left);
+      tick(300);
+    end
+    directed_end("tag_departure_after_rearm");
   endtask
 
   // Case 4: a tag handed out while the sweep that read its old stamp is in
@@ -2479,6 +2537,7 @@ module tb_mkb_tag;
     directed_blocked_answer(1'b0);
     directed_blocked_answer(1'b1);
     directed_fast_rearm();
+    directed_departure_after_rearm();
     directed_back_to_back();
     directed_bypass();
     directed_longest_timeout();

@@ -19,15 +19,10 @@ module mkb_tag_entry (
     input  wire       visit_expired,
     input  wire       visit_over,
     input  wire       flushing,
-    input  wire       alloc_hit,
-    input  wire [3:0] alloc_state,
-    input  wire       alloc_flushed,
     output reg  [3:0] state_next,
     output reg        flushed_next,
     output reg        forced,
-    output reg        timed,
-    output wire       freed,
-    output wire       enter_quarantine
+    output reg        timed
 );
 
   localparam [3:0] ST_IDLE = 4'd0;
@@ -190,15 +185,7 @@ module mkb_tag_entry (
       endcase
     end
 
-    if (alloc_hit) begin
-      st = alloc_state;
-      flushed_next = alloc_flushed;
-    end
-
     state_next = st;
   end
-
-  assign freed = state != ST_IDLE && state_next == ST_IDLE;
-  assign enter_quarantine = state != ST_QUARANTINED && state_next == ST_QUARANTINED;
 
 endmodule

@@ -102,7 +102,6 @@ module mkb_tag_state #(
         assign same[q] = port_valid[q] && port_tag[8*q+:8] == tag;
       end
 
-      /* verilator lint_off PINCONNECTEMPTY */
       mkb_tag_entry u_step (
           .state(g > CM1 ? state[4*index+:4] : ST_IDLE),
           .flushed(flushed[index]),
@@ -122,17 +121,11 @@ module mkb_tag_state #(
           .visit_expired(visit_expired),
           .visit_over(visit_over),
           .flushing(flushing),
-          .alloc_hit(1'b0),
-          .alloc_state(4'd0),
-          .alloc_flushed(1'b0),
           .state_next(port_state[4*g+:4]),
           .flushed_next(port_flushed[g]),
           .forced(port_forced[g]),
-          .timed(port_timed[g]),
-          .freed(),
-          .enter_quarantine()
+          .timed(port_timed[g])
       );
-      /* verilator lint_on PINCONNECTEMPTY */
     end
   endgenerate
 

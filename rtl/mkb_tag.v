@@ -211,7 +211,6 @@ module mkb_tag #(
 
   // Sweep lane and timebase
   wire [1:0] gen_now;
-  wire visit_step;
   wire visit_valid;
   wire [7:0] visit_tag;
   wire visit_flush;
@@ -230,14 +229,13 @@ module mkb_tag #(
       .timeout_ticks(timeout_ticks),
       .quarantine_us(quarantine_us),
       .flush_mode(flush_mode),
-      .ent_state(state_reg),
+      .ent_quar(gen_valid_vec),
       .ent_gen(gen_reg),
       .alloc_fire(alloc_fire),
       .alloc_tag(alloc_tag),
       .alloc_stamp(s_alloc_rec[`MKB_TA_STAMP]),
       .now_stamp(now_stamp),
       .gen_now(gen_now),
-      .visit_step(visit_step),
       .visit_valid(visit_valid),
       .visit_tag(visit_tag),
       .visit_flush(visit_flush),
@@ -246,6 +244,8 @@ module mkb_tag #(
   );
 
   // Summarize the entries for the searches and counts
+  reg  [N-1:0] quar_seen_reg;
+  wire [N-1:0] gen_valid_vec;
   wire [N-1:0] idle_vec;
   wire [N-1:0] ready_vec;
   wire [N-1:0] quarantine_vec;
@@ -261,6 +261,7 @@ module mkb_tag #(
           state_reg[4*g+:4] == ST_FAIL_CANCEL || state_reg[4*g+:4] == ST_ANSWER_CANCEL ||
           state_reg[4*g+:4] == ST_CANCEL_QUAR;
       assign quarantine_vec[g] = state_reg[4*g+:4] == ST_QUARANTINED;
+      assign gen_valid_vec[g] = quarantine_vec[g] && quar_seen_reg[g];
       assign flush_left_vec[g] = flushed_reg[g] && !idle_vec[g];
     end
   endgenerate
@@ -456,7 +457,6 @@ module mkb_tag #(
   wire [N-1:0] forced_vec;
   wire [N-1:0] timed_vec;
   wire [N-1:0] freed_vec;
-  wire [N-1:0] enter_quar_vec;
   wire alloc_flushed = alloc_flush || (alloc_cancel && flush_mode);
 
   mkb_tag_state #(
@@ -497,8 +497,7 @@ module mkb_tag #(
       .forced(forced_vec),
       .timed(timed_vec),
       .live_next(live_next),
-      .freed(freed_vec),
-      .enter_quarantine(enter_quar_vec)
+      .freed(freed_vec)
   );
 
   // Update the entry control state
@@ -516,6 +515,7 @@ module mkb_tag #(
       timed_reg <= {N{1'b0}};
       noted_reg <= {N{1'b0}};
       gen_reg <= {2 * N{1'b0}};
+      quar_seen_reg <= {N{1'b0}};
       last_reg <= {N{1'b0}};
       src_reg <= {2 * N{1'b0}};
       forced_reg <= {N{1'b0}};
@@ -523,8 +523,13 @@ module mkb_tag #(
       state_reg   <= state_next;
       flushed_reg <= flushed_next;
       live_reg    <= live_next;
+
+      // Stamp the generation in the cycle after the entry became
+      // quarantined, from the registered state, to keep the entry update off
+      // this path. The sweep ignores the entry until then.
+      quar_seen_reg <= quarantine_vec;
       for (i = 0; i < N; i = i + 1) begin
-        if (enter_quar_vec[i]) gen_reg[2*i+:2] <= gen_now;
+        if (quarantine_vec[i] && !quar_seen_reg[i]) gen_reg[2*i+:2] <= gen_now;
         if (alloc_hit[i]) begin
           head_reg[i] <= alloc_head;
           queued_reg[i] <= 1'b0;
@@ -644,7 +649,7 @@ module mkb_tag #(
       egress_prev_reg <= egress_down_reg;
       if (pass_start) begin
         flush_visits_reg <= 9'd0;
-      end else if (visit_step && visit_flush && flush_visits_reg != TAG_COUNT) begin
+      end else if (visit_flush && flush_visits_reg != TAG_COUNT) begin
         flush_visits_reg <= flush_visits_reg + 9'd1;
       end
       pass_done_reg   <= {pass_done_reg[1:0], flush_visits_reg == TAG_COUNT};

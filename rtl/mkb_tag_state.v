@@ -38,8 +38,7 @@ module mkb_tag_state #(
     output reg  [  TAGS-1:0] forced,
     output reg  [  TAGS-1:0] timed,
     output reg  [  TAGS-1:0] live_next,
-    output reg  [  TAGS-1:0] freed,
-    output reg  [  TAGS-1:0] enter_quarantine
+    output reg  [  TAGS-1:0] freed
 );
 
   localparam [3:0] ST_IDLE = 4'd0;
@@ -47,7 +46,6 @@ module mkb_tag_state #(
   localparam [3:0] ST_PENDING = 4'd2;
   localparam [3:0] ST_ORPHAN = 4'd5;
   localparam [3:0] ST_CANCELLED = 4'd6;
-  localparam [3:0] ST_QUARANTINED = 4'd10;
 
   localparam IW = $clog2(TAGS);
   localparam PORTS = 9;
@@ -184,7 +182,6 @@ module mkb_tag_state #(
           (dep_live && (port_hit[DEP0*TAGS+i] || port_hit[DEP1*TAGS+i])));
       state_next[4*i+:4] = st;
       freed[i] = state[4*i+:4] != ST_IDLE && st == ST_IDLE;
-      enter_quarantine[i] = state[4*i+:4] != ST_QUARANTINED && st == ST_QUARANTINED;
     end
   end
 

@@ -12,14 +12,13 @@ module mkb_tag_sweep #(
     input  wire [`MKB_STAMP_W-1:0] timeout_ticks,
     input  wire [            31:0] quarantine_us,
     input  wire                    flush_mode,
-    input  wire [      4*TAGS-1:0] ent_state,
+    input  wire [        TAGS-1:0] ent_quar,
     input  wire [      2*TAGS-1:0] ent_gen,
     input  wire                    alloc_fire,
     input  wire [  `MKB_TAG_W-1:0] alloc_tag,
     input  wire [`MKB_STAMP_W-1:0] alloc_stamp,
     output wire [`MKB_STAMP_W-1:0] now_stamp,
     output wire [             1:0] gen_now,
-    output reg                     visit_step,
     output reg                     visit_valid,
     output reg  [  `MKB_TAG_W-1:0] visit_tag,
     output reg                     visit_flush,
@@ -27,7 +26,6 @@ module mkb_tag_sweep #(
     output reg                     visit_over
 );
 
-  localparam [3:0] ST_QUARANTINED = 4'd10;
   localparam IW = $clog2(TAGS);
   localparam [31:0] INDEX_LAST_WIDE = TAGS - 1;
   localparam [7:0] INDEX_LAST = INDEX_LAST_WIDE[7:0];
@@ -113,8 +111,9 @@ module mkb_tag_sweep #(
       .rdata(ram_stamp)
   );
 
-  // Read the entry
-  reg read_valid_reg;
+  // Read the entry. The read registers load during reset too, so the first
+  // visit after reset is of a defined, idle entry. A flop that only marks the
+  // end of reset would take its input from rst_n alone and have no timed path.
   reg [7:0] read_tag_reg;
   reg read_flush_reg;
   reg read_quar_reg;
@@ -122,14 +121,9 @@ module mkb_tag_sweep #(
   reg read_kill_reg;
 
   always @(posedge clk) begin
-    if (!rst_n) begin
-      read_valid_reg <= 1'b0;
-    end else begin
-      read_valid_reg <= 1'b1;
-    end
     read_tag_reg   <= index_reg;
     read_flush_reg <= flush_mode;
-    read_quar_reg  <= ent_state[4*index_reg[IW-1:0]+:4] == ST_QUARANTINED;
+    read_quar_reg  <= ent_quar[index_reg[IW-1:0]];
     read_gen_reg   <= ent_gen[2*index_reg[IW-1:0]+:2];
     read_kill_reg  <= alloc_fire && alloc_tag == index_reg;
   end
@@ -142,11 +136,9 @@ module mkb_tag_sweep #(
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      visit_step  <= 1'b0;
       visit_valid <= 1'b0;
     end else begin
-      visit_step <= read_valid_reg;
-      visit_valid <= read_valid_reg && !read_kill_reg && !(alloc_fire && alloc_tag == read_tag_reg);
+      visit_valid <= !read_kill_reg && !(alloc_fire && alloc_tag == read_tag_reg);
     end
     visit_tag <= read_tag_reg;
     visit_flush <= read_flush_reg;

@@ -2008,6 +2008,130 @@ module tb_mkb_tag;
           rec[`MKB_EM_FENCE], rec[`MKB_EM_FDONE], kind, status, key, fence));
   endtask
 
+  // Wait for the verdicts of one beat and return them as {accept1, accept0}
+  task automatic beat_verdicts(int tag, output logic [1:0] accepts);
+    int waited = 0;
+    while (verdict_log.size() < 2 && waited < 20) begin
+      tick();
+      waited++;
+    end
+    check(verdict_log.size() == 2, $sformatf("%0d verdicts for one beat on tag %0d",
+                                             verdict_log.size(), tag));
+    accepts = 2'b00;
+    if (verdict_log.size() == 2) begin
+      check(int'(verdict_log[0][13:6]) == tag && int'(verdict_log[1][13:6]) == tag, $sformatf(
+            "verdicts of one beat name tags %0d and %0d, expected %0d", verdict_log[0][13:6],
+            verdict_log[1][13:6], tag));
+      accepts = {verdict_log[1][14], verdict_log[0][14]};
+    end
+    verdict_log.delete();
+  endtask
+
+  // Two completions for one tag in the two halves of one beat. The first is
+  // applied and the second sees its result.
+  task automatic directed_same_beat();
+    int tag;
+    int unexp_before;
+    logic [1:0] accepts;
+    logic [`MKB_HDR_W-1:0] h;
+    longint at;
+    directed_start("tag_same_beat");
+    cpl_mode = 1'b0;
+
+    // Repeat a final data completion
+    read_one(90, 64, tag);
+    pulse_dep(tag);
+    tick(4);
+    verdict_log.delete();
+    unexp_before = unexp_events;
+    h = piece_hdr(tag, 0, 64, 0, 16);
+    send_beat(1'b1, h, 16'h11, 1'b1, h, 16'h22);
+    beat_verdicts(tag, accepts);
+    check(accepts == 2'b01, $sformatf(
+          "repeated final completion: verdicts %b, expected the first accepted only", accepts));
+    expect_fenced("repeated final completion", tag, int'(`MKB_EMK_DATA), int'(`MKB_CPL_SC), 90,
+                  16'h11);
+    tick(8);
+    check(unexp_events - unexp_before == 1, $sformatf(
+          "repeated final completion: %0d unexpected completions, expected 1",
+          unexp_events - unexp_before));
+    pulse_free(tag);
+
+    // Repeat an error completion
+    read_one(91, 64, tag);
+    pulse_dep(tag);
+    tick(4);
+    verdict_log.delete();
+    unexp_before = unexp_events;
+    h = piece_hdr(tag, int'(`MKB_CPL_UR), 64, 0, 0);
+    send_beat(1'b1, h, 16'h33, 1'b1, h, 16'h44);
+    beat_verdicts(tag, accepts);
+    check(accepts == 2'b00, $sformatf("repeated UR completion: verdicts %b, carry no data",
+                                      accepts));
+    expect_record("repeated UR completion", tag, int'(`MKB_EMK_FAIL), int'(`MKB_CPL_UR), 91, at);
+    tick(8);
+    check(unexp_events - unexp_before == 1, $sformatf(
+          "repeated UR completion: %0d unexpected completions, expected 1",
+          unexp_events - unexp_before));
+    pulse_free(tag);
+
+    // Repeat the first piece of a two-piece sub-request
+    read_one(92, 128, tag);
+    pulse_dep(tag);
+    tick(4);
+    verdict_log.delete();
+    unexp_before = unexp_events;
+    h = piece_hdr(tag, 0, 128, 0, 16);
+    send_beat(1'b1, h, 16'h55, 1'b1, h, 16'h66);
+    beat_verdicts(tag, accepts);
+    check(accepts == 2'b01, $sformatf("repeated first piece: verdicts %b, expected 01", accepts));
+    tick(8);
+    check(unexp_events - unexp_before == 1 && em_log.size() == 0, $sformatf(
+          "repeated first piece: %0d unexpected, %0d records", unexp_events - unexp_before,
+          em_log.size()));
+    send_cpl(0, tag, 0, 64, 64, 16);
+    expect_record("repeated first piece, last piece", tag, int'(`MKB_EMK_DATA), int'(`MKB_CPL_SC),
+                  92, at);
+    verdict_log.delete();
+    pulse_free(tag);
+
+    // Both pieces of one sub-request in one beat, in order
+    read_one(93, 128, tag);
+    pulse_dep(tag);
+    tick(4);
+    verdict_log.delete();
+    unexp_before = unexp_events;
+    send_beat(1'b1, piece_hdr(tag, 0, 128, 0, 16), 16'h77, 1'b1, piece_hdr(tag, 0, 64, 64, 16),
+              16'h88);
+    beat_verdicts(tag, accepts);
+    check(accepts == 2'b11, $sformatf("two pieces in order: verdicts %b, expected 11", accepts));
+    expect_fenced("two pieces in order", tag, int'(`MKB_EMK_DATA), int'(`MKB_CPL_SC), 93, 16'h88);
+    tick(8);
+    check(unexp_events == unexp_before, "two pieces in order: unexpected completion");
+    pulse_free(tag);
+
+    // Both pieces in one beat, last piece first
+    read_one(94, 128, tag);
+    pulse_dep(tag);
+    tick(4);
+    verdict_log.delete();
+    unexp_before = unexp_events;
+    send_beat(1'b1, piece_hdr(tag, 0, 64, 64, 16), 16'h99, 1'b1, piece_hdr(tag, 0, 128, 0, 16),
+              16'haa);
+    beat_verdicts(tag, accepts);
+    check(accepts == 2'b10, $sformatf("two pieces reversed: verdicts %b, expected 10", accepts));
+    tick(8);
+    check(unexp_events - unexp_before == 1 && em_log.size() == 0, $sformatf(
+          "two pieces reversed: %0d unexpected, %0d records", unexp_events - unexp_before,
+          em_log.size()));
+    send_cpl(1, tag, 0, 64, 64, 16);
+    expect_record("two pieces reversed, last piece again", tag, int'(`MKB_EMK_DATA),
+                  int'(`MKB_CPL_SC), 94, at);
+    verdict_log.delete();
+    pulse_free(tag);
+    directed_end("tag_same_beat");
+  endtask
+
   // Bypass of every context read port. Each case writes an entry and reads
   // it again in the next cycle through a different port or lane.
   task automatic directed_bypass();
@@ -2540,6 +2664,7 @@ module tb_mkb_tag;
     directed_departure_after_rearm();
     directed_back_to_back();
     directed_bypass();
+    directed_same_beat();
     directed_longest_timeout();
     storm_phase(1'b0, 1500);
     storm_phase(1'b1, 1500);

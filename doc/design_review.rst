@@ -9,7 +9,8 @@ was designed, R21 while the completion buffer was designed, and R22 while
 the egress queues were checked against the tracker. R23 and R24 record two
 tracker cases that the rebuild of the tracker around RAM had to keep, and
 R25 was found by the random soak test. R26 was found by the random phase
-of the tracker's unit testbench. Each finding below has its failing
+of the tracker's unit testbench, and R27 by reading the tracker's RAM
+context against the buffer protection. Each finding below has its failing
 case, its severity, the fix that is now in the specification, and the test
 or run that covers it. A finding whose test does not exist yet says so.
 
@@ -340,3 +341,17 @@ or run that covers it. A finding whose test does not exist yet says so.
      - Unit test of mkb_tag (``tag_departure_after_rearm``, departures from
        40 cycles before to 40 cycles after the visit, and the port checker
        ``a_alloc_link`` in the random storm).
+   * - R27
+     - One bit flips in the tracker's RAM context of a pending read, in the
+       byte count or the requester ID. The next completion is checked
+       against the wrong count, or the answer goes to the wrong requester or
+       carries good data under a wrong Byte Count.
+     - high
+     - Every tracker RAM word carries SECDED. A single flip is corrected and
+       counted. An uncorrectable word fails the read in the completion mode
+       and quarantines a sent tag, or, when the requester fields are lost,
+       frees the slot and tag without an answer. Both are counted and set
+       the AER internal error bits. An uncorrectable chain link is not
+       followed and holds the rest of its read (known gap).
+     - Unit test of mkb_tag (``tracker RAM errors``: one and two flips in
+       the stamp, count, requester and link copies).

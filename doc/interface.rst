@@ -1044,6 +1044,84 @@ You see the tracker at the ports through these rules:
   treated as sent. ``QUARANTINE`` must be longer than the longest time a
   completion can stay on the link after its request timed out. The default of
   100 ms leaves a wide margin over the PCIe completion timeout ranges.
+- A quarantined tag is freed between one and two ``QUARANTINE`` periods after
+  it entered quarantine, plus up to one sweep round of 256 cycles. The
+  generation of the quarantine is taken one cycle after the tag enters it.
+
+Tracker context errors
+~~~~~~~~~~~~~~~~~~~~~~
+
+Only the state of each tag and the few flags that every tag needs at once
+are kept in flip-flops. The rest of a tag's context is kept in RAM copies,
+one per read port, addressed by the tag. Every word is protected by SECDED
+(72,64) with the Hsiao code of the buffers. A word wider than 64 bits is
+split into 64-bit code words from bit 0 up, and the last code word is padded
+with zeros that are not stored. The data sits in bits [W-1:0] of the stored
+word and the check bits of code word k in bits [W+8k+7:W+8k], where W is the
+data width below. A word written in the same cycle as it is read is
+forwarded and not checked.
+
+The instances below sit in ``mkb_top.u_tag_a2b`` and ``mkb_top.u_tag_b2a``.
+Each is an ``mkb_ram_1r1w`` of 256 words, and you can corrupt a word through
+its ``inj_valid``, ``inj_addr`` and ``inj_mask`` signals. In the lane copies,
+r is the half of the beat that reads the copy and w the completion lane that
+writes it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 30 32
+
+   * - Instance
+     - W
+     - Content
+     - Outcome of an uncorrectable word
+   * - ``u_sweep.u_stamp.u_ram``
+     - 18
+     - Allocation stamp, read at every sweep visit
+     - The entry is taken as expired. A reserved or pending tag fails by
+       timeout and an orphan is quarantined.
+   * - ``u_lanes.g_read[r].u_count.u_ram``
+     - 17
+     - Bytes lacking and address of the first lacking byte at allocation,
+       read by a completion start until a completion is accepted
+     - The completion is dropped without data and is not an Unexpected
+       Completion. A pending sub-request fails and is answered in the
+       completion mode, and its tag is quarantined, because the completer may
+       still answer. An orphan is quarantined.
+   * - ``u_lanes.g_read[r].g_write[w].u_lane.u_ram``
+     - 33
+     - Bytes lacking, first lacking address and completer ID after the last
+       accepted completion, read by the next completion start
+     - As for the allocation copy.
+   * - ``u_emit.u_static.u_ram``
+     - 66
+     - Requester ID, tag, TC, attributes, address, sub-request bytes,
+       remaining Byte Count and zero-length flag, read when the emitter takes
+       the sub-request
+     - Nothing is sent for the sub-request, because its requester is not
+       known. Its slot and tag are freed as after an answer, the rest of the
+       read is aborted as after a failure, and the requester's own completion
+       timeout ends the read.
+   * - ``u_emit.g_lane[w].u_lane.u_ram``
+     - 20
+     - Status, fence and fence-reached flag of the last accepted completion,
+       read when the emitter takes the sub-request
+     - The sub-request is answered as a failure in the completion mode,
+       without a fence, and the data received for it is discarded.
+   * - ``u_emit.u_link.u_ram``, ``u_emit.u_walk_link.u_ram``
+     - 8
+     - Next tag of the read, read at the hand-over and by the abort walk
+     - The link is not followed, so that no other read is touched. The later
+       sub-requests of the read are never answered and keep their tags and
+       slots until a flush or ``rst_n``.
+
+A corrected word is used as corrected and never written back, so it is
+counted each time it is read for a tag in use, for example once per sweep
+round for a stamp. The tracker counts in ``ECC_COR`` and ``ECC_UNCOR`` on the
+side where the completions of its direction enter, at most one event of each
+kind per cycle, and sets Corrected or Uncorrectable Internal Error in AER
+there. The errors are not recorded in the error logs. No read is ever
+answered with good data under a count or requester that failed its check.
 
 Completion buffer
 -----------------

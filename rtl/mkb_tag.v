@@ -61,8 +61,10 @@ module mkb_tag #(
 
   localparam [3:0] ST_IDLE = 4'd0;
   localparam [3:0] ST_RESERVED = 4'd1;
+  localparam [3:0] ST_PENDING = 4'd2;
   localparam [3:0] ST_COMPLETE = 4'd3;
   localparam [3:0] ST_FAILED = 4'd4;
+  localparam [3:0] ST_ORPHAN = 4'd5;
   localparam [3:0] ST_CANCELLED = 4'd6;
   localparam [3:0] ST_FAILED_QUAR = 4'd7;
   localparam [3:0] ST_QUARANTINED = 4'd10;
@@ -172,6 +174,8 @@ module mkb_tag #(
   wire [          31:0] cm_fence;
   wire [           1:0] cm_fdone;
   wire [`MKB_EVT_N-1:0] cpl_evt;
+  wire                  cpl_ecc_cor;
+  wire                  cpl_ecc_uncor;
 
   mkb_tag_cpl #(
       .TAGS(TAGS)
@@ -204,18 +208,25 @@ module mkb_tag #(
       .cm_fence(cm_fence),
       .cm_fdone(cm_fdone),
       .m_evt(cpl_evt),
+      .ecc_cor(cpl_ecc_cor),
+      .ecc_uncor(cpl_ecc_uncor),
       .m_log_valid(m_log_valid),
       .m_log_code(m_log_code),
       .m_log_hdr(m_log_hdr)
   );
 
   // Sweep lane and timebase
+  reg [N-1:0] quar_seen_reg;
+  wire [N-1:0] gen_valid_vec;
+  wire [N-1:0] stamped_vec;
   wire [1:0] gen_now;
   wire visit_valid;
   wire [7:0] visit_tag;
   wire visit_flush;
   wire visit_expired;
   wire visit_over;
+  wire visit_cor;
+  wire visit_uncor;
   reg [8:0] flush_visits_reg;
   wire flush_mode = egress_down_reg || flush_visits_reg != TAG_COUNT;
 
@@ -230,6 +241,7 @@ module mkb_tag #(
       .quarantine_us(quarantine_us),
       .flush_mode(flush_mode),
       .ent_quar(gen_valid_vec),
+      .ent_stamped(stamped_vec),
       .ent_gen(gen_reg),
       .alloc_fire(alloc_fire),
       .alloc_tag(alloc_tag),
@@ -240,12 +252,12 @@ module mkb_tag #(
       .visit_tag(visit_tag),
       .visit_flush(visit_flush),
       .visit_expired(visit_expired),
-      .visit_over(visit_over)
+      .visit_over(visit_over),
+      .visit_cor(visit_cor),
+      .visit_uncor(visit_uncor)
   );
 
   // Summarize the entries for the searches and counts
-  reg  [N-1:0] quar_seen_reg;
-  wire [N-1:0] gen_valid_vec;
   wire [N-1:0] idle_vec;
   wire [N-1:0] ready_vec;
   wire [N-1:0] quarantine_vec;
@@ -262,6 +274,8 @@ module mkb_tag #(
           state_reg[4*g+:4] == ST_CANCEL_QUAR;
       assign quarantine_vec[g] = state_reg[4*g+:4] == ST_QUARANTINED;
       assign gen_valid_vec[g] = quarantine_vec[g] && quar_seen_reg[g];
+      assign stamped_vec[g] = state_reg[4*g+:4] == ST_RESERVED ||
+          state_reg[4*g+:4] == ST_PENDING || state_reg[4*g+:4] == ST_ORPHAN;
       assign flush_left_vec[g] = flushed_reg[g] && !idle_vec[g];
     end
   endgenerate
@@ -306,6 +320,8 @@ module mkb_tag #(
   wire [7:0] walk_tag;
   wire walk_hand;
   wire timeout_evt;
+  wire emit_ecc_cor;
+  wire emit_ecc_uncor;
 
   mkb_tag_emit #(
       .TAGS(TAGS)
@@ -349,14 +365,32 @@ module mkb_tag #(
       .m_em_valid(m_em_valid),
       .m_em_ready(m_em_ready),
       .m_em_rec(m_em_rec),
-      .timeout_evt(timeout_evt)
+      .timeout_evt(timeout_evt),
+      .ecc_cor(emit_ecc_cor),
+      .ecc_uncor(emit_ecc_uncor)
   );
 
+  // Merge the context errors of every read port, one event of a kind per
+  // cycle
+  reg ecc_cor_reg;
+  reg ecc_uncor_reg;
   reg [`MKB_EVT_N-1:0] evt_out;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ecc_cor_reg   <= 1'b0;
+      ecc_uncor_reg <= 1'b0;
+    end else begin
+      ecc_cor_reg   <= cpl_ecc_cor || emit_ecc_cor || (visit_valid && visit_cor);
+      ecc_uncor_reg <= cpl_ecc_uncor || emit_ecc_uncor || (visit_valid && visit_uncor);
+    end
+  end
 
   always @(*) begin
     evt_out = cpl_evt;
     evt_out[`MKB_EVT_CPL_TIMEOUT] = timeout_evt;
+    evt_out[`MKB_EVT_ECC_COR] = ecc_cor_reg;
+    evt_out[`MKB_EVT_ECC_UNCOR] = ecc_uncor_reg;
   end
 
   assign m_evt = evt_out;

@@ -33,6 +33,8 @@ module mkb_tag_cpl #(
     output wire [  2*`MKB_FENCE_W-1:0] cm_fence,
     output wire [                 1:0] cm_fdone,
     output reg  [      `MKB_EVT_N-1:0] m_evt,
+    output reg                         ecc_cor,
+    output reg                         ecc_uncor,
     output reg                         m_log_valid,
     output reg  [ `MKB_LOG_CODE_W-1:0] m_log_code,
     output reg  [      `MKB_HDR_W-1:0] m_log_hdr
@@ -43,6 +45,8 @@ module mkb_tag_cpl #(
   localparam [3:0] ST_COMPLETE = 4'd3;
   localparam [3:0] ST_FAILED = 4'd4;
   localparam [3:0] ST_ORPHAN = 4'd5;
+  localparam [3:0] ST_FAILED_QUAR = 4'd7;
+  localparam [3:0] ST_QUARANTINED = 4'd10;
 
   localparam [1:0] SRC_ALLOC = 2'd0;
   localparam [1:0] SRC_LANE0 = 2'd1;
@@ -191,7 +195,11 @@ module mkb_tag_cpl #(
   wire [31:0] cm_cid;
   wire [IW-1:0] p1_index[0:1];
   wire [16:0] count_rdata[0:1];
+  wire [1:0] count_cor;
+  wire [1:0] count_uncor;
   wire [CW-1:0] lane_rdata[0:3];
+  wire [3:0] lane_cor;
+  wire [3:0] lane_uncor;
   genvar r;
   genvar w;
 
@@ -210,7 +218,9 @@ module mkb_tag_cpl #(
           .waddr(alloc_tag[IW-1:0]),
           .wdata({alloc_lack, alloc_addr}),
           .raddr(p1_index[r]),
-          .rdata(count_rdata[r])
+          .rdata(count_rdata[r]),
+          .rd_cor(count_cor[r]),
+          .rd_uncor(count_uncor[r])
       );
 
       for (w = 0; w < 2; w = w + 1) begin : g_write
@@ -224,50 +234,61 @@ module mkb_tag_cpl #(
             .waddr(cm_tag[8*w+:IW]),
             .wdata({cm_lack[9*w+:9], cm_addr[8*w+:8], cm_cid[16*w+:16]}),
             .raddr(p1_index[r]),
-            .rdata(lane_rdata[2*r+w])
+            .rdata(lane_rdata[2*r+w]),
+            .rd_cor(lane_cor[2*r+w]),
+            .rd_uncor(lane_uncor[2*r+w])
         );
       end
     end
   endgenerate
 
   // In-progress completion
-  reg           ctx_valid_reg;
-  reg           ctx_pass_reg;
-  reg  [   7:0] ctx_tag_reg;
-  reg           ctx_err_reg;
-  reg           ctx_final_reg;
-  reg  [   2:0] ctx_status_reg;
-  reg  [   8:0] ctx_lack_reg;
-  reg  [   7:0] ctx_addr_reg;
-  reg  [  15:0] ctx_cid_reg;
-  reg           ctx_ro_reg;
-  reg  [HW-1:0] ctx_hdr_reg;
+  reg ctx_valid_reg;
+  reg ctx_pass_reg;
+  reg [7:0] ctx_tag_reg;
+  reg ctx_err_reg;
+  reg ctx_bad_reg;
+  reg ctx_final_reg;
+  reg [2:0] ctx_status_reg;
+  reg [8:0] ctx_lack_reg;
+  reg [7:0] ctx_addr_reg;
+  reg [15:0] ctx_cid_reg;
+  reg ctx_ro_reg;
+  reg [HW-1:0] ctx_hdr_reg;
 
   // Pick the newest context of each start tag. Tags past the table are idle.
   wire [HW-1:0] hdr0 = p2_hdr[HW-1:0];
   wire [HW-1:0] hdr1 = p2_hdr[2*HW-1:HW];
-  wire [   7:0] tag0 = hdr0[`MKB_H_CTAG];
-  wire [   7:0] tag1 = hdr1[`MKB_H_CTAG];
-  wire          known0 = {1'b0, tag0} < TAGS;
-  wire          known1 = {1'b0, tag1} < TAGS;
-  wire [   1:0] src0 = ent_src[2*tag0[IW-1:0]+:2];
-  wire [   1:0] src1 = ent_src[2*tag1[IW-1:0]+:2];
+  wire [7:0] tag0 = hdr0[`MKB_H_CTAG];
+  wire [7:0] tag1 = hdr1[`MKB_H_CTAG];
+  wire known0 = {1'b0, tag0} < TAGS;
+  wire known1 = {1'b0, tag1} < TAGS;
+  wire [1:0] src0 = ent_src[2*tag0[IW-1:0]+:2];
+  wire [1:0] src1 = ent_src[2*tag1[IW-1:0]+:2];
   wire [CW-1:0] lane_view0 = src0 == SRC_LANE0 ? lane_rdata[0] : lane_rdata[1];
   wire [CW-1:0] lane_view1 = src1 == SRC_LANE0 ? lane_rdata[2] : lane_rdata[3];
-  wire [   3:0] table_state0 = known0 ? ent_state[4*tag0[IW-1:0]+:4] : ST_IDLE;
-  wire [   8:0] table_lack0 = src0 == SRC_ALLOC ? count_rdata[0][16:8] : lane_view0[32:24];
-  wire [   7:0] table_addr0 = src0 == SRC_ALLOC ? count_rdata[0][7:0] : lane_view0[23:16];
-  wire [  15:0] table_cid0 = lane_view0[15:0];
-  wire          table_cidv0 = ent_cid_valid[tag0[IW-1:0]];
-  wire [   3:0] table_state1 = known1 ? ent_state[4*tag1[IW-1:0]+:4] : ST_IDLE;
-  wire [   8:0] table_lack1 = src1 == SRC_ALLOC ? count_rdata[1][16:8] : lane_view1[32:24];
-  wire [   7:0] table_addr1 = src1 == SRC_ALLOC ? count_rdata[1][7:0] : lane_view1[23:16];
-  wire [  15:0] table_cid1 = lane_view1[15:0];
-  wire          table_cidv1 = ent_cid_valid[tag1[IW-1:0]];
-  wire [   3:0] table_state_ctx = ent_state[4*ctx_tag_reg[IW-1:0]+:4];
+  wire [3:0] table_state0 = known0 ? ent_state[4*tag0[IW-1:0]+:4] : ST_IDLE;
+  wire [8:0] table_lack0 = src0 == SRC_ALLOC ? count_rdata[0][16:8] : lane_view0[32:24];
+  wire [7:0] table_addr0 = src0 == SRC_ALLOC ? count_rdata[0][7:0] : lane_view0[23:16];
+  wire [15:0] table_cid0 = lane_view0[15:0];
+  wire table_cidv0 = ent_cid_valid[tag0[IW-1:0]];
+  wire          table_cor0 = src0 == SRC_ALLOC ? count_cor[0] : src0 == SRC_LANE0 ? lane_cor[0] :
+      lane_cor[1];
+  wire          table_uncor0 = src0 == SRC_ALLOC ? count_uncor[0] :
+      src0 == SRC_LANE0 ? lane_uncor[0] : lane_uncor[1];
+  wire [3:0] table_state1 = known1 ? ent_state[4*tag1[IW-1:0]+:4] : ST_IDLE;
+  wire [8:0] table_lack1 = src1 == SRC_ALLOC ? count_rdata[1][16:8] : lane_view1[32:24];
+  wire [7:0] table_addr1 = src1 == SRC_ALLOC ? count_rdata[1][7:0] : lane_view1[23:16];
+  wire [15:0] table_cid1 = lane_view1[15:0];
+  wire table_cidv1 = ent_cid_valid[tag1[IW-1:0]];
+  wire          table_cor1 = src1 == SRC_ALLOC ? count_cor[1] : src1 == SRC_LANE0 ? lane_cor[2] :
+      lane_cor[3];
+  wire          table_uncor1 = src1 == SRC_ALLOC ? count_uncor[1] :
+      src1 == SRC_LANE0 ? lane_uncor[2] : lane_uncor[3];
+  wire [3:0] table_state_ctx = ent_state[4*ctx_tag_reg[IW-1:0]+:4];
 
-  wire [  15:0] cid0 = hdr0[`MKB_H_CID];
-  wire [  15:0] cid1 = hdr1[`MKB_H_CID];
+  wire [15:0] cid0 = hdr0[`MKB_H_CID];
+  wire [15:0] cid1 = hdr1[`MKB_H_CID];
 
   // Check a start against an entry view
   function automatic [15:0] check;
@@ -282,14 +303,19 @@ module mkb_tag_cpl #(
     input [7:0] addr;
     input [15:0] entry_cid;
     input entry_cidv;
+    input bad;
     reg live;
     reg pass;
     begin
       live = st == ST_PENDING || st == ST_ORPHAN;
-      pass = form_good && live && (!entry_cidv || cid == entry_cid) &&
-          (err || (bc == {4'd0, lack} && la == addr[6:0]));
+      pass = form_good && live && (bad || (!entry_cidv || cid == entry_cid) &&
+          (err || (bc == {4'd0, lack} && la == addr[6:0])));
       check = {
-        pass, pass && !err && st == ST_PENDING, addr[7:2], addr[7] ^ low_after[7], low_after[6:0]
+        pass,
+        pass && !err && !bad && st == ST_PENDING,
+        addr[7:2],
+        addr[7] ^ low_after[7],
+        low_after[6:0]
       };
     end
   endfunction
@@ -298,9 +324,12 @@ module mkb_tag_cpl #(
   function automatic [3:0] after_end;
     input err;
     input final_end;
+    input bad;
     input [3:0] st;
     begin
-      if (err || final_end) begin
+      if (bad) begin
+        after_end = st == ST_PENDING ? ST_FAILED_QUAR : ST_QUARANTINED;
+      end else if (err || final_end) begin
         after_end = st == ST_PENDING ? (err ? ST_FAILED : ST_COMPLETE) : ST_IDLE;
       end else begin
         after_end = st;
@@ -320,7 +349,8 @@ module mkb_tag_cpl #(
       table_lack0,
       table_addr0,
       table_cid0,
-      table_cidv0
+      table_cidv0,
+      table_uncor0
   );
   wire s0_valid = p2_cs_valid[0];
   wire s0_pass = check0[15];
@@ -330,8 +360,9 @@ module mkb_tag_cpl #(
   wire e0_pass = s0_valid ? s0_pass : ctx_pass_reg;
   wire [7:0] e0_tag = s0_valid ? tag0 : ctx_tag_reg;
   wire e0_err = s0_valid ? p2_err[0] : ctx_err_reg;
+  wire e0_bad = s0_valid ? table_uncor0 : ctx_bad_reg;
   wire e0_final = s0_valid ? p2_final[0] : ctx_final_reg;
-  wire [2:0] e0_status = s0_valid ? p2_status[2:0] : ctx_status_reg;
+  wire [2:0] e0_status = e0_bad ? `MKB_CPL_CA : s0_valid ? p2_status[2:0] : ctx_status_reg;
   wire [8:0] e0_lack = s0_valid ? p2_next_lack[8:0] : ctx_lack_reg;
   wire [7:0] e0_addr = s0_valid ? check0[7:0] : ctx_addr_reg;
   wire [15:0] e0_cid = s0_valid ? cid0 : ctx_cid_reg;
@@ -342,8 +373,8 @@ module mkb_tag_cpl #(
   wire e0_good = p2_ce_valid[0] && p2_ce_ok[0] && e0_ctx_valid;
   wire e0_commit = e0_good && e0_pass && e0_live;
   wire e0_unexp = e0_good && !(e0_pass && e0_live);
-  wire [3:0] e0_next_state = after_end(e0_err, e0_final, e0_state);
-  wire [8:0] e0_next_lack = (e0_err || e0_final) ? 9'd0 : e0_lack;
+  wire [3:0] e0_next_state = after_end(e0_err, e0_final, e0_bad, e0_state);
+  wire [8:0] e0_next_lack = (e0_err || e0_final || e0_bad) ? 9'd0 : e0_lack;
 
   // Start in half 1 sees the commit of half 0 on its tag
   wire bypass1 = e0_commit && e0_tag == tag1;
@@ -352,6 +383,7 @@ module mkb_tag_cpl #(
   wire [7:0] view_addr1 = bypass1 ? e0_addr : table_addr1;
   wire [15:0] view_cid1 = bypass1 ? e0_cid : table_cid1;
   wire view_cidv1 = bypass1 || table_cidv1;
+  wire view_uncor1 = !bypass1 && table_uncor1;
   wire [15:0] check1 = check(
       p2_hdr_ok[1],
       p2_err[1],
@@ -363,7 +395,8 @@ module mkb_tag_cpl #(
       view_lack1,
       view_addr1,
       view_cid1,
-      view_cidv1
+      view_cidv1,
+      view_uncor1
   );
   wire s1_valid = p2_cs_valid[1];
 
@@ -374,8 +407,9 @@ module mkb_tag_cpl #(
   wire e1_pass = s1_valid ? check1[15] : e0_pass;
   wire [7:0] e1_tag = s1_valid ? tag1 : e0_tag;
   wire e1_err = s1_valid ? p2_err[1] : e0_err;
+  wire e1_bad = s1_valid ? view_uncor1 : e0_bad;
   wire e1_final = s1_valid ? p2_final[1] : e0_final;
-  wire [2:0] e1_status = s1_valid ? p2_status[5:3] : e0_status;
+  wire [2:0] e1_status = s1_valid ? (view_uncor1 ? `MKB_CPL_CA : p2_status[5:3]) : e0_status;
   wire [8:0] e1_lack = s1_valid ? p2_next_lack[17:9] : e0_lack;
   wire [7:0] e1_addr = s1_valid ? check1[7:0] : e0_addr;
   wire [15:0] e1_cid = s1_valid ? cid1 : e0_cid;
@@ -386,8 +420,8 @@ module mkb_tag_cpl #(
   wire e1_good = p2_ce_valid[1] && p2_ce_ok[1] && e1_ctx_valid;
   wire e1_commit = e1_good && e1_pass && e1_live;
   wire e1_unexp = e1_good && !(e1_pass && e1_live);
-  wire [3:0] e1_next_state = after_end(e1_err, e1_final, e1_state);
-  wire [8:0] e1_next_lack = (e1_err || e1_final) ? 9'd0 : e1_lack;
+  wire [3:0] e1_next_state = after_end(e1_err, e1_final, e1_bad, e1_state);
+  wire [8:0] e1_next_lack = (e1_err || e1_final || e1_bad) ? 9'd0 : e1_lack;
 
   // Commit lanes to the entry table, lane 1 written last
   assign cm_valid = {e1_commit, e0_commit};
@@ -417,6 +451,7 @@ module mkb_tag_cpl #(
       ctx_pass_reg   <= e1_pass;
       ctx_tag_reg    <= e1_tag;
       ctx_err_reg    <= e1_err;
+      ctx_bad_reg    <= e1_bad;
       ctx_final_reg  <= e1_final;
       ctx_status_reg <= e1_status;
       ctx_lack_reg   <= e1_lack;
@@ -438,6 +473,20 @@ module mkb_tag_cpl #(
     m_cv_slot   <= {tag1, tag0};
     m_cv_offset <= {check1[13:8], check0[13:8]};
     m_cv_poison <= {hdr1[`MKB_H_EP], hdr0[`MKB_H_EP]};
+  end
+
+  // Report context errors of the starts that find their entry live
+  wire live0 = table_state0 == ST_PENDING || table_state0 == ST_ORPHAN;
+  wire live1 = view_state1 == ST_PENDING || view_state1 == ST_ORPHAN;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ecc_cor   <= 1'b0;
+      ecc_uncor <= 1'b0;
+    end else begin
+      ecc_cor <= (s0_valid && live0 && table_cor0) || (s1_valid && live1 && !bypass1 && table_cor1);
+      ecc_uncor <= (s0_valid && live0 && table_uncor0) || (s1_valid && live1 && view_uncor1);
+    end
   end
 
   // Queue unexpected completions for the event and the log. A header that

@@ -5,49 +5,51 @@
 module mkb_tag_emit #(
     parameter TAGS = `MKB_TAGS
 ) (
-    input  wire                     clk,
-    input  wire                     rst_n,
-    input  wire                     cpl_mode,
-    input  wire                     ingress_down,
-    input  wire                     ingress_down_reg,
-    input  wire [         TAGS-1:0] ent_ready,
-    input  wire [         TAGS-1:0] ent_last,
-    input  wire [         TAGS-1:0] ent_next_valid,
-    input  wire [         TAGS-1:0] ent_drop,
-    input  wire [         TAGS-1:0] ent_timed,
-    input  wire [         TAGS-1:0] ent_noted,
-    input  wire [       2*TAGS-1:0] ent_src,
-    input  wire [         TAGS-1:0] ent_forced,
-    input  wire                     alloc_fire,
-    input  wire [   `MKB_TAG_W-1:0] alloc_tag,
-    input  wire                     link_fire,
-    input  wire [   `MKB_TAG_W-1:0] link_tag,
-    input  wire                     notag_fire,
+    input  wire                      clk,
+    input  wire                      rst_n,
+    input  wire                      cpl_mode,
+    input  wire                      ingress_down,
+    input  wire                      ingress_down_reg,
+    input  wire [          TAGS-1:0] ent_ready,
+    input  wire [          TAGS-1:0] ent_last,
+    input  wire [          TAGS-1:0] ent_next_valid,
+    input  wire [          TAGS-1:0] ent_drop,
+    input  wire [          TAGS-1:0] ent_timed,
+    input  wire [          TAGS-1:0] ent_noted,
+    input  wire [        2*TAGS-1:0] ent_src,
+    input  wire [          TAGS-1:0] ent_forced,
+    input  wire                      alloc_fire,
+    input  wire [    `MKB_TAG_W-1:0] alloc_tag,
+    input  wire                      link_fire,
+    input  wire [    `MKB_TAG_W-1:0] link_tag,
+    input  wire                      notag_fire,
     // The chain and stamp fields are taken in mkb_tag
     /* verilator lint_off UNUSEDSIGNAL */
-    input  wire [    `MKB_TA_W-1:0] alloc_rec,
+    input  wire [     `MKB_TA_W-1:0] alloc_rec,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  wire [              1:0] cm_valid,
-    input  wire [ 2*`MKB_TAG_W-1:0] cm_tag,
-    input  wire [              5:0] cm_status,
+    input  wire [               1:0] cm_valid,
+    input  wire [  2*`MKB_TAG_W-1:0] cm_tag,
+    input  wire [               5:0] cm_status,
     input  wire [2*`MKB_FENCE_W-1:0] cm_fence,
-    input  wire [              1:0] cm_fdone,
-    output wire                     pick_fire,
-    output wire [   `MKB_TAG_W-1:0] pick_tag,
-    output wire                     read_hand,
-    output wire [   `MKB_TAG_W-1:0] read_tag,
-    output wire [              1:0] read_hand_value,
-    output wire                     advance_fire,
-    output wire [   `MKB_TAG_W-1:0] read_next,
-    output wire                     carry_noted,
-    output wire                     walk_valid,
-    output wire [   `MKB_TAG_W-1:0] walk_tag,
-    output wire                     walk_hand,
-    output wire                     notag_busy,
-    output wire                     m_em_valid,
-    input  wire                     m_em_ready,
-    output wire [    `MKB_EM_W-1:0] m_em_rec,
-    output wire                     timeout_evt
+    input  wire [               1:0] cm_fdone,
+    output wire                      pick_fire,
+    output wire [    `MKB_TAG_W-1:0] pick_tag,
+    output wire                      read_hand,
+    output wire [    `MKB_TAG_W-1:0] read_tag,
+    output wire [               1:0] read_hand_value,
+    output wire                      advance_fire,
+    output wire [    `MKB_TAG_W-1:0] read_next,
+    output wire                      carry_noted,
+    output wire                      walk_valid,
+    output wire [    `MKB_TAG_W-1:0] walk_tag,
+    output wire                      walk_hand,
+    output wire                      notag_busy,
+    output wire                      m_em_valid,
+    input  wire                      m_em_ready,
+    output wire [     `MKB_EM_W-1:0] m_em_rec,
+    output wire                      timeout_evt,
+    output reg                       ecc_cor,
+    output reg                       ecc_uncor
 );
 
   localparam [1:0] HAND_ADVANCE = 2'd1;
@@ -107,9 +109,17 @@ module mkb_tag_emit #(
   // Read the context copies of the picked entry
   wire [`MKB_SBYTES_W-1:0] alloc_sbytes = alloc_rec[`MKB_TA_SBYTES];
   wire [SW-1:0] static_rdata;
+  wire static_cor;
+  wire static_uncor;
   wire [DW-1:0] lane_rdata[0:1];
+  wire [1:0] lane_cor;
+  wire [1:0] lane_uncor;
   wire [7:0] link_rdata;
+  wire link_cor;
+  wire link_uncor;
   wire [7:0] walk_rdata;
+  wire walk_cor;
+  wire walk_uncor;
   wire [7:0] walk_raddr;
   genvar w;
 
@@ -132,7 +142,9 @@ module mkb_tag_emit #(
         alloc_rec[`MKB_TA_ZERO]
       }),
       .raddr(pick_tag[IW-1:0]),
-      .rdata(static_rdata)
+      .rdata(static_rdata),
+      .rd_cor(static_cor),
+      .rd_uncor(static_uncor)
   );
 
   generate
@@ -147,7 +159,9 @@ module mkb_tag_emit #(
           .waddr(cm_tag[8*w+:IW]),
           .wdata({cm_status[3*w+:3], cm_fence[16*w+:16], cm_fdone[w]}),
           .raddr(pick_tag[IW-1:0]),
-          .rdata(lane_rdata[w])
+          .rdata(lane_rdata[w]),
+          .rd_cor(lane_cor[w]),
+          .rd_uncor(lane_uncor[w])
       );
     end
   endgenerate
@@ -162,7 +176,9 @@ module mkb_tag_emit #(
       .waddr(link_tag[IW-1:0]),
       .wdata(alloc_tag),
       .raddr(pick_tag[IW-1:0]),
-      .rdata(link_rdata)
+      .rdata(link_rdata),
+      .rd_cor(link_cor),
+      .rd_uncor(link_uncor)
   );
 
   mkb_tag_ram #(
@@ -175,19 +191,27 @@ module mkb_tag_emit #(
       .waddr(link_tag[IW-1:0]),
       .wdata(alloc_tag),
       .raddr(walk_raddr[IW-1:0]),
-      .rdata(walk_rdata)
+      .rdata(walk_rdata),
+      .rd_cor(walk_cor),
+      .rd_uncor(walk_uncor)
   );
 
   // Build the record. An entry left over from a link-down of the originator
-  // only frees its slot.
+  // only frees its slot, and so does one whose requester fields cannot be
+  // corrected. A status or fence that cannot be corrected fails the
+  // sub-request like a flush.
   wire [IW-1:0] read_index = read_tag_reg[IW-1:0];
   wire [1:0] read_src = ent_src[2*read_index+:2];
   wire [DW-1:0] read_lane = read_src == SRC_LANE0 ? lane_rdata[0] : lane_rdata[1];
   wire read_from_lane = read_src != SRC_ALLOC;
-  wire [2:0] read_status = ent_forced[read_index] ? `MKB_CPL_CA :
+  wire read_lane_cor = read_from_lane && (read_src == SRC_LANE0 ? lane_cor[0] : lane_cor[1]);
+  wire read_lane_uncor = read_from_lane && (read_src == SRC_LANE0 ? lane_uncor[0] : lane_uncor[1]);
+  wire read_forced = ent_forced[read_index] || read_lane_uncor;
+  wire [2:0] read_status = read_forced ? `MKB_CPL_CA :
       read_from_lane ? read_lane[19:17] : `MKB_CPL_SC;
   wire read_failed = read_status != `MKB_CPL_SC;
-  wire read_drop = ent_drop[read_index];
+  wire read_lost = static_uncor && !ent_drop[read_index];
+  wire read_drop = ent_drop[read_index] || static_uncor;
   wire [1:0] read_kind = read_drop ? `MKB_EMK_DROP : !read_failed ? `MKB_EMK_DATA :
       cpl_mode ? `MKB_EMK_ONES : `MKB_EMK_FAIL;
   wire read_abort = read_kind == `MKB_EMK_FAIL;
@@ -211,7 +235,7 @@ module mkb_tag_emit #(
     } = static_rdata;
     read_rec[`MKB_EM_SBYTES] = {4'd0, read_sbytes};
     read_rec[`MKB_EM_FENCE] = read_from_lane ? read_lane[16:1] : {`MKB_FENCE_W{1'b0}};
-    read_rec[`MKB_EM_FDONE] = ent_forced[read_index] || !read_from_lane || read_lane[0];
+    read_rec[`MKB_EM_FDONE] = read_forced || !read_from_lane || read_lane[0];
   end
 
   // Count a read failed by timeout at the answer of its first timed-out
@@ -226,9 +250,11 @@ module mkb_tag_emit #(
   wire read_last = ent_last[read_index];
   wire read_linked = ent_next_valid[read_index];
   wire read_go = read_valid_reg && !read_last;
-  wire abort_push = read_go && read_linked && read_abort;
+  // A successor link that cannot be corrected is not followed, because it
+  // could name the tag of another read
+  wire abort_push = read_go && read_linked && !link_uncor && (read_abort || read_lost);
   assign read_next = link_rdata;
-  assign advance_fire = read_go && read_linked && !read_abort && !read_drop;
+  assign advance_fire = read_go && read_linked && !link_uncor && !read_abort && !read_drop;
   assign read_hand = read_go && !read_linked;
   assign read_tag = read_tag_reg;
   assign read_hand_value = (read_abort || read_drop) ? HAND_ABORT :
@@ -237,11 +263,11 @@ module mkb_tag_emit #(
   // Walk an aborted chain one entry per cycle
   wire walk_last = ent_last[walk_tag_reg[IW-1:0]];
   wire walk_linked = ent_next_valid[walk_tag_reg[IW-1:0]];
-  wire walk_more = walk_valid_reg && !walk_last && walk_linked;
+  wire walk_more = walk_valid_reg && !walk_last && walk_linked && !walk_uncor;
   wire abort_pop = abort_count_reg != 3'd0 && !walk_more;
-  assign walk_hand = walk_valid_reg && !walk_last && !walk_linked;
+  assign walk_hand  = walk_valid_reg && !walk_last && !walk_linked;
   assign walk_valid = walk_valid_reg;
-  assign walk_tag = walk_tag_reg;
+  assign walk_tag   = walk_tag_reg;
 
   // Read the successor link with the tag the walker loads next
   assign walk_raddr = walk_more ? walk_rdata : abort_fifo_reg[abort_head_reg];
@@ -326,6 +352,19 @@ module mkb_tag_emit #(
     if (advance_fire) follow_tag_reg <= read_next;
     if (read_valid_reg) em_fifo_reg[em_tail] <= read_rec;
     if (notag_keep) notag_rec_reg <= notag_rec;
+  end
+
+  // Report context errors of the reads that are used
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ecc_cor   <= 1'b0;
+      ecc_uncor <= 1'b0;
+    end else begin
+      ecc_cor <= (read_valid_reg && !ent_drop[read_index] && (static_cor || read_lane_cor)) ||
+          (read_go && read_linked && link_cor) || (walk_valid_reg && !walk_last && walk_linked && walk_cor);
+      ecc_uncor <= (read_valid_reg && !ent_drop[read_index] && (static_uncor || read_lane_uncor)) ||
+          (read_go && read_linked && link_uncor) || (walk_valid_reg && !walk_last && walk_linked && walk_uncor);
+    end
   end
 
   // Send one timeout event per cycle

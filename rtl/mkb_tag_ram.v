@@ -10,23 +10,64 @@ module mkb_tag_ram #(
     input  wire [$clog2(DEPTH)-1:0] waddr,
     input  wire [        WIDTH-1:0] wdata,
     input  wire [$clog2(DEPTH)-1:0] raddr,
-    output wire [        WIDTH-1:0] rdata
+    output wire [        WIDTH-1:0] rdata,
+    output wire                     rd_cor,
+    output wire                     rd_uncor
 );
 
-  wire [WIDTH-1:0] ram_rdata;
+  localparam WORDS = (WIDTH + 63) / 64;
+  localparam PAD_W = 64 * WORDS;
+  localparam CODE_W = WIDTH + 8 * WORDS;
+
+  // Encode every 64-bit word, the last one padded with zeros
+  wire [  PAD_W-1:0] wdata_pad = {{(PAD_W - WIDTH) {1'b0}}, wdata};
+  wire [8*WORDS-1:0] wcheck;
+  wire [ CODE_W-1:0] ram_rdata;
+  genvar k;
+
+  generate
+    for (k = 0; k < WORDS; k = k + 1) begin : g_enc
+      mkb_secded_enc u_enc (
+          .data (wdata_pad[64*k+:64]),
+          .check(wcheck[8*k+:8])
+      );
+    end
+  endgenerate
 
   mkb_ram_1r1w #(
       .DEPTH(DEPTH),
-      .WIDTH(WIDTH)
+      .WIDTH(CODE_W)
   ) u_ram (
       .clk(clk),
       .we(we),
       .waddr(waddr),
-      .wdata(wdata),
+      .wdata({wcheck, wdata}),
       .re(1'b1),
       .raddr(raddr),
       .rdata(ram_rdata)
   );
+
+  // Correct every word
+  wire [PAD_W-1:0] rdata_pad = {{(PAD_W - WIDTH) {1'b0}}, ram_rdata[WIDTH-1:0]};
+  // The padding of the last word is never stored and reads back as zeros, so
+  // its corrected bits are left unused
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [PAD_W-1:0] fixed_pad;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [WORDS-1:0] word_cor;
+  wire [WORDS-1:0] word_uncor;
+
+  generate
+    for (k = 0; k < WORDS; k = k + 1) begin : g_dec
+      mkb_secded_dec u_dec (
+          .data(rdata_pad[64*k+:64]),
+          .check(ram_rdata[WIDTH+8*k+:8]),
+          .data_out(fixed_pad[64*k+:64]),
+          .single_err(word_cor[k]),
+          .double_err(word_uncor[k])
+      );
+    end
+  endgenerate
 
   // Forward a write to the address being read. The macro returns the old
   // word when both ports meet in one cycle.
@@ -39,6 +80,8 @@ module mkb_tag_ram #(
     hit_data_reg <= wdata;
   end
 
-  assign rdata = hit_reg ? hit_data_reg : ram_rdata;
+  assign rdata = hit_reg ? hit_data_reg : fixed_pad[WIDTH-1:0];
+  assign rd_cor = !hit_reg && |word_cor && !(|word_uncor);
+  assign rd_uncor = !hit_reg && |word_uncor;
 
 endmodule

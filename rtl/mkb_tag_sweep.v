@@ -13,6 +13,7 @@ module mkb_tag_sweep #(
     input  wire [            31:0] quarantine_us,
     input  wire                    flush_mode,
     input  wire [        TAGS-1:0] ent_quar,
+    input  wire [        TAGS-1:0] ent_stamped,
     input  wire [      2*TAGS-1:0] ent_gen,
     input  wire                    alloc_fire,
     input  wire [  `MKB_TAG_W-1:0] alloc_tag,
@@ -23,7 +24,9 @@ module mkb_tag_sweep #(
     output reg  [  `MKB_TAG_W-1:0] visit_tag,
     output reg                     visit_flush,
     output reg                     visit_expired,
-    output reg                     visit_over
+    output reg                     visit_over,
+    output reg                     visit_cor,
+    output reg                     visit_uncor
 );
 
   localparam IW = $clog2(TAGS);
@@ -97,6 +100,8 @@ module mkb_tag_sweep #(
 
   // Read the stamp copy at the index
   wire [`MKB_STAMP_W-1:0] ram_stamp;
+  wire stamp_cor;
+  wire stamp_uncor;
 
   mkb_tag_ram #(
       .DEPTH(TAGS),
@@ -108,7 +113,9 @@ module mkb_tag_sweep #(
       .waddr(alloc_tag[IW-1:0]),
       .wdata(alloc_stamp),
       .raddr(index_reg[IW-1:0]),
-      .rdata(ram_stamp)
+      .rdata(ram_stamp),
+      .rd_cor(stamp_cor),
+      .rd_uncor(stamp_uncor)
   );
 
   // Read the entry. The read registers load during reset too, so the first
@@ -119,17 +126,20 @@ module mkb_tag_sweep #(
   reg read_quar_reg;
   reg [1:0] read_gen_reg;
   reg read_kill_reg;
+  reg read_stamped_reg;
 
   always @(posedge clk) begin
-    read_tag_reg   <= index_reg;
+    read_tag_reg <= index_reg;
     read_flush_reg <= flush_mode;
-    read_quar_reg  <= ent_quar[index_reg[IW-1:0]];
-    read_gen_reg   <= ent_gen[2*index_reg[IW-1:0]+:2];
-    read_kill_reg  <= alloc_fire && alloc_tag == index_reg;
+    read_quar_reg <= ent_quar[index_reg[IW-1:0]];
+    read_gen_reg <= ent_gen[2*index_reg[IW-1:0]+:2];
+    read_kill_reg <= alloc_fire && alloc_tag == index_reg;
+    read_stamped_reg <= ent_stamped[index_reg[IW-1:0]];
   end
 
   // Test the age. A tag handed out again since its stamp was read drops the
-  // visit, because the stamp and generation belong to the old owner.
+  // visit, because the stamp and generation belong to the old owner. A stamp
+  // that cannot be corrected expires the entry.
   wire [`MKB_STAMP_W-1:0] age = now_stamp - ram_stamp;
   wire [1:0] gen_age = gen_reg - read_gen_reg;
   wire gen_over = gen_age >= 2'd2;
@@ -142,8 +152,10 @@ module mkb_tag_sweep #(
     end
     visit_tag <= read_tag_reg;
     visit_flush <= read_flush_reg;
-    visit_expired <= age > timeout_ticks;
+    visit_expired <= age > timeout_ticks || stamp_uncor;
     visit_over <= read_quar_reg && gen_over;
+    visit_cor <= read_stamped_reg && stamp_cor;
+    visit_uncor <= read_stamped_reg && stamp_uncor;
   end
 
 endmodule

@@ -37,6 +37,7 @@ module mkb_tag_port_sva #(
     input logic                    m_em_valid,
     input logic                    m_em_ready,
     input logic [   `MKB_EM_W-1:0] m_em_rec,
+    input logic [  `MKB_EVT_N-1:0] m_evt,
     input logic                    s_free_valid,
     input logic [  `MKB_TAG_W-1:0] s_free_slot
 );
@@ -327,15 +328,50 @@ module mkb_tag_port_sva #(
   wire alloc_link = alloc_in && sent[s_alloc_tag] && !touched[s_alloc_tag] &&
       !flushed[s_alloc_tag] && link_age[s_alloc_tag] < quarantine_cycles;
 
+  // A drop of a tag that owes a real answer is only allowed as the outcome of
+  // an uncorrectable context word, which the tracker reports as an
+  // ECC_UNCOR event within a few cycles of the record, before or after it
+  localparam int LOST_WINDOW = 8;
+  wire em_lost = em_tagged && em_kind == `MKB_EMK_DROP && !em_exempt;
+  wire uncor_evt = m_evt[`MKB_EVT_ECC_UNCOR];
+  int  lost_open;
+  int  uncor_credit;
+  int  lost_age;
+  int  credit_age;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      lost_open <= 0;
+      uncor_credit <= 0;
+      lost_age <= 0;
+      credit_age <= 0;
+    end else begin
+      if (em_lost && uncor_evt) begin
+        lost_open <= lost_open;
+      end else if (em_lost && uncor_credit > 0) begin
+        uncor_credit <= uncor_credit - 1;
+      end else if (em_lost) begin
+        lost_open <= lost_open + 1;
+      end else if (uncor_evt && lost_open > 0) begin
+        lost_open <= lost_open - 1;
+      end else if (uncor_evt) begin
+        uncor_credit <= 1;
+      end
+      lost_age   <= lost_open > 0 ? lost_age + 1 : 0;
+      credit_age <= uncor_credit > 0 ? credit_age + 1 : 0;
+      if (credit_age >= LOST_WINDOW) uncor_credit <= 0;
+    end
+  end
+
   // Exactly one record per allocation
   a_record_owed :
   assert property (@(posedge clk) disable iff (!on) em_tagged |-> em_owed)
   else $error("record for tag %0d, which owes none", em_slot);
   a_record_read :
-  assert property (@(posedge clk) disable iff (!on) em_tagged |-> em_key_match);
+  assert property (@(posedge clk) disable iff (!on) em_tagged && !em_lost |-> em_key_match);
   a_record_drop :
-  assert property (@(posedge clk) disable iff (!on)
-      em_tagged && em_kind == `MKB_EMK_DROP |-> em_exempt);
+  assert property (@(posedge clk) disable iff (!on) lost_age <= LOST_WINDOW)
+  else $error("drop record of a tag that owes an answer, with no uncorrectable context error");
   a_record_notag :
   assert property (@(posedge clk) disable iff (!on)
       em_fire && em_noslot |-> notag_open > 0 || notag_lossy);

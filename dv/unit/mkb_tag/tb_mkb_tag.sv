@@ -1150,6 +1150,8 @@ module tb_mkb_tag;
   longint stamp_seen[int];
   int timeout_events = 0;
   int unexp_events = 0;
+  int ecc_cor_events = 0;
+  int ecc_uncor_events = 0;
   int accepts_seen = 0;
   logic [14:0] verdict_log[$];
 
@@ -1161,6 +1163,8 @@ module tb_mkb_tag;
       end
       if (m_evt[`MKB_EVT_CPL_TIMEOUT]) timeout_events++;
       if (m_evt[`MKB_EVT_CPL_UNEXP]) unexp_events++;
+      if (m_evt[`MKB_EVT_ECC_COR]) ecc_cor_events++;
+      if (m_evt[`MKB_EVT_ECC_UNCOR]) ecc_uncor_events++;
       accepts_seen += int'(m_cv_accept[0]) + int'(m_cv_accept[1]);
       for (int h = 0; h < 2; h++) begin
         if (m_cv_valid[h])
@@ -2132,6 +2136,166 @@ module tb_mkb_tag;
     directed_end("tag_same_beat");
   endtask
 
+  // Flip bits of one word of a tracker RAM copy at the next clock edge
+  task automatic ram_flip(string ram, int tag, int bit_a, int bit_b);
+    logic [127:0] mask = '0;
+    mask[bit_a] = 1'b1;
+    if (bit_b >= 0) mask[bit_b] = 1'b1;
+    case (ram)
+      "stamp": begin
+        u_dut.u_sweep.u_stamp.u_ram.inj_addr = 8'(tag);
+        u_dut.u_sweep.u_stamp.u_ram.inj_mask = mask[25:0];
+        u_dut.u_sweep.u_stamp.u_ram.inj_valid = 1'b1;
+      end
+      "count0": begin
+        u_dut.u_lanes.g_read[0].u_count.u_ram.inj_addr = 8'(tag);
+        u_dut.u_lanes.g_read[0].u_count.u_ram.inj_mask = mask[24:0];
+        u_dut.u_lanes.g_read[0].u_count.u_ram.inj_valid = 1'b1;
+      end
+      "count1": begin
+        u_dut.u_lanes.g_read[1].u_count.u_ram.inj_addr = 8'(tag);
+        u_dut.u_lanes.g_read[1].u_count.u_ram.inj_mask = mask[24:0];
+        u_dut.u_lanes.g_read[1].u_count.u_ram.inj_valid = 1'b1;
+      end
+      "static": begin
+        u_dut.u_emit.u_static.u_ram.inj_addr = 8'(tag);
+        u_dut.u_emit.u_static.u_ram.inj_mask = mask[81:0];
+        u_dut.u_emit.u_static.u_ram.inj_valid = 1'b1;
+      end
+      "link": begin
+        u_dut.u_emit.u_link.u_ram.inj_addr = 8'(tag);
+        u_dut.u_emit.u_link.u_ram.inj_mask = mask[15:0];
+        u_dut.u_emit.u_link.u_ram.inj_valid = 1'b1;
+      end
+      default: check(1'b0, $sformatf("no tracker RAM named %s", ram));
+    endcase
+    tick();
+  endtask
+
+  // Wait until no tag is quarantined any more
+  task automatic wait_quarantine(string what);
+    longint start = cycle;
+    while (quarantine_count != 9'd0 && cycle < start + 4000) tick();
+    check(quarantine_count == 9'd0, $sformatf("%s: tag still quarantined", what));
+  endtask
+
+  // Check the error events of one case and clear them
+  task automatic expect_ecc(string what, bit cor, bit uncor);
+    tick(8);
+    check((ecc_cor_events > 0) == cor && (ecc_uncor_events > 0) == uncor, $sformatf(
+          "%s: %0d corrected and %0d uncorrectable events, expected %0s and %0s", what,
+          ecc_cor_events, ecc_uncor_events, cor ? "some" : "none", uncor ? "some" : "none"));
+    ecc_cor_events = 0;
+    ecc_uncor_events = 0;
+  endtask
+
+  // Single- and double-bit errors in the tracker RAM copies. A single flip is
+  // corrected and counted. A double flip fails the read in the completion
+  // mode, or drops the answer when the requester fields are lost.
+  task automatic directed_ram_errors();
+    longint at;
+    int tag;
+    int tag_b;
+    int found;
+    logic [`MKB_EM_W-1:0] rec;
+    directed_start("tracker RAM errors");
+    cpl_mode = 1'b0;
+    ecc_cor_events = 0;
+    ecc_uncor_events = 0;
+
+    // Correct a stamp and keep the read. Uncorrected, the flip would expire it.
+    timeout_ticks = 18'd8;
+    read_one(100, 64, tag);
+    pulse_dep(tag);
+    ram_flip("stamp", tag, 17, -1);
+    tick(600);
+    check(em_log.size() == 0, "stamp with one flip: read answered early");
+    send_cpl(0, tag, 0, 64, 0, 16);
+    expect_record("stamp with one flip", tag, int'(`MKB_EMK_DATA), int'(`MKB_CPL_SC), 100, at);
+    pulse_free(tag);
+    expect_ecc("stamp with one flip", 1'b1, 1'b0);
+    timeout_ticks = '1;
+
+    // Expire a read whose stamp is lost
+    read_one(101, 64, tag);
+    pulse_dep(tag);
+    ram_flip("stamp", tag, 0, 5);
+    expect_record("stamp with two flips", tag, int'(`MKB_EMK_FAIL), int'(`MKB_CPL_CA), 101, at);
+    pulse_free(tag);
+    expect_ecc("stamp with two flips", 1'b0, 1'b1);
+    wait_quarantine("stamp with two flips");
+
+    // Correct the byte count seen by half 0
+    read_one(102, 64, tag);
+    pulse_dep(tag);
+    ram_flip("count0", tag, 2, -1);
+    send_cpl(0, tag, 0, 64, 0, 16);
+    expect_record("count with one flip", tag, int'(`MKB_EMK_DATA), int'(`MKB_CPL_SC), 102, at);
+    pulse_free(tag);
+    expect_ecc("count with one flip", 1'b1, 1'b0);
+
+    // Fail the read when half 1 finds its count lost, without an unexpected
+    // completion
+    read_one(103, 64, tag);
+    pulse_dep(tag);
+    ram_flip("count1", tag, 1, 12);
+    found = unexp_events;
+    send_cpl(1, tag, 0, 64, 0, 16);
+    expect_record("count with two flips", tag, int'(`MKB_EMK_FAIL), int'(`MKB_CPL_CA), 103, at);
+    pulse_free(tag);
+    expect_ecc("count with two flips", 1'b0, 1'b1);
+    check(unexp_events == found, "count with two flips: counted as unexpected");
+    wait_quarantine("count with two flips");
+
+    // Correct the requester fields
+    read_one(104, 64, tag);
+    pulse_dep(tag);
+    ram_flip("static", tag, 60, -1);
+    send_cpl(0, tag, 0, 64, 0, 16);
+    expect_record("requester with one flip", tag, int'(`MKB_EMK_DATA), int'(`MKB_CPL_SC), 104,
+                  at);
+    pulse_free(tag);
+    expect_ecc("requester with one flip", 1'b1, 1'b0);
+
+    // Drop the answer when the requester fields are lost
+    read_one(105, 64, tag);
+    pulse_dep(tag);
+    ram_flip("static", tag, 60, 61);
+    send_cpl(0, tag, 0, 64, 0, 16);
+    wait_records(1, 3000);
+    found = -1;
+    foreach (em_log[k]) if (found < 0 && int'(em_log[k][`MKB_EM_SLOT]) == tag) found = k;
+    check(found >= 0, "requester with two flips: no record");
+    if (found >= 0) begin
+      rec = em_log[found];
+      em_log.delete(found);
+      em_log_cycle.delete(found);
+      check(int'(rec[`MKB_EM_KIND]) == int'(`MKB_EMK_DROP), $sformatf(
+            "requester with two flips: record kind %0d, expected a drop", rec[`MKB_EM_KIND]));
+    end
+    pulse_free(tag);
+    expect_ecc("requester with two flips", 1'b0, 1'b1);
+
+    // Correct the chain link of a two-step read
+    give_alloc(sub_record(106, 0, 64, 128, 1'b1, 1'b0, 0, int'(now_stamp)), tag);
+    give_alloc(sub_record(106, 64, 64, 64, 1'b0, 1'b1, tag, int'(now_stamp)), tag_b);
+    s_dep_valid = 2'b11;
+    s_dep_tag   = {8'(tag_b), 8'(tag)};
+    tick();
+    s_dep_valid = 2'b00;
+    ram_flip("link", tag, 4, -1);
+    send_cpl(0, tag_b, 0, 64, 64, 16);
+    send_cpl(0, tag, 0, 64, 0, 16);
+    expect_record("link with one flip, first step", tag, int'(`MKB_EMK_DATA), int'(`MKB_CPL_SC),
+                  106, at);
+    expect_record("link with one flip, second step", tag_b, int'(`MKB_EMK_DATA),
+                  int'(`MKB_CPL_SC), 106, at);
+    pulse_free(tag);
+    pulse_free(tag_b);
+    expect_ecc("link with one flip", 1'b1, 1'b0);
+    directed_end("tracker RAM errors");
+  endtask
+
   // Bypass of every context read port. Each case writes an entry and reads
   // it again in the next cycle through a different port or lane.
   task automatic directed_bypass();
@@ -2665,6 +2829,7 @@ module tb_mkb_tag;
     directed_back_to_back();
     directed_bypass();
     directed_same_beat();
+    directed_ram_errors();
     directed_longest_timeout();
     storm_phase(1'b0, 1500);
     storm_phase(1'b1, 1500);

@@ -209,17 +209,32 @@ queues in the interface specification), and a queue of three or four beats
 would need a pipeline after the dispatch queue that stalls on a full queue,
 or the queue in a RAM macro with a write mask.
 
-The tracker now keeps only its per-tag state and flags in flops and the
-rest of each tag's context in 26 ``fakeregfile_128x64`` macros (RAM copies
-of 256 rows in two banks). Its ``make synth`` run took 35 minutes and
-gives 111,645 cells, almost twice the budget, down from about 288,000 in the
-last whole-design run. It misses 2.5 ns by 25.6 ps at 411 endpoints, on the
-path from the chain follower of the emitter (``u_emit.follow_tag_reg``)
-through the state update into the quarantine generation flops
-(``gen_reg``). The constraint check also reports one unconstrained endpoint,
-``u_sweep.read_valid_reg``, so the script marks the report incomplete. The
-largest remaining cost is probably the 256-way lookups of the per-tag
-flags.
+The tracker keeps only its per-tag state and flags in flops and the rest
+of each tag's context in 26 ``fakeregfile_128x64`` macros (RAM copies of 256
+rows in two banks). Its ``make synth`` run on the tree before the changes
+below took 35 minutes and gave 111,645 cells. It missed 2.5 ns by 25.6 ps at
+411 endpoints, on the path from the chain follower of the emitter
+(``u_emit.follow_tag_reg``) through the state update into the quarantine
+generation flops (``gen_reg``), and its constraint check reported one
+unconstrained endpoint, ``u_sweep.read_valid_reg``.
+
+The generation of a quarantined tag is now taken one cycle after the tag
+enters quarantine, from the registered state, so the state update no longer
+ends in ``gen_reg``. The sweep ignores the entry in that cycle. The
+unconstrained endpoint was a flop that only marked the end of reset: its
+input came from ``rst_n`` alone, which is a false path before placement, so
+it had no timed path at all. It was removed, and the sweep's read registers
+now load during reset instead. The tracker RAM words now carry SECDED, which
+adds no macro, because every copy still fits the same number of 64-bit
+tiles.
+
+A ``make synth`` run of the tracker with the new generation stage and the
+removed flop, but before the SECDED change, was started on a shared machine
+and had not finished when this table was last updated, so the tracker row
+still gives the figures of the older tree. Nothing was changed to reduce
+the cell count, so the tracker must be taken as above the 60,000-cell budget
+until it is measured again. Its layout at a reduced tag count is a later
+step.
 
 The completion buffer was reworked around pointer queues: 8-entry column
 write queues, a four-entry emitter staging, an 8-line payload FIFO and piece

@@ -6,7 +6,9 @@
 // tag, so it does not read every field of the records it watches.
 /* verilator lint_off UNUSEDSIGNAL */
 module mkb_tag_port_sva #(
-    parameter TAGS = `MKB_TAGS
+    parameter TAGS = `MKB_TAGS,
+    parameter US_CYCLES = 400,
+    parameter TICK_CYCLES = `MKB_TICK_CYCLES
 ) (
     input logic                    clk,
     input logic                    rst_n,
@@ -35,12 +37,13 @@ module mkb_tag_port_sva #(
     input logic                    m_em_valid,
     input logic                    m_em_ready,
     input logic [   `MKB_EM_W-1:0] m_em_rec,
+    input logic [  `MKB_EVT_N-1:0] m_evt,
     input logic                    s_free_valid,
     input logic [  `MKB_TAG_W-1:0] s_free_slot
 );
 
   localparam int VLAT = `MKB_TAG_VLAT;
-  localparam int CYCLES_PER_US = 400;
+  localparam int CYCLES_PER_US = US_CYCLES;
 
   // A real completion comes at least this many cycles after its departure,
   // because the departure report is recorded before any completion can
@@ -48,9 +51,10 @@ module mkb_tag_port_sva #(
   localparam int DEP_GAP = 4;
 
   // A record is overdue this many ticks after the timeout and after its
-  // allocation. The specification allows 2 us, which is 6.25 ticks.
-  localparam int LATE_TICKS = 8;
-  localparam int LATE_CYCLES = LATE_TICKS * `MKB_TICK_CYCLES;
+  // allocation. The specification allows 2 us (6.25 ticks at the default
+  // timebase), rounded up here with one tick to spare.
+  localparam int LATE_TICKS = (2 * US_CYCLES + TICK_CYCLES - 1) / TICK_CYCLES + 1;
+  localparam int LATE_CYCLES = LATE_TICKS * TICK_CYCLES;
 
   // Watch only once reset has been seen, because the state before it is random
   logic reset_seen = 1'b0;
@@ -324,15 +328,50 @@ module mkb_tag_port_sva #(
   wire alloc_link = alloc_in && sent[s_alloc_tag] && !touched[s_alloc_tag] &&
       !flushed[s_alloc_tag] && link_age[s_alloc_tag] < quarantine_cycles;
 
+  // A drop of a tag that owes a real answer is only allowed as the outcome of
+  // an uncorrectable context word, which the tracker reports as an
+  // ECC_UNCOR event within a few cycles of the record, before or after it
+  localparam int LOST_WINDOW = 8;
+  wire em_lost = em_tagged && em_kind == `MKB_EMK_DROP && !em_exempt;
+  wire uncor_evt = m_evt[`MKB_EVT_ECC_UNCOR];
+  int  lost_open;
+  int  uncor_credit;
+  int  lost_age;
+  int  credit_age;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      lost_open <= 0;
+      uncor_credit <= 0;
+      lost_age <= 0;
+      credit_age <= 0;
+    end else begin
+      if (em_lost && uncor_evt) begin
+        lost_open <= lost_open;
+      end else if (em_lost && uncor_credit > 0) begin
+        uncor_credit <= uncor_credit - 1;
+      end else if (em_lost) begin
+        lost_open <= lost_open + 1;
+      end else if (uncor_evt && lost_open > 0) begin
+        lost_open <= lost_open - 1;
+      end else if (uncor_evt) begin
+        uncor_credit <= 1;
+      end
+      lost_age   <= lost_open > 0 ? lost_age + 1 : 0;
+      credit_age <= uncor_credit > 0 ? credit_age + 1 : 0;
+      if (credit_age >= LOST_WINDOW) uncor_credit <= 0;
+    end
+  end
+
   // Exactly one record per allocation
   a_record_owed :
   assert property (@(posedge clk) disable iff (!on) em_tagged |-> em_owed)
   else $error("record for tag %0d, which owes none", em_slot);
   a_record_read :
-  assert property (@(posedge clk) disable iff (!on) em_tagged |-> em_key_match);
+  assert property (@(posedge clk) disable iff (!on) em_tagged && !em_lost |-> em_key_match);
   a_record_drop :
-  assert property (@(posedge clk) disable iff (!on)
-      em_tagged && em_kind == `MKB_EMK_DROP |-> em_exempt);
+  assert property (@(posedge clk) disable iff (!on) lost_age <= LOST_WINDOW)
+  else $error("drop record of a tag that owes an answer, with no uncorrectable context error");
   a_record_notag :
   assert property (@(posedge clk) disable iff (!on)
       em_fire && em_noslot |-> notag_open > 0 || notag_lossy);
@@ -370,4 +409,8 @@ module mkb_tag_port_sva #(
 endmodule
 /* verilator lint_on UNUSEDSIGNAL */
 
-bind mkb_tag mkb_tag_port_sva #(.TAGS(TAGS)) u_mkb_tag_port_sva (.*);
+bind mkb_tag mkb_tag_port_sva #(
+    .TAGS(TAGS),
+    .US_CYCLES(US_CYCLES),
+    .TICK_CYCLES(TICK_CYCLES)
+) u_mkb_tag_port_sva (.*);

@@ -5,7 +5,8 @@
 module mkb_tag_harness #(
     parameter TAGS = 8,
     parameter BOUND = 40,
-    parameter QUARANTINE_CYCLES = 400
+    parameter US_CYCLES = 8,
+    parameter TICK_CYCLES = 2
 ) (
     input wire clk,
 
@@ -49,6 +50,7 @@ module mkb_tag_harness #(
   localparam QAGE_W = 12;
   localparam VLAT = `MKB_TAG_VLAT;
   localparam IDX_W = $clog2(TAGS);
+  localparam QUARANTINE_CYCLES = US_CYCLES;
 
   // A real completion comes at least this many cycles after its departure,
   // because the departure report is recorded before any completion can
@@ -93,7 +95,9 @@ module mkb_tag_harness #(
 `endif
 
   mkb_tag #(
-      .TAGS(TAGS)
+      .TAGS(TAGS),
+      .US_CYCLES(US_CYCLES),
+      .TICK_CYCLES(TICK_CYCLES)
   ) u_tag (
       .clk(clk),
       .rst_n(rst_n),
@@ -169,6 +173,9 @@ module mkb_tag_harness #(
     assume ({1'b0, in_stamp_age} <= {1'b0, in_timeout_ticks} + 1'b1);
 `ifdef MKB_PROVE_ANSWER
     assume (in_timeout_ticks == `MKB_STAMP_W'd1);
+`endif
+`ifdef MKB_LINK_UP
+    assume (!in_egress_down);
 `endif
   end
 
@@ -303,7 +310,6 @@ module mkb_tag_harness #(
   // Shadow state per tag
 
   reg [TAGS-1:0] queued_reg;
-  reg [TAGS-1:0] stale_reg;
   reg [TAGS-1:0] sent_reg;
   reg [TAGS-1:0] owed_reg;
   reg [TAGS-1:0] exempt_reg;
@@ -338,6 +344,22 @@ module mkb_tag_harness #(
   wire [`MKB_TAG_W-1:0] cs_tag1 = in_cs_hdr[`MKB_HDR_W+72+:8];
   wire [`MKB_TAG_W-1:0] end_tag0 = in_cs_valid[0] ? cs_tag0 : tlp_tag_reg;
   wire [`MKB_TAG_W-1:0] end_tag1 = in_cs_valid[1] ? cs_tag1 : (in_cs_valid[0] ? cs_tag0 : tlp_tag_reg);
+
+  // Delay the framing to the commit stage of the completion lanes
+  reg [1:0] tlp_delay_reg;
+  reg [`MKB_TAG_W-1:0] tlp_tag_delay_reg[0:1];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      tlp_delay_reg <= 2'b00;
+      tlp_tag_delay_reg[0] <= '0;
+      tlp_tag_delay_reg[1] <= '0;
+    end else begin
+      tlp_delay_reg <= {tlp_delay_reg[0], in_tlp_reg};
+      tlp_tag_delay_reg[0] <= tlp_tag_reg;
+      tlp_tag_delay_reg[1] <= tlp_tag_delay_reg[0];
+    end
+  end
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -376,11 +398,9 @@ module mkb_tag_harness #(
     assume (in_dep_valid != 2'b10);
     if (in_dep_valid[0]) begin
       assume (in_dep_tag[7:0] < TAGS && queued_reg[in_dep_tag[IDX_W-1:0]]);
-      assume (!stale_reg[in_dep_tag[IDX_W-1:0]]);
     end
     if (in_dep_valid[1]) begin
       assume (in_dep_tag[15:8] < TAGS && queued_reg[in_dep_tag[8+:IDX_W]]);
-      assume (!stale_reg[in_dep_tag[8+:IDX_W]]);
       assume (in_dep_tag[15:8] != in_dep_tag[7:0]);
     end
 
@@ -438,6 +458,18 @@ module mkb_tag_harness #(
     end
   endgenerate
 
+`ifdef MKB_COVER
+  // Keep to single-half completions that each carry a whole sub-request,
+  // which is enough to reach every cover point and keeps the search short
+  always @* begin
+    assume (!in_cs_valid[1] && !in_ce_valid[1]);
+    assume (in_cs_valid[0] == in_ce_valid[0]);
+    if (in_cs_valid[0]) begin
+      assume (in_ce_ok[0] && cs_tag0 < TAGS && is_final(in_cs_hdr[`MKB_HDR_W-1:0], cs_tag0[IDX_W-1:0]));
+    end
+  end
+`endif
+
   // Carry each final completion to its verdict
   reg [VLAT-1:0] final_pipe_reg[0:1];
   reg [`MKB_TAG_W-1:0] final_tag_reg[0:1][0:VLAT-1];
@@ -476,7 +508,6 @@ module mkb_tag_harness #(
   always @(posedge clk) begin
     if (!rst_n) begin
       queued_reg      <= '0;
-      stale_reg       <= '0;
       sent_reg        <= '0;
       owed_reg        <= '0;
       exempt_reg      <= '0;
@@ -506,14 +537,12 @@ module mkb_tag_harness #(
         if (qage_reg[t] != {QAGE_W{1'b1}}) qage_reg[t] <= qage_reg[t] + 1'b1;
         if (in_egress_down) flushed_reg[t] <= 1'b1;
         if (in_egress_down && owed_reg[t]) flush_due_reg[t] <= 1'b1;
-        if (in_egress_down && queued_reg[t]) stale_reg[t] <= 1'b1;
         if (ingress_window && owed_reg[t]) exempt_reg[t] <= 1'b1;
       end
 
       // Allocation
       if (tag_fire && alloc_tag < TAGS) begin
         queued_reg[alloc_tag[IDX_W-1:0]] <= 1'b1;
-        stale_reg[alloc_tag[IDX_W-1:0]] <= in_egress_down || flush_busy;
         sent_reg[alloc_tag[IDX_W-1:0]] <= 1'b0;
         owed_reg[alloc_tag[IDX_W-1:0]] <= 1'b1;
         exempt_reg[alloc_tag[IDX_W-1:0]]   <= ingress_window || chain_exempt_reg ||
@@ -639,27 +668,272 @@ module mkb_tag_harness #(
   once_drop :
   assert property (@(posedge clk)
       !(rst_n && em_tagged && em_slot_in && em_kind == `MKB_EMK_DROP) || exempt_reg[em_index]);
+  // No tag is handed out while it owes a record. In completer-abort mode a
+  // tag behind an unanswered step of its read may become an orphan early, so
+  // only a tag whose earlier steps all carried data is sure to owe a record.
+  once_owed :
+  assert property (@(posedge clk)
+      !(rst_n && tag_fire && alloc_in) || !owed_reg[alloc_index] || exempt_reg[alloc_index] ||
+      !(cpl_mode_reg || clear_reg[alloc_index]));
   once_notag :
   assert property (@(posedge clk)
       !(rst_n && em_fire && em_noslot) || notag_open_reg != 4'd0 || notag_lossy_reg);
 `endif
 
 `ifdef MKB_PROVE_REUSE
-  // No tag is handed out while it is live. In completer-abort mode a tag
-  // behind an unanswered step of its read may become an orphan early, so only
-  // a tag whose earlier steps all carried data is sure to owe a record.
+  // No tag is handed out while it is queued, holds its slot or is quarantined
   reuse_range :
   assert property (@(posedge clk) !(rst_n && tag_fire) || alloc_in);
   reuse_queued :
   assert property (@(posedge clk) !(rst_n && tag_fire && alloc_in) || !queued_reg[alloc_index]);
-  reuse_owed :
-  assert property (@(posedge clk)
-      !(rst_n && tag_fire && alloc_in) || !owed_reg[alloc_index] || exempt_reg[alloc_index] ||
-      !(cpl_mode_reg || clear_reg[alloc_index]));
   reuse_slot :
   assert property (@(posedge clk) !(rst_n && tag_fire && alloc_in) || !slot_busy_reg[alloc_index]);
   reuse_link :
   assert property (@(posedge clk) !(rst_n && tag_fire && alloc_in) || !in_quarantine);
+`endif
+
+`ifdef MKB_REUSE_INDUCTION
+  // Invariants that make the reuse proof inductive. They tie the tracker's
+  // entry states, ready-tag FIFO, emitter records, sweep and framing to the
+  // shadow state above. The RAM copies are left free, so a chain link may
+  // name a tag past the table, and records for such tags are not checked.
+  localparam [3:0] ST_IDLE = 4'd0;
+  localparam [3:0] ST_ANSWERED = 4'd8;
+  localparam [3:0] ST_QUARANTINED = 4'd10;
+
+  function automatic is_pre(input [3:0] st);
+    is_pre = st == 4'd1 || st == 4'd6 || st == 4'd11 || st == 4'd12 || st == 4'd13;
+  endfunction
+
+  function automatic is_post(input [3:0] st);
+    is_post = st == 4'd2 || st == 4'd3 || st == 4'd4 || st == 4'd5 || st == 4'd7 || st == 4'd8 ||
+        st == 4'd9 || st == 4'd10;
+  endfunction
+
+  function automatic is_answered(input [3:0] st);
+    is_answered = st == 4'd8 || st == 4'd9 || st == 4'd12;
+  endfunction
+
+  function automatic is_closed(input [3:0] st);
+    is_closed = st == 4'd3 || st == 4'd4 || st == 4'd8;
+  endfunction
+
+  wire [1:0] gen_now = u_tag.u_sweep.gen_reg;
+  wire [2:0] ready_count = u_tag.ready_count_reg;
+  wire [1:0] ready_head = u_tag.ready_head_reg;
+  wire [2:0] em_count = u_tag.u_emit.em_count_reg;
+  wire [1:0] em_head = u_tag.u_emit.em_head_reg;
+  wire [TAGS-1:0] ready_bits = u_tag.queued_reg;
+
+  // Count the tags in the ready FIFO
+  reg [3:0] ready_bit_count;
+  integer b;
+  always @* begin
+    ready_bit_count = '0;
+    for (b = 0; b < TAGS; b = b + 1) ready_bit_count = ready_bit_count + {3'd0, ready_bits[b]};
+  end
+
+  inv_sweep :
+  assert property (@(posedge clk)
+      !rst_n || u_tag.u_sweep.us_count_reg == 32'd0 && u_tag.u_sweep.period_last_reg == 32'd0 &&
+      u_tag.u_sweep.index_reg < TAGS);
+
+  inv_ready_count :
+  assert property (@(posedge clk) !rst_n || ready_count <= 3'd4 && {1'b0, ready_count} == ready_bit_count);
+  // Rebuild the framing from the stages of the completion lanes
+  function automatic frame_open(input open, input [1:0] starts, input [1:0] ends);
+    reg half0;
+    begin
+      half0 = (open || starts[0]) && !ends[0];
+      frame_open = (half0 || starts[1]) && !ends[1];
+    end
+  endfunction
+
+  wire [`MKB_TAG_W-1:0] tlp_tag_delayed = tlp_tag_delay_reg[1];
+  wire [`MKB_TAG_W-1:0] tlp_tag_delayed_once = tlp_tag_delay_reg[0];
+  wire [2*`MKB_HDR_W-1:0] p1_hdr = u_tag.u_lanes.p1_hdr;
+  wire [2*`MKB_HDR_W-1:0] p2_hdr = u_tag.u_lanes.p2_hdr;
+  wire [1:0] p1_starts = u_tag.u_lanes.p1_cs_valid;
+  wire [1:0] p2_starts = u_tag.u_lanes.p2_cs_valid;
+  wire [`MKB_TAG_W-1:0] p1_last_tag = p1_starts[1] ? p1_hdr[`MKB_HDR_W+72+:8] :
+      p1_starts[0] ? p1_hdr[72+:8] : tlp_tag_delayed_once;
+  wire [`MKB_TAG_W-1:0] p2_last_tag = p2_starts[1] ? p2_hdr[`MKB_HDR_W+72+:8] :
+      p2_starts[0] ? p2_hdr[72+:8] : tlp_tag_delayed;
+  // Every end that may commit has marked its tag
+  wire [1:0] p1_ends = u_tag.u_lanes.p1_ce_valid & u_tag.u_lanes.p1_ce_ok;
+  wire [`MKB_TAG_W-1:0] p1_end_tag0 = p1_starts[0] ? p1_hdr[72+:8] : tlp_tag_delayed_once;
+  wire [`MKB_TAG_W-1:0] p1_end_tag1 = p1_starts[1] ? p1_hdr[`MKB_HDR_W+72+:8] : p1_end_tag0;
+  wire [`MKB_TAG_W-1:0] commit_tag0 = u_tag.u_lanes.e0_tag;
+  wire [`MKB_TAG_W-1:0] commit_tag1 = u_tag.u_lanes.e1_tag;
+  wire [TAGS-1:0] dep_pending_vec;
+  wire [TAGS-1:0] pre_vec;
+
+  function automatic end_marked(input valid, input [`MKB_TAG_W-1:0] tag, input [TAGS-1:0] touched,
+                                input [TAGS-1:0] pre, input [TAGS-1:0] dep_pending);
+    end_marked = !valid || tag >= TAGS || touched[tag[IDX_W-1:0]] ||
+        pre[tag[IDX_W-1:0]] && !dep_pending[tag[IDX_W-1:0]];
+  endfunction
+
+  inv_touched :
+  assert property (@(posedge clk)
+      !rst_n || end_marked(p1_ends[0], p1_end_tag0, touched_reg, pre_vec, dep_pending_vec) &&
+      end_marked(p1_ends[1], p1_end_tag1, touched_reg, pre_vec, dep_pending_vec) &&
+      end_marked(u_tag.u_lanes.e0_commit, commit_tag0, touched_reg, '0, '0) &&
+      end_marked(u_tag.u_lanes.e1_commit, commit_tag1, touched_reg, '0, '0));
+
+  inv_stages :
+  assert property (@(posedge clk)
+      !rst_n || in_tlp_reg == frame_open(tlp_delay_reg[0], p1_starts, u_tag.u_lanes.p1_ce_valid) &&
+      tlp_delay_reg[0] == frame_open(tlp_delay_reg[1], p2_starts, u_tag.u_lanes.p2_ce_valid) &&
+      tlp_tag_reg == p1_last_tag && tlp_tag_delayed_once == p2_last_tag);
+  inv_framing :
+  assert property (@(posedge clk)
+      !rst_n || u_tag.u_lanes.ctx_valid_reg == tlp_delay_reg[1] &&
+      (!tlp_delay_reg[1] || u_tag.u_lanes.ctx_tag_reg == tlp_tag_delayed));
+
+  genvar slot;
+  generate
+    for (slot = 0; slot < 4; slot = slot + 1) begin : g_fifo_inv
+      wire [1:0] ready_pos = ready_head + slot;
+      wire [`MKB_TAG_W-1:0] ready_tag = u_tag.ready_tag_reg[ready_pos];
+      wire [1:0] em_pos = em_head + slot;
+      wire [`MKB_TAG_W-1:0] record_slot = u_tag.u_emit.em_fifo_reg[em_pos][`MKB_EM_SLOT];
+
+      inv_ready :
+      assert property (@(posedge clk)
+          !rst_n || slot >= ready_count || ready_tag < TAGS && ready_bits[ready_tag[IDX_W-1:0]]);
+      inv_record :
+      assert property (@(posedge clk)
+          !rst_n || slot >= em_count || record_slot >= TAGS ||
+          is_answered(u_tag.state_reg[4*record_slot[IDX_W-1:0]+:4]));
+    end
+  endgenerate
+
+  // The ready FIFO holds each tag at most once
+  wire [`MKB_TAG_W-1:0] ready_tag0 = u_tag.ready_tag_reg[ready_head];
+  wire [`MKB_TAG_W-1:0] ready_tag1 = u_tag.ready_tag_reg[ready_head+2'd1];
+  wire [`MKB_TAG_W-1:0] ready_tag2 = u_tag.ready_tag_reg[ready_head+2'd2];
+  wire [`MKB_TAG_W-1:0] ready_tag3 = u_tag.ready_tag_reg[ready_head+2'd3];
+  inv_ready_once :
+  assert property (@(posedge clk)
+      !rst_n || (ready_count < 3'd2 || ready_tag0 != ready_tag1) &&
+      (ready_count < 3'd3 || ready_tag0 != ready_tag2 && ready_tag1 != ready_tag2) &&
+      (ready_count < 3'd4 || ready_tag0 != ready_tag3 && ready_tag1 != ready_tag3 &&
+       ready_tag2 != ready_tag3));
+
+  // The sweep reads the state and generation one cycle ahead of its visit
+  wire [`MKB_TAG_W-1:0] sweep_tag = u_tag.u_sweep.read_tag_reg;
+  wire [3:0] sweep_state = u_tag.state_reg[4*sweep_tag[IDX_W-1:0]+:4];
+  wire [1:0] sweep_gen = u_tag.gen_reg[2*sweep_tag[IDX_W-1:0]+:2];
+  // The sweep pipeline holds entries read in reset for two cycles after it
+  reg [1:0] settle_reg;
+  always @(posedge clk) begin
+    if (!rst_n) settle_reg <= 2'd0;
+    else if (settle_reg != 2'd3) settle_reg <= settle_reg + 1'b1;
+  end
+  wire read_settled = settle_reg != 2'd0;
+
+  // No tag can be handed out before the free search has run after reset
+  inv_fresh :
+  assert property (@(posedge clk)
+      !rst_n || settle_reg == 2'd3 || u_tag.state_reg == '0 && sent_reg == '0 && queued_reg == '0 &&
+      ready_count == 3'd0 && (settle_reg[1] || !u_tag.u_free_search.stage_valid_reg) &&
+      (read_settled || u_tag.u_free_search.block_any_reg == '0));
+  wire visit_settled = settle_reg[1];
+
+  wire [IDX_W-1:0] sweep_index = u_tag.u_sweep.index_reg[IDX_W-1:0];
+  wire [`MKB_TAG_W-1:0] visit_tag = u_tag.visit_tag;
+  inv_sweep_order :
+  assert property (@(posedge clk)
+      !rst_n || (visit_settled || sweep_index == IDX_W'(settle_reg)) &&
+      (!read_settled || sweep_tag < TAGS && sweep_tag[IDX_W-1:0] == sweep_index - 1'b1) &&
+      (!visit_settled || visit_tag < TAGS && visit_tag[IDX_W-1:0] == sweep_index - 2'd2));
+  inv_sweep_read :
+  assert property (@(posedge clk)
+      !rst_n || !read_settled || !u_tag.u_sweep.read_quar_reg || sweep_tag < TAGS &&
+      sweep_state == ST_QUARANTINED && u_tag.quar_seen_reg[sweep_tag[IDX_W-1:0]] &&
+      sweep_gen == u_tag.u_sweep.read_gen_reg);
+
+  inv_em_count :
+  assert property (@(posedge clk)
+      !rst_n || {1'b0, em_count} + {3'd0, u_tag.u_emit.read_valid_reg} <= 4'd4);
+
+  wire [`MKB_EM_W-1:0] notag_record = u_tag.u_emit.notag_rec_reg;
+  inv_notag :
+  assert property (@(posedge clk)
+      !rst_n || !u_tag.u_emit.notag_valid_reg || notag_record[`MKB_EM_NOSLOT]);
+
+  wire [`MKB_TAG_W-1:0] read_slot = u_tag.u_emit.read_tag_reg;
+  inv_read :
+  assert property (@(posedge clk)
+      !rst_n || !u_tag.u_emit.read_valid_reg || read_slot >= TAGS ||
+      is_answered(u_tag.state_reg[4*read_slot[IDX_W-1:0]+:4]));
+
+  // Count the records of each tag still inside the tracker
+  reg [2:0] record_count[0:TAGS-1];
+  integer r;
+  always @* begin
+    for (b = 0; b < TAGS; b = b + 1) begin
+      record_count[b] = {2'd0, u_tag.u_emit.read_valid_reg && read_slot == b};
+    end
+    for (r = 0; r < 4; r = r + 1) begin
+      for (b = 0; b < TAGS; b = b + 1) begin
+        if (r < em_count && u_tag.u_emit.em_fifo_reg[em_head+r[1:0]][`MKB_EM_SLOT] == b) begin
+          record_count[b] = record_count[b] + 3'd1;
+        end
+      end
+    end
+  end
+
+  genvar tag;
+  generate
+    for (tag = 0; tag < TAGS; tag = tag + 1) begin : g_tag_inv
+      wire [3:0] st = u_tag.state_reg[4*tag+:4];
+      wire [2:0] records = record_count[tag];
+      wire tracker_flushed = u_tag.flushed_reg[tag];
+      wire [1:0] gen_age = gen_now - u_tag.gen_reg[2*tag+:2];
+      wire dep_pending = u_tag.dep_valid_reg[0] && u_tag.dep_tag_reg[7:0] == tag ||
+          u_tag.dep_valid_reg[1] && u_tag.dep_tag_reg[15:8] == tag;
+      wire [QAGE_W-1:0] qage = qage_reg[tag];
+      wire live = sent_reg[tag] && !touched_reg[tag] && !flushed_reg[tag] && qage < QUARANTINE_CYCLES;
+      assign dep_pending_vec[tag] = dep_pending;
+      assign pre_vec[tag] = is_pre(st);
+
+      inv_state :
+      assert property (@(posedge clk) !rst_n || st <= 4'd13);
+      inv_idle :
+      assert property (@(posedge clk)
+          !rst_n || st != ST_IDLE || !queued_reg[tag] && !slot_busy_reg[tag] && !live);
+      inv_ready_idle :
+      assert property (@(posedge clk) !rst_n || !ready_bits[tag] || st == ST_IDLE);
+      inv_queued :
+      assert property (@(posedge clk) !rst_n || !queued_reg[tag] || is_pre(st));
+      inv_unsent :
+      assert property (@(posedge clk) !rst_n || !is_pre(st) || !sent_reg[tag] || dep_pending);
+      inv_slot :
+      assert property (@(posedge clk) !rst_n || !slot_busy_reg[tag] || is_answered(st));
+      inv_records :
+      assert property (@(posedge clk) !rst_n || records == 3'd0 || records == 3'd1 && !slot_busy_reg[tag]);
+      inv_closed :
+      assert property (@(posedge clk) !rst_n || !is_closed(st) || !live);
+      inv_flushed_post :
+      assert property (@(posedge clk) !rst_n || !(tracker_flushed && is_post(st)) || !live);
+      inv_flushed_state :
+      assert property (@(posedge clk)
+          !rst_n || !tracker_flushed || !(st == 4'd2 || st == 4'd5 || st == 4'd7 || st == 4'd9 ||
+                                          st == 4'd10 || st == 4'd13));
+      inv_sent_live :
+      assert property (@(posedge clk) !rst_n || !(is_post(st) && live) || u_tag.live_reg[tag]);
+      inv_visit :
+      assert property (@(posedge clk)
+          !rst_n || !visit_settled || !(u_tag.visit_valid && u_tag.visit_over && u_tag.visit_tag == tag) ||
+          !live);
+      inv_quarantine :
+      assert property (@(posedge clk)
+          !rst_n || st != ST_QUARANTINED || !live || !u_tag.quar_seen_reg[tag] || gen_age == 2'd0 ||
+          gen_age == 2'd1 && qage > QAGE_W'(u_tag.u_sweep.prescale_reg));
+    end
+  endgenerate
 `endif
 
 `ifdef MKB_PROVE_RACE

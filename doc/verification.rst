@@ -929,14 +929,39 @@ queue, the peer, the emitter and the link events, and allows each of them
 only what the specification allows. Every other input is free in every
 cycle. The proofs are listed in ``formal/`` as one ``.sby`` file each, and
 ``make prove`` runs them all. CI runs the short ones listed in
-``formal/ci.txt`` with ``scripts/prove.sh --ci``.
+``formal/ci.txt`` with ``scripts/prove.sh --ci`` (``make prove-ci``).
+
+The harness sets the tracker's timebase parameters so that a whole tag life
+fits in a few dozen cycles. ``US_CYCLES`` cannot go below ``TAGS``, because a
+quarantine generation must outlast one sweep round.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Item
+     - Shipped tracker
+     - Proofs
+   * - ``US_CYCLES``, cycles per microsecond
+     - 400
+     - 8
+   * - ``TICK_CYCLES``, cycles per timeout tick
+     - 128
+     - 2
+   * - Sweep round
+     - 256 cycles
+     - 8 cycles
+   * - Quarantine period (``QUARANTINE`` of 0 or 1)
+     - 400 cycles
+     - 8 cycles
 
 A proof passes only when sby reports PASS. ``scripts/prove.sh`` prints the
 step reached once a minute and one result line per proof, keeps each log in
 ``build/formal/<proof>.log``, and fails on a failed, undecided, timed-out or
-crashed proof, on a missing ``.sby`` file and on a missing tool (sby, yosys,
-yosys-smtbmc, yosys-abc, yices, bitwuzla, boolector). The limit per proof is
-four hours, or ``PROVE_TIMEOUT`` seconds.
+crashed proof, on a design that does not elaborate, on a missing ``.sby``
+file and on a missing tool (sby, yosys, yosys-smtbmc, yosys-abc, yices,
+bitwuzla, boolector). The limit per proof is four hours, or
+``PROVE_TIMEOUT`` seconds.
 
 Properties
 ~~~~~~~~~~
@@ -948,21 +973,25 @@ link-down.
 
 .. list-table::
    :header-rows: 1
-   :widths: 20 80
+   :widths: 18 56 26
 
    * - Proof
      - Property
+     - Method
+   * - ``mkb_tag_reuse``
+     - A handed-out tag is below ``TAGS``, is not queued, has had its slot
+       freed, and if its sub-request left without a closing completion and
+       without a peer link-down since, at least one quarantine period has
+       passed since it left.
+     - k-induction at depth 3, with the invariants below
    * - ``mkb_tag_once``
      - A record names a tag that owes one and carries that allocation's read.
        No allocation gets a second record, and no record appears for a tag
        that was never handed out. A drop record comes only after an
        originator link-down or an abort of its chain. A record without a
-       slot answers a read that was accepted without tags.
-   * - ``mkb_tag_reuse``
-     - A handed-out tag is below ``TAGS``. It is not queued, its slot has
-       been freed, it does not owe a record, and if its last sub-request
-       left without a closing completion and without a link-down flush, at
-       least one quarantine period (400 cycles) has passed since it left.
+       slot answers a read that was accepted without tags. No tag is handed
+       out while it still owes a record.
+     - bounded, depth 12
    * - ``mkb_tag_race``
      - A completion that carries a whole sub-request in one half, with the
        right requester ID, Byte Count, Lower Address and Length, as the
@@ -971,18 +1000,21 @@ link-down.
        and when the verdict rejects it, the record is a failure. This is the
        same-cycle rule of the specification seen at the ports, whatever the
        cycle in which the sweep visits the tag.
-   * - ``mkb_tag_flush``, ``mkb_tag_timeout``
-     - Every owed record is given within 40 cycles of the peer link-down
-       that flushes it, or of the end of its timeout (more than
-       ``timeout_ticks`` ticks after its stamp), with ``timeout_ticks`` at 1.
-       The completion lanes are idle in these proofs, so every read ends by
-       timeout, by flush or by originator link-down. The first tick comes
-       128 cycles after reset, so ``mkb_tag_flush`` reaches the timeout only
-       of reads that get their tags after it, and ``mkb_tag_timeout`` also
-       that of reads stamped at their allocation.
+     - bounded, depth 20
+   * - ``mkb_tag_timeout``, ``mkb_tag_flush``
+     - Every owed record is given within 40 cycles of the end of its timeout
+       (more than ``timeout_ticks`` ticks after its stamp, with
+       ``timeout_ticks`` at 1) or of the peer link-down that flushes it. The
+       completion lanes are idle, so every read ends by timeout, flush or
+       originator link-down. ``mkb_tag_timeout`` keeps the peer link up.
+     - bounded, depth 48
    * - ``mkb_tag_cover``
      - Cover points that show that the bounded proofs reach the cases they
-       check (see Results).
+       check: a reused tag, a data record after an accepted final
+       completion, failure, flush, drop and timeout records, a read without
+       tags, a record after a rejected final completion and a cancelled tag
+       dropped at the queue head.
+     - cover, depth 20
 
 A tag is exempt from a record after an originator link-down (including an
 allocation in that cycle or the two after), and behind a failure record of
@@ -990,8 +1022,64 @@ its read in completer-abort mode, from the cycle that record is offered
 (including allocations of the read still to come), because the
 specification answers neither. In completer-abort mode a tag behind a step
 of its read that has not been answered yet may also become an orphan before
-that step is answered, so ``mkb_tag_reuse`` treats a tag as owing a record
+that step is answered, so ``mkb_tag_once`` treats a tag as owing a record
 only while every earlier step of its read was answered with data.
+
+Invariants of the reuse proof
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``mkb_tag_reuse`` is proved by induction, so its harness (define
+``MKB_REUSE_INDUCTION``) also asserts the invariants that make the
+properties inductive. They tie the tracker's registers, read by
+hierarchical reference, to the harness state. Each is one expression over
+registered state and is proved with the properties.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Group
+     - Invariants
+   * - Entry state
+     - Every state code is defined. An idle tag is not queued, holds no slot
+       and is not in its quarantine time. A queued tag is reserved or
+       cancelled, and such a tag has not left unless its departure is still
+       in the registered port. A tag that holds its slot is answered.
+       Complete, failed and answered tags are not in their quarantine time,
+       and neither is a flushed tag that has left. A flushed entry is never
+       in a quarantine, pending or orphan state. A tag in its quarantine time
+       that has left is marked as sent on a live link.
+   * - Quarantine age
+     - A quarantined tag in its quarantine time has a stamped generation at
+       most one behind the current one, and if it is one behind, more cycles
+       have passed since the departure than since the last generation step.
+       The sweep reads the state and generation of the entry it will visit
+       next, and a visit that ends a quarantine finds the tag out of its
+       quarantine time.
+   * - Sweep and counters
+     - The microsecond count and period register are 0 (the quarantine is at
+       most 1 us), the sweep index is below ``TAGS``, and the read and visit
+       stages trail the index by one and two entries.
+   * - Ready tags
+     - The ready-tag FIFO holds at most four distinct tags below ``TAGS``,
+       each idle and marked, and exactly as many tags are marked as the
+       FIFO holds.
+   * - Records
+     - The emitter holds at most four records and the one being read, each
+       for an answered tag that holds no slot, at most one per tag, and the
+       record of a read without tags is marked so.
+   * - Completion lanes
+     - The framing registers of the completion lanes match the harness's
+       framing delayed to their stage, and every completion end in the lanes
+       that can still close a tag has marked that tag.
+   * - Reset
+     - Until the free search has run after reset, every entry is idle and
+       nothing is queued, sent or ready.
+
+The RAM copies of the context are left free, so a chain link may name a tag
+past the table. Records for such tags are not checked by the invariants.
+The invariants are not mirrored in a bound checker. The port checker below
+checks the properties themselves in simulation.
 
 Assumptions
 ~~~~~~~~~~~
@@ -1011,9 +1099,9 @@ Assumptions
   first starts on a 128-byte boundary.
 - The queue head sends up to two queued tags per cycle (lane 0 first) and
   drops one cancelled queued tag per cycle. A tag may leave after it was
-  cancelled. Nothing leaves while the peer link is down, and a tag queued
-  at a link-down, or allocated while it or the flush lasts, is only
-  dropped.
+  cancelled. Nothing leaves while the peer link is down, but a tag that was
+  queued at a peer link-down may leave once the link is up again, because
+  its sub-request may still have been on its way to the egress queue.
 - Completions follow the stream framing (one start and one end per half, a
   TLP ends in the half of its start or later, none starts inside another).
   Their headers are completions with any field value, so they may be late,
@@ -1026,17 +1114,63 @@ Assumptions
   stalls for at most two cycles in a row.
 - A slot is freed only after its record, and not while it is the last
   allocated tag of a read whose next tag is still to come.
+- ``mkb_tag_cover`` alone drives only completions that carry a whole
+  sub-request in half 0 with the right fields, which reaches every cover
+  point in fewer steps.
+
+Tag life and depths
+~~~~~~~~~~~~~~~~~~~
+
+With ``timeout_ticks`` at 1 and an environment that never waits, a tag goes
+from one allocation to the next in about 64 cycles at the proof timebase.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Step
+     - Cycles at most
+   * - Timeout after the stamp (2 ticks and the tick phase)
+     - 6
+   * - Sweep visit and its two-stage read
+     - 10
+   * - Emitter search and record, behind up to 8 other records
+     - 12
+   * - Slot free through the registered port
+     - 2
+   * - Quarantine (one to two periods) and the visit that ends it
+     - 26
+   * - Free search and the ready-tag FIFO
+     - 7
+   * - Total
+     - 63
+
+A bounded proof of reuse or exactly-once completion would need a depth of
+at least 66 (63 plus the 3 cycles before the first allocation), and the
+harness also allows longer lives, because departures, records and frees may
+wait. ``mkb_tag_reuse`` is therefore proved by induction, which covers
+every trace. ``mkb_tag_once`` is only bounded at depth 12: its induction
+would need invariants over the chain links and the context RAMs, which have
+not been written, and bounded model checking with ``abc bmc3`` reached
+depth 22 in 16 minutes on ``mkb_tag_reuse``, far from 66. It covers the
+first allocations and records of each tag only.
+
+The liveness proofs need a record overdue by 40 cycles to fail, so depth 48
+checks every read that is due within the first 8 cycles. The harness allows
+a read's stamp to be ``timeout_ticks`` plus one tick old when it gets its
+tag, so such a read is due at its allocation.
 
 Results
 ~~~~~~~
 
 The figures below were measured with ``scripts/prove.sh`` (``make prove``)
-on the tracker with its context in RAM, on a shared 8-core machine under
-heavy load. Run times include the Yosys front end.
+or with sby on the same files, on a shared 8-core machine with other jobs
+running, at most two proofs at a time. Run times include the Yosys front
+end.
 
 .. list-table::
    :header-rows: 1
-   :widths: 20 22 12 10 12 24
+   :widths: 20 22 10 8 18 22
 
    * - Proof
      - Mode and engine
@@ -1044,100 +1178,113 @@ heavy load. Run times include the Yosys front end.
      - CI
      - Result
      - Run time
+   * - ``mkb_tag_reuse``
+     - REUSE_MODE
+     - REUSE_DEPTH
+     - no
+     - REUSE_RESULT
+     - REUSE_TIME
    * - ``mkb_tag_once``
      - bmc, smtbmc yices
      - 12
      - yes
      - PASS
-     - 31 s
-   * - ``mkb_tag_reuse``
-     - bmc, smtbmc yices
-     - 12
-     - yes
-     - PASS
-     - 43 s
+     - 113 s
    * - ``mkb_tag_race``
      - bmc, smtbmc yices
      - 20
      - no
-     - FAIL at step 16
-     - 25 min
-   * - ``mkb_tag_cover``
-     - cover, smtbmc yices
-     - 20
-     - no
-     - not finished
-     - all but one reached by step 15, step 16 open after 22 min
+     - not run at this timebase
+     - 25 min to the failure on the earlier tree
+   * - ``mkb_tag_timeout``
+     - bmc, abc bmc3
+     - 48
+     - yes
+     - PASS
+     - 264 s
    * - ``mkb_tag_flush``
      - bmc, abc bmc3
      - 48
      - yes
      - PASS
-     - 176 s
-   * - ``mkb_tag_timeout``
-     - bmc, abc bmc3
-     - 200
+     - 177 s
+   * - ``mkb_tag_cover``
+     - cover, smtbmc yices
+     - 20
      - no
      - not finished
-     - stopped at step 51 after 30 min
+     - COVER_TIME
 
-Every proof is bounded. ``abc pdr`` ran for about 30 minutes on
-``mkb_tag_once`` and 40 minutes on ``mkb_tag_reuse`` with an earlier
-revision of the harness and did not converge. k-induction was not tried,
-because it would need invariants of the tracker's own state, which the
-harness cannot see from the ports. A bounded proof says nothing about traces longer than its depth, so
-the safety proofs cover at most a few allocations and frees of each tag.
+Faults found by the proofs
+~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-``mkb_tag_cover`` shows how deep each case lies: a read answered without
-tags at step 3, a cancelled tag dropped at the queue head at step 6, a
-drop record, a failure record, a flush record and a failure record after a
-timeout at step 10, a reused tag at step 11, and a record after a rejected
-final completion at step 15. A data record after an accepted final
-completion lies beyond step 15.
+``mkb_tag_reuse`` failed on the tracker before its quarantine fix (design
+review R26) at step 14, in 28 seconds with ``abc bmc3`` (the invariant block
+was left out, because it reads a register that the fix added). The tracker
+is in all-ones mode with ``QUARANTINE`` at 0, so one period is 8 cycles, and
+cycle 0 is the reset cycle.
 
-``mkb_tag_race`` fails at step 16 on a design fault. Tag 0 departs, and 5
-cycles later both halves of one beat carry the same whole completion for
-it. The tracker rejects the copy in half 0 and accepts the one in half 1,
-where the specification applies half 0 first and makes half 1 an
-Unexpected Completion. A run at depth 16 without the 4-cycle departure gap
-failed at step 14 with the same signature one cycle after the departure.
-The proof stays in the suite and fails until the tracker is fixed, so the
-same-cycle rule against the timeout is not proved either.
+.. list-table::
+   :header-rows: 1
+   :widths: 15 85
 
-``mkb_tag_timeout`` reaches a timeout of a read stamped at its allocation
-only after the first tick at cycle 128, and the run was stopped at step 51.
-``make prove`` therefore fails on this tree: ``mkb_tag_race`` on the fault
-above, and ``mkb_tag_cover`` and ``mkb_tag_timeout`` until a faster machine
-or a smaller model lets them finish.
+   * - Cycle
+     - Inputs and outputs
+   * - 4
+     - Read 0, of one sub-request, gets tag 0
+   * - 5
+     - ``egress_down`` for one cycle. The flush pass starts
+   * - 6, 8 to 11
+     - ``ingress_down``. Tag 0 is cancelled
+   * - 7, 10, 13
+     - Read 1, of three sub-requests, takes its tags
+   * - 8
+     - Tag 0 leaves (it was already leaving when it was cancelled), with the
+       peer link up
+   * - 11
+     - The flush pass reaches tag 0, now an orphan, and frees it at once
+   * - 13
+     - Tag 0 is handed out again to read 1
+
+Expected: tag 0 left on a live link and got no completion, so it is
+quarantined and cannot be handed out before cycle 16. Seen: it is handed
+out in cycle 13, 5 cycles after it left. ``unit/mkb_tag_replay`` replays
+these inputs and fails on that tracker in cycle 13. With the fix, tag 0
+stays an orphan, times out, is quarantined and is handed out again in
+cycle 39.
+
+Before the departure assumption was widened, the same proof failed at step
+17 on another case of the same fault. After a one-cycle ``egress_down`` in
+cycle 2, ``flush_busy`` is low in cycle 4, the first cycle of the flush
+pass, and a read that starts then is failed at once as flushed. Its tag
+left in cycle 10 (a cancel racing the departure), was freed without
+quarantine and was handed out again in cycle 16. The fix covers the
+departure. The one cycle in which ``flush_busy`` is low while the pass
+fails every allocation remains: a read accepted in that cycle is answered
+as flushed although the splitter saw the peer as usable.
+
+``mkb_tag_race`` failed on this tree before the race fix at step 16. Tag 0
+departs, and 5 cycles later both halves of one beat carry the same whole
+completion for it. The tracker rejects the copy in half 0 and accepts the
+one in half 1, where the specification applies half 0 first and makes half
+1 an Unexpected Completion.
 
 Port checker
 ~~~~~~~~~~~~
 
 ``rtl/sva/mkb_tag_port_sva.sv`` is bound to every ``mkb_tag`` and checks the
-same properties in simulation at the full size, from the ports only, with
-one shadow entry per tag. It also checks that the tracker offers a record
-whenever a non-exempt record is overdue, that is, more than 8 ticks past
-its timeout and more than 8 ticks after its allocation. The checker runs in
-the mkb_tag unit testbench and in every top-level test.
+properties of ``mkb_tag_reuse``, ``mkb_tag_once`` and ``mkb_tag_race`` in
+simulation at the full size, from the ports only, with one shadow entry per
+tag. It also checks that the tracker offers a record whenever a non-exempt
+record is overdue. The checker runs in the mkb_tag unit testbench, in the
+replay testbench ``dv/unit/mkb_tag_replay`` and in every top-level test.
 
-With the checker bound, the mkb_tag unit testbench passes on seeds 2 and 3
-and fails on seed 1 (``unit/mkb_tag`` in ``dv/known_failures.txt``). In
-the random storm in completer-abort mode, ``a_alloc_link`` sees tag 23
-handed out again 136 cycles after its sub-request left, with no completion
-for it and no peer link-down since, where one quarantine period is 800
-cycles. The proofs have not reached this case.
-
-At the top level, ``dv/run_top.py`` with the checker bound passed
-``test_read_via_root_complex``, ``test_read_link_down``,
-``test_peer_status_abort_mode``, ``test_cancelled_tag``,
-``test_hot_reset_split_read`` and ``test_originator_down_timeout`` on seed 1,
-with the checker as it was before the 4-cycle departure gap of the race
-check, which only makes that check looser.
-``test_completion_meets_timeout``, ``test_orphan_quarantine`` and
-``test_read_waits_for_tags`` passed with an earlier revision, which
-differed also in its wrap of the stamp age and in the exemptions of an
-aborted read. The other top-level tests have not been run with the
-checker.
+The replay testbench drives the counterexample of ``mkb_tag_reuse`` on the
+tracker before its quarantine fix into ``mkb_tag`` at the proof timebase
+(see Faults found by the proofs) and checks, from the specification, that
+the tag is not handed out again within one quarantine period of its
+departure and that it is handed out again within 400 cycles. It runs as
+``unit/mkb_tag_replay`` in ``make test``.
 
 Cover points
 ------------

@@ -465,7 +465,8 @@ module mkb_tag_harness #(
     assume (!in_cs_valid[1] && !in_ce_valid[1]);
     assume (in_cs_valid[0] == in_ce_valid[0]);
     if (in_cs_valid[0]) begin
-      assume (in_ce_ok[0] && cs_tag0 < TAGS && is_final(in_cs_hdr[`MKB_HDR_W-1:0], cs_tag0[IDX_W-1:0]));
+      assume (in_ce_ok[0] && cs_tag0 < TAGS &&
+              is_final(in_cs_hdr[`MKB_HDR_W-1:0], cs_tag0[IDX_W-1:0]));
     end
   end
 `endif
@@ -775,17 +776,22 @@ module mkb_tag_harness #(
   endfunction
 
   inv_touched :
-  assert property (@(posedge clk)
-      !rst_n || end_marked(p1_ends[0], p1_end_tag0, touched_reg, pre_vec, dep_pending_vec) &&
-      end_marked(p1_ends[1], p1_end_tag1, touched_reg, pre_vec, dep_pending_vec) &&
-      end_marked(u_tag.u_lanes.e0_commit, commit_tag0, touched_reg, '0, '0) &&
-      end_marked(u_tag.u_lanes.e1_commit, commit_tag1, touched_reg, '0, '0));
+  assert property (@(posedge clk) !rst_n || end_marked(
+      p1_ends[0], p1_end_tag0, touched_reg, pre_vec, dep_pending_vec
+  ) && end_marked(
+      p1_ends[1], p1_end_tag1, touched_reg, pre_vec, dep_pending_vec
+  ) && end_marked(
+      u_tag.u_lanes.e0_commit, commit_tag0, touched_reg, '0, '0
+  ) && end_marked(
+      u_tag.u_lanes.e1_commit, commit_tag1, touched_reg, '0, '0
+  ));
 
   inv_stages :
-  assert property (@(posedge clk)
-      !rst_n || in_tlp_reg == frame_open(tlp_delay_reg[0], p1_starts, u_tag.u_lanes.p1_ce_valid) &&
-      tlp_delay_reg[0] == frame_open(tlp_delay_reg[1], p2_starts, u_tag.u_lanes.p2_ce_valid) &&
-      tlp_tag_reg == p1_last_tag && tlp_tag_delayed_once == p2_last_tag);
+  assert property (@(posedge clk) !rst_n || in_tlp_reg == frame_open(
+      tlp_delay_reg[0], p1_starts, u_tag.u_lanes.p1_ce_valid
+  ) && tlp_delay_reg[0] == frame_open(
+      tlp_delay_reg[1], p2_starts, u_tag.u_lanes.p2_ce_valid
+  ) && tlp_tag_reg == p1_last_tag && tlp_tag_delayed_once == p2_last_tag);
   inv_framing :
   assert property (@(posedge clk)
       !rst_n || u_tag.u_lanes.ctx_valid_reg == tlp_delay_reg[1] &&
@@ -805,7 +811,9 @@ module mkb_tag_harness #(
       inv_record :
       assert property (@(posedge clk)
           !rst_n || slot >= em_count || record_slot >= TAGS ||
-          is_answered(u_tag.state_reg[4*record_slot[IDX_W-1:0]+:4]));
+          is_answered(
+          u_tag.state_reg[4*record_slot[IDX_W-1:0]+:4]
+      ));
     end
   endgenerate
 
@@ -867,7 +875,9 @@ module mkb_tag_harness #(
   inv_read :
   assert property (@(posedge clk)
       !rst_n || !u_tag.u_emit.read_valid_reg || read_slot >= TAGS ||
-      is_answered(u_tag.state_reg[4*read_slot[IDX_W-1:0]+:4]));
+      is_answered(
+      u_tag.state_reg[4*read_slot[IDX_W-1:0]+:4]
+  ));
 
   // Count the records of each tag still inside the tracker
   reg [2:0] record_count[0:TAGS-1];

@@ -3,7 +3,7 @@ mode prove
 depth 3
 
 [engines]
-smtbmc --nopresat yices
+smtbmc bitwuzla
 
 [script]
 read_slang -U SYNTHESIS -D MKB_PROVE_REUSE -D MKB_REUSE_INDUCTION -I. mkb_ram_1r1w.v mkb_ram_1rw.v mkb_tag_search.v mkb_tag_sweep.v mkb_tag_count.v mkb_tag_entry.v mkb_tag_state.v mkb_tag_decode.v mkb_tag_cpl.v mkb_tag_ram.v mkb_tag_emit.v mkb_tag.v mkb_tag_harness.sv --top mkb_tag_harness

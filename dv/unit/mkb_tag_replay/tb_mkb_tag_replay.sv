@@ -193,7 +193,7 @@ module tb_mkb_tag_replay;
       // Send the cancelled sub-request that was already leaving
       if (cycle == DEPART_CYCLE) begin
         s_dep_valid = 2'b01;
-        s_dep_tag   = {8'd0, 8'(read_tag)};
+        s_dep_tag = {8'd0, 8'(read_tag)};
         queued[read_tag] = 1'b0;
         $display("tb_mkb_tag_replay: tag %0d leaves in cycle %0d, egress link up", read_tag, cycle);
       end
@@ -226,12 +226,16 @@ module tb_mkb_tag_replay;
           $display("tb_mkb_tag_replay: tag %0d handed out again in cycle %0d", read_tag, cycle);
           check(cycle > DEPART_CYCLE + QUARANTINE_CYCLES, $sformatf(
                 "tag %0d handed out again %0d cycles after it left unanswered, within one quarantine period of %0d cycles",
-                read_tag, cycle - DEPART_CYCLE, QUARANTINE_CYCLES));
+                read_tag,
+                cycle - DEPART_CYCLE,
+                QUARANTINE_CYCLES
+                ));
         end
       end
       if (m_em_valid && m_em_ready && !m_em_rec[`MKB_EM_NOSLOT]) begin
-        check(!(int'(m_em_rec[`MKB_EM_SLOT]) == read_tag && m_em_rec[`MKB_EM_KIND] == `MKB_EMK_DATA),
-              "data record for a read without completions");
+        check(
+            !(int'(m_em_rec[`MKB_EM_SLOT]) == read_tag && m_em_rec[`MKB_EM_KIND] == `MKB_EMK_DATA),
+            "data record for a read without completions");
         free_slot = int'(m_em_rec[`MKB_EM_SLOT]);
       end
 
@@ -245,8 +249,8 @@ module tb_mkb_tag_replay;
     end
 
     // The quarantine must end
-    check(back_cycle > 0, $sformatf("tag %0d not handed out again within %0d cycles", read_tag,
-                                    LIMIT));
+    check(back_cycle > 0, $sformatf(
+          "tag %0d not handed out again within %0d cycles", read_tag, LIMIT));
     $display("tb_mkb_tag_replay: %0d passed, %0d failed", passed, failed);
     $finish;
   end

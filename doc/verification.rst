@@ -983,7 +983,8 @@ link-down.
        freed, and if its sub-request left without a closing completion and
        without a peer link-down since, at least one quarantine period has
        passed since it left.
-     - k-induction at depth 3, with the invariants below
+     - k-induction at depth 3 (smtbmc with bitwuzla), with the invariants
+       below
    * - ``mkb_tag_once``
      - A record names a tag that owes one and carries that allocation's read.
        No allocation gets a second record, and no record appears for a tag
@@ -1114,9 +1115,6 @@ Assumptions
   stalls for at most two cycles in a row.
 - A slot is freed only after its record, and not while it is the last
   allocated tag of a read whose next tag is still to come.
-- ``mkb_tag_cover`` alone drives only completions that carry a whole
-  sub-request in half 0 with the right fields, which reaches every cover
-  point in fewer steps.
 
 Tag life and depths
 ~~~~~~~~~~~~~~~~~~~
@@ -1179,11 +1177,11 @@ end.
      - Result
      - Run time
    * - ``mkb_tag_reuse``
-     - REUSE_MODE
-     - REUSE_DEPTH
-     - no
-     - REUSE_RESULT
-     - REUSE_TIME
+     - prove, smtbmc bitwuzla
+     - 3
+     - yes
+     - PASS, successful proof by k-induction
+     - 274 s
    * - ``mkb_tag_once``
      - bmc, smtbmc yices
      - 12
@@ -1199,13 +1197,13 @@ end.
    * - ``mkb_tag_timeout``
      - bmc, abc bmc3
      - 48
-     - yes
+     - no
      - PASS
      - 264 s
    * - ``mkb_tag_flush``
      - bmc, abc bmc3
      - 48
-     - yes
+     - no
      - PASS
      - 177 s
    * - ``mkb_tag_cover``
@@ -1213,14 +1211,39 @@ end.
      - 20
      - no
      - not finished
-     - COVER_TIME
+     - stopped at step 12 after 10 min
+
+The induction step of ``mkb_tag_reuse`` did not finish in 25 minutes with
+yices, and ``abc pdr`` did not converge in 10 minutes. With bitwuzla it
+finishes in the time above. A copy of the tracker whose quarantine ends
+after one generation step instead of two (``gen_age >= 2'd1`` in
+``mkb_tag_sweep``) makes the proof fail in 166 seconds. Its induction step
+breaks ``inv_visit`` (a visit ends a quarantine while the tag is still in
+its quarantine time), so ``scripts/prove.sh`` reports FAIL (UNKNOWN). The
+base case of depth 3 is too short to reach that case, so a fault found by
+induction alone comes without a trace from reset.
+
+The CI set is ``mkb_tag_reuse``, ``mkb_tag_once`` and ``mkb_order_posted``,
+about 7 minutes in all. ``mkb_tag_timeout`` and ``mkb_tag_flush`` also
+finish within 5 minutes each but are left to ``make prove``, because they
+overlap (both check the timeout of reads) and CI has to fit 60 minutes on 2
+cores.
+
+``mkb_tag_race`` was not run at the proof timebase, because the tracker's
+fix of the race below had not landed when these runs were made.
+``mkb_tag_cover`` did not finish: after 10 minutes at step 12 it had
+reached every cover point except ``cover_data`` and ``cover_race``. An
+earlier run at the shipped timebase reached ``cover_race`` at step 15 and
+had not reached ``cover_data`` at step 16 after 22 minutes. ``make prove``
+therefore fails on this tree.
 
 Faults found by the proofs
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 ``mkb_tag_reuse`` failed on the tracker before its quarantine fix (design
-review R26) at step 14, in 28 seconds with ``abc bmc3`` (the invariant block
-was left out, because it reads a register that the fix added). The tracker
+review R26) at step 14 of a bounded run of depth 30 with ``abc bmc3``, in 28
+seconds. The invariant block was left out of that run, because it reads
+registers that the fix added. The tracker
 is in all-ones mode with ``QUARANTINE`` at 0, so one period is 8 cycles, and
 cycle 0 is the reset cycle.
 
@@ -1263,9 +1286,9 @@ departure. The one cycle in which ``flush_busy`` is low while the pass
 fails every allocation remains: a read accepted in that cycle is answered
 as flushed although the splitter saw the peer as usable.
 
-``mkb_tag_race`` failed on this tree before the race fix at step 16. Tag 0
-departs, and 5 cycles later both halves of one beat carry the same whole
-completion for it. The tracker rejects the copy in half 0 and accepts the
+``mkb_tag_race`` failed at step 16 at the shipped timebase, before this
+work. Tag 0 departs, and 5 cycles later both halves of one beat carry the
+same whole completion for it. The tracker rejects the copy in half 0 and accepts the
 one in half 1, where the specification applies half 0 first and makes half
 1 an Unexpected Completion.
 

@@ -458,19 +458,6 @@ module mkb_tag_harness #(
     end
   endgenerate
 
-`ifdef MKB_COVER
-  // Keep to single-half completions that each carry a whole sub-request,
-  // which is enough to reach every cover point and keeps the search short
-  always @* begin
-    assume (!in_cs_valid[1] && !in_ce_valid[1]);
-    assume (in_cs_valid[0] == in_ce_valid[0]);
-    if (in_cs_valid[0]) begin
-      assume (in_ce_ok[0] && cs_tag0 < TAGS &&
-              is_final(in_cs_hdr[`MKB_HDR_W-1:0], cs_tag0[IDX_W-1:0]));
-    end
-  end
-`endif
-
   // Carry each final completion to its verdict
   reg [VLAT-1:0] final_pipe_reg[0:1];
   reg [`MKB_TAG_W-1:0] final_tag_reg[0:1][0:VLAT-1];

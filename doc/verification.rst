@@ -1213,6 +1213,10 @@ end.
      - not finished
      - stopped at step 12 after 10 min
 
+The tracker's RAM copies then gained SECDED. On that tree
+``mkb_tag_reuse`` passed again by k-induction in 380 s and ``mkb_tag_once``
+in 219 s, run two at a time. The other proofs were not run on it.
+
 The induction step of ``mkb_tag_reuse`` did not finish in 25 minutes with
 yices, and ``abc pdr`` did not converge in 10 minutes. With bitwuzla it
 finishes in the time above. A copy of the tracker whose quarantine ends

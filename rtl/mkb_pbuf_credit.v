@@ -37,10 +37,15 @@ module mkb_pbuf_credit #(
   reg [RET_W-1:0] ret_reg;
   reg signed [VALUE_W-1:0] debt_reg;
 
-  // Space above the reserve, then the clamped advertisement
   wire signed [VALUE_W-1:0] free_ext = $signed({{(VALUE_W - FREE_W) {1'b0}}, free});
+  wire signed [VALUE_W-1:0] consume_ext = $signed({{(VALUE_W - FREE_W) {1'b0}}, consume});
   wire signed [VALUE_W-1:0] spare = free_ext - RESERVE_VALUE;
-  wire signed [VALUE_W-1:0] spare_capped = (spare > MAX) ? MAX : spare;
+
+  // Clamp the advertisement to the space left after this cycle's allocations
+  // Only the old link allocates while the advertisement is recomputed, and its writes were
+  // never counted by the next link's partner, so they lower the advertisement and not owed.
+  wire signed [VALUE_W-1:0] spare_init = spare - consume_ext;
+  wire signed [VALUE_W-1:0] spare_capped = (spare_init > MAX) ? MAX : spare_init;
   wire signed [VALUE_W-1:0] clamped = (spare_capped < MIN) ? MIN : spare_capped;
 
   // Returns also hold back what TLPs with a pending end consumed. A nullified
@@ -54,7 +59,6 @@ module mkb_pbuf_credit #(
   wire signed [VALUE_W-1:0] headroom = capped - owed_reg;
   wire signed [VALUE_W-1:0] give = (headroom <= 0) ? {VALUE_W{1'b0}} : ((headroom > PORT_MAX) ? PORT_MAX : headroom);
 
-  wire signed [VALUE_W-1:0] consume_ext = $signed({{(VALUE_W - FREE_W) {1'b0}}, consume});
   wire signed [VALUE_W-1:0] give_back_ext = $signed({{(VALUE_W - FREE_W) {1'b0}}, give_back});
 
   // Charge TLPs dropped at ingress
@@ -79,7 +83,7 @@ module mkb_pbuf_credit #(
     end else begin
       down_prev_reg <= down;
       if (init) begin
-        owed_reg <= clamped - consume_ext;
+        owed_reg <= clamped;
         adv_reg  <= clamped[ADV_W-1:0];
         ret_reg  <= {RET_W{1'b0}};
         debt_reg <= {VALUE_W{1'b0}};

@@ -360,6 +360,23 @@ module tb_mkb_pbuf;
     end
   endtask
 
+  // Old-link writes that rx allocates after the link went down
+  // The partner of the next link never counted them, so their credits are not charged to it.
+  int oneshot_old[2] = '{-1, -1};
+  int n_old_writes = 0;
+
+  task automatic do_old_alloc();
+    for (int lane = 0; lane < 2; lane++) begin
+      if (oneshot_old[lane] >= 0) begin
+        allocate(lane, oneshot_old[lane], `MKB_END_OK, oneshot_old[lane]);
+        held_ph += 1;
+        held_pd += (oneshot_old[lane] + 3) / 4;
+        oneshot_old[lane] = -1;
+        n_old_writes++;
+      end
+    end
+  endtask
+
   // Stream hold as rx applies it
   // A beat refused in cycle c would have allocated in cycle c + 2, so allocations and writes
   // follow m_hold two cycles late. A write within credits that finds no room makes rx stall the
@@ -1019,6 +1036,7 @@ module tb_mkb_pbuf;
     do_alloc();
     do_directed();
     do_drop();
+    do_old_alloc();
     do_write();
     do_desc();
     do_read_request();
@@ -1048,6 +1066,45 @@ module tb_mkb_pbuf;
     held_ph = m_fc_init_ph;
     held_pd = m_fc_init_pd;
     $display("tb_mkb_pbuf: link up at cycle %0d with PH %0d PD %0d", cycle, held_ph, held_pd);
+  endtask
+
+  // Pulse down for one cycle and allocate old-link writes in that cycle or the one after
+  // The cycle after is the last one of the advertisement update, as for a write that rx takes
+  // in the cycle of a hot reset pulse.
+  task automatic old_write_at_pulse(input int len0, input int len1, input bit in_down);
+    int adv_ph;
+    int adv_pd;
+    down = 1'b1;
+    if (in_down) begin
+      oneshot_old[0] = len0;
+      oneshot_old[1] = len1;
+      do_old_alloc();
+    end
+    @(posedge clk);
+    #1;
+    down = 1'b0;
+    if (!in_down) begin
+      oneshot_old[0] = len0;
+      oneshot_old[1] = len1;
+    end
+    step();
+    step();
+    adv_ph = clamp(SLOTS - live_slots - PH_RES, PH_MIN, PH_MAX);
+    adv_pd = clamp(UNITS - live_units - PD_RES, PD_MIN, PD_MAX);
+    $display("tb_mkb_pbuf: pulse with old writes of %0d and %0d DW %s, advertisement %0d/%0d, free less reserve %0d/%0d",
+             len0, len1, in_down ? "while down" : "after down", m_fc_init_ph, m_fc_init_pd, adv_ph,
+             adv_pd);
+    check(m_fc_init_ph == 8'(adv_ph), $sformatf(
+          "PH advertisement %0d after a pulse with old writes, expected %0d", m_fc_init_ph, adv_ph));
+    check(m_fc_init_pd == 12'(adv_pd), $sformatf(
+          "PD advertisement %0d after a pulse with old writes, expected %0d", m_fc_init_pd, adv_pd));
+    held_ph = m_fc_init_ph;
+    held_pd = m_fc_init_pd;
+    drain(20000);
+    repeat (200) step();
+    check(live_slots == 0, "old writes of the pulse drained");
+    check(held_ph == PH_MAX && held_pd == PD_MAX, $sformatf(
+          "credits after the old writes of a pulse drained, PH %0d PD %0d", held_ph, held_pd));
   endtask
 
   // Wait until every slot is freed and returns stop
@@ -1316,6 +1373,12 @@ module tb_mkb_pbuf;
             ));
     end
 
+    $display("tb_mkb_pbuf: old-link writes allocated at a one-cycle down pulse");
+    old_write_at_pulse(64, -1, 1'b0);
+    old_write_at_pulse(128, 16, 1'b0);
+    old_write_at_pulse(0, 1, 1'b0);
+    old_write_at_pulse(32, 8, 1'b1);
+
     $display("tb_mkb_pbuf: fill the ring and take the link down");
     consume_on = 0;
     truncate_pct = 0;
@@ -1416,6 +1479,7 @@ module tb_mkb_pbuf;
     check(max_queue <= 1, "spill register stayed within its one line");
     check(n_inj_write > 10 && n_write_err_seen > 5, "injection at write time read back");
     check(load_checks > 100, "credit load checked while down");
+    check(n_old_writes == 7, "old-link writes allocated at a down pulse");
 
     // Collect the receive side pairing
     wait (pair_done);

@@ -8,7 +8,8 @@ plan added findings R14 to R19, R20 was found while the posted buffer
 was designed, R21 while the completion buffer was designed, and R22 while
 the egress queues were checked against the tracker. R23 and R24 record two
 tracker cases that the rebuild of the tracker around RAM had to keep, and
-R25 was found by the random soak test. Each finding below has its failing
+R25 was found by the random soak test, and R26 and R27 by reading the
+containment logic. Each finding below has its failing
 case, its severity, the fix that is now in the specification, and the test
 or run that covers it. A finding whose test does not exist yet says so.
 
@@ -318,8 +319,33 @@ or run that covers it. A finding whose test does not exist yet says so.
      - high
      - The receive side parses every beat already taken after down rises,
        drops only the non-posted requests among them and discards the TLP
-       left open. The window match of writes taken before down is not fixed
-       yet: the function reset must wait until the old link's requests have
-       passed the match.
-     - Top-level ``hot_reset_pulse_beat``, a known failure until the second
-       part is fixed.
+       left open. The function reset waits until every request of the old
+       link has passed the commit stage, at most 512 cycles, and the receive
+       port stays closed until then.
+     - Top-level ``hot_reset_pulse_beat``; unit tests of mkb_rx, mkb_xlat
+       and mkb_cfg (queued configuration and BAR0 bursts at a hot reset
+       pulse and a link-down).
+   * - R26
+     - Requests still in the receive queue of side B when it goes down wait
+       there while the translation pipeline drains, and enter it afterwards
+       as if they came from the next link. An old read can then be answered
+       on the new link, and an old write is matched against the reset BARs.
+     - high
+     - The queue is drained as part of the flush of the old link. Its posted
+       requests take effect under the old configuration, its non-posted
+       requests are discarded, and requests of the next link are taken only
+       after the function reset.
+     - Unit tests of mkb_rx and mkb_xlat (requests queued at the down event);
+       top-level ``hot_reset_pulse_beat``.
+   * - R27
+     - A write of the old link that rx takes in the cycle of a one-cycle hot
+       reset pulse allocates buffer space in the last cycle in which the
+       posted advertisement is recomputed. The owed credits drop by the write
+       but the advertisement does not, so the partner of the next link holds
+       one write more than the free space less the reserve.
+     - high
+     - The advertisement is computed from the free space less the space
+       allocated in the same cycle, and owed is set to the advertisement.
+       The advertisement is recomputed until the flush of the old link ends.
+     - Unit test of mkb_pbuf (old writes allocated in the cycle after a
+       one-cycle down, which fails without the fix).

@@ -191,9 +191,12 @@ still low, and must not complete initialization while
 ``m_rxfc_x_init_valid`` is low. Once the link is up, the bridge returns
 credits on ``m_rxfc_x_*_ret``, as counts per cycle. After ``rst_n`` rises,
 ``m_rxfc_x_init_valid`` rises within 160 cycles, once the posted buffer has
-been cleared. After ``link_up_x`` falls, the advertisement and
-``m_rxfc_x_init_valid`` take two cycles to settle, and the data link layer
-must not sample them earlier.
+been cleared. The advertisement is recomputed while side X is down or the
+flush of its old link lasts (see `Flush of the old link`_), and in the cycle
+after, so it settles two cycles after both have ended. The data link layer
+must not sample it earlier. A write of the old link that takes
+buffer space in the last of those cycles already lowers the advertisement,
+because the next link's partner never counted it.
 
 .. list-table:: Receive credit advertisement
    :header-rows: 1
@@ -305,8 +308,9 @@ and B exchanged.
 #. The receive side B discards a partial TLP. A TLP already cut through toward
    A is nullified there. Every TLP whose last beat was taken before B went
    down, including a beat taken in the cycle of the ``hot_reset_b`` pulse, is
-   still handled in full, except that non-posted requests are dropped because
-   their requester is gone. Side B's receive port takes no beat until then.
+   still handled in full under the old link's configuration, except that
+   non-posted requests are dropped because their requester is gone (see
+   `Flush of the old link`_). Side B's receive port takes no beat until then.
 #. Every pending read of direction A2B is failed. The requests are answered on
    side A in the selected mode, and each tag is freed without quarantine as
    soon as its answer is queued and its queued sub-request, if any, has been
@@ -321,7 +325,8 @@ and B exchanged.
 #. Posted writes from B that were fully received keep flowing to A. Side B's
    next advertisement follows the reserve rule.
 #. Function B's configuration and BAR0 state, doorbells and MSI-X state return
-   to reset values. Sticky AER bits and the APB registers keep their values.
+   to reset values when the flush of step 1 ends. Sticky AER bits and the APB
+   registers keep their values.
 #. When B's link comes up, B serves configuration requests again. When B's
    host sets Bus Master Enable, and once step 2 has finished for every tag and
    every queued sub-request toward B has been discarded, B becomes usable and
@@ -331,6 +336,54 @@ After a peer link-down with 256 reads outstanding, every read is completed on
 the survivor within 2,048 cycles. Traffic flows again within 256 cycles of the
 peer's link up once Bus Master Enable is set.
 
+Flush of the old link
+~~~~~~~~~~~~~~~~~~~~~
+
+When side X goes down, requests that it received earlier can still wait in
+its receive queue or in the translation pipeline. The bridge commits every one
+of them before it resets function X, so each is matched against the BARs,
+windows, translation bases and allow lists of the old link, and none of them
+meets the reset function or the next link's requests. This flush starts in
+the first cycle of down and ends in the cycle in which the last of these
+requests has passed the commit stage, or in the first cycle of down if there
+is none. Function X is reset in that cycle, and in every later cycle while the
+side is still down.
+
+.. list-table:: Requests of the old link
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Request
+     - Outcome during the flush
+   * - Posted memory write to a window
+     - As in `Requests`_, with the old configuration. It is forwarded if the
+       peer is usable
+   * - Memory write to BAR0
+     - Performed on function X before its reset. Writes to the lookup table,
+       the allow lists and the peer's doorbell and scratchpad registers keep
+       their effect, and the rest is reset with the function
+   * - Message
+     - As in `Messages`_, except that nothing is sent toward side X, so
+       PME_Turn_Off gets no PME_TO_Ack
+   * - Non-posted request
+     - Discarded without a completion, an error log or a credit return
+   * - Completion
+     - Not affected, as completions do not pass the translation pipeline
+
+Errors of posted requests of the old link are logged and counted as usual.
+While the flush lasts, side X's receive port takes no beat, its doorbell and
+MSI-X state is held at reset values so that no MSI-X write leaves toward X,
+and ``m_rxfc_x_init_valid`` stays low.
+
+The flush ends within 512 cycles of the down event when every write of the
+old link finds posted buffer space. A write within the partner's credits that
+waits for buffer space (see `Receive credits`_) holds the flush until its
+space is free.
+
+Note that an error of an old posted request sets AER status in function X
+before its reset, so an error message enabled by the old link's reporting
+enables can leave on side X during the flush.
+
 Resets
 ~~~~~~
 
@@ -338,11 +391,13 @@ Resets
 ``s_apb_x_pready`` are low and the transmit streams are idle. In the first
 cycle after ``rst_n`` rises, a receive stream whose link is up may accept a
 beat and an APB access may start. An APB access that starts in that cycle
-sees the reset values. ``s_rx_x_ready`` is low while side X is down,
-including the cycle in which ``link_up_x`` rises, so a beat offered in that
-cycle is taken one cycle later.
+sees the reset values. ``s_rx_x_ready`` is low while side X is down and
+until the flush of its old link has ended, including the cycle in which
+``link_up_x`` rises, so a beat offered in that cycle is taken one cycle
+later at the earliest.
 
-A down side resets only its own function and the state behind its own ports:
+A down side resets only its own function and the state behind its own ports,
+the function once the flush has ended:
 the configuration space except sticky AER bits, BAR0 registers, window
 control and translation, bus and device numbers, and the queues toward that
 side. It does not reset the APB registers, the counters, the error logs, the
@@ -434,7 +489,9 @@ Requests
 
 A UR or CA for a non-posted request is a completion with that status, with
 Byte Count and Lower Address set as the PCIe rules require for the request.
-For a posted request it is a drop with a log entry and counter.
+For a posted request it is a drop with a log entry and counter. Requests that
+a side received before it went down are handled as described in
+`Flush of the old link`_.
 
 Messages
 ~~~~~~~~

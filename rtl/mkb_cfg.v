@@ -6,8 +6,10 @@ module mkb_cfg (
     input  wire                                    clk,
     input  wire                                    rst_n,
     input  wire                                    down_a,
+    input  wire                                    func_reset_a,
     input  wire                                    usable_a,
     input  wire                                    down_b,
+    input  wire                                    func_reset_b,
     input  wire                                    usable_b,
     input  wire [                            15:0] s_apb_a_paddr,
     input  wire                                    s_apb_a_psel,
@@ -550,10 +552,11 @@ module mkb_cfg (
   wire [31:0] func_a_rd_data;
   wire [31:0] func_b_rd_data;
 
+  // Reset a function only once xlat has committed its old link's requests
   mkb_cfg_func u_func_a (
       .clk(clk),
       .rst_n(rst_n),
-      .down(down_a),
+      .down(func_reset_a),
       .s_acc_valid(exec_cfg_a),
       .s_acc_write(exec_write_reg),
       .s_acc_addr(exec_addr_reg),
@@ -580,7 +583,7 @@ module mkb_cfg (
   mkb_cfg_func u_func_b (
       .clk(clk),
       .rst_n(rst_n),
-      .down(down_b),
+      .down(func_reset_b),
       .s_acc_valid(exec_cfg_b),
       .s_acc_write(exec_write_reg),
       .s_acc_addr(exec_addr_reg),
@@ -615,7 +618,7 @@ module mkb_cfg (
   ) u_bar0_a (
       .clk(clk),
       .rst_n(rst_n),
-      .down(down_a),
+      .down(func_reset_a),
       .peer_usable(usable_b),
       .peer_link_up(!down_b),
       .s_acc_valid(exec_bar0_a),
@@ -644,7 +647,7 @@ module mkb_cfg (
   ) u_bar0_b (
       .clk(clk),
       .rst_n(rst_n),
-      .down(down_b),
+      .down(func_reset_b),
       .peer_usable(usable_a),
       .peer_link_up(!down_a),
       .s_acc_valid(exec_bar0_b),

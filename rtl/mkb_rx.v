@@ -6,6 +6,8 @@ module mkb_rx (
     input  wire                           clk,
     input  wire                           rst_n,
     input  wire                           down,
+    input  wire                           flush,
+    output wire                           req_busy,
     /* verilator lint_off UNUSEDSIGNAL */
     // Only the MPS field is used here
     input  wire [        `MKB_FCFG_W-1:0] fcfg,
@@ -108,10 +110,10 @@ module mkb_rx (
   // Wind down the old link
   // Beats already taken in s1 and the skid were acknowledged to the link
   // partner, so their complete TLPs are still parsed after the side goes down.
-  // Only the TLP left open once both are empty is discarded, and the port
-  // stays closed until then.
-  reg closing_reg;
-  wire closing = down | closing_reg;
+  // Only the TLP left open once both are empty is discarded. The port stays
+  // closed until then and while xlat flushes the old link's requests.
+  reg  closing_reg;
+  wire closing = down | flush | closing_reg;
   wire cut = closing & ~s1_valid_reg & ~skid_valid_reg;
 
   always @(posedge clk) begin
@@ -288,7 +290,7 @@ module mkb_rx (
   // gives its header's credits back. TLP b sees what TLP a took or gave back in the same beat.
   reg signed [CREDIT_W-1:0] credit_ph_reg;
   reg signed [CREDIT_W-1:0] credit_pd_reg;
-  reg down_prev_reg;
+  reg flush_prev_reg;
 
   // The old link's TLPs were within its own credits and leave the counters of the next link alone
   wire a_take = a_new & a_posted & ~(a_end & a_null) & ~closing;
@@ -356,12 +358,12 @@ module mkb_rx (
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      down_prev_reg <= 1'b1;
-      credit_ph_reg <= {CREDIT_W{1'b0}};
-      credit_pd_reg <= {CREDIT_W{1'b0}};
+      flush_prev_reg <= 1'b1;
+      credit_ph_reg  <= {CREDIT_W{1'b0}};
+      credit_pd_reg  <= {CREDIT_W{1'b0}};
     end else begin
-      down_prev_reg <= down;
-      if (down | down_prev_reg) begin
+      flush_prev_reg <= flush;
+      if (flush | flush_prev_reg) begin
         credit_ph_reg <= $signed({{(CREDIT_W - `MKB_FC_HDR_W) {1'b0}}, pfc_load_ph});
         credit_pd_reg <= $signed({{(CREDIT_W - `MKB_FC_DATA_W) {1'b0}}, pfc_load_pd});
       end else if (a_stall) begin
@@ -459,6 +461,9 @@ module mkb_rx (
   );
 
   assign m_req_valid = req_valid_raw & rst_n;
+
+  // Report beats and records still held, so xlat knows when the old link has been committed
+  assign req_busy = s1_valid_reg | skid_valid_reg | req_valid_raw;
 
   // Raise events at the ends
   wire a_fin_malf = a_cont ? (act_malf_reg | a_size_bad) : a_malf_now;

@@ -192,6 +192,9 @@ module mkb_top (
   // Side A and direction A2B nets
   wire [`MKB_FCFG_W-1:0] fcfg_a;
   wire down_a;
+  wire flush_a;
+  wire func_reset_a;
+  wire rx_busy_a;
   wire usable_a;
   wire [`MKB_FENCE_W-1:0] posted_cnt_a;
   wire [`MKB_FENCE_W-1:0] retired_cnt_a;
@@ -322,6 +325,9 @@ module mkb_top (
   // Side B and direction B2A nets
   wire [`MKB_FCFG_W-1:0] fcfg_b;
   wire down_b;
+  wire flush_b;
+  wire func_reset_b;
+  wire rx_busy_b;
   wire usable_b;
   wire [`MKB_FENCE_W-1:0] posted_cnt_b;
   wire [`MKB_FENCE_W-1:0] retired_cnt_b;
@@ -611,6 +617,8 @@ module mkb_top (
       .clk(clk),
       .rst_n(rst_n),
       .down(down_a),
+      .flush(flush_a),
+      .req_busy(rx_busy_a),
       .fcfg(fcfg_a),
       .retired_cnt(retired_cnt_a),
       .posted_cnt(posted_cnt_a),
@@ -665,6 +673,9 @@ module mkb_top (
       .clk(clk),
       .rst_n(rst_n),
       .down(down_a),
+      .rx_busy(rx_busy_a),
+      .m_flush(flush_a),
+      .m_func_reset(func_reset_a),
       .peer_usable(usable_b),
       .fcfg(fcfg_a),
       .peer_posted_cnt(posted_cnt_b),
@@ -732,7 +743,7 @@ module mkb_top (
   mkb_pbuf u_pbuf_a2b (
       .clk(clk),
       .rst_n(rst_n),
-      .down(down_a),
+      .down(flush_a),
       .s_pw_valid(pw_a2b_valid),
       .s_pw_ptr(pw_a2b_ptr),
       .s_pw_count(pw_a2b_count),
@@ -828,6 +839,8 @@ module mkb_top (
       .clk(clk),
       .rst_n(rst_n),
       .down(down_b),
+      .flush(flush_b),
+      .req_busy(rx_busy_b),
       .fcfg(fcfg_b),
       .retired_cnt(retired_cnt_b),
       .posted_cnt(posted_cnt_b),
@@ -882,6 +895,9 @@ module mkb_top (
       .clk(clk),
       .rst_n(rst_n),
       .down(down_b),
+      .rx_busy(rx_busy_b),
+      .m_flush(flush_b),
+      .m_func_reset(func_reset_b),
       .peer_usable(usable_a),
       .fcfg(fcfg_b),
       .peer_posted_cnt(posted_cnt_a),
@@ -949,7 +965,7 @@ module mkb_top (
   mkb_pbuf u_pbuf_b2a (
       .clk(clk),
       .rst_n(rst_n),
-      .down(down_b),
+      .down(flush_b),
       .s_pw_valid(pw_b2a_valid),
       .s_pw_ptr(pw_b2a_ptr),
       .s_pw_count(pw_b2a_count),
@@ -1524,6 +1540,7 @@ module mkb_top (
       .s_spl_a_value(spl_a_value),
       .fcfg_a(fcfg_a),
       .down_a(down_a),
+      .func_reset_a(func_reset_a),
       .usable_a(usable_a),
       .s_reg_b_valid(reg_b_valid),
       .s_reg_b_ready(reg_b_ready),
@@ -1548,6 +1565,7 @@ module mkb_top (
       .s_spl_b_value(spl_b_value),
       .fcfg_b(fcfg_b),
       .down_b(down_b),
+      .func_reset_b(func_reset_b),
       .usable_b(usable_b),
       .s_evt_a({
         evt_tx_a_local,
@@ -1745,7 +1763,7 @@ module mkb_top (
   ) u_db_a (
       .clk(clk),
       .rst_n(rst_n),
-      .down(down_a),
+      .down(flush_a),
       .fcfg(fcfg_a),
       .s_acc_valid(db_valid),
       .s_acc_write(db_write),
@@ -1807,7 +1825,7 @@ module mkb_top (
   ) u_db_b (
       .clk(clk),
       .rst_n(rst_n),
-      .down(down_b),
+      .down(flush_b),
       .fcfg(fcfg_b),
       .s_acc_valid(db_valid),
       .s_acc_write(db_write),

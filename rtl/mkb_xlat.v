@@ -6,6 +6,9 @@ module mkb_xlat (
     input  wire                           clk,
     input  wire                           rst_n,
     input  wire                           down,
+    input  wire                           rx_busy,
+    output wire                           m_flush,
+    output wire                           m_func_reset,
     input  wire                           peer_usable,
     input  wire [        `MKB_FCFG_W-1:0] fcfg,
     input  wire [       `MKB_FENCE_W-1:0] peer_posted_cnt,
@@ -90,7 +93,7 @@ module mkb_xlat (
   // Stage 1, BAR match and classification
 
   reg s1_valid_reg;
-  reg s1_kill_reg;
+  reg s1_old_reg;
   reg [`MKB_REQ_W-1:0] s1_rec_reg;
 
   wire [63:0] s1_addr;
@@ -145,7 +148,7 @@ module mkb_xlat (
   // Stage 2, window, allow list and translation
 
   reg s2_valid_reg;
-  reg s2_kill_reg;
+  reg s2_old_reg;
   reg [`MKB_HDR_W-1:0] s2_hdr_reg;
   reg [`MKB_HPAR_W-1:0] s2_hpar_reg;
   reg [63:0] s2_data_reg;
@@ -226,7 +229,7 @@ module mkb_xlat (
   // Stage 3, commit
 
   reg s3_valid_reg;
-  reg s3_kill_reg;
+  reg s3_old_reg;
   reg [`MKB_HDR_W-1:0] s3_hdr_reg;
   reg [`MKB_PB_SLOT_W-1:0] s3_slot_reg;
   reg [`MKB_PD_W-1:0] s3_desc_reg;
@@ -272,17 +275,23 @@ module mkb_xlat (
   reg spl_valid_reg;
   reg [9:0] spl_value_reg;
   reg drain_reg;
+  reg flush_reg;
   reg init_valid_reg;
 
   wire npc_empty;
   wire npc_full;
 
+  // Mark the old link's requests
+  // Every request taken before the side went down, or while its function reset waits for them,
+  // belongs to the old link. Its posted requests take full effect under the old configuration.
+  // Its non-posted requests are discarded, and none of them sends anything toward its own side.
+  wire flush_pending = down | flush_reg;
+
   // Advance the pipeline
-  // A request in flight when the side goes down still writes its descriptor,
-  // but it makes no register access, local record, event or capture.
-  wire s3_kill_now = s3_kill_reg | down;
+  wire s3_old_now = s3_old_reg | down;
+  wire s3_dead = s3_old_now & ~s3_posted_reg;
   wire s3_acc_idle = (acc_state_reg == ACC_NONE) | (acc_state_reg == ACC_DONE);
-  wire s3_lr_need = ~s3_kill_now & ((~s3_posted_reg & ~s3_drop_reg & ~s3_rr_reg) | s3_pme_reg);
+  wire s3_lr_need = ~s3_old_now & ((~s3_posted_reg & ~s3_drop_reg & ~s3_rr_reg) | s3_pme_reg);
   wire lr_space = (lr_count_reg != 2'd2);
   wire s3_retire = s3_valid_reg & s3_acc_idle & (~s3_lr_need | lr_space);
   wire s3_free = ~s3_valid_reg | s3_retire;
@@ -296,22 +305,24 @@ module mkb_xlat (
   wire s1_move = s1_valid_reg & s2_free & ~reg_hold & ~(lut_yield & s1_lut_need);
   wire lut_read = s1_move & s1_lut_need;
 
-  assign s_req_ready = rst_n & ~down & ~drain_reg & (~s1_valid_reg | s1_move);
+  // Take the old link's requests while the function reset waits, then hold new ones until
+  // the old link's reads and local completions are gone
+  assign s_req_ready = rst_n & (flush_pending | ~drain_reg) & (~s1_valid_reg | s1_move);
   wire req_fire = s_req_valid & s_req_ready;
 
   // Stage 1 register
   always @(posedge clk) begin
     if (!rst_n) begin
       s1_valid_reg <= 1'b0;
-      s1_kill_reg  <= 1'b0;
+      s1_old_reg   <= 1'b0;
     end else if (req_fire) begin
       s1_valid_reg <= 1'b1;
-      s1_kill_reg  <= 1'b0;
+      s1_old_reg   <= flush_pending;
     end else begin
       if (s1_move) begin
         s1_valid_reg <= 1'b0;
       end
-      s1_kill_reg <= s1_kill_reg | down;
+      s1_old_reg <= s1_old_reg | down;
     end
   end
 
@@ -325,21 +336,21 @@ module mkb_xlat (
   always @(posedge clk) begin
     if (!rst_n) begin
       s2_valid_reg <= 1'b0;
-      s2_kill_reg <= 1'b0;
+      s2_old_reg <= 1'b0;
       s2_reg_reg <= 1'b0;
       s2_lut_first_reg <= 1'b0;
     end else begin
       s2_lut_first_reg <= lut_read;
       if (s1_move) begin
         s2_valid_reg <= 1'b1;
-        s2_kill_reg  <= s1_kill_reg | down;
+        s2_old_reg   <= s1_old_reg | down;
         s2_reg_reg   <= s1_reg;
       end else begin
         if (s2_move) begin
           s2_valid_reg <= 1'b0;
           s2_reg_reg   <= 1'b0;
         end
-        s2_kill_reg <= s2_kill_reg | down;
+        s2_old_reg <= s2_old_reg | down;
       end
     end
   end
@@ -374,20 +385,20 @@ module mkb_xlat (
   end
 
   // Stage 3 register and register access
-  wire s3_load_kill = s2_kill_reg | down;
+  wire s3_load_old = s2_old_reg | down;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       s3_valid_reg <= 1'b0;
-      s3_kill_reg <= 1'b0;
+      s3_old_reg <= 1'b0;
       s3_reg_reg <= 1'b0;
       acc_state_reg <= ACC_NONE;
     end else begin
       if (s2_move) begin
         s3_valid_reg <= 1'b1;
-        s3_kill_reg <= s3_load_kill;
+        s3_old_reg <= s3_load_old;
         s3_reg_reg <= s2_reg_reg;
-        acc_state_reg <= (s2_reg_reg && !s3_load_kill) ? ACC_REQ : ACC_NONE;
+        acc_state_reg <= (s2_reg_reg && !(s3_load_old && !s2_posted_reg)) ? ACC_REQ : ACC_NONE;
       end else begin
         if (s3_retire) begin
           s3_valid_reg  <= 1'b0;
@@ -398,7 +409,7 @@ module mkb_xlat (
         end else if (acc_state_reg == ACC_WAIT && s_rsp_valid) begin
           acc_state_reg <= ACC_DONE;
         end
-        s3_kill_reg <= s3_kill_reg | down;
+        s3_old_reg <= s3_old_reg | down;
       end
     end
   end
@@ -535,9 +546,8 @@ module mkb_xlat (
   assign m_pd_desc  = pd_desc_reg;
 
   // Forward reads to the read queue
-  // A read still in the pipeline when the side goes down is dropped here, because its requester
-  // went with the link.
-  wire rr_load = s2_move & s2_rd_fwd & ~s3_load_kill;
+  // A read of the old link is dropped here, because its requester went with the link.
+  wire rr_load = s2_move & s2_rd_fwd & ~s3_load_old;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -557,7 +567,7 @@ module mkb_xlat (
   assign m_rr_rec   = rr_rec_reg;
 
   // Raise events, logs and the slot power capture
-  wire s3_effect = s3_retire & ~s3_kill_now;
+  wire s3_effect = s3_retire & ~s3_dead;
   wire s3_log = s3_evt[`MKB_EVT_UR] | s3_evt[`MKB_EVT_CA] | s3_evt[`MKB_EVT_HDR_PARITY];
 
   always @(posedge clk) begin
@@ -588,11 +598,28 @@ module mkb_xlat (
   assign m_spl_valid = spl_valid_reg;
   assign m_spl_value = spl_value_reg;
 
+  // Commit the old link's requests, then reset the function
+  // rx keeps its port closed while the flush lasts, so no request of the next link can
+  // meet the old configuration or the function in reset.
+  wire pipe_busy = s1_valid_reg | s2_valid_reg | s3_valid_reg;
+  wire old_left = rx_busy | pipe_busy;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      flush_reg <= 1'b0;
+    end else begin
+      flush_reg <= flush_pending & old_left;
+    end
+  end
+
+  assign m_flush = flush_pending;
+  assign m_func_reset = flush_pending & ~old_left;
+
   // Drain the old link before accepting requests again
-  wire pipe_empty = ~s1_valid_reg & ~s2_valid_reg & ~s3_valid_reg & (lr_count_reg == 2'd0);
+  wire pipe_empty = ~pipe_busy & (lr_count_reg == 2'd0);
   // Reads of the old link still in the read queue would take credits of the
   // new one, so the advertisement also waits for the read queue to empty.
-  wire np_clean = pipe_empty & npc_empty & reads_idle;
+  wire np_clean = ~(flush_pending & rx_busy) & pipe_empty & npc_empty & reads_idle;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -626,7 +653,7 @@ module mkb_xlat (
   );
 
   wire lr_take = (lr_count_reg != 2'd0) & m_lr_ready;
-  wire direct_ret = s3_effect & s3_drop_reg;
+  wire direct_ret = s3_retire & ~s3_old_now & s3_drop_reg;
 
   mkb_xlat_npc u_npc (
       .clk         (clk),

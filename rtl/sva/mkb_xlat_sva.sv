@@ -69,7 +69,14 @@ module mkb_xlat_sva (
     input logic                       npc_full,
     input logic                       lr_take,
     input logic [                2:0] lr_side_reg      [0:1],
-    input logic                       drain_reg
+    input logic                       drain_reg,
+    input logic                       flush_reg,
+    input logic                       rx_busy,
+    input logic                       m_flush,
+    input logic                       m_func_reset,
+    input logic                       s1_old_reg,
+    input logic                       s3_old_reg,
+    input logic                       lr_push
 );
 
   // Watch only once reset has been seen, because the state before it is random
@@ -213,8 +220,26 @@ module mkb_xlat_sva (
   // Requests and pipeline
   a_ready_reset :
   assert property (@(posedge clk) disable iff (!reset_seen) !rst_n |-> !s_req_ready && !s_tbl_ready);
-  a_ready_down :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) down || drain_reg |-> !s_req_ready);
+  a_ready_drain :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      drain_reg && !down && !flush_reg |-> !s_req_ready);
+
+  // The function resets only once every request of the old link has been committed
+  a_flush_down :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) down |-> m_flush);
+  a_reset_in_flush :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) m_func_reset |-> m_flush);
+  a_reset_committed :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      m_func_reset |-> !rx_busy && !s1_valid_reg && !s2_valid_reg && !s3_valid_reg);
+  a_flush_ends_reset :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      m_flush && !down |=> m_flush || $past(m_func_reset));
+  a_taken_in_flush_old :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      s_req_valid && s_req_ready && m_flush |=> s1_old_reg);
+  a_old_no_local :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) lr_push |-> !s3_old_reg && !down);
   m_req_hold :
   assume property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       s_req_valid && !s_req_ready && !down |=> s_req_valid && $stable(
@@ -293,10 +318,10 @@ module mkb_xlat_sva (
   a_init_drain :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) $past(
       down || drain_reg
-  ) && (down || drain_reg) && m_rxfc_init_valid |-> old_link_gone);
+  ) && (down || drain_reg) && m_rxfc_init_valid |-> old_link_gone && !(m_flush && rx_busy));
   a_init_rise :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-      pfc_init_valid && old_link_gone |=> m_rxfc_init_valid);
+      pfc_init_valid && old_link_gone && !(m_flush && rx_busy) |=> m_rxfc_init_valid);
   a_ret_quiet :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) $past(
       down || drain_reg

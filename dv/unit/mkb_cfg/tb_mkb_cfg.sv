@@ -53,6 +53,17 @@ module tb_mkb_cfg;
   logic down[2];
   logic usable[2];
 
+  // Function reset as xlat gives it: with the down event, or held until the old link's
+  // requests are committed
+  logic reset_hold[2] = '{1'b0, 1'b0};
+  logic reset_pending[2] = '{1'b0, 1'b0};
+  logic func_reset[2];
+
+  for (genvar s = 0; s < 2; s++) begin : g_func_reset
+    assign func_reset[s] = (down[s] || reset_pending[s]) && !reset_hold[s];
+    always @(posedge clk) reset_pending[s] <= (down[s] || reset_pending[s]) && reset_hold[s];
+  end
+
   // Events and logs
   logic [`MKB_EVT_SRC*`MKB_EVT_N-1:0] evt[2];
   logic [`MKB_LOG_SRC-1:0] log_valid[2];
@@ -134,8 +145,10 @@ module tb_mkb_cfg;
       .clk(clk),
       .rst_n(rst_n),
       .down_a(down[0]),
+      .func_reset_a(func_reset[0]),
       .usable_a(usable[0]),
       .down_b(down[1]),
+      .func_reset_b(func_reset[1]),
       .usable_b(usable[1]),
       .s_apb_a_paddr(paddr[0]),
       .s_apb_a_psel(psel[0]),
@@ -1224,6 +1237,62 @@ module tb_mkb_cfg;
   endtask
 
 
+  // Requests of the old link committed between the down event and the function reset
+  // They still see the old function, and the tables they write stay after the reset.
+  task automatic test_deferred_reset();
+    $display("tb_mkb_cfg: function reset held until the old link's requests are committed");
+    for (int round = 0; round < 4; round++) begin
+      int f;
+      bit long_down;
+      bit [63:0] entry_value;
+      bit [63:0] xlat_value;
+      f = round % 2;
+      long_down = round >= 2;
+      cfg_write(f, 'h004, 4'h3, 32'h0000_0006);
+      bar0_xlat(f, 1'b1, 1, 1'b0, 8'h0f, 64'h7);
+      check_outputs("before the held reset");
+
+      // Down with the function reset held, so the model keeps the function until the release
+      reset_hold[f] = 1'b1;
+      if (long_down) begin
+        link_up[f] = 1'b0;
+      end else begin
+        hot_reset[f] = 1'b1;
+      end
+      tick();
+      hot_reset[f] = 1'b0;
+      ticks(2);
+      check(down[f] || !long_down, "down while the link is down");
+      check(fcfg[f][`MKB_FC_MSE] && fcfg[f][`MKB_FC_BME] && fcfg[f][`MKB_FC_WIN2_EN],
+            "function kept while its reset is held");
+
+      // Old-link BAR0 writes: a table entry and a translation base
+      entry_value = {$urandom, $urandom & 32'hffff_f000 | 32'h1};
+      xlat_value = {$urandom, $urandom & 32'hfff0_0000};
+      bar0_xlat(f, 1'b1, lut_lo(20 + round), 1'b1, 8'hff, entry_value);
+      bar0_xlat(f, 1'b1, 4, 1'b1, 8'hff, xlat_value);
+      ticks(2);
+      check(fcfg[f] == expected_fcfg(f) && fcfg[f][`MKB_FC_XLAT2] != 64'd0,
+            "old-link translation write applied before the reset");
+
+      // Release the reset
+      reset_hold[f] = 1'b0;
+      @(negedge clk);
+      check(func_reset[f], "function reset once released");
+      model.function_reset(f);
+      if (long_down) model.link_up[f] = 0;
+      if (long_down) begin
+        ticks(4);
+        link_up[f] = 1'b1;
+        model.link_up[f] = 1;
+      end
+      tick();
+      check_outputs("after the held reset");
+      check(!fcfg[f][`MKB_FC_MSE] && fcfg[f][`MKB_FC_XLAT2] == 64'd0, "function reset after the release");
+      entry_check(f, 20 + round, entry_value, "table entry written by the old link");
+    end
+  endtask
+
   // Check one 64-bit table entry in the table memory, the model and a QW read
   task automatic entry_check(int f, int entry, bit [63:0] expected, string what);
     check(table_mem[f][entry] == expected && model.table_mem[f][entry] == expected, $sformatf(
@@ -1618,6 +1687,7 @@ module tb_mkb_cfg;
     test_flush_busy();
     test_events();
     test_function_reset();
+    test_deferred_reset();
     test_table_shadows();
     test_first_error();
     test_status_and_enables();

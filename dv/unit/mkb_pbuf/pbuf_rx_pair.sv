@@ -73,6 +73,8 @@ module pbuf_rx_pair (
       .clk(clk),
       .rst_n(rst_n),
       .down(down),
+      .flush(down),
+      .req_busy(),
       .fcfg(fcfg),
       .retired_cnt(posted_cnt),
       .posted_cnt(posted_cnt),

@@ -34,6 +34,8 @@ module tb_mkb_rx;
   logic clk = 1'b0;
   logic rst_n = 1'b0;
   logic down = 1'b0;
+  logic flush = 1'b0;
+  wire req_busy;
   logic [`MKB_FCFG_W-1:0] fcfg = '0;
   logic [`MKB_FENCE_W-1:0] retired_cnt = '0;
   wire [`MKB_FENCE_W-1:0] posted_cnt;
@@ -89,6 +91,8 @@ module tb_mkb_rx;
       .clk(clk),
       .rst_n(rst_n),
       .down(down),
+      .flush(flush),
+      .req_busy(req_busy),
       .fcfg(fcfg),
       .retired_cnt(retired_cnt),
       .posted_cnt(posted_cnt),
@@ -1132,6 +1136,17 @@ module tb_mkb_rx;
       check(!reached(16'(retired_hist[lookup_cycle-20]), fence), {what, " fdone missing"});
   endtask
 
+  // The busy flag covers every record still queued and clears once the receive side is empty
+  int flush_cycles = 0;
+  int flush_queued = 0;
+  int busy_idle = 0;
+
+  task automatic mon_busy();
+    if (m_req_valid) check(req_busy, "req_busy low with a record queued");
+    busy_idle = (!model_busy() && exp_req.size() == 0 && !m_req_valid) ? busy_idle + 1 : 0;
+    if (busy_idle >= 3) check(!req_busy, "req_busy high with nothing held");
+  endtask
+
   task automatic mon_req();
     exp_req_t e;
     logic [`MKB_REQ_W-1:0] r = m_req_rec;
@@ -1327,6 +1342,8 @@ module tb_mkb_rx;
   int  quiet = 0;
   bit  in_down_seq = 0;
   int  post_down = 0;
+  int  flush_extra = 0;
+  bit  req_block = 1'b0;
 
   function automatic void drive_idle();
     s_rx_valid = 1'b0;
@@ -1390,9 +1407,17 @@ module tb_mkb_rx;
         if (!model_busy()) quiet++;
       end else if (down_left > 0) begin
         down = 1'b1;
+        flush = 1'b1;
+        req_block = 1'b0;
         down_left--;
-      end else if (post_down < 3) begin
+      end else if (flush && (exp_req.size() > 0 || flush_extra > 0)) begin
+        // Keep the port closed as xlat does until the old link's records are taken
         down = 1'b0;
+        if (exp_req.size() == 0) flush_extra--;
+        flush_cycles++;
+      end else if (post_down < 3) begin
+        down  = 1'b0;
+        flush = 1'b0;
         post_down++;
       end else begin
         in_down_seq = 0;
@@ -1415,6 +1440,8 @@ module tb_mkb_rx;
         quiet = 0;
         post_down = 0;
         down_left = cur.down_cycles;
+        flush_extra = rnd(4);
+        if (m_req_valid) flush_queued++;
         drive_idle();
         return null;
       end
@@ -1451,14 +1478,14 @@ module tb_mkb_rx;
       credit_down_prev = 1'b1;
       return;
     end
-    if (down || credit_down_prev) begin
+    if (flush || credit_down_prev) begin
       credit_ph = int'(pfc_load_ph);
       credit_pd = int'(pfc_load_pd);
     end else begin
       credit_ph += int'(pfc_ph_ret);
       credit_pd += int'(pfc_pd_ret);
     end
-    credit_down_prev = down;
+    credit_down_prev = flush;
   endtask
 
   function automatic bit model_busy();
@@ -1467,6 +1494,7 @@ module tb_mkb_rx;
 
   // Move beats into s1 and the skid register as the receive side does
   task automatic move_beats(Beat taken);
+    if (flush && !down) check(taken == null, "beat taken while the old link is flushed");
     if (down) begin
       check(taken == null, "beat taken while down");
       s1_beat = null;
@@ -1567,7 +1595,7 @@ module tb_mkb_rx;
     pfc_load_pd = 12'(credit_cap_pd);
     if (retired_cnt != posted_cnt && chance(40)) retired_cnt = retired_cnt + 16'd1;
     retired_hist[cycle] = int'(retired_cnt);
-    m_req_ready = !chance(ready_stall);
+    m_req_ready = !req_block && !chance(ready_stall);
 
     // Reference model for the beat in s1
     // It waits while a parked write issues, and a posted TLP within credits without room stalls
@@ -1645,6 +1673,7 @@ module tb_mkb_rx;
     mon_pw();
     mon_pe();
     mon_req();
+    mon_busy();
     mon_cpl();
     mon_drop();
     mon_evt();
@@ -1864,6 +1893,51 @@ module tb_mkb_rx;
         if (blackout_pct > 0 || phases[i].name == "stall" || phases[i].name == "stall-long")
           check(cov_stall_cycles - stall_before > 100, {phases[i].name, ": stalls exercised"});
       end
+    end
+
+    // Configuration and BAR0 requests queued at a hot reset pulse and at a long link-down
+    begin
+      mix_t burst_mix;
+      int queued_before;
+      burst_mix = '{30, 20, 50, 0, 0, 0, 0, 0, 0, 1};
+      queued_before = flush_queued;
+      mps = 2;
+      gen.mps = mps;
+      fcfg[`MKB_FC_MPS] = 3'(mps);
+      valid_gap = 0;
+      ready_stall = 0;
+      cap_slots = 64;
+      cap_units = 1024;
+      free_hold = 0;
+      reset_after = -1;
+      hold_pct = 0;
+      blackout_pct = 0;
+      credit_cap_ph = 63;
+      credit_cap_pd = 992;
+      credit_ret_pct = 100;
+      for (int k = 0; k < 12; k++) begin
+        Tlp tlps[$];
+        Beat marker;
+        tlps.delete();
+        for (int i = 0; i < 4; i++) begin
+          Tlp t;
+          t = gen.gen_one(burst_mix);
+          t.nullify = 1'b0;
+          t.abort = 1'b0;
+          tlp_by_id[t.id] = t;
+          tlps.push_back(t);
+        end
+        pack(tlps, 1'b0);
+        marker = new();
+        marker.marker_down = 1'b1;
+        marker.down_cycles = (k % 2 == 0) ? 1 : 40 + rnd(40);
+        script.push_back(marker);
+        req_block = 1'b1;
+        drain((k % 2 == 0) ? "flush-pulse" : "flush-long");
+      end
+      $display("tb_mkb_rx: %0d down events found records queued, port held %0d cycles by the flush",
+               flush_queued - queued_before, flush_cycles);
+      check(flush_queued - queued_before == 12, "records queued at every down event of the bursts");
     end
 
     $display("tb_mkb_rx: %0d beats with two starts, %0d ring writes", two_start_beats, pw_writes);

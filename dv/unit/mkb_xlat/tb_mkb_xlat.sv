@@ -25,6 +25,9 @@ module tb_mkb_xlat;
   // Device under test
 
   logic down;
+  wire rx_busy;
+  wire m_flush;
+  wire m_func_reset;
   logic peer_usable;
   logic [`MKB_FCFG_W-1:0] fcfg;
   logic [`MKB_FENCE_W-1:0] peer_posted_cnt;
@@ -90,6 +93,9 @@ module tb_mkb_xlat;
       .clk              (clk),
       .rst_n            (rst_n),
       .down             (down),
+      .rx_busy          (rx_busy),
+      .m_flush          (m_flush),
+      .m_func_reset     (m_func_reset),
       .peer_usable      (peer_usable),
       .fcfg             (fcfg),
       .peer_posted_cnt  (peer_posted_cnt),
@@ -641,6 +647,7 @@ module tb_mkb_xlat;
     int fence_lo;
     bit killed;
     int kill_cyc;
+    bit old;
     bit race;
     bit predicted;
     pred_t p;
@@ -702,6 +709,7 @@ module tb_mkb_xlat;
     pred_t p;
     bit certain;
     p = model_predict(ent[idx].rec, mc, mt);
+    if (ent[idx].old) p.lr = 0;
     ent[idx].p = p;
     ent[idx].predicted = 1;
     ent[idx].items = 0;
@@ -742,7 +750,9 @@ module tb_mkb_xlat;
   endfunction
 
   // Mark every request still in flight when the link goes down
-  // A register access already on the port when the link goes down may finish
+  // Posted requests of the old link keep every effect but a local record. Non-posted ones and
+  // posted ones that owe a local record are killed. A register access already on the port when
+  // the link goes down may finish.
   int killed_acc_allowed;
 
   function automatic void kill_in_flight();
@@ -750,6 +760,8 @@ module tb_mkb_xlat;
     for (int i = 0; i < n_acc; i++) begin
       if (!ent[i].killed && (!ent[i].predicted || ent[i].items > 0 ||
                              (ent[i].p.acc && !ent[i].rsp_done))) begin
+        ent[i].old = 1;
+        if (is_posted_cls(ent[i].rec[`MKB_REQ_CLS]) && !(ent[i].predicted && ent[i].p.lr)) continue;
         ent[i].killed   = 1;
         ent[i].kill_cyc = cyc;
         if (ent[i].predicted) begin
@@ -955,6 +967,18 @@ module tb_mkb_xlat;
   int race_gap;
   bit race_toggle;
   bit down_prev;
+
+  // Flush of the old link: requests still queued at the down event and the time to the
+  // function reset
+  localparam FLUSH_BOUND = 512;
+  int old_more;
+  int old_burst = -1;
+  int old_taken;
+  int flush_start = -1;
+  int flush_max;
+  int flush_count;
+  int flush_acc;
+  assign rx_busy = s_req_valid || old_more != 0;
   int desc_fwd;
   int desc_fwd_poisoned;
   int desc_local;
@@ -1003,6 +1027,8 @@ module tb_mkb_xlat;
     cfg_tbl_pending = 0;
     down_prev = 0;
     killed_acc_allowed = 0;
+    old_more = 0;
+    flush_start = -1;
     function_reset();
     table_clear();
   endfunction
@@ -1064,7 +1090,7 @@ module tb_mkb_xlat;
         foreach (npret_q[i]) npret_q[i].due = cyc;
         epoch++;
         kill_in_flight();
-        function_reset();
+        if (flush_start < 0) flush_start = cyc;
       end
       down_prev = down;
 
@@ -1075,6 +1101,12 @@ module tb_mkb_xlat;
         ent[n_acc].epoch = epoch;
         ent[n_acc].fence_lo = int'(peer_posted_cnt);
         ent[n_acc].killed = 0;
+        ent[n_acc].old = m_flush;
+        if (m_flush && !is_posted_cls(s_req_rec[`MKB_REQ_CLS])) begin
+          ent[n_acc].killed   = 1;
+          ent[n_acc].kill_cyc = cyc;
+        end
+        if (m_flush) old_taken++;
         ent[n_acc].race = race_mode;
         ent[n_acc].predicted = 0;
         ent[n_acc].rsp_done = 0;
@@ -1085,6 +1117,25 @@ module tb_mkb_xlat;
 
       // Predict in order, waiting behind a register access until it answered
       predict_ready();
+
+      // Function reset once the old link's requests are committed
+      if (m_func_reset) begin
+        int owed;
+        owed = 0;
+        foreach (q_reg[i]) if (!ent[q_reg[i]].killed) owed++;
+        check(m_flush, "function reset outside the flush");
+        check(!rx_busy && pred_idx == n_acc && owed == 0, $sformatf(
+              "function reset with old requests left: busy %0d, %0d unpredicted, %0d accesses owed",
+              rx_busy, n_acc - pred_idx, owed));
+        if (flush_start >= 0) begin
+          if (cyc - flush_start > flush_max) flush_max = cyc - flush_start;
+          check(cyc - flush_start <= FLUSH_BOUND, $sformatf(
+                "function reset %0d cycles after the down event", cyc - flush_start));
+          flush_start = -1;
+          flush_count++;
+        end
+        function_reset();
+      end
 
       // Posted descriptors
       if (m_pd_valid) begin
@@ -1268,6 +1319,7 @@ module tb_mkb_xlat;
         bit matched;
         matched = 0;
         reg_seen++;
+        if (m_flush) flush_acc++;
         while (!matched && q_reg.size() != 0) begin
           int idx;
           pred_t p;
@@ -1605,7 +1657,23 @@ module tb_mkb_xlat;
       end
 
       // Request driver
-      if (!s_req_valid || s_req_ready) begin
+      // During the flush only the requests the receive queue held at the down event are
+      // offered, back to back, and the queue reports them as busy.
+      if (m_flush && (!s_req_valid || s_req_ready)) begin
+        if (old_more > 0 && dir_q.size() != 0) begin
+          s_req_valid <= 1'b1;
+          s_req_rec   <= dir_q.pop_front();
+          old_more <= old_more - 1;
+        end else if (old_more > 0 && gen_on && gen_left > 0) begin
+          s_req_valid <= 1'b1;
+          s_req_rec   <= make_random();
+          gen_left--;
+          old_more <= old_more - 1;
+        end else begin
+          s_req_valid <= 1'b0;
+          old_more <= 0;
+        end
+      end else if (!s_req_valid || s_req_ready) begin
         if (dir_q.size() != 0 && !chance(req_gap_pct)) begin
           s_req_valid <= 1'b1;
           s_req_rec   <= dir_q.pop_front();
@@ -1650,7 +1718,7 @@ module tb_mkb_xlat;
     return dir_q.size() == 0 && !(gen_on && gen_left > 0) && !s_req_valid &&
         pred_idx == n_acc && live_items() == 0 && lcpl_q.size() == 0 && npret_q.size() == 0 &&
         cfg_state == 0 &&
-        tbl_q.size() == 0 && !s_tbl_valid && q_trd.size() == 0 && !m_lr_valid && !down &&
+        tbl_q.size() == 0 && !s_tbl_valid && q_trd.size() == 0 && !m_lr_valid && !down && !m_flush &&
         !lcpl_done;
   endfunction
 
@@ -1742,6 +1810,12 @@ module tb_mkb_xlat;
     forwarded = desc_fwd;
     run_random(300, "traffic on the kept tables");
     check(desc_fwd > forwarded, "writes forwarded through the kept tables");
+  endtask
+
+  // Take the side down with the requests the receive queue holds at that moment
+  task automatic take_down();
+    old_more = (old_burst >= 0) ? old_burst : rnd(0, 5);
+    down = 1'b1;
   endtask
 
   task automatic run_random(input int count, input string what);
@@ -1896,13 +1970,14 @@ module tb_mkb_xlat;
       gen_on   = 1;
       repeat (rnd(50, 400)) @(negedge clk);
       $display("tb_mkb_xlat: cycle %0d link down", cyc);
-      down = 1'b1;
+      take_down();
       if (n % 2 == 0) begin
         @(negedge clk);
       end else begin
         wait_init_during_down(rnd(2, 40));
       end
       down = 1'b0;
+      while (m_flush) @(negedge clk);
       if (n % 2 != 0) begin
         repeat (24) begin
           @(negedge clk);
@@ -1920,6 +1995,50 @@ module tb_mkb_xlat;
       drop_pct = 3;
       run_random(500, "traffic after link down");
     end
+
+    // Configuration and BAR0 requests queued at a hot reset pulse and at a long link-down
+    // Their posted BAR0 writes must reach the function before its reset, the rest is discarded.
+    for (int n = 0; n < 8; n++) begin
+      logic [`MKB_REQ_W-1:0] burst[$];
+      int taken_before;
+      int acc_before;
+      int posted;
+      push_setup();
+      wait_quiet("setup before a queued burst");
+      burst.delete();
+      posted = 0;
+      for (int k = 0; k < 6; k++) begin
+        logic [`MKB_REQ_W-1:0] r;
+        if (chance(60)) r = make_bar0(chance(70));
+        else r = make_cfg(chance(50), rnd(0, 15), $urandom, 0, 0, 4'hF, 0);
+        r[`MKB_REQ_END_KNOWN] = 1'b1;
+        r[`MKB_REQ_END_OK] = 1'b1;
+        if (is_posted_cls(r[`MKB_REQ_CLS])) posted++;
+        burst.push_back(r);
+      end
+      taken_before = old_taken;
+      acc_before = flush_acc;
+      foreach (burst[k]) dir_q.push_back(burst[k]);
+      old_burst = burst.size();
+      take_down();
+      if (n % 2 == 0) begin
+        @(negedge clk);
+      end else begin
+        repeat (rnd(30, 80)) @(negedge clk);
+      end
+      down = 1'b0;
+      while (m_flush) @(negedge clk);
+      old_burst = -1;
+      $display("tb_mkb_xlat: cycle %0d queued burst at a %s, %0d posted, %0d register accesses in the flush",
+               cyc, (n % 2 == 0) ? "hot reset pulse" : "link-down", posted, flush_acc - acc_before);
+      check(old_taken - taken_before == burst.size(), $sformatf(
+            "%0d of %0d queued requests taken during the flush", old_taken - taken_before, burst.size()));
+      wait_quiet("drain after a queued burst");
+      check_totals("after a queued burst");
+    end
+    check(flush_count > 16, "function resets after the old link's requests");
+    $display("tb_mkb_xlat: %0d flushes, %0d old requests, longest flush %0d cycles, %0d register accesses in them",
+             flush_count, old_taken, flush_max, flush_acc);
     req_gap_pct = 10;
 
     // Second BAR layout with overlapping BARs and 64-bit addresses

@@ -35,6 +35,7 @@ MSIX_FUNCTION_MASK = 1 << 30
 CREDIT_ROUNDS = 4
 CREDIT_WRITES = 62
 CREDIT_WRITE_BYTES = 32
+CREDIT_SIZES = (16, 32, 32, 32, 64, 112)
 CYCLES_PER_US = 400
 
 
@@ -268,7 +269,8 @@ async def test_hot_reset_credit_advertisement(dut):
     for round_number in range(CREDIT_ROUNDS):
         # Fill b's posted buffer toward a, two writes a beat, while a withholds posted credits
         hold_posted(env.a)
-        writes = [env.b.inject(window_write(DOWN, size=CREDIT_WRITE_BYTES, aligned=True))
+        # Mix in writes of two halves, so that the pulse may also cut one off after its header
+        writes = [env.b.inject(window_write(DOWN, size=random.choice(CREDIT_SIZES), aligned=True))
                   for _ in range(CREDIT_WRITES)]
         target = random.randint(CREDIT_WRITES - 14, CREDIT_WRITES - 4)
         await env.wait_for(lambda: sum(raw.done_cycle is not None for raw in writes) >= target, 2000,
@@ -277,11 +279,12 @@ async def test_hot_reset_credit_advertisement(dut):
         await env.cycles(20)
         held = [raw for raw in writes if raw.done_cycle is not None]
         ended = [raw for raw in held if raw.done_cycle == pulse]
+        cut = [raw for raw in writes if raw.done_cycle is None and raw.first_beat_cycle is not None]
         in_pulse += bool(ended)
         units = sum(raw.data_credits() for raw in held)
         seen = await occupancy(env, 1)
-        env.log.info("round %d: pulse at cycle %d, %d writes held (%d units), %d ended in the pulse cycle; B2A "
-                     "occupancy %r", round_number + 1, pulse, len(held), units, len(ended), seen)
+        env.log.info("round %d: pulse at cycle %d, %d writes held (%d units), %d ended in the pulse cycle, %d cut "
+                     "off; B2A occupancy %r", round_number + 1, pulse, len(held), units, len(ended), len(cut), seen)
 
         # Expect clamp(free - reserve, minimum, maximum) for the new link
         await env.b.link_up()

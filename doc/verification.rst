@@ -20,7 +20,8 @@ and runs the suite. To run it by hand from the repository root::
 The runner collects the cocotb tests of every ``dv/tests/test_*.py`` module
 (``test_top``, ``test_reads``, ``test_read_cases``, ``test_posted_cases``,
 ``test_contain``, ``test_aer``, ``test_aer_gaps``, ``test_db``,
-``test_leak``, ``test_piece_records``, ``test_soak`` and ``test_regress``)
+``test_leak``, ``test_piece_records``, ``test_reset_cases``,
+``test_tracker_cases``, ``test_soak`` and ``test_regress``)
 into one suite, and ``make test-top`` first runs the plain Python checks of
 the read cutting functions (``dv/tests/test_readmodel_unit.py``). It builds
 ``mkb_top`` from ``rtl/mkb.f`` and ``rtl/sva.f`` with
@@ -34,8 +35,9 @@ that makes it fail::
 
    top/example  the open item that makes it fail
 
-The list holds ``top/hot_reset_pulse_beat`` and ``unit/mkb_tag``, each with
-its reason.
+The list holds ``top/hot_reset_pulse_beat``, ``top/hot_reset_requests_queued``,
+``top/link_down_requests_queued``, ``top/hot_reset_credit_advertisement`` and
+``unit/mkb_tag``, each with its reason.
 
 ``make test-top`` leaves out the tests listed in ``dv/regress_only.txt``,
 so that CI stays within its time on a 2-core machine, and prints each one
@@ -582,6 +584,77 @@ reserved and orphaned tags, the quarantine length, a flush of 256 pending
 tags, and a random storm of link-downs of both sides with lost completions
 and UR answers. The mkb_split testbench checks the read-queue timeout at its
 threshold and across the wrap of the 18-bit stamp.
+
+Reset and tracker edge tests
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``test_reset_cases`` takes side B down while requests of its old link still
+wait in the receive queue. Both APB ports are kept busy with reads, so the
+register arbiter serves B's requests more slowly than they arrive, and the
+side goes down once B's receive stream has been held for one to six cycles.
+After each round B is enumerated again. Its configuration registers and
+scratchpads are then read before anything else writes them, and its windows
+are programmed over APB, so that no posted TLP of the new link is needed.
+
+``test_tracker_cases`` answers sub-requests with the scripted peer on B.
+``CPL_TIMEOUT`` is 10 us and ``QUARANTINE`` 4 us. The bench takes the
+earliest cycle at which a timed-out tag may leave quarantine as the read's
+last ingress beat plus the earliest expiry of ``failure_cycles`` plus one
+period, because the specification frees a quarantined tag between one and
+two periods after it entered. Every sub-request that leaves on B is checked
+against that bound for the tag's previous sub-request.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 68
+
+   * - Test
+     - What it checks
+   * - ``test_hot_reset_requests_queued``, ``test_link_down_requests_queued``
+     - Three rounds of 48 requests from B: configuration writes (Command,
+       Cache Line Size, Interrupt Line, Device Control, MSI-X Function Mask),
+       configuration reads, BAR0 writes to ``SPAD`` and ``PEER_SPAD``, BAR0
+       reads and short writes through both windows toward A, then a hot
+       reset pulse or a link-down of 3 to 6 us. Every window write taken
+       before the side went down reaches A, ``UR`` of B does not count any
+       of them, no completion of an old-link request leaves on the new link,
+       and after enumeration the old configuration writes have not taken
+       effect, B's scratchpads read 0 and A's scratchpads hold the
+       ``PEER_SPAD`` writes
+   * - ``test_hot_reset_credit_advertisement``
+     - A withholds posted credits and B streams 62 writes of 16 to 112
+       bytes toward it, mostly two per beat. A hot reset of B is pulsed after
+       48 to 58 of them were taken. The advertisement sampled for the new link must equal
+       clamp(64 - held writes - 1, 1, 63) PH and clamp(1024 - held units -
+       32, 32, 992) PD, counting a write taken in the pulse cycle as held,
+       and stay within the free space that ``OCC_QUEUES`` and ``OCC_PBUF``
+       show less the reserve. B then offers exactly the advertised credits
+       in writes, ``RX_OVERFLOW`` stays 0, A releases its credits, every
+       write arrives and B's partner holds the maximum of every type again.
+       Four rounds, of which at least one must end a write in the pulse
+       cycle
+   * - ``test_quarantine_completion_before_end``
+     - In each completion mode, a 256-byte read whose sub-request the peer
+       holds times out and gets exactly its synthesized answer. The peer's
+       completion arrives 60 cycles before the earliest end of the
+       quarantine, is counted once in ``CPL_UNEXP`` on B and adds nothing on
+       A, and a later read completes
+   * - ``test_quarantine_tag_reuse``
+     - In each completion mode, a 256-byte read times out on one tag, and
+       256 reads of 64 bytes that the peer holds then take every tag, the
+       timed-out one as soon as it is free, which must not be before its
+       quarantine can have ended. The stale 256-byte completion for the old
+       sub-request is an Unexpected Completion, and the read on the reused
+       tag gets its own data
+   * - ``test_two_completions_one_beat``
+     - Sixteen 32-byte reads are each answered, 4 to 19 cycles after the
+       first beat of the sub-request leaves, by a completion and a copy with
+       the same header and inverted data, starting in the two halves of one
+       beat. The
+       data must be that of the first, and the copy counts once in
+       ``CPL_UNEXP``. Sixteen 48-byte reads at offset 30h are each answered
+       by two completions split at the 64-byte boundary in one beat, with the
+       same gaps, both applied, with no unexpected completion
 
 Header parity tests of reads
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~

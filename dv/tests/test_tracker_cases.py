@@ -312,6 +312,8 @@ async def test_two_completions_one_beat(dut):
                       len(answers.of(read)), T.parse(answers.of(read)[0].dws)["status"]))
         env.check(after == before + 1, "the duplicate in half 1 was not counted as unexpected (%d -> %d)" % (
             before, after))
+        env.check(answers.of(read)[0].payload() == first.payload(),
+                  "read answered twice in one beat returned the data of the completion in half 1")
 
     # Two pieces of one sub-request, split at a 64-byte boundary
     peer.rcb = 64

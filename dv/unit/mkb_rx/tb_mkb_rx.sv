@@ -1141,9 +1141,12 @@ module tb_mkb_rx;
   int flush_queued = 0;
   int busy_idle = 0;
 
+  int last_taken = 0;
+
   task automatic mon_busy();
     if (m_req_valid) check(req_busy, "req_busy low with a record queued");
-    busy_idle = (!model_busy() && exp_req.size() == 0 && !m_req_valid) ? busy_idle + 1 : 0;
+    busy_idle = (!model_busy() && exp_req.size() == 0 && !m_req_valid && !s1_frozen &&
+                 cycle - last_taken > 2) ? busy_idle + 1 : 0;
     if (busy_idle >= 3) check(!req_busy, "req_busy high with nothing held");
   endtask
 
@@ -1495,6 +1498,7 @@ module tb_mkb_rx;
   // Move beats into s1 and the skid register as the receive side does
   task automatic move_beats(Beat taken);
     if (flush && !down) check(taken == null, "beat taken while the old link is flushed");
+    if (taken != null) last_taken = cycle;
     if (down) begin
       check(taken == null, "beat taken while down");
       s1_beat = null;

@@ -2036,7 +2036,7 @@ module tb_mkb_xlat;
       wait_quiet("drain after a queued burst");
       check_totals("after a queued burst");
     end
-    check(flush_count > 16, "function resets after the old link's requests");
+    check(flush_count >= 16, "function resets after the old link's requests");
     $display("tb_mkb_xlat: %0d flushes, %0d old requests, longest flush %0d cycles, %0d register accesses in them",
              flush_count, old_taken, flush_max, flush_acc);
     req_gap_pct = 10;

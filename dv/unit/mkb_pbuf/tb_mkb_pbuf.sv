@@ -1074,6 +1074,9 @@ module tb_mkb_pbuf;
   task automatic old_write_at_pulse(input int len0, input int len1, input bit in_down);
     int adv_ph;
     int adv_pd;
+    // The old link's credits go with it
+    held_ph = 0;
+    held_pd = 0;
     down = 1'b1;
     if (in_down) begin
       oneshot_old[0] = len0;

@@ -179,7 +179,11 @@ class Scoreboard:
                 env.fcov.nullified_write(expected)
                 env.cover["egress write nullified"] += 1
                 queue.pop(0)
-                self.drop_rest(queue, expected)
+                # A buffer error nullifies only the piece whose line failed after its header left. Each piece
+                # of a split write is a TLP of its own, so the later pieces are still sent and checked.
+                if not (getattr(expected, "may_fail", False) and not expected.allow_nullify
+                        and not expected.expect_nullify):
+                    self.drop_rest(queue, expected)
                 return
             env.check(not expected.expect_nullify, "%s: write %r should have been nullified" % (name, raw))
             want = list(expected.dws)
@@ -348,7 +352,7 @@ class Scoreboard:
         self.tags[index].pop(tag, None)
 
     def drop_rest(self, queue, expected):
-        """A nullified piece ends its write, so later pieces of that write are not sent."""
+        """A write nullified for its ingress end was one TLP, so nothing of it follows."""
         while queue and queue[0].source is expected.source:
             queue.pop(0)
 

@@ -475,6 +475,7 @@ class BridgeModel:
         self.outcomes = []
         self.reads = ReadTracker(self)
         self.lut_changes = [[], []]
+        self.lut_generation = [[0] * 256, [0] * 256]
         self.seen_link = [False, False]
         self.seen_usable = [False, False]
 
@@ -513,11 +514,16 @@ class BridgeModel:
             self.seen_usable[index] = usable
 
     def lut_rewritten(self, index, entry, old):
-        """Let TLPs near an APB rewrite of an entry use either value, never a mix."""
+        """Let TLPs near an APB rewrite of an entry use either value, never a mix.
+
+        Each rewrite starts a new generation of the entry. A TLP may use any generation in effect near its
+        lookup, but a later TLP of the side never uses an older generation than an earlier one did.
+        """
         now = self.env.cycle
         board = self.env.scoreboard
-        self.lut_changes[index].append((now, entry, old))
-        board.lut_rewritten(index, entry)
+        generation = self.lut_generation[index][entry] + 1
+        self.lut_generation[index][entry] = generation
+        self.lut_changes[index].append((now, entry, old, generation - 1))
 
         # Writes that arrived shortly before the rewrite may already use the new value
         sources = []
@@ -534,10 +540,12 @@ class BridgeModel:
                 continue
             pieces = self.forward(index, source, fields, address)
             queued = [piece for piece in board.posted[1 - index] if piece.source is source]
-            if len(queued) < len(pieces):
-                source.lut_label = "old"
+            if len(queued) < len(pieces) and getattr(source, "lut_label", None) is None:
+                source.lut_label = source.lut_generation
             for piece in queued:
-                piece.variants = {"old": piece.dws, "new": pieces[piece.piece_index].dws}
+                variants = getattr(piece, "variants", None) or {source.lut_generation: piece.dws}
+                variants[generation] = pieces[piece.piece_index].dws
+                piece.variants = variants
 
     def side_down(self, index, partial=None):
         """Containment of a side that went down, as far as the model can predict it."""
@@ -811,7 +819,8 @@ class BridgeModel:
         entry = function.lut_entry(fields["address"])
         raw.lut_key = (index, entry)
         raw.classified = self.env.cycle
-        for cycle, changed, old in self.lut_changes[index]:
+        raw.lut_generation = self.lut_generation[index][entry]
+        for cycle, changed, old, generation in self.lut_changes[index]:
             if changed != entry or self.env.cycle - cycle > LUT_RACE_CYCLES:
                 continue
             address = function.lut_translate(old, fields["address"])
@@ -820,7 +829,9 @@ class BridgeModel:
             before = self.forward(index, raw, fields, address)
             if len(before) == len(pieces):
                 for piece, old_piece in zip(pieces, before):
-                    piece.variants = {"old": old_piece.dws, "new": piece.dws}
+                    variants = getattr(piece, "variants", None) or {raw.lut_generation: piece.dws}
+                    variants[generation] = old_piece.dws
+                    piece.variants = variants
 
     def cover_write(self, index, raw, fields, pieces):
         cover = self.env.cover

@@ -36,8 +36,8 @@ class Scoreboard:
         # MSI-X writes expected toward each side's host, and their arrival cycles
         self.msix = [[], []]
         self.msix_seen = [[], []]
-        # Lookup-table entries for which a racing TLP already used the new value
-        self.lut_new_seen = set()
+        # Newest generation of each lookup-table entry that a TLP has used so far
+        self.lut_newest = {}
 
     def expect(self, index, raw, outcome):
         kind = outcome[0]
@@ -105,23 +105,31 @@ class Scoreboard:
             return " (no MSI-X write expected)"
         return "\n  MSI-X writes expected: %s" % ", ".join(dump(item.dws) for item in self.msix[index][:4])
 
-    def lut_rewritten(self, index, entry):
-        self.lut_new_seen.discard((index, entry))
-
-    def lut_choice(self, name, expected, label):
-        """A racing TLP uses one value of the entry for all its pieces, and never the old one after the new."""
+    def lut_choice(self, name, expected, labels, racing=True):
+        """A racing TLP uses one generation of the entry for all its pieces, and never one older than a TLP
+        before it used."""
         source = expected.source
         key = source.lut_key
+        newest = self.lut_newest.get(key, -1)
         previous = getattr(source, "lut_label", None)
-        self.env.check(previous in (None, label), "%s: %r mixes the %s and %s lookup-table entry" % (
-            name, source, previous, label))
-        source.lut_label = label
-        if label == "new":
-            self.lut_new_seen.add(key)
+        if previous is not None:
+            self.env.check(previous in labels, "%s: %r mixes generations %d and %s of lookup-table entry %d" % (
+                name, source, previous, labels, key[1]))
+            label = previous
         else:
-            self.env.check(key not in self.lut_new_seen, "%s: %r used the old lookup-table entry %d after a "
-                           "later TLP used the new one" % (name, source, key[1]))
-        self.env.cover["racing lookup-table TLP used the %s entry" % label] += 1
+            later = [label for label in labels if label >= newest]
+            self.env.check(later, "%s: %r used generation %s of lookup-table entry %d after a TLP before it used "
+                           "generation %d" % (name, source, labels, key[1], newest))
+            label = min(later)
+        source.lut_label = label
+        self.lut_newest[key] = max(newest, label)
+        if not racing:
+            return
+        if previous is None and label != source.lut_generation:
+            self.env.log.info("%s: %r used generation %d of lookup-table entry %d, %d predicted", name, source, label,
+                              key[1], source.lut_generation)
+        self.env.cover["racing lookup-table TLP used the %s entry" % (
+            "new" if label > source.lut_generation else "old" if label < source.lut_generation else "predicted")] += 1
         self.env.fcov.lut_race()
 
     def pending(self):
@@ -200,15 +208,17 @@ class Scoreboard:
                 seen = seen[:hdr] + [len(raw.dws)]
             variants = getattr(expected, "variants", None)
             if variants and not expected.expect_poison:
-                label = next((label for label, dws in variants.items() if dws == seen), None)
-                if label is None:
+                labels = [label for label, dws in variants.items() if dws == seen]
+                if not labels:
                     env.fail("%s: egress write mismatch\n  seen     %s\n  expected %s" % (
                         name, dump(raw.dws), "\n  or       ".join(dump(dws) for dws in variants.values())))
                 else:
-                    self.lut_choice(name, expected, label)
+                    self.lut_choice(name, expected, labels)
             elif seen != want:
                 env.fail("%s: egress write mismatch\n  seen     %s\n  expected %s%s" % (
                     name, dump(raw.dws), dump(want), self.describe_msix(index, raw)))
+            elif getattr(expected.source, "lut_key", None) is not None and not expected.expect_poison:
+                self.lut_choice(name, expected, [expected.source.lut_generation], racing=False)
             queue.pop(0)
             self.matched[index] += 1
             source = expected.source

@@ -1,6 +1,7 @@
 # Egress scoreboard
 
 from . import tlp as T
+from .model import EVT_ECC_COR, EVT_ECC_UNCOR
 
 # Device Control and Status DW, and the four error bits of Device Status as they sit in the payload DW
 DEVICE_CONTROL = 0x68
@@ -38,6 +39,9 @@ class Scoreboard:
         self.msix_seen = [[], []]
         # Newest generation of each lookup-table entry that a TLP has used so far
         self.lut_newest = {}
+        # Pieces whose stored record got an injected error, and those that arrived poisoned for it
+        self.record_errors = {}
+        self.record_poisoned = [0, 0]
 
     def expect(self, index, raw, outcome):
         kind = outcome[0]
@@ -104,6 +108,43 @@ class Scoreboard:
         if not self.msix[index]:
             return " (no MSI-X write expected)"
         return "\n  MSI-X writes expected: %s" % ", ".join(dump(item.dws) for item in self.msix[index][:4])
+
+    def expect_record_error(self, index, fields, action):
+        """The record of a piece toward side index holds an injected error: "correct" or "poison"."""
+        key = (index, fields["rid"], fields["tag"], fields["byte_count"], fields["lower_address"])
+        self.record_errors[key] = (action, self.env.cycle)
+
+    def record_error(self, index, raw, item):
+        """Apply a piece record error to the prediction of the piece and count it where the completion entered.
+
+        A record read from an uncorrectable copy leaves poisoned if it has data, and unchanged otherwise.
+        """
+        want = T.parse(item.dws)
+        key = (index, want["rid"], want["tag"], want["byte_count"], want["lower_address"])
+        found = self.record_errors.pop(key, None)
+        if found is None:
+            return item
+        action, cycle = found
+        model = self.env.model
+        if action == "correct":
+            model.event(1 - index, EVT_ECC_COR)
+            self.env.cover["piece record error corrected"] += 1
+            return item
+        model.event(1 - index, EVT_ECC_UNCOR)
+        if not item.has_data:
+            self.env.cover["piece record error, completion without data"] += 1
+            return item
+        poisoned = T.RawTlp(list(item.dws))
+        for name, value in vars(item).items():
+            if name != "dws":
+                setattr(poisoned, name, value)
+        poisoned.dws[0] |= 1 << 14
+        poisoned.data_mask = [0] * len(getattr(item, "data_mask", [0] * item.length))
+        self.record_poisoned[index] += 1
+        self.env.cover["piece poisoned by a record error"] += 1
+        self.env.log.info("%s: piece %s poisoned by the record error injected in cycle %d", "ab"[index],
+                          dump(item.dws[:3]), cycle)
+        return poisoned
 
     def lut_choice(self, name, expected, labels, racing=True):
         """A racing TLP uses one generation of the entry for all its pieces, and never one older than a TLP
@@ -187,6 +228,7 @@ class Scoreboard:
                 env.fcov.nullified_write(expected)
                 env.cover["egress write nullified"] += 1
                 queue.pop(0)
+                expected.source.piece_nullified = True
                 # A buffer error nullifies only the piece whose line failed after its header left. Each piece
                 # of a split write is a TLP of its own, so the later pieces are still sent and checked.
                 if not (getattr(expected, "may_fail", False) and not expected.allow_nullify
@@ -222,6 +264,8 @@ class Scoreboard:
             queue.pop(0)
             self.matched[index] += 1
             source = expected.source
+            if getattr(source, "piece_nullified", False):
+                env.cover["piece of a split write sent after a nullified piece"] += 1
             if expected.piece_index == 0:
                 source.egress_first_beat = raw.first_beat_cycle
                 if source.first_beat_cycle is not None:
@@ -267,7 +311,7 @@ class Scoreboard:
                 continue
             if getattr(item, "mergeable", False) and raw.length > item.length:
                 item = self.merge_pieces(queue, position, item, raw.length)
-            self.compare_completion(name, raw, item)
+            self.compare_completion(name, raw, self.record_error(index, raw, item))
             deadline = getattr(item, "deadline", None)
             if deadline is not None:
                 self.env.check(raw.first_beat_cycle <= deadline, "%s: timeout answer %r left in cycle %d, after %d" % (

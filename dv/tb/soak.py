@@ -10,6 +10,7 @@ from .bringup import (bar0_write, config_write, lut_write, random_read, random_w
 from .ecc import _walk, request, WriteCorrupter
 from .model import CAP_EXP, EVT_ECC_COR, EVT_ECC_UNCOR
 from .peer import Responder
+from .records import COPY_BITS, SECOND_WORD_LSB, record_fields
 
 REQUESTERS = ALLOWED_RIDS[:3]
 # A requester on no allow list, so its requests end as completer aborts
@@ -202,10 +203,15 @@ class RamSet:
             path = ram._path.lower()
             direction = "a2b" if "a2b" in path else "b2a" if "b2a" in path else None
             unit = "pbuf" if "pbuf" in path else "cplbuf" if "cplbuf" in path else "tag" if "tag" in path else None
+            if unit == "cplbuf" and "u_rec_" in path:
+                unit = "record"
             if direction is None or unit is None:
                 env.log.info("RAM model %s belongs to no known unit, no errors injected", ram._path)
                 continue
-            if len(ram.inj_mask) % SECDED_WORD:
+            if unit == "record" and len(ram.inj_mask) != 2 * COPY_BITS:
+                env.fail("piece record RAM %s is %d bits wide, the specification gives two copies of %d" % (
+                    ram._path, len(ram.inj_mask), COPY_BITS))
+            if unit != "record" and len(ram.inj_mask) % SECDED_WORD:
                 env.log.info("RAM model %s (%d bits) holds no SECDED words, no errors injected", ram._path,
                              len(ram.inj_mask))
                 continue
@@ -228,8 +234,19 @@ def error_mask(width, bits):
     return sum(1 << position for position in random.sample(range(min(width, 64)), bits))
 
 
+def record_mask(generator, bits):
+    """Bits to flip in a piece record word: one or two in one code word, sometimes one more in the other copy."""
+    copy = generator.randrange(2)
+    low, high = generator.choice(((0, SECOND_WORD_LSB), (SECOND_WORD_LSB, COPY_BITS)))
+    flips = [COPY_BITS * copy + bit for bit in generator.sample(range(low, high), bits)]
+    if generator.random() < 0.5:
+        flips.append(COPY_BITS * (1 - copy) + generator.randrange(COPY_BITS))
+    return sum(1 << bit for bit in flips), flips
+
+
 class Injector:
-    """Single- and double-bit errors in live lines of the posted buffer, completion buffer and tracker RAMs."""
+    """Single- and double-bit errors in live words of the posted buffer, completion buffer, piece record and
+    tracker RAMs."""
 
     def __init__(self, env):
         self.env = env
@@ -238,10 +255,14 @@ class Injector:
         self.marked = {"a2b": [], "b2a": []}
         self.partial = {"a2b": [], "b2a": []}
         self.tracked = {"a2b": [], "b2a": []}
+        self.record_random = random.Random(env.seed * 7919 + 17)
 
     def kinds(self):
+        """Buffer error kinds to draw from; piece records take their errors through inject_record."""
         kinds = []
         for unit, direction in self.rams.groups:
+            if unit == "record":
+                continue
             kinds.append((unit, direction, 1))
             # The specification gives no outcome for an uncorrectable tracker error
             if unit != "tag":
@@ -271,6 +292,39 @@ class Injector:
             await self.mark(unit, direction)
         else:
             await env.next_cycle()
+
+    async def inject_record(self, stop):
+        """Flip bits of the next piece record written in either direction, at the edge that writes it.
+
+        The record names its piece, so the scoreboard expects that piece exactly: corrected, or poisoned when
+        a code word of one copy is uncorrectable and the piece has data. The draws come from a generator of
+        their own, so that the rest of the stimulus of a seed stays as it was without record errors.
+        """
+        env = self.env
+        bits = self.record_random.choice((1, 2))
+        rams = [(direction, ram) for direction in ("a2b", "b2a") for ram in self.rams.groups[("record", direction)]]
+        while not stop():
+            await env.next_cycle()
+            written = [(direction, ram) for direction, ram in rams if int(ram.ce.value) and int(ram.we.value)]
+            if written:
+                break
+        else:
+            env.log.info("no piece record written before the traffic ended, no error injected")
+            return
+
+        # Request the flip for the write due at the next edge
+        direction, ram = self.record_random.choice(written)
+        address = ram.addr.value.to_unsigned()
+        fields = record_fields(ram.wdata.value.to_unsigned() & ((1 << COPY_BITS) - 1))
+        mask, flips = record_mask(self.record_random, bits)
+        request(ram, address, mask)
+        requester = 0 if direction == "a2b" else 1
+        action = "poison" if bits == 2 else "correct"
+        env.scoreboard.expect_record_error(requester, fields, action)
+        env.log.info("%d-bit error (bits %s) in piece record %s written to %s row %d in cycle %d", bits, flips,
+                     fields, ram._path, address, env.cycle)
+        env.cover["%d-bit error injected in record" % bits] += 1
+        self.count[("record", direction, bits)] = self.count.get(("record", direction, bits), 0) + 1
 
     async def mark(self, unit, direction, until=None):
         """Let what the error can reach arrive poisoned or nullified, never as wrong good data.
@@ -340,6 +394,7 @@ class Injector:
         writes = sum(1 for source in sources.values() if getattr(source, "failed_seen", False))
         pieces = sum(1 for read in self.tracked[direction] for sub in read.subs for cpl in sub.emitted
                      if getattr(cpl, "seen_poisoned", False))
+        pieces += self.env.scoreboard.record_poisoned[0 if direction == "a2b" else 1]
         return writes, pieces
 
 
@@ -350,7 +405,8 @@ async def sync_ecc_counters(env, injector, read_counter):
     only if a double-bit error went into a buffer whose errors it counts, and corrected ones only after
     single-bit errors.
     """
-    counted_on = {"pbuf": {"a2b": 0, "b2a": 1}, "cplbuf": {"a2b": 1, "b2a": 0}, "tag": {"a2b": None, "b2a": None}}
+    counted_on = {"pbuf": {"a2b": 0, "b2a": 1}, "cplbuf": {"a2b": 1, "b2a": 0}, "record": {"a2b": 1, "b2a": 0},
+                  "tag": {"a2b": None, "b2a": None}}
     for index in range(2):
         for event, bits in ((EVT_ECC_UNCOR, 2), (EVT_ECC_COR, 1)):
             seen = await read_counter(env, index, event)

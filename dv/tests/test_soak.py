@@ -181,13 +181,17 @@ async def test_soak(dut):
         # Fill one side's receive buffers while the other side withholds credits
         await flood(env, stimulus, random.randrange(2), FLOOD_SIZES[number % 2])
 
-        # Traffic with errors in every buffer
+        # Traffic with errors in every buffer, and one in the next piece record written meanwhile
         stimulus.burst(random.randint(20, 40))
+        traffic_over = []
+        record = cocotb.start_soon(injector.inject_record(lambda: bool(traffic_over)))
         for unit, direction, bits in random.sample(kinds, min(len(kinds), 4)):
             await env.cycles(random.randint(20, 200))
             await injector.inject(unit, direction, bits)
         stimulus.burst(random.randint(10, 30))
         await env.cycles(random.randint(100, 500))
+        traffic_over.append(True)
+        await record
 
         # A link-down or hot reset under traffic
         index = random.randrange(2)
@@ -248,3 +252,4 @@ async def test_contain_random_seed_10(dut):
     """The containment test on seed 10, where a completion arrives in the cycle before the peer's link-down."""
     os.environ["MKB_SEED"] = "10"
     await test_contain.test_contain_random.func(dut)
+

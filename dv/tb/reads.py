@@ -68,6 +68,7 @@ class ForwardedRead:
         self.head = 0
         self.finished = False
         self.aborted = False
+        self.timed_out = False
         # Set where an injected buffer error may poison the pieces
         self.may_fail = False
 
@@ -115,16 +116,27 @@ class ReadTracker:
     def may_time_out(self, read):
         return self.env.cycle >= read.cycle + self.timeout_cycles()
 
-    def time_out(self, read):
-        """Fail every unresolved sub-request of a read by timeout; sent ones are quarantined."""
+    def time_out(self, read, upto=None):
+        """Fail the unresolved sub-requests of a read by timeout; sent ones are quarantined.
+
+        The sweep fails each tag on its own visit, so the tags of one read fail up to 256 cycles apart, and in
+        all-ones mode the read goes on after a failed sub-request. upto is then the first byte of the answer
+        that shows the failure, and only the sub-requests that start at or before it fail now. The others
+        wait for their own answer or for the end of the window.
+        """
         if read.finished:
             return
-        self.env.log.info("read %r timed out (arrived in cycle %d)", read.raw, read.cycle)
-        self.env.cover["read timed out"] += 1
-        self.env.fcov.timed_out()
-        # Counted where the sub-request's completion would have entered
-        self.model.event(1 - read.index, EVT_CPL_TIMEOUT)
+        if not read.timed_out:
+            read.timed_out = True
+            self.env.log.info("read %r timed out (arrived in cycle %d)", read.raw, read.cycle)
+            self.env.cover["read timed out"] += 1
+            self.env.fcov.timed_out()
+            # Counted where the sub-request's completion would have entered
+            self.model.event(1 - read.index, EVT_CPL_TIMEOUT)
+        all_ones = self.model.cpl_mode >> read.index & 1
         for sub in read.subs[read.head:]:
+            if all_ones and upto is not None and sub.spec.first_byte > upto:
+                break
             if sub.contested is not None:
                 self.lose_meeting(sub)
             if sub.state == "queued":
@@ -164,7 +176,8 @@ class ReadTracker:
             return True
         if not self.may_time_out(read):
             return False
-        self.time_out(read)
+        remaining = T.parse(raw.dws)["byte_count"] or MAX_BYTE_COUNT
+        self.time_out(read, upto=read.first_byte + read.byte_count - remaining)
         return True
 
     def looks_failed(self, raw, sub):

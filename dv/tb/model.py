@@ -566,6 +566,7 @@ class BridgeModel:
                 sources.append(piece.source)
         board.posted[index] = []
         board.local[index] = []
+        board.record_errors = {key: value for key, value in board.record_errors.items() if key[0] != index}
         board.requests[index] = []
         board.msix[index] = []
         self.reads.side_down(index)

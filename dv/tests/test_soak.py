@@ -253,3 +253,9 @@ async def test_contain_random_seed_10(dut):
     os.environ["MKB_SEED"] = "10"
     await test_contain.test_contain_random.func(dut)
 
+
+@cocotb.test()
+async def test_soak_seed_2(dut):
+    """The soak on stimulus seed 2, where a ring error in round 1 nullifies the first piece of a split write."""
+    os.environ["MKB_SEED"] = "2"
+    await test_soak.func(dut)

@@ -195,7 +195,7 @@ class ReadTracker:
         sub.contested = None
         self.env.cover["completion met the timeout and won"] += 1
         self.env.log.info("completion %r won against the timeout of its read", raw)
-        self.accept(index, raw, fields, sub)
+        self.accept(index, raw, fields, sub, fence=sub.contested_fence)
 
     def lose_meeting(self, sub):
         raw, fields, index = sub.contested
@@ -296,6 +296,8 @@ class ReadTracker:
                 # Either outcome is allowed, so the answer on the requester's side decides.
                 self.env.log.info("completion %r meets the timeout of its read (%d cycles after it)", raw, late)
                 sub.contested = (raw, fields, index)
+                # Keep the fence the completion got as it arrived, for when it turns out to have won
+                sub.contested_fence = self.posted_fence(index)
                 self.env.cover["completion meets the timeout"] += 1
                 self.env.fcov.contested()
                 return ("cpl_contested",)
@@ -314,7 +316,11 @@ class ReadTracker:
             return True
         return 4 * raw.length - (fields["lower_address"] & 3) >= sub.lacking
 
-    def accept(self, index, raw, fields, sub):
+    def posted_fence(self, index):
+        """Posted writes that entered on side index and have not left yet."""
+        return [piece.source for piece in self.board.posted[1 - index] if not getattr(piece, "optional", False)]
+
+    def accept(self, index, raw, fields, sub, fence=None):
         sub.completer = fields["cid"]
         status = fields["status"]
         if status != T.CPL_SC:
@@ -349,8 +355,7 @@ class ReadTracker:
             sub.state = "freed"
             return ("cpl_orphan",)
         sub.state = "complete"
-        sub.fence_completion = [piece.source for piece in self.board.posted[1 - index]
-                                if not getattr(piece, "optional", False)]
+        sub.fence_completion = self.posted_fence(index) if fence is None else fence
         self.advance(sub.read)
         return ("cpl_done",)
 

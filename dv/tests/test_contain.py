@@ -631,7 +631,9 @@ async def test_contain_random(dut):
         current = side.tx.current
         before = len(side.down_egress)
         down = await take_down(env, index, hot)
-        downs.append((index, down))
+        # A hot reset side is down only from the cycle after the pulse, so a TLP that starts in the pulse
+        # cycle still went out on the live link
+        downs.append((index, down + 1 if hot else down))
         await env.cycles(random.randint(50, 400))
         boundary = [cycle for cycle in side.down_egress[before:] if cycle <= down + 2]
         if boundary or (current is not None and current.dws and T.fc_class(current.dws[0]) == T.P):

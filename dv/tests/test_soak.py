@@ -199,7 +199,9 @@ async def test_soak(dut):
         side = (env.a, env.b)[index]
         env.log.info("round %d: %s of side %s", number + 1, "hot reset" if hot else "link-down", side.name)
         down = await take_down(env, index, hot)
-        downs.append((index, down))
+        # A hot reset side is down only from the cycle after the pulse, so a TLP that starts in the pulse
+        # cycle still went out on the live link
+        downs.append((index, down + 1 if hot else down))
         stimulus.burst(random.randint(5, 15))
         await env.cycles(FLUSH_CYCLES)
         await bring_back(env, index)

@@ -20,7 +20,8 @@ and runs the suite. To run it by hand from the repository root::
 The runner collects the cocotb tests of every ``dv/tests/test_*.py`` module
 (``test_top``, ``test_reads``, ``test_read_cases``, ``test_posted_cases``,
 ``test_contain``, ``test_aer``, ``test_aer_gaps``, ``test_db``,
-``test_leak``, ``test_piece_records``, ``test_soak`` and ``test_regress``)
+``test_leak``, ``test_piece_records``, ``test_soak``, ``test_soak_cases`` and
+``test_regress``)
 into one suite, and ``make test-top`` first runs the plain Python checks of
 the read cutting functions (``dv/tests/test_readmodel_unit.py``). It builds
 ``mkb_top`` from ``rtl/mkb.f`` and ``rtl/sva.f`` with
@@ -34,8 +35,8 @@ that makes it fail::
 
    top/example  the open item that makes it fail
 
-The list holds ``top/hot_reset_pulse_beat`` and ``unit/mkb_tag``, each with
-its reason.
+The list holds ``top/hot_reset_pulse_beat``, ``top/soak_seed_9_round_1`` and
+``unit/mkb_tag``, each with its reason.
 
 ``make test-top`` leaves out the tests listed in ``dv/regress_only.txt``,
 so that CI stays within its time on a 2-core machine, and prints each one
@@ -827,6 +828,10 @@ Each round does the following:
 - injects four errors drawn from single- and double-bit errors in the posted
   buffer ring and the completion buffer columns of both directions, each
   into the next word written in that RAM, once it is stored;
+- flips one or two bits of one code word of the next piece record written
+  in either direction (``u_cplbuf_a2b.u_out.u_rec_even`` and ``u_rec_odd``,
+  and the same below ``u_cplbuf_b2a``), sometimes with one more bit in the
+  other copy, at the edge that writes it;
 - withholds the returns of one transmit credit type on one side at a time
   (the limit is never lowered) and rewrites two lookup-table entries over APB
   while writes hit their segments;
@@ -843,6 +848,28 @@ side, and one whose pieces arrived poisoned on the completer side.
 ``ECC_COR`` and ``ECC_UNCOR`` are counted once per line read, so their exact
 values are open. A side may count them only after errors were injected into
 a buffer whose errors it counts, and the model then takes the values read.
+A piece of a split write that a buffer error nullifies ends only that
+piece, because every piece is a TLP with its own header, so the later pieces
+of the write are still expected and compared.
+
+A piece record holds the requester ID, tag, Byte Count and Lower Address of
+its piece, so the bench knows which piece an injected record error reaches
+and the scoreboard expects that piece as the specification gives it under
+Piece records. After a single-bit error the piece arrives unchanged and
+``ECC_COR`` counts one. After a double-bit error in one copy the piece
+arrives poisoned when it has data, and unchanged when it has none, and
+``ECC_UNCOR`` counts one. Both are counted on the side where the completion
+entered, as the piece arrives, and a piece whose requester side went down
+before it left is counted nowhere. Record errors draw from a random
+generator of their own, so the rest of a seed's stimulus is the same as
+without them.
+
+A lookup-table rewrite over APB is ordered against the TLPs of a side only
+by the register arbiter. The model numbers the values of each entry by
+generation and lets a write that arrives within 64 cycles of a rewrite use
+the value before or after it. The writes of one side must use
+non-decreasing generations in ingress order, and all pieces of a write must
+use the same one.
 
 At quiescence the test checks that every read ended in exactly one
 completion set with whole byte counts in address order (unless its own side
@@ -855,19 +882,129 @@ read 0 once quarantined tags have had two periods to free.
 The error vector is parked on a masked vector in the soak, because the model
 predicts a completion timeout only when its answer window closes, while the
 bridge raises the vector when the read fails. Errors go only into RAM models
-whose width is a multiple of the 72-bit SECDED word. The tracker keeps no RAM
-with an injection port in this tree, so no tracker errors are injected. A
-tracker RAM with SECDED words would get single-bit errors only, because the
-specification gives no outcome for an uncorrectable tracker error.
+whose width is a multiple of the 72-bit SECDED word, and into the piece
+record store, whose words hold two copies of two code words each. The
+tracker's RAMs carry no ECC in this tree, so no tracker errors are injected.
+A tracker RAM with SECDED words would get single-bit errors only, because
+the specification gives no outcome for an uncorrectable tracker error.
 
-The soak runs two rounds in CI. ``make soak`` runs it and
+The soak runs two rounds in CI, on stimulus seed 1 (``test_soak``) and on
+seed 2 (``test_soak_seed_2``, where a ring error in the first round
+nullifies the first piece of a split write).
+``test_contain_random_seed_10`` runs ``test_contain_random`` on stimulus
+seed 10 in CI. ``make soak`` runs ``test_soak`` and
 ``test_contain_random`` on seeds 1 to 12 with eight rounds
 (``SOAK_SEEDS`` and ``SOAK_ROUNDS`` override them) without the known-failure
 list, so that every failure counts, keeps each seed's run folders in
 ``build/soak/seed<N>`` and ends with the merged functional coverage.
-``test_contain_random_seed_10`` runs ``test_contain_random`` on stimulus
-seed 10 in CI. Both pass on this tree, in 103 s and 61 s of wall-clock
-time in the CI run on six cores.
+
+Soak results
+~~~~~~~~~~~~
+
+The table gives the results of ``test_soak`` and ``test_contain_random`` with
+eight rounds, as ``make soak`` runs them, on the tree before the model fixes
+below and after them. The runs were made by hand, two seeds at a time, with
+the same settings as ``make soak``. A dash marks a run that was not made.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 23 23 23 23
+
+   * - Seed
+     - Soak before
+     - Soak after
+     - Containment before
+     - Containment after
+   * - 1
+     - failed, model (lookup-table race)
+     - failed, design (``a_record_due``)
+     - passed
+     - passed
+   * - 2
+     - failed, model (nullified piece)
+     - passed [#a]_
+     - passed
+     - \-
+   * - 3
+     - failed, model (lookup-table race)
+     - passed [#a]_
+     - passed
+     - \-
+   * - 4
+     - failed, model (all-ones timeout)
+     - passed
+     - passed
+     - \-
+   * - 5
+     - passed
+     - \-
+     - passed
+     - \-
+   * - 6
+     - failed, model (nullified piece)
+     - failed, design (``a_record_due``) [#a]_
+     - passed
+     - \-
+   * - 7
+     - failed, model (fence of a completion that met its timeout)
+     - passed
+     - failed, testbench (hot reset pulse cycle)
+     - passed
+   * - 8
+     - failed, model (fence of a completion that met its timeout)
+     - \-
+     - failed, testbench (hot reset pulse cycle)
+     - passed
+   * - 9
+     - failed, design (``a_record_due``)
+     - failed, design (``a_record_due``), one round
+     - passed
+     - \-
+   * - 10
+     - failed, model (all-ones timeout)
+     - not finished
+     - passed
+     - \-
+   * - 11
+     - failed at the end, not triaged (``CPL_UNEXP`` of side A one above the
+       model)
+     - \-
+     - failed, testbench (hot reset pulse cycle)
+     - passed
+   * - 12
+     - failed, design (``a_record_due``)
+     - \-
+     - passed
+     - \-
+
+.. [#a] Run with the fixes of the lookup-table race and of the nullified
+   piece only, without the piece record errors.
+
+These faults of the testbench were found and fixed:
+
+- A piece of a split write nullified for a buffer error made the
+  scoreboard drop the later pieces of the write, which the bridge still
+  sends as TLPs of their own (seeds 2 and 6).
+- A write that raced one lookup-table rewrite and left after the next one
+  was taken as having used the new value, so a later write that correctly
+  used the same value counted as old after new (seeds 1 and 3).
+- A timed-out read in all-ones mode failed all its sub-requests at once,
+  while the sweep fails each tag on its own visit, so a later sub-request
+  answered before its own tag timed out returns data (seeds 4 and 10).
+- A completion that met its read's timeout and won took its fence when the
+  answer left instead of when it arrived (seeds 7 and 8).
+- The containment check counted the cycle of a hot reset pulse as down,
+  although the side is down only from the next cycle (containment seeds 7,
+  8 and 11).
+
+One design fault remains. After a link-down or hot reset of the side whose
+reads are in flight, the port checker of that direction's tracker finds a
+tag that owes a record and gets none (``a_record_due``) about 5,000 cycles
+later, and the simulator stops (A2B after a link-down of A on seeds 1, 6
+and 9, B2A after a hot reset of B on seed 12). ``test_soak_seed_9_round_1`` reproduces it and is listed
+in ``dv/known_failures.txt``. ``test_requester_down_after_reads_complete``
+takes side A down while the completions of three-step reads wait for CPLH
+toward A, and passes.
 
 Functional coverage
 -------------------

@@ -962,7 +962,8 @@ the same settings as ``make soak``. A dash marks a run that was not made.
      - \-
    * - 10
      - failed, model (all-ones timeout)
-     - not finished
+     - failed in round 8, not triaged (two writes from B toward A missing
+       after a hot reset of B)
      - passed
      - \-
    * - 11

@@ -68,6 +68,7 @@ class ForwardedRead:
         self.head = 0
         self.finished = False
         self.aborted = False
+        self.timed_out = False
         # Set where an injected buffer error may poison the pieces
         self.may_fail = False
 
@@ -115,16 +116,27 @@ class ReadTracker:
     def may_time_out(self, read):
         return self.env.cycle >= read.cycle + self.timeout_cycles()
 
-    def time_out(self, read):
-        """Fail every unresolved sub-request of a read by timeout; sent ones are quarantined."""
+    def time_out(self, read, upto=None):
+        """Fail the unresolved sub-requests of a read by timeout; sent ones are quarantined.
+
+        The sweep fails each tag on its own visit, so the tags of one read fail up to 256 cycles apart, and in
+        all-ones mode the read goes on after a failed sub-request. upto is then the first byte of the answer
+        that shows the failure, and only the sub-requests that start at or before it fail now. The others
+        wait for their own answer or for the end of the window.
+        """
         if read.finished:
             return
-        self.env.log.info("read %r timed out (arrived in cycle %d)", read.raw, read.cycle)
-        self.env.cover["read timed out"] += 1
-        self.env.fcov.timed_out()
-        # Counted where the sub-request's completion would have entered
-        self.model.event(1 - read.index, EVT_CPL_TIMEOUT)
+        if not read.timed_out:
+            read.timed_out = True
+            self.env.log.info("read %r timed out (arrived in cycle %d)", read.raw, read.cycle)
+            self.env.cover["read timed out"] += 1
+            self.env.fcov.timed_out()
+            # Counted where the sub-request's completion would have entered
+            self.model.event(1 - read.index, EVT_CPL_TIMEOUT)
+        all_ones = self.model.cpl_mode >> read.index & 1
         for sub in read.subs[read.head:]:
+            if all_ones and upto is not None and sub.spec.first_byte > upto:
+                break
             if sub.contested is not None:
                 self.lose_meeting(sub)
             if sub.state == "queued":
@@ -164,7 +176,8 @@ class ReadTracker:
             return True
         if not self.may_time_out(read):
             return False
-        self.time_out(read)
+        remaining = T.parse(raw.dws)["byte_count"] or MAX_BYTE_COUNT
+        self.time_out(read, upto=read.first_byte + read.byte_count - remaining)
         return True
 
     def looks_failed(self, raw, sub):
@@ -182,7 +195,7 @@ class ReadTracker:
         sub.contested = None
         self.env.cover["completion met the timeout and won"] += 1
         self.env.log.info("completion %r won against the timeout of its read", raw)
-        self.accept(index, raw, fields, sub)
+        self.accept(index, raw, fields, sub, fence=sub.contested_fence)
 
     def lose_meeting(self, sub):
         raw, fields, index = sub.contested
@@ -283,6 +296,8 @@ class ReadTracker:
                 # Either outcome is allowed, so the answer on the requester's side decides.
                 self.env.log.info("completion %r meets the timeout of its read (%d cycles after it)", raw, late)
                 sub.contested = (raw, fields, index)
+                # Keep the fence the completion got as it arrived, for when it turns out to have won
+                sub.contested_fence = self.posted_fence(index)
                 self.env.cover["completion meets the timeout"] += 1
                 self.env.fcov.contested()
                 return ("cpl_contested",)
@@ -301,7 +316,11 @@ class ReadTracker:
             return True
         return 4 * raw.length - (fields["lower_address"] & 3) >= sub.lacking
 
-    def accept(self, index, raw, fields, sub):
+    def posted_fence(self, index):
+        """Posted writes that entered on side index and have not left yet."""
+        return [piece.source for piece in self.board.posted[1 - index] if not getattr(piece, "optional", False)]
+
+    def accept(self, index, raw, fields, sub, fence=None):
         sub.completer = fields["cid"]
         status = fields["status"]
         if status != T.CPL_SC:
@@ -336,8 +355,7 @@ class ReadTracker:
             sub.state = "freed"
             return ("cpl_orphan",)
         sub.state = "complete"
-        sub.fence_completion = [piece.source for piece in self.board.posted[1 - index]
-                                if not getattr(piece, "optional", False)]
+        sub.fence_completion = self.posted_fence(index) if fence is None else fence
         self.advance(sub.read)
         return ("cpl_done",)
 

@@ -1,6 +1,7 @@
 # Egress scoreboard
 
 from . import tlp as T
+from .model import EVT_ECC_COR, EVT_ECC_UNCOR
 
 # Device Control and Status DW, and the four error bits of Device Status as they sit in the payload DW
 DEVICE_CONTROL = 0x68
@@ -36,8 +37,11 @@ class Scoreboard:
         # MSI-X writes expected toward each side's host, and their arrival cycles
         self.msix = [[], []]
         self.msix_seen = [[], []]
-        # Lookup-table entries for which a racing TLP already used the new value
-        self.lut_new_seen = set()
+        # Newest generation of each lookup-table entry that a TLP has used so far
+        self.lut_newest = {}
+        # Pieces whose stored record got an injected error, and those that arrived poisoned for it
+        self.record_errors = {}
+        self.record_poisoned = [0, 0]
 
     def expect(self, index, raw, outcome):
         kind = outcome[0]
@@ -105,23 +109,68 @@ class Scoreboard:
             return " (no MSI-X write expected)"
         return "\n  MSI-X writes expected: %s" % ", ".join(dump(item.dws) for item in self.msix[index][:4])
 
-    def lut_rewritten(self, index, entry):
-        self.lut_new_seen.discard((index, entry))
+    def expect_record_error(self, index, fields, action):
+        """The record of a piece toward side index holds an injected error: "correct" or "poison"."""
+        key = (index, fields["rid"], fields["tag"], fields["byte_count"], fields["lower_address"])
+        self.record_errors[key] = (action, self.env.cycle)
 
-    def lut_choice(self, name, expected, label):
-        """A racing TLP uses one value of the entry for all its pieces, and never the old one after the new."""
+    def record_error(self, index, raw, item):
+        """Apply a piece record error to the prediction of the piece and count it where the completion entered.
+
+        A record read from an uncorrectable copy leaves poisoned if it has data, and unchanged otherwise.
+        """
+        want = T.parse(item.dws)
+        key = (index, want["rid"], want["tag"], want["byte_count"], want["lower_address"])
+        found = self.record_errors.pop(key, None)
+        if found is None:
+            return item
+        action, cycle = found
+        model = self.env.model
+        if action == "correct":
+            model.event(1 - index, EVT_ECC_COR)
+            self.env.cover["piece record error corrected"] += 1
+            return item
+        model.event(1 - index, EVT_ECC_UNCOR)
+        if not item.has_data:
+            self.env.cover["piece record error, completion without data"] += 1
+            return item
+        poisoned = T.RawTlp(list(item.dws))
+        for name, value in vars(item).items():
+            if name != "dws":
+                setattr(poisoned, name, value)
+        poisoned.dws[0] |= 1 << 14
+        poisoned.data_mask = [0] * len(getattr(item, "data_mask", [0] * item.length))
+        self.record_poisoned[index] += 1
+        self.env.cover["piece poisoned by a record error"] += 1
+        self.env.log.info("%s: piece %s poisoned by the record error injected in cycle %d", "ab"[index],
+                          dump(item.dws[:3]), cycle)
+        return poisoned
+
+    def lut_choice(self, name, expected, labels, racing=True):
+        """A racing TLP uses one generation of the entry for all its pieces, and never one older than a TLP
+        before it used."""
         source = expected.source
         key = source.lut_key
+        newest = self.lut_newest.get(key, -1)
         previous = getattr(source, "lut_label", None)
-        self.env.check(previous in (None, label), "%s: %r mixes the %s and %s lookup-table entry" % (
-            name, source, previous, label))
-        source.lut_label = label
-        if label == "new":
-            self.lut_new_seen.add(key)
+        if previous is not None:
+            self.env.check(previous in labels, "%s: %r mixes generations %d and %s of lookup-table entry %d" % (
+                name, source, previous, labels, key[1]))
+            label = previous
         else:
-            self.env.check(key not in self.lut_new_seen, "%s: %r used the old lookup-table entry %d after a "
-                           "later TLP used the new one" % (name, source, key[1]))
-        self.env.cover["racing lookup-table TLP used the %s entry" % label] += 1
+            later = [label for label in labels if label >= newest]
+            self.env.check(later, "%s: %r used generation %s of lookup-table entry %d after a TLP before it used "
+                           "generation %d" % (name, source, labels, key[1], newest))
+            label = min(later)
+        source.lut_label = label
+        self.lut_newest[key] = max(newest, label)
+        if not racing:
+            return
+        if previous is None and label != source.lut_generation:
+            self.env.log.info("%s: %r used generation %d of lookup-table entry %d, %d predicted", name, source, label,
+                              key[1], source.lut_generation)
+        self.env.cover["racing lookup-table TLP used the %s entry" % (
+            "new" if label > source.lut_generation else "old" if label < source.lut_generation else "predicted")] += 1
         self.env.fcov.lut_race()
 
     def pending(self):
@@ -179,7 +228,12 @@ class Scoreboard:
                 env.fcov.nullified_write(expected)
                 env.cover["egress write nullified"] += 1
                 queue.pop(0)
-                self.drop_rest(queue, expected)
+                expected.source.piece_nullified = True
+                # A buffer error nullifies only the piece whose line failed after its header left. Each piece
+                # of a split write is a TLP of its own, so the later pieces are still sent and checked.
+                if not (getattr(expected, "may_fail", False) and not expected.allow_nullify
+                        and not expected.expect_nullify):
+                    self.drop_rest(queue, expected)
                 return
             env.check(not expected.expect_nullify, "%s: write %r should have been nullified" % (name, raw))
             want = list(expected.dws)
@@ -196,18 +250,22 @@ class Scoreboard:
                 seen = seen[:hdr] + [len(raw.dws)]
             variants = getattr(expected, "variants", None)
             if variants and not expected.expect_poison:
-                label = next((label for label, dws in variants.items() if dws == seen), None)
-                if label is None:
+                labels = [label for label, dws in variants.items() if dws == seen]
+                if not labels:
                     env.fail("%s: egress write mismatch\n  seen     %s\n  expected %s" % (
                         name, dump(raw.dws), "\n  or       ".join(dump(dws) for dws in variants.values())))
                 else:
-                    self.lut_choice(name, expected, label)
+                    self.lut_choice(name, expected, labels)
             elif seen != want:
                 env.fail("%s: egress write mismatch\n  seen     %s\n  expected %s%s" % (
                     name, dump(raw.dws), dump(want), self.describe_msix(index, raw)))
+            elif getattr(expected.source, "lut_key", None) is not None and not expected.expect_poison:
+                self.lut_choice(name, expected, [expected.source.lut_generation], racing=False)
             queue.pop(0)
             self.matched[index] += 1
             source = expected.source
+            if getattr(source, "piece_nullified", False):
+                env.cover["piece of a split write sent after a nullified piece"] += 1
             if expected.piece_index == 0:
                 source.egress_first_beat = raw.first_beat_cycle
                 if source.first_beat_cycle is not None:
@@ -253,7 +311,7 @@ class Scoreboard:
                 continue
             if getattr(item, "mergeable", False) and raw.length > item.length:
                 item = self.merge_pieces(queue, position, item, raw.length)
-            self.compare_completion(name, raw, item)
+            self.compare_completion(name, raw, self.record_error(index, raw, item))
             deadline = getattr(item, "deadline", None)
             if deadline is not None:
                 self.env.check(raw.first_beat_cycle <= deadline, "%s: timeout answer %r left in cycle %d, after %d" % (
@@ -348,7 +406,7 @@ class Scoreboard:
         self.tags[index].pop(tag, None)
 
     def drop_rest(self, queue, expected):
-        """A nullified piece ends its write, so later pieces of that write are not sent."""
+        """A write nullified for its ingress end was one TLP, so nothing of it follows."""
         while queue and queue[0].source is expected.source:
             queue.pop(0)
 

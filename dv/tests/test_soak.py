@@ -181,13 +181,17 @@ async def test_soak(dut):
         # Fill one side's receive buffers while the other side withholds credits
         await flood(env, stimulus, random.randrange(2), FLOOD_SIZES[number % 2])
 
-        # Traffic with errors in every buffer
+        # Traffic with errors in every buffer, and one in the next piece record written meanwhile
         stimulus.burst(random.randint(20, 40))
+        traffic_over = []
+        record = cocotb.start_soon(injector.inject_record(lambda: bool(traffic_over)))
         for unit, direction, bits in random.sample(kinds, min(len(kinds), 4)):
             await env.cycles(random.randint(20, 200))
             await injector.inject(unit, direction, bits)
         stimulus.burst(random.randint(10, 30))
         await env.cycles(random.randint(100, 500))
+        traffic_over.append(True)
+        await record
 
         # A link-down or hot reset under traffic
         index = random.randrange(2)
@@ -195,7 +199,9 @@ async def test_soak(dut):
         side = (env.a, env.b)[index]
         env.log.info("round %d: %s of side %s", number + 1, "hot reset" if hot else "link-down", side.name)
         down = await take_down(env, index, hot)
-        downs.append((index, down))
+        # A hot reset side is down only from the cycle after the pulse, so a TLP that starts in the pulse
+        # cycle still went out on the live link
+        downs.append((index, down + 1 if hot else down))
         stimulus.burst(random.randint(5, 15))
         await env.cycles(FLUSH_CYCLES)
         await bring_back(env, index)
@@ -248,3 +254,10 @@ async def test_contain_random_seed_10(dut):
     """The containment test on seed 10, where a completion arrives in the cycle before the peer's link-down."""
     os.environ["MKB_SEED"] = "10"
     await test_contain.test_contain_random.func(dut)
+
+
+@cocotb.test()
+async def test_soak_seed_2(dut):
+    """The soak on stimulus seed 2, where a ring error in round 1 nullifies the first piece of a split write."""
+    os.environ["MKB_SEED"] = "2"
+    await test_soak.func(dut)

@@ -1052,6 +1052,13 @@ its bytes and is the head of its read, the emitter cuts it into pieces, reads
 and checks every payload line of a piece, and only then releases the piece
 record from which ``mkb_edit`` builds the completion header.
 
+A column writes at most one granule per cycle, and a write has priority over a
+read. A read of a slot also waits while a write to that slot is queued for or
+arriving at the column, so it never returns older data. Reads of other slots
+go ahead in every cycle in which the column does not write. The last piece of
+a slot that is not read waits in the same way before the slot is freed, so no
+write of the old sub-request can land after the tag has been handed out again.
+
 A granule of a poisoned completion is stored with all eight check bytes
 inverted, so every one of its words reads back with an all-ones syndrome. A
 granule in which two or more words show that syndrome is read as poisoned,
@@ -1063,51 +1070,67 @@ at least one corrected or uncorrectable word.
 Queues
 ~~~~~~
 
-Every queue of the completion buffer that is kept in flip-flops is a pointer
-FIFO, and its depth follows from the loop it covers.
+Every queue of payload width keeps its data in ``mkb_ram_1r1w`` wrappers, and
+only its pointers and a few narrow fields are flip-flops. A RAM returns data
+one cycle after the read, so each queue fetches its head entry ahead. An
+entry written in one cycle can be fetched in the next and used in the cycle
+after that. The depths follow from the loops below.
 
 .. list-table::
    :header-rows: 1
-   :widths: 22 10 68
+   :widths: 20 8 20 52
 
    * - Queue
      - Depth
+     - Storage
      - Loop that sets the depth
    * - Column write queue, one per column, one granule per entry
-     - 8
-     - A column writes one granule per cycle, and a write that finds its
-       queue empty goes to the RAM at once. Each half of a beat brings a
-       column at most one write, so the queue grows by at most one entry per
-       cycle. The receive stream is held in every cycle in which a queue holds
-       3 entries or more after that cycle's write. A beat accepted in cycle t
-       reaches the columns in cycle t + 6: two cycles in ``mkb_rx``, three
-       while the tracker decides on it (the data is rotated meanwhile) and
-       one merge register. The last beat accepted before a hold therefore saw
-       at most 2 entries, and the six cycles until its writes arrive add at
-       most 6, which gives 8. Random completions at link rate rarely queue a
-       write, and a column that takes half of 128 back-to-back 32-byte
-       completions queues two, so neither is held.
-   * - Staging, whole slots
+     - 10
+     - Two RAM banks of 10 rows by 512 bits, one per half of the beat. Row,
+       poison mark, bank and a valid bit per entry in flops.
+     - Every granule write is queued, and the column writes the head when it
+       has been fetched. Each half of a beat brings a column at most one
+       write, so the queue grows by at most one entry per cycle while it
+       writes. The receive stream is held in every cycle in which a queue
+       holds 5 entries or more after that cycle's pushes and write. A beat
+       accepted in cycle t reaches the columns in cycle t + 6: two cycles in
+       ``mkb_rx``, three while the tracker decides on it (the data waits in a
+       RAM ring and is rotated meanwhile) and one merge register. The last
+       beat accepted before a hold saw at most 4 entries, and the six cycles
+       until its writes arrive add at most 6, which gives 10. A column writes
+       nothing in a cycle in which its head is still being fetched, which can
+       happen only at a level of 2 or less and so never adds to the peak.
+       Random completions at link rate rarely queue more than two writes in
+       one column, so they are seldom held.
+   * - Staging, four granules per entry
      - 4
-     - A piece holds an entry from the cycle its reads start until the cycle
-       after its last line leaves, three or four cycles when no column is
-       busy, and one more for each cycle that a write keeps a column busy.
-       Four entries let one piece start its reads every cycle.
+     - Four RAM banks of 512 bits, one per column, and one RAM for the piece
+       fields. Granules needed and returned, error and poison flags in flops.
+     - A granule is written into the bank of the column that returned it.
+       A piece holds an entry from the cycle its reads start until the entry
+       is read into the output stage, three cycles when no column is busy
+       and one more for each cycle that a column holds a read back. Four
+       entries let one piece start its reads every cycle. The output stage
+       rotates the four banks so that the line starts at bit 0 and sends one
+       line per cycle.
    * - Payload lines, 128 bytes each
      - 8
+     - One RAM of 1024 bits. Last and discard flags in flops.
      - A piece reserves its lines when its reads start and frees them when
-       ``mkb_tx`` takes them, about ten cycles later: three to read and stage
-       the lines, three to write the record and read it back, and four in
-       ``mkb_edit``, ``mkb_order`` and ``mkb_tx``. At link rate a 256-byte
-       piece leaves every 3.25 cycles, so about six lines are reserved at a
-       time.
+       ``mkb_tx`` takes them, about eleven cycles later: four to read, stage
+       and send the lines, three to write the record and read it back, and
+       four in ``mkb_edit``, ``mkb_order`` and ``mkb_tx``. At link rate a
+       256-byte piece leaves every 3.25 cycles, so about seven lines are
+       reserved at a time.
    * - Emitter records from the tracker
      - 8
+     - One RAM of 101 bits. Age and link-down mark in flops.
      - A record waits at least four cycles, so that every completion write
        that the tracker saw before it has reached its column, and the cutter
-       takes one record per piece.
+       takes one record per piece. The head is fetched while it ages.
    * - Piece record skid, after the record store
      - 2
+     - Flops
      - A record read from the RAM arrives one cycle later, so one record in
        flight and one waiting for ``mkb_edit`` keep one record per cycle.
 

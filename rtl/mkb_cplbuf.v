@@ -66,23 +66,18 @@ module mkb_cplbuf (
   );
 
   // Granule columns
-  // A column writes one granule per cycle, and a write that finds its queue
-  // empty goes to the RAM at once, so only writes that have to wait are
-  // queued. The lanes have no ready, so rx is held in every cycle whose queue
-  // level, after that cycle's write and pushes, is HOLD_AT or more. The hold
-  // comes from registers through a few gates. A beat that rx accepts in cycle
-  // t reaches a column in t+6 (two cycles in rx, MKB_TAG_VLAT and the merge
-  // register), because it is rotated while it waits for its verdict. It
-  // arrives later only after an rx stall, which leaves a lane cycle idle or
-  // half used, so a delay never adds to the level. The last beat taken before
-  // a hold saw a level of at most HOLD_AT - 1, and its writes arrive six cycles
-  // later. With two arrivals and one write per cycle the level rises by at
-  // most one in each of those six cycles, so it peaks at HOLD_AT - 1 + 6 =
-  // QUEUE_DEPTH. Random completions at link rate, spread over the columns,
-  // rarely queue more than one write, and a column that takes half of 128
-  // back-to-back 32-byte completions queues two.
-  localparam QUEUE_DEPTH = 8;
-  localparam HOLD_AT = 3;
+  // The lanes have no ready, so rx is held in every cycle whose queue level,
+  // after that cycle's write and pushes, is HOLD_AT or more. A beat that rx
+  // accepts in cycle t reaches a column in t+6 (two cycles in rx,
+  // MKB_TAG_VLAT and the merge register). The last beat taken before a hold
+  // saw a level of at most HOLD_AT - 1, and in each of the six cycles until
+  // its writes arrive the level rises by at most one, so it peaks at
+  // HOLD_AT - 1 + 6 = QUEUE_DEPTH. A head that was queued in the cycle before
+  // is still being fetched from its RAM bank, so the column writes nothing in
+  // that cycle. Such a gap only opens at a level of two or less, so it never
+  // adds to the peak.
+  localparam QUEUE_DEPTH = 10;
+  localparam HOLD_AT = 5;
 
   wire [                 3:0] col_busy;
   wire [                 3:0] col_near_full;
@@ -111,11 +106,11 @@ module mkb_cplbuf (
       ) u_col (
           .clk           (clk),
           .rst_n         (rst_n),
-          .s_wr_valid    (wr_valid),
-          .s_wr_slot     (wr_slot),
-          .s_wr_granule  (wr_granule),
-          .s_wr_data     (wr_data),
-          .s_wr_poison   (wr_poison),
+          .s_wr_valid    ({wr_valid[2+c%2], wr_valid[c%2]}),
+          .s_wr_slot     ({wr_slot[TW*(2+c%2)+:TW], wr_slot[TW*(c%2)+:TW]}),
+          .s_wr_granule  ({wr_granule[2*(2+c%2)+:2], wr_granule[2*(c%2)+:2]}),
+          .s_wr_data     ({wr_data[HW*(2+c%2)+:HW], wr_data[HW*(c%2)+:HW]}),
+          .s_wr_poison   ({wr_poison[2+c%2], wr_poison[c%2]}),
           .rd_valid      (rd_valid[c]),
           .rd_row        (rd_row),
           .busy          (col_busy[c]),

@@ -4,16 +4,16 @@
 
 module mkb_cplbuf_column #(
     parameter COLUMN  = 0,
-    parameter DEPTH   = 8,
-    parameter HOLD_AT = 3
+    parameter DEPTH   = 10,
+    parameter HOLD_AT = 5
 ) (
     input  wire                        clk,
     input  wire                        rst_n,
-    input  wire [                 3:0] s_wr_valid,
-    input  wire [    4*`MKB_TAG_W-1:0] s_wr_slot,
-    input  wire [                 7:0] s_wr_granule,
-    input  wire [   4*`MKB_HALF_W-1:0] s_wr_data,
-    input  wire [                 3:0] s_wr_poison,
+    input  wire [                 1:0] s_wr_valid,
+    input  wire [    2*`MKB_TAG_W-1:0] s_wr_slot,
+    input  wire [                 3:0] s_wr_granule,
+    input  wire [   2*`MKB_HALF_W-1:0] s_wr_data,
+    input  wire [                 1:0] s_wr_poison,
     input  wire                        rd_valid,
     input  wire [      `MKB_TAG_W-1:0] rd_row,
     output wire                        busy,
@@ -34,42 +34,40 @@ module mkb_cplbuf_column #(
   localparam ECC_W = HW + HW / 8;
   localparam PTR_W = $clog2(DEPTH);
   localparam CNT_W = $clog2(DEPTH + 2);
-  localparam QENT_W = TW + 1 + HW;
+  // Lane A comes from half 0 and lane B from half 1
+  // The two granules a half can close are neighbours, so fill sorts them by
+  // column parity, and each half brings this column at most one write.
+  localparam A = 0;
+  localparam B = 1;
 
-  // Pick the write of each half that belongs to this column
-  // The two granules a half can close are neighbours, so each half brings
-  // this column at most one write, and half 0 goes first.
-  wire [       3:0] mine;
-  wire [QENT_W-1:0] entry[0:3];
-
-  genvar k;
-  generate
-    for (k = 0; k < 4; k = k + 1) begin : g_mine
-      assign mine[k]  = s_wr_valid[k] && (s_wr_granule[2*k+:2] + s_wr_slot[TW*k+:2] == COLUMN[1:0]);
-      assign entry[k] = {s_wr_slot[TW*k+:TW], s_wr_poison[k], s_wr_data[HW*k+:HW]};
-    end
-  endgenerate
-
-  wire a_valid = mine[0] || mine[1];
-  wire b_valid = mine[2] || mine[3];
-  wire [QENT_W-1:0] a_entry = mine[0] ? entry[0] : entry[1];
-  wire [QENT_W-1:0] b_entry = mine[2] ? entry[2] : entry[3];
+  wire          a_valid = s_wr_valid[A] && s_wr_granule[2*A+:2] + s_wr_slot[TW*A+:2] == COLUMN[1:0];
+  wire          b_valid = s_wr_valid[B] && s_wr_granule[2*B+:2] + s_wr_slot[TW*B+:2] == COLUMN[1:0];
+  wire [TW-1:0] a_row = s_wr_slot[TW*A+:TW];
+  wire [TW-1:0] b_row = s_wr_slot[TW*B+:TW];
 
   // Write queue
-  // A write that finds the queue empty goes to the RAM in the same cycle, so
-  // only writes that have to wait are queued.
-  reg [DEPTH*QENT_W-1:0] q_entry_reg;
-  reg [PTR_W-1:0] q_head_reg;
-  reg [PTR_W-1:0] q_tail_reg;
-  reg [CNT_W-1:0] q_count_reg;
+  // Every write is queued. Its data goes to the RAM bank of its lane and its
+  // row, poison and bank stay in flops, so two writes can be queued in one
+  // cycle. A bank answers one cycle after it is read, so the head is fetched
+  // ahead, and a write queued into an empty queue reaches the column two
+  // cycles later.
+  reg  [DEPTH*TW-1:0] q_row_reg;
+  reg  [   DEPTH-1:0] q_valid_reg;
+  reg  [   DEPTH-1:0] q_poison_reg;
+  reg  [   DEPTH-1:0] q_bank_reg;
+  reg  [   PTR_W-1:0] q_head_reg;
+  reg  [   PTR_W-1:0] q_tail_reg;
+  reg  [   CNT_W-1:0] q_count_reg;
+  reg                 q_fetched_reg;
+  reg                 q_fetch_bank_reg;
 
-  wire q_any = q_count_reg != {CNT_W{1'b0}};
-  wire wr_now = q_any || a_valid || b_valid;
-  wire [1:0] q_pushes = q_any ? {1'b0, a_valid} + {1'b0, b_valid} : {1'b0, a_valid && b_valid};
-  wire [QENT_W-1:0] push_first = q_any && a_valid ? a_entry : b_entry;
-  wire [       CNT_W-1:0] q_total = q_count_reg - {{(CNT_W - 1) {1'b0}}, q_any} +
+  wire                q_any = q_count_reg != {CNT_W{1'b0}};
+  wire                q_pop = q_any && q_fetched_reg;
+  wire                wr_now = q_pop;
+  wire [         1:0] q_pushes = {1'b0, a_valid} + {1'b0, b_valid};
+  wire [   CNT_W-1:0] q_total = q_count_reg - {{(CNT_W - 1) {1'b0}}, q_pop} +
       {{(CNT_W - 2) {1'b0}}, q_pushes};
-  integer e;
+  integer             e;
 
   function automatic [PTR_W-1:0] step;
     input [PTR_W-1:0] ptr;
@@ -79,36 +77,102 @@ module mkb_cplbuf_column #(
   endfunction
 
   wire [PTR_W-1:0] tail_second = step(q_tail_reg);
+  wire [PTR_W-1:0] pos_b = a_valid ? tail_second : q_tail_reg;
+
+  // Fetch the next head, or the head itself after a gap
+  wire fetch_next = q_pop && q_count_reg >= 2;
+  wire fetch_head = q_any && !q_fetched_reg;
+  wire fetch = fetch_next || fetch_head;
+  wire [PTR_W-1:0] fetch_pos = q_pop ? step(q_head_reg) : q_head_reg;
+  wire fetch_bank = q_bank_reg[fetch_pos];
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      q_head_reg  <= {PTR_W{1'b0}};
-      q_tail_reg  <= {PTR_W{1'b0}};
-      q_count_reg <= {CNT_W{1'b0}};
+      q_head_reg    <= {PTR_W{1'b0}};
+      q_tail_reg    <= {PTR_W{1'b0}};
+      q_count_reg   <= {CNT_W{1'b0}};
+      q_fetched_reg <= 1'b0;
+      q_valid_reg   <= {DEPTH{1'b0}};
     end else begin
-      q_head_reg <= q_any ? step(q_head_reg) : q_head_reg;
+      q_head_reg <= q_pop ? step(q_head_reg) : q_head_reg;
       q_tail_reg <= q_pushes == 2'd2 ? step(
           tail_second
       ) : q_pushes == 2'd1 ? tail_second : q_tail_reg;
       q_count_reg <= q_total > DEPTH ? DEPTH[CNT_W-1:0] : q_total;
-    end
-  end
-
-  always @(posedge clk) begin
-    for (e = 0; e < DEPTH; e = e + 1) begin
-      if (q_pushes != 2'd0 && q_tail_reg == e[PTR_W-1:0]) begin
-        q_entry_reg[QENT_W*e+:QENT_W] <= push_first;
-      end else if (q_pushes == 2'd2 && tail_second == e[PTR_W-1:0]) begin
-        q_entry_reg[QENT_W*e+:QENT_W] <= b_entry;
+      q_fetched_reg <= fetch;
+      for (e = 0; e < DEPTH; e = e + 1) begin
+        if ((a_valid && q_tail_reg == e[PTR_W-1:0]) || (b_valid && pos_b == e[PTR_W-1:0])) begin
+          q_valid_reg[e] <= 1'b1;
+        end else if (q_pop && q_head_reg == e[PTR_W-1:0]) begin
+          q_valid_reg[e] <= 1'b0;
+        end
       end
     end
   end
 
-  wire [QENT_W-1:0] head_entry = q_entry_reg[QENT_W*q_head_reg+:QENT_W];
-  wire [QENT_W-1:0] wr_entry = q_any ? head_entry : a_valid ? a_entry : b_entry;
-  wire [    TW-1:0] wr_row = wr_entry[HW+1+:TW];
-  wire              wr_poison = wr_entry[HW];
-  wire [    HW-1:0] wr_data = wr_entry[0+:HW];
+  always @(posedge clk) begin
+    q_fetch_bank_reg <= fetch_bank;
+    for (e = 0; e < DEPTH; e = e + 1) begin
+      if (a_valid && q_tail_reg == e[PTR_W-1:0]) begin
+        q_row_reg[TW*e+:TW] <= a_row;
+        q_poison_reg[e]     <= s_wr_poison[A];
+        q_bank_reg[e]       <= 1'b0;
+      end else if (b_valid && pos_b == e[PTR_W-1:0]) begin
+        q_row_reg[TW*e+:TW] <= b_row;
+        q_poison_reg[e]     <= s_wr_poison[B];
+        q_bank_reg[e]       <= 1'b1;
+      end
+    end
+  end
+
+  // Queued data, one bank per lane
+  wire [HW-1:0] bank_a_data;
+  wire [HW-1:0] bank_b_data;
+
+  mkb_ram_1r1w #(
+      .DEPTH(DEPTH),
+      .WIDTH(HW)
+  ) u_queue_a (
+      .clk  (clk),
+      .we   (a_valid),
+      .waddr(q_tail_reg),
+      .wdata(s_wr_data[HW*A+:HW]),
+      .re   (fetch && !fetch_bank),
+      .raddr(fetch_pos),
+      .rdata(bank_a_data)
+  );
+
+  mkb_ram_1r1w #(
+      .DEPTH(DEPTH),
+      .WIDTH(HW)
+  ) u_queue_b (
+      .clk  (clk),
+      .we   (b_valid),
+      .waddr(pos_b),
+      .wdata(s_wr_data[HW*B+:HW]),
+      .re   (fetch && fetch_bank),
+      .raddr(fetch_pos),
+      .rdata(bank_b_data)
+  );
+
+  wire [TW-1:0] wr_row = q_row_reg[TW*q_head_reg+:TW];
+  wire          wr_poison = q_poison_reg[q_head_reg];
+  wire [HW-1:0] wr_data = q_fetch_bank_reg ? bank_b_data : bank_a_data;
+
+  // Block a read of a row that still has a write on its way
+  // A read of the row being read must not overtake a write to that row, so
+  // the queued and arriving rows are compared with it. Other rows may be read
+  // in any cycle in which the column does not write.
+  reg row_pending;
+
+  always @(*) begin
+    row_pending = (a_valid && a_row == rd_row) || (b_valid && b_row == rd_row);
+    for (e = 0; e < DEPTH; e = e + 1) begin
+      if (q_valid_reg[e] && q_row_reg[TW*e+:TW] == rd_row) begin
+        row_pending = 1'b1;
+      end
+    end
+  end
 
   // Encode the head granule
   // A poisoned granule is stored with every check byte inverted. Its words
@@ -196,7 +260,7 @@ module mkb_cplbuf_column #(
 
   wire poisoned = marked_count >= 4'd2;
 
-  assign busy = wr_now;
+  assign busy = wr_now || row_pending;
   assign m_rd_valid = rd_valid_reg;
   assign m_rd_cor = |single_err && !poisoned;
   assign m_rd_uncor = |double_err && !poisoned;
@@ -205,14 +269,7 @@ module mkb_cplbuf_column #(
   assign near_full = q_total >= HOLD_AT;
   assign queue_overflow = q_total > DEPTH;
 
-  genvar v;
-  generate
-    for (v = 0; v < DEPTH; v = v + 1) begin : g_view
-      wire [PTR_W:0] offset = v[PTR_W:0] + DEPTH[PTR_W:0] - {1'b0, q_head_reg};
-      wire [PTR_W:0] age = offset >= DEPTH[PTR_W:0] ? offset - DEPTH[PTR_W:0] : offset;
-      assign queue_valid[v] = {{CNT_W{1'b0}}, age} < {{(PTR_W + 1) {1'b0}}, q_count_reg};
-      assign queue_row[TW*v+:TW] = q_entry_reg[QENT_W*v+HW+1+:TW];
-    end
-  endgenerate
+  assign queue_valid = q_valid_reg;
+  assign queue_row = q_row_reg;
 
 endmodule

@@ -51,10 +51,10 @@ module mkb_cplbuf_emit #(
   localparam RQ_DEPTH = 8;
   localparam AGE_MIN = 4;
 
-  // A piece holds a staging entry from the cycle its reads start until the
-  // cycle after its last line leaves, three or four cycles when no column is
+  // A piece holds a staging entry from the cycle its reads start until its
+  // data is read back for the output stage, three cycles when no column is
   // busy. Four entries let one piece start its reads every cycle while the
-  // pieces before it wait for data or send their lines.
+  // pieces before it wait for data or for the output stage.
   localparam STAGES = 4;
   localparam SI_W = 2;
 
@@ -73,27 +73,48 @@ module mkb_cplbuf_emit #(
   integer c;
 
   // Record queue with an age per entry
-  reg [RQ_DEPTH*EW-1:0] rq_rec_reg;
+  // Records sit in a RAM, and the head record is fetched a cycle ahead. A
+  // record is ready only at age AGE_MIN, so its fetch never delays it.
   reg [RQ_DEPTH*3-1:0] rq_age_reg;
   reg [RQ_DEPTH-1:0] rq_dead_reg;
   reg [2:0] rq_head_reg;
   reg [2:0] rq_tail_reg;
   reg [3:0] rq_count_reg;
+  reg rq_fetched_reg;
   reg em_ready_reg;
   wire rq_push = s_em_valid && em_ready_reg;
   wire rq_pop;
   wire [3:0] rq_count_next = rq_count_reg + {3'd0, rq_push} - {3'd0, rq_pop};
-  wire [EW-1:0] head_rec = rq_rec_reg[EW*rq_head_reg+:EW];
-  wire head_ready = rq_count_reg != 4'd0 && rq_age_reg[3*rq_head_reg+:3] >= AGE_MIN;
+  wire [EW-1:0] head_rec;
+  wire head_ready = rq_count_reg != 4'd0 && rq_fetched_reg &&
+      rq_age_reg[3*rq_head_reg+:3] >= AGE_MIN;
   wire head_dead = rq_dead_reg[rq_head_reg];
+
+  // Fetch the record behind a popped head, or the head itself after a gap
+  wire rq_fetch = rq_pop ? rq_count_reg >= 4'd2 : rq_count_reg != 4'd0 && !rq_fetched_reg;
+
+  mkb_ram_1r1w #(
+      .DEPTH(RQ_DEPTH),
+      .WIDTH(EW)
+  ) u_records (
+      .clk  (clk),
+      .we   (rq_push),
+      .waddr(rq_tail_reg),
+      .wdata(s_em_rec),
+      .re   (rq_fetch),
+      .raddr(rq_head_reg + {2'd0, rq_pop}),
+      .rdata(head_rec)
+  );
 
   always @(posedge clk) begin
     if (!rst_n) begin
       rq_head_reg  <= 3'd0;
       rq_tail_reg  <= 3'd0;
       rq_count_reg <= 4'd0;
+      rq_fetched_reg <= 1'b0;
       em_ready_reg <= 1'b0;
     end else begin
+      rq_fetched_reg <= rq_fetch || (rq_fetched_reg && !rq_pop);
       rq_head_reg  <= rq_head_reg + {2'd0, rq_pop};
       rq_tail_reg  <= rq_tail_reg + {2'd0, rq_push};
       rq_count_reg <= rq_count_next;
@@ -104,7 +125,6 @@ module mkb_cplbuf_emit #(
   always @(posedge clk) begin
     for (i = 0; i < RQ_DEPTH; i = i + 1) begin
       if (rq_push && rq_tail_reg == i[2:0]) begin
-        rq_rec_reg[EW*i+:EW] <= s_em_rec;
         rq_age_reg[3*i+:3]   <= 3'd0;
       end else if (rq_age_reg[3*i+:3] != 3'd7) begin
         rq_age_reg[3*i+:3] <= rq_age_reg[3*i+:3] + 3'd1;
@@ -156,8 +176,9 @@ module mkb_cplbuf_emit #(
 
   // Read the granules from the first byte's to the last byte's
   // The last piece of a slot that is not read names all four columns instead. They are not read,
-  // but the slot is freed only after each column has been seen with an empty write queue, so
-  // every write accepted for the slot has landed before the tag can be handed out again.
+  // but the slot is freed only after each column has been seen with no write for the slot queued
+  // or arriving, so every write accepted for the slot has landed before the tag can be handed out
+  // again.
   wire          pg_wait = !pg_noslot && pg_last && (pg_kind != `MKB_EMK_DATA || pg_drop);
 
   always @(*) begin
@@ -213,7 +234,6 @@ module mkb_cplbuf_emit #(
   reg [3:0] flight_pieces_reg;
 
   wire [TW-1:0] ip_slot = ip_info_reg[I_SLOT+:TW];
-  wire [1:0] ip_quarter = ip_info_reg[I_D0+4+:2];
   wire [1:0] ip_lines = ip_info_reg[I_LINES+:2];
   wire ip_drop = ip_info_reg[I_DROP];
   wire ip_wait = ip_info_reg[I_WAIT];
@@ -228,7 +248,6 @@ module mkb_cplbuf_emit #(
   reg [3:0] col_read;
   reg [3:0] col_mark;
   reg [3:0] gran_read;
-  reg [7:0] col_pos;
   reg [7:0] col_gran;
   reg [1:0] gran;
 
@@ -238,7 +257,6 @@ module mkb_cplbuf_emit #(
     for (c = 0; c < 4; c = c + 1) begin
       gran = c[1:0] - ip_slot[1:0];
       col_gran[2*c+:2] = gran;
-      col_pos[2*c+:2] = gran - ip_quarter;
       col_mark[c] = issue_en && pending[gran] && !col_busy[c];
       col_read[c] = col_mark[c] && !ip_wait;
       gran_read[gran] = col_mark[c];
@@ -326,7 +344,6 @@ module mkb_cplbuf_emit #(
   reg [3:0] rr_valid_reg;
   reg [3:0] rr_mark_reg;
   reg [SI_W-1:0] rr_idx_reg;
-  reg [7:0] rr_pos_reg;
   reg [7:0] rr_gran_reg;
 
   always @(posedge clk) begin
@@ -341,13 +358,13 @@ module mkb_cplbuf_emit #(
 
   always @(posedge clk) begin
     rr_idx_reg  <= issue_idx;
-    rr_pos_reg  <= col_pos;
     rr_gran_reg <= col_gran;
   end
 
   // Staging entries
-  reg [STAGES*SLOT_W-1:0] stg_data_reg;
-  reg [STAGES*INFO_W-1:0] stg_info_reg;
+  // Granule data goes to one RAM bank per column, at the row of the entry,
+  // so a granule is stored where its column delivers it and the rotation to
+  // piece order is left to the output stage.
   reg [     STAGES*4-1:0] stg_need_reg;
   reg [     STAGES*4-1:0] stg_got_reg;
   reg [       STAGES-1:0] stg_bad_reg;
@@ -355,17 +372,13 @@ module mkb_cplbuf_emit #(
 
   reg [              3:0] rr_got;
   reg                     rr_bad;
-  reg [       SLOT_W-1:0] rr_data;
-  reg [              3:0] rr_fill;
   reg [              2:0] cor_inc;
   reg [              2:0] uncor_inc;
 
-  // Place each returned granule at its quarter of the staging entry
+  // Collect the granules that returned and their errors
   always @(*) begin
     rr_got    = 4'd0;
     rr_bad    = 1'b0;
-    rr_data   = {SLOT_W{1'b0}};
-    rr_fill   = 4'd0;
     cor_inc   = 3'd0;
     uncor_inc = 3'd0;
     for (c = 0; c < 4; c = c + 1) begin
@@ -373,31 +386,29 @@ module mkb_cplbuf_emit #(
         rr_got[rr_gran_reg[2*c+:2]] = 1'b1;
       end
       if (rr_valid_reg[c]) begin
-        rr_fill[rr_pos_reg[2*c+:2]] = 1'b1;
         rr_bad = rr_bad || col_rd_uncor[c] || col_rd_poison[c];
         cor_inc = cor_inc + {2'd0, col_rd_cor[c]};
         uncor_inc = uncor_inc + {2'd0, col_rd_uncor[c]};
       end
     end
-    for (i = 0; i < 4; i = i + 1) begin
-      for (c = 0; c < 4; c = c + 1) begin
-        if (rr_valid_reg[c] && rr_pos_reg[2*c+:2] == i[1:0]) begin
-          rr_data[HW*i+:HW] = rr_data[HW*i+:HW] | col_rd_data[HW*c+:HW];
-        end
-      end
-    end
   end
 
-  // The head entry is complete once every granule it needs has returned, and
-  // it is done after its last line has left.
-  wire [INFO_W-1:0] head_info = stg_info_reg[INFO_W*stg_head_reg+:INFO_W];
-  wire [1:0] out_lines = head_info[I_LINES+:2];
-  wire head_drop = head_info[I_DROP];
-  wire stg_dead = stg_dead_reg[stg_head_reg] || ingress_down;
-  reg line_second_reg;
+  // The head entry moves to the output stage once every granule it needs has
+  // returned, and its data is read from the banks on the way.
   wire stg_ready = stg_valid_reg[stg_head_reg] &&
       stg_got_reg[4*stg_head_reg+:4] == stg_need_reg[4*stg_head_reg+:4];
-  wire stg_done = stg_ready && (out_lines != 2'd2 || line_second_reg || stg_dead);
+
+  reg out_valid_reg;
+  wire [INFO_W-1:0] out_info;
+  reg out_bad_reg;
+  reg out_dead_reg;
+  reg line_second_reg;
+
+  wire [1:0] out_lines = out_info[I_LINES+:2];
+  wire out_drop = out_info[I_DROP];
+  wire out_dead = out_dead_reg || ingress_down;
+  wire out_done = out_valid_reg && (out_lines != 2'd2 || line_second_reg || out_dead);
+  wire stg_load = stg_ready && (!out_valid_reg || out_done);
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -422,19 +433,18 @@ module mkb_cplbuf_emit #(
       for (i = 0; i < STAGES; i = i + 1) begin
         if (admit && stg_tail_reg == i[SI_W-1:0]) begin
           stg_valid_reg[i] <= 1'b1;
-        end else if (stg_done && stg_head_reg == i[SI_W-1:0]) begin
+        end else if (stg_load && stg_head_reg == i[SI_W-1:0]) begin
           stg_valid_reg[i] <= 1'b0;
         end
       end
       stg_tail_reg <= stg_tail_reg + admit;
-      stg_head_reg <= stg_head_reg + stg_done;
+      stg_head_reg <= stg_head_reg + stg_load;
     end
   end
 
   always @(posedge clk) begin
     for (i = 0; i < STAGES; i = i + 1) begin
       if (admit && stg_tail_reg == i[SI_W-1:0]) begin
-        stg_info_reg[INFO_W*i+:INFO_W] <= ip_info_reg;
         stg_need_reg[4*i+:4] <= ip_need_reg;
         stg_got_reg[4*i+:4] <= 4'd0;
         stg_bad_reg[i] <= 1'b0;
@@ -442,49 +452,102 @@ module mkb_cplbuf_emit #(
         stg_got_reg[4*i+:4] <= stg_got_reg[4*i+:4] | rr_got;
         stg_bad_reg[i] <= stg_bad_reg[i] || rr_bad;
       end
-      for (c = 0; c < 4; c = c + 1) begin
-        if (rr_fill[c] && rr_idx_reg == i[SI_W-1:0]) begin
-          stg_data_reg[SLOT_W*i+HW*c+:HW] <= rr_data[HW*c+:HW];
-        end
-      end
     end
   end
 
-  // Send a two-line piece one line per cycle
+  wire [SLOT_W-1:0] bank_data;
+
+  genvar b;
+  generate
+    for (b = 0; b < 4; b = b + 1) begin : g_bank
+      mkb_ram_1r1w #(
+          .DEPTH(STAGES),
+          .WIDTH(HW)
+      ) u_stage (
+          .clk  (clk),
+          .we   (rr_valid_reg[b]),
+          .waddr(rr_idx_reg),
+          .wdata(col_rd_data[HW*b+:HW]),
+          .re   (stg_load),
+          .raddr(stg_head_reg),
+          .rdata(bank_data[HW*b+:HW])
+      );
+    end
+  endgenerate
+
+  // Piece information, read with the data
+  mkb_ram_1r1w #(
+      .DEPTH(STAGES),
+      .WIDTH(INFO_W)
+  ) u_info (
+      .clk  (clk),
+      .we   (admit),
+      .waddr(stg_tail_reg),
+      .wdata(ip_info_reg),
+      .re   (stg_load),
+      .raddr(stg_head_reg),
+      .rdata(out_info)
+  );
+
+  // Output stage
   always @(posedge clk) begin
     if (!rst_n) begin
+      out_valid_reg   <= 1'b0;
+      out_dead_reg    <= 1'b0;
       line_second_reg <= 1'b0;
-    end else if (stg_done) begin
+    end else if (stg_load) begin
+      out_valid_reg   <= 1'b1;
+      out_dead_reg    <= stg_dead_reg[stg_head_reg] || ingress_down;
       line_second_reg <= 1'b0;
-    end else if (stg_ready) begin
-      line_second_reg <= 1'b1;
+    end else begin
+      out_valid_reg   <= out_valid_reg && !out_done;
+      out_dead_reg    <= out_dead;
+      line_second_reg <= out_valid_reg && !out_done;
     end
   end
 
-  // Cut the line from the head entry
-  // A line starts d0[3:0] DWs into its window of the entry, whose granules
-  // start at the piece's first granule. Nothing past DW 63 is used.
-  localparam WIN_W = DW + 15 * 32;
-  wire [SLOT_W-1:0] head_data = stg_data_reg[SLOT_W*stg_head_reg+:SLOT_W];
-  wire [3:0] head_shift = head_info[I_D0+:4];
-  wire [ WIN_W-1:0] window = line_second_reg ? {{(WIN_W - DW) {1'b0}}, head_data[SLOT_W-1:DW]} :
-      head_data[WIN_W-1:0];
-  wire [DW+7*32-1:0] shift8 = head_shift[3] ? window[256+:DW+7*32] : window[0+:DW+7*32];
-  wire [DW+3*32-1:0] shift4 = head_shift[2] ? shift8[128+:DW+3*32] : shift8[0+:DW+3*32];
-  wire [DW+1*32-1:0] shift2 = head_shift[1] ? shift4[64+:DW+32] : shift4[0+:DW+32];
-  wire [DW-1:0] shift1 = head_shift[0] ? shift2[32+:DW] : shift2[0+:DW];
+  always @(posedge clk) begin
+    if (stg_load) begin
+      out_bad_reg <= stg_bad_reg[stg_head_reg];
+    end
+  end
+
+  wire out_ones = out_info[I_ONES];
+
+  // Rotate the banks so that the line starts at bit 0
+  // Three steps of four ways, each narrowed to the DWs that the later steps
+  // can still reach. An all-ones piece sets every bit in the last step.
+  localparam DWORD = 32;
+  localparam A_W = 47 * DWORD;
+  localparam B_W = 35 * DWORD;
+  // Granule g of the slot sits in bank (g + slot) mod 4, so DW x of the slot
+  // is DW (x + 16 * slot) mod 64 of the banks.
+  wire [          5:0] rot = out_info[I_D0+:6] +
+      {out_info[I_SLOT+1] ^ line_second_reg, out_info[I_SLOT], 4'd0};
+  wire [95*DWORD-1:0] twice = {bank_data[0+:31*DWORD], bank_data};
+  wire [          3:0] sel_a = 4'b0001 << rot[5:4];
+  wire [          3:0] sel_b = 4'b0001 << rot[3:2];
+  wire [          3:0] sel_c = 4'b0001 << rot[1:0];
+  wire [      A_W-1:0] rot_a = ({A_W{sel_a[0]}} & twice[0+:A_W]) |
+      ({A_W{sel_a[1]}} & twice[16*DWORD+:A_W]) | ({A_W{sel_a[2]}} & twice[32*DWORD+:A_W]) |
+      ({A_W{sel_a[3]}} & twice[48*DWORD+:A_W]);
+  wire [      B_W-1:0] rot_b = ({B_W{sel_b[0]}} & rot_a[0+:B_W]) |
+      ({B_W{sel_b[1]}} & rot_a[4*DWORD+:B_W]) | ({B_W{sel_b[2]}} & rot_a[8*DWORD+:B_W]) |
+      ({B_W{sel_b[3]}} & rot_a[12*DWORD+:B_W]);
+  wire [       DW-1:0] rot_c = ({DW{sel_c[0]}} & rot_b[0+:DW]) |
+      ({DW{sel_c[1]}} & rot_b[DWORD+:DW]) | ({DW{sel_c[2]}} & rot_b[2*DWORD+:DW]) |
+      ({DW{sel_c[3]}} & rot_b[3*DWORD+:DW]) | {DW{out_ones}};
 
   // Build the piece
-  wire out_live = stg_done && !head_drop && !stg_dead;
-  wire out_line_valid = stg_ready && out_lines != 2'd0 && !head_drop && !stg_dead;
-  wire out_ones = head_info[I_ONES];
-  wire [DW-1:0] out_line = out_ones ? {DW{1'b1}} : shift1;
+  wire out_live = out_done && !out_drop && !out_dead;
+  wire out_line_valid = out_valid_reg && out_lines != 2'd0 && !out_drop && !out_dead;
+  wire [DW-1:0] out_line = rot_c;
   wire out_last = out_lines == 2'd1 || line_second_reg;
   reg [CW-1:0] out_rec;
 
   always @(*) begin
-    out_rec = head_info[I_REC+:CW];
-    out_rec[`MKB_CP_POISON] = stg_bad_reg[stg_head_reg];
+    out_rec = out_info[I_REC+:CW];
+    out_rec[`MKB_CP_POISON] = out_bad_reg;
   end
 
   // Free the slot once its last piece is out of the RAM
@@ -495,12 +558,12 @@ module mkb_cplbuf_emit #(
     if (!rst_n) begin
       free_valid_reg <= 1'b0;
     end else begin
-      free_valid_reg <= stg_done && head_info[I_FREE];
+      free_valid_reg <= out_done && out_info[I_FREE];
     end
   end
 
   always @(posedge clk) begin
-    free_slot_reg <= head_info[I_SLOT+:TW];
+    free_slot_reg <= out_info[I_SLOT+:TW];
   end
 
   // Count the queue space held by pieces between admission and the queues
@@ -511,9 +574,9 @@ module mkb_cplbuf_emit #(
     end else begin
       flight_lines_reg <= flight_lines_reg + (admit ? {3'd0, ip_lines} : 5'd0) -
           (out_line_valid ? 5'd1 : 5'd0) -
-          (stg_done && stg_dead ? {3'd0, out_lines} - {4'd0, line_second_reg} : 5'd0);
+          (out_done && out_dead ? {3'd0, out_lines} - {4'd0, line_second_reg} : 5'd0);
       flight_pieces_reg <= flight_pieces_reg + {3'd0, admit && !ip_drop} -
-          {3'd0, stg_done && !head_drop};
+          {3'd0, out_done && !out_drop};
     end
   end
 

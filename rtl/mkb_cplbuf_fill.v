@@ -28,7 +28,6 @@ module mkb_cplbuf_fill (
   localparam PW = `MKB_SLOT_DW_W;
   localparam HW = `MKB_HALF_W;
   localparam CTL_W = 4;
-  localparam PAY_W = 4 * LW + `MKB_DATA_W;
 
   // Find each half's rotation from its completion header
   // A completion's data starts at DW 3 of its first half and every later half
@@ -61,12 +60,21 @@ module mkb_cplbuf_fill (
   end
 
   // Delay the lanes to meet their verdicts, rotating on the way
-  // The first stage turns by four-DW steps and the second by single DWs.
+  // The first stage turns by four-DW steps and the second by single DWs. The
+  // data of the later stages waits in a RAM ring of VLAT - 1 rows. A row is
+  // read in the cycle after it is written, so it leaves VLAT cycles after the
+  // beat entered.
+  localparam RING = VLAT - 1;
+  localparam RING_W = $clog2(RING);
+  localparam EDGE_W = 4 * LW;
+
   reg [`MKB_DATA_W-1:0] rot4_data;
   reg [`MKB_DATA_W-1:0] rot1_data;
   reg [ VLAT*CTL_W-1:0] dly_ctl_reg;
-  reg [ VLAT*PAY_W-1:0] dly_pay_reg;
+  reg [VLAT*EDGE_W-1:0] dly_edge_reg;
+  reg [`MKB_DATA_W-1:0] dly_data_reg;
   reg [            3:0] dly_shift_reg;
+  reg [     RING_W-1:0] ring_ptr_reg;
 
   always @(*) begin
     for (h = 0; h < 2; h = h + 1) begin
@@ -77,39 +85,52 @@ module mkb_cplbuf_fill (
         default: rot4_data[HW*h+:HW] = {s_cd_data[HW*h+:HW-384], s_cd_data[HW*h+HW-384+:384]};
       endcase
       case (dly_shift_reg[2*h+:2])
-        2'd0: rot1_data[HW*h+:HW] = dly_pay_reg[HW*h+:HW];
-        2'd1: rot1_data[HW*h+:HW] = {dly_pay_reg[HW*h+:HW-32], dly_pay_reg[HW*h+HW-32+:32]};
-        2'd2: rot1_data[HW*h+:HW] = {dly_pay_reg[HW*h+:HW-64], dly_pay_reg[HW*h+HW-64+:64]};
-        default: rot1_data[HW*h+:HW] = {dly_pay_reg[HW*h+:HW-96], dly_pay_reg[HW*h+HW-96+:96]};
+        2'd0: rot1_data[HW*h+:HW] = dly_data_reg[HW*h+:HW];
+        2'd1: rot1_data[HW*h+:HW] = {dly_data_reg[HW*h+:HW-32], dly_data_reg[HW*h+HW-32+:32]};
+        2'd2: rot1_data[HW*h+:HW] = {dly_data_reg[HW*h+:HW-64], dly_data_reg[HW*h+HW-64+:64]};
+        default: rot1_data[HW*h+:HW] = {dly_data_reg[HW*h+:HW-96], dly_data_reg[HW*h+HW-96+:96]};
       endcase
     end
   end
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      dly_ctl_reg <= {(VLAT * CTL_W) {1'b0}};
+      dly_ctl_reg  <= {(VLAT * CTL_W) {1'b0}};
+      ring_ptr_reg <= {RING_W{1'b0}};
     end else begin
-      dly_ctl_reg <= {dly_ctl_reg[(VLAT-1)*CTL_W-1:0], s_ce_valid, s_cd_valid};
+      dly_ctl_reg  <= {dly_ctl_reg[(VLAT-1)*CTL_W-1:0], s_ce_valid, s_cd_valid};
+      ring_ptr_reg <= ring_ptr_reg == RING[RING_W-1:0] - 1'b1 ? {RING_W{1'b0}} : ring_ptr_reg + 1'b1;
     end
   end
 
   always @(posedge clk) begin
     dly_shift_reg <= {lane_shift[5:4], lane_shift[1:0]};
-    dly_pay_reg <= {
-      dly_pay_reg[(VLAT-1)*PAY_W-1:PAY_W],
-      dly_pay_reg[4*LW+`MKB_DATA_W-1:`MKB_DATA_W],
-      rot1_data,
-      s_cd_first,
-      s_cd_last,
-      rot4_data
-    };
+    dly_data_reg  <= rot4_data;
+    dly_edge_reg  <= {dly_edge_reg[(VLAT-1)*EDGE_W-1:0], s_cd_first, s_cd_last};
   end
+
+  // The oldest row is the one written next
+  wire [     RING_W-1:0] ring_oldest = ring_ptr_reg == RING[RING_W-1:0] - 1'b1 ?
+      {RING_W{1'b0}} : ring_ptr_reg + 1'b1;
+  wire [`MKB_DATA_W-1:0] v_data;
+
+  mkb_ram_1r1w #(
+      .DEPTH(RING),
+      .WIDTH(`MKB_DATA_W)
+  ) u_delay (
+      .clk  (clk),
+      .we   (1'b1),
+      .waddr(ring_ptr_reg),
+      .wdata(rot1_data),
+      .re   (1'b1),
+      .raddr(ring_oldest),
+      .rdata(v_data)
+  );
 
   wire [            1:0] v_cd_valid = dly_ctl_reg[(VLAT-1)*CTL_W+:2];
   wire [            1:0] v_ce_valid = dly_ctl_reg[(VLAT-1)*CTL_W+2+:2];
-  wire [`MKB_DATA_W-1:0] v_data = dly_pay_reg[(VLAT-1)*PAY_W+:`MKB_DATA_W];
-  wire [       2*LW-1:0] v_last = dly_pay_reg[(VLAT-1)*PAY_W+`MKB_DATA_W+:2*LW];
-  wire [       2*LW-1:0] v_first = dly_pay_reg[(VLAT-1)*PAY_W+`MKB_DATA_W+2*LW+:2*LW];
+  wire [       2*LW-1:0] v_last = dly_edge_reg[(VLAT-1)*EDGE_W+:2*LW];
+  wire [       2*LW-1:0] v_first = dly_edge_reg[(VLAT-1)*EDGE_W+2*LW+:2*LW];
 
   // Context of the completion in progress
   reg                    ctx_accept_reg;
@@ -169,6 +190,7 @@ module mkb_cplbuf_fill (
   end
 
   // Merge into the open granule and close full or ended granules
+  // Lane 2h + p carries the write of half h into a column of parity p.
   reg                open_valid_reg;
   reg     [  HW-1:0] open_data_reg;
 
@@ -181,7 +203,12 @@ module mkb_cplbuf_fill (
   reg     [     3:0] wr_valid;
   reg     [     7:0] wr_granule;
   reg     [4*HW-1:0] wr_data;
+  reg     [  HW-1:0] cross_data;
+  reg                end_valid;
+  reg                cross_parity;
+  reg                take_cross;
   integer            j;
+  integer            p;
 
   always @(*) begin
     run_open = open_valid_reg;
@@ -201,9 +228,7 @@ module mkb_cplbuf_fill (
             v_data[HW*h+32*j+:32] : (run_open ? run_data[32*j+:32] : 32'd0);
         spill[32*j+:32] = (j < fill_end[3:0]) ? v_data[HW*h+32*j+:32] : 32'd0;
       end
-      wr_valid[2*h] = crossing;
-      wr_granule[4*h+:2] = h_ptr[PW*h+4+:2];
-      wr_data[2*HW*h+:HW] = merged;
+      cross_data = merged;
       if (crossing) begin
         run_open = fill_end[3:0] != 4'd0;
         run_data = spill;
@@ -211,9 +236,16 @@ module mkb_cplbuf_fill (
         run_open = run_open || h_has[h];
         run_data = merged;
       end
-      wr_valid[2*h+1] = v_ce_valid[h] && run_open;
-      wr_granule[4*h+2+:2] = h_ptr[PW*h+4+:2] + {1'b0, crossing};
-      wr_data[2*HW*h+HW+:HW] = run_data;
+      end_valid = v_ce_valid[h] && run_open;
+
+      // Sort the two writes by the parity of their column
+      cross_parity = h_ptr[PW*h+4] ^ h_slot[TW*h];
+      for (p = 0; p < 2; p = p + 1) begin
+        take_cross = crossing && cross_parity == p[0];
+        wr_valid[2*h+p] = take_cross || (end_valid && (cross_parity ^ crossing) == p[0]);
+        wr_granule[4*h+2*p+:2] = h_ptr[PW*h+4+:2] + {1'b0, crossing && !take_cross};
+        wr_data[2*HW*h+HW*p+:HW] = take_cross ? cross_data : run_data;
+      end
       if (v_ce_valid[h]) begin
         run_open = 1'b0;
       end

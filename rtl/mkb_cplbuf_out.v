@@ -41,22 +41,23 @@ module mkb_cplbuf_out #(
   localparam ROWS = 64;
 
   // Payload line FIFO
-  reg     [PL_DEPTH*DW-1:0] pl_data_reg;
-  reg     [   PL_DEPTH-1:0] pl_last_reg;
-  reg     [   PL_DEPTH-1:0] pl_skip_reg;
-  reg     [       PL_W-1:0] pl_head_reg;
-  reg     [       PL_W-1:0] pl_tail_reg;
-  reg     [            4:0] pl_count_reg;
-  reg     [            4:0] pl_unsent_reg;
+  // Line data sits in a RAM, and the head line is fetched a cycle ahead.
+  reg     [ PL_DEPTH-1:0] pl_last_reg;
+  reg     [ PL_DEPTH-1:0] pl_skip_reg;
+  reg     [     PL_W-1:0] pl_head_reg;
+  reg     [     PL_W-1:0] pl_tail_reg;
+  reg     [          4:0] pl_count_reg;
+  reg     [          4:0] pl_unsent_reg;
+  reg                     pl_fetched_reg;
 
-  wire                      line_push = s_line_valid && !ingress_down;
-  wire                      head_skip = pl_skip_reg[pl_head_reg];
+  wire                    line_push = s_line_valid && !ingress_down;
+  wire                    head_skip = pl_skip_reg[pl_head_reg];
   // Offer only lines whose record has left, so that a discard never withdraws one
-  wire                      pl_any = pl_count_reg > pl_unsent_reg;
-  wire                      pl_pop = pl_any && (head_skip || m_pl_ready);
-  wire    [            4:0] pl_kept = pl_count_reg - {4'd0, pl_pop};
-  wire    [            4:0] pl_cut = pl_unsent_reg > pl_kept ? pl_kept : pl_unsent_reg;
-  integer                   i;
+  wire                    pl_any = pl_count_reg > pl_unsent_reg;
+  wire                    pl_pop = pl_any && (head_skip || (pl_fetched_reg && m_pl_ready));
+  wire    [          4:0] pl_kept = pl_count_reg - {4'd0, pl_pop};
+  wire    [          4:0] pl_cut = pl_unsent_reg > pl_kept ? pl_kept : pl_unsent_reg;
+  integer                 i;
 
   function automatic [PL_W-1:0] step;
     input [PL_W-1:0] ptr;
@@ -266,6 +267,36 @@ module mkb_cplbuf_out #(
   wire [PL_W-1:0] skip_at = back(pl_tail_reg, pl_unsent_reg);
   wire [PL_W-1:0] skip_next = step(skip_at);
 
+  // Fetch the line behind a popped head, or the head itself after a gap
+  // Only lines written before this cycle are fetched, and a link down drops
+  // the fetch, because it can cut the head.
+  wire            pl_have_next = pl_count_reg >= 5'd2;
+  wire            pl_have_head = pl_count_reg != 5'd0;
+  wire            pl_fetch = !ingress_down && (pl_pop ? pl_have_next : pl_have_head && !pl_fetched_reg);
+  wire [PL_W-1:0] pl_fetch_at = pl_pop ? step(pl_head_reg) : pl_head_reg;
+  wire [  DW-1:0] pl_head_data;
+
+  always @(posedge clk) begin
+    if (!rst_n || ingress_down) begin
+      pl_fetched_reg <= 1'b0;
+    end else if (pl_pop || pl_fetch) begin
+      pl_fetched_reg <= pl_fetch;
+    end
+  end
+
+  mkb_ram_1r1w #(
+      .DEPTH(PL_DEPTH),
+      .WIDTH(DW)
+  ) u_lines (
+      .clk  (clk),
+      .we   (line_push),
+      .waddr(pl_tail_reg),
+      .wdata(s_line),
+      .re   (pl_fetch),
+      .raddr(pl_fetch_at),
+      .rdata(pl_head_data)
+  );
+
   always @(posedge clk) begin
     if (!rst_n) begin
       pl_head_reg   <= {PL_W{1'b0}};
@@ -289,7 +320,6 @@ module mkb_cplbuf_out #(
   always @(posedge clk) begin
     for (i = 0; i < PL_DEPTH; i = i + 1) begin
       if (line_push && pl_tail_reg == i[PL_W-1:0]) begin
-        pl_data_reg[DW*i+:DW] <= s_line;
         pl_last_reg[i] <= s_line_last;
         pl_skip_reg[i] <= 1'b0;
       end else if (cp_drop && head_lines != 2'd0 && (skip_at == i[PL_W-1:0] ||
@@ -303,8 +333,8 @@ module mkb_cplbuf_out #(
   assign cp_count = wr_n_reg[4:0] - pop_n_reg[4:0];
   assign m_cp_valid = head_valid && live && !both_bad;
   assign m_cp_rec = out_rec;
-  assign m_pl_valid = pl_any && !head_skip && rst_n;
-  assign m_pl_data = pl_data_reg[DW*pl_head_reg+:DW];
+  assign m_pl_valid = pl_any && pl_fetched_reg && !head_skip && rst_n;
+  assign m_pl_data = pl_head_data;
   assign m_pl_last = pl_last_reg[pl_head_reg];
   assign rec_cor = cp_pop && copy_double == 2'b00 && copy_single != 2'b00;
   assign rec_uncor = cp_pop && copy_double != 2'b00;

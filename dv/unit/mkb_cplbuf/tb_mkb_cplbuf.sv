@@ -13,8 +13,8 @@ module tb_mkb_cplbuf;
   // Beats accepted by rx reach the lanes two cycles later unless rx stalls
   localparam int RX_LATENCY = 2;
   // Hold level and write queue depth of the design, and the link rate in bytes per cycle
-  localparam int HOLD_LEVEL = 3;
-  localparam int QUEUE_DEPTH = 8;
+  localparam int HOLD_LEVEL = 5;
+  localparam int QUEUE_DEPTH = 10;
   localparam real LINK_RATE = 78.75;
   // Cycles from a piece record taken by edit to that record at tx
   localparam int EDIT_TO_TX = 3;

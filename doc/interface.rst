@@ -1087,15 +1087,16 @@ after that. The depths follow from the loops below.
    * - Column write queue, one per column, one granule per entry
      - 10
      - Two RAM banks of 10 rows by 512 bits, one per half of the beat. Row,
-       poison mark, bank and a valid bit per entry in flops.
+       poison mark, bank and a valid bit per entry in flops, in arrival order.
      - Every granule write is queued, and the column writes the head when it
-       has been fetched. Each half of a beat brings a column at most one
+       has been fetched. The granule data leaves the merge stage a cycle
+       ahead of its write and is stored at the next free row of its bank. Each half of a beat brings a column at most one
        write, so the queue grows by at most one entry per cycle while it
        writes. The receive stream is held in every cycle in which a queue
        holds 5 entries or more after that cycle's pushes and write. A beat
        accepted in cycle t reaches the columns in cycle t + 6: two cycles in
        ``mkb_rx``, three while the tracker decides on it (the data waits in a
-       RAM ring and is rotated meanwhile) and one merge register. The last
+       RAM ring and is rotated meanwhile) and one to merge it into granules. The last
        beat accepted before a hold saw at most 4 entries, and the six cycles
        until its writes arrive add at most 6, which gives 10. A column writes
        nothing in a cycle in which its head is still being fetched, which can
@@ -1114,14 +1115,16 @@ after that. The depths follow from the loops below.
        rotates the four banks so that the line starts at bit 0 and sends one
        line per cycle.
    * - Payload lines, 128 bytes each
-     - 8
+     - 12
      - One RAM of 1024 bits. Last and discard flags in flops.
      - A piece reserves its lines when its reads start and frees them when
        ``mkb_tx`` takes them, about eleven cycles later: four to read, stage
        and send the lines, three to write the record and read it back, and
        four in ``mkb_edit``, ``mkb_order`` and ``mkb_tx``. At link rate a
        256-byte piece leaves every 3.25 cycles, so about seven lines are
-       reserved at a time.
+       reserved at a time. Eight lines held the read throughput at 31.2 GB/s
+       in ``top/read_throughput``, so twelve are kept, which also covers the
+       cycles in which a column holds a read back.
    * - Emitter records from the tracker
      - 8
      - One RAM of 101 bits. Age and link-down mark in flops.

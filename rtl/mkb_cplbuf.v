@@ -42,7 +42,9 @@ module mkb_cplbuf (
   wire [     3:0] wr_valid;
   wire [4*TW-1:0] wr_slot;
   wire [     7:0] wr_granule;
-  wire [4*HW-1:0] wr_data;
+  wire [     3:0] ahead_valid;
+  wire [     7:0] ahead_column;
+  wire [4*HW-1:0] ahead_data;
   wire [     3:0] wr_poison;
 
   mkb_cplbuf_fill u_fill (
@@ -61,7 +63,9 @@ module mkb_cplbuf (
       .m_wr_valid  (wr_valid),
       .m_wr_slot   (wr_slot),
       .m_wr_granule(wr_granule),
-      .m_wr_data   (wr_data),
+      .m_wr_ahead_valid (ahead_valid),
+      .m_wr_ahead_column(ahead_column),
+      .m_wr_ahead_data  (ahead_data),
       .m_wr_poison (wr_poison)
   );
 
@@ -69,7 +73,7 @@ module mkb_cplbuf (
   // The lanes have no ready, so rx is held in every cycle whose queue level,
   // after that cycle's write and pushes, is HOLD_AT or more. A beat that rx
   // accepts in cycle t reaches a column in t+6 (two cycles in rx,
-  // MKB_TAG_VLAT and the merge register). The last beat taken before a hold
+  // MKB_TAG_VLAT and the merge stage). The last beat taken before a hold
   // saw a level of at most HOLD_AT - 1, and in each of the six cycles until
   // its writes arrive the level rises by at most one, so it peaks at
   // HOLD_AT - 1 + 6 = QUEUE_DEPTH. A head that was queued in the cycle before
@@ -109,7 +113,9 @@ module mkb_cplbuf (
           .s_wr_valid    ({wr_valid[2+c%2], wr_valid[c%2]}),
           .s_wr_slot     ({wr_slot[TW*(2+c%2)+:TW], wr_slot[TW*(c%2)+:TW]}),
           .s_wr_granule  ({wr_granule[2*(2+c%2)+:2], wr_granule[2*(c%2)+:2]}),
-          .s_wr_data     ({wr_data[HW*(2+c%2)+:HW], wr_data[HW*(c%2)+:HW]}),
+          .s_ahead_valid ({ahead_valid[2+c%2], ahead_valid[c%2]}),
+          .s_ahead_column({ahead_column[2*(2+c%2)+:2], ahead_column[2*(c%2)+:2]}),
+          .s_ahead_data  ({ahead_data[HW*(2+c%2)+:HW], ahead_data[HW*(c%2)+:HW]}),
           .s_wr_poison   ({wr_poison[2+c%2], wr_poison[c%2]}),
           .rd_valid      (rd_valid[c]),
           .rd_row        (rd_row),
@@ -130,11 +136,12 @@ module mkb_cplbuf (
 
   // Emitter
   // A piece keeps its lines reserved from admission until tx has taken them:
-  // two or three cycles of reads and staging, one to write the record, two to
-  // read it back, three in edit and order and two in which tx takes its lines.
-  // At link rate tx sends a 256-byte piece every 3.5 cycles, so about three
-  // pieces are in flight, and eight lines hold four of them.
-  localparam PL_DEPTH = 8;
+  // three or four cycles of reads, staging and the output stage, one to write
+  // the record, two to read it back, three in edit and order and two in which
+  // tx takes its lines. At link rate tx sends a 256-byte piece every 3.25
+  // cycles, so about seven lines are reserved, and twelve leave room for the
+  // cycles in which a column holds a read back.
+  localparam PL_DEPTH = 12;
   localparam CP_DEPTH = 8;
 
   wire                   ecc_cor;

@@ -12,7 +12,9 @@ module mkb_cplbuf_column #(
     input  wire [                 1:0] s_wr_valid,
     input  wire [    2*`MKB_TAG_W-1:0] s_wr_slot,
     input  wire [                 3:0] s_wr_granule,
-    input  wire [   2*`MKB_HALF_W-1:0] s_wr_data,
+    input  wire [                 1:0] s_ahead_valid,
+    input  wire [                 3:0] s_ahead_column,
+    input  wire [   2*`MKB_HALF_W-1:0] s_ahead_data,
     input  wire [                 1:0] s_wr_poison,
     input  wire                        rd_valid,
     input  wire [      `MKB_TAG_W-1:0] rd_row,
@@ -44,13 +46,16 @@ module mkb_cplbuf_column #(
   wire          b_valid = s_wr_valid[B] && s_wr_granule[2*B+:2] + s_wr_slot[TW*B+:2] == COLUMN[1:0];
   wire [TW-1:0] a_row = s_wr_slot[TW*A+:TW];
   wire [TW-1:0] b_row = s_wr_slot[TW*B+:TW];
+  wire          ahead_a = s_ahead_valid[A] && s_ahead_column[2*A+:2] == COLUMN[1:0];
+  wire          ahead_b = s_ahead_valid[B] && s_ahead_column[2*B+:2] == COLUMN[1:0];
 
   // Write queue
-  // Every write is queued. Its data goes to the RAM bank of its lane and its
-  // row, poison and bank stay in flops, so two writes can be queued in one
-  // cycle. A bank answers one cycle after it is read, so the head is fetched
-  // ahead, and a write queued into an empty queue reaches the column two
-  // cycles later.
+  // Every write is queued. Its data comes a cycle ahead and goes to the next
+  // free row of the RAM bank of its lane. Row, poison and bank of each write
+  // stay in flops in arrival order, so two writes can be queued in one cycle
+  // and the banks drain in that order. A bank answers one cycle after it is
+  // read, so the head is fetched ahead, and a write queued into an empty queue
+  // reaches the column two cycles later.
   reg  [DEPTH*TW-1:0] q_row_reg;
   reg  [   DEPTH-1:0] q_valid_reg;
   reg  [   DEPTH-1:0] q_poison_reg;
@@ -79,12 +84,39 @@ module mkb_cplbuf_column #(
   wire [PTR_W-1:0] tail_second = step(q_tail_reg);
   wire [PTR_W-1:0] pos_b = a_valid ? tail_second : q_tail_reg;
 
+  // Rows of each bank
+  reg  [PTR_W-1:0] bank_a_tail_reg;
+  reg  [PTR_W-1:0] bank_b_tail_reg;
+  reg  [PTR_W-1:0] bank_a_head_reg;
+  reg  [PTR_W-1:0] bank_b_head_reg;
+
+  wire             pop_a = q_pop && !q_fetch_bank_reg;
+  wire             pop_b = q_pop && q_fetch_bank_reg;
+  wire [PTR_W-1:0] bank_a_tail_next = a_valid ? step(bank_a_tail_reg) : bank_a_tail_reg;
+  wire [PTR_W-1:0] bank_b_tail_next = b_valid ? step(bank_b_tail_reg) : bank_b_tail_reg;
+  wire [PTR_W-1:0] bank_a_head_next = pop_a ? step(bank_a_head_reg) : bank_a_head_reg;
+  wire [PTR_W-1:0] bank_b_head_next = pop_b ? step(bank_b_head_reg) : bank_b_head_reg;
+
   // Fetch the next head, or the head itself after a gap
   wire fetch_next = q_pop && q_count_reg >= 2;
   wire fetch_head = q_any && !q_fetched_reg;
   wire fetch = fetch_next || fetch_head;
   wire [PTR_W-1:0] fetch_pos = q_pop ? step(q_head_reg) : q_head_reg;
   wire fetch_bank = q_bank_reg[fetch_pos];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      bank_a_tail_reg <= {PTR_W{1'b0}};
+      bank_b_tail_reg <= {PTR_W{1'b0}};
+      bank_a_head_reg <= {PTR_W{1'b0}};
+      bank_b_head_reg <= {PTR_W{1'b0}};
+    end else begin
+      bank_a_tail_reg <= bank_a_tail_next;
+      bank_b_tail_reg <= bank_b_tail_next;
+      bank_a_head_reg <= bank_a_head_next;
+      bank_b_head_reg <= bank_b_head_next;
+    end
+  end
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -134,11 +166,11 @@ module mkb_cplbuf_column #(
       .WIDTH(HW)
   ) u_queue_a (
       .clk  (clk),
-      .we   (a_valid),
-      .waddr(q_tail_reg),
-      .wdata(s_wr_data[HW*A+:HW]),
+      .we   (ahead_a),
+      .waddr(bank_a_tail_next),
+      .wdata(s_ahead_data[HW*A+:HW]),
       .re   (fetch && !fetch_bank),
-      .raddr(fetch_pos),
+      .raddr(bank_a_head_next),
       .rdata(bank_a_data)
   );
 
@@ -147,11 +179,11 @@ module mkb_cplbuf_column #(
       .WIDTH(HW)
   ) u_queue_b (
       .clk  (clk),
-      .we   (b_valid),
-      .waddr(pos_b),
-      .wdata(s_wr_data[HW*B+:HW]),
+      .we   (ahead_b),
+      .waddr(bank_b_tail_next),
+      .wdata(s_ahead_data[HW*B+:HW]),
       .re   (fetch && fetch_bank),
-      .raddr(fetch_pos),
+      .raddr(bank_b_head_next),
       .rdata(bank_b_data)
   );
 

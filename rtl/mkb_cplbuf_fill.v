@@ -18,7 +18,9 @@ module mkb_cplbuf_fill (
     output wire [                 3:0] m_wr_valid,
     output wire [    4*`MKB_TAG_W-1:0] m_wr_slot,
     output wire [                 7:0] m_wr_granule,
-    output wire [   4*`MKB_HALF_W-1:0] m_wr_data,
+    output wire [                 3:0] m_wr_ahead_valid,
+    output wire [                 7:0] m_wr_ahead_column,
+    output wire [   4*`MKB_HALF_W-1:0] m_wr_ahead_data,
     output wire [                 3:0] m_wr_poison
 );
 
@@ -265,11 +267,20 @@ module mkb_cplbuf_fill (
   end
 
   // Register the granule writes
+  // The data is not registered here. It goes out a cycle ahead of its write,
+  // with the column it is meant for, and the column keeps it in its queue RAM
+  // until the registered write arrives.
   reg [     3:0] w_valid_reg;
   reg [4*TW-1:0] w_slot_reg;
   reg [     7:0] w_granule_reg;
-  reg [4*HW-1:0] w_data_reg;
   reg [     3:0] w_poison_reg;
+  reg [     7:0] ahead_column;
+
+  always @(*) begin
+    for (h = 0; h < 4; h = h + 1) begin
+      ahead_column[2*h+:2] = wr_granule[2*h+:2] + h_slot[TW*(h/2)+:2];
+    end
+  end
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -282,7 +293,6 @@ module mkb_cplbuf_fill (
   always @(posedge clk) begin
     w_slot_reg <= {h_slot[TW+:TW], h_slot[TW+:TW], h_slot[0+:TW], h_slot[0+:TW]};
     w_granule_reg <= wr_granule;
-    w_data_reg <= wr_data;
     w_poison_reg <= {
       h_poison[1] & h_accept[1],
       h_poison[1] & h_accept[1],
@@ -294,7 +304,9 @@ module mkb_cplbuf_fill (
   assign m_wr_valid   = w_valid_reg;
   assign m_wr_slot    = w_slot_reg;
   assign m_wr_granule = w_granule_reg;
-  assign m_wr_data    = w_data_reg;
+  assign m_wr_ahead_valid = wr_valid;
+  assign m_wr_ahead_column = ahead_column;
+  assign m_wr_ahead_data = wr_data;
   assign m_wr_poison  = w_poison_reg;
 
 endmodule

@@ -1090,14 +1090,14 @@ after that. The depths follow from the loops below.
        poison mark, bank and a valid bit per entry in flops, in arrival order.
      - Every granule write is queued, and the column writes the head when it
        has been fetched. The granule data leaves the merge stage a cycle
-       ahead of its write and is stored at the next free row of its bank. Each half of a beat brings a column at most one
-       write, so the queue grows by at most one entry per cycle while it
-       writes. The receive stream is held in every cycle in which a queue
+       ahead of its write and is stored at the next free row of its bank.
+       Each half of a beat brings a column at most one write, so the queue
+       grows by at most one entry per cycle while it writes. The receive stream is held in every cycle in which a queue
        holds 5 entries or more after that cycle's pushes and write. A beat
        accepted in cycle t reaches the columns in cycle t + 6: two cycles in
        ``mkb_rx``, three while the tracker decides on it (the data waits in a
-       RAM ring and is rotated meanwhile) and one to merge it into granules. The last
-       beat accepted before a hold saw at most 4 entries, and the six cycles
+       RAM ring and is rotated meanwhile) and one to merge it into
+       granules. The last beat accepted before a hold saw at most 4 entries, and the six cycles
        until its writes arrive add at most 6, which gives 10. A column writes
        nothing in a cycle in which its head is still being fetched, which can
        happen only at a level of 2 or less and so never adds to the peak.

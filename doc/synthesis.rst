@@ -25,8 +25,8 @@ Without unit names, every unit that ``rtl/mkb.f`` lists is run. Until that
 list exists, every unit whose top file ``rtl/<unit>.v`` exists is run. A unit
 is read from ``rtl/<unit>.v``, its ``rtl/<unit>_*.v`` submodules and the four
 wrappers. Units run one after another, most in a few minutes. The completion
-buffer takes about 40 minutes on a loaded machine, and the tracker more than
-an hour.
+buffer takes about half an hour on a loaded machine, and the tracker more
+than an hour.
 
 The script prints its progress and one result line per unit with the cell
 count, the worst setup slack and the total negative slack, then repeats the
@@ -155,10 +155,10 @@ TNS are in picoseconds.
      - -4860.1
      - ``make synth`` (411 failing endpoints, one unconstrained endpoint)
    * - mkb_cplbuf
-     - 78,928
-     - 187.7
+     - 76,465
+     - 254.3
      - 0.0
-     - ``make synth``, on the tree before the last change (see below)
+     - ``make synth``
    * - mkb_edit
      - 5,999
      - 1246.0
@@ -230,18 +230,17 @@ store this makes 140 register file tiles next to the 12 column macros. Every
 column write is queued and fetched a cycle ahead, reads of other slots no
 longer wait for an empty queue, and the emitter rotates a whole slot into
 line order in three four-way steps instead of placing granules in flip-flop
-staging entries. Its ``make synth`` run took 39 minutes with two flow
-threads and gives 78,928 cells and +187.7 ps, so the unit meets the clock
-but is still about 19,000 cells over the budget. That run was made on the
-tree just before the last change, which writes the merged granules straight
-into the queue banks (2,048 flip-flops fewer) and gives the payload line
-queue 12 entries instead of 8. The worst path runs from the
-staging head pointer of the emitter (``u_emit.stg_head_reg``) through the
-ready check into the output stage valid flop.
+staging entries. Its ``make synth`` run took 32 minutes with two flow
+threads and gives 76,465 cells and +254.3 ps, so the unit meets the clock
+but is still about 16,500 cells over the budget. A run on the tree just
+before the fill wrote its merged granules straight into the queue banks
+(2,048 flip-flops more) gave 78,928 cells and +187.7 ps. The worst path runs
+from the staging head pointer of the emitter (``u_emit.stg_head_reg``)
+through the ready check into the output stage.
 
 In that netlist about 13,000 cells are XOR gates of the error-correcting
 code (eight encoders and eight decoders per column and the record copies)
-and 8,500 are buffers that the flow inserts on wide selects. The next
+and 8,200 are buffers that the flow inserts on wide selects. The next
 candidates are fewer column decoders (reading at most two columns per cycle
 and sharing two decoder sets) and a smaller emitter rotation.
 
@@ -249,13 +248,13 @@ Cell counts outside the make target come from a quicker run: ``yosys`` with
 ``synth -flatten``, ``dfflibmap`` and ``abc`` with the slow-corner ASAP7
 libraries and no timing constraint. It takes a few minutes per submodule,
 against more than half an hour for the unit in the flow, and it counts about
-a quarter fewer cells than the flow, because it inserts no buffers. Such
+a quarter fewer cells than the flow, mostly because it inserts no buffers. Such
 estimates put the unit before the rework at about 212,000 cells (fill
 16,600, each column 25,800, emitter 52,300, output queues 42,200) and the
 reworked unit at 61,048 cells as a whole, with the fill, one column, the
 emitter and the output queues at about 16,700, 6,700, 12,100 and 4,300.
-After the last change the fill is estimated at 14,500 cells and the output
-queues at 4,300.
+Writing the merged granules straight into the queue banks brings the fill
+estimate down to 14,500 cells.
 
 The ordering unit keeps its local completion and non-posted queues in
 ``fakeregfile_64x64`` macros (four and three per instance), so most of its

@@ -567,7 +567,10 @@ def find_completion_rams(env, direction):
     found = []
     _walk(env.dut, 7, found)
     paths = [ram._path for ram in found]
-    chosen = [ram for ram in found if "cpl" in ram._path.lower() and direction in ram._path.lower()]
+    # Keep the column RAMs, whose words are whole SECDED words, and leave out
+    # the queue and staging RAMs of the same unit
+    chosen = [ram for ram in found if "cpl" in ram._path.lower() and direction in ram._path.lower()
+              and len(ram.inj_mask) % 72 == 0]
     env.log.info("RAM models with an injection port: %s", paths)
     env.log.info("completion buffer %s: %s", direction, [ram._path for ram in chosen])
     return sorted(chosen, key=lambda ram: ram._path)

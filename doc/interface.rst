@@ -1514,6 +1514,16 @@ The posted buffer and the transmit side keep a few shallow stores in flops.
 Each queue is a pointer FIFO whose depth follows from the loop it covers, and
 the bound checkers assert that none of them overflows.
 
+In ``mkb_tx`` only three beats of data are held in flops: the beat that is
+still being filled, the beat on the wire and the beat after it. A beat goes
+to the RAM once it is finished. The wire register takes a beat in the cycle
+it is finished when the wire is waiting for it, so an idle unit adds no
+cycle. A beat finished one cycle before it is needed comes from the
+next-beat register, because the RAM read for it was made before the write.
+Every other beat is read from the RAM one cycle ahead. An uncorrectable error
+that poisons a header still in the queue sets a flag of that beat, and EP is
+set as the beat leaves.
+
 .. list-table::
    :header-rows: 1
    :widths: 20 12 68
@@ -1528,6 +1538,10 @@ the bound checkers assert that none of them overflows.
        after the issue, and the issue logic sees a beat leave one cycle
        later, so eight beats are in flight at full rate. The ninth covers the
        half beat by which a cut-through TLP can be moved after its issue.
+       Only the starts, ends, last-DW indexes, nullify and poison flags of
+       the nine beats are in flops. The beat data is in two RAM banks of 64
+       x 1024 bits, one for even and one for odd beats, because two beats
+       can be finished in one cycle.
    * - Dispatch queue of ``mkb_tx``
      - 2 slots
      - A slot waits here for its posted buffer read or completion line, and

@@ -124,13 +124,13 @@ module mkb_tx_pack #(
     s2_data_reg <= rotate1_data;
   end
 
-  // Beat queue state, flattened so that no beat array is inferred as a memory
-  wire [QUEUE_BEATS*`MKB_DATA_W-1:0] queue_data;
+  // Beat control ring, flattened so that no beat array is inferred as a memory
   wire [2*QUEUE_BEATS-1:0] queue_sop;
   wire [2*QUEUE_BEATS-1:0] queue_read;
   wire [2*QUEUE_BEATS-1:0] queue_eop;
   wire [8*QUEUE_BEATS-1:0] queue_last_dw;
   wire [2*QUEUE_BEATS-1:0] queue_nullify;
+  wire [2*QUEUE_BEATS-1:0] queue_poison;
   reg [6:0] emitted_reg;
   reg [6:0] emitted_next;
   reg [11:0] resolved_reg;
@@ -176,10 +176,14 @@ module mkb_tx_pack #(
   wire [11:0] fill_gap = s2_resolve_pos_reg + {offset_reg, 4'd0} - tail_end;
   /* verilator lint_on UNUSEDSIGNAL */
   wire fills = active && s2_resolve_reg && !fill_gap[11];
-  wire [6:0] tail_dist = resolved_reg[11:5] - base_beat;
+  // Decide for both outcomes of the wire handshake and pick late, because m_tx_ready arrives
+  // late and the decision steers every data lane.
+  wire [6:0] tail_dist = resolved_reg[11:5] - emitted_reg;
   wire tail_half = at_end_reg && (resolved_reg[4:0] == 5'd16);
-  wire unpack_near = tail_half && !fills &&
-                ((tail_dist == 7'd0) || ((tail_dist == 7'd1) && active && s2_resolve_reg));
+  wire tail_next = active && s2_resolve_reg;
+  wire unpack_hold = (tail_dist == 7'd0) || ((tail_dist == 7'd1) && tail_next);
+  wire unpack_emit = (tail_dist == 7'd1) || ((tail_dist == 7'd2) && tail_next);
+  wire unpack_near = tail_half && !fills && (emit ? unpack_emit : unpack_hold);
 
   // A cut-through TLP may wait for its next line, so it shares the tail beat only if its first
   // line fills it.
@@ -187,16 +191,24 @@ module mkb_tx_pack #(
   wire unpack = unpack_near || unpack_cut;
   wire [7:0] offset_effective = offset_reg + {7'd0, unpack};
   wire [11:0] resolved_pre = unpack ? tail_end : resolved_reg;
-  wire [11:0] shift = {offset_effective, 4'd0};
+  wire [11:0] shift = {offset_reg, 4'd0};
+  wire [11:0] shift_half = {7'd0, unpack, 4'd0};
 
   // Map positions into the output stream
-  wire [11:0] low_pos = s2_payload_low_reg + shift;
-  wire [11:0] high_pos = s2_payload_high_reg + shift;
-  wire [11:0] end_pos = s2_end_pos_reg + shift;
-  wire [11:0] resolve_pos = s2_resolve_pos_reg + shift;
-  wire [7:0] hdr_pos = s2_hdr_pos_reg + offset_effective;
-  wire line_cross = high_pos[11:5] != low_pos[11:5];
-  wire [6:0] line_slot = low_pos[11:5] - base_beat;
+  // The registered offset is added first and the half from this cycle's unpack last.
+  wire [11:0] low_base = s2_payload_low_reg + shift;
+  wire [11:0] high_base = s2_payload_high_reg + shift;
+  wire [11:0] end_base = s2_end_pos_reg + shift;
+  wire [11:0] resolve_base = s2_resolve_pos_reg + shift;
+  wire [7:0] hdr_base = s2_hdr_pos_reg + offset_reg;
+  wire [4:0] low_lane = low_base[4:0] + shift_half[4:0];
+  wire [4:0] high_lane = high_base[4:0] + shift_half[4:0];
+  wire [11:0] end_pos = end_base + shift_half;
+  wire [11:0] resolve_pos = resolve_base + shift_half;
+  wire [7:0] hdr_pos = hdr_base + {7'd0, unpack};
+  wire [6:0] low_half_beat = low_base[11:5] + {6'd0, low_base[4]};
+  wire [6:0] high_half_beat = high_base[11:5] + {6'd0, high_base[4]};
+  wire line_cross = unpack ? (high_half_beat != low_half_beat) : (high_base[11:5] != low_base[11:5]);
   wire [6:0] hdr_slot = hdr_pos[7:1] - base_beat;
   wire [6:0] eop_slot = end_pos[11:5] - base_beat;
   wire [`MKB_DATA_W-1:0] line_data = (s2_rotate_reg ^ offset_effective[0]) ?
@@ -209,11 +221,9 @@ module mkb_tx_pack #(
                      (resolved_after[11:5] == base_beat);
 
   reg [31:0] lane_mask_low;
-  reg [31:0] lane_mask_high;
   always @(*) begin
     for (j = 0; j < LANES; j = j + 1) begin
-      lane_mask_low[j]  = (j[4:0] >= low_pos[4:0]) && (line_cross || (j[4:0] <= high_pos[4:0]));
-      lane_mask_high[j] = line_cross && (j[4:0] <= high_pos[4:0]);
+      lane_mask_low[j] = (j[4:0] >= low_lane) && (line_cross || (j[4:0] <= high_lane));
     end
   end
 
@@ -244,13 +254,11 @@ module mkb_tx_pack #(
   // slot k counts from the beat that is at the head after this cycle's emit.
   wire [3:0] base_index = emit ? step_index(head_index_reg) : head_index_reg;
 
-  // Write each beat
+  // Write each beat's control
   generate
     for (g = 0; g < QUEUE_BEATS; g = g + 1) begin : g_beat
       localparam [3:0] INDEX = g;
 
-      reg [`MKB_DATA_W-1:0] data_reg;
-      reg [`MKB_DATA_W-1:0] data_next;
       reg [1:0] sop_reg;
       reg [1:0] sop_next;
       reg [1:0] read_reg;
@@ -261,7 +269,8 @@ module mkb_tx_pack #(
       reg [7:0] last_dw_next;
       reg [1:0] nullify_reg;
       reg [1:0] nullify_next;
-      integer lane;
+      reg [1:0] poison_reg;
+      reg [1:0] poison_next;
 
       wire [3:0] rank = (INDEX >= base_index) ? INDEX - base_index :
                                                 INDEX + QUEUE_BEATS[3:0] - base_index;
@@ -269,29 +278,20 @@ module mkb_tx_pack #(
       wire freed = emit && (head_index_reg == INDEX);
 
       always @(*) begin
-        data_next = data_reg;
         if (freed) begin
           sop_next = 2'b00;
           read_next = 2'b00;
           eop_next = 2'b00;
           last_dw_next = 8'd0;
           nullify_next = 2'b00;
+          poison_next = 2'b00;
         end else begin
           sop_next = sop_reg;
           read_next = read_reg;
           eop_next = eop_reg;
           last_dw_next = last_dw_reg;
           nullify_next = nullify_reg;
-        end
-
-        for (lane = 0; lane < LANES; lane = lane + 1) begin
-          if (active && s2_real_reg && (((line_slot == slot) && lane_mask_low[lane]) ||
-                                     ((line_slot + 7'd1 == slot) && lane_mask_high[lane]))) begin
-            data_next[32*lane+:32] = line_data[32*lane+:32];
-          end else if (active && s2_first_reg && (hdr_slot == slot) && (lane[4] == hdr_pos[0]) &&
-                       (lane[3:0] < {1'b0, s2_hdr_count_reg})) begin
-            data_next[32*lane+:32] = hdr_lanes[32*lane[3:0]+:32];
-          end
+          poison_next = poison_reg;
         end
 
         // Mark starts and ends
@@ -307,9 +307,9 @@ module mkb_tx_pack #(
         end
 
         // Poison a header already queued
+        // The beat may already sit in the RAM, so EP is set on its way out.
         if (poison && !s2_first_reg && (own_hdr_slot == slot)) begin
-          if (own_hdr_half) data_next[512+`MKB_H_EP] = 1'b1;
-          else data_next[`MKB_H_EP] = 1'b1;
+          poison_next[own_hdr_half] = 1'b1;
         end
 
         // Flush on link down, ending an open TLP with a nullified beat
@@ -319,11 +319,8 @@ module mkb_tx_pack #(
           eop_next = (rank == 4'd0 && open_next) ? 2'b01 : 2'b00;
           last_dw_next = 8'd0;
           nullify_next = (rank == 4'd0 && open_next) ? 2'b01 : 2'b00;
+          poison_next = 2'b00;
         end
-      end
-
-      always @(posedge clk) begin
-        data_reg <= data_next;
       end
 
       always @(posedge clk) begin
@@ -333,23 +330,127 @@ module mkb_tx_pack #(
           eop_reg <= 2'b00;
           last_dw_reg <= 8'd0;
           nullify_reg <= 2'b00;
+          poison_reg <= 2'b00;
         end else begin
           sop_reg <= sop_next;
           read_reg <= read_next;
           eop_reg <= eop_next;
           last_dw_reg <= last_dw_next;
           nullify_reg <= nullify_next;
+          poison_reg <= poison_next;
         end
       end
 
-      assign queue_data[`MKB_DATA_W*g+:`MKB_DATA_W] = data_reg;
       assign queue_sop[2*g+:2] = sop_reg;
       assign queue_read[2*g+:2] = read_reg;
       assign queue_eop[2*g+:2] = eop_reg;
       assign queue_last_dw[8*g+:8] = last_dw_reg;
       assign queue_nullify[2*g+:2] = nullify_reg;
+      assign queue_poison[2*g+:2] = poison_reg;
     end
   endgenerate
+
+  // Beat data
+  // Only the open beat is assembled in flops. Every beat that the frontier passes goes to a RAM
+  // bank chosen by its parity, because a tail closed at a half boundary and a crossing line can
+  // finish two beats in one cycle. The wire is driven from its own register, loaded from the
+  // finished beat, from the next-beat register or from the RAM.
+  wire [6:0] open_beat = resolved_reg[11:5];
+  wire [6:0] finished = resolved_next[11:5] - open_beat;
+  wire finish_open = !down && (finished != 7'd0);
+  wire finish_write = !down && (finished == 7'd2);
+  wire [5:0] second_row = open_beat[6:1] + {5'd0, open_beat[0]};
+
+  reg [`MKB_DATA_W-1:0] open_data_reg;
+  reg [`MKB_DATA_W-1:0] out_data_reg;
+  reg [`MKB_DATA_W-1:0] next_data_reg;
+  reg next_fresh_reg;
+  reg [`MKB_DATA_W-1:0] tx_data;
+
+  // Merge this slot's line and header into the write beat
+  reg [`MKB_DATA_W-1:0] merged;
+  always @(*) begin
+    for (j = 0; j < LANES; j = j + 1) begin
+      if (active && s2_real_reg && lane_mask_low[j]) begin
+        merged[32*j+:32] = line_data[32*j+:32];
+      end else if (active && s2_first_reg && (j[4] == hdr_pos[0]) &&
+                   (j[3:0] < {1'b0, s2_hdr_count_reg})) begin
+        merged[32*j+:32] = hdr_lanes[32*j[3:0]+:32];
+      end else begin
+        merged[32*j+:32] = open_data_reg[32*j+:32];
+      end
+    end
+  end
+
+  // Pick the two beats that can finish
+  // A tail closed at a half boundary leaves as it stood, and the slot's first line fills the beat
+  // after it. Otherwise the second beat is the crossing part of the line, finished by rounding
+  // the TLP end up to a half.
+  wire [`MKB_DATA_W-1:0] finished_open = unpack ? open_data_reg : merged;
+  wire [`MKB_DATA_W-1:0] finished_write = unpack ? merged : line_data;
+
+  // Keep the open beat
+  // Lanes past the frontier are never read, so a crossing line is kept whole.
+  always @(posedge clk) begin
+    open_data_reg <= (active && s2_real_reg && line_cross) ? line_data : merged;
+  end
+
+  // Store finished beats
+  // Both rows at the frontier are written every cycle, so the enable is off the late handshake
+  // path. A row is rewritten until its beat is finished, and no finished beat shares a row with
+  // the frontier.
+  wire [`MKB_DATA_W-1:0] bank_wdata[0:1];
+  wire [`MKB_DATA_W-1:0] bank_rdata[0:1];
+  wire [6:0] beat_after = emitted_reg + 7'd1;
+  wire [6:0] beat_second = emitted_reg + 7'd2;
+  wire [5:0] read_row = emit ? beat_second[6:1] : beat_after[6:1];
+
+  generate
+    for (g = 0; g < 2; g = g + 1) begin : g_bank
+      localparam BANK = g;
+      wire own_open = open_beat[0] == BANK[0];
+
+      assign bank_wdata[g] = own_open ? finished_open : finished_write;
+
+      mkb_ram_1r1w #(
+          .DEPTH(64),
+          .WIDTH(`MKB_DATA_W)
+      ) u_ram (
+          .clk(clk),
+          .we(1'b1),
+          .waddr(own_open ? open_beat[6:1] : second_row),
+          .wdata(bank_wdata[g]),
+          .re(1'b1),
+          .raddr(read_row),
+          .rdata(bank_rdata[g])
+      );
+    end
+  endgenerate
+
+  // Load the wire register
+  // A beat finished in the last cycle was read from the RAM before it was written, so it comes
+  // from the next-beat register instead.
+  // Both registers load without waiting for the beat to finish. A beat taken too early is not
+  // shown, because valid follows the frontier, and it is taken again when it finishes.
+  wire open_at_head = emit ? (beat_after == open_beat) : (emitted_reg == open_beat);
+  wire open_after_head = emit ? (beat_second == open_beat) : (beat_after == open_beat);
+  wire next_take_open = finish_open && open_after_head;
+  wire next_take_write = finish_write && open_at_head;
+  wire [`MKB_DATA_W-1:0] read_data = emitted_reg[0] ? bank_rdata[0] : bank_rdata[1];
+
+  always @(posedge clk) begin
+    if (open_at_head) out_data_reg <= finished_open;
+    else if (emit) out_data_reg <= next_fresh_reg ? next_data_reg : read_data;
+  end
+
+  always @(posedge clk) begin
+    next_data_reg <= open_at_head ? finished_write : finished_open;
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) next_fresh_reg <= 1'b0;
+    else next_fresh_reg <= next_take_open || next_take_write;
+  end
 
   always @(posedge clk) begin
     if (!rst_n) head_index_reg <= 4'd0;
@@ -431,7 +532,15 @@ module mkb_tx_pack #(
   // Outputs
   // Report progress in issue positions, rounding the half offset up
   assign emitted_beat = emitted_reg - offset_reg[7:1] - {6'd0, offset_reg[0]};
-  assign m_tx_data = queue_data[`MKB_DATA_W*head_index_reg+:`MKB_DATA_W];
+  wire [1:0] head_poison = queue_poison[2*head_index_reg+:2];
+
+  always @(*) begin
+    tx_data = out_data_reg;
+    tx_data[`MKB_H_EP] = out_data_reg[`MKB_H_EP] | head_poison[0];
+    tx_data[512+`MKB_H_EP] = out_data_reg[512+`MKB_H_EP] | head_poison[1];
+  end
+
+  assign m_tx_data = tx_data;
   assign m_tx_valid = out_valid_reg;
   assign m_tx_sop = queue_sop[2*head_index_reg+:2];
 

@@ -253,6 +253,25 @@ module mkb_tx_sva #(
   a_release_bounded :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) owed_reg <= 8'd6);
 
+  // Beat data: a slot writes only the beat at the frontier and the one after it
+  a_line_at_frontier :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      u_pack.active && u_pack.s2_real_reg |-> 7'((u_pack.low_base + u_pack.shift_half) >> 5) == u_pack.resolved_pre[11:5]);
+  a_header_at_frontier :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      u_pack.active && u_pack.s2_first_reg |-> u_pack.hdr_pos[7:1] == u_pack.resolved_pre[11:5]);
+  a_two_beats_finish :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      !down |-> u_pack.finished <= 7'd2);
+
+  // The wire takes a beat from the register that holds it
+  a_next_used :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      u_pack.next_fresh_reg && u_pack.emit |-> !u_pack.open_at_head);
+  a_beats_held :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      7'(u_pack.open_beat - u_pack.emitted_reg) <= 7'(QUEUE_BEATS));
+
   // Handshake stability, except that link down may replace a beat on offer
   a_tx_stable :
   assert property (@(posedge clk) disable iff (!rst_n || down)

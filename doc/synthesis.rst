@@ -170,8 +170,8 @@ TNS are in picoseconds.
      - 0.0
      - ``make synth``
    * - mkb_tx
-     - 89,411
-     - 687.1
+     - 54,319
+     - 809.6
      - 0.0
      - ``make synth``
    * - mkb_cfg
@@ -200,14 +200,19 @@ assumes.
 The posted buffer meets the 60,000-cell budget since its payload lines are
 written through to the RAM. It keeps one line in a tail register and one in
 a spill register instead of a three-line write queue, and reads have no
-bypass. ``mkb_tx`` does not meet the budget. Its nine-beat queue is a pointer
-FIFO now, but every entry still needs 1,024 flops with a write enable and a
-share of the 9:1 output mux, about 5,300 cells each, so the queue alone is
-close to 48,000 cells. The path that lets a slot skip the empty dispatch
-queue added about 6,000 cells (83,299 without it). Depth is set by the issue-to-wire loop (see Egress
-queues in the interface specification), and a queue of three or four beats
-would need a pipeline after the dispatch queue that stalls on a full queue,
-or the queue in a RAM macro with a write mask.
+bypass.
+
+``mkb_tx`` meets the budget since the data of its nine-beat queue moved into
+two banks of 16 ``fakeregfile_64x64`` macros, one bank for even and one for
+odd beats. With the data in flops it had 89,411 cells, because every entry
+needed 1,024 flops with a write enable and a share of the 9:1 output mux.
+Three beats of data remain in flops (the beat being filled, the beat on the
+wire and the next beat), and the nine entries of the queue keep only their
+start, end, nullify and poison flags. Both RAM rows at the frontier are
+written in every cycle, and the unpack decision is made for both outcomes of
+``m_tx_ready`` and picked last, so the late handshake input only selects.
+The worst path now runs from ``s_tx_rec`` through the issue checks to
+``s_pl_ready``.
 
 The tracker now keeps only its per-tag state and flags in flops and the
 rest of each tag's context in 26 ``fakeregfile_128x64`` macros (RAM copies
@@ -288,7 +293,7 @@ The layout of ``mkb_split`` was stopped in detailed routing after about 90
 minutes with two flow threads on a machine shared with other runs. Global
 routing needed extra iterations to remove overflow, and the router had
 2,855 violations after its first iteration. No other unit has been laid out.
-The units that exceed the 60,000-cell budget (``mkb_tx``, ``mkb_tag`` and
+The units that exceed the 60,000-cell budget (``mkb_tag`` and
 ``mkb_cplbuf``) are not meant for ``make pnr`` until they meet it.
 
 Whole design

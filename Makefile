@@ -93,6 +93,12 @@ synth:
 synth-top:
 	scripts/synth.sh $(BUILD)/synth-top mkb_top
 
+# Gate-level runs of unit netlists from X through reset and under their unit testbench, outside CI
+GLS_UNITS ?= mkb_err mkb_edit mkb_split
+.PHONY: netlist-check
+netlist-check:
+	scripts/netlist_check.sh $(BUILD)/gls $(GLS_UNITS)
+
 # Layout of one unit at both corners, outside CI
 pnr:
 	@test -n "$(UNIT)" || { echo "pnr: name a unit, for example make pnr UNIT=mkb_err" >&2; exit 1; }

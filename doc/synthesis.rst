@@ -366,6 +366,87 @@ tracker has since grown by its timeout sweep, quarantine and flush (an
 estimate from generic synthesis is about 20 % more cells), and it has not been
 synthesized with the flow since.
 
+Netlist simulation
+------------------
+
+``make netlist-check`` simulates the flattened netlist that ``scripts/synth.sh``
+leaves for each unit, with the ASAP7 cell models of the flow
+(``$FLOW_HOME/platforms/asap7/verilog/stdcell``, the ``*RVT*.v`` files and
+``empty.v``, read where they lie) and the macro models in ``dv/gls/``. The
+platform's own macro files do not match the pins of the register file
+macros, so ``dv/gls/`` has models written from the LEF and Liberty pin lists.
+Name the units with ``GLS_UNITS``; the default is ``mkb_err mkb_edit
+mkb_split``. A unit is synthesized first unless its netlist is newer than
+every file in ``rtl/`` and ``syn/``.
+
+Each unit gets two runs:
+
+* Icarus starts the netlist from X, holds every input at zero and reset low
+  for 16 cycles, and samples every output for the 256 cycles after reset.
+  Every control output must be known in every one of them. An output with a
+  sibling ``<group>_valid`` is payload and must be known only while that
+  valid is high. Read data with no valid of its own (``m_aer_rdata``) is not
+  checked.
+* Verilator runs the unit testbench of ``dv/unit/<unit>`` on seed 1 with the
+  netlist in place of the RTL and without the bound checkers. Verilator has
+  no X, so this run checks function only.
+
+The whole design was not simulated as a netlist, and no top-level test has
+run on a netlist. Its last hierarchical synthesis had about two million
+cells and took 81 minutes, and a Verilator build of a 6,000-cell unit netlist
+with the cell models already took about 20 minutes on a loaded machine, so
+the unit testbenches stand in for a top-level test.
+
+With every input at zero no valid rises, so the reset run checks the payload
+outputs only in name. It shows that the control state leaves reset known,
+and the testbench run checks the function of the netlist on one seed.
+
+A run that does not build or finish, an unknown control output, or a failed
+testbench check fails the target, and so does a unit named in
+``MKB_GLS_RESET_ONLY``, whose testbench run is skipped. The results below
+were measured on this tree with ``scripts/netlist_check.sh``, the script of
+``make netlist-check``, run for one or two units at a time, and with
+``MKB_GLS_RESET_ONLY`` naming ``mkb_tx``, ``mkb_db``, ``mkb_xlat``,
+``mkb_order`` and ``mkb_cfg``. The three default units ran before the
+``MKB_GLS_RESET_ONLY`` switch was added, and ``make netlist-check`` itself
+has not been run in one pass. The Verilator builds of the netlists took 10
+to 25 minutes each on a loaded machine.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 40 46
+
+   * - Unit
+     - Reset from X (Icarus)
+     - Unit testbench on the netlist (Verilator)
+   * - mkb_err
+     - passed, 9 outputs checked (``m_aer_rdata`` is read data)
+     - passed, 175,029 checks (the testbench sets ``SIDE`` 1, which the
+       unit does not use)
+   * - mkb_edit
+     - passed, 20 outputs checked
+     - passed, 44,524 checks
+   * - mkb_split
+     - passed, 15 outputs checked
+     - passed, 1,010,896 checks
+   * - mkb_tx
+     - passed, 28 outputs checked
+     - not run, because the testbench waits on two internal registers
+       (``held_busy_reg``, ``held_stream_reg``) that the netlist renames
+   * - mkb_db
+     - passed, 5 outputs checked (``m_acc_rdata`` is read data)
+     - not run, because the testbench has one instance per ``SIDE`` and the
+       netlist is synthesized for ``SIDE`` 0 only
+   * - mkb_xlat
+     - passed, 36 outputs checked
+     - not run for lack of time
+   * - mkb_order
+     - passed, 19 outputs checked
+     - not run for lack of time
+   * - mkb_cfg
+     - passed, 56 outputs checked (APB ready and error among them)
+     - not run for lack of time
+
 What was not run
 ----------------
 
@@ -378,4 +459,7 @@ The following has not been run, so its results are not known:
   the tree before the containment, AER and doorbell changes and before the
   read request of ``mkb_tx`` moved into its dispatch queue), and a flat run
   of ``mkb_tag`` that finishes
-* gate-level simulation of the netlists
+* netlist simulation of ``mkb_rx``, ``mkb_pbuf``, ``mkb_tag`` and
+  ``mkb_cplbuf``, of the whole design, and of the unit testbenches of
+  ``mkb_tx``, ``mkb_db``, ``mkb_xlat``, ``mkb_order`` and ``mkb_cfg`` (see
+  Netlist simulation)

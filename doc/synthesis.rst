@@ -407,7 +407,7 @@ testbench check fails the target, and so does a unit named in
 were measured on this tree with ``scripts/netlist_check.sh``, the script of
 ``make netlist-check``, run for one or two units at a time, and with
 ``MKB_GLS_RESET_ONLY`` naming ``mkb_tx``, ``mkb_db``, ``mkb_xlat``,
-``mkb_order`` and ``mkb_cfg``. The three default units ran before the
+``mkb_order``, ``mkb_cfg`` and ``mkb_rx``. The three default units ran before the
 ``MKB_GLS_RESET_ONLY`` switch was added, and ``make netlist-check`` itself
 has not been run in one pass. The Verilator builds of the netlists took 10
 to 25 minutes each on a loaded machine.
@@ -446,6 +446,9 @@ to 25 minutes each on a loaded machine.
    * - mkb_cfg
      - passed, 56 outputs checked (APB ready and error among them)
      - not run for lack of time
+   * - mkb_rx
+     - passed, 32 outputs checked
+     - not run for lack of time
 
 What was not run
 ----------------
@@ -459,7 +462,7 @@ The following has not been run, so its results are not known:
   the tree before the containment, AER and doorbell changes and before the
   read request of ``mkb_tx`` moved into its dispatch queue), and a flat run
   of ``mkb_tag`` that finishes
-* netlist simulation of ``mkb_rx``, ``mkb_pbuf``, ``mkb_tag`` and
-  ``mkb_cplbuf``, of the whole design, and of the unit testbenches of
-  ``mkb_tx``, ``mkb_db``, ``mkb_xlat``, ``mkb_order`` and ``mkb_cfg`` (see
-  Netlist simulation)
+* netlist simulation of ``mkb_pbuf``, ``mkb_tag`` and ``mkb_cplbuf``, of
+  the whole design, and of the unit testbenches of ``mkb_tx``, ``mkb_db``,
+  ``mkb_xlat``, ``mkb_order``, ``mkb_cfg`` and ``mkb_rx`` (see Netlist
+  simulation)

@@ -397,6 +397,12 @@ cells and took 81 minutes, and a Verilator build of a 6,000-cell unit netlist
 with the cell models already took about 20 minutes on a loaded machine, so
 the unit testbenches stand in for a top-level test.
 
+The posted buffer fails the reset run. Its read ready is formed from the
+slot descriptor that ``s_rd_slot`` selects, and that descriptor is not reset,
+so ``s_rd_ready`` is unknown while no read is offered. It does no harm in
+silicon because ready is used only with valid, but it breaks the rule that
+every control output is known after reset.
+
 With every input at zero no valid rises, so the reset run checks the payload
 outputs only in name. It shows that the control state leaves reset known,
 and the testbench run checks the function of the netlist on one seed.
@@ -407,7 +413,7 @@ testbench check fails the target, and so does a unit named in
 were measured on this tree with ``scripts/netlist_check.sh``, the script of
 ``make netlist-check``, run for one or two units at a time, and with
 ``MKB_GLS_RESET_ONLY`` naming ``mkb_tx``, ``mkb_db``, ``mkb_xlat``,
-``mkb_order``, ``mkb_cfg`` and ``mkb_rx``. The three default units ran before the
+``mkb_order``, ``mkb_cfg``, ``mkb_rx`` and ``mkb_pbuf``. The three default units ran before the
 ``MKB_GLS_RESET_ONLY`` switch was added, and ``make netlist-check`` itself
 has not been run in one pass. The Verilator builds of the netlists took 10
 to 25 minutes each on a loaded machine.
@@ -449,6 +455,10 @@ to 25 minutes each on a loaded machine.
    * - mkb_rx
      - passed, 32 outputs checked
      - not run for lack of time
+   * - mkb_pbuf
+     - failed, ``s_rd_ready`` is X from the first cycle after reset, 20 of 21
+       outputs known
+     - not run for lack of time
 
 What was not run
 ----------------
@@ -462,7 +472,7 @@ The following has not been run, so its results are not known:
   the tree before the containment, AER and doorbell changes and before the
   read request of ``mkb_tx`` moved into its dispatch queue), and a flat run
   of ``mkb_tag`` that finishes
-* netlist simulation of ``mkb_pbuf``, ``mkb_tag`` and ``mkb_cplbuf``, of
-  the whole design, and of the unit testbenches of ``mkb_tx``, ``mkb_db``,
-  ``mkb_xlat``, ``mkb_order``, ``mkb_cfg`` and ``mkb_rx`` (see Netlist
-  simulation)
+* netlist simulation of ``mkb_tag`` and ``mkb_cplbuf``, of the whole
+  design, and of the unit testbenches of ``mkb_tx``, ``mkb_db``,
+  ``mkb_xlat``, ``mkb_order``, ``mkb_cfg``, ``mkb_rx`` and ``mkb_pbuf`` (see
+  Netlist simulation)

@@ -399,8 +399,8 @@ the unit testbenches stand in for a top-level test.
 
 The posted buffer fails the reset run. Its read ready is formed from the
 slot descriptor that ``s_rd_slot`` selects, and that descriptor is not reset,
-so ``s_rd_ready`` is unknown while no read is offered. It does no harm in
-silicon because ready is used only with valid, but it breaks the rule that
+so ``s_rd_ready`` is unknown while no read is offered. ``mkb_tx`` reads it
+only together with its read valid, but it breaks the rule that
 every control output is known after reset.
 
 With every input at zero no valid rises, so the reset run checks the payload

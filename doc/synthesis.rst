@@ -170,8 +170,8 @@ TNS are in picoseconds.
      - 0.0
      - ``make synth``
    * - mkb_tx
-     - 89,411
-     - 687.1
+     - 54,319
+     - 809.6
      - 0.0
      - ``make synth``
    * - mkb_cfg
@@ -200,14 +200,19 @@ assumes.
 The posted buffer meets the 60,000-cell budget since its payload lines are
 written through to the RAM. It keeps one line in a tail register and one in
 a spill register instead of a three-line write queue, and reads have no
-bypass. ``mkb_tx`` does not meet the budget. Its nine-beat queue is a pointer
-FIFO now, but every entry still needs 1,024 flops with a write enable and a
-share of the 9:1 output mux, about 5,300 cells each, so the queue alone is
-close to 48,000 cells. The path that lets a slot skip the empty dispatch
-queue added about 6,000 cells (83,299 without it). Depth is set by the issue-to-wire loop (see Egress
-queues in the interface specification), and a queue of three or four beats
-would need a pipeline after the dispatch queue that stalls on a full queue,
-or the queue in a RAM macro with a write mask.
+bypass.
+
+``mkb_tx`` meets the budget since the data of its nine-beat queue moved into
+two banks of 16 ``fakeregfile_64x64`` macros, one bank for even and one for
+odd beats. With the data in flops it had 89,411 cells, because every entry
+needed 1,024 flops with a write enable and a share of the 9:1 output mux.
+Three beats of data remain in flops (the beat being filled, the beat on the
+wire and the next beat), and the nine entries of the queue keep only their
+start, end, nullify and poison flags. Both RAM rows at the frontier are
+written in every cycle, and the unpack decision is made for both outcomes of
+``m_tx_ready`` and picked last, so the late handshake input only selects.
+The worst path now runs from ``s_tx_rec`` through the issue checks to
+``s_pl_ready``.
 
 The tracker keeps only its per-tag state and flags in flops and the rest
 of each tag's context in 26 ``fakeregfile_128x64`` macros (RAM copies of 256
@@ -328,7 +333,7 @@ The layout of ``mkb_split`` was stopped in detailed routing after about 90
 minutes with two flow threads on a machine shared with other runs. Global
 routing needed extra iterations to remove overflow, and the router had
 2,855 violations after its first iteration. No other unit has been laid out.
-The units that exceed the 60,000-cell budget (``mkb_tx``, ``mkb_tag`` and
+The units that exceed the 60,000-cell budget (``mkb_tag`` and
 ``mkb_cplbuf``) are not meant for ``make pnr`` until they meet it.
 
 Whole design
@@ -401,6 +406,100 @@ tracker has since grown by its timeout sweep, quarantine and flush (an
 estimate from generic synthesis is about 20 % more cells), and it has not been
 synthesized with the flow since.
 
+Netlist simulation
+------------------
+
+``make netlist-check`` simulates the flattened netlist that ``scripts/synth.sh``
+leaves for each unit, with the ASAP7 cell models of the flow
+(``$FLOW_HOME/platforms/asap7/verilog/stdcell``, the ``*RVT*.v`` files and
+``empty.v``, read where they lie) and the macro models in ``dv/gls/``. The
+platform's own macro files do not match the pins of the register file
+macros, so ``dv/gls/`` has models written from the LEF and Liberty pin lists.
+Name the units with ``GLS_UNITS``; the default is ``mkb_err mkb_edit
+mkb_split``. A unit is synthesized first unless its netlist is newer than
+every file in ``rtl/`` and ``syn/``.
+
+Each unit gets two runs:
+
+* Icarus starts the netlist from X, holds every input at zero and reset low
+  for 16 cycles, and samples every output for the 256 cycles after reset.
+  Every control output must be known in every one of them. An output with a
+  sibling ``<group>_valid`` is payload and must be known only while that
+  valid is high. Read data with no valid of its own (``m_aer_rdata``) is not
+  checked.
+* Verilator runs the unit testbench of ``dv/unit/<unit>`` on seed 1 with the
+  netlist in place of the RTL and without the bound checkers. Verilator has
+  no X, so this run checks function only.
+
+The whole design was not simulated as a netlist, and no top-level test has
+run on a netlist. Its last hierarchical synthesis had about two million
+cells and took 81 minutes, and a Verilator build of a 6,000-cell unit netlist
+with the cell models already took about 20 minutes on a loaded machine, so
+the unit testbenches stand in for a top-level test.
+
+The posted buffer fails the reset run. Its read ready is formed from the
+slot descriptor that ``s_rd_slot`` selects, and that descriptor is not reset,
+so ``s_rd_ready`` is unknown while no read is offered. ``mkb_tx`` reads it
+only together with its read valid, but it breaks the rule that
+every control output is known after reset.
+
+With every input at zero no valid rises, so the reset run checks the payload
+outputs only in name. It shows that the control state leaves reset known,
+and the testbench run checks the function of the netlist on one seed.
+
+A run that does not build or finish, an unknown control output, or a failed
+testbench check fails the target, and so does a unit named in
+``MKB_GLS_RESET_ONLY``, whose testbench run is skipped. The results below
+were measured on this tree with ``scripts/netlist_check.sh``, the script of
+``make netlist-check``, run for one or two units at a time, and with
+``MKB_GLS_RESET_ONLY`` naming ``mkb_tx``, ``mkb_db``, ``mkb_xlat``,
+``mkb_order``, ``mkb_cfg``, ``mkb_rx`` and ``mkb_pbuf``. The three default units ran before the
+``MKB_GLS_RESET_ONLY`` switch was added, and ``make netlist-check`` itself
+has not been run in one pass. The Verilator builds of the netlists took 10
+to 25 minutes each on a loaded machine.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 40 46
+
+   * - Unit
+     - Reset from X (Icarus)
+     - Unit testbench on the netlist (Verilator)
+   * - mkb_err
+     - passed, 9 outputs checked (``m_aer_rdata`` is read data)
+     - passed, 175,029 checks (the testbench sets ``SIDE`` 1, which the
+       unit does not use)
+   * - mkb_edit
+     - passed, 20 outputs checked
+     - passed, 44,524 checks
+   * - mkb_split
+     - passed, 15 outputs checked
+     - passed, 1,010,896 checks
+   * - mkb_tx
+     - passed, 28 outputs checked
+     - not run, because the testbench waits on two internal registers
+       (``held_busy_reg``, ``held_stream_reg``) that the netlist renames
+   * - mkb_db
+     - passed, 5 outputs checked (``m_acc_rdata`` is read data)
+     - not run, because the testbench has one instance per ``SIDE`` and the
+       netlist is synthesized for ``SIDE`` 0 only
+   * - mkb_xlat
+     - passed, 36 outputs checked
+     - not run for lack of time
+   * - mkb_order
+     - passed, 19 outputs checked
+     - not run for lack of time
+   * - mkb_cfg
+     - passed, 56 outputs checked (APB ready and error among them)
+     - not run for lack of time
+   * - mkb_rx
+     - passed, 32 outputs checked
+     - not run for lack of time
+   * - mkb_pbuf
+     - failed, ``s_rd_ready`` is X from the first cycle after reset, 20 of 21
+       outputs known
+     - not run for lack of time
+
 What was not run
 ----------------
 
@@ -413,4 +512,7 @@ The following has not been run, so its results are not known:
   the tree before the containment, AER and doorbell changes and before the
   read request of ``mkb_tx`` moved into its dispatch queue), and a flat run
   of ``mkb_tag`` that finishes
-* gate-level simulation of the netlists
+* netlist simulation of ``mkb_tag`` and ``mkb_cplbuf``, of the whole
+  design, and of the unit testbenches of ``mkb_tx``, ``mkb_db``,
+  ``mkb_xlat``, ``mkb_order``, ``mkb_cfg``, ``mkb_rx`` and ``mkb_pbuf`` (see
+  Netlist simulation)

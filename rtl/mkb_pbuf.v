@@ -234,8 +234,10 @@ module mkb_pbuf (
   wire             rd_end_bad = rd_end == `MKB_END_NULL || rd_end == `MKB_END_MALF;
   wire             rd_ok = (rd_written && !rd_queued) || rd_end_bad;
 
-  // A bad end admits a line rx never wrote, and its data is dropped by the reader
-  assign s_rd_ready = rst_n && (s_rd_hold ? (rd_end_known && rd_ok) : rd_ok);
+  // A bad end admits a line rx never wrote, and its data is dropped by the
+  // reader. Ready is qualified by valid because the descriptor of an idle
+  // s_rd_slot may never have been written, and ready must be known from reset.
+  assign s_rd_ready = rst_n && s_rd_valid && (s_rd_hold ? (rd_end_known && rd_ok) : rd_ok);
   assign rd_accept = s_rd_valid && s_rd_ready;
   assign rd_bad = s_rd_hold && rd_end_bad;
 

@@ -596,7 +596,8 @@ After each round B is enumerated again. Its configuration registers and
 scratchpads are then read before anything else writes them, and its windows
 are programmed over APB, so that no posted TLP of the new link is needed.
 
-``test_tracker_cases`` answers sub-requests with the scripted peer on B.
+``test_tracker_cases`` answers sub-requests with the scripted peer on B and
+also corrupts reads that wait in the read queue of ``mkb_split``.
 ``CPL_TIMEOUT`` is 10 us and ``QUARANTINE`` 4 us. The bench takes the
 earliest cycle at which a timed-out tag may leave quarantine as the read's
 last ingress beat plus the earliest expiry of ``failure_cycles`` plus one
@@ -655,6 +656,17 @@ against that bound for the tag's previous sub-request.
        ``CPL_UNEXP``. Sixteen 48-byte reads at offset 30h are each answered
        by two completions split at the 64-byte boundary in one beat, with the
        same gaps, both applied, with no unexpected completion
+   * - ``test_read_queue_bit_errors``
+     - Every A2B tag is held by a one-DW read, and eleven reads then wait in
+       the read queue. Nine of them have one bit flipped as their record is
+       written (stamp, fence, translated address, header parity, DW0, tag and
+       requester ID in DW1, address in DW2, a check bit). Each is corrected
+       and gets one whole completion set, and ``ECC_COR`` of A counts one per
+       read. One read has two bits of code word 1 flipped. It is discarded
+       without any completion, also past its timeout, ``ECC_UNCOR`` of A
+       counts one and ``HDR_PARITY`` nothing. The bench finds a record by its
+       header DW1 and DW2 at the specified position and checks that the
+       stored word is the corrupted one and was read afterwards
 
 Header parity tests of reads
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~

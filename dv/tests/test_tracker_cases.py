@@ -7,7 +7,9 @@ from tb.bringup import finish, read_counters, BAR2_BASE, BAR4_BASE, ALLOWED_RIDS
 from tb.contain import (check_idle_occupancy, check_completion_set, contain_setup, counter_raw,
                         program_timeouts, Answers)
 from tb.env import Env
-from tb.model import EVT_CPL_UNEXP
+from tb.ecc import request, stored_word
+from tb.model import EVT_CPL_UNEXP, EVT_ECC_COR, EVT_ECC_UNCOR, EVT_HDR_PARITY
+from tb.parity import find_read_queue, open_read
 from tb.peer import HeldPeer
 from tb.readmodel import failed_read_answer, failure_cycles, ANSWER_SLACK_CYCLES, CYCLES_PER_US
 
@@ -18,6 +20,22 @@ MODES = ((0, "completer-abort"), (3, "all-ones"))
 EARLY_MARGIN = 60
 PAIR_READS = 16
 WINDOW_OFFSET_MASK = 0xFFFFFF
+
+# Read queue word: header DW i at bit 103 + 32i, check bits of code word w from bit 231 + 8w
+QUEUE_HEADER_LSB = 103
+QUEUE_CHECK_LSB = 231
+QUEUE_SINGLE_FLIPS = (
+    ("arrival stamp", (5,)),
+    ("fence", (25,)),
+    ("translated address", (60,)),
+    ("header parity", (100,)),
+    ("Length in DW0", (QUEUE_HEADER_LSB + 3,)),
+    ("tag in DW1", (QUEUE_HEADER_LSB + 32 + 9,)),
+    ("requester ID in DW1", (QUEUE_HEADER_LSB + 32 + 18,)),
+    ("address in DW2", (QUEUE_HEADER_LSB + 64 + 10,)),
+    ("check bit of code word 2", (QUEUE_CHECK_LSB + 8 * 2 + 3,)),
+)
+QUEUE_DOUBLE_FLIP = ("two bits of code word 1", (70, 120))
 
 
 class ReadIds:
@@ -333,6 +351,145 @@ async def test_two_completions_one_beat(dut):
         env.check(after == before, "a piece of a split completion was taken as unexpected (%d -> %d)" % (
             before, after))
 
+    peer.stop()
+    await check_idle_occupancy(env)
+    await finish(env)
+
+
+# Bit errors in a read that waits for tags
+
+class QueueFlip:
+    """Flips chosen bits of a read's record as it is written into the read queue RAM, found by its header DW1
+    and DW2 at the specified position."""
+
+    def __init__(self, env, ram, raw, bits):
+        self.env = env
+        self.ram = ram
+        self.pair = raw.dws[1] | (raw.dws[2] << 32)
+        self.mask = sum(1 << bit for bit in bits)
+        self.done = None
+        self.reads = []
+        env.hooks.append(self.sample)
+
+    def sample(self, cycle):
+        if self.done is not None and int(self.ram.re.value):
+            self.reads.append((cycle, self.ram.raddr.value.to_unsigned()))
+
+    def close(self):
+        self.env.hooks.remove(self.sample)
+
+    def holds(self, word):
+        return (word >> (QUEUE_HEADER_LSB + 32)) & ((1 << 64) - 1) == self.pair
+
+    async def run(self, max_cycles):
+        ram = self.ram
+        for _ in range(max_cycles):
+            await self.env.next_cycle()
+            if not int(ram.we.value) or not self.holds(ram.wdata.value.to_unsigned()):
+                continue
+
+            # Request the flip for the write due at the next edge, then look at what was stored
+            address = ram.waddr.value.to_unsigned()
+            clean = ram.wdata.value.to_unsigned()
+            request(ram, address, self.mask)
+            self.done = (self.env.cycle, address)
+            await self.env.cycles(2)
+            stored = stored_word(ram, address)
+            self.env.check(stored is None or stored == clean ^ self.mask,
+                           "%s word %d holds %#x after the flip, expected %#x" % (ram._path, address, stored or 0,
+                                                                                  clean ^ self.mask))
+            return self.done
+        return None
+
+    def read_after_write(self):
+        if self.done is None:
+            return []
+        cycle, address = self.done
+        return [seen for seen, word in self.reads if word == address and seen > cycle]
+
+
+def expect_lost_read(env, raw):
+    """A read whose stored record is uncorrectable: no sub-request, no completion, one ECC_UNCOR, no log."""
+    read = open_read(env, raw)
+    env.check(read is not None, "the model holds no open read for %r" % raw)
+    board = env.scoreboard
+    for sub in read.subs:
+        if sub in board.requests[1 - read.index]:
+            board.requests[1 - read.index].remove(sub)
+        sub.state = "failed"
+        sub.optional = True
+        sub.fail_status = T.CPL_CA
+        sub.data = {}
+        sub.poison = []
+    env.model.event(read.index, EVT_ECC_UNCOR)
+    env.model.reads.finish(read)
+
+
+@cocotb.test()
+async def test_read_queue_bit_errors(dut):
+    """Single-bit errors in reads waiting for tags are corrected, and a double-bit error loses its read quietly."""
+    env = Env(dut, watchdog=200000)
+    await contain_setup(env, timeout_us=TIMEOUT_US, quarantine_us=QUARANTINE_US)
+    answers = Answers(env, env.a)
+    peer = HeldPeer(env, env.b)
+    ids = ReadIds()
+    ram = find_read_queue(env, 0)
+
+    # Hold every tag with one-DW reads that the peer keeps
+    holders = [env.a.inject(read_at(ids, 0x1000 * (number % 200) + 0x40 * (number // 200), 4))
+               for number in range(TAGS)]
+    await env.wait_for(lambda: len(peer.held) == TAGS, 6000, "every tag held on b")
+    before = {event: await counter_raw(env, 0, event) for event in (EVT_ECC_COR, EVT_ECC_UNCOR, EVT_HDR_PARITY)}
+
+    # Queue a good read, then one read per flip, then another good read
+    cases = list(QUEUE_SINGLE_FLIPS) + [QUEUE_DOUBLE_FLIP]
+    good = [env.a.inject(read_at(ids, 0x400000, 256, window=4))]
+    targets = []
+    flips = []
+    for number, (what, bits) in enumerate(cases):
+        raw = read_at(ids, 0x410000 + 0x1000 * number + 0x40, 192, window=4)
+        flip = QueueFlip(env, ram, raw, bits)
+        flips.append((cocotb.start_soon(flip.run(400)), flip))
+        targets.append(env.a.inject(raw))
+    good.append(env.a.inject(read_at(ids, 0x430000, 128, window=4)))
+    for (task, flip), raw, (what, bits) in zip(flips, targets, cases):
+        done = await task
+        env.check(done is not None, "the record of %r (%s) was never written into %s" % (raw, what, ram._path))
+        env.log.info("%s: bits %s of read queue word %d flipped in cycle %d", what, bits, done[1], done[0])
+    double = targets[-1]
+    expect_lost_read(env, double)
+    for _ in QUEUE_SINGLE_FLIPS:
+        env.model.event(0, EVT_ECC_COR)
+
+    # Release the held tags and answer every later read at once
+    await env.cycles(20)
+    peer.hold = lambda raw: False
+    peer.answer_all()
+    singles = targets[:-1]
+    await env.wait_for(lambda: all(answers.complete(raw) for raw in holders + good + singles), 6000,
+                       "the answers of the queued reads")
+    for (task, flip), (what, bits) in zip(flips, cases):
+        env.check(flip.read_after_write(), "the record with the %s error was never read from the queue" % what)
+        flip.close()
+    for raw, (what, bits) in zip(singles, QUEUE_SINGLE_FLIPS):
+        check_completion_set(env, raw, answers.of(raw), "read with a corrected %s error" % what)
+        env.check(all(T.parse(cpl.dws)["status"] == T.CPL_SC for cpl in answers.of(raw)),
+                  "read with a corrected %s error got an error status" % what)
+    for raw in good:
+        check_completion_set(env, raw, answers.of(raw), "good read next to the corrupted ones")
+
+    # Expect one count per read on the ingress side, and nothing for the lost read past its timeout
+    await env.cycles((TIMEOUT_US + 3) * CYCLES_PER_US)
+    env.check(not answers.of(double), "the read with an uncorrectable record got completions %s" % answers.of(double))
+    after = {event: await counter_raw(env, 0, event) for event in before}
+    env.log.info("counters of side a before and after: %s", {event: (before[event], after[event]) for event in before})
+    env.check(after[EVT_ECC_COR] == before[EVT_ECC_COR] + len(QUEUE_SINGLE_FLIPS),
+              "ECC_COR of side a went from %d to %d for %d corrected reads" % (
+                  before[EVT_ECC_COR], after[EVT_ECC_COR], len(QUEUE_SINGLE_FLIPS)))
+    env.check(after[EVT_ECC_UNCOR] == before[EVT_ECC_UNCOR] + 1, "ECC_UNCOR of side a went from %d to %d" % (
+        before[EVT_ECC_UNCOR], after[EVT_ECC_UNCOR]))
+    env.check(after[EVT_HDR_PARITY] == before[EVT_HDR_PARITY], "HDR_PARITY of side a went from %d to %d" % (
+        before[EVT_HDR_PARITY], after[EVT_HDR_PARITY]))
     peer.stop()
     await check_idle_occupancy(env)
     await finish(env)

@@ -668,6 +668,16 @@ against that bound for the tag's previous sub-request.
        header DW1 and DW2 at the specified position and checks that the
        stored word is the corrupted one and was read afterwards
 
+The four passing tests simulate 17,900 (``test_quarantine_completion_before_end``),
+21,800 (``test_quarantine_tag_reuse``), 6,300 (``test_two_completions_one_beat``)
+and 8,800 (``test_read_queue_bit_errors``) cycles on seed 1, and took 52 s to
+188 s of wall-clock time each on a heavily loaded 8-core machine. The three
+reset tests stop at their first mismatch on this tree. Run with
+``--keep-going``, ``test_hot_reset_requests_queued`` simulated 27,800 cycles
+and ``test_hot_reset_credit_advertisement`` 34,700, including quiescence
+time-outs of 5,000 cycles that a passing run does not have.
+``test_link_down_requests_queued`` adds 3 to 6 us of link-down per round.
+
 Header parity tests of reads
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 

@@ -3,7 +3,9 @@
 `include "mkb_defs.vh"
 
 module mkb_tag #(
-    parameter TAGS = `MKB_TAGS
+    parameter TAGS = `MKB_TAGS,
+    parameter US_CYCLES = 400,
+    parameter TICK_CYCLES = `MKB_TICK_CYCLES
 ) (
     input  wire                        clk,
     input  wire                        rst_n,
@@ -59,8 +61,10 @@ module mkb_tag #(
 
   localparam [3:0] ST_IDLE = 4'd0;
   localparam [3:0] ST_RESERVED = 4'd1;
+  localparam [3:0] ST_PENDING = 4'd2;
   localparam [3:0] ST_COMPLETE = 4'd3;
   localparam [3:0] ST_FAILED = 4'd4;
+  localparam [3:0] ST_ORPHAN = 4'd5;
   localparam [3:0] ST_CANCELLED = 4'd6;
   localparam [3:0] ST_FAILED_QUAR = 4'd7;
   localparam [3:0] ST_QUARANTINED = 4'd10;
@@ -99,6 +103,7 @@ module mkb_tag #(
   reg [N-1:0] last_reg;
   reg [2*N-1:0] src_reg;
   reg [N-1:0] forced_reg;
+  reg [N-1:0] live_reg;
 
   // Register the link events
   reg ingress_down_reg;
@@ -156,10 +161,10 @@ module mkb_tag #(
 
   assign s_alloc_ready = rst_n && (notag ? !notag_busy : ready_count_reg != 3'd0);
   assign s_alloc_tag   = ready_tag_reg[ready_head_reg];
-  wire alloc_fire = s_alloc_valid && s_alloc_ready && !notag;
-  wire notag_fire = s_alloc_valid && s_alloc_ready && notag;
-  wire [7:0] alloc_tag = ready_tag_reg[ready_head_reg];
-  wire link_fire = alloc_fire && !first;
+  wire                  alloc_fire = s_alloc_valid && s_alloc_ready && !notag;
+  wire                  notag_fire = s_alloc_valid && s_alloc_ready && notag;
+  wire [           7:0] alloc_tag = ready_tag_reg[ready_head_reg];
+  wire                  link_fire = alloc_fire && !first;
 
   // Completion port
   wire [           1:0] cm_valid;
@@ -169,6 +174,8 @@ module mkb_tag #(
   wire [          31:0] cm_fence;
   wire [           1:0] cm_fdone;
   wire [`MKB_EVT_N-1:0] cpl_evt;
+  wire                  cpl_ecc_cor;
+  wire                  cpl_ecc_uncor;
 
   mkb_tag_cpl #(
       .TAGS(TAGS)
@@ -201,43 +208,53 @@ module mkb_tag #(
       .cm_fence(cm_fence),
       .cm_fdone(cm_fdone),
       .m_evt(cpl_evt),
+      .ecc_cor(cpl_ecc_cor),
+      .ecc_uncor(cpl_ecc_uncor),
       .m_log_valid(m_log_valid),
       .m_log_code(m_log_code),
       .m_log_hdr(m_log_hdr)
   );
 
   // Sweep lane and timebase
+  reg [N-1:0] quar_seen_reg;
+  wire [N-1:0] gen_valid_vec;
+  wire [N-1:0] stamped_vec;
   wire [1:0] gen_now;
-  wire visit_step;
   wire visit_valid;
   wire [7:0] visit_tag;
   wire visit_flush;
   wire visit_expired;
   wire visit_over;
+  wire visit_cor;
+  wire visit_uncor;
   reg [8:0] flush_visits_reg;
   wire flush_mode = egress_down_reg || flush_visits_reg != TAG_COUNT;
 
   mkb_tag_sweep #(
-      .TAGS(TAGS)
+      .TAGS(TAGS),
+      .US_CYCLES(US_CYCLES),
+      .TICK_CYCLES(TICK_CYCLES)
   ) u_sweep (
       .clk(clk),
       .rst_n(rst_n),
       .timeout_ticks(timeout_ticks),
       .quarantine_us(quarantine_us),
       .flush_mode(flush_mode),
-      .ent_state(state_reg),
+      .ent_quar(gen_valid_vec),
+      .ent_stamped(stamped_vec),
       .ent_gen(gen_reg),
       .alloc_fire(alloc_fire),
       .alloc_tag(alloc_tag),
       .alloc_stamp(s_alloc_rec[`MKB_TA_STAMP]),
       .now_stamp(now_stamp),
       .gen_now(gen_now),
-      .visit_step(visit_step),
       .visit_valid(visit_valid),
       .visit_tag(visit_tag),
       .visit_flush(visit_flush),
       .visit_expired(visit_expired),
-      .visit_over(visit_over)
+      .visit_over(visit_over),
+      .visit_cor(visit_cor),
+      .visit_uncor(visit_uncor)
   );
 
   // Summarize the entries for the searches and counts
@@ -256,6 +273,9 @@ module mkb_tag #(
           state_reg[4*g+:4] == ST_FAIL_CANCEL || state_reg[4*g+:4] == ST_ANSWER_CANCEL ||
           state_reg[4*g+:4] == ST_CANCEL_QUAR;
       assign quarantine_vec[g] = state_reg[4*g+:4] == ST_QUARANTINED;
+      assign gen_valid_vec[g] = quarantine_vec[g] && quar_seen_reg[g];
+      assign stamped_vec[g] = state_reg[4*g+:4] == ST_RESERVED ||
+          state_reg[4*g+:4] == ST_PENDING || state_reg[4*g+:4] == ST_ORPHAN;
       assign flush_left_vec[g] = flushed_reg[g] && !idle_vec[g];
     end
   endgenerate
@@ -300,6 +320,8 @@ module mkb_tag #(
   wire [7:0] walk_tag;
   wire walk_hand;
   wire timeout_evt;
+  wire emit_ecc_cor;
+  wire emit_ecc_uncor;
 
   mkb_tag_emit #(
       .TAGS(TAGS)
@@ -343,14 +365,32 @@ module mkb_tag #(
       .m_em_valid(m_em_valid),
       .m_em_ready(m_em_ready),
       .m_em_rec(m_em_rec),
-      .timeout_evt(timeout_evt)
+      .timeout_evt(timeout_evt),
+      .ecc_cor(emit_ecc_cor),
+      .ecc_uncor(emit_ecc_uncor)
   );
 
+  // Merge the context errors of every read port, one event of a kind per
+  // cycle
+  reg ecc_cor_reg;
+  reg ecc_uncor_reg;
   reg [`MKB_EVT_N-1:0] evt_out;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ecc_cor_reg   <= 1'b0;
+      ecc_uncor_reg <= 1'b0;
+    end else begin
+      ecc_cor_reg   <= cpl_ecc_cor || emit_ecc_cor || (visit_valid && visit_cor);
+      ecc_uncor_reg <= cpl_ecc_uncor || emit_ecc_uncor || (visit_valid && visit_uncor);
+    end
+  end
 
   always @(*) begin
     evt_out = cpl_evt;
     evt_out[`MKB_EVT_CPL_TIMEOUT] = timeout_evt;
+    evt_out[`MKB_EVT_ECC_COR] = ecc_cor_reg;
+    evt_out[`MKB_EVT_ECC_UNCOR] = ecc_uncor_reg;
   end
 
   assign m_evt = evt_out;
@@ -441,13 +481,16 @@ module mkb_tag #(
       .hit  (free_pick_hit)
   );
 
-  // Next state of every entry
+  // Next state of every entry. A departure counts as sent on a live link
+  // unless the egress side was down both in its cycle and the next.
+  wire dep_live = !(egress_down_reg && egress_down);
+  wire pass_start;
+  wire [N-1:0] live_next;
   wire [4*N-1:0] state_next;
   wire [N-1:0] flushed_next;
   wire [N-1:0] forced_vec;
   wire [N-1:0] timed_vec;
   wire [N-1:0] freed_vec;
-  wire [N-1:0] enter_quar_vec;
   wire alloc_flushed = alloc_flush || (alloc_cancel && flush_mode);
 
   mkb_tag_state #(
@@ -463,7 +506,10 @@ module mkb_tag #(
       .walk_valid(walk_valid),
       .walk_tag(walk_tag),
       .ingress_down(ingress_down_reg),
+      .live(live_reg),
+      .pass_start(pass_start),
       .dep_valid(dep_valid_reg),
+      .dep_live(dep_live),
       .dep_tag(dep_tag_reg),
       .npdrop_valid(npdrop_valid_reg),
       .npdrop_tag(npdrop_tag_reg),
@@ -484,14 +530,15 @@ module mkb_tag #(
       .flushed_next(flushed_next),
       .forced(forced_vec),
       .timed(timed_vec),
-      .freed(freed_vec),
-      .enter_quarantine(enter_quar_vec)
+      .live_next(live_next),
+      .freed(freed_vec)
   );
 
   // Update the entry control state
   always @(posedge clk) begin
     if (!rst_n) begin
       state_reg <= {4 * N{1'b0}};
+      live_reg <= {N{1'b0}};
       head_reg <= {N{1'b0}};
       queued_reg <= {N{1'b0}};
       next_valid_reg <= {N{1'b0}};
@@ -502,14 +549,21 @@ module mkb_tag #(
       timed_reg <= {N{1'b0}};
       noted_reg <= {N{1'b0}};
       gen_reg <= {2 * N{1'b0}};
+      quar_seen_reg <= {N{1'b0}};
       last_reg <= {N{1'b0}};
       src_reg <= {2 * N{1'b0}};
       forced_reg <= {N{1'b0}};
     end else begin
       state_reg   <= state_next;
       flushed_reg <= flushed_next;
+      live_reg    <= live_next;
+
+      // Stamp the generation in the cycle after the entry became
+      // quarantined, from the registered state, to keep the entry update off
+      // this path. The sweep ignores the entry until then.
+      quar_seen_reg <= quarantine_vec;
       for (i = 0; i < N; i = i + 1) begin
-        if (enter_quar_vec[i]) gen_reg[2*i+:2] <= gen_now;
+        if (quarantine_vec[i] && !quar_seen_reg[i]) gen_reg[2*i+:2] <= gen_now;
         if (alloc_hit[i]) begin
           head_reg[i] <= alloc_head;
           queued_reg[i] <= 1'b0;
@@ -606,6 +660,8 @@ module mkb_tag #(
   // egress_down, and the pass always runs to the end.
   reg egress_prev_reg;
   reg [2:0] pass_done_reg;
+
+  assign pass_start = egress_down_reg && !egress_prev_reg;
   reg [BLOCKS-1:0] flush_block_reg;
   reg flush_left_reg;
   reg [BLOCKS-1:0] flush_block;
@@ -625,9 +681,9 @@ module mkb_tag #(
       flush_left_reg <= 1'b0;
     end else begin
       egress_prev_reg <= egress_down_reg;
-      if (egress_down_reg && !egress_prev_reg) begin
+      if (pass_start) begin
         flush_visits_reg <= 9'd0;
-      end else if (visit_step && visit_flush && flush_visits_reg != TAG_COUNT) begin
+      end else if (visit_flush && flush_visits_reg != TAG_COUNT) begin
         flush_visits_reg <= flush_visits_reg + 9'd1;
       end
       pass_done_reg   <= {pass_done_reg[1:0], flush_visits_reg == TAG_COUNT};

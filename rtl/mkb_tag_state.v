@@ -13,7 +13,10 @@ module mkb_tag_state #(
     input  wire              walk_valid,
     input  wire [       7:0] walk_tag,
     input  wire              ingress_down,
+    input  wire [  TAGS-1:0] live,
+    input  wire              pass_start,
     input  wire [       1:0] dep_valid,
+    input  wire              dep_live,
     input  wire [      15:0] dep_tag,
     input  wire              npdrop_valid,
     input  wire [       7:0] npdrop_tag,
@@ -34,8 +37,8 @@ module mkb_tag_state #(
     output reg  [  TAGS-1:0] flushed_next,
     output reg  [  TAGS-1:0] forced,
     output reg  [  TAGS-1:0] timed,
-    output reg  [  TAGS-1:0] freed,
-    output reg  [  TAGS-1:0] enter_quarantine
+    output reg  [  TAGS-1:0] live_next,
+    output reg  [  TAGS-1:0] freed
 );
 
   localparam [3:0] ST_IDLE = 4'd0;
@@ -43,7 +46,6 @@ module mkb_tag_state #(
   localparam [3:0] ST_PENDING = 4'd2;
   localparam [3:0] ST_ORPHAN = 4'd5;
   localparam [3:0] ST_CANCELLED = 4'd6;
-  localparam [3:0] ST_QUARANTINED = 4'd10;
 
   localparam IW = $clog2(TAGS);
   localparam PORTS = 9;
@@ -98,7 +100,6 @@ module mkb_tag_state #(
         assign same[q] = port_valid[q] && port_tag[8*q+:8] == tag;
       end
 
-      /* verilator lint_off PINCONNECTEMPTY */
       mkb_tag_entry u_step (
           .state(g > CM1 ? state[4*index+:4] : ST_IDLE),
           .flushed(flushed[index]),
@@ -109,6 +110,8 @@ module mkb_tag_state #(
           .abort_hit(same[WALK]),
           .ingress_down(ingress_down),
           .dep_hit(same[DEP0] || same[DEP1]),
+          .dep_live(dep_live),
+          .live(live[index]),
           .npdrop_hit(same[NPDROP]),
           .free_hit(same[FREE]),
           .visit_hit(same[VISIT]),
@@ -116,17 +119,11 @@ module mkb_tag_state #(
           .visit_expired(visit_expired),
           .visit_over(visit_over),
           .flushing(flushing),
-          .alloc_hit(1'b0),
-          .alloc_state(4'd0),
-          .alloc_flushed(1'b0),
           .state_next(port_state[4*g+:4]),
           .flushed_next(port_flushed[g]),
           .forced(port_forced[g]),
-          .timed(port_timed[g]),
-          .freed(),
-          .enter_quarantine()
+          .timed(port_timed[g])
       );
-      /* verilator lint_on PINCONNECTEMPTY */
     end
   endgenerate
 
@@ -181,9 +178,10 @@ module mkb_tag_state #(
         forced[i] = 1'b0;
         timed[i] = 1'b0;
       end
+      live_next[i] = !alloc_hit[i] && !pass_start && (live[i] ||
+          (dep_live && (port_hit[DEP0*TAGS+i] || port_hit[DEP1*TAGS+i])));
       state_next[4*i+:4] = st;
       freed[i] = state[4*i+:4] != ST_IDLE && st == ST_IDLE;
-      enter_quarantine[i] = state[4*i+:4] != ST_QUARANTINED && st == ST_QUARANTINED;
     end
   end
 

@@ -3,36 +3,41 @@
 `include "mkb_defs.vh"
 
 module mkb_tag_sweep #(
-    parameter TAGS = `MKB_TAGS
+    parameter TAGS = `MKB_TAGS,
+    parameter US_CYCLES = 400,
+    parameter TICK_CYCLES = `MKB_TICK_CYCLES
 ) (
-    input  wire                              clk,
-    input  wire                              rst_n,
-    input  wire [          `MKB_STAMP_W-1:0] timeout_ticks,
-    input  wire [                      31:0] quarantine_us,
-    input  wire                              flush_mode,
-    input  wire [                4*TAGS-1:0] ent_state,
-    input  wire [                2*TAGS-1:0] ent_gen,
-    input  wire                              alloc_fire,
-    input  wire [            `MKB_TAG_W-1:0] alloc_tag,
-    input  wire [          `MKB_STAMP_W-1:0] alloc_stamp,
-    output wire [          `MKB_STAMP_W-1:0] now_stamp,
-    output wire [                       1:0] gen_now,
-    output reg                               visit_step,
-    output reg                               visit_valid,
-    output reg  [            `MKB_TAG_W-1:0] visit_tag,
-    output reg                               visit_flush,
-    output reg                               visit_expired,
-    output reg                               visit_over
+    input  wire                    clk,
+    input  wire                    rst_n,
+    input  wire [`MKB_STAMP_W-1:0] timeout_ticks,
+    input  wire [            31:0] quarantine_us,
+    input  wire                    flush_mode,
+    input  wire [        TAGS-1:0] ent_quar,
+    input  wire [        TAGS-1:0] ent_stamped,
+    input  wire [      2*TAGS-1:0] ent_gen,
+    input  wire                    alloc_fire,
+    input  wire [  `MKB_TAG_W-1:0] alloc_tag,
+    input  wire [`MKB_STAMP_W-1:0] alloc_stamp,
+    output wire [`MKB_STAMP_W-1:0] now_stamp,
+    output wire [             1:0] gen_now,
+    output reg                     visit_valid,
+    output reg  [  `MKB_TAG_W-1:0] visit_tag,
+    output reg                     visit_flush,
+    output reg                     visit_expired,
+    output reg                     visit_over,
+    output reg                     visit_cor,
+    output reg                     visit_uncor
 );
 
-  localparam [3:0] ST_QUARANTINED = 4'd10;
   localparam IW = $clog2(TAGS);
   localparam [31:0] INDEX_LAST_WIDE = TAGS - 1;
   localparam [7:0] INDEX_LAST = INDEX_LAST_WIDE[7:0];
-  localparam integer TICK_W = $clog2(`MKB_TICK_CYCLES);
-  localparam [31:0] TICK_LAST_WIDE = `MKB_TICK_CYCLES - 1;
+  localparam integer TICK_W = TICK_CYCLES > 1 ? $clog2(TICK_CYCLES) : 1;
+  localparam [31:0] TICK_LAST_WIDE = TICK_CYCLES - 1;
   localparam [TICK_W-1:0] TICK_LAST = TICK_LAST_WIDE[TICK_W-1:0];
-  localparam [8:0] US_LAST = 9'd399;
+  localparam integer US_W = US_CYCLES > 1 ? $clog2(US_CYCLES) : 1;
+  localparam [31:0] US_LAST_WIDE = US_CYCLES - 1;
+  localparam [US_W-1:0] US_LAST = US_LAST_WIDE[US_W-1:0];
 
   // Count ticks
   reg [TICK_W-1:0] tick_reg;
@@ -53,9 +58,10 @@ module mkb_tag_sweep #(
   assign now_stamp = stamp_reg;
 
   // Count microseconds and quarantine generations. A period of 0 us is
-  // taken as 1 us, because a generation must outlast one sweep round (256
-  // cycles) or the 2-bit age of an entry could wrap before its visit.
-  reg [8:0] prescale_reg;
+  // taken as 1 us, because a generation must outlast one sweep round (TAGS
+  // cycles) or the 2-bit age of an entry could wrap before its visit. For the
+  // same reason US_CYCLES must be at least TAGS.
+  reg [US_W-1:0] prescale_reg;
   reg [31:0] us_count_reg;
   reg [31:0] period_last_reg;
   reg [1:0] gen_reg;
@@ -63,12 +69,12 @@ module mkb_tag_sweep #(
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      prescale_reg <= 9'd0;
+      prescale_reg <= {US_W{1'b0}};
       us_count_reg <= 32'd0;
       period_last_reg <= 32'd0;
       gen_reg <= 2'd0;
     end else begin
-      prescale_reg <= us_tick ? 9'd0 : prescale_reg + 9'd1;
+      prescale_reg <= us_tick ? {US_W{1'b0}} : prescale_reg + 1'b1;
       period_last_reg <= quarantine_us == 32'd0 ? 32'd0 : quarantine_us - 32'd1;
       if (us_tick) begin
         if (us_count_reg >= period_last_reg) begin
@@ -94,6 +100,8 @@ module mkb_tag_sweep #(
 
   // Read the stamp copy at the index
   wire [`MKB_STAMP_W-1:0] ram_stamp;
+  wire stamp_cor;
+  wire stamp_uncor;
 
   mkb_tag_ram #(
       .DEPTH(TAGS),
@@ -105,48 +113,49 @@ module mkb_tag_sweep #(
       .waddr(alloc_tag[IW-1:0]),
       .wdata(alloc_stamp),
       .raddr(index_reg[IW-1:0]),
-      .rdata(ram_stamp)
+      .rdata(ram_stamp),
+      .rd_cor(stamp_cor),
+      .rd_uncor(stamp_uncor)
   );
 
-  // Read the entry
-  reg read_valid_reg;
+  // Read the entry. The read registers load during reset too, so the first
+  // visit after reset is of a defined, idle entry. A flop that only marks the
+  // end of reset would take its input from rst_n alone and have no timed path.
   reg [7:0] read_tag_reg;
   reg read_flush_reg;
   reg read_quar_reg;
   reg [1:0] read_gen_reg;
   reg read_kill_reg;
+  reg read_stamped_reg;
 
   always @(posedge clk) begin
-    if (!rst_n) begin
-      read_valid_reg <= 1'b0;
-    end else begin
-      read_valid_reg <= 1'b1;
-    end
-    read_tag_reg   <= index_reg;
+    read_tag_reg <= index_reg;
     read_flush_reg <= flush_mode;
-    read_quar_reg  <= ent_state[4*index_reg[IW-1:0]+:4] == ST_QUARANTINED;
-    read_gen_reg   <= ent_gen[2*index_reg[IW-1:0]+:2];
-    read_kill_reg  <= alloc_fire && alloc_tag == index_reg;
+    read_quar_reg <= ent_quar[index_reg[IW-1:0]];
+    read_gen_reg <= ent_gen[2*index_reg[IW-1:0]+:2];
+    read_kill_reg <= alloc_fire && alloc_tag == index_reg;
+    read_stamped_reg <= ent_stamped[index_reg[IW-1:0]];
   end
 
   // Test the age. A tag handed out again since its stamp was read drops the
-  // visit, because the stamp and generation belong to the old owner.
+  // visit, because the stamp and generation belong to the old owner. A stamp
+  // that cannot be corrected expires the entry.
   wire [`MKB_STAMP_W-1:0] age = now_stamp - ram_stamp;
   wire [1:0] gen_age = gen_reg - read_gen_reg;
   wire gen_over = gen_age >= 2'd2;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      visit_step  <= 1'b0;
       visit_valid <= 1'b0;
     end else begin
-      visit_step <= read_valid_reg;
-      visit_valid <= read_valid_reg && !read_kill_reg && !(alloc_fire && alloc_tag == read_tag_reg);
+      visit_valid <= !read_kill_reg && !(alloc_fire && alloc_tag == read_tag_reg);
     end
     visit_tag <= read_tag_reg;
     visit_flush <= read_flush_reg;
-    visit_expired <= age > timeout_ticks;
+    visit_expired <= age > timeout_ticks || stamp_uncor;
     visit_over <= read_quar_reg && gen_over;
+    visit_cor <= read_stamped_reg && stamp_cor;
+    visit_uncor <= read_stamped_reg && stamp_uncor;
   end
 
 endmodule

@@ -1150,6 +1150,8 @@ module tb_mkb_tag;
   longint stamp_seen[int];
   int timeout_events = 0;
   int unexp_events = 0;
+  int ecc_cor_events = 0;
+  int ecc_uncor_events = 0;
   int accepts_seen = 0;
   logic [14:0] verdict_log[$];
 
@@ -1161,6 +1163,8 @@ module tb_mkb_tag;
       end
       if (m_evt[`MKB_EVT_CPL_TIMEOUT]) timeout_events++;
       if (m_evt[`MKB_EVT_CPL_UNEXP]) unexp_events++;
+      if (m_evt[`MKB_EVT_ECC_COR]) ecc_cor_events++;
+      if (m_evt[`MKB_EVT_ECC_UNCOR]) ecc_uncor_events++;
       accepts_seen += int'(m_cv_accept[0]) + int'(m_cv_accept[1]);
       for (int h = 0; h < 2; h++) begin
         if (m_cv_valid[h])
@@ -1602,7 +1606,7 @@ module tb_mkb_tag;
     tick(300);
     check(flush_busy, "flush ended with a timed-out tag still owed");
     pulse_free(tag_p);
-    pulse_dep(tag_r);
+    pulse_drop(tag_r);
     tick(8);
     check(quarantine_count == 9'd0 && busy_count == 9'd0 && !flush_busy, $sformatf(
           "%0d quarantined and %0d busy after the flush freed timed-out tags",
@@ -1779,6 +1783,64 @@ module tb_mkb_tag;
     directed_end("tag_fast_rearm");
   endtask
 
+  // A sub-request reserved across a peer link-down that leaves once the link
+  // is back, before or after the flush pass reaches its tag. The pass fails
+  // the read, and the tag must wait out its quarantine because a completion
+  // may still come on the new link. The sweep position is read from the
+  // design only to time the departure against the visit.
+  task automatic directed_departure_after_rearm();
+    longint at;
+    longint left;
+    longint released;
+    int tag;
+    int gaps[9] = '{-40, -3, -2, -1, 0, 1, 2, 3, 40};
+    directed_start("tag_departure_after_rearm");
+    cpl_mode = 1'b0;
+    quarantine_us = 32'd2;
+    foreach (gaps[k]) begin
+      read_one(70 + k, 64, tag);
+
+      // Take the link down briefly, 60 cycles before the visit of the tag
+      #1;
+      while (int'(u_dut.u_sweep.index_reg) != (tag + 256 - 60) % 256) begin
+        tick();
+        #1;
+      end
+      egress_down = 1'b1;
+      tick(4);
+      egress_down = 1'b0;
+
+      // Send the sub-request on the new link around the visit
+      #1;
+      while (int'(u_dut.u_sweep.index_reg) != (tag + 256 + gaps[k]) % 256) begin
+        tick();
+        #1;
+      end
+      left = cycle;
+      pulse_dep(tag);
+
+      // Expect the flush answer, free the slot and watch the quarantine
+      expect_record("read failed by the flush", tag, int'(`MKB_EMK_FAIL), int'(`MKB_CPL_CA),
+                    70 + k, at);
+      pulse_free(tag);
+      tick(4);
+      check(quarantine_count == 9'd1, $sformatf(
+            "tag %0d sent after the link came back (gap %0d) not quarantined", tag, gaps[k]));
+      released = -1;
+      while (released < 0 && cycle < left + 4000) begin
+        tick();
+        if (quarantine_count == 9'd0) released = cycle;
+      end
+      check(released >= left + 800, $sformatf(
+            "tag %0d released %0d cycles after it left, the quarantine is 800 (gap %0d)", tag,
+            released - left, gaps[k]));
+      $display("tb_mkb_tag: gap %0d, tag %0d released %0d cycles after it left", gaps[k], tag,
+               released - left);
+      tick(300);
+    end
+    directed_end("tag_departure_after_rearm");
+  endtask
+
   // Case 4: a tag handed out while the sweep that read its old stamp is in
   // flight. Every idle entry still holds a stamp from an earlier case, which
   // is expired against a timeout of one tick. The sweep position is read from
@@ -1948,6 +2010,290 @@ module tb_mkb_tag;
           "%s: tag %0d record kind %0d status %0d rid %0d fence %0h fdone %0d, expected %0d %0d %0d %0h 0",
           what, tag, rec[`MKB_EM_KIND], rec[`MKB_EM_STATUS], rec[`MKB_EM_RID],
           rec[`MKB_EM_FENCE], rec[`MKB_EM_FDONE], kind, status, key, fence));
+  endtask
+
+  // Wait for the verdicts of one beat and return them as {accept1, accept0}
+  task automatic beat_verdicts(int tag, output logic [1:0] accepts);
+    int waited = 0;
+    while (verdict_log.size() < 2 && waited < 20) begin
+      tick();
+      waited++;
+    end
+    check(verdict_log.size() == 2, $sformatf("%0d verdicts for one beat on tag %0d",
+                                             verdict_log.size(), tag));
+    accepts = 2'b00;
+    if (verdict_log.size() == 2) begin
+      check(int'(verdict_log[0][13:6]) == tag && int'(verdict_log[1][13:6]) == tag, $sformatf(
+            "verdicts of one beat name tags %0d and %0d, expected %0d", verdict_log[0][13:6],
+            verdict_log[1][13:6], tag));
+      accepts = {verdict_log[1][14], verdict_log[0][14]};
+    end
+    verdict_log.delete();
+  endtask
+
+  // Two completions for one tag in the two halves of one beat. The first is
+  // applied and the second sees its result.
+  task automatic directed_same_beat();
+    int tag;
+    int unexp_before;
+    logic [1:0] accepts;
+    logic [`MKB_HDR_W-1:0] h;
+    longint at;
+    directed_start("tag_same_beat");
+    cpl_mode = 1'b0;
+
+    // Repeat a final data completion
+    read_one(90, 64, tag);
+    pulse_dep(tag);
+    tick(4);
+    verdict_log.delete();
+    unexp_before = unexp_events;
+    h = piece_hdr(tag, 0, 64, 0, 16);
+    send_beat(1'b1, h, 16'h11, 1'b1, h, 16'h22);
+    beat_verdicts(tag, accepts);
+    check(accepts == 2'b01, $sformatf(
+          "repeated final completion: verdicts %b, expected the first accepted only", accepts));
+    expect_fenced("repeated final completion", tag, int'(`MKB_EMK_DATA), int'(`MKB_CPL_SC), 90,
+                  16'h11);
+    tick(8);
+    check(unexp_events - unexp_before == 1, $sformatf(
+          "repeated final completion: %0d unexpected completions, expected 1",
+          unexp_events - unexp_before));
+    pulse_free(tag);
+
+    // Repeat an error completion
+    read_one(91, 64, tag);
+    pulse_dep(tag);
+    tick(4);
+    verdict_log.delete();
+    unexp_before = unexp_events;
+    h = piece_hdr(tag, int'(`MKB_CPL_UR), 64, 0, 0);
+    send_beat(1'b1, h, 16'h33, 1'b1, h, 16'h44);
+    beat_verdicts(tag, accepts);
+    check(accepts == 2'b00, $sformatf("repeated UR completion: verdicts %b, carry no data",
+                                      accepts));
+    expect_record("repeated UR completion", tag, int'(`MKB_EMK_FAIL), int'(`MKB_CPL_UR), 91, at);
+    tick(8);
+    check(unexp_events - unexp_before == 1, $sformatf(
+          "repeated UR completion: %0d unexpected completions, expected 1",
+          unexp_events - unexp_before));
+    pulse_free(tag);
+
+    // Repeat the first piece of a two-piece sub-request
+    read_one(92, 128, tag);
+    pulse_dep(tag);
+    tick(4);
+    verdict_log.delete();
+    unexp_before = unexp_events;
+    h = piece_hdr(tag, 0, 128, 0, 16);
+    send_beat(1'b1, h, 16'h55, 1'b1, h, 16'h66);
+    beat_verdicts(tag, accepts);
+    check(accepts == 2'b01, $sformatf("repeated first piece: verdicts %b, expected 01", accepts));
+    tick(8);
+    check(unexp_events - unexp_before == 1 && em_log.size() == 0, $sformatf(
+          "repeated first piece: %0d unexpected, %0d records", unexp_events - unexp_before,
+          em_log.size()));
+    send_cpl(0, tag, 0, 64, 64, 16);
+    expect_record("repeated first piece, last piece", tag, int'(`MKB_EMK_DATA), int'(`MKB_CPL_SC),
+                  92, at);
+    verdict_log.delete();
+    pulse_free(tag);
+
+    // Both pieces of one sub-request in one beat, in order
+    read_one(93, 128, tag);
+    pulse_dep(tag);
+    tick(4);
+    verdict_log.delete();
+    unexp_before = unexp_events;
+    send_beat(1'b1, piece_hdr(tag, 0, 128, 0, 16), 16'h77, 1'b1, piece_hdr(tag, 0, 64, 64, 16),
+              16'h88);
+    beat_verdicts(tag, accepts);
+    check(accepts == 2'b11, $sformatf("two pieces in order: verdicts %b, expected 11", accepts));
+    expect_fenced("two pieces in order", tag, int'(`MKB_EMK_DATA), int'(`MKB_CPL_SC), 93, 16'h88);
+    tick(8);
+    check(unexp_events == unexp_before, "two pieces in order: unexpected completion");
+    pulse_free(tag);
+
+    // Both pieces in one beat, last piece first
+    read_one(94, 128, tag);
+    pulse_dep(tag);
+    tick(4);
+    verdict_log.delete();
+    unexp_before = unexp_events;
+    send_beat(1'b1, piece_hdr(tag, 0, 64, 64, 16), 16'h99, 1'b1, piece_hdr(tag, 0, 128, 0, 16),
+              16'haa);
+    beat_verdicts(tag, accepts);
+    check(accepts == 2'b10, $sformatf("two pieces reversed: verdicts %b, expected 10", accepts));
+    tick(8);
+    check(unexp_events - unexp_before == 1 && em_log.size() == 0, $sformatf(
+          "two pieces reversed: %0d unexpected, %0d records", unexp_events - unexp_before,
+          em_log.size()));
+    send_cpl(1, tag, 0, 64, 64, 16);
+    expect_record("two pieces reversed, last piece again", tag, int'(`MKB_EMK_DATA),
+                  int'(`MKB_CPL_SC), 94, at);
+    verdict_log.delete();
+    pulse_free(tag);
+    directed_end("tag_same_beat");
+  endtask
+
+  // Flip bits of one word of a tracker RAM copy at the next clock edge
+  task automatic ram_flip(string ram, int tag, int bit_a, int bit_b);
+    logic [127:0] mask = '0;
+    mask[bit_a] = 1'b1;
+    if (bit_b >= 0) mask[bit_b] = 1'b1;
+    case (ram)
+      "stamp": begin
+        u_dut.u_sweep.u_stamp.u_ram.inj_addr = 8'(tag);
+        u_dut.u_sweep.u_stamp.u_ram.inj_mask = mask[25:0];
+        u_dut.u_sweep.u_stamp.u_ram.inj_valid = 1'b1;
+      end
+      "count0": begin
+        u_dut.u_lanes.g_read[0].u_count.u_ram.inj_addr = 8'(tag);
+        u_dut.u_lanes.g_read[0].u_count.u_ram.inj_mask = mask[24:0];
+        u_dut.u_lanes.g_read[0].u_count.u_ram.inj_valid = 1'b1;
+      end
+      "count1": begin
+        u_dut.u_lanes.g_read[1].u_count.u_ram.inj_addr = 8'(tag);
+        u_dut.u_lanes.g_read[1].u_count.u_ram.inj_mask = mask[24:0];
+        u_dut.u_lanes.g_read[1].u_count.u_ram.inj_valid = 1'b1;
+      end
+      "static": begin
+        u_dut.u_emit.u_static.u_ram.inj_addr = 8'(tag);
+        u_dut.u_emit.u_static.u_ram.inj_mask = mask[81:0];
+        u_dut.u_emit.u_static.u_ram.inj_valid = 1'b1;
+      end
+      "link": begin
+        u_dut.u_emit.u_link.u_ram.inj_addr = 8'(tag);
+        u_dut.u_emit.u_link.u_ram.inj_mask = mask[15:0];
+        u_dut.u_emit.u_link.u_ram.inj_valid = 1'b1;
+      end
+      default: check(1'b0, $sformatf("no tracker RAM named %s", ram));
+    endcase
+    tick();
+  endtask
+
+  // Wait until no tag is quarantined any more
+  task automatic wait_quarantine(string what);
+    longint start = cycle;
+    while (quarantine_count != 9'd0 && cycle < start + 4000) tick();
+    check(quarantine_count == 9'd0, $sformatf("%s: tag still quarantined", what));
+  endtask
+
+  // Check the error events of one case and clear them
+  task automatic expect_ecc(string what, bit cor, bit uncor);
+    tick(8);
+    check((ecc_cor_events > 0) == cor && (ecc_uncor_events > 0) == uncor, $sformatf(
+          "%s: %0d corrected and %0d uncorrectable events, expected %0s and %0s", what,
+          ecc_cor_events, ecc_uncor_events, cor ? "some" : "none", uncor ? "some" : "none"));
+    ecc_cor_events = 0;
+    ecc_uncor_events = 0;
+  endtask
+
+  // Single- and double-bit errors in the tracker RAM copies. A single flip is
+  // corrected and counted. A double flip fails the read in the completion
+  // mode, or drops the answer when the requester fields are lost.
+  task automatic directed_ram_errors();
+    longint at;
+    int tag;
+    int tag_b;
+    int found;
+    logic [`MKB_EM_W-1:0] rec;
+    directed_start("tracker RAM errors");
+    cpl_mode = 1'b0;
+    ecc_cor_events = 0;
+    ecc_uncor_events = 0;
+
+    // Correct a stamp and keep the read. Uncorrected, the flip would expire it.
+    timeout_ticks = 18'd8;
+    read_one(100, 64, tag);
+    pulse_dep(tag);
+    ram_flip("stamp", tag, 17, -1);
+    tick(600);
+    check(em_log.size() == 0, "stamp with one flip: read answered early");
+    send_cpl(0, tag, 0, 64, 0, 16);
+    expect_record("stamp with one flip", tag, int'(`MKB_EMK_DATA), int'(`MKB_CPL_SC), 100, at);
+    pulse_free(tag);
+    expect_ecc("stamp with one flip", 1'b1, 1'b0);
+    timeout_ticks = '1;
+
+    // Expire a read whose stamp is lost
+    read_one(101, 64, tag);
+    pulse_dep(tag);
+    ram_flip("stamp", tag, 0, 5);
+    expect_record("stamp with two flips", tag, int'(`MKB_EMK_FAIL), int'(`MKB_CPL_CA), 101, at);
+    pulse_free(tag);
+    expect_ecc("stamp with two flips", 1'b0, 1'b1);
+    wait_quarantine("stamp with two flips");
+
+    // Correct the byte count seen by half 0
+    read_one(102, 64, tag);
+    pulse_dep(tag);
+    ram_flip("count0", tag, 2, -1);
+    send_cpl(0, tag, 0, 64, 0, 16);
+    expect_record("count with one flip", tag, int'(`MKB_EMK_DATA), int'(`MKB_CPL_SC), 102, at);
+    pulse_free(tag);
+    expect_ecc("count with one flip", 1'b1, 1'b0);
+
+    // Fail the read when half 1 finds its count lost, without an unexpected
+    // completion
+    read_one(103, 64, tag);
+    pulse_dep(tag);
+    ram_flip("count1", tag, 1, 12);
+    found = unexp_events;
+    send_cpl(1, tag, 0, 64, 0, 16);
+    expect_record("count with two flips", tag, int'(`MKB_EMK_FAIL), int'(`MKB_CPL_CA), 103, at);
+    pulse_free(tag);
+    expect_ecc("count with two flips", 1'b0, 1'b1);
+    check(unexp_events == found, "count with two flips: counted as unexpected");
+    wait_quarantine("count with two flips");
+
+    // Correct the requester fields
+    read_one(104, 64, tag);
+    pulse_dep(tag);
+    ram_flip("static", tag, 60, -1);
+    send_cpl(0, tag, 0, 64, 0, 16);
+    expect_record("requester with one flip", tag, int'(`MKB_EMK_DATA), int'(`MKB_CPL_SC), 104,
+                  at);
+    pulse_free(tag);
+    expect_ecc("requester with one flip", 1'b1, 1'b0);
+
+    // Drop the answer when the requester fields are lost
+    read_one(105, 64, tag);
+    pulse_dep(tag);
+    ram_flip("static", tag, 60, 61);
+    send_cpl(0, tag, 0, 64, 0, 16);
+    wait_records(1, 3000);
+    found = -1;
+    foreach (em_log[k]) if (found < 0 && int'(em_log[k][`MKB_EM_SLOT]) == tag) found = k;
+    check(found >= 0, "requester with two flips: no record");
+    if (found >= 0) begin
+      rec = em_log[found];
+      em_log.delete(found);
+      em_log_cycle.delete(found);
+      check(int'(rec[`MKB_EM_KIND]) == int'(`MKB_EMK_DROP), $sformatf(
+            "requester with two flips: record kind %0d, expected a drop", rec[`MKB_EM_KIND]));
+    end
+    pulse_free(tag);
+    expect_ecc("requester with two flips", 1'b0, 1'b1);
+
+    // Correct the chain link of a two-step read
+    give_alloc(sub_record(106, 0, 64, 128, 1'b1, 1'b0, 0, int'(now_stamp)), tag);
+    give_alloc(sub_record(106, 64, 64, 64, 1'b0, 1'b1, tag, int'(now_stamp)), tag_b);
+    s_dep_valid = 2'b11;
+    s_dep_tag   = {8'(tag_b), 8'(tag)};
+    tick();
+    s_dep_valid = 2'b00;
+    ram_flip("link", tag, 4, -1);
+    send_cpl(0, tag_b, 0, 64, 64, 16);
+    send_cpl(0, tag, 0, 64, 0, 16);
+    expect_record("link with one flip, first step", tag, int'(`MKB_EMK_DATA), int'(`MKB_CPL_SC),
+                  106, at);
+    expect_record("link with one flip, second step", tag_b, int'(`MKB_EMK_DATA),
+                  int'(`MKB_CPL_SC), 106, at);
+    pulse_free(tag);
+    pulse_free(tag_b);
+    expect_ecc("link with one flip", 1'b1, 1'b0);
+    directed_end("tracker RAM errors");
   endtask
 
   // Bypass of every context read port. Each case writes an entry and reads
@@ -2479,8 +2825,11 @@ module tb_mkb_tag;
     directed_blocked_answer(1'b0);
     directed_blocked_answer(1'b1);
     directed_fast_rearm();
+    directed_departure_after_rearm();
     directed_back_to_back();
     directed_bypass();
+    directed_same_beat();
+    directed_ram_errors();
     directed_longest_timeout();
     storm_phase(1'b0, 1500);
     storm_phase(1'b1, 1500);

@@ -667,11 +667,23 @@ against that bound for the tag's previous sub-request.
        counts one and ``HDR_PARITY`` nothing. The bench finds a record by its
        header DW1 and DW2 at the specified position and checks that the
        stored word is the corrupted one and was read afterwards
+   * - ``test_tracker_context_errors``
+     - Two outstanding A2B reads get one bit flipped in their tag's row of
+       the emitter copy (``u_emit.u_static.u_ram``) and of the stamp
+       (``u_sweep.u_stamp.u_ram``) and are answered 600 cycles later. Both
+       complete with their data and ``ECC_COR`` of B counts at least two.
+       Then, in each completion mode, a read gets two bits flipped in both
+       allocation count copies (``u_lanes.g_read[r].u_count.u_ram``) before
+       its completion arrives. The completion is dropped without
+       ``CPL_UNEXP``, the read gets exactly the failure answer of its mode,
+       ``ECC_UNCOR`` of B counts one, and the tag is quarantined and free
+       two periods later
 
-The four passing tests simulate 17,900 (``test_quarantine_completion_before_end``),
-21,800 (``test_quarantine_tag_reuse``), 6,300 (``test_two_completions_one_beat``)
-and 8,800 (``test_read_queue_bit_errors``) cycles on seed 1, and took 52 s to
-188 s of wall-clock time each on a heavily loaded 8-core machine. The three
+The five passing tests simulate 17,900 (``test_quarantine_completion_before_end``),
+21,800 (``test_quarantine_tag_reuse``), 6,300 (``test_two_completions_one_beat``),
+8,800 (``test_read_queue_bit_errors``) and 7,500
+(``test_tracker_context_errors``) cycles on seed 1, and took 27 s to 188 s of
+wall-clock time each on a heavily loaded 8-core machine. The three
 reset tests stop at their first mismatch on this tree. Run with
 ``--keep-going``, ``test_hot_reset_requests_queued`` simulated 27,800 cycles
 and ``test_hot_reset_credit_advertisement`` 34,700, including quiescence
@@ -1841,6 +1853,7 @@ Not tested yet
   was run on seeds 1 to 12 (results below), and five tests run once on seed
   10. Every bound checker now stays off until it has seen reset, so
   Verilator's random initial state no longer fires them at time 0.
-- Errors in the tracker RAMs, because the tracker in this tree keeps no RAM
-  with an injection port.
+- Uncorrectable errors in the tracker's lane, emitter, stamp and link
+  copies at the top level. ``test_tracker_context_errors`` covers the
+  allocation count copies only.
 - The error vector under random traffic (see `Soak test`_).

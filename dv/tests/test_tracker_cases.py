@@ -4,7 +4,7 @@ import cocotb
 
 from tb import tlp as T
 from tb.bringup import finish, read_counters, BAR2_BASE, BAR4_BASE, ALLOWED_RIDS
-from tb.contain import (check_idle_occupancy, check_completion_set, contain_setup, counter_raw,
+from tb.contain import (check_idle_occupancy, check_completion_set, contain_setup, counter_raw, occupancy,
                         program_timeouts, Answers)
 from tb.env import Env
 from tb.ecc import request, stored_word
@@ -492,4 +492,155 @@ async def test_read_queue_bit_errors(dut):
         before[EVT_HDR_PARITY], after[EVT_HDR_PARITY]))
     peer.stop()
     await check_idle_occupancy(env)
+    await finish(env)
+
+
+# Bit errors in the tracker context
+
+def tracker_ram(env, direction, path):
+    """The RAM model of one tracker context copy, by its instance path below u_tag_<direction>."""
+    handle = getattr(env.dut, "u_tag_" + direction)
+    for part in path.split("."):
+        child = None
+        try:
+            child = handle._id(part, extended=False)
+        except Exception:
+            name, _, index = part.partition("[")
+            try:
+                child = getattr(handle, name)[int(index.rstrip("]"))] if index else getattr(handle, name)
+            except Exception:
+                child = None
+        env.check(child is not None, "no instance %s below u_tag_%s, so the tracker context cannot be corrupted" % (
+            path, direction))
+        handle = child
+    return handle
+
+
+def flip_row(env, ram, row, bits):
+    """Flip bits of a stored word now and check that the stored word changed by exactly them."""
+    mask = sum(1 << bit for bit in bits)
+    old = stored_word(ram, row)
+    request(ram, row, mask)
+    return old, mask
+
+
+def check_flipped(env, ram, row, old, mask, what):
+    new = stored_word(ram, row)
+    env.check(old is None or new == old ^ mask, "%s: %s word %d holds %#x, expected %#x" % (
+        what, ram._path, row, new or 0, (old or 0) ^ mask))
+
+
+class SkipModel:
+    """Keeps chosen completions from the model, for a completion that the tracker drops without a count."""
+
+    def __init__(self, env, side):
+        self.skip = set()
+        original = side.rx.on_accept
+
+        def hook(raw):
+            if id(raw) not in self.skip:
+                original(raw)
+        side.rx.on_accept = hook
+
+
+@cocotb.test()
+async def test_tracker_context_errors(dut):
+    """Single-bit errors in the tracker context are corrected, and an uncorrectable count fails the read."""
+    env = Env(dut, watchdog=200000)
+    await contain_setup(env, timeout_us=TIMEOUT_US, quarantine_us=QUARANTINE_US)
+    answers = Answers(env, env.a)
+    peer = HeldPeer(env, env.b)
+    skipper = SkipModel(env, env.b)
+    ids = ReadIds()
+    static = tracker_ram(env, "a2b", "u_emit.u_static.u_ram")
+    stamp = tracker_ram(env, "a2b", "u_sweep.u_stamp.u_ram")
+    counts = [tracker_ram(env, "a2b", "u_lanes.g_read[%d].u_count.u_ram" % half) for half in range(2)]
+    before = {event: await counter_raw(env, 1, event) for event in (EVT_ECC_COR, EVT_ECC_UNCOR, EVT_CPL_UNEXP)}
+
+    # Correct one flipped bit in the emitter copy and one in the stamp of outstanding reads
+    corrected = []
+    for number, (ram, bit, what) in enumerate(((static, 10, "emitter copy"), (stamp, 3, "stamp"))):
+        offset = 0x8000 + 0x1000 * number
+        read = env.a.inject(read_at(ids, offset, 256))
+        await env.wait_for(lambda: sub_request_for(peer, offset) is not None, 400, "the sub-request on b")
+        sub = sub_request_for(peer, offset)
+        await env.cycles(4)
+        old, mask = flip_row(env, ram, tag_of(sub), (bit,))
+        await env.cycles(2)
+        check_flipped(env, ram, tag_of(sub), old, mask, what)
+        env.log.info("%s of tag %d: bit %d flipped", what, tag_of(sub), bit)
+        corrected.append((read, sub, what))
+
+    # Let the sweep read the stamp twice, then answer both reads
+    await env.cycles(600)
+    for read, sub, what in corrected:
+        peer.answer(sub)
+        await env.wait_for(lambda: answers.complete(read), 2000, "the answer of the read with a corrected %s" % what)
+        check_completion_set(env, read, answers.of(read), "read with a corrected %s" % what)
+        env.check(all(T.parse(cpl.dws)["status"] == T.CPL_SC for cpl in answers.of(read)),
+                  "read with a corrected %s got an error status" % what)
+    await env.cycles(40)
+    seen = await counter_raw(env, 1, EVT_ECC_COR)
+    env.log.info("ECC_COR of side b went from %d to %d", before[EVT_ECC_COR], seen)
+    env.check(seen >= before[EVT_ECC_COR] + 2, "ECC_COR of side b went from %d to %d after corrected words in "
+              "the emitter copy and the stamp" % (before[EVT_ECC_COR], seen))
+
+    # The count of a corrected word is open, so the model takes the value read
+    env.model.event(1, EVT_ECC_COR)
+    env.model.counters[1][EVT_ECC_COR] = seen
+
+    # Fail a read whose allocation count copy is uncorrectable, in each completion mode
+    quarantined = 0
+    for number, (mode, name) in enumerate(MODES):
+        await program_timeouts(env, mode=mode)
+        offset = 0xA000 + 0x1000 * number
+        read = env.a.inject(read_at(ids, offset, 256))
+        await env.wait_for(lambda: sub_request_for(peer, offset) is not None, 400, "the sub-request on b")
+        sub = sub_request_for(peer, offset)
+        await env.cycles(4)
+        flips = [(ram, flip_row(env, ram, tag_of(sub), (2, 9))) for ram in counts]
+        await env.cycles(2)
+        for ram, (old, mask) in flips:
+            check_flipped(env, ram, tag_of(sub), old, mask, "count copy")
+        uncor = await counter_raw(env, 1, EVT_ECC_UNCOR)
+
+        # The completion is dropped without a count, and the read fails in the selected mode
+        model_read = env.model.reads.read_for(0, T.parse(read.dws))
+        env.check(model_read is not None, "the model holds no open read for %r" % read)
+        cpls = peer.completions(sub, None)
+        peer.held.remove(sub)
+        for cpl in cpls:
+            skipper.skip.add(id(cpl))
+        model_sub = model_read.subs[0]
+        env.model.reads.release(1, model_sub)
+        model_sub.state = "failed"
+        model_sub.quarantined = True
+        model_sub.fail_status = T.CPL_CA
+        model_sub.data = {}
+        model_sub.poison = []
+        env.model.event(1, EVT_ECC_UNCOR)
+        env.model.reads.advance(model_read)
+        for cpl in cpls:
+            env.b.inject(cpl)
+        await env.wait_for(lambda: answers.complete(read), 2000, "the answer of the read with a bad count copy")
+        await env.cycles(40)
+        check_single_set(env, answers, read, expected_failure(read, mode != 0), "bad count copy (%s)" % name)
+        after = await counter_raw(env, 1, EVT_ECC_UNCOR)
+        env.log.info("%s: tag %d with an uncorrectable count copy, ECC_UNCOR of b %d -> %d", name, tag_of(sub),
+                     uncor, after)
+        env.check(after == uncor + 1, "ECC_UNCOR of side b went from %d to %d for one uncorrectable count copy" % (
+            uncor, after))
+        quarantined += 1
+
+    # The failed tags are quarantined, not lost
+    seen = await occupancy(env, 0)
+    env.log.info("A2B occupancy after the failures: %r", seen)
+    env.check(seen.tags_quarantined == quarantined, "A2B occupancy %r, expected %d tags in quarantine" % (
+        seen, quarantined))
+    unexpected = await counter_raw(env, 1, EVT_CPL_UNEXP)
+    env.check(unexpected == before[EVT_CPL_UNEXP], "CPL_UNEXP of side b counted %d dropped completions" % (
+        unexpected - before[EVT_CPL_UNEXP]))
+    await env.cycles(2 * QUARANTINE_US * CYCLES_PER_US + 400)
+    peer.stop()
+    await check_idle_occupancy(env, what="after two quarantine periods")
     await finish(env)

@@ -36,8 +36,8 @@ that makes it fail::
    top/example  the open item that makes it fail
 
 The list holds ``top/hot_reset_pulse_beat``, ``top/hot_reset_requests_queued``,
-``top/link_down_requests_queued``, ``top/hot_reset_credit_advertisement`` and
-``unit/mkb_tag``, each with its reason.
+``top/link_down_requests_queued`` and ``top/hot_reset_credit_advertisement``,
+each with its reason.
 
 ``make test-top`` leaves out the tests listed in ``dv/regress_only.txt``,
 so that CI stays within its time on a 2-core machine, and prints each one

@@ -596,7 +596,8 @@ After each round B is enumerated again. Its configuration registers and
 scratchpads are then read before anything else writes them, and its windows
 are programmed over APB, so that no posted TLP of the new link is needed.
 
-``test_tracker_cases`` answers sub-requests with the scripted peer on B.
+``test_tracker_cases`` answers sub-requests with the scripted peer on B and
+also corrupts reads that wait in the read queue of ``mkb_split``.
 ``CPL_TIMEOUT`` is 10 us and ``QUARANTINE`` 4 us. The bench takes the
 earliest cycle at which a timed-out tag may leave quarantine as the read's
 last ingress beat plus the earliest expiry of ``failure_cycles`` plus one
@@ -655,6 +656,39 @@ against that bound for the tag's previous sub-request.
        ``CPL_UNEXP``. Sixteen 48-byte reads at offset 30h are each answered
        by two completions split at the 64-byte boundary in one beat, with the
        same gaps, both applied, with no unexpected completion
+   * - ``test_read_queue_bit_errors``
+     - Every A2B tag is held by a one-DW read, and eleven reads then wait in
+       the read queue. Nine of them have one bit flipped as their record is
+       written (stamp, fence, translated address, header parity, DW0, tag and
+       requester ID in DW1, address in DW2, a check bit). Each is corrected
+       and gets one whole completion set, and ``ECC_COR`` of A counts one per
+       read. One read has two bits of code word 1 flipped. It is discarded
+       without any completion, also past its timeout, ``ECC_UNCOR`` of A
+       counts one and ``HDR_PARITY`` nothing. The bench finds a record by its
+       header DW1 and DW2 at the specified position and checks that the
+       stored word is the corrupted one and was read afterwards
+   * - ``test_tracker_context_errors``
+     - Two outstanding A2B reads get one bit flipped in their tag's row of
+       the emitter copy (``u_emit.u_static.u_ram``) and of the stamp
+       (``u_sweep.u_stamp.u_ram``) and are answered 600 cycles later. Both
+       complete with their data and ``ECC_COR`` of B counts at least two.
+       Then, in each completion mode, a read gets two bits flipped in both
+       allocation count copies (``u_lanes.g_read[r].u_count.u_ram``) before
+       its completion arrives. The completion is dropped without
+       ``CPL_UNEXP``, the read gets exactly the failure answer of its mode,
+       ``ECC_UNCOR`` of B counts one, and the tag is quarantined and free
+       two periods later
+
+The five passing tests simulate 17,900 (``test_quarantine_completion_before_end``),
+21,800 (``test_quarantine_tag_reuse``), 6,300 (``test_two_completions_one_beat``),
+8,800 (``test_read_queue_bit_errors``) and 7,500
+(``test_tracker_context_errors``) cycles on seed 1, and took 27 s to 188 s of
+wall-clock time each on a heavily loaded 8-core machine. The three
+reset tests stop at their first mismatch on this tree. Run with
+``--keep-going``, ``test_hot_reset_requests_queued`` simulated 27,800 cycles
+and ``test_hot_reset_credit_advertisement`` 34,700, including quiescence
+time-outs of 5,000 cycles that a passing run does not have.
+``test_link_down_requests_queued`` adds 3 to 6 us of link-down per round.
 
 Header parity tests of reads
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -2159,6 +2193,7 @@ Not tested yet
   was run on seeds 1 to 12 (results below), and five tests run once on seed
   10. Every bound checker now stays off until it has seen reset, so
   Verilator's random initial state no longer fires them at time 0.
-- Errors in the tracker RAMs, because the tracker in this tree keeps no RAM
-  with an injection port.
+- Uncorrectable errors in the tracker's lane, emitter, stamp and link
+  copies at the top level. ``test_tracker_context_errors`` covers the
+  allocation count copies only.
 - The error vector under random traffic (see `Soak test`_).

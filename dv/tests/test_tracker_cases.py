@@ -4,10 +4,12 @@ import cocotb
 
 from tb import tlp as T
 from tb.bringup import finish, read_counters, BAR2_BASE, BAR4_BASE, ALLOWED_RIDS
-from tb.contain import (check_idle_occupancy, check_completion_set, contain_setup, counter_raw,
+from tb.contain import (check_idle_occupancy, check_completion_set, contain_setup, counter_raw, occupancy,
                         program_timeouts, Answers)
 from tb.env import Env
-from tb.model import EVT_CPL_UNEXP
+from tb.ecc import request, stored_word
+from tb.model import EVT_CPL_UNEXP, EVT_ECC_COR, EVT_ECC_UNCOR, EVT_HDR_PARITY
+from tb.parity import find_read_queue, open_read
 from tb.peer import HeldPeer
 from tb.readmodel import failed_read_answer, failure_cycles, ANSWER_SLACK_CYCLES, CYCLES_PER_US
 
@@ -18,6 +20,22 @@ MODES = ((0, "completer-abort"), (3, "all-ones"))
 EARLY_MARGIN = 60
 PAIR_READS = 16
 WINDOW_OFFSET_MASK = 0xFFFFFF
+
+# Read queue word: header DW i at bit 103 + 32i, check bits of code word w from bit 231 + 8w
+QUEUE_HEADER_LSB = 103
+QUEUE_CHECK_LSB = 231
+QUEUE_SINGLE_FLIPS = (
+    ("arrival stamp", (5,)),
+    ("fence", (25,)),
+    ("translated address", (60,)),
+    ("header parity", (100,)),
+    ("Length in DW0", (QUEUE_HEADER_LSB + 3,)),
+    ("tag in DW1", (QUEUE_HEADER_LSB + 32 + 9,)),
+    ("requester ID in DW1", (QUEUE_HEADER_LSB + 32 + 18,)),
+    ("address in DW2", (QUEUE_HEADER_LSB + 64 + 10,)),
+    ("check bit of code word 2", (QUEUE_CHECK_LSB + 8 * 2 + 3,)),
+)
+QUEUE_DOUBLE_FLIP = ("two bits of code word 1", (70, 120))
 
 
 class ReadIds:
@@ -335,4 +353,294 @@ async def test_two_completions_one_beat(dut):
 
     peer.stop()
     await check_idle_occupancy(env)
+    await finish(env)
+
+
+# Bit errors in a read that waits for tags
+
+class QueueFlip:
+    """Flips chosen bits of a read's record as it is written into the read queue RAM, found by its header DW1
+    and DW2 at the specified position."""
+
+    def __init__(self, env, ram, raw, bits):
+        self.env = env
+        self.ram = ram
+        self.pair = raw.dws[1] | (raw.dws[2] << 32)
+        self.mask = sum(1 << bit for bit in bits)
+        self.done = None
+        self.reads = []
+        env.hooks.append(self.sample)
+
+    def sample(self, cycle):
+        if self.done is not None and int(self.ram.re.value):
+            self.reads.append((cycle, self.ram.raddr.value.to_unsigned()))
+
+    def close(self):
+        self.env.hooks.remove(self.sample)
+
+    def holds(self, word):
+        return (word >> (QUEUE_HEADER_LSB + 32)) & ((1 << 64) - 1) == self.pair
+
+    async def run(self, max_cycles):
+        ram = self.ram
+        for _ in range(max_cycles):
+            await self.env.next_cycle()
+            if not int(ram.we.value) or not self.holds(ram.wdata.value.to_unsigned()):
+                continue
+
+            # Request the flip for the write due at the next edge, then look at what was stored
+            address = ram.waddr.value.to_unsigned()
+            clean = ram.wdata.value.to_unsigned()
+            request(ram, address, self.mask)
+            self.done = (self.env.cycle, address)
+            await self.env.cycles(2)
+            stored = stored_word(ram, address)
+            self.env.check(stored is None or stored == clean ^ self.mask,
+                           "%s word %d holds %#x after the flip, expected %#x" % (ram._path, address, stored or 0,
+                                                                                  clean ^ self.mask))
+            return self.done
+        return None
+
+    def read_after_write(self):
+        if self.done is None:
+            return []
+        cycle, address = self.done
+        return [seen for seen, word in self.reads if word == address and seen > cycle]
+
+
+def expect_lost_read(env, raw):
+    """A read whose stored record is uncorrectable: no sub-request, no completion, one ECC_UNCOR, no log."""
+    read = open_read(env, raw)
+    env.check(read is not None, "the model holds no open read for %r" % raw)
+    board = env.scoreboard
+    for sub in read.subs:
+        if sub in board.requests[1 - read.index]:
+            board.requests[1 - read.index].remove(sub)
+        sub.state = "failed"
+        sub.optional = True
+        sub.fail_status = T.CPL_CA
+        sub.data = {}
+        sub.poison = []
+    env.model.event(read.index, EVT_ECC_UNCOR)
+    env.model.reads.finish(read)
+
+
+@cocotb.test()
+async def test_read_queue_bit_errors(dut):
+    """Single-bit errors in reads waiting for tags are corrected, and a double-bit error loses its read quietly."""
+    env = Env(dut, watchdog=200000)
+    await contain_setup(env, timeout_us=TIMEOUT_US, quarantine_us=QUARANTINE_US)
+    answers = Answers(env, env.a)
+    peer = HeldPeer(env, env.b)
+    ids = ReadIds()
+    ram = find_read_queue(env, 0)
+
+    # Hold every tag with one-DW reads that the peer keeps
+    holders = [env.a.inject(read_at(ids, 0x1000 * (number % 200) + 0x40 * (number // 200), 4))
+               for number in range(TAGS)]
+    await env.wait_for(lambda: len(peer.held) == TAGS, 6000, "every tag held on b")
+    before = {event: await counter_raw(env, 0, event) for event in (EVT_ECC_COR, EVT_ECC_UNCOR, EVT_HDR_PARITY)}
+
+    # Queue a good read, then one read per flip, then another good read
+    cases = list(QUEUE_SINGLE_FLIPS) + [QUEUE_DOUBLE_FLIP]
+    good = [env.a.inject(read_at(ids, 0x400000, 256, window=4))]
+    targets = []
+    flips = []
+    for number, (what, bits) in enumerate(cases):
+        raw = read_at(ids, 0x410000 + 0x1000 * number + 0x40, 192, window=4)
+        flip = QueueFlip(env, ram, raw, bits)
+        flips.append((cocotb.start_soon(flip.run(400)), flip))
+        targets.append(env.a.inject(raw))
+    good.append(env.a.inject(read_at(ids, 0x430000, 128, window=4)))
+    for (task, flip), raw, (what, bits) in zip(flips, targets, cases):
+        done = await task
+        env.check(done is not None, "the record of %r (%s) was never written into %s" % (raw, what, ram._path))
+        env.log.info("%s: bits %s of read queue word %d flipped in cycle %d", what, bits, done[1], done[0])
+    double = targets[-1]
+    expect_lost_read(env, double)
+    for _ in QUEUE_SINGLE_FLIPS:
+        env.model.event(0, EVT_ECC_COR)
+
+    # Release the held tags and answer every later read at once
+    await env.cycles(20)
+    peer.hold = lambda raw: False
+    peer.answer_all()
+    singles = targets[:-1]
+    await env.wait_for(lambda: all(answers.complete(raw) for raw in holders + good + singles), 6000,
+                       "the answers of the queued reads")
+    for (task, flip), (what, bits) in zip(flips, cases):
+        env.check(flip.read_after_write(), "the record with the %s error was never read from the queue" % what)
+        flip.close()
+    for raw, (what, bits) in zip(singles, QUEUE_SINGLE_FLIPS):
+        check_completion_set(env, raw, answers.of(raw), "read with a corrected %s error" % what)
+        env.check(all(T.parse(cpl.dws)["status"] == T.CPL_SC for cpl in answers.of(raw)),
+                  "read with a corrected %s error got an error status" % what)
+    for raw in good:
+        check_completion_set(env, raw, answers.of(raw), "good read next to the corrupted ones")
+
+    # Expect one count per read on the ingress side, and nothing for the lost read past its timeout
+    await env.cycles((TIMEOUT_US + 3) * CYCLES_PER_US)
+    env.check(not answers.of(double), "the read with an uncorrectable record got completions %s" % answers.of(double))
+    after = {event: await counter_raw(env, 0, event) for event in before}
+    env.log.info("counters of side a before and after: %s", {event: (before[event], after[event]) for event in before})
+    env.check(after[EVT_ECC_COR] == before[EVT_ECC_COR] + len(QUEUE_SINGLE_FLIPS),
+              "ECC_COR of side a went from %d to %d for %d corrected reads" % (
+                  before[EVT_ECC_COR], after[EVT_ECC_COR], len(QUEUE_SINGLE_FLIPS)))
+    env.check(after[EVT_ECC_UNCOR] == before[EVT_ECC_UNCOR] + 1, "ECC_UNCOR of side a went from %d to %d" % (
+        before[EVT_ECC_UNCOR], after[EVT_ECC_UNCOR]))
+    env.check(after[EVT_HDR_PARITY] == before[EVT_HDR_PARITY], "HDR_PARITY of side a went from %d to %d" % (
+        before[EVT_HDR_PARITY], after[EVT_HDR_PARITY]))
+    peer.stop()
+    await check_idle_occupancy(env)
+    await finish(env)
+
+
+# Bit errors in the tracker context
+
+def tracker_ram(env, direction, path):
+    """The RAM model of one tracker context copy, by its instance path below u_tag_<direction>."""
+    handle = getattr(env.dut, "u_tag_" + direction)
+    for part in path.split("."):
+        child = None
+        try:
+            child = handle._id(part, extended=False)
+        except Exception:
+            name, _, index = part.partition("[")
+            try:
+                child = getattr(handle, name)[int(index.rstrip("]"))] if index else getattr(handle, name)
+            except Exception:
+                child = None
+        env.check(child is not None, "no instance %s below u_tag_%s, so the tracker context cannot be corrupted" % (
+            path, direction))
+        handle = child
+    return handle
+
+
+def flip_row(env, ram, row, bits):
+    """Flip bits of a stored word now and check that the stored word changed by exactly them."""
+    mask = sum(1 << bit for bit in bits)
+    old = stored_word(ram, row)
+    request(ram, row, mask)
+    return old, mask
+
+
+def check_flipped(env, ram, row, old, mask, what):
+    new = stored_word(ram, row)
+    env.check(old is None or new == old ^ mask, "%s: %s word %d holds %#x, expected %#x" % (
+        what, ram._path, row, new or 0, (old or 0) ^ mask))
+
+
+class SkipModel:
+    """Keeps chosen completions from the model, for a completion that the tracker drops without a count."""
+
+    def __init__(self, env, side):
+        self.skip = set()
+        original = side.rx.on_accept
+
+        def hook(raw):
+            if id(raw) not in self.skip:
+                original(raw)
+        side.rx.on_accept = hook
+
+
+@cocotb.test()
+async def test_tracker_context_errors(dut):
+    """Single-bit errors in the tracker context are corrected, and an uncorrectable count fails the read."""
+    env = Env(dut, watchdog=200000)
+    await contain_setup(env, timeout_us=TIMEOUT_US, quarantine_us=QUARANTINE_US)
+    answers = Answers(env, env.a)
+    peer = HeldPeer(env, env.b)
+    skipper = SkipModel(env, env.b)
+    ids = ReadIds()
+    static = tracker_ram(env, "a2b", "u_emit.u_static.u_ram")
+    stamp = tracker_ram(env, "a2b", "u_sweep.u_stamp.u_ram")
+    counts = [tracker_ram(env, "a2b", "u_lanes.g_read[%d].u_count.u_ram" % half) for half in range(2)]
+    before = {event: await counter_raw(env, 1, event) for event in (EVT_ECC_COR, EVT_ECC_UNCOR, EVT_CPL_UNEXP)}
+
+    # Correct one flipped bit in the emitter copy and one in the stamp of outstanding reads
+    corrected = []
+    for number, (ram, bit, what) in enumerate(((static, 10, "emitter copy"), (stamp, 3, "stamp"))):
+        offset = 0x8000 + 0x1000 * number
+        read = env.a.inject(read_at(ids, offset, 256))
+        await env.wait_for(lambda: sub_request_for(peer, offset) is not None, 400, "the sub-request on b")
+        sub = sub_request_for(peer, offset)
+        await env.cycles(4)
+        old, mask = flip_row(env, ram, tag_of(sub), (bit,))
+        await env.cycles(2)
+        check_flipped(env, ram, tag_of(sub), old, mask, what)
+        env.log.info("%s of tag %d: bit %d flipped", what, tag_of(sub), bit)
+        corrected.append((read, sub, what))
+
+    # Let the sweep read the stamp twice, then answer both reads
+    await env.cycles(600)
+    for read, sub, what in corrected:
+        peer.answer(sub)
+        await env.wait_for(lambda: answers.complete(read), 2000, "the answer of the read with a corrected %s" % what)
+        check_completion_set(env, read, answers.of(read), "read with a corrected %s" % what)
+        env.check(all(T.parse(cpl.dws)["status"] == T.CPL_SC for cpl in answers.of(read)),
+                  "read with a corrected %s got an error status" % what)
+    await env.cycles(40)
+    seen = await counter_raw(env, 1, EVT_ECC_COR)
+    env.log.info("ECC_COR of side b went from %d to %d", before[EVT_ECC_COR], seen)
+    env.check(seen >= before[EVT_ECC_COR] + 2, "ECC_COR of side b went from %d to %d after corrected words in "
+              "the emitter copy and the stamp" % (before[EVT_ECC_COR], seen))
+
+    # The count of a corrected word is open, so the model takes the value read
+    env.model.event(1, EVT_ECC_COR)
+    env.model.counters[1][EVT_ECC_COR] = seen
+
+    # Fail a read whose allocation count copy is uncorrectable, in each completion mode
+    quarantined = 0
+    for number, (mode, name) in enumerate(MODES):
+        await program_timeouts(env, mode=mode)
+        offset = 0xA000 + 0x1000 * number
+        read = env.a.inject(read_at(ids, offset, 256))
+        await env.wait_for(lambda: sub_request_for(peer, offset) is not None, 400, "the sub-request on b")
+        sub = sub_request_for(peer, offset)
+        await env.cycles(4)
+        flips = [(ram, flip_row(env, ram, tag_of(sub), (2, 9))) for ram in counts]
+        await env.cycles(2)
+        for ram, (old, mask) in flips:
+            check_flipped(env, ram, tag_of(sub), old, mask, "count copy")
+        uncor = await counter_raw(env, 1, EVT_ECC_UNCOR)
+
+        # The completion is dropped without a count, and the read fails in the selected mode
+        model_read = env.model.reads.read_for(0, T.parse(read.dws))
+        env.check(model_read is not None, "the model holds no open read for %r" % read)
+        cpls = peer.completions(sub, None)
+        peer.held.remove(sub)
+        for cpl in cpls:
+            skipper.skip.add(id(cpl))
+        model_sub = model_read.subs[0]
+        env.model.reads.release(1, model_sub)
+        model_sub.state = "failed"
+        model_sub.quarantined = True
+        model_sub.fail_status = T.CPL_CA
+        model_sub.data = {}
+        model_sub.poison = []
+        env.model.event(1, EVT_ECC_UNCOR)
+        env.model.reads.advance(model_read)
+        for cpl in cpls:
+            env.b.inject(cpl)
+        await env.wait_for(lambda: answers.complete(read), 2000, "the answer of the read with a bad count copy")
+        await env.cycles(40)
+        check_single_set(env, answers, read, expected_failure(read, mode != 0), "bad count copy (%s)" % name)
+        after = await counter_raw(env, 1, EVT_ECC_UNCOR)
+        env.log.info("%s: tag %d with an uncorrectable count copy, ECC_UNCOR of b %d -> %d", name, tag_of(sub),
+                     uncor, after)
+        env.check(after == uncor + 1, "ECC_UNCOR of side b went from %d to %d for one uncorrectable count copy" % (
+            uncor, after))
+        quarantined += 1
+
+    # The failed tags are quarantined, not lost
+    seen = await occupancy(env, 0)
+    env.log.info("A2B occupancy after the failures: %r", seen)
+    env.check(seen.tags_quarantined == quarantined, "A2B occupancy %r, expected %d tags in quarantine" % (
+        seen, quarantined))
+    unexpected = await counter_raw(env, 1, EVT_CPL_UNEXP)
+    env.check(unexpected == before[EVT_CPL_UNEXP], "CPL_UNEXP of side b counted %d dropped completions" % (
+        unexpected - before[EVT_CPL_UNEXP]))
+    await env.cycles(2 * QUARANTINE_US * CYCLES_PER_US + 400)
+    peer.stop()
+    await check_idle_occupancy(env, what="after two quarantine periods")
     await finish(env)

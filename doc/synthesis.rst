@@ -145,8 +145,8 @@ TNS are in picoseconds.
      - 0.0
      - ``make synth``
    * - mkb_split
-     - 9,778
-     - 692.7
+     - 11,326
+     - 731.8
      - 0.0
      - ``make synth``
    * - mkb_tag

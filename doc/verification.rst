@@ -593,15 +593,14 @@ non-posted queue of ``mkb_order`` (``u_order_a.u_np.u_ram`` and
 ``u_order_b.u_np.u_ram``) for a sub-request that already holds its tag. The
 bench watches the write port and requests the flip for the write that carries
 the record, so the stored word is the corrupted one, and it checks that the
-word was read after the flip. The layout of the read queue word is not
-specified, so the bench finds the read there by its header DW1 followed by
-DW2 at any bit position. The non-posted queue word is laid out as the
-specification gives it.
+word was read after the flip. It finds the record by its header at the
+position that the specification gives for each queue word.
 
 To hold a read in the read queue, 256 one-DW reads that the peer leaves
-unanswered first take every tag. To hold sub-requests in the non-posted
-queue RAM, the NPH credits of the egress side are withheld and two one-DW
-reads fill the register stage ahead of them. The bench then grants exactly
+unanswered first take every tag. A good read is queued ahead of the corrupted
+one, because a read alone in an empty queue can bypass the RAM. To hold
+sub-requests in the non-posted queue RAM, the NPH credits of the egress side
+are withheld and two one-DW reads fill the register stage ahead of them. The bench then grants exactly
 one NPH credit per sub-request that must leave, so a discarded sub-request
 that was charged would keep the last one waiting. In completer-abort mode a
 later step of an aborted read may still leave (a tag cancelled while its
@@ -616,10 +615,23 @@ such step and the check is exact only for the other cases.
      - What it checks
    * - ``test_parity_queued_read_a2b``, ``test_parity_queued_read_b2a``
      - Every tag is held, and a 256-byte read waits in the read queue between
-       two good reads with one bit of its tag flipped. It is discarded
-       without any completion, also after its timeout, ``HDR_PARITY`` counts
-       once on its ingress side, the good reads complete, the occupancy
-       registers read 0 and 256 later reads take 256 distinct tags
+       two good reads. From A one bit of the original tag in header DW1 is
+       flipped (code word 2), and from B one bit of the translated address
+       and one check bit of code word 3 (two code words). The read leaves
+       with the right sub-request and completes with the right data like its
+       neighbours, ``ECC_COR`` counts once on its ingress side with
+       ``ECC_UNCOR`` and ``HDR_PARITY`` at 0, AER Corrected Internal Error is
+       set there, and the occupancy registers read 0 and the credits are back
+   * - ``test_uncorrectable_queued_read_a2b``,
+       ``test_uncorrectable_queued_read_b2a``
+     - As above with two bits flipped in one code word: two tag bits of DW1
+       (code word 2) from A, and a bit of header DW3 and a check bit of the
+       short code word 3 from B. No sub-request of the read leaves and it gets
+       no completion until at least 3 us past its timeout, while its
+       neighbours complete. ``ECC_UNCOR`` counts once on its ingress side with
+       ``ECC_COR`` and ``HDR_PARITY`` at 0, AER Uncorrectable Internal Error
+       is set there, the error logs stay empty, and the occupancy registers
+       read 0 and every credit, NPH included, is back
    * - ``test_leak_a2b_abort``, ``test_leak_a2b_all_ones``,
        ``test_leak_b2a_abort``, ``test_leak_b2a_all_ones``
      - Eight one-DW reads are held on the link. Then, in the non-posted

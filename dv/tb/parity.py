@@ -1,35 +1,69 @@
-# Header parity errors in stored read records
+# Errors in stored read records
 
 from . import tlp as T
-from .ecc import _walk, request, stored_word
+from .ecc import request, stored_word
 from .model import EVT_HDR_PARITY
 
 
+# Read queue word of mkb_split
+RQ_ADDRESS_LSB = 37
+RQ_HEADER_LSB = 103
+RQ_CHECK_LSB = 231
+RQ_WIDTH = 263
+
+
+def rq_header_bit(dw, bit):
+    return RQ_HEADER_LSB + 32 * dw + bit
+
+
+def rq_address_bit(bit):
+    """Record bit of translated address bit 2 to 63."""
+    return RQ_ADDRESS_LSB + bit - 2
+
+
+def rq_check_bit(word, bit):
+    return RQ_CHECK_LSB + 8 * word + bit
+
+
+def rq_code_word(position):
+    """Code word that holds a record bit or a check bit."""
+    if position >= RQ_CHECK_LSB:
+        return (position - RQ_CHECK_LSB) // 8
+    return position // 64
+
+
 def find_read_queue(env, index):
-    """The RAM model with an injection port that holds the reads of one direction waiting for tags."""
-    direction = ("a2b", "b2a")[index]
-    split = getattr(env.dut, "u_split_" + direction)
-    found = []
-    _walk(split, 6, found)
-    env.check(found, "no RAM model with inj_valid/inj_addr/inj_mask below u_split_%s, so a read record cannot be "
-              "corrupted" % direction)
-    ram = max(found, key=lambda handle: len(handle.inj_mask))
-    env.log.info("%s: read records in %s (%d words of %d bits)", direction, ram._path, 1 << len(ram.inj_addr),
+    """The RAM model of the read queue of one direction (u_split_a2b or u_split_b2a)."""
+    name = "u_split_" + ("a2b", "b2a")[index]
+    split = getattr(env.dut, name, None)
+    env.check(split is not None, "no instance %s in mkb_top" % name)
+    try:
+        ram = split.u_read.u_queue
+        ram._discover_all()
+    except AttributeError:
+        ram = None
+    env.check(ram is not None and hasattr(ram, "inj_valid"),
+              "no RAM model with an injection port at %s.u_read.u_queue, so a read record cannot be corrupted" % name)
+    env.check(len(ram.wdata) == RQ_WIDTH, "%s is %d bits wide, expected %d" % (ram._path, len(ram.wdata), RQ_WIDTH))
+    env.log.info("%s: read records in %s (%d words of %d bits)", name, ram._path, 1 << len(ram.inj_addr),
                  len(ram.inj_mask))
     return ram
 
 
+def holds_read(word, raw):
+    """Whether a read queue word carries header DW1 and DW2 of a read as received."""
+    return all((word >> rq_header_bit(dw, 0)) & 0xFFFFFFFF == raw.dws[dw] for dw in (1, 2))
+
+
 class ReadCorrupter:
-    """Flips one tag bit of a read's header DW1 as its record is written into the read queue RAM.
+    """Flips the given bits of a read's record as it is written into the read queue RAM."""
 
-    The record's layout is not known, so the write is found by DW1 followed by DW2 at any bit position.
-    """
-
-    def __init__(self, env, ram, raw, tag_bit):
+    def __init__(self, env, ram, raw, positions):
         self.env = env
         self.ram = ram
         self.raw = raw
-        self.bit = 8 + tag_bit
+        self.positions = positions
+        self.mask = sum(1 << position for position in positions)
         self.done = None
         self.reads = []
         env.hooks.append(self._sample)
@@ -41,34 +75,30 @@ class ReadCorrupter:
     def close(self):
         self.env.hooks.remove(self._sample)
 
-    def find(self, data, width):
-        pair = self.raw.dws[1] | (self.raw.dws[2] << 32)
-        for position in range(width - 63):
-            if (data >> position) & ((1 << 64) - 1) == pair:
-                return position
-        return None
-
     async def run(self, max_cycles):
         ram = self.ram
-        width = len(ram.wdata)
         for _ in range(max_cycles):
             await self.env.next_cycle()
 
             # Request the flip for the write due at the next edge
             if not int(ram.we.value):
                 continue
-            position = self.find(ram.wdata.value.to_unsigned(), width)
-            if position is None:
+            word = ram.wdata.value.to_unsigned()
+            if not holds_read(word, self.raw):
                 continue
             address = ram.waddr.value.to_unsigned()
-            request(ram, address, 1 << (position + self.bit))
-            self.done = (self.env.cycle, address, position)
-            self.env.log.info("flipping bit %d of DW1 at bit %d of %s word %d in cycle %d", self.bit, position,
+            request(ram, address, self.mask)
+            self.done = (self.env.cycle, address, word)
+            words = sorted({rq_code_word(position) for position in self.positions})
+            self.env.log.info("flipping bits %s (code words %s) of %s word %d in cycle %d", self.positions, words,
                               ram._path, address, self.env.cycle)
+
+            # Check the stored word
             await self.env.cycles(2)
             stored = stored_word(ram, address)
-            if stored is not None and self.find(stored, width) is not None:
-                self.env.fail("%s word %d still holds the clean header after the flip" % (ram._path, address))
+            if stored is not None and stored != word ^ self.mask:
+                self.env.fail("%s word %d holds %#x after the flip, expected %#x" % (
+                    ram._path, address, stored, word ^ self.mask))
             return self.done
         return None
 
@@ -87,12 +117,11 @@ def open_read(env, raw):
     return None
 
 
-def expect_discarded_read(env, raw, answered, deadline=None):
-    """Predict a read whose stored record fails header parity.
+def expect_lost_read(env, raw, event, logged):
+    """Predict a read that is discarded before any sub-request leaves and gets no completion.
 
-    No sub-request of the read may leave and HDR_PARITY counts once on the side where the read entered. When
-    answered, the originator gets the answer of a failed read in its direction's completion mode, no later than
-    deadline. Otherwise the read gets no completion at all.
+    The event counts once on the side where the read entered, and the error logs take its header only when
+    logged.
     """
     model = env.model
     read = open_read(env, raw)
@@ -106,19 +135,13 @@ def expect_discarded_read(env, raw, answered, deadline=None):
         sub.fail_status = T.CPL_CA
         sub.data = {}
         sub.poison = []
-    model.event(read.index, EVT_HDR_PARITY)
+    model.event(read.index, event)
 
     # The log may hold the header as stored, so it is not predicted until it is cleared
-    model.log_open[read.index] = True
-    queue = board.local[read.index]
-    before = len(queue)
-    if not answered:
-        model.reads.finish(read)
-        return read, []
-    model.reads.advance(read)
-    for item in queue[before:]:
-        item.deadline = deadline
-    return read, queue[before:]
+    if logged:
+        model.log_open[read.index] = True
+    model.reads.finish(read)
+    return read
 
 
 # Non-posted queue word of mkb_order

@@ -1,15 +1,17 @@
-# Header parity errors in read records and the tags, credits and space behind them
+# Errors in stored read records and the tags, credits and space behind them
 
 import cocotb
 
 from tb import tlp as T
 from tb.bringup import config_read, finish, program_ids, read_counters, read_raw
-from tb.contain import check_completion_set, check_idle_occupancy, occupancy
+from tb.contain import check_completion_set, check_idle_occupancy, counter_raw, occupancy
 from tb.env import Env
-from tb.model import CAP_AER, EVT_HDR_PARITY
-from tb.parity import (ReadCorrupter, SubRequestCorrupter, expect_discarded_read, expect_dropped_subs,
-                       find_np_queue, find_read_queue, open_read, NP_TAG_COPY_LSB, NP_TAG_LSB)
-from test_read_cases import Read, read_setup, wait_reads, CPL_TIMEOUT_US
+from tb.model import CAP_AER, EVENT_NAMES, EVT_ECC_COR, EVT_ECC_UNCOR, EVT_HDR_PARITY
+from tb.parity import (ReadCorrupter, SubRequestCorrupter, expect_dropped_subs, expect_lost_read, find_np_queue,
+                       find_read_queue, open_read, rq_address_bit, rq_check_bit, rq_header_bit, NP_TAG_COPY_LSB,
+                       NP_TAG_LSB)
+from test_read_cases import (Read, check_read, check_subs, expected_pieces, read_setup, wait_reads,
+                             CPL_TIMEOUT_US)
 
 TAGS = 256
 CYCLES_PER_US = 400
@@ -20,6 +22,11 @@ EARLY_READS = 8
 APB_ERR_LAST = 0x214
 APB_SIDE_STRIDE = 0x100
 AER_UNCOR_STATUS = CAP_AER + 0x04
+AER_COR_STATUS = CAP_AER + 0x10
+AER_UNCORRECTABLE_INTERNAL = 22
+AER_CORRECTED_INTERNAL = 14
+MPS = 256
+MRRS = 512
 
 
 async def hold_every_tag(env, tags, peer, index):
@@ -46,10 +53,10 @@ async def check_tags_free(env, tags, peer, requester, index):
     await wait_reads(env, requester, reads, [1] * len(reads))
 
 
-async def queued_read_parity(dut, index, mode):
-    """A read waiting for tags has a tag bit of its stored header flipped."""
+async def queued_read_error(dut, index, mode, positions, corrected):
+    """A read waiting for tags has bits of its stored record flipped."""
     env = Env(dut, watchdog=300000)
-    tags, peer, requester = await read_setup(env, mps=256, mode=mode, auto=False, index=index)
+    tags, peer, requester = await read_setup(env, mps=MPS, mode=mode, auto=False, index=index)
     side = (env.a, env.b)[index]
     ram = find_read_queue(env, index)
     holders = await hold_every_tag(env, tags, peer, index)
@@ -59,50 +66,82 @@ async def queued_read_parity(dut, index, mode):
     target = Read(env, tags, 2, 0x2_0100, 64, index=index)
     last = Read(env, tags, 2, 0x3_0040, 128, index=index)
     side.inject(first.raw)
-    corrupter = ReadCorrupter(env, ram, target.raw, TARGET_TAG_BIT)
+    corrupter = ReadCorrupter(env, ram, target.raw, positions)
     task = cocotb.start_soon(corrupter.run(600))
     side.inject(target.raw)
     side.inject(last.raw)
     done = await task
-    env.check(done is not None, "the header DW1 of %r was never written into %s" % (target, ram._path))
-    env.log.info("tag bit %d of %r flipped in read queue word %d", TARGET_TAG_BIT, target, done[1])
-    expect_discarded_read(env, target.raw, answered=False)
+    env.check(done is not None, "%r was never written into %s" % (target, ram._path))
+    good = [first, last]
+    if corrected:
+        env.model.event(index, EVT_ECC_COR)
+        good.append(target)
+    else:
+        expect_lost_read(env, target.raw, EVT_ECC_UNCOR, logged=False)
 
     # Release the held tags so the queued reads take theirs
     await env.cycles(50)
     env.log.info("answering the %d held reads", len(holders))
     peer.answer_all()
     peer.auto = True
-    await wait_reads(env, requester, holders + [first, last], [1] * len(holders) + [1, 1], 8000)
+    await wait_reads(env, requester, holders + good, [1] * (len(holders) + len(good)), 8000)
     await env.quiesce(max_cycles=8000)
-    reads = corrupter.read_after_write()
-    env.check(reads, "read queue word %d was never read after the flip, so the case was missed" % done[1])
+    env.check(corrupter.read_after_write(), "read queue word %d was never read after the flip, so the case was "
+              "missed" % done[1])
     corrupter.close()
-    env.check(not requester.of(target), "side %s: the discarded read got completions %s" % (
-        side.name, requester.of(target)))
-    for read in (first, last):
-        check_completion_set(env, read.raw, requester.of(read), "good read next to the discarded one")
+    for read in good:
+        check_subs(env, peer, read, MRRS)
+        check_read(env, requester, read, expected_pieces(env, read, MRRS, MPS))
 
     # Wait past the timeout, in case the bridge answers the discarded read late
-    await env.cycles((CPL_TIMEOUT_US + 3) * CYCLES_PER_US)
-    env.check(not requester.of(target), "side %s: the discarded read was answered late with %s" % (
-        side.name, requester.of(target)))
-    await read_counters(env)
-    await check_idle_occupancy(env, what="after the discard")
-    await check_tags_free(env, tags, peer, requester, index)
+    if not corrected:
+        await env.cycles((CPL_TIMEOUT_US + 3) * CYCLES_PER_US)
+        env.check(not requester.of(target), "side %s: the discarded read got completions %s" % (
+            side.name, requester.of(target)))
+        env.check(not peer.for_read(target), "side %s: the discarded read left as %s" % (
+            side.name, peer.for_read(target)))
+
+    # Count, AER status and occupancy on the ingress side
+    event = EVT_ECC_COR if corrected else EVT_ECC_UNCOR
+    for code in (EVT_ECC_COR, EVT_ECC_UNCOR, EVT_HDR_PARITY):
+        seen = await counter_raw(env, index, code)
+        want = int(code == event)
+        env.check(seen == want, "side %s: %s reads %d, expected %d" % (side.name, EVENT_NAMES[code], seen, want))
+    if corrected:
+        status = await config_read(env, index, AER_COR_STATUS)
+        env.check(status >> AER_CORRECTED_INTERNAL & 1, "side %s: AER correctable status %#x without Corrected "
+                  "Internal Error" % (side.name, status))
+    else:
+        status = await config_read(env, index, AER_UNCOR_STATUS)
+        env.check(status >> AER_UNCORRECTABLE_INTERNAL & 1, "side %s: AER uncorrectable status %#x without "
+                  "Uncorrectable Internal Error" % (side.name, status))
+    await check_idle_occupancy(env, what="after the flip")
     await finish(env)
 
 
 @cocotb.test()
 async def test_parity_queued_read_a2b(dut):
-    """A read from a waiting for tags with a flipped tag bit is discarded, and nothing leaks."""
-    await queued_read_parity(dut, 0, 0)
+    """A read from a waiting for tags with one tag bit flipped is corrected and completes."""
+    await queued_read_error(dut, 0, 0, [rq_header_bit(1, 8 + TARGET_TAG_BIT)], corrected=True)
 
 
 @cocotb.test()
 async def test_parity_queued_read_b2a(dut):
-    """A read from b waiting for tags with a flipped tag bit is discarded, and nothing leaks."""
-    await queued_read_parity(dut, 1, 1)
+    """A read from b waiting for tags with one flip in each of two code words is corrected and completes."""
+    await queued_read_error(dut, 1, 1, [rq_address_bit(40), rq_check_bit(3, 2)], corrected=True)
+
+
+@cocotb.test()
+async def test_uncorrectable_queued_read_a2b(dut):
+    """A read from a waiting for tags with two tag bits flipped is discarded and left to its timeout."""
+    await queued_read_error(dut, 0, 0, [rq_header_bit(1, 8 + TARGET_TAG_BIT), rq_header_bit(1, 9 + TARGET_TAG_BIT)],
+                            corrected=False)
+
+
+@cocotb.test()
+async def test_uncorrectable_queued_read_b2a(dut):
+    """A read from b waiting for tags with a data and a check bit of the short code word flipped is discarded."""
+    await queued_read_error(dut, 1, 1, [rq_header_bit(3, 4), rq_check_bit(3, 2)], corrected=False)
 
 
 class NonPostedHold:

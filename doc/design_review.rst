@@ -205,8 +205,11 @@ or run that covers it. A finding whose test does not exist yet says so.
        only.
      - Unit tests of mkb_split, mkb_edit, mkb_order and mkb_tx (parity
        errors injected); top-level ``header_parity`` (posted writes),
-       ``parity_queued_read_a2b`` and ``parity_queued_read_b2a`` (a read
-       waiting for tags), ``leak_a2b_abort``, ``leak_a2b_all_ones``,
+       ``parity_queued_read_a2b`` and ``parity_queued_read_b2a`` (a single
+       bit error in the record of a read waiting for tags, corrected),
+       ``uncorrectable_queued_read_a2b`` and ``uncorrectable_queued_read_b2a``
+       (two bit errors in one code word of that record, discarded and
+       counted), ``leak_a2b_abort``, ``leak_a2b_all_ones``,
        ``leak_b2a_abort``, ``leak_b2a_all_ones`` and ``leak_double_fault``
        (read sub-requests in the egress non-posted queue, whose tags must not
        leak).

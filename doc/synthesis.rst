@@ -322,6 +322,14 @@ when a slack is negative, or when the router leaves a violation.
      - +8.9, 0.0
      - +1390.7, 0.0
      - +51.5, 0.0
+   * - mkb_split
+     - 11,749
+     - 44 %
+     - 0
+     - +612.4, 0.0
+     - +31.7, 0.0
+     - +1074.3, 0.0
+     - +2.4, 0.0
 
 The ``mkb_err`` layout was made with ``make pnr UNIT=mkb_err`` on the tree
 before the AER changes (advisory errors, Unsupported Request Reporting
@@ -329,10 +337,14 @@ Enable and the BAR0 write of a wrong size), which added logic to the unit,
 so it is one run behind the unit as it stands. It took 28 minutes with two
 flow threads on a loaded machine.
 
-The layout of ``mkb_split`` was stopped in detailed routing after about 90
-minutes with two flow threads on a machine shared with other runs. Global
-routing needed extra iterations to remove overflow, and the router had
-2,855 violations after its first iteration. No other unit has been laid out.
+The ``mkb_split`` layout was made with ``make pnr UNIT=mkb_split`` with
+three flow threads on a heavily loaded machine and took 9,524 s. Global
+routing needed extra iterations to remove overflow, and detailed routing
+started from 2,933 violations (mostly end-of-line keep-out on M2) and
+cleared them all. It was made on the tree before the read queue records
+of the splitter were protected by SECDED, which added about 1,500 cells
+(``make synth``), so it is one change behind the unit as it stands. An
+earlier attempt had been stopped in detailed routing.
 The units that exceed the 60,000-cell budget (``mkb_tag`` and
 ``mkb_cplbuf``) are not meant for ``make pnr`` until they meet it.
 

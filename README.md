@@ -53,7 +53,8 @@ The features below are built and run at the top level.
 - Reads cut at 256-byte steps and the egress Max Read Request Size from the
   start rounded down to 128 bytes, with the original byte enables on the first
   and last sub-request and zero-length reads. A 32-entry read queue per
-  direction returns NPH credits as reads get their tags.
+  direction returns NPH credits as reads get their tags. Its records are
+  stored with SECDED, so a single bit error in a waiting read is corrected.
 - A 256-entry tag tracker per direction with a region-then-block free-tag
   search, a completion port for two completions per cycle with in-order
   bypass, Byte Count, Lower Address, length, requester and completer checks,
@@ -64,7 +65,9 @@ The features below are built and run at the top level.
   Sent tags without all their bytes are quarantined before reuse. Only the
   per-tag state and the flags needed for all tags at once are in flops, and
   the rest of each tag's context is in RAM copies, one per read port, with a
-  bypass for writes in flight.
+  bypass for writes in flight. Every tracker RAM word carries SECDED. A
+  single flip is corrected and counted, and an uncorrectable word fails the
+  read in the completion mode instead of sending data under a wrong count.
 - A read sub-request whose header fails parity in the egress queue still
   returns its tag: the record carries a second, separately protected copy of
   the tag, the tracker answers the read in the completion mode and frees the
@@ -73,7 +76,12 @@ The features below are built and run at the top level.
   direction is flushed with synthesized completions in the selected mode,
   queued writes and reads toward the dead side are discarded and counted,
   reads from it become orphans, and the side is re-armed once its host sets
-  Bus Master Enable and the flush is over.
+  Bus Master Enable and the flush is over. Requests that a side received
+  before it went down are committed under the old link's configuration
+  before its function resets, and its receive port stays closed until then,
+  so posted writes of the old link still reach the peer and nothing of the
+  old link is matched against reset BARs or mixes with the next link's
+  requests.
 - AER status, masks, severity, First Error Pointer and header log per
   function (sticky across a link-down), and ERR_COR, ERR_NONFATAL and
   ERR_FATAL messages under the reporting enables, Unsupported Request

@@ -36,7 +36,7 @@ that makes it fail::
 
    top/example  the open item that makes it fail
 
-The list holds ``top/soak_seed_9_round_1`` with its reason.
+The list is empty on this tree.
 
 ``make test-top`` leaves out the tests listed in ``dv/regress_only.txt``,
 so that CI stays within its time on a 2-core machine, and prints each one
@@ -1115,14 +1115,17 @@ These faults of the testbench were found and fixed:
   although the side is down only from the next cycle (containment seeds 7,
   8 and 11).
 
-One design fault remains. After a link-down or hot reset of the side whose
-reads are in flight, the port checker of that direction's tracker finds a
-tag that owes a record and gets none (``a_record_due``) about 5,000 cycles
-later, and the simulator stops (A2B after a link-down of A on seeds 1, 6
-and 9, B2A after a hot reset of B on seed 12). ``test_soak_seed_9_round_1`` reproduces it and is listed
-in ``dv/known_failures.txt``. ``test_requester_down_after_reads_complete``
+One design fault was seen and is not explained. After a link-down or hot
+reset of the side whose reads are in flight, the port checker of that
+direction's tracker found a tag that owed a record and got none
+(``a_record_due``) about 5,000 cycles later, and the simulator stopped (A2B
+after a link-down of A on seeds 1, 6 and 9, B2A after a hot reset of B on
+seed 12). ``test_soak_seed_9_round_1`` was written to reproduce it. On the
+current tree the random stream of that test has moved, its round takes side
+B down instead of A, and it passes, so the test no longer reaches the fault
+and is not on the known-failure list. ``test_requester_down_after_reads_complete``
 takes side A down while the completions of three-step reads wait for CPLH
-toward A, and passes.
+toward A, and passes. The fault is listed in the README's known issues.
 
 Functional coverage
 -------------------

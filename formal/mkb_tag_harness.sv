@@ -52,6 +52,12 @@ module mkb_tag_harness #(
   localparam IDX_W = $clog2(TAGS);
   localparam QUARANTINE_CYCLES = US_CYCLES;
 
+  // Refuse a timebase below one sweep round per microsecond, because the
+  // tracker's 2-bit quarantine generation could then wrap before the visit
+  if (US_CYCLES < TAGS) begin : g_timebase
+    $error("mkb_tag_harness: US_CYCLES (%0d) must be at least TAGS (%0d)", US_CYCLES, TAGS);
+  end
+
   // A real completion comes at least this many cycles after its departure,
   // because the departure report is recorded before any completion can
   // arrive. Earlier ones are still driven but decide nothing.

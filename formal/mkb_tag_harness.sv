@@ -437,6 +437,14 @@ module mkb_tag_harness #(
   always @* assume (in_em_ready || stall_reg < 2'd2);
 `endif
 
+  // A completion names one of the tracker's tags only with T9 and T8 clear,
+  // because every sub-request leaves with an 8-bit tag. One with a set bit
+  // or another requester ID is unexpected and leaves the entry as it was.
+  function automatic for_tracker(input [`MKB_HDR_W-1:0] hdr);
+    for_tracker = hdr[`MKB_H_TYPE] == `MKB_TYPE_CPL && !hdr[`MKB_H_T9] && !hdr[`MKB_H_T8] &&
+        hdr[`MKB_H_CRID] == own_rid;
+  endfunction
+
   // Well-formed final completion of a whole sub-request in one half
   function automatic is_final(input [`MKB_HDR_W-1:0] hdr, input [IDX_W-1:0] t);
     reg [9:0] end_byte;
@@ -444,11 +452,13 @@ module mkb_tag_harness #(
     begin
       end_byte = {3'd0, start_reg[t]} + bytes_reg[t][9:0];
       dws = {2'b00, end_byte[9:2]} + {9'd0, end_byte[1:0] != 2'b00} - {5'd0, start_reg[t][6:2]};
-      is_final = hdr[`MKB_H_FMT] == `MKB_FMT_3DW_D && hdr[`MKB_H_CSTATUS] == `MKB_CPL_SC &&
-          hdr[`MKB_H_CRID] == own_rid && hdr[`MKB_H_BCNT] == bytes_reg[t][11:0] &&
+      is_final = for_tracker(hdr) && hdr[`MKB_H_FMT] == `MKB_FMT_3DW_D &&
+          hdr[`MKB_H_CSTATUS] == `MKB_CPL_SC && hdr[`MKB_H_BCNT] == bytes_reg[t][11:0] &&
           hdr[`MKB_H_LADDR] == start_reg[t] && hdr[`MKB_H_LEN] == dws && !zero_reg[t];
     end
   endfunction
+
+  wire first_for_tracker = for_tracker(in_cs_hdr[`MKB_HDR_W-1:0]);
 
   wire [1:0] final_lane;
   genvar lane;
@@ -460,7 +470,7 @@ module mkb_tag_harness #(
           tag < TAGS && owed_reg[tag[IDX_W-1:0]] && !exempt_reg[tag[IDX_W-1:0]] && sent_reg[tag[IDX_W-1:0]] &&
           !flushed_reg[tag[IDX_W-1:0]] && !partial_reg[tag[IDX_W-1:0]] && is_final(
           hdr, tag[IDX_W-1:0]
-      ) && !(lane == 1 && in_cs_valid[0] && cs_tag0 == tag) && qage_reg[tag[IDX_W-1:0]] >= DEP_GAP;
+      ) && !(lane == 1 && in_cs_valid[0] && cs_tag0 == tag && first_for_tracker) && qage_reg[tag[IDX_W-1:0]] >= DEP_GAP;
     end
   endgenerate
 

@@ -932,8 +932,13 @@ cycle. The proofs are listed in ``formal/`` as one ``.sby`` file each, and
 ``formal/ci.txt`` with ``scripts/prove.sh --ci`` (``make prove-ci``).
 
 The harness sets the tracker's timebase parameters so that a whole tag life
-fits in a few dozen cycles. ``US_CYCLES`` cannot go below ``TAGS``, because a
-quarantine generation must outlast one sweep round.
+fits in a few dozen cycles. ``US_CYCLES`` must be at least ``TAGS``, because a
+quarantine generation must outlast one sweep round, or the 2-bit generation
+of a quarantined tag can wrap before the sweep visits it. The harness does
+not elaborate with a smaller value. At 8 tags the proofs therefore run at
+the shortest timebase that the tracker allows, and the quarantine period of
+8 cycles is the longest step of the tag life below. A shorter tag life would
+need fewer tags.
 
 .. list-table::
    :header-rows: 1
@@ -994,9 +999,10 @@ link-down.
        out while it still owes a record.
      - bounded, depth 12
    * - ``mkb_tag_race``
-     - A completion that carries a whole sub-request in one half, with the
-       right requester ID, Byte Count, Lower Address and Length, as the
-       first completion after the departure and at least 4 cycles after it,
+     - A completion that carries a whole sub-request in one half, with
+       type CplD, T9 and T8 clear, status SC and the right requester ID,
+       Byte Count, Lower Address and Length, as the first completion after
+       the departure and at least 4 cycles after it,
        decides the record: when its verdict accepts it, the record is data,
        and when the verdict rejects it, the record is a failure. This is the
        same-cycle rule of the specification seen at the ports, whatever the
@@ -1215,7 +1221,8 @@ end.
 
 The tracker's RAM copies then gained SECDED. On that tree
 ``mkb_tag_reuse`` passed again by k-induction in 380 s and ``mkb_tag_once``
-in 219 s, run two at a time. The other proofs were not run on it.
+in 219 s, run two at a time. ``mkb_tag_race`` was also run on it (below),
+and the other proofs were not.
 
 The induction step of ``mkb_tag_reuse`` did not finish in 25 minutes with
 yices, and ``abc pdr`` did not converge in 10 minutes. With bitwuzla it
@@ -1233,8 +1240,10 @@ finish within 5 minutes each but are left to ``make prove``, because they
 overlap (both check the timeout of reads) and CI has to fit 60 minutes on 2
 cores.
 
-``mkb_tag_race`` was not run at the proof timebase, because the tracker's
-fix of the race below had not landed when these runs were made.
+``mkb_tag_race`` failed at step 16 at the proof timebase on the tree with
+SECDED RAM copies, in 1616 s (see Faults in the harness). That failure came
+from the harness, which has been fixed since. The rerun with the fixed
+harness is given in the table above.
 ``mkb_tag_cover`` did not finish: after 10 minutes at step 12 it had
 reached every cover point except ``cover_data`` and ``cover_race``. An
 earlier run at the shipped timebase reached ``cover_race`` at step 15 and
@@ -1290,11 +1299,51 @@ departure. The one cycle in which ``flush_busy`` is low while the pass
 fails every allocation remains: a read accepted in that cycle is answered
 as flushed although the splitter saw the peer as usable.
 
-``mkb_tag_race`` failed at step 16 at the shipped timebase, before this
-work. Tag 0 departs, and 5 cycles later both halves of one beat carry the
-same whole completion for it. The tracker rejects the copy in half 0 and accepts the
-one in half 1, where the specification applies half 0 first and makes half
-1 an Unexpected Completion.
+Faults in the harness
+~~~~~~~~~~~~~~~~~~~~~
+
+``mkb_tag_race`` failed at step 16 with ``race_fail`` at the proof
+timebase on the tree with SECDED RAM copies. An earlier run at the shipped
+timebase failed at the same step on a beat of the same kind (tag 0, both
+halves, 5 cycles after the departure) and was read then as a tracker fault.
+Its trace was not kept, so its T9 and T8 bits have not been checked. The
+trace of the new run shows a fault in the harness, not in the tracker. The
+tracker is in all-ones mode and the egress function has requester ID 0000h.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 85
+
+   * - Cycle
+     - Inputs and outputs
+   * - 4
+     - Tag 0 is handed out for a sub-request of 145 bytes at Lower Address
+       46
+   * - 5
+     - Tag 0 leaves
+   * - 10
+     - Both halves of one beat carry a CplD with status SC, Byte Count 145,
+       Lower Address 46 and Length 37 for tag 0, ending without nullify.
+       Half 0 has T8 set and half 1 has T8 clear. The completer IDs differ
+   * - 13
+     - The verdicts reject half 0 and accept half 1
+   * - 15
+     - The record of tag 0 is data
+
+The completion in half 0 carries the 10-bit tag 256, which no sub-request
+of this tracker uses, so it is an Unexpected Completion and leaves the entry
+as it was. The completion in half 1 is then the first completion for tag 0
+and carries all its bytes, so the tracker is right to accept it and to give
+a data record. The harness took the tag from bits [79:72] only and did not
+check T9 and T8, so it counted half 0 as the deciding final completion, and
+it ignored half 1 because half 0 named the same 8-bit tag.
+
+The harness now counts a completion as final only when its type is Cpl,
+T9 and T8 are clear, its requester ID is the egress function's and the
+status, Byte Count, Lower Address and Length fit the whole sub-request. A
+completion in half 1 is ignored only when half 0 names the same tag with T9
+and T8 clear and the right requester ID, because only then can half 0 be
+accepted first.
 
 Port checker
 ~~~~~~~~~~~~

@@ -253,7 +253,8 @@ module mkb_tag_harness #(
 
   wire [6:0] sub_start = in_alloc_rec[38:32];
   wire [`MKB_SBYTES_W-1:0] sub_bytes = in_alloc_rec[`MKB_TA_SBYTES];
-  wire [`MKB_SBYTES_W-1:0] sub_end = {6'd0, sub_start} + sub_bytes;
+  // Add with a carry, or a sub-request of nearly 8 KiB wraps to a small end
+  wire [`MKB_SBYTES_W:0] sub_end = {7'd0, sub_start} + {1'b0, sub_bytes};
 
   always @* begin
     if (in_alloc_valid) begin
@@ -269,7 +270,7 @@ module mkb_tag_harness #(
         end
 
         // Each sub-request fits its 256-byte slot
-        assume (sub_bytes != '0 && sub_end <= `MKB_SBYTES_W'd256);
+        assume (sub_bytes != '0 && sub_end <= 14'd256);
         assume (!chain_open_reg || sub_start == 7'd0);
         assume (!in_alloc_rec[`MKB_TA_ZERO] ||
                 (sub_bytes == `MKB_SBYTES_W'd1 && in_alloc_rec[33:32] == 2'b00 && chain_len == 2'd1 &&

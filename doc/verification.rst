@@ -1198,8 +1198,8 @@ end.
      - bmc, smtbmc yices
      - 20
      - no
-     - not run at this timebase
-     - 25 min to the failure on the earlier tree
+     - running with both harness fixes, see below
+     - 1616 s and 1457 s to the two harness faults
    * - ``mkb_tag_timeout``
      - bmc, abc bmc3
      - 48
@@ -1241,9 +1241,9 @@ overlap (both check the timeout of reads) and CI has to fit 60 minutes on 2
 cores.
 
 ``mkb_tag_race`` failed at step 16 at the proof timebase on the tree with
-SECDED RAM copies, in 1616 s (see Faults in the harness). That failure came
-from the harness, which has been fixed since. The rerun with the fixed
-harness is given in the table above.
+SECDED RAM copies, in 1616 s, and again in 1457 s after the first fix. Both
+failures came from the harness (see Faults in the harness), which has been
+fixed since. The rerun with both fixes is given in the table above.
 ``mkb_tag_cover`` did not finish: after 10 minutes at step 12 it had
 reached every cover point except ``cover_data`` and ``cover_race``. An
 earlier run at the shipped timebase reached ``cover_race`` at step 15 and
@@ -1345,6 +1345,19 @@ completion in half 1 is ignored only when half 0 names the same tag with T9
 and T8 clear and the right requester ID, because only then can half 0 be
 accepted first.
 
+With that fix the proof failed again at step 16, in 1457 s, on a second
+fault in the harness. Its splitter model checked that a sub-request fits its
+slot with a 13-bit sum of start offset and byte count, which wraps. Tag 0
+was handed out for 8102 bytes at offset 112, a sub-request that the splitter
+never issues. The tracker keeps the lacking bytes in 9 bits and so expected
+422 bytes. It rejected a CplD with Byte Count 4006 (the harness's 12-bit
+view of 8102) in half 0 and accepted one with Byte Count 422 in half 1. The
+sum now carries, so every sub-request lies within its 256-byte slot.
+
+Both fixes only add conditions to the harness's assumptions or narrow the
+completions that decide ``mkb_tag_race``, so the earlier passes of
+``mkb_tag_reuse`` and ``mkb_tag_once`` still hold. They were not rerun.
+
 Port checker
 ~~~~~~~~~~~~
 
@@ -1354,6 +1367,12 @@ simulation at the full size, from the ports only, with one shadow entry per
 tag. It also checks that the tracker offers a record whenever a non-exempt
 record is overdue. The checker runs in the mkb_tag unit testbench, in the
 replay testbench ``dv/unit/mkb_tag_replay`` and in every top-level test.
+
+The checker's test for a deciding final completion does not check the type,
+T9 and T8 yet. A beat whose half 0 carries a CplD with T9 or T8 set for a
+pending tag and whose half 1 carries the real final completion can therefore
+make it fail on a correct tracker, as the harness did (see Faults in the
+harness).
 
 The replay testbench drives the counterexample of ``mkb_tag_reuse`` on the
 tracker before its quarantine fix into ``mkb_tag`` at the proof timebase

@@ -1190,8 +1190,13 @@ cycle. The proofs are listed in ``formal/`` as one ``.sby`` file each, and
 ``formal/ci.txt`` with ``scripts/prove.sh --ci`` (``make prove-ci``).
 
 The harness sets the tracker's timebase parameters so that a whole tag life
-fits in a few dozen cycles. ``US_CYCLES`` cannot go below ``TAGS``, because a
-quarantine generation must outlast one sweep round.
+fits in a few dozen cycles. ``US_CYCLES`` must be at least ``TAGS``, because a
+quarantine generation must outlast one sweep round, or the 2-bit generation
+of a quarantined tag can wrap before the sweep visits it. The harness does
+not elaborate with a smaller value. At 8 tags the proofs therefore run at
+the shortest timebase that the tracker allows, and the quarantine period of
+8 cycles is the longest step of the tag life below. A shorter tag life would
+need fewer tags.
 
 .. list-table::
    :header-rows: 1
@@ -1252,9 +1257,10 @@ link-down.
        out while it still owes a record.
      - bounded, depth 12
    * - ``mkb_tag_race``
-     - A completion that carries a whole sub-request in one half, with the
-       right requester ID, Byte Count, Lower Address and Length, as the
-       first completion after the departure and at least 4 cycles after it,
+     - A completion that carries a whole sub-request in one half, with
+       type CplD, T9 and T8 clear, status SC and the right requester ID,
+       Byte Count, Lower Address and Length, as the first completion after
+       the departure and at least 4 cycles after it,
        decides the record: when its verdict accepts it, the record is data,
        and when the verdict rejects it, the record is a failure. This is the
        same-cycle rule of the specification seen at the ports, whatever the
@@ -1450,8 +1456,8 @@ end.
      - bmc, smtbmc yices
      - 20
      - no
-     - not run at this timebase
-     - 25 min to the failure on the earlier tree
+     - running with both harness fixes, see below
+     - 1616 s and 1457 s to the two harness faults
    * - ``mkb_tag_timeout``
      - bmc, abc bmc3
      - 48
@@ -1473,7 +1479,8 @@ end.
 
 The tracker's RAM copies then gained SECDED. On that tree
 ``mkb_tag_reuse`` passed again by k-induction in 380 s and ``mkb_tag_once``
-in 219 s, run two at a time. The other proofs were not run on it.
+in 219 s, run two at a time. ``mkb_tag_race`` was also run on it (below),
+and the other proofs were not.
 
 The induction step of ``mkb_tag_reuse`` did not finish in 25 minutes with
 yices, and ``abc pdr`` did not converge in 10 minutes. With bitwuzla it
@@ -1491,8 +1498,10 @@ finish within 5 minutes each but are left to ``make prove``, because they
 overlap (both check the timeout of reads) and CI has to fit 60 minutes on 2
 cores.
 
-``mkb_tag_race`` was not run at the proof timebase, because the tracker's
-fix of the race below had not landed when these runs were made.
+``mkb_tag_race`` failed at step 16 at the proof timebase on the tree with
+SECDED RAM copies, in 1616 s, and again in 1457 s after the first fix. Both
+failures came from the harness (see Faults in the harness), which has been
+fixed since. The rerun with both fixes is given in the table above.
 ``mkb_tag_cover`` did not finish: after 10 minutes at step 12 it had
 reached every cover point except ``cover_data`` and ``cover_race``. An
 earlier run at the shipped timebase reached ``cover_race`` at step 15 and
@@ -1548,11 +1557,64 @@ departure. The one cycle in which ``flush_busy`` is low while the pass
 fails every allocation remains: a read accepted in that cycle is answered
 as flushed although the splitter saw the peer as usable.
 
-``mkb_tag_race`` failed at step 16 at the shipped timebase, before this
-work. Tag 0 departs, and 5 cycles later both halves of one beat carry the
-same whole completion for it. The tracker rejects the copy in half 0 and accepts the
-one in half 1, where the specification applies half 0 first and makes half
-1 an Unexpected Completion.
+Faults in the harness
+~~~~~~~~~~~~~~~~~~~~~
+
+``mkb_tag_race`` failed at step 16 with ``race_fail`` at the proof
+timebase on the tree with SECDED RAM copies. An earlier run at the shipped
+timebase failed at the same step on a beat of the same kind (tag 0, both
+halves, 5 cycles after the departure) and was read then as a tracker fault.
+Its trace was not kept, so its T9 and T8 bits have not been checked. The
+trace of the new run shows a fault in the harness, not in the tracker. The
+tracker is in all-ones mode and the egress function has requester ID 0000h.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 85
+
+   * - Cycle
+     - Inputs and outputs
+   * - 4
+     - Tag 0 is handed out for a sub-request of 145 bytes at Lower Address
+       46
+   * - 5
+     - Tag 0 leaves
+   * - 10
+     - Both halves of one beat carry a CplD with status SC, Byte Count 145,
+       Lower Address 46 and Length 37 for tag 0, ending without nullify.
+       Half 0 has T8 set and half 1 has T8 clear. The completer IDs differ
+   * - 13
+     - The verdicts reject half 0 and accept half 1
+   * - 15
+     - The record of tag 0 is data
+
+The completion in half 0 carries the 10-bit tag 256, which no sub-request
+of this tracker uses, so it is an Unexpected Completion and leaves the entry
+as it was. The completion in half 1 is then the first completion for tag 0
+and carries all its bytes, so the tracker is right to accept it and to give
+a data record. The harness took the tag from bits [79:72] only and did not
+check T9 and T8, so it counted half 0 as the deciding final completion, and
+it ignored half 1 because half 0 named the same 8-bit tag.
+
+The harness now counts a completion as final only when its type is Cpl,
+T9 and T8 are clear, its requester ID is the egress function's and the
+status, Byte Count, Lower Address and Length fit the whole sub-request. A
+completion in half 1 is ignored only when half 0 names the same tag with T9
+and T8 clear and the right requester ID, because only then can half 0 be
+accepted first.
+
+With that fix the proof failed again at step 16, in 1457 s, on a second
+fault in the harness. Its splitter model checked that a sub-request fits its
+slot with a 13-bit sum of start offset and byte count, which wraps. Tag 0
+was handed out for 8102 bytes at offset 112, a sub-request that the splitter
+never issues. The tracker keeps the lacking bytes in 9 bits and so expected
+422 bytes. It rejected a CplD with Byte Count 4006 (the harness's 12-bit
+view of 8102) in half 0 and accepted one with Byte Count 422 in half 1. The
+sum now carries, so every sub-request lies within its 256-byte slot.
+
+Both fixes only add conditions to the harness's assumptions or narrow the
+completions that decide ``mkb_tag_race``, so the earlier passes of
+``mkb_tag_reuse`` and ``mkb_tag_once`` still hold. They were not rerun.
 
 Port checker
 ~~~~~~~~~~~~
@@ -1563,6 +1625,12 @@ simulation at the full size, from the ports only, with one shadow entry per
 tag. It also checks that the tracker offers a record whenever a non-exempt
 record is overdue. The checker runs in the mkb_tag unit testbench, in the
 replay testbench ``dv/unit/mkb_tag_replay`` and in every top-level test.
+
+The checker's test for a deciding final completion does not check the type,
+T9 and T8 yet. A beat whose half 0 carries a CplD with T9 or T8 set for a
+pending tag and whose half 1 carries the real final completion can therefore
+make it fail on a correct tracker, as the harness did (see Faults in the
+harness).
 
 The replay testbench drives the counterexample of ``mkb_tag_reuse`` on the
 tracker before its quarantine fix into ``mkb_tag`` at the proof timebase

@@ -52,6 +52,12 @@ module mkb_tag_harness #(
   localparam IDX_W = $clog2(TAGS);
   localparam QUARANTINE_CYCLES = US_CYCLES;
 
+  // Refuse a timebase below one sweep round per microsecond, because the
+  // tracker's 2-bit quarantine generation could then wrap before the visit
+  if (US_CYCLES < TAGS) begin : g_timebase
+    $error("mkb_tag_harness: US_CYCLES (%0d) must be at least TAGS (%0d)", US_CYCLES, TAGS);
+  end
+
   // A real completion comes at least this many cycles after its departure,
   // because the departure report is recorded before any completion can
   // arrive. Earlier ones are still driven but decide nothing.
@@ -247,7 +253,8 @@ module mkb_tag_harness #(
 
   wire [6:0] sub_start = in_alloc_rec[38:32];
   wire [`MKB_SBYTES_W-1:0] sub_bytes = in_alloc_rec[`MKB_TA_SBYTES];
-  wire [`MKB_SBYTES_W-1:0] sub_end = {6'd0, sub_start} + sub_bytes;
+  // Add with a carry, or a sub-request of nearly 8 KiB wraps to a small end
+  wire [`MKB_SBYTES_W:0] sub_end = {7'd0, sub_start} + {1'b0, sub_bytes};
 
   always @* begin
     if (in_alloc_valid) begin
@@ -263,7 +270,7 @@ module mkb_tag_harness #(
         end
 
         // Each sub-request fits its 256-byte slot
-        assume (sub_bytes != '0 && sub_end <= `MKB_SBYTES_W'd256);
+        assume (sub_bytes != '0 && sub_end <= 14'd256);
         assume (!chain_open_reg || sub_start == 7'd0);
         assume (!in_alloc_rec[`MKB_TA_ZERO] ||
                 (sub_bytes == `MKB_SBYTES_W'd1 && in_alloc_rec[33:32] == 2'b00 && chain_len == 2'd1 &&
@@ -431,6 +438,14 @@ module mkb_tag_harness #(
   always @* assume (in_em_ready || stall_reg < 2'd2);
 `endif
 
+  // A completion names one of the tracker's tags only with T9 and T8 clear,
+  // because every sub-request leaves with an 8-bit tag. One with a set bit
+  // or another requester ID is unexpected and leaves the entry as it was.
+  function automatic for_tracker(input [`MKB_HDR_W-1:0] hdr);
+    for_tracker = hdr[`MKB_H_TYPE] == `MKB_TYPE_CPL && !hdr[`MKB_H_T9] && !hdr[`MKB_H_T8] &&
+        hdr[`MKB_H_CRID] == own_rid;
+  endfunction
+
   // Well-formed final completion of a whole sub-request in one half
   function automatic is_final(input [`MKB_HDR_W-1:0] hdr, input [IDX_W-1:0] t);
     reg [9:0] end_byte;
@@ -438,11 +453,13 @@ module mkb_tag_harness #(
     begin
       end_byte = {3'd0, start_reg[t]} + bytes_reg[t][9:0];
       dws = {2'b00, end_byte[9:2]} + {9'd0, end_byte[1:0] != 2'b00} - {5'd0, start_reg[t][6:2]};
-      is_final = hdr[`MKB_H_FMT] == `MKB_FMT_3DW_D && hdr[`MKB_H_CSTATUS] == `MKB_CPL_SC &&
-          hdr[`MKB_H_CRID] == own_rid && hdr[`MKB_H_BCNT] == bytes_reg[t][11:0] &&
+      is_final = for_tracker(hdr) && hdr[`MKB_H_FMT] == `MKB_FMT_3DW_D &&
+          hdr[`MKB_H_CSTATUS] == `MKB_CPL_SC && hdr[`MKB_H_BCNT] == bytes_reg[t][11:0] &&
           hdr[`MKB_H_LADDR] == start_reg[t] && hdr[`MKB_H_LEN] == dws && !zero_reg[t];
     end
   endfunction
+
+  wire first_for_tracker = for_tracker(in_cs_hdr[`MKB_HDR_W-1:0]);
 
   wire [1:0] final_lane;
   genvar lane;
@@ -454,7 +471,7 @@ module mkb_tag_harness #(
           tag < TAGS && owed_reg[tag[IDX_W-1:0]] && !exempt_reg[tag[IDX_W-1:0]] && sent_reg[tag[IDX_W-1:0]] &&
           !flushed_reg[tag[IDX_W-1:0]] && !partial_reg[tag[IDX_W-1:0]] && is_final(
           hdr, tag[IDX_W-1:0]
-      ) && !(lane == 1 && in_cs_valid[0] && cs_tag0 == tag) && qage_reg[tag[IDX_W-1:0]] >= DEP_GAP;
+      ) && !(lane == 1 && in_cs_valid[0] && cs_tag0 == tag && first_for_tracker) && qage_reg[tag[IDX_W-1:0]] >= DEP_GAP;
     end
   endgenerate
 

@@ -1198,8 +1198,8 @@ end.
      - bmc, smtbmc yices
      - 20
      - no
-     - running with both harness fixes, see below
-     - 1616 s and 1457 s to the two harness faults
+     - not finished, no failure up to step 15
+     - stopped in step 16 after 15 min
    * - ``mkb_tag_timeout``
      - bmc, abc bmc3
      - 48
@@ -1243,7 +1243,10 @@ cores.
 ``mkb_tag_race`` failed at step 16 at the proof timebase on the tree with
 SECDED RAM copies, in 1616 s, and again in 1457 s after the first fix. Both
 failures came from the harness (see Faults in the harness), which has been
-fixed since. The rerun with both fixes is given in the table above.
+fixed since. With both fixes it checked steps 0 to 15 without a failure in
+10 minutes, the depth at which both faults had shown, and was stopped after
+5 more minutes in step 16. Depth 20 has not been reached, so the race proof
+does not pass yet.
 ``mkb_tag_cover`` did not finish: after 10 minutes at step 12 it had
 reached every cover point except ``cover_data`` and ``cover_race``. An
 earlier run at the shipped timebase reached ``cover_race`` at step 15 and

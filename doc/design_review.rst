@@ -295,10 +295,11 @@ or run that covers it. A finding whose test does not exist yet says so.
      - Completion and pipeline models (``make model``); unit test of mkb_tag
        (completions raced against departures and expiry in the random
        phases, and the context bypass tests); top-level
-       ``completion_meets_timeout``; proof ``formal/mkb_tag_race.sby``,
-       which fails with a counterexample in which two identical completions
-       for one tag arrive in one beat and the second one is accepted (known
-       issue).
+       ``completion_meets_timeout`` and ``two_completions_one_beat``; proof
+       ``formal/mkb_tag_race.sby``, whose earlier counterexamples were faults
+       of its harness (a completion with T8 set counted as naming the tag,
+       and a wrapping slot check) and which has not reached its depth of 20
+       since they were fixed (no failure in steps 0 to 15).
    * - R24
      - The peer goes down with 256 reads outstanding. A flush that fails
        one tag per cycle and an emitter that answers one read per piece must

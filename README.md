@@ -185,87 +185,97 @@ The simulation figures below come from the top-level tests on this tree.
 
 ## Known issues
 
-Design faults found and not fixed yet:
+Design faults and weaknesses found and not fixed yet:
 
-- Posted writes can be lost at a hot reset. The function of a side returns
-  to its reset values in the first cycle of down, while writes that the side
-  received up to about five cycles earlier still wait for the window match
-  in `mkb_xlat`. They then miss every window and are dropped
-  (`top/hot_reset_pulse_beat`, a known failure). Writes in the beat taken
-  during the hot reset pulse itself are no longer lost.
-- The tracker can hand out a tag again before its quarantine ends. The port
-  checker of the `mkb_tag` unit testbench fires on seed 2 when a tag whose
-  sub-request left unanswered is allocated 215 cycles later
-  (`unit/mkb_tag`, a known failure, which covers every seed of that
-  testbench).
-- Two identical completions for one tag in the two halves of one beat: the
-  tracker rejects the first and accepts the second, where the specification
-  applies the first and makes the second an Unexpected Completion
-  (`formal/mkb_tag_race.sby` fails with this counterexample).
-- The tracker's RAM context has no parity or ECC, so a bit flip there can
-  give a wrong Byte Count.
-- Requests still in the receive queue of a side when it goes down enter
-  `mkb_xlat` after it drains, as if from the new link (found by reading). On
-  an earlier tree, `top/contain_random` on seed 8 saw a read answered after
-  its own side went down, which may be this. The soak test and the
-  containment test on seed 10 pass on this tree, but `make soak` (seeds 1 to
-  12, eight rounds) has not been run on it.
-- An earlier version of the soak test once saw a completion with Relaxed
-  Ordering clear pass an earlier posted write toward the same host. It was
-  not reproduced on this tree.
-- On a one-cycle hot reset pulse, a write of the old link taken in that cycle
-  lowers the posted credit debt of `mkb_pbuf` but not its advertisement, so
-  the next advertisement can exceed the free space less the reserve by that
-  write (found by reading, no test).
+- The random soak once stopped on the tracker's port checker
+  (`a_record_due`): after a link-down or hot reset of the side whose reads
+  were in flight, a tag owed a completion record and got none about 5,000
+  cycles later (seeds 1, 6, 9 and 12 with eight rounds, on the tree before
+  the hot reset and tracker fixes). The cause was not found.
+  `top/soak_seed_9_round_1` was written to replay it, but on this tree its
+  random stream takes the other side down and it passes, so it no longer
+  reaches the fault. Reading the tracker found two windows after a one-cycle
+  hot reset pulse of the requester side that may be this fault: a later
+  sub-request of a read allocated in the cycle after the pulse is neither
+  cancelled nor dropped and may never be freed (a tag leak), and a data
+  record taken by the emitter in that cycle is not marked dead, so an answer
+  to a read of the old link could leave on the new link. Neither has a test.
+- An error raised by a posted request of the old link while that link's
+  requests are committed after a down event can send an ERR_COR,
+  ERR_NONFATAL or ERR_FATAL message toward the side that went down.
+- The function reset at the end of the old link's commit is a combinational
+  signal from `mkb_xlat` into `mkb_cfg`, and it has not been timed
+  (`make synth-top` was not run).
+- After a one-cycle peer link-down, a read accepted in the one cycle in
+  which the tracker's flush has started but `flush_busy` is still low is
+  answered as flushed, although the splitter saw the peer as usable. It
+  still gets exactly one completion set (found by the tracker proofs).
+- A tracker RAM word of an outstanding read with an uncorrectable error in
+  its requester fields cannot be answered, so the tag and slot are freed,
+  the rest of the read is aborted and the requester's own timeout ends it.
+  An uncorrectable chain link is not followed and holds the later
+  sub-requests of its read until a flush or reset. Both are specified and
+  counted as uncorrectable internal errors.
+- The soak on seed 10 lost two writes from B toward A after a hot reset of
+  B in its eighth round, and the soak on seed 11 counted one more
+  `CPL_UNEXP` on side A than the model, both on the tree before the hot
+  reset fixes. Neither was triaged or rerun on this tree.
 
 Gaps that the specification states:
 
-- A read whose header fails parity while it waits for tags in the read queue
-  is discarded without a completion, because its requester ID cannot be
-  trusted, and the requester's own timeout ends it. A completion piece whose
-  two stored record copies are both uncorrectable is discarded, so its read
-  gets a partial completion set. A read sub-request whose header DW1 and tag
-  copy both fail parity leaves its tag and slot in use until reset.
+- A read waiting in the read queue is lost only after two bit errors in one
+  code word of its record, or a fault before the record was stored. It is
+  counted in `ECC_UNCOR`, raises Uncorrectable Internal Error and is ended
+  by the requester's own timeout. A completion piece whose two stored record
+  copies are both uncorrectable is discarded, so its read gets a partial
+  completion set. A read sub-request whose header DW1 and tag copy both
+  fail parity leaves its tag and slot in use until reset.
 - A fenced MSI-X write waits in `mkb_edit` until the peer's earlier posted
   writes are retired, with no time limit.
 - The receive stream, and with it the completions on it, is held while the
   request queue is full during a burst of configuration or BAR0 accesses,
-  while a posted write waits for space behind nullified writes, and while a
-  column queue of the completion buffer is nearly full.
+  while a posted write waits for space behind nullified writes, while a
+  column queue of the completion buffer is nearly full, and while the old
+  link's requests are committed after a down event (at most 512 cycles).
 - Only UR and CA are handled as Advisory Non-Fatal Errors. Signaled System
   Error is not implemented.
 - The tracker logs at most four unexpected completions of a burst. Every one
-  is counted.
+  is counted. Tracker RAM and read-queue record errors are counted but not
+  written to the error logs.
 
 Budgets and flows not met or not run:
 
-- Cells per unit (`make synth`): `mkb_tx` has 89,411 cells, above the 60,000
-  budget, because its nine-beat output queue of 1,024-bit entries stays in
-  flops. `mkb_cplbuf` was not measured by `make synth` after its rework
-  (about 196,000 cells by a per-submodule estimate, outside the make
-  target), mostly its four 8-entry column write queues. `mkb_tag` has
-  111,645 cells and misses 2.5 ns by 25.6 ps at 411 endpoints, from the
-  emitter's chain follower into the quarantine generation flops, and its
-  report shows one unconstrained endpoint. The whole design has not been
-  synthesized since the containment, AER, doorbell and rebuild changes
-  (`make synth-top`).
-- Layout (`make pnr`): only `mkb_err` has been laid out, on the tree before
-  the AER changes. The layout of `mkb_split` was stopped in detailed routing.
-- The tracker proofs are bounded (depth 12 to 48 at 8 tags), the timeout
-  liveness proof and the cover run did not finish, and the race proof fails
-  (above). `make prove` therefore fails. `make prove-ci` runs the three
-  bounded tracker proofs that pass and the ordering proof.
+- Cells per unit (`make synth`): `mkb_cplbuf` has 76,465 cells, above the
+  60,000 budget, after its second rework (queues, staging and delay in
+  register-file macros). It meets the clock with +254.3 ps. The next steps
+  are in `doc/synthesis.rst`. `mkb_tag` was last measured at 111,645 cells
+  and -25.6 ps, before its generation stage was registered and its RAM
+  words gained SECDED. MEASURE_TAG_LINE
+  Nothing was done to reduce its cell count, so it stays above the budget,
+  and its layout at a reduced tag count has not been made. The whole design
+  has not been synthesized since the containment, AER, doorbell and rebuild
+  changes (`make synth-top`).
+- Layout (`make pnr`): `mkb_err` (on the tree before the AER changes) and
+  `mkb_split` (before its read queue gained SECDED) are laid out clean at
+  both corners. LAYOUT_LINE No other unit has been laid out.
+- Netlist checks (`make netlist-check`): the unit netlists of `mkb_err`,
+  `mkb_edit`, `mkb_split`, `mkb_tx`, `mkb_db`, `mkb_xlat`, `mkb_order`,
+  `mkb_cfg` and `mkb_rx` leave reset from X with every control output known,
+  and those of `mkb_err`, `mkb_edit` and `mkb_split` pass their unit
+  testbenches. `mkb_pbuf` left its read ready unknown, which is fixed in
+  this tree but was not run again. `mkb_tag`, `mkb_cplbuf` and the whole
+  design were not run, and no top-level test has run on a netlist.
+- Proofs: PROOF_LINE
 - `make coverage` has run only on a reduced set of testbenches (see
-  `doc/verification.rst`). `make mutants` has not been run over the whole
-  table of 101 rows in one pass. Five rows survive with no check yet (M88 in
-  `mkb_err`, M105 in `mkb_pbuf`, M106, M109 and M110 in `mkb_tag`), so
-  `make mutants` fails, and five rows are waived, more than the two that the
-  requirements allow.
+  `doc/verification.rst`). MUTANT_LINE
+- `make soak` (seeds 1 to 12, eight rounds) was not run as one pass on this
+  tree. The seeds were run one by one during the fixes, with the results in
+  `doc/verification.rst`.
 - `top/ecc_errors` and `top/aer_internal_errors` put a double-bit error into
   every line of the posted buffer RAM. Since the open last line of a waiting
   write is stored in the RAM too, that write is poisoned by its first line
   and then nullified by its last, as the specification allows, and the two
-  tests now accept either outcome. No test aims a double-bit error at the
-  first line of a write alone.
+  tests accept either outcome. No test aims a double-bit error at the first
+  line of a write alone.
 - The 64 ms timeout setting is checked only in the `mkb_tag` unit testbench,
   with a read whose stamp is 199,990 ticks old.

@@ -322,6 +322,14 @@ when a slack is negative, or when the router leaves a violation.
      - +8.9, 0.0
      - +1390.7, 0.0
      - +51.5, 0.0
+   * - mkb_edit
+     - 6,552
+     - 28 %
+     - 0
+     - +1156.4, 0.0
+     - +33.7, 0.0
+     - +1331.3, 0.0
+     - +50.8, 0.0
    * - mkb_split
      - 11,749
      - 44 %
@@ -336,6 +344,11 @@ before the AER changes (advisory errors, Unsupported Request Reporting
 Enable and the BAR0 write of a wrong size), which added logic to the unit,
 so it is one run behind the unit as it stands. It took 28 minutes with two
 flow threads on a loaded machine.
+
+The ``mkb_edit`` layout was made with ``make pnr UNIT=mkb_edit`` on the
+unit as it stands in this tree, with two flow threads on a loaded machine,
+and took 4,553 s. Its core utilization is set to 25 % because the unit has
+2,448 pins, which do not fit the edge of a die at 40 %.
 
 The ``mkb_split`` layout was made with ``make pnr UNIT=mkb_split`` with
 three flow threads on a heavily loaded machine and took 9,524 s. Global
@@ -449,11 +462,12 @@ cells and took 81 minutes, and a Verilator build of a 6,000-cell unit netlist
 with the cell models already took about 20 minutes on a loaded machine, so
 the unit testbenches stand in for a top-level test.
 
-The posted buffer fails the reset run. Its read ready is formed from the
+The posted buffer failed the reset run. Its read ready was formed from the
 slot descriptor that ``s_rd_slot`` selects, and that descriptor is not reset,
-so ``s_rd_ready`` is unknown while no read is offered. ``mkb_tx`` reads it
-only together with its read valid, but it breaks the rule that
-every control output is known after reset.
+so ``s_rd_ready`` was unknown while no read was offered. ``mkb_tx`` reads it
+only together with its read valid, but it broke the rule that every control
+output is known after reset. The ready is now qualified by the read valid.
+GLS_PBUF_LINE
 
 With every input at zero no valid rises, so the reset run checks the payload
 outputs only in name. It shows that the control state leaves reset known,
@@ -517,9 +531,13 @@ What was not run
 
 The following has not been run, so its results are not known:
 
-* place and route of every unit but ``mkb_err`` (``make pnr``), so no wire
-  parasitics, clock tree or reset buffering enters their numbers above
-* hold checks and fast-corner setup checks of every unit but ``mkb_err``
+* place and route of every unit but ``mkb_err``, ``mkb_edit`` and
+  ``mkb_split`` (``make pnr``), so no wire parasitics, clock tree or reset buffering
+  enters their numbers above
+* hold checks and fast-corner setup checks of every unit but ``mkb_err``,
+  ``mkb_edit`` and ``mkb_split``
+* ``make synth`` of ``mkb_pbuf`` after its read ready was qualified by its
+  read valid (one more AND on the read admission path)
 * synthesis of ``mkb_top`` as a whole on this tree (both runs above are on
   the tree before the containment, AER and doorbell changes and before the
   read request of ``mkb_tx`` moved into its dispatch queue), and a flat run

@@ -1959,20 +1959,34 @@ waived rows.
 Mutant results
 ~~~~~~~~~~~~~~
 
-The table holds 101 rows, 52 of them in control logic. The figures below come
-from runs of ``scripts/mutants.sh``, the script behind ``make mutants``, with
-``MKB_JOBS`` at 1 to 3 on a shared 8-core machine. Rows M51 to M86 ran before
-the last merges, which changed only the shared definitions file and the RAM
-wrappers for their units, except that the link-down handling of ``mkb_rx``
-changed after its rows ran, without changing their lines. Every later row ran
-on its unit as it is in this tree. The nine ``mkb_split`` rows ran again
-after the read queue gained SECDED (``MKB_JOBS=2 scripts/mutants.sh
-build/mutants M28 M29 M30 M63 M64 M65 M66 M67 M68``), and all were killed.
-No single ``make mutants`` pass over the
-whole table was made, because at the load of that machine one mutant took
-about four minutes of wall-clock time, so the rows in the last column have no
-verdict on this tree. The rows numbered below M51 in that column were killed
-on an earlier tree, and the later ones have never been run.
+The table holds 99 rows. Seven rows left it because their lines are gone:
+M49 and M106 (outputs of the tracker's entry step that were removed), M56
+(``mkb_rx``) and M60 (``mkb_xlat``), whose lines the commit of the old
+link's requests rewrote, and M111, M112 and M113 (``mkb_cplbuf``), whose
+lines the rework of the completion buffer removed. Five rows were drawn
+from the lines rebuilt since the last draws: M119, M120 and M121 in
+``mkb_cplbuf`` and M122 and M123 in ``mkb_tag``. Every row was followed to
+its current line with ``scripts/draw_mutants.py --refresh``.
+
+The figures below come from runs of ``scripts/mutants.sh``, the script
+behind ``make mutants``, on a shared 8-core machine. These rows ran on this
+tree: the 20 rows of the completion buffer, the tracker and the rows of
+``mkb_tx`` and ``mkb_pbuf`` whose lines moved (``scripts/mutants.sh
+build/mutants M119 M120 M121 M122 M123 M114 M115 M116 M117 M118 M40 M107
+M108 M109 M110 M13 M34 M36 M24 M105``), the nine ``mkb_split`` rows after
+the read queue gained SECDED, and M88. The other killed rows were killed on
+earlier trees, and ``mkb_rx``, ``mkb_xlat``, ``mkb_cfg`` and ``mkb_pbuf``
+changed after most of their rows ran, without changing the mutated lines.
+No single ``make mutants`` pass over the whole table was made. The rows in
+the last column have no verdict on this tree.
+
+Two rows are waived, which the requirements allow: M96 (``mkb_cfg``, a
+decode bit that every use qualifies, whose miter from reset did not finish)
+and M115 (``mkb_cplbuf``, the start entry of an empty two-entry skid). Four
+rows survive with no check yet: M105 (``mkb_pbuf``, a test that streams
+16- to 32-byte writes sharing one ring line while its tail write is pending
+would be needed), and M109, M110 and M123 (``mkb_tag``; M123 makes the
+sweep miss a tag allocated in the cycle it reads that tag's stamp).
 
 .. list-table:: Mutant verdicts per unit
    :header-rows: 1
@@ -2034,10 +2048,10 @@ on an earlier tree, and the later ones have never been run.
      - 1
      - 0
    * - ``mkb_rx``
-     - 10
+     - 9
      - 7
      - 2
-     - 1
+     - 0
      - 0
      - 0
    * - ``mkb_split``
@@ -2051,9 +2065,9 @@ on an earlier tree, and the later ones have never been run.
      - 8
      - 4
      - 0
-     - 1
-     - 3
      - 0
+     - 3
+     - 1 (M50)
    * - ``mkb_tx``
      - 8
      - 8
@@ -2062,19 +2076,19 @@ on an earlier tree, and the later ones have never been run.
      - 0
      - 0
    * - ``mkb_xlat``
-     - 10
-     - 7
+     - 9
+     - 6
      - 0
      - 0
      - 0
      - 3 (M21, M22, M38)
    * - All
-     - 101
-     - 80
+     - 99
+     - 79
      - 3
+     - 2
      - 4
-     - 4
-     - 10
+     - 11
 
 The survivors are these:
 
@@ -2088,18 +2102,14 @@ The survivors are these:
   same harness finds a counterexample at step 10 when the last entry is
   loaded with the wrong write port, so the assumptions do not hide a real
   difference.
-- Four rows are waived, each with its reason in ``dv/mutants/waivers.tsv``:
-  M56 (``mkb_rx``), M96 (``mkb_cfg``), M49 (``mkb_tag``) and M115
-  (``mkb_cplbuf``). That is two more than the requirements allow. Their
-  changed values are never read, or drive an output that is left
-  unconnected, but eqy cannot show it, because it lets registers start from
-  states that cannot be reached. The miters of ``mkb_rx`` (M56) and
-  ``mkb_cfg`` (M96) from reset were built but not proved. For M56 the
-  signal correspondence had not finished after 15 minutes, and the M96 run
-  reached its limit of 2,400 s in pdr. Signal correspondence merged only a
-  few percent of the registers of the two ``mkb_cfg`` copies, which points
-  to a fault in how the miter starts them, not found yet. M49 and M115 are
-  in units that other changes are reworking and were not tried again.
+- Two rows are waived, each with its reason in ``dv/mutants/waivers.tsv``:
+  M96 (``mkb_cfg``) and M115 (``mkb_cplbuf``). Their changed values are
+  never read, but eqy cannot show it, because it lets registers start from
+  states that cannot be reached. The miter of ``mkb_cfg`` (M96) from reset
+  was built but not proved: the run reached its limit of 2,400 s in pdr, and
+  signal correspondence merged only a few percent of the registers of the
+  two copies, which points to a fault in how the miter starts them, not
+  found yet. ``mkb_cplbuf`` (M115) holds RAM macros and was not tried.
 - M88 (``mkb_err``) is killed by the ``mkb_err`` testbench step that offers
   a log entry in the last reset cycle and raises a malformed TLP alone in the
   first cycle after it. The header log must stay zero, and the mutant copies
@@ -2112,16 +2122,16 @@ The survivors are these:
   several share one 128-byte ring line while its tail write stays pending,
   and reads each write as early as the ring allows. The payload must arrive
   intact.
-- M106 (``mkb_tag``) survives. It stamps a tag's quarantine generation in
-  every cycle before the tag enters quarantine instead of in the cycle it
-  enters, so a tag that enters as the generation advances is released one
-  quarantine period early. No test checks the release time of a tag that
-  enters quarantine at that moment, and ``make mutants`` fails on this row.
 - M109 and M110 (``mkb_tag``) survive. They set the reset values of
   ``last_reg`` and ``flush_block_reg`` to all ones. They were not analysed,
   so it is open whether they are equivalent or need a check in the
-  ``mkb_tag`` testbench, and ``make mutants`` fails on both rows. The
-  ``mkb_tag`` rows wait for the rework of that unit.
+  ``mkb_tag`` testbench, and ``make mutants`` fails on both rows. Both
+  survived again on the reworked tracker.
+- M123 (``mkb_tag``) survives. The sweep no longer ignores a stamp read in
+  the cycle in which its tag is allocated again, and ignores every other
+  stamp read in such a cycle instead. No test has a timeout sweep reach a
+  freshly allocated tag in that cycle with an old stamp that has expired,
+  and ``make mutants`` fails on this row.
 
 CI subset
 ~~~~~~~~~
@@ -2131,8 +2141,9 @@ waived, 12 rows listed in ``dv/mutants/ci.txt``, two at a time on a 2-core
 CI machine. On the shared machine
 ``MKB_JOBS=2 taskset -c 0,1 make mutants-ci`` killed all 12 rows in 707 s
 of wall-clock time with 846 s of processor time, so on an otherwise idle
-2-core machine it should take about 7 minutes. That run had M42 in place of
-M111, which replaced it when the ``mkb_cplbuf`` rows were drawn again.
+2-core machine it should take about 7 minutes. That run had M42 in place of the
+``mkb_cplbuf`` row, which is M114 since the rows of that unit were drawn
+again and its first rows left the table.
 
 Measured results
 ----------------

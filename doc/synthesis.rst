@@ -150,10 +150,10 @@ TNS are in picoseconds.
      - 0.0
      - ``make synth``
    * - mkb_tag
-     - 111,645
-     - -25.6
-     - -4860.1
-     - ``make synth`` (411 failing endpoints, one unconstrained endpoint)
+     - 116,638
+     - -134.6
+     - -95902.5
+     - ``make synth`` (1,481 failing endpoints)
    * - mkb_cplbuf
      - 76,465
      - 254.3
@@ -190,7 +190,7 @@ TNS are in picoseconds.
      - 0.0
      - ``make synth``
 
-Every unit that finished except the tracker meets the 2.5 ns clock at the
+Every unit except the tracker meets the 2.5 ns clock at the
 slow corner before placement. The posted buffer has the least margin, on the path from
 ``s_rd_slot`` through the read admission compare to the RAM read enable.
 That input now comes from the dispatch queue register of ``mkb_tx``, so in
@@ -233,13 +233,18 @@ now load during reset instead. The tracker RAM words now carry SECDED, which
 adds no macro, because every copy still fits the same number of 64-bit
 tiles.
 
-A ``make synth`` run of the tracker with the new generation stage and the
-removed flop, but before the SECDED change, was started on a shared machine
-and had not finished when this table was last updated, so the tracker row
-still gives the figures of the older tree. Nothing was changed to reduce
-the cell count, so the tracker must be taken as above the 60,000-cell budget
-until it is measured again. Its layout at a reduced tag count is a later
-step.
+The ``make synth`` run of the tracker on this tree, with the new
+generation stage, the removed flop and SECDED on every RAM word, took about
+55 minutes on a loaded machine and gives 116,638 cells. Its constraint check
+is clean, so the unconstrained endpoint is gone, and the generation path no
+longer fails. It misses 2.5 ns by 134.6 ps at 1,481 endpoints, on the new
+path from a completion lane copy of the context RAM
+(``u_lanes.g_read[0].g_write[1].u_lane``) through the SECDED correction of
+its word and the completion lane's state update into the ``freed_reg``
+flags. The correction has to move into a stage of its own, which adds a
+cycle to the completion lane and its bypass. Nothing was changed to reduce
+the cell count, so the tracker stays above the 60,000-cell budget, and its
+layout at a reduced tag count has not been made.
 
 The completion buffer keeps every store of payload width in
 ``mkb_ram_1r1w`` wrappers, each mapped onto ``fakeregfile_64x64`` tiles: the
@@ -467,7 +472,9 @@ slot descriptor that ``s_rd_slot`` selects, and that descriptor is not reset,
 so ``s_rd_ready`` was unknown while no read was offered. ``mkb_tx`` reads it
 only together with its read valid, but it broke the rule that every control
 output is known after reset. The ready is now qualified by the read valid.
-GLS_PBUF_LINE
+With that change its reset run passes, with all 21 outputs known
+(``MKB_GLS_RESET_ONLY=mkb_pbuf make netlist-check GLS_UNITS=mkb_pbuf``,
+which fails the target only because the unit testbench run is skipped).
 
 With every input at zero no valid rises, so the reset run checks the payload
 outputs only in name. It shows that the control state leaves reset known,
@@ -522,8 +529,9 @@ to 25 minutes each on a loaded machine.
      - passed, 32 outputs checked
      - not run for lack of time
    * - mkb_pbuf
-     - failed, ``s_rd_ready`` is X from the first cycle after reset, 20 of 21
-       outputs known
+     - passed, 21 outputs checked, after the read ready was qualified by
+       the read valid (before that, ``s_rd_ready`` was X from the first
+       cycle after reset)
      - not run for lack of time
 
 What was not run

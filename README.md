@@ -149,6 +149,7 @@ the releases named for this project, and they run together on Verilator
 | `make synth` | ASAP7 synthesis and slow-corner timing per unit, outside CI |
 | `make synth-top` | ASAP7 synthesis and slow-corner timing of the whole design with its hierarchy kept, outside CI |
 | `make pnr UNIT=<unit>` | layout of one unit with the OpenROAD flow and its timing at both corners, outside CI |
+| `make netlist-check` | unit netlists from X through reset in Icarus and under their unit testbenches in Verilator (`GLS_UNITS` names the units), outside CI |
 
 The test command is `bash .ci/run`, which runs `make lint`, `make test`,
 `make elab`, `make prove-ci` and `make mutants-ci`. It took 1,480 s pinned to
@@ -248,26 +249,40 @@ Budgets and flows not met or not run:
 - Cells per unit (`make synth`): `mkb_cplbuf` has 76,465 cells, above the
   60,000 budget, after its second rework (queues, staging and delay in
   register-file macros). It meets the clock with +254.3 ps. The next steps
-  are in `doc/synthesis.rst`. `mkb_tag` was last measured at 111,645 cells
-  and -25.6 ps, before its generation stage was registered and its RAM
-  words gained SECDED. MEASURE_TAG_LINE
-  Nothing was done to reduce its cell count, so it stays above the budget,
-  and its layout at a reduced tag count has not been made. The whole design
+  are in `doc/synthesis.rst`. `mkb_tag` has 116,638 cells and misses 2.5 ns by
+  134.6 ps at 1,481 endpoints, on the path from a completion lane copy of
+  its context RAM through the new SECDED correction into its `freed_reg`
+  flags. The earlier path into the quarantine generation flops and the
+  unconstrained endpoint are gone, but the correction needs a pipeline stage
+  of its own. Nothing was done to reduce its cell count, so it stays above
+  the budget, and its layout at a reduced tag count has not been made. The whole design
   has not been synthesized since the containment, AER, doorbell and rebuild
   changes (`make synth-top`).
-- Layout (`make pnr`): `mkb_err` (on the tree before the AER changes) and
-  `mkb_split` (before its read queue gained SECDED) are laid out clean at
-  both corners. LAYOUT_LINE No other unit has been laid out.
+- Layout (`make pnr`): `mkb_err` (on the tree before the AER changes),
+  `mkb_edit` and `mkb_split` (before its read queue gained SECDED) are laid
+  out with no router violation and no negative slack at both corners. No
+  other unit has been laid out.
 - Netlist checks (`make netlist-check`): the unit netlists of `mkb_err`,
   `mkb_edit`, `mkb_split`, `mkb_tx`, `mkb_db`, `mkb_xlat`, `mkb_order`,
-  `mkb_cfg` and `mkb_rx` leave reset from X with every control output known,
-  and those of `mkb_err`, `mkb_edit` and `mkb_split` pass their unit
-  testbenches. `mkb_pbuf` left its read ready unknown, which is fixed in
-  this tree but was not run again. `mkb_tag`, `mkb_cplbuf` and the whole
-  design were not run, and no top-level test has run on a netlist.
-- Proofs: PROOF_LINE
+  `mkb_cfg`, `mkb_rx` and `mkb_pbuf` leave reset from X with every control
+  output known, and those of `mkb_err`, `mkb_edit` and `mkb_split` pass
+  their unit testbenches. `mkb_tag`, `mkb_cplbuf` and the whole design were
+  not run, and no top-level test has run on a netlist, so the target does
+  not pass.
+- Proofs (`make prove`): the tag reuse proof passes by k-induction and the
+  once, timeout and flush proofs pass as bounded proofs (depth 12, 48 and
+  48), but `mkb_tag_race` has not reached its depth of 20 since two faults
+  of its harness were fixed (no failure in steps 0 to 15) and the cover run
+  does not finish, so `make prove` fails. Exactly-once completion is proved
+  only to depth 12, against a tag life of about 63 cycles at the proof's
+  timebase. The port checker of the tracker testbench has the same flaw as
+  the race harness had (a completion with T9 or T8 set counts as naming a
+  tag), so it could fire on a correct tracker; no test has hit it.
 - `make coverage` has run only on a reduced set of testbenches (see
-  `doc/verification.rst`). MUTANT_LINE
+  `doc/verification.rst`). The mutant table has not been run in one pass.
+  Four rows survive with no check (M105 in `mkb_pbuf`, M109, M110 and M123
+  in `mkb_tag`), so `make mutants` fails, and eleven rows have no verdict
+  on this tree.
 - `make soak` (seeds 1 to 12, eight rounds) was not run as one pass on this
   tree. The seeds were run one by one during the fixes, with the results in
   `doc/verification.rst`.

@@ -174,13 +174,15 @@ The simulation figures below come from the top-level tests on this tree.
 | Peer link-down with 256 reads outstanding, all completed on the survivor | 2,048 cycles | 293 cycles (completer abort), 331 cycles (all ones) | `make test` (top/read_link_down, top/read_link_down_all_ones) |
 | Peer Bus Master Enable set to first forwarded TLP after a link-down flush | 256 cycles | 33 cycles (write), 35 cycles (read sub-request) | `make test` (top/rearm) |
 | Timed-out read, 300 reads to a silent peer, from arrival to answer | between the timeout and the timeout plus 2 us | at 10 us: 168 cycles after the timeout at the earliest, 454 cycles before the end of the window at the latest; at 20 us: 127 and 499 cycles | `make test` (top/read_waits_for_tags) |
-| Cells per unit instance | 60,000 or fewer | within for every unit but `mkb_tx` (89,411), `mkb_tag` (111,645) and `mkb_cplbuf` (not measured after its rework), table in `doc/synthesis.rst` | `make synth` |
-| Worst setup slack per unit, slow corner, 2.5 ns, unplaced netlist | 0 ps or more | +83.0 ps (`mkb_pbuf`) to +1,291.8 ps (`mkb_err`) for every unit but `mkb_tag` (-25.6 ps) and `mkb_cplbuf` (not measured) | `make synth` |
+| Cells per unit instance | 60,000 or fewer | within for every unit but `mkb_cplbuf` (76,465) and `mkb_tag` (116,638), table in `doc/synthesis.rst` | `make synth` |
+| Worst setup slack per unit, slow corner, 2.5 ns, unplaced netlist | 0 ps or more | +83.0 ps (`mkb_pbuf`, before its read ready was qualified by valid) to +1,291.8 ps (`mkb_err`) for every unit but `mkb_tag` (-134.6 ps at 1,481 endpoints) | `make synth` |
 | Worst setup slack of the whole design, slow corner, 2.5 ns, unplaced netlist | 0 ps or more | -18.2 ps on an older tree, not run since (known issue) | `make synth-top` |
 | Layout of `mkb_err`, routed, both corners | no violation, no negative slack | 0 DRC violations; setup +858.5 ps (slow), +1,390.7 ps (fast); hold +8.9 ps (slow), +51.5 ps (fast); on the tree before the AER changes | `make pnr UNIT=mkb_err` |
-| Tracker proofs at 8 tags | pass | once, reuse (depth 12) and flush (depth 48) pass; race fails with a counterexample; timeout liveness and cover did not finish | `make prove`, `make prove-ci` |
+| Layout of `mkb_edit`, routed, both corners | no violation, no negative slack | 0 DRC violations; setup +1,156.4 ps (slow), +1,331.3 ps (fast); hold +33.7 ps (slow), +50.8 ps (fast) | `make pnr UNIT=mkb_edit` |
+| Layout of `mkb_split`, routed, both corners | no violation, no negative slack | 0 DRC violations; setup +612.4 ps (slow), +1,074.3 ps (fast); hold +31.7 ps (slow), +2.4 ps (fast); on the tree before its read queue gained SECDED | `make pnr UNIT=mkb_split` |
+| Tracker proofs at 8 tags | pass | reuse passes by k-induction; once passes as a bounded proof (depth 12), timeout liveness and flush (depth 48) passed on the tree before the context RAM words gained SECDED; race has not reached depth 20 (no failure in steps 0 to 15); cover does not finish | `make prove`, `make prove-ci` |
 | Ordering proof of `mkb_order` | pass | a posted write at the head leaves within four cycles with credits, k-induction at depth 8 | `make prove-ci` |
-| Mutants | killed, at most two waived by the requirements and five by the plan | 101 rows: 77 killed, 2 proved equivalent by eqy, 5 waived with their reasons, 5 survived without a check, 12 not run on this tree | `make mutants` |
+| Mutants | killed, at most two waived | 99 rows: 79 killed, 3 proved equivalent (eqy or a miter from reset), 2 waived with their reasons, 4 survived without a check, 11 not run on this tree | `make mutants` |
 | Murphi completion model | passes in 5 minutes | 2.9 million states, about 1 minute | `make model` |
 | Murphi pipeline model | passes in 5 minutes | 4.5 million states, about 2.5 minutes | `make model` |
 
@@ -270,8 +272,9 @@ Budgets and flows not met or not run:
   not run, and no top-level test has run on a netlist, so the target does
   not pass.
 - Proofs (`make prove`): the tag reuse proof passes by k-induction and the
-  once, timeout and flush proofs pass as bounded proofs (depth 12, 48 and
-  48), but `mkb_tag_race` has not reached its depth of 20 since two faults
+  once proof as a bounded proof (depth 12), the timeout and flush proofs
+  (depth 48) passed before the context RAM words gained SECDED and were not
+  run again, and `mkb_tag_race` has not reached its depth of 20 since two faults
   of its harness were fixed (no failure in steps 0 to 15) and the cover run
   does not finish, so `make prove` fails. Exactly-once completion is proved
   only to depth 12, against a tag life of about 63 cycles at the proof's

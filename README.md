@@ -271,16 +271,17 @@ Budgets and flows not met or not run:
   their unit testbenches. `mkb_tag`, `mkb_cplbuf` and the whole design were
   not run, and no top-level test has run on a netlist, so the target does
   not pass.
-- Proofs (`make prove`): the tag reuse proof passes by k-induction and the
-  once proof as a bounded proof (depth 12), the timeout and flush proofs
-  (depth 48) passed before the context RAM words gained SECDED and were not
-  run again, and `mkb_tag_race` has not reached its depth of 20 since two faults
-  of its harness were fixed (no failure in steps 0 to 15) and the cover run
-  does not finish, so `make prove` fails. Exactly-once completion is proved
-  only to depth 12, against a tag life of about 63 cycles at the proof's
-  timebase. The port checker of the tracker testbench has the same flaw as
-  the race harness had (a completion with T9 or T8 set counts as naming a
-  tag), so it could fire on a correct tracker; no test has hit it.
+- Proofs (`make prove`): the tag reuse proof passes by k-induction, and the
+  once proof passes as a bounded proof of depth 12. The timeout and flush
+  proofs (depth 48) passed before the context RAM words gained SECDED and
+  were not run again. `mkb_tag_race` has not reached its depth of 20 since
+  two faults of its harness were fixed (no failure in steps 0 to 15), and
+  the cover run does not finish, so `make prove` fails. Exactly-once
+  completion is proved only to depth 12, against a tag life of about 63
+  cycles at the proof's timebase. The port checker of the tracker testbench
+  has the flaw that the race harness had (a completion with T9 or T8 set
+  counts as naming a tag), so it could fire on a correct tracker. No test
+  has hit it.
 - `make coverage` has run only on a reduced set of testbenches (see
   `doc/verification.rst`). The mutant table has not been run in one pass.
   Four rows survive with no check (M105 in `mkb_pbuf`, M109, M110 and M123

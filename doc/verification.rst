@@ -678,15 +678,13 @@ against that bound for the tag's previous sub-request.
        ``ECC_UNCOR`` of B counts one, and the tag is quarantined and free
        two periods later
 
-The five passing tests simulate 17,900 (``test_quarantine_completion_before_end``),
+The tracker tests simulate 17,900 (``test_quarantine_completion_before_end``),
 21,800 (``test_quarantine_tag_reuse``), 6,300 (``test_two_completions_one_beat``),
 8,800 (``test_read_queue_bit_errors``) and 7,500
 (``test_tracker_context_errors``) cycles on seed 1, and took 27 s to 188 s of
-wall-clock time each on a heavily loaded 8-core machine. The three
-reset tests stop at their first mismatch on this tree. Run with
-``--keep-going``, ``test_hot_reset_requests_queued`` simulated 27,800 cycles
-and ``test_hot_reset_credit_advertisement`` 34,700, including quiescence
-time-outs of 5,000 cycles that a passing run does not have.
+wall-clock time each on a heavily loaded 8-core machine. The three reset
+tests failed on the tree before the old link's requests were committed
+ahead of the function reset, and pass since.
 ``test_link_down_requests_queued`` adds 3 to 6 us of link-down per round.
 
 Header parity tests of reads

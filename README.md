@@ -168,12 +168,12 @@ The simulation figures below come from the top-level tests on this tree.
 | 256-byte posted writes in both directions at once, credits granted freely | 32 GB/s or more each | 34.2 GB/s A2B, 34.1 GB/s B2A | `make test` (top/throughput) |
 | 256-byte posted writes both ways at once with 64-byte reads from both sides alongside | 32 GB/s or more each | 32.8 GB/s each way | `make test` (top/write_throughput_with_reads) |
 | 64-byte read, first ingress beat to first beat of its sub-request | reported, no target | 16 cycles | `make test` (top/read_latency) |
-| Completion data for 512-byte reads, 128 outstanding, peer answers after 2 us | link rate, about 31.5 GB/s | 31.6 GB/s | `make test` (top/read_throughput) |
-| 64-byte reads back to back (review finding R13) | more than 12.8 GB/s | 19.4 GB/s | `make test` (top/completion_columns) |
+| Completion data for 512-byte reads, 128 outstanding, peer answers after 2 us | link rate, about 31.5 GB/s | 32.1 GB/s | `make test` (top/read_throughput) |
+| 64-byte reads back to back (review finding R13) | more than 12.8 GB/s | 25.6 GB/s | `make test` (top/completion_columns) |
 | Peer Bus Master Enable set to first forwarded write | 256 cycles | 34 cycles | `make test` (top/link_down) |
-| Peer link-down with 256 reads outstanding, all completed on the survivor | 2,048 cycles | 293 cycles (completer abort), 331 cycles (all ones) | `make test` (top/read_link_down, top/read_link_down_all_ones) |
+| Peer link-down with 256 reads outstanding, all completed on the survivor | 2,048 cycles | 294 cycles (completer abort), 294 cycles (all ones) | `make test` (top/read_link_down, top/read_link_down_all_ones) |
 | Peer Bus Master Enable set to first forwarded TLP after a link-down flush | 256 cycles | 33 cycles (write), 35 cycles (read sub-request) | `make test` (top/rearm) |
-| Timed-out read, 300 reads to a silent peer, from arrival to answer | between the timeout and the timeout plus 2 us | at 10 us: 168 cycles after the timeout at the earliest, 454 cycles before the end of the window at the latest; at 20 us: 127 and 499 cycles | `make test` (top/read_waits_for_tags) |
+| Timed-out read, 300 reads to a silent peer, from arrival to answer | between the timeout and the timeout plus 2 us | at 10 us: 169 cycles after the timeout at the earliest, 453 cycles before the end of the window at the latest; at 20 us: 127 and 499 cycles | `make test` (top/read_waits_for_tags) |
 | Cells per unit instance | 60,000 or fewer | within for every unit but `mkb_cplbuf` (76,465) and `mkb_tag` (116,638), table in `doc/synthesis.rst` | `make synth` |
 | Worst setup slack per unit, slow corner, 2.5 ns, unplaced netlist | 0 ps or more | +83.0 ps (`mkb_pbuf`, before its read ready was qualified by valid) to +1,291.8 ps (`mkb_err`) for every unit but `mkb_tag` (-134.6 ps at 1,481 endpoints) | `make synth` |
 | Worst setup slack of the whole design, slow corner, 2.5 ns, unplaced netlist | 0 ps or more | -18.2 ps on an older tree, not run since (known issue) | `make synth-top` |

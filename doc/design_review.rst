@@ -117,7 +117,7 @@ or run that covers it. A finding whose test does not exist yet says so.
        guaranteed share for the timeout sweep.
      - Pipeline model (``make model``); unit test of mkb_tag (two completions
        per cycle with the sweep running); top-level ``read_throughput``
-       (31.6 GB/s) and ``read_waits_for_tags``, in which 300 reads time out
+       (32.1 GB/s) and ``read_waits_for_tags``, in which 300 reads time out
        within the 2 us window. A burst of four 64-byte completions per
        sub-request during a timeout has no test of its own.
    * - R10
@@ -160,7 +160,7 @@ or run that covers it. A finding whose test does not exist yet says so.
      - low
      - Granule g of slot s is placed in column (g + s) mod 4.
      - Unit test of mkb_cplbuf (column mapping); top-level
-       ``completion_columns`` (64-byte reads at 18.6 GB/s).
+       ``completion_columns`` (64-byte reads at 25.6 GB/s).
    * - R14
      - A write cuts through and is charged 1 PH and 16 PD, its ingress end
        arrives nullified and the egress copy is nullified. The receiver

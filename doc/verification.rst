@@ -2146,41 +2146,9 @@ again and its first rows left the table.
 Measured results
 ----------------
 
-.. list-table::
-   :header-rows: 1
-
-   * - Target
-     - Figure
-     - Measured
-   * - 64-byte posted write latency, empty queues
-     - 16 cycles or fewer
-     - 16 cycles
-   * - 256-byte posted writes, each direction at once
-     - 32 GB/s or more
-     - 34.2 GB/s A2B, 34.1 GB/s B2A
-   * - Traffic after the peer's link up
-     - 256 cycles or fewer from Bus Master Enable
-     - 35 cycles, both sides (``test_link_down``), 34 cycles to the first write and 37 to the first read
-       sub-request after a flush (``test_rearm``)
-   * - Peer link-down with 256 reads outstanding
-     - all answered within 2,048 cycles
-     - 298 cycles (completer abort), 353 cycles (all ones)
-   * - Timed-out read, 300 reads to a silent peer
-     - between the timeout and the timeout plus 2 us (800 cycles)
-     - at 10 us from 165 cycles after the timeout to 350 cycles before the
-       end of the window, at 20 us from 114 cycles to 389 cycles before it
-   * - 256-byte posted writes, each direction at once, with reads alongside
-     - 32 GB/s or more
-     - 32.8 GB/s each way
-   * - 64-byte read, first ingress beat to first sub-request beat
-     - reported, no target
-     - 17 cycles
-   * - 512-byte reads, 128 outstanding, peer answers after 2 us
-     - link rate, about 31.5 GB/s
-     - 31.6 GB/s
-   * - 64-byte reads back to back (R13)
-     - more than 12.8 GB/s
-     - 18.6 GB/s
+The figures that the top-level tests measure against the requirements'
+targets are given, with the test that measures each, in the README's
+measured results, all from ``make test`` on this tree.
 
 The Bus Master Enable figure runs from the end of the configuration write on
 the peer's receive stream to the first egress beat of a write that is sent
@@ -2188,6 +2156,10 @@ once that write's completion has left, so it is an upper bound.
 
 Random seeds
 ------------
+
+The runs in this section were made on earlier trees, before the soak
+triage, the tracker fixes and the commit of the old link's requests at a
+down event. The results on this tree are under `Soak results`_.
 
 ``test_contain_random`` was run on seeds 1 to 12 with
 ``dv/run_top.py --seed N test_contain_random``. Six seeds fail, each on a

@@ -152,11 +152,11 @@ the releases named for this project, and they run together on Verilator
 | `make netlist-check` | unit netlists from X through reset in Icarus and under their unit testbenches in Verilator (`GLS_UNITS` names the units), outside CI |
 
 The test command is `bash .ci/run`, which runs `make lint`, `make test`,
-`make elab`, `make prove-ci` and `make mutants-ci`. It took 1,480 s pinned to
-six cores of an 8-core machine (`taskset -c 2-7`), and 2,816 s (47 minutes)
-pinned to the other two cores (`taskset -c 0,1`) at the same time, on the
-tree just before the last test fixes, where `top/aer_internal_errors` still
-failed in 33 s.
+`make elab`, `make prove-ci` and `make mutants-ci`. On this tree it passed
+(167 checks) in 3,085 s on an 8-core machine that was also running a
+synthesis, a layout and mutant runs at the time. It was not timed on two
+cores. An older tree with fewer tests took 2,816 s pinned to two cores, so
+the 60-minute CI budget on a 2-core machine may be exceeded now.
 
 ## Measured results
 

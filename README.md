@@ -282,6 +282,8 @@ Budgets and flows not met or not run:
   has the flaw that the race harness had (a completion with T9 or T8 set
   counts as naming a tag), so it could fire on a correct tracker. No test
   has hit it.
+- The test command was not timed on a 2-core machine on this tree, and it
+  may exceed the 60-minute CI budget there (see Building and testing).
 - `make coverage` has run only on a reduced set of testbenches (see
   `doc/verification.rst`). The mutant table has not been run in one pass.
   Four rows survive with no check (M105 in `mkb_pbuf`, M109, M110 and M123

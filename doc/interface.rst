@@ -344,10 +344,10 @@ its receive queue or in the translation pipeline. The bridge commits every one
 of them before it resets function X, so each is matched against the BARs,
 windows, translation bases and allow lists of the old link, and none of them
 meets the reset function or the next link's requests. This flush starts in
-the first cycle of down and ends in the cycle in which the last of these
-requests has passed the commit stage, or in the first cycle of down if there
-is none. Function X is reset in that cycle, and in every later cycle while the
-side is still down.
+the first cycle of down. It ends in the cycle after the one in which the last
+of these requests has passed the commit stage, or in the second cycle of down
+if there is none. Function X is reset in that cycle and in every later cycle
+until the side is up again.
 
 .. list-table:: Requests of the old link
    :header-rows: 1
@@ -393,8 +393,8 @@ cycle after ``rst_n`` rises, a receive stream whose link is up may accept a
 beat and an APB access may start. An APB access that starts in that cycle
 sees the reset values. ``s_rx_x_ready`` is low while side X is down and
 until the flush of its old link has ended, including the cycle in which
-``link_up_x`` rises, so a beat offered in that cycle is taken one cycle
-later at the earliest.
+``link_up_x`` rises and the cycle after it, so a beat offered in that cycle
+is taken two cycles later at the earliest.
 
 A down side resets only its own function and the state behind its own ports,
 the function once the flush has ended:

@@ -603,17 +603,23 @@ module mkb_xlat (
   // meet the old configuration or the function in reset.
   wire pipe_busy = s1_valid_reg | s2_valid_reg | s3_valid_reg;
   wire old_left = rx_busy | pipe_busy;
+  reg  func_reset_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       flush_reg <= 1'b0;
+      func_reset_reg <= 1'b0;
     end else begin
       flush_reg <= flush_pending & old_left;
+      func_reset_reg <= flush_pending & ~old_left;
     end
   end
 
-  assign m_flush = flush_pending;
-  assign m_func_reset = flush_pending & ~old_left;
+  // Register the function reset toward cfg and stretch the flush over its cycle, so that rx,
+  // pbuf and db leave the flush in the cycle the function is reset. Events of the last old
+  // request reach cfg in that same cycle, where the reset wins.
+  assign m_flush = flush_pending | func_reset_reg;
+  assign m_func_reset = func_reset_reg;
 
   // Drain the old link before accepting requests again
   wire pipe_empty = ~pipe_busy & (lr_count_reg == 2'd0);

@@ -53,15 +53,17 @@ module tb_mkb_cfg;
   logic down[2];
   logic usable[2];
 
-  // Function reset as xlat gives it: with the down event, or held until the old link's
-  // requests are committed
+  // Function reset as xlat gives it, from a register: one cycle after the down event, or one
+  // cycle after the old link's requests are committed
   logic reset_hold[2] = '{1'b0, 1'b0};
   logic reset_pending[2] = '{1'b0, 1'b0};
-  logic func_reset[2];
+  logic func_reset[2] = '{1'b0, 1'b0};
 
   for (genvar s = 0; s < 2; s++) begin : g_func_reset
-    assign func_reset[s] = (down[s] || reset_pending[s]) && !reset_hold[s];
-    always @(posedge clk) reset_pending[s] <= (down[s] || reset_pending[s]) && reset_hold[s];
+    always @(posedge clk) begin
+      reset_pending[s] <= (down[s] || reset_pending[s]) && reset_hold[s];
+      func_reset[s] <= (down[s] || reset_pending[s]) && !reset_hold[s];
+    end
   end
 
   // Events and logs
@@ -1277,6 +1279,7 @@ module tb_mkb_cfg;
 
       // Release the reset
       reset_hold[f] = 1'b0;
+      tick();
       @(negedge clk);
       check(func_reset[f], "function reset once released");
       model.function_reset(f);

@@ -1124,6 +1124,8 @@ module tb_mkb_xlat;
         owed = 0;
         foreach (q_reg[i]) if (!ent[q_reg[i]].killed) owed++;
         check(m_flush, "function reset outside the flush");
+        check(m_evt == '0 && !m_log_valid,
+              "event of an old request in the cycle of the function reset, so cfg would see it after");
         check(!rx_busy && pred_idx == n_acc && owed == 0, $sformatf(
               "function reset with old requests left: busy %0d, %0d unpredicted, %0d accesses owed",
               rx_busy, n_acc - pred_idx, owed));

@@ -370,7 +370,17 @@ until the side is up again.
    * - Completion
      - Not affected, as completions do not pass the translation pipeline
 
-Errors of posted requests of the old link are logged and counted as usual.
+Errors of posted requests of the old link are logged and counted under the
+old configuration. Their AER status bits, First Error Pointer and header log
+follow the old masks and severities, and the APB counters and error logs
+count them. Device Status and the Status register record them until the
+function reset clears them, and the sticky AER bits keep them for the
+software of the next link. No error message is sent toward side X, and no
+error vector is raised in its MSI-X state, from the down event until two
+cycles after function X is reset, when its reporting enables read as their
+reset values. A message raised in that time is dropped and is never sent on
+the next link.
+
 While the flush lasts, side X's receive port takes no beat, its doorbell and
 MSI-X state is held at reset values so that no MSI-X write leaves toward X,
 and ``m_rxfc_x_init_valid`` stays low.
@@ -379,10 +389,6 @@ The flush ends within 512 cycles of the down event when every write of the
 old link finds posted buffer space. A write within the partner's credits that
 waits for buffer space (see `Receive credits`_) holds the flush until its
 space is free.
-
-Note that an error of an old posted request sets AER status in function X
-before its reset, so an error message enabled by the old link's reporting
-enables can leave on side X during the flush.
 
 Resets
 ~~~~~~
@@ -933,8 +939,9 @@ and it leaves in the posted queue of the function's own side. Each kind has
 one pending message, so errors of a kind that arrive while its message waits
 are merged into it. The reporting enables, masks and severities are sampled
 when the error occurs. When several kinds wait, ERR_FATAL leaves first, then
-ERR_NONFATAL, then ERR_COR. No message is sent while the side is down, and a
-waiting message is dropped when the side goes down.
+ERR_NONFATAL, then ERR_COR. No message is sent while the side is down or its
+old link is flushed (see `Flush of the old link`_), and a waiting message is
+dropped when the side goes down.
 
 Device Status records every error whatever the masks and enables: Correctable
 Error Detected for a correctable or advisory error, Non-Fatal or Fatal Error

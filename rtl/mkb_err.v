@@ -17,6 +17,7 @@ module mkb_err #(
     input  wire [    `MKB_FCFG_W-1:0] fcfg,
     /* verilator lint_on UNUSEDSIGNAL */
     input  wire                       flush_busy,
+    input  wire                       func_reset,
     output wire                       down,
     output wire                       usable,
     output wire                       peer_event,
@@ -128,6 +129,24 @@ module mkb_err #(
   assign down = down_reg;
   assign usable = usable_reg;
   assign peer_event = peer_event_reg;
+
+  // Keep the side silent from its down event until the reset function vector has arrived
+  // Requests of the old link still raise errors under the old reporting enables while they are
+  // committed. Their messages and error events are dropped here, two cycles past the function
+  // reset, because that is when the vector shows the reset enables.
+  reg  quiet_reg;
+  reg  reset_seen_reg;
+  wire silent = down_next || quiet_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      quiet_reg <= 1'b0;
+      reset_seen_reg <= 1'b0;
+    end else begin
+      quiet_reg <= down_next || (quiet_reg && !reset_seen_reg);
+      reset_seen_reg <= func_reset;
+    end
+  end
 
   // Merge written bytes
   wire [31:0] byte_mask = {{8{s_aer_be[3]}}, {8{s_aer_be[2]}}, {8{s_aer_be[1]}}, {8{s_aer_be[0]}}};
@@ -316,7 +335,7 @@ module mkb_err #(
     if (!rst_n) begin
       error_event_reg <= 1'b0;
     end else begin
-      error_event_reg <= |{uncor_new, corr_new};
+      error_event_reg <= !silent && |{uncor_new, corr_new};
     end
   end
 
@@ -395,9 +414,9 @@ module mkb_err #(
     pending_next = (pending_reg & ~load_kind) | (raise & ~pending_reg & ~offered);
   end
 
-  // A down side drops every waiting message and raises none
+  // Drop every waiting message and raise none while silent
   always @(posedge clk) begin
-    if (!rst_n || down_next) begin
+    if (!rst_n || silent) begin
       pending_reg   <= {KIND_N{1'b0}};
       msg_valid_reg <= 1'b0;
       msg_kind_reg  <= {KIND_N{1'b0}};

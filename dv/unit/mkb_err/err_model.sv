@@ -73,6 +73,7 @@ package mkb_err_model_pkg;
     bit fatal_rep;
     bit ur_rep;
     bit flush_busy;
+    bit func_reset;
     bit aer_valid;
     bit aer_write;
     bit [3:0] aer_addr;
@@ -102,6 +103,8 @@ package mkb_err_model_pkg;
     // Internal state
     bit waiting_for_reset;
     bit rearm;
+    bit quiet;
+    bit reset_seen;
     bit [31:0] uncor_status;
     bit [31:0] uncor_mask;
     bit [31:0] uncor_severity;
@@ -209,6 +212,7 @@ package mkb_err_model_pkg;
       bit [31:0] severity_next;
       bit [31:0] corr_mask_next;
       bit rearm_next;
+      bit silent;
 
       sent = 0;
       sent_kind = KIND_NONE;
@@ -225,6 +229,8 @@ package mkb_err_model_pkg;
         down = down_now;
         waiting_for_reset = 0;
         rearm = 1;
+        quiet = 0;
+        reset_seen = 0;
         usable = 0;
         peer_event = 0;
         error_event = 0;
@@ -246,6 +252,12 @@ package mkb_err_model_pkg;
         return;
       end
 
+      // No message or error event toward the side from its down event until the function reset
+      // has reached the function vector, two cycles after it is given
+      silent = down_now || quiet;
+      quiet = down_now || (quiet && !reset_seen);
+      reset_seen = in.func_reset;
+
       // Side state
       usable_next = !down_now && !rearm && enabled && !in.flush_busy;
       rearm_next = down_now || (rearm && enabled);
@@ -263,7 +275,7 @@ package mkb_err_model_pkg;
       corr_kept = corr_status & ~corr_clear;
       uncor_new = uncor & ~uncor_kept & ~uncor_mask;
       corr_new = corr & ~corr_kept & ~corr_mask;
-      error_event = (uncor_new != 0) || (corr_new != 0);
+      error_event = !silent && ((uncor_new != 0) || (corr_new != 0));
 
       // First Error Pointer and header log
       if (!uncor_kept[first_error] && uncor_new != 0) begin
@@ -327,7 +339,7 @@ package mkb_err_model_pkg;
         sent = 1;
         sent_kind = msg_kind;
       end
-      if (down_now) begin
+      if (silent) begin
         for (int k = 0; k < 3; k++) dropped_by_down += pending[k];
         dropped_by_down += (msg_valid && !accepted);
         foreach (pending[k]) pending[k] = 0;

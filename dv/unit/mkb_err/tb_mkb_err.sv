@@ -17,6 +17,7 @@ module tb_mkb_err;
   logic hot_reset;
   logic [`MKB_FCFG_W-1:0] fcfg;
   logic flush_busy;
+  logic func_reset;
   logic down;
   logic usable;
   logic peer_event;
@@ -50,6 +51,7 @@ module tb_mkb_err;
       .hot_reset(hot_reset),
       .fcfg(fcfg),
       .flush_busy(flush_busy),
+      .func_reset(func_reset),
       .down(down),
       .usable(usable),
       .peer_event(peer_event),
@@ -104,8 +106,28 @@ module tb_mkb_err;
     repeat (count) tick();
   endtask
 
+  // Commit the old link's requests as xlat does, for commit_length cycles of the flush, then
+  // give the registered function reset
+  int commit_length = 0;
+  int commit_count;
+  logic commit_reg;
+  wire commit_pending = down || commit_reg;
+  wire commit_left = commit_count < commit_length;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      commit_count <= 0;
+      commit_reg <= 1'b0;
+      func_reset <= 1'b0;
+    end else begin
+      commit_count <= commit_pending ? commit_count + 1 : 0;
+      commit_reg <= commit_pending && commit_left;
+      func_reset <= commit_pending && !commit_left;
+    end
+  end
+
   // Function vector: either the fields a configuration space would hold, written by the host
-  // and reset by down two cycles late as in the register file, or free bits from the test
+  // and reset by the function reset two cycles late as in the register file, or free bits
   bit follow_function = 1;
   bit host_write = 0;
   bit host_enable = 0;
@@ -119,7 +141,7 @@ module tb_mkb_err;
   bit [6:0] raw_bits;
 
   always @(posedge clk) begin
-    if (down) begin
+    if (func_reset) begin
       function_bits <= 7'd0;
     end else if (host_write) begin
       function_bits <= {
@@ -155,6 +177,7 @@ module tb_mkb_err;
     in.fatal_rep = fcfg[`MKB_FC_FATAL_REP];
     in.ur_rep = fcfg[`MKB_FC_UR_REP];
     in.flush_busy = flush_busy;
+    in.func_reset = func_reset;
     in.aer_valid = aer_valid;
     in.aer_write = aer_write;
     in.aer_addr = aer_addr;
@@ -834,6 +857,60 @@ module tb_mkb_err;
     set_enables(0, 0, 0, 0);
   endtask
 
+  // Errors of posted requests committed after a down event, before and after the function reset
+  task automatic test_down_commit();
+    bit [31:0] data;
+    bit [7:0] expected[$];
+    $display("tb_mkb_err: errors of the old link's requests while they are committed");
+    follow_function = 1;
+    program_aer(0, 32'h0046_2030, 0);
+    for (int hot = 1; hot >= 0; hot--) begin
+      for (int length = 0; length <= 12; length += 4) begin
+        string what = $sformatf("%s with a commit of %0d cycles", hot ? "hot reset" : "link-down",
+                                length);
+        commit_length = length;
+        set_enables(1, 1, 1, 1, 1);
+        aer_write_reg(1, 4'hf, '1);
+        ticks(4);
+        clear_tallies();
+
+        // Raise a posted UR in every cycle from the down event until well past the reset
+        if (hot) begin
+          hot_reset = 1'b1;
+          pulse(one_event(4));
+          hot_reset = 1'b0;
+        end else begin
+          link_up = 1'b0;
+          pulse(one_event(4));
+        end
+        for (int k = 0; k < length + 8; k++) pulse(one_event(4));
+        if (!hot) begin
+          ticks(20);
+          link_up = 1'b1;
+          repeat (6) pulse(one_event(4));
+        end
+        ticks(8);
+        check(seen_codes.size() == 0, $sformatf(
+              "%s: %0d messages toward the side that went down", what, seen_codes.size()));
+        check(error_events == 0, $sformatf("%s: %0d error events", what, error_events));
+        check(nonfatal_pulses > 0, $sformatf("%s: no Device Status pulse", what));
+        aer_read_reg(1, data);
+        check(data == 32'h0010_0000, $sformatf("%s: uncorrectable status 0x%08h", what, data));
+
+        // The new link reports again once its host enables it
+        clear_tallies();
+        set_enables(1, 1, 1, 1, 1);
+        pulse(one_event(4));
+        ticks(6);
+        expected = '{CODE_NONFATAL};
+        expect_codes(expected, $sformatf("%s: error on the new link", what));
+      end
+    end
+    commit_length = 0;
+    aer_write_reg(1, 4'hf, '1);
+    set_enables(0, 0, 0, 0);
+  endtask
+
   // Down, usable and the peer-link event
   task automatic test_side_state();
     $display("tb_mkb_err: down, usable and peer events");
@@ -944,6 +1021,7 @@ module tb_mkb_err;
         ready_density  = $urandom_range(0, 4);
         access_density = $urandom_range(2, 20);
         link_density   = $urandom_range(100, 1000);
+        commit_length  = $urandom_range(0, 20);
         if (i % 10000 == 0) program_aer($urandom, $urandom, $urandom);
         $display("tb_mkb_err: random cycle %0d, %0d checks so far", i, passed + failed);
       end
@@ -1026,11 +1104,13 @@ module tb_mkb_err;
     test_advisory();
     test_merge();
     test_down();
+    test_down_commit();
     test_side_state();
     test_random(60000);
     test_short_reset();
     test_log_across_reset();
     test_random(20000);
+    commit_length = 0;
     ticks(5);
 
     // Coverage of the random and directed runs

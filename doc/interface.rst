@@ -381,6 +381,14 @@ cycles after function X is reset, when its reporting enables read as their
 reset values. A message raised in that time is dropped and is never sent on
 the next link.
 
+Note that the error of a posted write that is dropped for UR or CA, or
+forwarded with EP set, is raised when the write leaves the posted buffer, in
+arrival order behind the writes ahead of it. An old write that leaves after
+function X has been reset, because the writes ahead of it wait for the
+peer's credits, has its error recorded in the Device Status and Status
+register of the new function. Its error message is sent on the next link if
+that link's host has set the reporting enables by then.
+
 While the flush lasts, side X's receive port takes no beat, its doorbell and
 MSI-X state is held at reset values so that no MSI-X write leaves toward X,
 and ``m_rxfc_x_init_valid`` stays low.

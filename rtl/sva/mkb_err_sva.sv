@@ -8,6 +8,7 @@ module mkb_err_sva (
     input logic                   down,
     input logic                   usable,
     input logic                   flush_busy,
+    input logic                   func_reset,
     /* verilator lint_off UNUSEDSIGNAL */
     // Only the usability fields are checked
     input logic [`MKB_FCFG_W-1:0] fcfg,
@@ -39,6 +40,19 @@ module mkb_err_sva (
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) m_msg_valid |->
       m_msg_code == `MKB_MSG_ERR_COR || m_msg_code == `MKB_MSG_ERR_NONFATAL ||
       m_msg_code == `MKB_MSG_ERR_FATAL);
+
+  // Silent from a down event through the cycle after its function reset
+  logic commit_quiet;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) commit_quiet <= 1'b0;
+    else if (down) commit_quiet <= 1'b1;
+    else if (func_reset) commit_quiet <= 1'b0;
+  end
+
+  assert_no_msg_in_commit :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      commit_quiet || func_reset || $past(func_reset) |-> !m_msg_valid);
 
   // Usable only while up, enabled and not flushing
   assert_usable_up :

@@ -5,9 +5,13 @@ build=${1:-build/coverage}
 seeds=${COV_SEEDS:-1 2 3}
 units=${COV_UNITS:-$(ls dv/unit)}
 tests=${COV_TESTS:-}
+skip_lists=${COV_SKIP:-dv/regress_only.txt}
+report_only=${COV_REPORT_ONLY:-0}
 python=${PYTHON:-build/venv/bin/python}
 exclusions=dv/coverage_exclusions.txt
 jobs=${MKB_JOBS:-2}
+build_jobs=${COV_BUILD_JOBS:-4}
+started=$SECONDS
 
 fail() {
   echo "coverage: FAILED: $*"
@@ -20,40 +24,89 @@ for tool in verilator verilator_coverage; do
 done
 [[ -x $python ]] || fail "no Python at $python (run make venv)"
 [[ -f $exclusions ]] || fail "exclusion list $exclusions is missing"
+for list in $skip_lists; do
+  [[ -f $list ]] || fail "skip list $list is missing"
+done
+
+# Merge and report the results of an earlier run when asked, running nothing
+if [[ $report_only == 1 ]]; then
+  [[ -d $build/top/run && -d $build/unit ]] || fail "no earlier run below $build"
+  rm -rf "$build/annotated" "$build"/merged.* "$build/coverage.txt" "$build/fcov.txt" "$build/merge.log"
+  echo "coverage: report only, on the runs already below $build (their pass or fail is not checked again)"
+else
+
 # Keep the builds, so that a second run only compiles what changed, and drop every old result
 rm -rf "$build/top/run" "$build/annotated" "$build"/unit/*/seed* "$build"/merged.* "$build"/*.txt "$build"/*.log
 mkdir -p "$build/unit" "$build/top"
-echo "coverage: units: $(echo $units); seeds $seeds; top-level tests: ${tests:-all}"
+cat $skip_lists >"$build/skip.txt"
+echo "coverage: units: $(echo $units); seeds $seeds"
+if [[ -n $tests ]]; then
+  echo "coverage: top-level tests: $tests"
+else
+  echo "coverage: top-level tests: all but those of $skip_lists"
+fi
 
-# Build and run each unit testbench with coverage
-for unit in $units; do
-  dir=$build/unit/$unit
-  mkdir -p "$dir"
-  echo "coverage: building unit $unit"
-  verilator --binary --assert --timing -Wno-fatal --x-initial unique --x-assign unique \
-    --coverage-line --build-jobs 2 -Irtl -f "dv/unit/$unit/tb.f" --top-module "tb_$unit" \
-    -Mdir "$dir/obj" >"$dir/build.log" 2>&1 || fail "unit $unit did not build (see $dir/build.log)"
-  binary=$(realpath "$dir/obj/Vtb_$unit")
-  for seed in $seeds; do
-    run=$dir/seed$seed
-    mkdir -p "$run"
-    (cd "$run" && timeout 1200 "$binary" +verilator+rand+reset+2 \
-      +verilator+seed+$seed +seed=$seed >run.log 2>&1)
-    rc=$?
-    summary=$(grep -E "^tb_$unit: [0-9]+ passed, [0-9]+ failed" "$run/run.log" | tail -1)
-    [[ $rc -eq 0 && $summary =~ ", 0 failed" ]] ||
-      fail "unit $unit seed $seed (rc $rc, ${summary:-no summary}, see $run/run.log)"
-    [[ -f $run/coverage.dat ]] || fail "unit $unit seed $seed wrote no coverage.dat"
-    echo "coverage: unit $unit seed $seed passed ($summary)"
+# Build and run each unit testbench with coverage, one at a time
+run_units() {
+  local unit dir binary seed run rc summary failed=0
+  for unit in $units; do
+    dir=$build/unit/$unit
+    mkdir -p "$dir"
+    echo "coverage: building unit $unit"
+    rm -f "$dir/obj/Vtb_$unit"
+    if ! verilator --binary --assert --timing -Wno-fatal --x-initial unique --x-assign unique \
+      --coverage-line --build-jobs 1 -Irtl -f "dv/unit/$unit/tb.f" --top-module "tb_$unit" \
+      -Mdir "$dir/obj" >"$dir/build.log" 2>&1; then
+      echo "coverage: unit $unit did not build (see $dir/build.log)"
+      failed=1
+      continue
+    fi
+    binary=$(realpath "$dir/obj/Vtb_$unit")
+    for seed in $seeds; do
+      run=$dir/seed$seed
+      mkdir -p "$run"
+      (cd "$run" && timeout 1200 "$binary" +verilator+rand+reset+2 \
+        +verilator+seed+$seed +seed=$seed >run.log 2>&1)
+      rc=$?
+      summary=$(grep -E "^tb_$unit: [0-9]+ passed, [0-9]+ failed" "$run/run.log" | tail -1)
+      if [[ $rc -ne 0 || ! $summary =~ ", 0 failed" ]]; then
+        echo "coverage: unit $unit seed $seed FAILED (rc $rc, ${summary:-no summary}, see $run/run.log)"
+        failed=1
+      elif [[ ! -f $run/coverage.dat ]]; then
+        echo "coverage: unit $unit seed $seed wrote no coverage.dat"
+        failed=1
+      else
+        echo "coverage: unit $unit seed $seed passed ($summary, $((SECONDS - started)) s into the run)"
+      fi
+    done
   done
-done
+  return $failed
+}
+
+# Compile the C++ models at -O1, because -Os takes most of an hour on the coverage build of mkb_top
+export MAKEFLAGS="OPT_FAST=-O1"
+
+# Run the units beside the top-level tests, so the run takes one more job than MKB_JOBS
+run_units >"$build/units.log" 2>&1 &
+units_pid=$!
+tail -n +1 -f --pid=$units_pid "$build/units.log" &
 
 # Run the top-level tests on a coverage build
-echo "coverage: top-level tests"
-# shellcheck disable=SC2086
-"$python" dv/run_top.py --coverage --build "$build/top" --jobs "$jobs" $tests |
+echo "coverage: top-level tests, $jobs at a time"
+if [[ -n $tests ]]; then
+  read -r -a selection <<<"$tests"
+else
+  selection=(--skip-list "$build/skip.txt")
+fi
+MKB_JOBS=$build_jobs "$python" dv/run_top.py --coverage --build "$build/top" --jobs "$jobs" "${selection[@]}" |
   tee "$build/top/run_top.log"
-[[ ${PIPESTATUS[0]} -eq 0 ]] || fail "a top-level test failed (see $build/top/run_top.log)"
+top_rc=${PIPESTATUS[0]}
+echo "coverage: top-level tests finished after $((SECONDS - started)) s"
+wait $units_pid
+units_rc=$?
+sleep 1
+echo "coverage: unit testbenches finished, $((SECONDS - started)) s into the run"
+fi
 
 # Merge every run and write one LCOV file
 mapfile -t data < <(find "$build/unit" "$build/top/run" -name coverage.dat | sort)
@@ -205,7 +258,18 @@ if [[ ! -f dv/fcov_report.py ]]; then
   fail "functional coverage reporter dv/fcov_report.py is missing"
 fi
 "$python" dv/fcov_report.py "$build/top/run" | tee "$build/fcov.txt"
-[[ ${PIPESTATUS[0]} -eq 0 ]] || fail "dv/fcov_report.py failed"
+fcov_rc=${PIPESTATUS[0]}
 
-[[ $report_rc -eq 0 ]] || fail "a unit is below 90 % of lines or branches"
+# Give every reason to fail together, after the figures
+status=0
+if [[ $report_only == 1 ]]; then
+  units_rc=0
+  top_rc=0
+fi
+[[ $units_rc -eq 0 ]] || { echo "coverage: FAILED: a unit testbench failed (see $build/units.log)"; status=1; }
+[[ $top_rc -eq 0 ]] || { echo "coverage: FAILED: a top-level test failed (see $build/top/run_top.log)"; status=1; }
+[[ $report_rc -eq 0 ]] || { echo "coverage: FAILED: a unit is below 90 % of lines or branches"; status=1; }
+[[ $fcov_rc -eq 0 ]] || { echo "coverage: FAILED: a functional bin was never hit or cannot be read"; status=1; }
+echo "coverage: finished in $((SECONDS - started)) s"
+[[ $status -eq 0 ]] || exit 1
 echo "coverage: passed"

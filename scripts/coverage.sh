@@ -46,26 +46,36 @@ else
   echo "coverage: top-level tests: all but those of $skip_lists"
 fi
 
-# Build and run each unit testbench with coverage, one at a time
+# Build one unit testbench with coverage
+build_unit() {
+  local unit=$1 dir=$2/$1
+  mkdir -p "$dir"
+  rm -f "$dir/obj/Vtb_$unit"
+  if verilator --binary --assert --timing -Wno-fatal --x-initial unique --x-assign unique \
+    --coverage-line --build-jobs 1 -Irtl -f "dv/unit/$unit/tb.f" --top-module "tb_$unit" \
+    -Mdir "$dir/obj" >"$dir/build.log" 2>&1; then
+    echo "coverage: unit $unit built"
+  else
+    echo "coverage: unit $unit did not build (see $dir/build.log)"
+  fi
+}
+export -f build_unit
+
+# Build the unit testbenches two at a time, then run them one at a time
 run_units() {
-  local unit dir binary seed run rc summary failed=0
+  local unit dir seed run rc summary failed=0
+  printf '%s\n' $units | xargs -P 2 -I{} bash -c 'build_unit "$@"' _ {} "$build/unit"
   for unit in $units; do
     dir=$build/unit/$unit
-    mkdir -p "$dir"
-    echo "coverage: building unit $unit"
-    rm -f "$dir/obj/Vtb_$unit"
-    if ! verilator --binary --assert --timing -Wno-fatal --x-initial unique --x-assign unique \
-      --coverage-line --build-jobs 1 -Irtl -f "dv/unit/$unit/tb.f" --top-module "tb_$unit" \
-      -Mdir "$dir/obj" >"$dir/build.log" 2>&1; then
-      echo "coverage: unit $unit did not build (see $dir/build.log)"
+    if [[ ! -x $dir/obj/Vtb_$unit ]]; then
+      echo "coverage: unit $unit has no testbench binary"
       failed=1
       continue
     fi
-    binary=$(realpath "$dir/obj/Vtb_$unit")
     for seed in $seeds; do
       run=$dir/seed$seed
       mkdir -p "$run"
-      (cd "$run" && timeout 1200 "$binary" +verilator+rand+reset+2 \
+      (cd "$run" && timeout 1200 "../obj/Vtb_$unit" +verilator+rand+reset+2 \
         +verilator+seed+$seed +seed=$seed >run.log 2>&1)
       rc=$?
       summary=$(grep -E "^tb_$unit: [0-9]+ passed, [0-9]+ failed" "$run/run.log" | tail -1)
@@ -86,7 +96,7 @@ run_units() {
 # Compile the C++ models at -O1, because -Os takes most of an hour on the coverage build of mkb_top
 export MAKEFLAGS="OPT_FAST=-O1"
 
-# Run the units beside the top-level tests, so the run takes one more job than MKB_JOBS
+# Run the units beside the top-level tests, so the run takes one or two more jobs than MKB_JOBS
 run_units >"$build/units.log" 2>&1 &
 units_pid=$!
 tail -n +1 -f --pid=$units_pid "$build/units.log" &

@@ -11,7 +11,7 @@ python=${PYTHON:-build/venv/bin/python}
 exclusions=dv/coverage_exclusions.txt
 jobs=${MKB_JOBS:-2}
 build_jobs=${COV_BUILD_JOBS:-4}
-started=$SECONDS
+started=$(date +%s)
 
 fail() {
   echo "coverage: FAILED: $*"
@@ -46,51 +46,43 @@ else
   echo "coverage: top-level tests: all but those of $skip_lists"
 fi
 
-# Build one unit testbench with coverage
-build_unit() {
-  local unit=$1 dir=$2/$1
+# Build one unit testbench with coverage and run it on every seed
+unit_job() {
+  local unit=$1 dir=$build/unit/$1 seed run rc summary failed=0
   mkdir -p "$dir"
   rm -f "$dir/obj/Vtb_$unit"
-  if verilator --binary --assert --timing -Wno-fatal --x-initial unique --x-assign unique \
+  if ! verilator --binary --assert --timing -Wno-fatal --x-initial unique --x-assign unique \
     --coverage-line --build-jobs 1 -Irtl -f "dv/unit/$unit/tb.f" --top-module "tb_$unit" \
     -Mdir "$dir/obj" >"$dir/build.log" 2>&1; then
-    echo "coverage: unit $unit built"
-  else
     echo "coverage: unit $unit did not build (see $dir/build.log)"
+    return 1
   fi
-}
-export -f build_unit
-
-# Build the unit testbenches two at a time, then run them one at a time
-run_units() {
-  local unit dir seed run rc summary failed=0
-  printf '%s\n' $units | xargs -P 2 -I{} bash -c 'build_unit "$@"' _ {} "$build/unit"
-  for unit in $units; do
-    dir=$build/unit/$unit
-    if [[ ! -x $dir/obj/Vtb_$unit ]]; then
-      echo "coverage: unit $unit has no testbench binary"
+  echo "coverage: unit $unit built, $(($(date +%s) - started)) s into the run"
+  for seed in $seeds; do
+    run=$dir/seed$seed
+    mkdir -p "$run"
+    (cd "$run" && timeout 1200 "../obj/Vtb_$unit" +verilator+rand+reset+2 \
+      +verilator+seed+$seed +seed=$seed >run.log 2>&1)
+    rc=$?
+    summary=$(grep -E "^tb_$unit: [0-9]+ passed, [0-9]+ failed" "$run/run.log" | tail -1)
+    if [[ $rc -ne 0 || ! $summary =~ ", 0 failed" ]]; then
+      echo "coverage: unit $unit seed $seed FAILED (rc $rc, ${summary:-no summary}, see $run/run.log)"
       failed=1
-      continue
+    elif [[ ! -f $run/coverage.dat ]]; then
+      echo "coverage: unit $unit seed $seed wrote no coverage.dat"
+      failed=1
+    else
+      echo "coverage: unit $unit seed $seed passed ($summary, $(($(date +%s) - started)) s into the run)"
     fi
-    for seed in $seeds; do
-      run=$dir/seed$seed
-      mkdir -p "$run"
-      (cd "$run" && timeout 1200 "../obj/Vtb_$unit" +verilator+rand+reset+2 \
-        +verilator+seed+$seed +seed=$seed >run.log 2>&1)
-      rc=$?
-      summary=$(grep -E "^tb_$unit: [0-9]+ passed, [0-9]+ failed" "$run/run.log" | tail -1)
-      if [[ $rc -ne 0 || ! $summary =~ ", 0 failed" ]]; then
-        echo "coverage: unit $unit seed $seed FAILED (rc $rc, ${summary:-no summary}, see $run/run.log)"
-        failed=1
-      elif [[ ! -f $run/coverage.dat ]]; then
-        echo "coverage: unit $unit seed $seed wrote no coverage.dat"
-        failed=1
-      else
-        echo "coverage: unit $unit seed $seed passed ($summary, $((SECONDS - started)) s into the run)"
-      fi
-    done
   done
   return $failed
+}
+export -f unit_job
+export build seeds started
+
+# Take the units two at a time, each built and then run on its seeds
+run_units() {
+  printf '%s\n' $units | xargs -P 2 -I{} bash -c 'unit_job "$@"' _ {}
 }
 
 # Compile the C++ models at -O1, because -Os takes most of an hour on the coverage build of mkb_top
@@ -111,11 +103,11 @@ fi
 MKB_JOBS=$build_jobs "$python" dv/run_top.py --coverage --build "$build/top" --jobs "$jobs" "${selection[@]}" |
   tee "$build/top/run_top.log"
 top_rc=${PIPESTATUS[0]}
-echo "coverage: top-level tests finished after $((SECONDS - started)) s"
+echo "coverage: top-level tests finished after $(($(date +%s) - started)) s"
 wait $units_pid
 units_rc=$?
 sleep 1
-echo "coverage: unit testbenches finished, $((SECONDS - started)) s into the run"
+echo "coverage: unit testbenches finished, $(($(date +%s) - started)) s into the run"
 fi
 
 # Merge every run and write one LCOV file
@@ -280,6 +272,6 @@ fi
 [[ $top_rc -eq 0 ]] || { echo "coverage: FAILED: a top-level test failed (see $build/top/run_top.log)"; status=1; }
 [[ $report_rc -eq 0 ]] || { echo "coverage: FAILED: a unit is below 90 % of lines or branches"; status=1; }
 [[ $fcov_rc -eq 0 ]] || { echo "coverage: FAILED: a functional bin was never hit or cannot be read"; status=1; }
-echo "coverage: finished in $((SECONDS - started)) s"
+echo "coverage: finished in $(($(date +%s) - started)) s"
 [[ $status -eq 0 ]] || exit 1
 echo "coverage: passed"

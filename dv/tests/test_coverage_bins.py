@@ -113,7 +113,8 @@ async def test_ordering_bypasses(dut):
             completion.dws[0] |= IDO_DW0
             env.b.inject(completion)
     peer.waiting = []
-    await env.wait_for(lambda: env.fcov.counts[IDO_CPL_BIN], 3000, "an ID-based Ordering completion ahead of the writes")
+    await env.wait_for(lambda: env.fcov.counts[IDO_CPL_BIN], 3000,
+                       "an ID-based Ordering completion ahead of the writes")
     env.log.info("ID-based Ordering completions passed %d writes held toward a", HELD_WRITES)
     release_posted(env.a)
     peer.auto = True

@@ -1671,22 +1671,56 @@ Code coverage
 hand, outside CI, because the whole run is slow. It builds every unit
 testbench and ``mkb_top`` with Verilator's ``--coverage-line``, which in
 Verilator 5.052 also records the two arms of an ``if`` as branch points. It
-then runs each unit testbench on seeds 1, 2 and 3 and the whole top-level
-suite (``dv/run_top.py --coverage``), merges every ``coverage.dat`` with
-``verilator_coverage`` and gives one figure per unit. A unit is the group of
-files named after it, so ``mkb_tag.v`` and every ``mkb_tag_*.v`` make unit
-``mkb_tag``, and the RAM wrappers make unit ``mkb_ram``. Only files below
-``rtl/`` are counted. Each coverage point is summed over every instance and
-every run. A source line counts as covered when every line and branch point
-that lists it was reached, which is how ``verilator_coverage --annotate``
-marks lines, and each branch point counts as one branch. Continuous
-assignments carry no points, so ``mkb_top`` and the SECDED codecs, which hold
-nothing else, get no figure.
+then runs each unit testbench on seeds 1, 2 and 3 and the top-level tests
+that CI runs (``dv/run_top.py --coverage`` without the tests of
+``dv/regress_only.txt``), merges every ``coverage.dat`` with
+``verilator_coverage`` and gives one figure per unit. The unit testbenches
+are built and run two at a time beside the top-level tests, so a run takes
+``MKB_JOBS`` plus two jobs. The C++ models are compiled at ``-O1``, because
+at Verilator's default of ``-Os`` the coverage build of ``mkb_top`` takes most
+of an hour on a loaded machine.
+
+A unit is the group of files named after it, so ``mkb_tag.v`` and every
+``mkb_tag_*.v`` make unit ``mkb_tag``, and the RAM wrappers make unit
+``mkb_ram``. Only files below ``rtl/`` are counted. Each coverage point is
+summed over every instance and every run. A source line counts as covered
+when every line and branch point that lists it was reached, which is how
+``verilator_coverage --annotate`` marks lines, and each branch point counts as
+one branch. Continuous assignments carry no points, so ``mkb_top`` and the
+SECDED codecs, which hold nothing else, get no figure.
 
 The target is 90 % of lines and 90 % of branches in every unit. A unit below
-either figure is listed as a miss with its figures, and ``make coverage``
-then fails. It also fails when a build or a run fails, when a run leaves no
-coverage data and when a line of the merged LCOV file cannot be parsed.
+either figure is listed as a miss with its figures. ``make coverage`` prints
+the figures and the functional bins even when a run failed, and then fails
+when a unit testbench or a top-level test failed or could not build, when a
+unit is below the target, when a functional bin was never hit, when a run
+left no coverage data or when a line of the merged data cannot be parsed.
+
+.. list-table:: Settings of ``make coverage``
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Variable
+     - Effect
+   * - ``COV_UNITS``
+     - Unit testbenches to run (default: every folder of ``dv/unit``)
+   * - ``COV_SEEDS``
+     - Seeds of the unit testbenches (default ``1 2 3``)
+   * - ``COV_TESTS``
+     - Top-level tests to run, in this order. When it is empty, every test
+       that the skip lists leave in is run
+   * - ``COV_SKIP``
+     - Skip lists of top-level tests, in the format of
+       ``dv/regress_only.txt`` (default ``dv/regress_only.txt``, which gives
+       CI's set). Name ``/dev/null`` to run every test. The run with
+       ``dv/coverage_skip.txt`` added is the one measured below
+   * - ``MKB_JOBS``
+     - Top-level tests run at once (default 2)
+   * - ``COV_BUILD_JOBS``
+     - Compile jobs of the ``mkb_top`` build (default 4)
+   * - ``COV_REPORT_ONLY``
+     - With ``1``, run nothing and merge and report the runs already below
+       ``build/coverage``. Their pass or fail is not checked again
 
 .. list-table:: Outputs below ``build/coverage``
    :header-rows: 1
@@ -1696,6 +1730,8 @@ coverage data and when a line of the merged LCOV file cannot be parsed.
      - Content
    * - ``coverage.txt``
      - Figures per unit, exclusions and misses
+   * - ``units.log``, ``top/run_top.log``
+     - Results of the unit testbenches and the top-level tests
    * - ``merged.dat``, ``merged.info``
      - Merged coverage data, and the same as LCOV
    * - ``annotated/``
@@ -1709,24 +1745,57 @@ You can narrow a run for a quick check, for example::
    COV_UNITS="mkb_err mkb_cfg" COV_TESTS="test_error_log" COV_SEEDS=1 make coverage
 
 Every exclusion is a line of ``dv/coverage_exclusions.txt`` with a path
-pattern, an optional line range and the reason. The list holds one entry
-today: the bound checkers in ``rtl/sva/`` are verification code, whose worth
-is in their assertions, so they are not counted.
+pattern, an optional line range and the reason. The list holds one entry:
+the bound checkers in ``rtl/sva/`` are verification code, whose worth is in
+their assertions, so they are not counted. No unit needed another exclusion
+to reach the target.
 
-Each top-level test writes its functional coverage bins into its run folder
-as ``fcov.json``. ``make coverage`` passes the folder that holds every test's
-run folder (``build/coverage/top/run``) to ``dv/fcov_report.py`` and fails
-when that reporter is missing.
+Run time
+~~~~~~~~
 
-The whole run has not been made yet, so no figure below covers the whole
-suite. The only run so far was a reduced one of ``make coverage``, with
-``COV_UNITS="mkb_err mkb_cfg mkb_db"`` on seeds 1, 2 and 3 and
-``COV_TESTS="test_aer_ur_ca_reporting test_posted_outcomes test_error_log
-test_read_errors test_posted_random"``. Every run in it passed. It ended
-failed, because ``dv/fcov_report.py`` does not exist on this branch yet.
-Its figures are:
+The whole set does not fit in 90 minutes at two or three jobs on a shared
+machine. In the measured run the machine had 8 cores and a load average of
+25 to 30 from other work. The coverage build of ``mkb_top`` took about 12
+minutes at ``-O1`` with four compile jobs, after a part of it had been
+compiled at ``-Os``. Each unit testbench build took 5 to 40 minutes, because
+Verilator compiles the design of a unit testbench as one large C++ file when
+it builds with one job, and ``mkb_cplbuf``, ``mkb_pbuf``, ``mkb_split`` and
+``mkb_tag`` took the longest. Each unit testbench run then took a few seconds
+to about two minutes. The top-level tests ran three at a time and took 84
+minutes for 104 of the 113 tests of CI's set, about 250 minutes of test time.
+A single test took from 15 seconds to over 18 minutes
+(``test_completion_meets_timeout``). To get the most from a run that is cut
+short, pass the tests in ``COV_TESTS`` with the short directed tests first
+and the long random tests last, and list what the run did not reach in a
+skip list.
 
-.. list-table:: Reduced run of ``make coverage``
+Results
+~~~~~~~
+
+The figures below come from one run of ``make coverage`` on this tree with
+``MKB_JOBS=3`` and ``COV_TESTS`` set to CI's set of top-level tests in that
+order. The run was stopped after 84 minutes of top-level tests, and the figures
+were then merged with ``COV_REPORT_ONLY=1 make coverage``. The run therefore
+holds:
+
+- Every unit testbench (13) on seeds 1, 2 and 3. All 39 runs passed. The
+  unit testbenches were built and run in the form that the script now has,
+  two units at a time, partly by hand beside the top-level run.
+- 104 of the 113 top-level tests of CI's set on seed 1, and all of them
+  passed. The nine tests that were not reached are listed in
+  ``dv/coverage_skip.txt``, so the same set runs with
+  ``COV_SKIP="dv/regress_only.txt dv/coverage_skip.txt" make coverage``.
+  Three of them (``test_read_waits_for_tags``, ``test_posted_random`` and
+  ``test_throughput``) had started and were stopped, and their results were
+  removed before the merge.
+- The two tests of ``dv/tests/test_coverage_bins.py``, run alone on the same
+  build, which passed.
+
+Every unit meets the target, so no exclusion was added and there is no miss.
+Verilator counts a point once it is reached, so these figures say which code
+ran, not that its results were checked.
+
+.. list-table:: Line and branch coverage from ``make coverage``
    :header-rows: 1
 
    * - Unit
@@ -1738,65 +1807,147 @@ Its figures are:
      - 223 of 224, 99.6 %
      - met
    * - mkb_cplbuf
-     - 460 of 465, 98.9 %
-     - 154 of 158, 97.5 %
+     - 468 of 471, 99.4 %
+     - 181 of 184, 98.4 %
      - met
    * - mkb_db
      - 137 of 137, 100 %
      - 68 of 68, 100 %
      - met
    * - mkb_edit
-     - 206 of 219, 94.1 %
-     - 76 of 84, 90.5 %
+     - 221 of 221, 100 %
+     - 84 of 84, 100 %
      - met
    * - mkb_err
      - 134 of 134, 100 %
      - 48 of 48, 100 %
      - met
    * - mkb_order
-     - 173 of 179, 96.6 %
-     - 65 of 70, 92.9 %
+     - 250 of 250, 100 %
+     - 94 of 94, 100 %
      - met
    * - mkb_pbuf
-     - 231 of 240, 96.2 %
-     - 115 of 120, 95.8 %
+     - 229 of 229, 100 %
+     - 114 of 114, 100 %
      - met
    * - mkb_ram
-     - 11 of 21, 52.4 %
-     - 12 of 20, 60.0 %
-     - miss
+     - 21 of 21, 100 %
+     - 20 of 20, 100 %
+     - met
    * - mkb_rx
-     - 351 of 396, 88.6 %
-     - 221 of 238, 92.9 %
-     - miss
+     - 386 of 397, 97.2 %
+     - 238 of 240, 99.2 %
+     - met
    * - mkb_split
-     - 282 of 296, 95.3 %
-     - 97 of 106, 91.5 %
+     - 305 of 305, 100 %
+     - 110 of 110, 100 %
      - met
    * - mkb_tag
-     - 525 of 578, 90.8 %
-     - 230 of 250, 92.0 %
+     - 640 of 643, 99.5 %
+     - 311 of 314, 99.0 %
      - met
    * - mkb_tx
-     - 396 of 419, 94.5 %
-     - 141 of 154, 91.6 %
+     - 422 of 422, 100 %
+     - 184 of 184, 100 %
      - met
    * - mkb_xlat
-     - 369 of 395, 93.4 %
-     - 179 of 190, 94.2 %
+     - 399 of 400, 99.8 %
+     - 191 of 192, 99.5 %
      - met
 
-In this run the error injection of the RAM models was never used, because no
-ECC test was in it, and that accounts for the ``mkb_ram`` miss. The
-``mkb_rx`` miss is in its input and realignment skid registers, which fill
-only under receive backpressure, and in the abort of a partial TLP at a
-link-down, none of which these tests raise. Units other
-than ``mkb_err``, ``mkb_cfg`` and ``mkb_db`` had no unit testbench in the run,
-so their figures come from the five top-level tests only. The run was made
-before the split of ``mkb_order`` into its posted, RAM queue and report
-modules, so the ``mkb_order`` figure is of the earlier design. Verilator counts a
-point once it is reached, so these figures say which code ran, not that its
-results were checked.
+The uncovered points that remain are few. In ``mkb_rx`` they are the case
+of the receive realignment in which a TLP end meets an end already held in
+the skid register, and one load case of the request FIFO. In ``mkb_tag`` they
+are the flush of a reserved entry and a forced flush step of
+``mkb_tag_entry``. In ``mkb_xlat`` they are the poisoned and dropped-message
+reasons of one arm of the request classification. In ``mkb_cfg`` they are the
+constant function that gives the reset value of the function configuration,
+the saturation of an event counter, a power-state write, a BAR size clamp and
+the default arm of a register read decode. You can find each one in
+``build/coverage/annotated``.
+
+Every functional bin of ``dv/tb/fcov.py`` was hit in this run (31 of 31,
+from 106 ``fcov.json`` files), so no bin is listed as never hit. Two tests
+were added in ``dv/tests/test_coverage_bins.py`` for bins that the set had
+left unhit until ``test_soak`` ran late in the run. ``credit stall: receive
+NPH`` is hit by ``test_local_reads_wait_for_cpld`` only, and the ID-based
+Ordering completion bin by ``test_ordering_bypasses`` and ``test_soak`` only. The first withholds CPLD credit on side A and sends 40 BAR0 reads
+from A, so that the local completions wait for CPLD and the reads use up the
+32 NPH credits. It fails when an NPH credit comes back while every local
+completion is held. The second holds PH credit on one side and sends Relaxed
+Ordering reads, ID-based Ordering reads, and ID-based Ordering reads answered
+with IDO set, behind the held writes. The reference model checks every TLP
+that leaves, and each test fails when its bins are not reached.
+
+.. list-table:: Functional bins from ``make coverage``
+   :header-rows: 1
+   :widths: 60 20
+
+   * - Bin
+     - Count
+   * - corner: completion meets its timeout
+     - 31
+   * - corner: peer hot reset with a split read partly back
+     - 5
+   * - corner: lookup-table segment rewritten while TLPs hit it
+     - 480
+   * - corner: double-bit error after the header left
+     - 2
+   * - corner: good posted write then unsupported request in one beat
+     - 8
+   * - error: unsupported request
+     - 127
+   * - error: completer abort
+     - 37
+   * - error: poisoned
+     - 58
+   * - error: nullified
+     - 33
+   * - error: timed out
+     - 51
+   * - error: flushed with completer abort
+     - 401
+   * - error: flushed with all ones
+     - 257
+   * - side a: request forwarded
+     - 8068
+   * - side b: request forwarded
+     - 3809
+   * - side a: completion returned
+     - 16730
+   * - side b: completion returned
+     - 12799
+   * - window: lookup table
+     - 1093
+   * - window: BAR2/3
+     - 4956
+   * - window: BAR4/5
+     - 6112
+   * - window: local access
+     - 28666
+   * - ordering: Relaxed Ordering completion passed a posted write
+     - 13
+   * - ordering: ID-based Ordering read passed a posted write
+     - 10
+   * - ordering: ID-based Ordering completion passed a posted write
+     - 8
+   * - credit stall: transmit PH
+     - 182
+   * - credit stall: transmit PD
+     - 1
+   * - credit stall: transmit NPH
+     - 18
+   * - credit stall: transmit CPLH
+     - 6
+   * - credit stall: transmit CPLD
+     - 2
+   * - credit stall: receive PH
+     - 3
+   * - credit stall: receive PD
+     - 4
+   * - credit stall: receive NPH
+     - 1
+
 
 Formal proofs
 -------------

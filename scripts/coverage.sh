@@ -25,7 +25,7 @@ done
 [[ -x $python ]] || fail "no Python at $python (run make venv)"
 [[ -f $exclusions ]] || fail "exclusion list $exclusions is missing"
 for list in $skip_lists; do
-  [[ -f $list ]] || fail "skip list $list is missing"
+  [[ -e $list ]] || fail "skip list $list is missing"
 done
 
 # Merge and report the results of an earlier run when asked, running nothing

@@ -89,6 +89,7 @@ run_units() {
 export MAKEFLAGS="OPT_FAST=-O1"
 
 # Run the units beside the top-level tests, so the run takes one or two more jobs than MKB_JOBS
+: >"$build/units.log"
 run_units >"$build/units.log" 2>&1 &
 units_pid=$!
 tail -n +1 -f --pid=$units_pid "$build/units.log" &

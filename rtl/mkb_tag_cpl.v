@@ -188,12 +188,14 @@ module mkb_tag_cpl #(
     end
   end
 
-  // Read the context copies of both start tags one stage ahead
+  // Read the context copies of both start tags from the port. The copies
+  // return their corrected words two cycles later, in step with the second
+  // stage, to keep the correction off the commit path.
   localparam CTAG_LSB = 72;
   wire [17:0] cm_lack;
   wire [15:0] cm_addr;
   wire [31:0] cm_cid;
-  wire [IW-1:0] p1_index[0:1];
+  wire [IW-1:0] read_index[0:1];
   wire [16:0] count_rdata[0:1];
   wire [1:0] count_cor;
   wire [1:0] count_uncor;
@@ -203,21 +205,22 @@ module mkb_tag_cpl #(
   genvar r;
   genvar w;
 
-  assign p1_index[0] = p1_hdr[CTAG_LSB+:IW];
-  assign p1_index[1] = p1_hdr[HW+CTAG_LSB+:IW];
+  assign read_index[0] = s_cs_hdr[CTAG_LSB+:IW];
+  assign read_index[1] = s_cs_hdr[HW+CTAG_LSB+:IW];
 
   generate
     for (r = 0; r < 2; r = r + 1) begin : g_read
       mkb_tag_ram #(
-          .DEPTH(TAGS),
-          .WIDTH(17)
+          .DEPTH (TAGS),
+          .WIDTH (17),
+          .STAGED(1)
       ) u_count (
           .clk  (clk),
           .rst_n(rst_n),
           .we   (alloc_fire),
           .waddr(alloc_tag[IW-1:0]),
           .wdata({alloc_lack, alloc_addr}),
-          .raddr(p1_index[r]),
+          .raddr(read_index[r]),
           .rdata(count_rdata[r]),
           .rd_cor(count_cor[r]),
           .rd_uncor(count_uncor[r])
@@ -225,15 +228,16 @@ module mkb_tag_cpl #(
 
       for (w = 0; w < 2; w = w + 1) begin : g_write
         mkb_tag_ram #(
-            .DEPTH(TAGS),
-            .WIDTH(CW)
+            .DEPTH (TAGS),
+            .WIDTH (CW),
+            .STAGED(1)
         ) u_lane (
             .clk  (clk),
             .rst_n(rst_n),
             .we   (cm_valid[w]),
             .waddr(cm_tag[8*w+:IW]),
             .wdata({cm_lack[9*w+:9], cm_addr[8*w+:8], cm_cid[16*w+:16]}),
-            .raddr(p1_index[r]),
+            .raddr(read_index[r]),
             .rdata(lane_rdata[2*r+w]),
             .rd_cor(lane_cor[2*r+w]),
             .rd_uncor(lane_uncor[2*r+w])

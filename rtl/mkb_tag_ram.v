@@ -1,8 +1,9 @@
 // Markab-NTB tracker context copy
 
 module mkb_tag_ram #(
-    parameter DEPTH = 256,
-    parameter WIDTH = 16
+    parameter DEPTH  = 256,
+    parameter WIDTH  = 16,
+    parameter STAGED = 0
 ) (
     input  wire                     clk,
     input  wire                     rst_n,
@@ -80,8 +81,41 @@ module mkb_tag_ram #(
     hit_data_reg <= wdata;
   end
 
-  assign rdata = hit_reg ? hit_data_reg : fixed_pad[WIDTH-1:0];
-  assign rd_cor = !hit_reg && |word_cor && !(|word_uncor);
-  assign rd_uncor = !hit_reg && |word_uncor;
+  wire [WIDTH-1:0] read_word = hit_reg ? hit_data_reg : fixed_pad[WIDTH-1:0];
+  wire read_cor = !hit_reg && |word_cor && !(|word_uncor);
+  wire read_uncor = !hit_reg && |word_uncor;
+
+  generate
+    if (STAGED) begin : g_staged
+      // Register the corrected word, so the reader sees it two cycles after
+      // the read. A write in the cycle between is forwarded too, so the word
+      // still stands as of the cycle before its use.
+      reg  [$clog2(DEPTH)-1:0] raddr_reg;
+      reg  [        WIDTH-1:0] stage_data_reg;
+      reg                      stage_cor_reg;
+      reg                      stage_uncor_reg;
+      wire                     late_hit = we && waddr == raddr_reg;
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          stage_cor_reg   <= 1'b0;
+          stage_uncor_reg <= 1'b0;
+        end else begin
+          stage_cor_reg   <= !late_hit && read_cor;
+          stage_uncor_reg <= !late_hit && read_uncor;
+        end
+        raddr_reg <= raddr;
+        stage_data_reg <= late_hit ? wdata : read_word;
+      end
+
+      assign rdata = stage_data_reg;
+      assign rd_cor = stage_cor_reg;
+      assign rd_uncor = stage_uncor_reg;
+    end else begin : g_direct
+      assign rdata = read_word;
+      assign rd_cor = read_cor;
+      assign rd_uncor = read_uncor;
+    end
+  endgenerate
 
 endmodule

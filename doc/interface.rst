@@ -1112,6 +1112,11 @@ as CA. Any other completion is an Unexpected Completion. It is dropped,
 counted in ``CPL_UNEXP`` and logged with its header on the side where it
 entered.
 
+The tracker decides on a completion three cycles after its header beat
+enters the tracker, at any load. Completions for one tag in consecutive
+beats, or in both halves of one beat, are checked in arrival order, and each
+one sees the entry as the one before it left it.
+
 You see the tracker at the ports through these rules:
 
 - A read is stamped with its arrival time when it enters the read queue, and
@@ -1191,7 +1196,9 @@ split into 64-bit code words from bit 0 up, and the last code word is padded
 with zeros that are not stored. The data sits in bits [W-1:0] of the stored
 word and the check bits of code word k in bits [W+8k+7:W+8k], where W is the
 data width below. A word written in the same cycle as it is read is
-forwarded and not checked.
+forwarded and not checked. The ``u_lanes`` copies are read as the completion
+header enters the tracker and their corrected words are registered, so a
+word written in the cycle after the read is forwarded in the same way.
 
 The instances below sit in ``mkb_top.u_tag_a2b`` and ``mkb_top.u_tag_b2a``.
 Each is an ``mkb_ram_1r1w`` of 256 words, and you can corrupt a word through

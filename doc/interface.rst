@@ -1152,6 +1152,12 @@ You see the tracker at the ports through these rules:
   sub-requests time out.
 - A completion for an orphan is checked and counted normally, its data is
   dropped without an error, and the tag is freed at its last byte.
+- A read from a side that goes down is never answered on that side's next
+  link, also after a one-cycle hot reset. A sub-request allocated in the
+  first cycle of down or in the cycle after it is cancelled, and an answer
+  without tags allocated in those cycles is discarded. An answer that the
+  tracker hands to the completion buffer after the first cycle of down is
+  passed as a drop, which only frees its slot.
 - A completion that finds its tag idle, reserved, complete, failed or
   quarantined is an Unexpected Completion. It is dropped and logged. A
   completion for a pending or orphaned tag that fails the Byte Count, Lower

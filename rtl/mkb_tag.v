@@ -396,14 +396,16 @@ module mkb_tag #(
   assign m_evt = evt_out;
 
   // Allocation takes the hand-over left on its predecessor, also in this
-  // cycle. Every allocation is cancelled while the originator is down, and
-  // failed at once while the peer is being flushed.
+  // cycle. Every allocation is cancelled while the originator is down and in
+  // the cycle after, because the entries of the old link are only marked
+  // then. An allocation is failed at once while the peer is being flushed.
+  wire originator_down = ingress_down || ingress_down_reg;
   wire [IW-1:0] prev_index = prev[IW-1:0];
   wire [1:0] prev_hand = (read_hand && read_tag == prev) ? read_hand_value :
       (walk_hand && walk_tag == prev) ? HAND_ABORT : hand_reg[2*prev_index+:2];
   wire alloc_head = first || prev_hand == HAND_ADVANCE || prev_hand == HAND_ADVANCE_NOTED;
   wire alloc_noted = !first && prev_hand == HAND_ADVANCE_NOTED;
-  wire alloc_cancel = (!first && prev_hand == HAND_ABORT) || ingress_down;
+  wire alloc_cancel = (!first && prev_hand == HAND_ABORT) || originator_down;
   wire alloc_flush = !alloc_cancel && flush_mode;
   wire [3:0] alloc_state = alloc_cancel ? ST_CANCELLED : alloc_flush ? ST_FAIL_CANCEL : ST_RESERVED;
 
@@ -570,7 +572,7 @@ module mkb_tag #(
           next_valid_reg[i] <= 1'b0;
           hand_reg[2*i+:2] <= alloc_cancel ? HAND_ABORT : HAND_NONE;
           cid_valid_reg[i] <= 1'b0;
-          drop_reg[i] <= ingress_down;
+          drop_reg[i] <= originator_down;
           timed_reg[i] <= 1'b0;
           noted_reg[i] <= alloc_noted;
           last_reg[i] <= s_alloc_rec[`MKB_TA_LAST];

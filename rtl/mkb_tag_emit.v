@@ -321,8 +321,10 @@ module mkb_tag_emit #(
     notag_rec[`MKB_EM_FDONE] = 1'b1;
   end
 
-  // Answers without tags are discarded while the originator is down
-  wire notag_keep = notag_fire && !ingress_down;
+  // Answers without tags are discarded while the originator is down and in
+  // the cycle after, since they belong to reads of the old link
+  wire originator_down = ingress_down || ingress_down_reg;
+  wire notag_keep = notag_fire && !originator_down;
   wire notag_expired = notag_keep && alloc_rec[`MKB_TA_EXPIRED];
   wire [1:0] em_tail = em_head_reg + em_count_reg[1:0];
 
@@ -341,8 +343,12 @@ module mkb_tag_emit #(
       em_count_reg <= em_count_reg + {2'd0, read_valid_reg} - {2'd0, em_pop};
       read_valid_reg <= pick_fire;
       follow_valid_reg <= advance_fire;
-      notag_valid_reg <= notag_keep || (!ingress_down_reg && notag_valid_reg && !notag_pop);
-      if (ingress_down_reg) begin
+      notag_valid_reg <= notag_keep || (!originator_down && notag_valid_reg && !notag_pop);
+
+      // Mark the queued records from the down cycle on, so none is taken
+      // live after it. The record written in the cycle after was read before
+      // its entry was marked, so it is caught here too.
+      if (originator_down) begin
         em_drop_reg <= {EM_DEPTH{1'b1}};
       end else if (read_valid_reg) begin
         em_drop_reg[em_tail] <= 1'b0;

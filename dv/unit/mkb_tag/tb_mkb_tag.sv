@@ -1700,6 +1700,125 @@ module tb_mkb_tag;
     directed_end("tag_originator_down");
   endtask
 
+  // Hand the sub-requests of a read to the queue model: a cancelled tag is
+  // dropped at the queue head, any other leaves and is answered in full
+  task automatic settle_subs(int tag_a, int tag_b, int key);
+    int tags[2] = '{tag_a, tag_b};
+    tick(4);
+    foreach (tags[k]) begin
+      if (tags[k] < 0) continue;
+      if (cancel_vec[tags[k]]) begin
+        pulse_drop(tags[k]);
+      end else begin
+        pulse_dep(tags[k]);
+        send_cpl(0, tags[k], 0, 64, 0, 16);
+      end
+    end
+    tick(40);
+    foreach (em_log[k]) begin
+      if (em_log[k][`MKB_EM_KIND] != `MKB_EMK_DROP && int'(em_log[k][`MKB_EM_RID]) == key) begin
+        check(1'b0, $sformatf(
+              "read %0d of the old link answered after the down (slot %0d, kind %0d, cycle %0d)",
+              key,
+              em_log[k][`MKB_EM_SLOT],
+              em_log[k][`MKB_EM_KIND],
+              em_log_cycle[k]
+              ));
+      end
+    end
+    foreach (em_log[k]) if (!em_log[k][`MKB_EM_NOSLOT]) pulse_free(int'(em_log[k][`MKB_EM_SLOT]));
+    em_log.delete();
+    em_log_cycle.delete();
+  endtask
+
+  // Allocations in the cycle after a one-cycle originator link-down belong
+  // to reads of the old link, so they must be cancelled or discarded
+  task automatic directed_down_pulse_alloc();
+    int tag_a, tag_b;
+    directed_start("tag_down_pulse_alloc");
+    cpl_mode = 1'b0;
+
+    // Later sub-request of a read whose first one was allocated before
+    give_alloc(sub_record(90, 0, 64, 128, 1'b1, 1'b0, 0, int'(now_stamp)), tag_a);
+    tick(2);
+    ingress_down = 1'b1;
+    tick();
+    ingress_down = 1'b0;
+    give_alloc(sub_record(90, 64, 64, 64, 1'b0, 1'b1, tag_a, int'(now_stamp)), tag_b);
+    tick();
+    $display("tb_mkb_tag: chain %0d then %0d around the pulse, cancel %b %b", tag_a, tag_b,
+             cancel_vec[tag_a], cancel_vec[tag_b]);
+    check(cancel_vec[tag_a] && cancel_vec[tag_b],
+          "reserved sub-requests of a read of the old link not cancelled");
+    settle_subs(tag_a, tag_b, 90);
+
+    // First sub-request of a read of the old link
+    ingress_down = 1'b1;
+    tick();
+    ingress_down = 1'b0;
+    give_alloc(sub_record(91, 0, 64, 64, 1'b1, 1'b1, 0, int'(now_stamp)), tag_a);
+    tick();
+    check(cancel_vec[tag_a], "first sub-request allocated after the pulse not cancelled");
+    settle_subs(tag_a, -1, 91);
+
+    // Answer without tags of a read of the old link
+    ingress_down = 1'b1;
+    tick();
+    ingress_down = 1'b0;
+    s_alloc_rec = sub_record(92, 0, 64, 64, 1'b1, 1'b1, 0, int'(now_stamp));
+    s_alloc_rec[`MKB_TA_NOTAG] = 1'b1;
+    s_alloc_valid = 1'b1;
+    #1;
+    check(s_alloc_ready, "tracker not ready for an answer without tags");
+    tick();
+    s_alloc_valid = 1'b0;
+    settle_subs(-1, -1, 92);
+    directed_end("tag_down_pulse_alloc");
+  endtask
+
+  // A record still waiting at a one-cycle originator link-down and taken in
+  // the cycle after it must leave as a drop
+  task automatic directed_down_pulse_record();
+    longint at;
+    int tag;
+    directed_start("tag_down_pulse_record");
+    cpl_mode   = 1'b0;
+    m_em_ready = 1'b0;
+    read_one(93, 64, tag);
+    pulse_dep(tag);
+    send_cpl(0, tag, 0, 64, 0, 16);
+    while (!m_em_valid) tick();
+    tick(2);
+    ingress_down = 1'b1;
+    tick();
+    ingress_down = 1'b0;
+    m_em_ready   = 1'b1;
+    tick();
+    m_em_ready = 1'b0;
+    check(em_log.size() == 1, $sformatf(
+          "%0d records taken in the cycle after the pulse", em_log.size()));
+    expect_record("record taken after the pulse", tag, int'(`MKB_EMK_DROP), int'(`MKB_CPL_SC), 93,
+                  at);
+    m_em_ready = 1'b1;
+    pulse_free(tag);
+
+    // The same with the record written into the queue in the pulse cycle
+    read_one(94, 64, tag);
+    pulse_dep(tag);
+    m_em_ready = 1'b0;
+    send_cpl(0, tag, 0, 64, 0, 16);
+    while (!(u_dut.u_emit.read_valid_reg && int'(u_dut.u_emit.read_tag_reg) == tag)) tick();
+    ingress_down = 1'b1;
+    tick();
+    ingress_down = 1'b0;
+    m_em_ready   = 1'b1;
+    tick();
+    expect_record("record written in the pulse cycle", tag, int'(`MKB_EMK_DROP), int'(`MKB_CPL_SC),
+                  94, at);
+    pulse_free(tag);
+    directed_end("tag_down_pulse_record");
+  endtask
+
   // Case 2: peer link-down with the answer of a two-step read blocked
   task automatic directed_blocked_answer(bit mode);
     longint at;
@@ -2529,6 +2648,8 @@ module tb_mkb_tag;
 
     while (cycle < limit) begin
       bit quiet;
+      bit was_down;
+      was_down = ingress_down;
       s_alloc_valid = 1'b0;
       s_dep_valid = 2'b00;
       s_npdrop_valid = 1'b0;
@@ -2615,6 +2736,13 @@ module tb_mkb_tag;
           // An allocation while the flush runs is failed by it
           storm_subs[si].flush_epoch = (egress_down || flush_busy) ? flush_epoch - 1 : flush_epoch;
           storm_subs[si].origin_epoch = origin_epoch;
+
+          // A tag handed out in the cycle after a down cycle belongs to a
+          // read received before the down, so that read is never answered
+          if (was_down) begin
+            storm_subs[si].origin_epoch = origin_epoch - 1;
+            storm_reads[cur_read].exempt = 1'b1;
+          end
           order_fifo.push_back(si);
           if (++cur_next == n) cur_read = -1;
         end
@@ -2822,6 +2950,8 @@ module tb_mkb_tag;
     directed_flush_timed();
     directed_idle_reuse();
     directed_originator_down();
+    directed_down_pulse_alloc();
+    directed_down_pulse_record();
     directed_blocked_answer(1'b0);
     directed_blocked_answer(1'b1);
     directed_fast_rearm();

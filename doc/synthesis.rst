@@ -150,10 +150,10 @@ TNS are in picoseconds.
      - 0.0
      - ``make synth``
    * - mkb_tag
-     - 116,638
-     - -134.6
-     - -95902.5
-     - ``make synth`` (1,481 failing endpoints)
+     - 117,143
+     - 87.9
+     - 0.0
+     - ``make synth``
    * - mkb_cplbuf
      - 76,465
      - 254.3
@@ -233,18 +233,30 @@ now load during reset instead. The tracker RAM words now carry SECDED, which
 adds no macro, because every copy still fits the same number of 64-bit
 tiles.
 
-The ``make synth`` run of the tracker on this tree, with the new
-generation stage, the removed flop and SECDED on every RAM word, took about
-55 minutes on a loaded machine and gives 116,638 cells. Its constraint check
-is clean, so the unconstrained endpoint is gone, and the generation path no
-longer fails. It misses 2.5 ns by 134.6 ps at 1,481 endpoints, on the new
-path from a completion lane copy of the context RAM
-(``u_lanes.g_read[0].g_write[1].u_lane``) through the SECDED correction of
-its word and the completion lane's state update into the ``freed_reg``
-flags. The correction has to move into a stage of its own, which adds a
-cycle to the completion lane and its bypass. Nothing was changed to reduce
-the cell count, so the tracker stays above the 60,000-cell budget, and its
-layout at a reduced tag count has not been made.
+The next ``make synth`` run, with the new generation stage, the removed flop
+and SECDED on every RAM word, gave 116,638 cells and missed 2.5 ns by
+134.6 ps at 1,481 endpoints. That path ran from a completion lane copy of
+the context RAM (``u_lanes.g_read[0].g_write[1].u_lane``) through the SECDED
+correction of its word and the completion lane's state update into the
+``freed_reg`` flags.
+
+The lane and count copies of ``u_lanes`` are now read one cycle earlier,
+straight from the completion header at the port, and each copy registers its
+corrected word. A write in the cycle between the read and the use is
+forwarded into that register, so the completion lane sees the same word as
+before and its verdict latency stays at three cycles. The ``make synth`` run
+of the tracker with this change took 94 minutes on a loaded machine and
+gives 117,143 cells with +87.9 ps worst setup slack and no failing endpoint.
+The worst path now runs from ``state_reg`` through the completion lane's
+commit into ``freed_reg``. The run was made before allocations and emitter
+records in the cycle after an originator link-down were treated as down,
+which adds a few gates outside that path.
+
+Nothing was changed to reduce the cell count, so the tracker stays above
+the 60,000-cell budget. ``syn/pnr/mkb_tag/config.mk`` sets 64 tags
+(``VERILOG_TOP_PARAMS``) for its layout, because the RAM wrapper has no
+128-row tiling for the tracker's word widths. That size has not been
+synthesized or laid out yet.
 
 The completion buffer keeps every store of payload width in
 ``mkb_ram_1r1w`` wrappers, each mapped onto ``fakeregfile_64x64`` tiles: the
@@ -363,8 +375,8 @@ cleared them all. It was made on the tree before the read queue records
 of the splitter were protected by SECDED, which added about 1,500 cells
 (``make synth``), so it is one change behind the unit as it stands. An
 earlier attempt had been stopped in detailed routing.
-The units that exceed the 60,000-cell budget (``mkb_tag`` and
-``mkb_cplbuf``) are not meant for ``make pnr`` until they meet it.
+``mkb_cplbuf`` exceeds the 60,000-cell budget and is not meant for
+``make pnr`` until it meets it. ``mkb_tag`` is laid out at 64 tags.
 
 Whole design
 ------------
@@ -548,8 +560,8 @@ The following has not been run, so its results are not known:
   read valid (one more AND on the read admission path)
 * synthesis of ``mkb_top`` as a whole on this tree (both runs above are on
   the tree before the containment, AER and doorbell changes and before the
-  read request of ``mkb_tx`` moved into its dispatch queue), and a flat run
-  of ``mkb_tag`` that finishes
+  read request of ``mkb_tx`` moved into its dispatch queue)
+* ``make synth`` of ``mkb_tag`` at 64 tags, the size of its layout
 * netlist simulation of ``mkb_tag`` and ``mkb_cplbuf``, of the whole
   design, and of the unit testbenches of ``mkb_tx``, ``mkb_db``,
   ``mkb_xlat``, ``mkb_order``, ``mkb_cfg``, ``mkb_rx`` and ``mkb_pbuf`` (see

@@ -124,26 +124,38 @@ module mkb_tag_port_sva #(
   wire half0_busy = (in_tlp || s_cs_valid[0]) && !s_ce_valid[0];
   wire half1_busy = (half0_busy || s_cs_valid[1]) && !s_ce_valid[1];
 
+  // A completion names a tracker tag only with T9 and T8 clear and the egress
+  // function as requester, because every sub-request leaves with an 8-bit
+  // tag. Any other one is unexpected and leaves the entry as it was.
+  function automatic logic names_tag(input logic [`MKB_HDR_W-1:0] hdr);
+    return hdr[`MKB_H_TYPE] == `MKB_TYPE_CPL && !hdr[`MKB_H_T9] && !hdr[`MKB_H_T8] &&
+        hdr[`MKB_H_CRID] == own_rid;
+  endfunction
+
   // Whole sub-request answered by one completion in one half
   function automatic logic is_final(input logic [`MKB_HDR_W-1:0] hdr);
     logic [`MKB_TAG_W-1:0] t;
     logic [9:0] end_byte;
     logic [9:0] dws;
     t = hdr[`MKB_H_CTAG];
-    if (32'(t) >= TAGS) return 1'b0;
+    if (32'(t) >= TAGS || !names_tag(hdr)) return 1'b0;
     end_byte = {3'd0, sub_start[t]} + sub_bytes[t][9:0];
     dws = {2'b00, end_byte[9:2]} + {9'd0, end_byte[1:0] != 2'b00} - {5'd0, sub_start[t][6:2]};
     return owed[t] && !exempt[t] && sent[t] && !flushed[t] && !partial[t] && !zero[t] &&
         link_age[t] >= DEP_GAP &&
         hdr[`MKB_H_FMT] == `MKB_FMT_3DW_D && hdr[`MKB_H_CSTATUS] == `MKB_CPL_SC &&
-        hdr[`MKB_H_CRID] == own_rid && hdr[`MKB_H_BCNT] == sub_bytes[t][11:0] &&
+        hdr[`MKB_H_BCNT] == sub_bytes[t][11:0] &&
         hdr[`MKB_H_LADDR] == sub_start[t] && hdr[`MKB_H_LEN] == dws;
   endfunction
 
+  // Half 1 is ignored only behind a half 0 that names the same tag, because
+  // only then can half 0 be accepted first
   wire [1:0] final_lane = {
     s_cs_valid[1] && s_ce_valid[1] && s_ce_ok[1] && is_final(
         s_cs_hdr[`MKB_HDR_W+:`MKB_HDR_W]
-    ) && !(s_cs_valid[0] && cs_tag0 == cs_tag1),
+    ) && !(s_cs_valid[0] && cs_tag0 == cs_tag1 && names_tag(
+        s_cs_hdr[0+:`MKB_HDR_W]
+    )),
     s_cs_valid[0] && s_ce_valid[0] && s_ce_ok[0] && is_final(s_cs_hdr[0+:`MKB_HDR_W])
   };
 

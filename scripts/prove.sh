@@ -10,6 +10,7 @@ fi
 build=${1:-build/formal}
 shift || true
 limit=${PROVE_TIMEOUT:-14400}
+jobs=${PROVE_JOBS:-2}
 export TMPDIR=${TMPDIR:-/tmp}
 
 # Check the tools before anything runs
@@ -48,39 +49,22 @@ fi
 
 mkdir -p "$build"
 build=$(cd "$build" && pwd)
-pass=0
-fail=0
-failed=()
-echo "prove: ${#proofs[@]} proofs, time limit ${limit} s each"
+echo "prove: ${#proofs[@]} proofs, $jobs at a time, time limit ${limit} s each"
 
-for name in "${proofs[@]}"; do
-  file=formal/$name.sby
-  dir=$build/$name
-  log=$build/$name.log
+# Run one proof and leave its verdict in <proof>.result
+run_one() {
+  local name=$1 file=formal/$1.sby dir=$build/$1 log=$build/$1.log
+  local start rc seconds status cpu
+  rm -f "$build/$name.result"
   if [[ ! -f $file ]]; then
     echo "prove $name: FAIL (no file $file)"
-    fail=$((fail + 1))
-    failed+=("$name")
-    continue
+    echo FAIL >"$build/$name.result"
+    return
   fi
-
-  # Run sby in the background and report its last step every minute
   echo "prove $name: running"
   start=$(date +%s)
   # File paths in a .sby file are relative to formal/
-  (cd formal && exec timeout "$limit" sby -f -d "$dir" "$name.sby") >"$log" 2>&1 &
-  job=$!
-  while kill -0 "$job" 2>/dev/null; do
-    for _ in $(seq 60); do
-      kill -0 "$job" 2>/dev/null || break
-      sleep 1
-    done
-    if kill -0 "$job" 2>/dev/null; then
-      step=$(grep -o 'engine_[0-9]*: .*' "$log" | tail -1 | sed 's/  */ /g' | cut -c1-72)
-      echo "prove $name: $(($(date +%s) - start)) s ${step:+($step)}"
-    fi
-  done
-  wait "$job"
+  (cd formal && exec timeout "$limit" sby -f -d "$dir" "$name.sby") >"$log" 2>&1
   rc=$?
   seconds=$(($(date +%s) - start))
 
@@ -89,12 +73,57 @@ for name in "${proofs[@]}"; do
   if [[ $rc -eq 124 ]]; then
     status=TIMEOUT
   fi
+  cpu=$(grep -o 'Elapsed process time.*(\([0-9]*\))' "$log" | tail -1 | grep -o '([0-9]*)' | tr -d '()')
   if [[ $rc -eq 0 && $status == PASS ]]; then
-    echo "prove $name: PASS ($seconds s)"
-    pass=$((pass + 1))
+    echo "prove $name: PASS ($seconds s, ${cpu:-?} s CPU)"
+    echo PASS >"$build/$name.result"
   else
     echo "prove $name: FAIL (${status:-no result}, rc $rc, $seconds s, log $log)"
     grep -E 'summary|failed assertion|ERROR' "$log" | tail -8
+    echo FAIL >"$build/$name.result"
+  fi
+}
+
+# Start the proofs, at most $jobs at a time, and report the last step of each
+# running proof every minute
+running=()
+next=0
+tick=0
+while [[ $next -lt ${#proofs[@]} || ${#running[@]} -gt 0 ]]; do
+  alive=()
+  for job in "${running[@]}"; do
+    if kill -0 "${job%%:*}" 2>/dev/null; then
+      alive+=("$job")
+    else
+      wait "${job%%:*}"
+    fi
+  done
+  running=("${alive[@]+"${alive[@]}"}")
+  while [[ $next -lt ${#proofs[@]} && ${#running[@]} -lt $jobs ]]; do
+    run_one "${proofs[$next]}" &
+    running+=("$!:${proofs[$next]}:$(date +%s)")
+    next=$((next + 1))
+  done
+  sleep 1
+  tick=$((tick + 1))
+  if [[ $((tick % 60)) -eq 0 ]]; then
+    for job in "${running[@]+"${running[@]}"}"; do
+      name=${job#*:}
+      name=${name%%:*}
+      step=$(grep -o 'engine_[0-9]*: .*' "$build/$name.log" 2>/dev/null | tail -1 | sed 's/  */ /g' | cut -c1-72)
+      echo "prove $name: $(($(date +%s) - ${job##*:})) s ${step:+($step)}"
+    done
+  fi
+done
+
+# Count the verdicts
+pass=0
+fail=0
+failed=()
+for name in "${proofs[@]}"; do
+  if [[ $(cat "$build/$name.result" 2>/dev/null) == PASS ]]; then
+    pass=$((pass + 1))
+  else
     fail=$((fail + 1))
     failed+=("$name")
   fi

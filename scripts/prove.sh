@@ -54,7 +54,7 @@ echo "prove: ${#proofs[@]} proofs, $jobs at a time, time limit ${limit} s each"
 # Run one proof and leave its verdict in <proof>.result
 run_one() {
   local name=$1 file=formal/$1.sby dir=$build/$1 log=$build/$1.log
-  local start rc seconds status cpu
+  local start rc seconds status
   rm -f "$build/$name.result"
   if [[ ! -f $file ]]; then
     echo "prove $name: FAIL (no file $file)"
@@ -73,9 +73,8 @@ run_one() {
   if [[ $rc -eq 124 ]]; then
     status=TIMEOUT
   fi
-  cpu=$(grep -o 'Elapsed process time.*(\([0-9]*\))' "$log" | tail -1 | grep -o '([0-9]*)' | tr -d '()')
   if [[ $rc -eq 0 && $status == PASS ]]; then
-    echo "prove $name: PASS ($seconds s, ${cpu:-?} s CPU)"
+    echo "prove $name: PASS ($seconds s)"
     echo PASS >"$build/$name.result"
   else
     echo "prove $name: FAIL (${status:-no result}, rc $rc, $seconds s, log $log)"

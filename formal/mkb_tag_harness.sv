@@ -973,51 +973,53 @@ module mkb_tag_harness #(
       notag_age_reg < BOUND);
 `endif
 
-`ifdef MKB_COVER
-  // Reach every case the properties above depend on, one point per run,
-  // because the solver stops only once every point of its run is reached
+`ifdef MKB_REACH
+  // Reach every case the properties above depend on, one point per run. Each
+  // point is stated as an assertion that it never happens, and its run
+  // expects that assertion to fail, because abc bmc3 finds such a trace far
+  // sooner than smtbmc does in cover mode.
   reg [TAGS-1:0] used_reg;
   always @(posedge clk) begin
     if (!rst_n) used_reg <= '0;
     else if (tag_fire && alloc_in) used_reg[alloc_index] <= 1'b1;
   end
 
-`ifdef MKB_COVER_REUSE
-  cover_reuse :
-  cover property (@(posedge clk) rst_n && tag_fire && alloc_in && used_reg[alloc_index]);
+`ifdef MKB_REACH_REUSE
+  reach_reuse :
+  assert property (@(posedge clk) !(rst_n && tag_fire && alloc_in && used_reg[alloc_index]));
 `endif
-`ifdef MKB_COVER_DATA
-  cover_data :
-  cover property (@(posedge clk) rst_n && em_tagged && em_slot_in && won_data_reg[em_index]);
+`ifdef MKB_REACH_DATA
+  reach_data :
+  assert property (@(posedge clk) !(rst_n && em_tagged && em_slot_in && won_data_reg[em_index]));
 `endif
-`ifdef MKB_COVER_FAIL
-  cover_fail :
-  cover property (@(posedge clk) rst_n && em_tagged && em_slot_in && em_kind == `MKB_EMK_FAIL);
+`ifdef MKB_REACH_FAIL
+  reach_fail :
+  assert property (@(posedge clk) !(rst_n && em_tagged && em_slot_in && em_kind == `MKB_EMK_FAIL));
 `endif
-`ifdef MKB_COVER_FLUSH
-  cover_flush :
-  cover property (@(posedge clk) rst_n && em_tagged && em_slot_in && flushed_reg[em_index]);
+`ifdef MKB_REACH_FLUSH
+  reach_flush :
+  assert property (@(posedge clk) !(rst_n && em_tagged && em_slot_in && flushed_reg[em_index]));
 `endif
-`ifdef MKB_COVER_DROP
-  cover_drop :
-  cover property (@(posedge clk) rst_n && em_tagged && em_slot_in && em_kind == `MKB_EMK_DROP);
+`ifdef MKB_REACH_DROP
+  reach_drop :
+  assert property (@(posedge clk) !(rst_n && em_tagged && em_slot_in && em_kind == `MKB_EMK_DROP));
 `endif
-`ifdef MKB_COVER_NOTAG
-  cover_notag :
-  cover property (@(posedge clk) rst_n && em_fire && em_noslot);
+`ifdef MKB_REACH_NOTAG
+  reach_notag :
+  assert property (@(posedge clk) !(rst_n && em_fire && em_noslot));
 `endif
-`ifdef MKB_COVER_RACE
-  cover_race :
-  cover property (@(posedge clk) rst_n && em_tagged && em_slot_in && won_fail_reg[em_index]);
+`ifdef MKB_REACH_RACE
+  reach_race :
+  assert property (@(posedge clk) !(rst_n && em_tagged && em_slot_in && won_fail_reg[em_index]));
 `endif
-`ifdef MKB_COVER_TIMEOUT
-  cover_timeout :
-  cover property (@(posedge clk) rst_n && em_tagged && em_slot_in && em_kind == `MKB_EMK_FAIL &&
-      !flushed_reg[em_index] && expired[em_index]);
+`ifdef MKB_REACH_TIMEOUT
+  reach_timeout :
+  assert property (@(posedge clk) !(rst_n && em_tagged && em_slot_in && em_kind == `MKB_EMK_FAIL &&
+      !flushed_reg[em_index] && expired[em_index]));
 `endif
-`ifdef MKB_COVER_CANCEL
-  cover_cancel :
-  cover property (@(posedge clk) rst_n && in_npdrop_valid);
+`ifdef MKB_REACH_CANCEL
+  reach_cancel :
+  assert property (@(posedge clk) !(rst_n && in_npdrop_valid));
 `endif
 `endif
 

@@ -73,7 +73,17 @@ run_one() {
   if [[ $rc -eq 124 ]]; then
     status=TIMEOUT
   fi
-  if [[ $rc -eq 0 && $status == PASS ]]; then
+  # A reach run expects its assertion to fail, and sby then exits with 0
+  if grep -q '^expect fail' "$file"; then
+    step=$(grep -o 'failed assertion .* step [0-9]*' "$log" | tail -1 | grep -o '[0-9]*$')
+    if [[ $rc -eq 0 && $status == FAIL && -n $step ]]; then
+      echo "prove $name: PASS (reached in step $step, $seconds s)"
+      echo PASS >"$build/$name.result"
+    else
+      echo "prove $name: FAIL (not reached, ${status:-no result}, rc $rc, $seconds s, log $log)"
+      echo FAIL >"$build/$name.result"
+    fi
+  elif [[ $rc -eq 0 && $status == PASS ]]; then
     echo "prove $name: PASS ($seconds s)"
     echo PASS >"$build/$name.result"
   else

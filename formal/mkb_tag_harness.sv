@@ -2,6 +2,10 @@
 
 `include "mkb_defs.vh"
 
+`ifdef MKB_PROVE_ANSWER
+`define MKB_LANES_IDLE
+`endif
+
 module mkb_tag_harness #(
     parameter TAGS = 8,
     parameter BOUND = 40,
@@ -90,9 +94,9 @@ module mkb_tag_harness #(
   wire [      `MKB_HDR_W-1:0] log_hdr;
   reg  [       `MKB_TA_W-1:0] alloc_rec;
 
-  // The progress proof leaves the completion lanes idle, so that the model
-  // stays small enough to reach the timeout
-`ifdef MKB_PROVE_ANSWER
+  // The progress proofs and the long once proof leave the completion lanes
+  // idle, so that the model stays small enough to reach the timeout
+`ifdef MKB_LANES_IDLE
   wire [1:0] cs_valid = 2'b00;
   wire [1:0] ce_valid = 2'b00;
 `else
@@ -177,7 +181,7 @@ module mkb_tag_harness #(
     // A read may get its tags up to one tick after its timeout, because its
     // expiry is checked before it waits for the allocation handshake
     assume ({1'b0, in_stamp_age} <= {1'b0, in_timeout_ticks} + 1'b1);
-`ifdef MKB_PROVE_ANSWER
+`ifdef MKB_LANES_IDLE
     assume (in_timeout_ticks == `MKB_STAMP_W'd1);
 `endif
 `ifdef MKB_LINK_UP
@@ -427,7 +431,7 @@ module mkb_tag_harness #(
     end
   end
 
-`ifdef MKB_PROVE_ANSWER
+`ifdef MKB_LANES_IDLE
   // The emitter never stalls for more than two cycles in a row
   reg [1:0] stall_reg;
   always @(posedge clk) begin
@@ -951,16 +955,20 @@ module mkb_tag_harness #(
 `endif
 
 `ifdef MKB_PROVE_RACE
-  // The record of a tag follows the verdict of its final completion
-  race_data :
-  assert property (@(posedge clk)
-      !(rst_n && em_tagged && em_slot_in && won_data_reg[em_index] && !exempt_reg[em_index]) ||
-      em_kind == `MKB_EMK_DATA);
-  race_fail :
-  assert property (@(posedge clk)
-      !(rst_n && em_tagged && em_slot_in && won_fail_reg[em_index]) || em_kind != `MKB_EMK_DATA);
-  race_verdict :
-  assert property (@(posedge clk) !(rst_n && verdict_final[0]) || cv_valid[0]);
+  // Check in the cycle itself rather than at the next edge, so that the last
+  // step of the bounded run is checked too
+  always @* begin
+    if (rst_n) begin
+      // The record of a tag follows the verdict of its final completion
+      race_data :
+      assert (!(em_tagged && em_slot_in && won_data_reg[em_index] && !exempt_reg[em_index]) ||
+              em_kind == `MKB_EMK_DATA);
+      race_fail :
+      assert (!(em_tagged && em_slot_in && won_fail_reg[em_index]) || em_kind != `MKB_EMK_DATA);
+      race_verdict :
+      assert (!verdict_final[0] || cv_valid[0]);
+    end
+  end
 `endif
 
 `ifdef MKB_PROVE_ANSWER

@@ -1,21 +1,22 @@
+# Every record names a tag that owes one, for its own read, and no tag is
+# handed out while it owes a record. The context RAMs are plain copies, because
+# no proof injects RAM errors (see mkb_tag_ram_equiv.sby). The first data record
+# can come in step 15, so depth 18 checks the first records of every kind.
+
 [options]
 mode bmc
-depth 12
+depth 18
 
 [engines]
-smtbmc --nopresat yices
+abc bmc3
 
 [script]
-read_slang -U SYNTHESIS -D MKB_PROVE_ONCE -I. mkb_secded_enc.v mkb_secded_dec.v mkb_ram_1r1w.v mkb_ram_1rw.v mkb_tag_search.v mkb_tag_sweep.v mkb_tag_count.v mkb_tag_entry.v mkb_tag_state.v mkb_tag_decode.v mkb_tag_cpl.v mkb_tag_ram.v mkb_tag_emit.v mkb_tag.v mkb_tag_harness.sv --top mkb_tag_harness
+read_slang -D MKB_PROVE_ONCE -I. mkb_tag_search.v mkb_tag_sweep.v mkb_tag_count.v mkb_tag_entry.v mkb_tag_state.v mkb_tag_decode.v mkb_tag_cpl.v mkb_tag_ram_plain.v mkb_tag_ram_swap.v mkb_tag_emit.v mkb_tag.v mkb_tag_harness.sv --top mkb_tag_harness
 prep -top mkb_tag_harness
 setundef -anyseq
 
 [files]
 ../rtl/mkb_defs.vh
-../rtl/mkb_secded_enc.v
-../rtl/mkb_secded_dec.v
-../rtl/mkb_ram_1r1w.v
-../rtl/mkb_ram_1rw.v
 ../rtl/mkb_tag_search.v
 ../rtl/mkb_tag_sweep.v
 ../rtl/mkb_tag_count.v
@@ -23,7 +24,8 @@ setundef -anyseq
 ../rtl/mkb_tag_state.v
 ../rtl/mkb_tag_decode.v
 ../rtl/mkb_tag_cpl.v
-../rtl/mkb_tag_ram.v
+mkb_tag_ram_plain.v
+mkb_tag_ram_swap.v
 ../rtl/mkb_tag_emit.v
 ../rtl/mkb_tag.v
 mkb_tag_harness.sv

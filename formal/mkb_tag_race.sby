@@ -1,11 +1,12 @@
 # A final completion decides the record of its tag against a same-cycle timeout.
 # The context RAMs are plain copies, because no proof injects RAM errors (see
 # mkb_tag_ram_equiv.sby) and their SECDED decode made each step about three
-# times slower.
+# times slower. Final completions in steps 10 to 17 meet the sweep visit of the
+# first tag in all 8 phases, and depth 21 reaches their verdicts in step 20.
 
 [options]
 mode bmc
-depth 20
+depth 21
 
 [engines]
 abc bmc3

@@ -2,10 +2,6 @@
 
 `include "mkb_defs.vh"
 
-`ifdef MKB_PROVE_ANSWER
-`define MKB_LANES_IDLE
-`endif
-
 module mkb_tag_harness #(
     parameter TAGS = 8,
     parameter BOUND = 40,
@@ -94,9 +90,9 @@ module mkb_tag_harness #(
   wire [      `MKB_HDR_W-1:0] log_hdr;
   reg  [       `MKB_TA_W-1:0] alloc_rec;
 
-  // The progress proofs and the long once proof leave the completion lanes
-  // idle, so that the model stays small enough to reach the timeout
-`ifdef MKB_LANES_IDLE
+  // The progress proof leaves the completion lanes idle, so that the model
+  // stays small enough to reach the timeout
+`ifdef MKB_PROVE_ANSWER
   wire [1:0] cs_valid = 2'b00;
   wire [1:0] ce_valid = 2'b00;
 `else
@@ -181,7 +177,7 @@ module mkb_tag_harness #(
     // A read may get its tags up to one tick after its timeout, because its
     // expiry is checked before it waits for the allocation handshake
     assume ({1'b0, in_stamp_age} <= {1'b0, in_timeout_ticks} + 1'b1);
-`ifdef MKB_LANES_IDLE
+`ifdef MKB_PROVE_ANSWER
     assume (in_timeout_ticks == `MKB_STAMP_W'd1);
 `endif
 `ifdef MKB_LINK_UP
@@ -431,7 +427,7 @@ module mkb_tag_harness #(
     end
   end
 
-`ifdef MKB_LANES_IDLE
+`ifdef MKB_PROVE_ANSWER
   // The emitter never stalls for more than two cycles in a row
   reg [1:0] stall_reg;
   always @(posedge clk) begin
@@ -475,7 +471,8 @@ module mkb_tag_harness #(
           tag < TAGS && owed_reg[tag[IDX_W-1:0]] && !exempt_reg[tag[IDX_W-1:0]] && sent_reg[tag[IDX_W-1:0]] &&
           !flushed_reg[tag[IDX_W-1:0]] && !partial_reg[tag[IDX_W-1:0]] && is_final(
           hdr, tag[IDX_W-1:0]
-      ) && !(lane == 1 && in_cs_valid[0] && cs_tag0 == tag && first_for_tracker) && qage_reg[tag[IDX_W-1:0]] >= DEP_GAP;
+      ) && !(lane == 1 && in_cs_valid[0] && cs_tag0 == tag && first_for_tracker) &&
+          qage_reg[tag[IDX_W-1:0]] >= DEP_GAP;
     end
   endgenerate
 
@@ -965,8 +962,7 @@ module mkb_tag_harness #(
               em_kind == `MKB_EMK_DATA);
       race_fail :
       assert (!(em_tagged && em_slot_in && won_fail_reg[em_index]) || em_kind != `MKB_EMK_DATA);
-      race_verdict :
-      assert (!verdict_final[0] || cv_valid[0]);
+      race_verdict : assert (!verdict_final[0] || cv_valid[0]);
     end
   end
 `endif

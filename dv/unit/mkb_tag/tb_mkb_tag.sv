@@ -2740,7 +2740,7 @@ module tb_mkb_tag;
           // A tag handed out in the cycle after a down cycle belongs to a
           // read received before the down, so that read is never answered
           if (was_down) begin
-            storm_subs[si].origin_epoch = origin_epoch - 1;
+            storm_subs[si].origin_epoch  = origin_epoch - 1;
             storm_reads[cur_read].exempt = 1'b1;
           end
           order_fifo.push_back(si);

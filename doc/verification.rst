@@ -1177,15 +1177,30 @@ Proofs
 
 The completion tracker is proved with SymbiYosys at 8 tags (``mkb_tag`` with
 ``TAGS`` set to 8). The harness ``formal/mkb_tag_harness.sv`` drives every
-port of the tracker, reads the behavioural models of ``mkb_ram_1r1w`` and
-``mkb_ram_1rw`` (no ``SYNTHESIS`` define), and keeps its own state per tag:
+port of the tracker and keeps its own state per tag:
 queued, sent, owed a record, exempt from a record, slot not yet freed, and
 the read each tag belongs to. It plays the splitter, the head of the egress
 queue, the peer, the emitter and the link events, and allows each of them
 only what the specification allows. Every other input is free in every
 cycle. The proofs are listed in ``formal/`` as one ``.sby`` file each, and
-``make prove`` runs them all. CI runs the short ones listed in
-``formal/ci.txt`` with ``scripts/prove.sh --ci`` (``make prove-ci``).
+``make prove`` runs them all. CI runs the ones listed in ``formal/ci.txt``
+with ``scripts/prove.sh --ci`` (``make prove-ci``).
+
+``mkb_tag_reuse``, ``mkb_tag_timeout`` and ``mkb_tag_flush`` read the
+tracker's own context copies (``mkb_tag_ram``) with their SECDED codecs and
+the behavioural model of ``mkb_ram_1r1w`` (no ``SYNTHESIS`` define). The
+other tracker runs read ``formal/mkb_tag_ram_plain.v`` in their place
+(through ``formal/mkb_tag_ram_swap.v``), a copy with the same read pipeline,
+forwarding and staging but without code words. No proof injects RAM errors,
+so the codecs only cost solver time there, about a factor of three per step
+in ``mkb_tag_race``. ``mkb_tag_ram_equiv`` and ``mkb_tag_ram_equiv_staged``
+check that the plain copy returns every word written since reset exactly as
+``mkb_tag_ram`` does, with no error flag, for two code words with padding and
+for the staged copy of the completion lanes (4 words deep, bounded at depth
+6 and 10). A word that was never written reads as any value in both, but
+only the coded copy can flag it, so the plain runs also leave out an error
+flag on a word read before its first write. The RAM error cases stay with
+the unit and top-level tests.
 
 The harness sets the tracker's timebase parameters so that a whole tag life
 fits in a few dozen cycles. ``US_CYCLES`` must be at least ``TAGS``, because a
@@ -1216,13 +1231,15 @@ need fewer tags.
      - 400 cycles
      - 8 cycles
 
-A proof passes only when sby reports PASS. ``scripts/prove.sh`` prints the
-step reached once a minute and one result line per proof, keeps each log in
-``build/formal/<proof>.log``, and fails on a failed, undecided, timed-out or
-crashed proof, on a design that does not elaborate, on a missing ``.sby``
-file and on a missing tool (sby, yosys, yosys-smtbmc, yosys-abc, yices,
-bitwuzla, boolector). The limit per proof is four hours, or
-``PROVE_TIMEOUT`` seconds.
+A proof passes only when sby reports PASS. A reach run (``expect fail`` in
+its ``.sby`` file) passes only when sby reports FAIL with exit code 0 and
+names the step of the trace. ``scripts/prove.sh`` runs two proofs at a time
+(``PROVE_JOBS``), prints the step reached by each once a minute and one
+result line per proof, keeps each log in ``build/formal/<proof>.log``, and
+fails on a failed, undecided, timed-out or crashed proof, on a design that
+does not elaborate, on a missing ``.sby`` file and on a missing tool (sby,
+yosys, yosys-smtbmc, yosys-abc, yices, bitwuzla, boolector). The limit per
+proof is four hours, or ``PROVE_TIMEOUT`` seconds.
 
 Properties
 ~~~~~~~~~~
@@ -1253,7 +1270,7 @@ link-down.
        originator link-down or an abort of its chain. A record without a
        slot answers a read that was accepted without tags. No tag is handed
        out while it still owes a record.
-     - bounded, depth 12
+     - bounded, depth 18 (abc bmc3)
    * - ``mkb_tag_race``
      - A completion that carries a whole sub-request in one half, with
        type CplD, T9 and T8 clear, status SC and the right requester ID,
@@ -1263,21 +1280,24 @@ link-down.
        and when the verdict rejects it, the record is a failure. This is the
        same-cycle rule of the specification seen at the ports, whatever the
        cycle in which the sweep visits the tag.
-     - bounded, depth 20
+     - bounded, depth 21 (abc bmc3)
    * - ``mkb_tag_timeout``, ``mkb_tag_flush``
      - Every owed record is given within 40 cycles of the end of its timeout
        (more than ``timeout_ticks`` ticks after its stamp, with
        ``timeout_ticks`` at 1) or of the peer link-down that flushes it. The
        completion lanes are idle, so every read ends by timeout, flush or
        originator link-down. ``mkb_tag_timeout`` keeps the peer link up.
-     - bounded, depth 48
-   * - ``mkb_tag_cover``
-     - Cover points that show that the bounded proofs reach the cases they
-       check: a reused tag, a data record after an accepted final
-       completion, failure, flush, drop and timeout records, a read without
-       tags, a record after a rejected final completion and a cancelled tag
-       dropped at the queue head.
-     - cover, depth 20
+     - bounded, depth 48 (abc bmc3)
+   * - ``mkb_tag_cover_<point>``
+     - One run per point shows that the bounded proofs reach a case they
+       check: a reused tag (``reuse``), a data record after an accepted
+       final completion (``data``), failure, flush, drop and timeout
+       records (``fail``, ``flush``, ``drop``, ``timeout``), a read without
+       tags (``notag``), a record after a rejected final completion
+       (``race``) and a cancelled tag dropped at the queue head
+       (``cancel``).
+     - reach, depth 24 (abc bmc3). The point is asserted never to happen,
+       and the run expects that assertion to fail
 
 A tag is exempt from a record after an originator link-down (including an
 allocation in that cycle or the two after), and behind a failure record of
@@ -1405,15 +1425,39 @@ from one allocation to the next in about 64 cycles at the proof timebase.
    * - Total
      - 63
 
-A bounded proof of reuse or exactly-once completion would need a depth of
-at least 66 (63 plus the 3 cycles before the first allocation), and the
-harness also allows longer lives, because departures, records and frees may
-wait. ``mkb_tag_reuse`` is therefore proved by induction, which covers
-every trace. ``mkb_tag_once`` is only bounded at depth 12: its induction
-would need invariants over the chain links and the context RAMs, which have
-not been written, and bounded model checking with ``abc bmc3`` reached
-depth 22 in 16 minutes on ``mkb_tag_reuse``, far from 66. It covers the
-first allocations and records of each tag only.
+Steps are counted from the reset cycle, step 0. A clocked assertion
+samples a cycle at the clock edge that ends it and reports it in the next
+step, so a bounded run of depth D checks the cycles up to step D-2 with
+clocked assertions and up to step D-1 with immediate ones. The free search
+fills the ready-tag FIFO first in step 4, so the first tag is handed out in
+step 4 at the earliest, and its next allocation can come in step 67. A
+bounded proof of reuse or exactly-once completion would need a depth of at
+least 69 to cover that life, and the harness also allows longer lives,
+because departures, records and frees may wait. ``mkb_tag_reuse`` is
+therefore proved by induction, which covers every trace.
+
+``mkb_tag_once`` is bounded. Its induction would need invariants over the
+chain links, the abort walker and the words of the context copies, which
+have not been written. With the completion lanes active it runs to depth
+18. The first data record can come in step 15 (``mkb_tag_cover_data``
+reports it in step 16), so the run checks the first records of every kind
+but not a whole tag life, and a reuse of a tag after a timeout and
+quarantine is out of its reach. ``abc bmc3`` needs about twice the time for
+each added step from step 15 on, so depth 69 is out of reach as well. A
+once run to depth 69 with the completion lanes idle, which would cover the
+longest life that ends by timeout, has not been run.
+
+``mkb_tag_race`` needs the first final completion to meet the sweep visit of
+its tag in each of the 8 phases of the sweep round, and its properties are
+immediate assertions. The first tag leaves in step 5 at the earliest, and a
+completion decides the race from 4 cycles after the departure report, so
+from step 10. Final completions in steps 10 to 17 cover all 8 phases, and
+their verdicts come 3 cycles later, by step 20, so depth 21 checks
+``race_verdict`` for every phase. A record follows its verdict 2 cycles
+later at the earliest, so ``race_data`` and ``race_fail`` are checked for
+final completions in steps 10 to 15, 6 of the 8 phases. Depth 23 would
+cover the other two. Each added step about doubles the solver time, so it
+was not run.
 
 The liveness proofs need a record overdue by 40 cycles to fail, so depth 48
 checks every read that is due within the first 8 cycles. The harness allows
@@ -1424,61 +1468,162 @@ Results
 ~~~~~~~
 
 The figures below were measured with ``scripts/prove.sh`` (``make prove``)
-or with sby on the same files, on a shared 8-core machine with other jobs
-running, at most two proofs at a time. Run times include the Yosys front
-end.
+on a shared 8-core machine at a load average of 20 to 37, with at most two
+proofs at a time. Run times are wall clock and include the Yosys front end,
+so on an idle machine they are shorter. The tracker changed twice during
+these runs. Its completion lanes first gained a register stage for their
+context copies, and then the cycle after an originator link-down was
+treated as down for allocations and records. The tree column gives the
+tree of each result: 1 before both changes, 2 with the register stage only
+and 3 with both, which is this tree.
 
 .. list-table::
    :header-rows: 1
-   :widths: 20 22 10 8 18 22
+   :widths: 22 18 7 5 22 6 20
 
    * - Proof
      - Mode and engine
      - Depth
      - CI
      - Result
+     - Tree
      - Run time
    * - ``mkb_tag_reuse``
      - prove, smtbmc bitwuzla
      - 3
      - yes
      - PASS, successful proof by k-induction
-     - 274 s
+     - 3
+     - 1,209 s (608 s on tree 2)
    * - ``mkb_tag_once``
-     - bmc, smtbmc yices
-     - 12
+     - bmc, abc bmc3
+     - 18
      - yes
      - PASS
-     - 113 s
+     - 3
+     - 252 s
    * - ``mkb_tag_race``
-     - bmc, smtbmc yices
-     - 20
+     - bmc, abc bmc3
+     - 21
      - no
-     - not finished, no failure up to step 15
-     - stopped in step 16 after 15 min
+     - not finished, no failure in steps 0 to 18
+     - 3
+     - stopped after 1,113 s in step 19
    * - ``mkb_tag_timeout``
      - bmc, abc bmc3
      - 48
-     - no
+     - yes
      - PASS
-     - 264 s
+     - 3
+     - 337 s
    * - ``mkb_tag_flush``
      - bmc, abc bmc3
      - 48
-     - no
+     - yes
      - PASS
-     - 177 s
-   * - ``mkb_tag_cover``
-     - cover, smtbmc yices
-     - 20
-     - no
-     - not finished
-     - stopped at step 12 after 10 min
+     - 3
+     - 440 s
+   * - ``mkb_tag_ram_equiv``
+     - bmc, abc bmc3
+     - 6
+     - yes
+     - PASS
+     - 3
+     - 15 s
+   * - ``mkb_tag_ram_equiv_staged``
+     - bmc, abc bmc3
+     - 10
+     - yes
+     - PASS
+     - 3
+     - 19 s
+   * - ``mkb_order_posted``
+     - prove, smtbmc yices
+     - 8
+     - yes
+     - PASS, successful proof by k-induction
+     - 3
+     - 8 s
 
-The tracker's RAM copies then gained SECDED. On that tree
-``mkb_tag_reuse`` passed again by k-induction in 380 s and ``mkb_tag_once``
-in 219 s, run two at a time. ``mkb_tag_race`` was also run on it (below),
-and the other proofs were not.
+Every reach run is a bounded run with ``abc bmc3`` to depth 24 that
+expects its assertion to fail. The step is the one in which the clocked
+assertion reports the event, one after the event.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 8 20 8 26
+
+   * - Reach run
+     - CI
+     - Step
+     - Result
+     - Tree
+     - Run time
+   * - ``mkb_tag_cover_reuse``
+     - yes
+     - 11
+     - reached
+     - 3
+     - 44 s
+   * - ``mkb_tag_cover_data``
+     - yes
+     - 16
+     - reached
+     - 3
+     - 169 s
+   * - ``mkb_tag_cover_fail``
+     - yes
+     - 10
+     - reached
+     - 3
+     - 40 s
+   * - ``mkb_tag_cover_flush``
+     - yes
+     - 10
+     - reached
+     - 3
+     - 40 s
+   * - ``mkb_tag_cover_drop``
+     - yes
+     - 10
+     - reached
+     - 3
+     - 44 s
+   * - ``mkb_tag_cover_notag``
+     - yes
+     - 3
+     - reached
+     - 3
+     - 38 s
+   * - ``mkb_tag_cover_race``
+     - yes
+     - 15
+     - reached
+     - 3
+     - 166 s
+   * - ``mkb_tag_cover_timeout``
+     - yes
+     - 10
+     - reached
+     - 3
+     - 39 s
+   * - ``mkb_tag_cover_cancel``
+     - yes
+     - 6
+     - reached
+     - 3
+     - 48 s
+
+``make prove`` runs all of the above. It does not pass on this tree,
+because ``mkb_tag_race`` did not finish at depth 21 in the time there was.
+On tree 1 the race properties, then clocked assertions, passed a bounded run
+of depth 20 in 777 s, which checks the cycles up to step 18: every verdict
+of a final completion in steps 10 to 15 and the records of those in steps
+10 to 13. ``make prove-ci`` runs every other proof, two at a time. Their
+run times above add up to about 48 minutes on this loaded machine, so
+about 24 minutes with two at a time. The set has not been timed on a 2-core
+machine, so whether it fits the 10 minutes that CI allows for proofs is not
+known.
 
 The induction step of ``mkb_tag_reuse`` did not finish in 25 minutes with
 yices, and ``abc pdr`` did not converge in 10 minutes. With bitwuzla it
@@ -1490,24 +1635,14 @@ its quarantine time), so ``scripts/prove.sh`` reports FAIL (UNKNOWN). The
 base case of depth 3 is too short to reach that case, so a fault found by
 induction alone comes without a trace from reset.
 
-The CI set is ``mkb_tag_reuse``, ``mkb_tag_once`` and ``mkb_order_posted``,
-about 7 minutes in all. ``mkb_tag_timeout`` and ``mkb_tag_flush`` also
-finish within 5 minutes each but are left to ``make prove``, because they
-overlap (both check the timeout of reads) and CI has to fit 60 minutes on 2
-cores.
-
-``mkb_tag_race`` failed at step 16 at the proof timebase on the tree with
-SECDED RAM copies, in 1616 s, and again in 1457 s after the first fix. Both
-failures came from the harness (see Faults in the harness), which has been
-fixed since. With both fixes it checked steps 0 to 15 without a failure in
-10 minutes, the depth at which both faults had shown, and was stopped after
-5 more minutes in step 16. Depth 20 has not been reached, so the race proof
-does not pass yet.
-``mkb_tag_cover`` did not finish: after 10 minutes at step 12 it had
-reached every cover point except ``cover_data`` and ``cover_race``. An
-earlier run at the shipped timebase reached ``cover_race`` at step 15 and
-had not reached ``cover_data`` at step 16 after 22 minutes. ``make prove``
-therefore fails on this tree.
+On tree 1, ``mkb_tag_race`` with the SECDED context copies and ``abc
+bmc3`` passed step 17 after 486 s of solver time, against 164 s with the
+plain copies, and smtbmc with yices had not passed step 16 after 25
+minutes. On tree 3 the solver time doubled or more with each step from step
+15 on (83 s for step 16, 694 s for step 18). The earlier single cover run
+with smtbmc and yices had not reached ``cover_data`` after 22 minutes,
+while ``abc bmc3`` on a negated assertion reaches it in 3 to 6 minutes, so
+every cover point now has a reach run of its own.
 
 Faults found by the proofs
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1614,8 +1749,8 @@ view of 8102) in half 0 and accepted one with Byte Count 422 in half 1. The
 sum now carries, so every sub-request lies within its 256-byte slot.
 
 Both fixes only add conditions to the harness's assumptions or narrow the
-completions that decide ``mkb_tag_race``, so the earlier passes of
-``mkb_tag_reuse`` and ``mkb_tag_once`` still hold. They were not rerun.
+completions that decide ``mkb_tag_race``. Every proof but
+``mkb_tag_race`` passed again on this tree (see Results).
 
 Port checker
 ~~~~~~~~~~~~
@@ -1627,11 +1762,13 @@ tag. It also checks that the tracker offers a record whenever a non-exempt
 record is overdue. The checker runs in the mkb_tag unit testbench, in the
 replay testbench ``dv/unit/mkb_tag_replay`` and in every top-level test.
 
-The checker's test for a deciding final completion does not check the type,
-T9 and T8 yet. A beat whose half 0 carries a CplD with T9 or T8 set for a
-pending tag and whose half 1 carries the real final completion can therefore
-make it fail on a correct tracker, as the harness did (see Faults in the
-harness).
+The checker counts a completion as naming a tag only when its type is Cpl,
+T9 and T8 are clear and its requester ID is the egress function's, as the
+race harness does (see Faults in the harness). A completion in half 1 is
+ignored only behind a half 0 that names the same tag. With this test the
+``mkb_tag`` unit testbench and ``mkb_tag_replay`` passed on seeds 1 to 3 on
+tree 3, and the five tests of ``dv/tests/test_tracker_cases.py`` passed on
+seed 1 on tree 1 (see Results for the trees).
 
 The replay testbench drives the counterexample of ``mkb_tag_reuse`` on the
 tracker before its quarantine fix into ``mkb_tag`` at the proof timebase

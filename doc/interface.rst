@@ -344,10 +344,10 @@ its receive queue or in the translation pipeline. The bridge commits every one
 of them before it resets function X, so each is matched against the BARs,
 windows, translation bases and allow lists of the old link, and none of them
 meets the reset function or the next link's requests. This flush starts in
-the first cycle of down and ends in the cycle in which the last of these
-requests has passed the commit stage, or in the first cycle of down if there
-is none. Function X is reset in that cycle, and in every later cycle while the
-side is still down.
+the first cycle of down. It ends in the cycle after the one in which the last
+of these requests has passed the commit stage, or in the second cycle of down
+if there is none. Function X is reset in that cycle and in every later cycle
+until the side is up again.
 
 .. list-table:: Requests of the old link
    :header-rows: 1
@@ -370,7 +370,25 @@ side is still down.
    * - Completion
      - Not affected, as completions do not pass the translation pipeline
 
-Errors of posted requests of the old link are logged and counted as usual.
+Errors of posted requests of the old link are logged and counted under the
+old configuration. Their AER status bits, First Error Pointer and header log
+follow the old masks and severities, and the APB counters and error logs
+count them. Device Status and the Status register record them until the
+function reset clears them, and the sticky AER bits keep them for the
+software of the next link. No error message is sent toward side X, and no
+error vector is raised in its MSI-X state, from the down event until two
+cycles after function X is reset, when its reporting enables read as their
+reset values. A message raised in that time is dropped and is never sent on
+the next link.
+
+Note that the error of a posted write that is dropped for UR or CA, or
+forwarded with EP set, is raised when the write leaves the posted buffer, in
+arrival order behind the writes ahead of it. An old write that leaves after
+function X has been reset, because the writes ahead of it wait for the
+peer's credits, has its error recorded in the Device Status and Status
+register of the new function. Its error message is sent on the next link if
+that link's host has set the reporting enables by then.
+
 While the flush lasts, side X's receive port takes no beat, its doorbell and
 MSI-X state is held at reset values so that no MSI-X write leaves toward X,
 and ``m_rxfc_x_init_valid`` stays low.
@@ -379,10 +397,6 @@ The flush ends within 512 cycles of the down event when every write of the
 old link finds posted buffer space. A write within the partner's credits that
 waits for buffer space (see `Receive credits`_) holds the flush until its
 space is free.
-
-Note that an error of an old posted request sets AER status in function X
-before its reset, so an error message enabled by the old link's reporting
-enables can leave on side X during the flush.
 
 Resets
 ~~~~~~
@@ -393,8 +407,8 @@ cycle after ``rst_n`` rises, a receive stream whose link is up may accept a
 beat and an APB access may start. An APB access that starts in that cycle
 sees the reset values. ``s_rx_x_ready`` is low while side X is down and
 until the flush of its old link has ended, including the cycle in which
-``link_up_x`` rises, so a beat offered in that cycle is taken one cycle
-later at the earliest.
+``link_up_x`` rises and the cycle after it, so a beat offered in that cycle
+is taken two cycles later at the earliest.
 
 A down side resets only its own function and the state behind its own ports,
 the function once the flush has ended:
@@ -933,8 +947,9 @@ and it leaves in the posted queue of the function's own side. Each kind has
 one pending message, so errors of a kind that arrive while its message waits
 are merged into it. The reporting enables, masks and severities are sampled
 when the error occurs. When several kinds wait, ERR_FATAL leaves first, then
-ERR_NONFATAL, then ERR_COR. No message is sent while the side is down, and a
-waiting message is dropped when the side goes down.
+ERR_NONFATAL, then ERR_COR. No message is sent while the side is down or its
+old link is flushed (see `Flush of the old link`_), and a waiting message is
+dropped when the side goes down.
 
 Device Status records every error whatever the masks and enables: Correctable
 Error Detected for a correctable or advisory error, Non-Fatal or Fatal Error

@@ -471,7 +471,8 @@ module mkb_tag_harness #(
           tag < TAGS && owed_reg[tag[IDX_W-1:0]] && !exempt_reg[tag[IDX_W-1:0]] && sent_reg[tag[IDX_W-1:0]] &&
           !flushed_reg[tag[IDX_W-1:0]] && !partial_reg[tag[IDX_W-1:0]] && is_final(
           hdr, tag[IDX_W-1:0]
-      ) && !(lane == 1 && in_cs_valid[0] && cs_tag0 == tag && first_for_tracker) && qage_reg[tag[IDX_W-1:0]] >= DEP_GAP;
+      ) && !(lane == 1 && in_cs_valid[0] && cs_tag0 == tag && first_for_tracker) &&
+          qage_reg[tag[IDX_W-1:0]] >= DEP_GAP;
     end
   endgenerate
 
@@ -951,16 +952,19 @@ module mkb_tag_harness #(
 `endif
 
 `ifdef MKB_PROVE_RACE
-  // The record of a tag follows the verdict of its final completion
-  race_data :
-  assert property (@(posedge clk)
-      !(rst_n && em_tagged && em_slot_in && won_data_reg[em_index] && !exempt_reg[em_index]) ||
-      em_kind == `MKB_EMK_DATA);
-  race_fail :
-  assert property (@(posedge clk)
-      !(rst_n && em_tagged && em_slot_in && won_fail_reg[em_index]) || em_kind != `MKB_EMK_DATA);
-  race_verdict :
-  assert property (@(posedge clk) !(rst_n && verdict_final[0]) || cv_valid[0]);
+  // Check in the cycle itself rather than at the next edge, so that the last
+  // step of the bounded run is checked too
+  always @* begin
+    if (rst_n) begin
+      // The record of a tag follows the verdict of its final completion
+      race_data :
+      assert (!(em_tagged && em_slot_in && won_data_reg[em_index] && !exempt_reg[em_index]) ||
+              em_kind == `MKB_EMK_DATA);
+      race_fail :
+      assert (!(em_tagged && em_slot_in && won_fail_reg[em_index]) || em_kind != `MKB_EMK_DATA);
+      race_verdict : assert (!verdict_final[0] || cv_valid[0]);
+    end
+  end
 `endif
 
 `ifdef MKB_PROVE_ANSWER
@@ -973,33 +977,54 @@ module mkb_tag_harness #(
       notag_age_reg < BOUND);
 `endif
 
-`ifdef MKB_COVER
-  // Reach every case the properties above depend on
+`ifdef MKB_REACH
+  // Reach every case the properties above depend on, one point per run. Each
+  // point is stated as an assertion that it never happens, and its run
+  // expects that assertion to fail, because abc bmc3 finds such a trace far
+  // sooner than smtbmc does in cover mode.
   reg [TAGS-1:0] used_reg;
   always @(posedge clk) begin
     if (!rst_n) used_reg <= '0;
     else if (tag_fire && alloc_in) used_reg[alloc_index] <= 1'b1;
   end
 
-  cover_reuse :
-  cover property (@(posedge clk) rst_n && tag_fire && alloc_in && used_reg[alloc_index]);
-  cover_data :
-  cover property (@(posedge clk) rst_n && em_tagged && em_slot_in && won_data_reg[em_index]);
-  cover_fail :
-  cover property (@(posedge clk) rst_n && em_tagged && em_slot_in && em_kind == `MKB_EMK_FAIL);
-  cover_flush :
-  cover property (@(posedge clk) rst_n && em_tagged && em_slot_in && flushed_reg[em_index]);
-  cover_drop :
-  cover property (@(posedge clk) rst_n && em_tagged && em_slot_in && em_kind == `MKB_EMK_DROP);
-  cover_notag :
-  cover property (@(posedge clk) rst_n && em_fire && em_noslot);
-  cover_race :
-  cover property (@(posedge clk) rst_n && em_tagged && em_slot_in && won_fail_reg[em_index]);
-  cover_timeout :
-  cover property (@(posedge clk) rst_n && em_tagged && em_slot_in && em_kind == `MKB_EMK_FAIL &&
-      !flushed_reg[em_index] && expired[em_index]);
-  cover_cancel :
-  cover property (@(posedge clk) rst_n && in_npdrop_valid);
+`ifdef MKB_REACH_REUSE
+  reach_reuse :
+  assert property (@(posedge clk) !(rst_n && tag_fire && alloc_in && used_reg[alloc_index]));
+`endif
+`ifdef MKB_REACH_DATA
+  reach_data :
+  assert property (@(posedge clk) !(rst_n && em_tagged && em_slot_in && won_data_reg[em_index]));
+`endif
+`ifdef MKB_REACH_FAIL
+  reach_fail :
+  assert property (@(posedge clk) !(rst_n && em_tagged && em_slot_in && em_kind == `MKB_EMK_FAIL));
+`endif
+`ifdef MKB_REACH_FLUSH
+  reach_flush :
+  assert property (@(posedge clk) !(rst_n && em_tagged && em_slot_in && flushed_reg[em_index]));
+`endif
+`ifdef MKB_REACH_DROP
+  reach_drop :
+  assert property (@(posedge clk) !(rst_n && em_tagged && em_slot_in && em_kind == `MKB_EMK_DROP));
+`endif
+`ifdef MKB_REACH_NOTAG
+  reach_notag :
+  assert property (@(posedge clk) !(rst_n && em_fire && em_noslot));
+`endif
+`ifdef MKB_REACH_RACE
+  reach_race :
+  assert property (@(posedge clk) !(rst_n && em_tagged && em_slot_in && won_fail_reg[em_index]));
+`endif
+`ifdef MKB_REACH_TIMEOUT
+  reach_timeout :
+  assert property (@(posedge clk) !(rst_n && em_tagged && em_slot_in && em_kind == `MKB_EMK_FAIL &&
+      !flushed_reg[em_index] && expired[em_index]));
+`endif
+`ifdef MKB_REACH_CANCEL
+  reach_cancel :
+  assert property (@(posedge clk) !(rst_n && in_npdrop_valid));
+`endif
 `endif
 
 endmodule

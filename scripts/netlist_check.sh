@@ -32,8 +32,9 @@ for unit in "${units[@]}"; do
   mkdir -p "$dir"
   netlist=$synth_out/$unit/results/asap7/$unit/base/1_2_yosys.v
 
-  # Synthesize unless the netlist is newer than every source and flow file
-  if [[ ! -s $netlist ]] || [[ -n $(find rtl syn -newer "$netlist" -type f | head -1) ]]; then
+  # Synthesize unless the netlist is newer than the unit's own sources, the shared modules and the flow files
+  if [[ ! -s $netlist ]] || [[ -n $(find rtl/"$unit".v rtl/"$unit"_*.v rtl/mkb_secded_*.v rtl/mkb_ram_*.v \
+    rtl/*.vh syn -newer "$netlist" -type f 2>/dev/null | head -1) ]]; then
     echo "netlist check: $unit: synthesizing with scripts/synth.sh"
     if ! scripts/synth.sh "$synth_out" "$unit" >"$dir/synth.log" 2>&1; then
       echo "netlist check: $unit: scripts/synth.sh reported a failure (see $dir/synth.log)"
@@ -90,10 +91,13 @@ for unit in "${units[@]}"; do
   if grep -q -E "^[[:space:]]*$unit[[:space:]]*#[[:space:]]*\(" $tb_files 2>/dev/null; then
     echo "netlist check: $unit: the testbench sets parameters of $unit; the netlist has the defaults"
   fi
+  # Compile the C++ at a low level, because the optimizer spends most of the build on the netlist
+  build_start=$SECONDS
   # shellcheck disable=SC2086
-  if timeout 3600 verilator --binary --timing -Wno-fatal -Wno-PINNOTFOUND --x-initial unique \
+  if MAKEFLAGS="OPT_FAST=${MKB_NETLIST_OPT_FAST:--O0}" timeout 5400 verilator --binary --timing -Wno-fatal -Wno-PINNOTFOUND --x-initial unique \
     --x-assign unique --build-jobs 2 -Irtl "$netlist" "${cells[@]}" "${models[@]}" $tb_files --top-module "tb_$unit" \
     -Mdir "$dir/obj" >"$dir/unit_build.log" 2>&1 && [[ -x $dir/obj/Vtb_$unit ]]; then
+    echo "netlist check: $unit: unit testbench built in $((SECONDS - build_start)) s"
     timeout 1800 "$dir/obj/Vtb_$unit" +verilator+rand+reset+2 +verilator+seed+"$seed" +seed="$seed" \
       >"$dir/unit.log" 2>&1
     rc=$?
@@ -105,7 +109,7 @@ for unit in "${units[@]}"; do
       tail -10 "$dir/unit.log"
     fi
   else
-    echo "netlist check: $unit: unit testbench did not build; last lines:"
+    echo "netlist check: $unit: unit testbench did not build after $((SECONDS - build_start)) s; first errors:"
     grep -E "%Error" "$dir/unit_build.log" | head -10
   fi
   echo "netlist check: $unit: unit testbench $unit_result"

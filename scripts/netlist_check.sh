@@ -91,11 +91,20 @@ for unit in "${units[@]}"; do
   if grep -q -E "^[[:space:]]*$unit[[:space:]]*#[[:space:]]*\(" $tb_files 2>/dev/null; then
     echo "netlist check: $unit: the testbench sets parameters of $unit; the netlist has the defaults"
   fi
+  # Give the SIDE 1 instance of mkb_db the SIDE 0 netlist with s_acc_func inverted
+  sources=("$netlist")
+  if [[ $unit == mkb_db ]]; then
+    if python3 dv/gls/side_wrapper.py "$netlist" "$unit" s_acc_func "$dir/netlist_side0.v" "$dir/wrapper.v"; then
+      sources=("$dir/netlist_side0.v" "$dir/wrapper.v")
+      echo "netlist check: $unit: SIDE 1 instance gets the SIDE 0 netlist with s_acc_func inverted"
+    fi
+  fi
+
   # Compile the C++ at a low level, because the optimizer spends most of the build on the netlist
   build_start=$SECONDS
   # shellcheck disable=SC2086
   if MAKEFLAGS="OPT_FAST=${MKB_NETLIST_OPT_FAST:--O0}" timeout 5400 verilator --binary --timing -Wno-fatal -Wno-PINNOTFOUND --x-initial unique \
-    --x-assign unique --build-jobs 2 -Irtl "$netlist" "${cells[@]}" "${models[@]}" $tb_files --top-module "tb_$unit" \
+    --x-assign unique --build-jobs 2 -Irtl "${sources[@]}" "${cells[@]}" "${models[@]}" $tb_files --top-module "tb_$unit" \
     -Mdir "$dir/obj" >"$dir/unit_build.log" 2>&1 && [[ -x $dir/obj/Vtb_$unit ]]; then
     echo "netlist check: $unit: unit testbench built in $((SECONDS - build_start)) s"
     timeout 1800 "$dir/obj/Vtb_$unit" +verilator+rand+reset+2 +verilator+seed+"$seed" +seed="$seed" \

@@ -67,7 +67,18 @@ for unit in "${units[@]}"; do
       echo "$file" >>"$list"
     fi
   done <rtl/sva.f
-  printf '%s\n' "$netlist" "${cells[@]}" "${models[@]}" >>"$list"
+
+  # mkb_db reads SIDE only to compare it with s_acc_func, so its SIDE 1 instance runs the
+  # SIDE 0 netlist with that input inverted
+  sources=("$netlist")
+  if [[ $unit == mkb_db ]]; then
+    if ! python3 dv/gls/side_wrapper.py "$netlist" "$unit" s_acc_func "$dir/netlist_side0.v" "$dir/wrapper.v"; then
+      results+=("$unit: FAILED (no side wrapper)"); status=1; continue
+    fi
+    sources=("$dir/netlist_side0.v" "$dir/wrapper.v")
+    echo "netlist top: $unit: SIDE 1 instance gets the SIDE 0 netlist with s_acc_func inverted"
+  fi
+  printf '%s\n' "${sources[@]}" "${cells[@]}" "${models[@]}" >>"$list"
 
   # The netlist keeps no parameters, so a parameter set by mkb_top is reported and ignored
   echo "-Wno-PINNOTFOUND" >>"$list"

@@ -14,6 +14,14 @@ export TMPDIR=/tmp
 # Find the cell and macro models
 cell_dir=$FLOW_HOME/platforms/asap7/verilog/stdcell
 cells=("$cell_dir"/*RVT*.v "$cell_dir/empty.v")
+
+# Verilator gets dv/gls/asap7_dff.v in place of the library's flip-flops, whose UDPs it updates
+# ahead of the nonblocking assignments around them
+verilator_cells=()
+for file in "$cell_dir"/*RVT*.v; do
+  [[ $file == *_SEQ_* ]] || verilator_cells+=("$file")
+done
+verilator_cells+=("$cell_dir/empty.v" dv/gls/asap7_dff.v)
 models=(dv/gls/fakeregfile_64x64.v dv/gls/fakeregfile_128x64.v dv/gls/fakeram7_256x256.v
   dv/gls/fakeram_256x64.v)
 for file in "${cells[@]}" "${models[@]}"; do
@@ -104,7 +112,7 @@ for unit in "${units[@]}"; do
   build_start=$SECONDS
   # shellcheck disable=SC2086
   if MAKEFLAGS="OPT_FAST=${MKB_NETLIST_OPT_FAST:--O0}" timeout 5400 verilator --binary --timing -Wno-fatal -Wno-PINNOTFOUND --x-initial unique \
-    --x-assign unique --build-jobs 2 -Irtl "${sources[@]}" "${cells[@]}" "${models[@]}" $tb_files --top-module "tb_$unit" \
+    --x-assign unique --build-jobs 2 -Irtl "${sources[@]}" "${verilator_cells[@]}" "${models[@]}" $tb_files --top-module "tb_$unit" \
     -Mdir "$dir/obj" >"$dir/unit_build.log" 2>&1 && [[ -x $dir/obj/Vtb_$unit ]]; then
     echo "netlist check: $unit: unit testbench built in $((SECONDS - build_start)) s"
     timeout 1800 "$dir/obj/Vtb_$unit" +verilator+rand+reset+2 +verilator+seed+"$seed" +seed="$seed" \

@@ -16,8 +16,14 @@ export TMPDIR=/tmp
 : "${FLOW_HOME:?FLOW_HOME must point to the OpenROAD flow scripts}"
 
 # Find the tools and models
+# The library's flip-flops are replaced by dv/gls/asap7_dff.v, so a netlist that uses a latch,
+# clock gate or scan flop stops the build
 cell_dir=$FLOW_HOME/platforms/asap7/verilog/stdcell
-cells=("$cell_dir"/*RVT*.v "$cell_dir/empty.v")
+cells=()
+for file in "$cell_dir"/*RVT*.v; do
+  [[ $file == *_SEQ_* ]] || cells+=("$file")
+done
+cells+=("$cell_dir/empty.v" dv/gls/asap7_dff.v)
 models=(dv/gls/fakeregfile_64x64.v dv/gls/fakeregfile_128x64.v dv/gls/fakeram7_256x256.v
   dv/gls/fakeram_256x64.v)
 for file in "${cells[@]}" "${models[@]}" rtl/mkb.f rtl/sva.f; do

@@ -5,8 +5,10 @@ import re
 import sys
 
 # A payload output is one with a sibling <group>_valid, and it is checked only while that valid
-# is high. Read data with no valid of its own answers an access, so it is not checked. These
-# names are control whatever their group.
+# is high. An output that answers a request with a sibling <group>_ready and no valid of its own
+# (a tag handed out with the ready) is checked while that ready is high. Read data with no valid
+# of its own answers an access, so it is not checked. These names are control whatever their
+# group.
 CONTROL = re.compile(r"(valid|ready|_ret|nullify|sop|eop|pslverr)")
 RESET_CYCLES = 16
 CHECK_CYCLES = 256
@@ -36,15 +38,16 @@ def read_ports(netlist, unit):
 
 
 def qualifier(name, outputs):
-    """Return the valid output that qualifies a payload output, if there is one."""
+    """Return the valid or ready output that qualifies a payload output, if there is one."""
     if CONTROL.search(name):
         return None
     parts = name.split("_")
-    for cut in range(len(parts) - 1, 0, -1):
-        for suffix in ("_valid", "_rvalid"):
-            candidate = "_".join(parts[:cut]) + suffix
-            if candidate in outputs and candidate != name:
-                return candidate
+    for suffixes in (("_valid", "_rvalid"), ("_ready",)):
+        for cut in range(len(parts) - 1, 0, -1):
+            for suffix in suffixes:
+                candidate = "_".join(parts[:cut]) + suffix
+                if candidate in outputs and candidate != name:
+                    return candidate
     return None
 
 

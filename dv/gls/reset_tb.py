@@ -102,7 +102,7 @@ def main():
             continue
         condition = f"^{name} === 1'bx"
         if valid:
-            condition = f"{valid} === 1'b1 && ({condition})"
+            condition = f"(|{valid}) === 1'b1 && ({condition})"
         lines.append(f"      if (!x_seen_{name} && ({condition})) begin")
         lines.append(f"        x_seen_{name} = 1'b1;")
         lines.append(

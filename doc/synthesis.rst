@@ -439,59 +439,172 @@ synthesized with the flow since.
 Netlist simulation
 ------------------
 
-``make netlist-check`` simulates the flattened netlist that ``scripts/synth.sh``
-leaves for each unit, with the ASAP7 cell models of the flow
+A unit netlist is the flattened ``1_2_yosys.v`` that ``scripts/synth.sh``
+leaves in ``build/synth/<unit>/results/asap7/<unit>/base/``. It is simulated
+with the ASAP7 cell models of the flow
 (``$FLOW_HOME/platforms/asap7/verilog/stdcell``, the ``*RVT*.v`` files and
 ``empty.v``, read where they lie) and the macro models in ``dv/gls/``. The
 platform's own macro files do not match the pins of the register file
 macros, so ``dv/gls/`` has models written from the LEF and Liberty pin lists.
-Name the units with ``GLS_UNITS``; the default is ``mkb_err mkb_edit
-mkb_split``. A unit is synthesized first unless its netlist is newer than
-every file in ``rtl/`` and ``syn/``.
+A whole-design netlist has about two million cells, which is too large for
+the simulators here, so every netlist run is made unit by unit.
 
-Each unit gets two runs:
-
-* Icarus starts the netlist from X, holds every input at zero and reset low
-  for 16 cycles, and samples every output for the 256 cycles after reset.
-  Every control output must be known in every one of them. An output with a
-  sibling ``<group>_valid`` is payload and must be known only while that
-  valid is high. Read data with no valid of its own (``m_aer_rdata``) is not
-  checked.
-* Verilator runs the unit testbench of ``dv/unit/<unit>`` on seed 1 with the
-  netlist in place of the RTL and without the bound checkers. Verilator has
-  no X, so this run checks function only.
-
-The whole design was not simulated as a netlist, and no top-level test has
-run on a netlist. Its last hierarchical synthesis had about two million
-cells and took 81 minutes, and a Verilator build of a 6,000-cell unit netlist
-with the cell models already took about 20 minutes on a loaded machine, so
-the unit testbenches stand in for a top-level test.
-
-The posted buffer failed the reset run. Its read ready was formed from the
-slot descriptor that ``s_rd_slot`` selects, and that descriptor is not reset,
-so ``s_rd_ready`` was unknown while no read was offered. ``mkb_tx`` reads it
-only together with its read valid, but it broke the rule that every control
-output is known after reset. The ready is now qualified by the read valid.
-With that change its reset run passes, with all 21 outputs known
-(``MKB_GLS_RESET_ONLY=mkb_pbuf make netlist-check GLS_UNITS=mkb_pbuf``,
-which fails the target only because the unit testbench run is skipped).
-
-With every input at zero no valid rises, so the reset run checks the payload
-outputs only in name. It shows that the control state leaves reset known,
-and the testbench run checks the function of the netlist on one seed.
-
-A run that does not build or finish, an unknown control output, or a failed
-testbench check fails the target, and so does a unit named in
-``MKB_GLS_RESET_ONLY``, whose testbench run is skipped. The results below
-were measured on this tree with ``scripts/netlist_check.sh``, the script of
-``make netlist-check``, run for one or two units at a time, and with
-``MKB_GLS_RESET_ONLY`` naming ``mkb_tx``, ``mkb_db``, ``mkb_xlat``,
-``mkb_order``, ``mkb_cfg``, ``mkb_rx`` and ``mkb_pbuf``. The three default units ran before the
-``MKB_GLS_RESET_ONLY`` switch was added, and ``make netlist-check`` itself
-has not been run in one pass. The Verilator builds of the netlists took 10
-to 25 minutes each on a loaded machine.
+Two make targets run the netlists outside CI. Both take the units from
+``GLS_UNITS``, whose default is ``mkb_err mkb_edit mkb_split``.
 
 .. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Target
+     - Runs
+   * - ``make netlist-check``
+     - The reset run from X in Icarus and the unit testbench in Verilator,
+       per unit. A unit is synthesized first unless its netlist is newer than
+       its own sources, the shared modules and ``syn/``.
+   * - ``make netlist-top``
+     - The top-level smoke test in Verilator with one unit netlist in place
+       of that unit's RTL, one unit per build. A missing netlist, or one older
+       than its sources, fails the unit.
+
+Reset from X
+~~~~~~~~~~~~
+
+Icarus starts the netlist from X, holds every input at zero and reset low for
+16 cycles, and samples every output for the 256 cycles after reset. Every
+control output must be known in every one of them. An output with a sibling
+``<group>_valid`` is payload and must be known only while that valid is high.
+An output that is handed out with a sibling ``<group>_ready`` and has no
+valid of its own (``s_alloc_tag``) must be known while that ready is high.
+Read data with no valid of its own (``m_aer_rdata``) is not checked. With
+every input at zero no valid rises, so the payload outputs are checked only
+in name. The run shows that the control state leaves reset known.
+
+Unit testbench on the netlist
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Verilator runs the unit testbench of ``dv/unit/<unit>`` on seed 1 with the
+netlist in place of the RTL and without the bound checkers, which bind to
+signals that synthesis renames or removes. Verilator has no X, so this run
+checks function only. A testbench that reads a signal inside the unit or
+injects an error into a RAM wrapper cannot be built against a flat netlist,
+and that is a failure of the run. A unit named in ``MKB_GLS_RESET_ONLY``
+gets the reset run only, and the target then fails as well.
+
+Top-level test with a unit netlist
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make netlist-top`` builds the cocotb top level as ``dv/run_top.py`` does,
+from a file list that ``scripts/netlist_top.sh`` writes per unit:
+``rtl/mkb.f`` without the unit's own top file, the checkers of
+``rtl/sva.f`` without those bound to the unit itself, the netlist, the cell
+models and the macro models. The unit's submodules stay in the list but are
+not instanced. Every other unit keeps its RTL and its checkers. The test is
+``test_netlist_smoke`` in ``dv/gls/test_netlist_top.py``. It brings both
+sides up through APB and enumeration, sends posted writes of 64 and 512
+bytes from A and of 64 and 128 bytes from B through both direct windows,
+reads the peer host through both windows from each side (64 and 512 bytes
+from A, 64 and 256 bytes from B), and checks every egress TLP, completion,
+counter and credit against the reference model.
+
+The netlist has no parameters left. ``mkb_top`` sets ``SIDE`` on
+``mkb_err`` and ``mkb_db``, which Verilator reports and ignores
+(``-Wno-PINNOTFOUND``). ``mkb_err`` does not use ``SIDE``. ``mkb_db`` uses it
+only to compare it with ``s_acc_func``, so ``dv/gls/side_wrapper.py`` wraps
+the ``SIDE`` 0 netlist and inverts ``s_acc_func`` for the ``SIDE`` 1
+instance. The unit testbench of ``mkb_db``, which has one instance per side,
+gets the same wrapper.
+
+Verilator compiles the netlist's C++ at ``-O0`` (``MAKEFLAGS`` carries
+``OPT_FAST``, set by ``MKB_NETLIST_OPT_FAST``), because the optimizer takes
+most of the build time on a netlist. The ``--x-initial unique`` and
+``--x-assign unique`` settings of ``dv/run_top.py`` stay, so the netlist
+starts from random flip-flop values like the RTL. More Verilator options can
+be given in ``MKB_NETLIST_VFLAGS``. The test can be changed with
+``MKB_NETLIST_TEST`` and the seed with ``MKB_GLS_SEED``.
+
+To run one unit::
+
+   make netlist-top GLS_UNITS=mkb_edit
+
+The script prints the build time, the test result and a summary line per
+unit, and the logs are in ``build/gls-top/<unit>/``.
+
+Flip-flops in Verilator
+~~~~~~~~~~~~~~~~~~~~~~~
+
+Verilator evaluates the UDP flip-flops of the ASAP7 library ahead of the
+nonblocking assignments of the RTL. A flip-flop of the RTL that reads a
+netlist output therefore captures the value of the next cycle. A
+two-flip-flop test shows this (a ``DFFHQx4_ASAP7_75t_R`` output captured by
+an RTL register was one cycle early, while a second cell captured it on
+time). Every Verilator run therefore uses the plain clocked models of
+``dv/gls/asap7_dff.v`` in place of the library's sequential file. The
+netlists of ``mkb_err``, ``mkb_edit``, ``mkb_split``, ``mkb_xlat``,
+``mkb_cplbuf`` and ``mkb_tag`` use no other sequential cell than
+``DFFHQx4_ASAP7_75t_R``. A netlist with a latch, a clock gate or a scan flop
+stops the build, because those cells then have no model. Icarus keeps the library models, because the reset run needs their X.
+
+Results
+~~~~~~~
+
+The top-level runs and the ``mkb_cplbuf`` and ``mkb_tag`` rows below were
+measured on this tree on seed 1, with the netlists that ``scripts/synth.sh
+build/synth <unit>`` gave on it, on a heavily loaded 8-core machine. The
+tracker netlist was synthesized after the change that registers the
+corrected context words of its completion lanes.
+
+.. list-table:: Top-level smoke test with one unit netlist (``make netlist-top``)
+   :header-rows: 1
+   :widths: 16 12 22 16 16
+
+   * - Unit
+     - Cells
+     - Result
+     - Build
+     - Test
+   * - mkb_err
+     - 2,359
+     - passed
+     - 594 s
+     - 144 s
+   * - mkb_edit
+     - 6,034
+     - passed
+     - 678 s
+     - 152 s
+   * - mkb_split
+     - 11,326
+     - passed
+     - 945 s
+     - 187 s
+   * - mkb_xlat
+     - 23,403
+     - not finished
+     - more than 30 min
+     -
+   * - none (RTL only)
+     -
+     - passed
+     - about 450 s
+     - 154 s
+
+Each unit was run with ``make netlist-top GLS_UNITS=<unit>`` or with several
+units named in one call. The ``mkb_xlat`` build was still compiling its
+224 C++ files when the time for these runs ran out, so it has no result. The
+RTL-only row is the same test built by
+``dv/run_top.py --module dv/gls/test_netlist_top.py`` with the same C++
+level, for comparison. In every passing run the model matched 68 egress TLPs
+on side A and 72 on side B, and no error counter moved.
+
+Before the flip-flop models were replaced, ``mkb_edit`` failed this test. The
+checker ``a_retire_step`` of ``u_order_b.u_posted`` fired at 6,326 ns, in the
+cycle the first posted write from the edit netlist reached the posted queue,
+because the RTL of ``mkb_order`` took the record one cycle early. The same
+netlist passes with ``dv/gls/asap7_dff.v``. ``mkb_err`` passed with either
+model.
+
+.. list-table:: Reset from X and unit testbench (``make netlist-check``)
    :header-rows: 1
    :widths: 14 40 46
 
@@ -508,20 +621,32 @@ to 25 minutes each on a loaded machine.
    * - mkb_split
      - passed, 15 outputs checked
      - passed, 1,010,896 checks
+   * - mkb_cplbuf
+     - passed, 10 outputs checked
+     - failed, does not build, because the testbench reads
+       ``g_col[*].u_col.wr_now`` and ``wr_row`` and injects errors through
+       the ``u_ram`` wrappers of the columns (50 unresolved references)
+   * - mkb_tag
+     - passed, 19 outputs checked, once the tag handed out with
+       ``s_alloc_ready`` was checked only while that ready is high (the
+       first run counted ``s_alloc_tag`` as control and failed on it)
+     - failed, does not build, because the testbench reads
+       ``u_sweep.index_reg``, ``u_lanes``, ``visit_valid``, ``visit_tag``
+       and ``cm_tag`` inside the unit
    * - mkb_tx
      - passed, 28 outputs checked
      - not run, because the testbench waits on two internal registers
        (``held_busy_reg``, ``held_stream_reg``) that the netlist renames
    * - mkb_db
      - passed, 5 outputs checked (``m_acc_rdata`` is read data)
-     - not run, because the testbench has one instance per ``SIDE`` and the
-       netlist is synthesized for ``SIDE`` 0 only
+     - not run for lack of time
    * - mkb_xlat
      - passed, 36 outputs checked
      - not run for lack of time
    * - mkb_order
      - passed, 19 outputs checked
-     - not run for lack of time
+     - not run, and it would not build, because the testbench reads the
+       credit counters inside the unit (``consumed_ph`` and others)
    * - mkb_cfg
      - passed, 56 outputs checked (APB ready and error among them)
      - not run for lack of time
@@ -532,7 +657,29 @@ to 25 minutes each on a loaded machine.
      - passed, 21 outputs checked, after the read ready was qualified by
        the read valid (before that, ``s_rd_ready`` was X from the first
        cycle after reset)
-     - not run for lack of time
+     - not run, and it would not build, because the testbench injects
+       errors through ``u_ring.u_ram``
+
+The ``mkb_cplbuf`` and ``mkb_tag`` rows were measured with
+``scripts/netlist_check.sh build/gls <unit>``, the script of ``make
+netlist-check``. The other rows come from earlier runs of the same script,
+on netlists of an earlier synthesis and with the library's UDP flip-flops in
+Verilator, and those of ``mkb_tx``, ``mkb_db``, ``mkb_xlat``, ``mkb_order``,
+``mkb_cfg``, ``mkb_rx`` and ``mkb_pbuf`` had ``MKB_GLS_RESET_ONLY`` set. The
+unit testbench runs of ``mkb_err``, ``mkb_edit`` and ``mkb_split`` have not
+been repeated with ``dv/gls/asap7_dff.v``. ``make netlist-check`` has not
+been run in one pass, and it fails as long as any unit testbench cannot run
+on its netlist.
+
+The tracker's ``s_alloc_tag`` is the head of its ready-tag FIFO, which is not
+reset. It was X for the first three cycles after reset, while
+``s_alloc_ready`` was low, and known in all 253 cycles in which the ready
+was high (a monitor added to a copy of the generated testbench). The
+reset testbench now treats an output with a sibling ``<group>_ready`` and no
+valid of its own as payload of that ready. The rerun that passed was
+``MKB_GLS_RESET_ONLY=mkb_tag scripts/netlist_check.sh build/gls-reset
+mkb_tag``. The tracker netlist has 117,143 cells, and Icarus builds and runs
+it in about two minutes.
 
 What was not run
 ----------------
@@ -550,7 +697,9 @@ The following has not been run, so its results are not known:
   the tree before the containment, AER and doorbell changes and before the
   read request of ``mkb_tx`` moved into its dispatch queue), and a flat run
   of ``mkb_tag`` that finishes
-* netlist simulation of ``mkb_tag`` and ``mkb_cplbuf``, of the whole
-  design, and of the unit testbenches of ``mkb_tx``, ``mkb_db``,
-  ``mkb_xlat``, ``mkb_order``, ``mkb_cfg``, ``mkb_rx`` and ``mkb_pbuf`` (see
-  Netlist simulation)
+* netlist simulation of the whole design, the top-level smoke test with the
+  netlist of ``mkb_db``, ``mkb_order``, ``mkb_cfg``, ``mkb_rx``, ``mkb_tx``,
+  ``mkb_pbuf``, ``mkb_cplbuf`` or ``mkb_tag`` in place, and the unit
+  testbenches of ``mkb_tx``, ``mkb_db``, ``mkb_xlat``, ``mkb_order``,
+  ``mkb_cfg``, ``mkb_rx`` and ``mkb_pbuf`` on their netlists (see Netlist
+  simulation)

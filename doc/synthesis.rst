@@ -580,9 +580,9 @@ corrected context words of its completion lanes.
      - 187 s
    * - mkb_xlat
      - 23,403
-     - not finished
-     - more than 30 min
-     -
+     - passed
+     - 1,339 s
+     - 136 s
    * - none (RTL only)
      -
      - passed
@@ -590,9 +590,7 @@ corrected context words of its completion lanes.
      - 154 s
 
 Each unit was run with ``make netlist-top GLS_UNITS=<unit>`` or with several
-units named in one call. The ``mkb_xlat`` build was still compiling its
-224 C++ files when the time for these runs ran out, so it has no result. The
-RTL-only row is the same test built by
+units named in one call. The RTL-only row is the same test built by
 ``dv/run_top.py --module dv/gls/test_netlist_top.py`` with the same C++
 level, for comparison. In every passing run the model matched 68 egress TLPs
 on side A and 72 on side B, and no error counter moved.

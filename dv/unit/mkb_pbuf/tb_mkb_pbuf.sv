@@ -273,6 +273,10 @@ module tb_mkb_pbuf;
   int n_write_err_seen = 0;
   int drop_pct = 0;
   bit write_gap = 0;
+  bit writes_held = 0;
+  bit prompt = 0;
+  int forced_count[$];
+  int forced_fate[$];
   bit inject_write_on = 0;
   bit line_err_at_write[128];
 
@@ -541,7 +545,7 @@ module tb_mkb_pbuf;
     int remaining;
     int first_line;
     int last_line;
-    if (stream_held()) return;
+    if (stream_held() || writes_held) return;
     if (write_slot < 0) begin
       if (write_queue.size() == 0) return;
       write_slot = write_queue.pop_front();
@@ -554,8 +558,12 @@ module tb_mkb_pbuf;
         write_gap = 0;
         return;
       end
-      if (chance(25)) return;
-      count = rnd(1, 32);
+      if (forced_count.size() > 0) begin
+        count = forced_count.pop_front();
+      end else begin
+        if (chance(25)) return;
+        count = rnd(1, 32);
+      end
       if (count > remaining) count = remaining;
       s_pw_valid = 1'b1;
       s_pw_ptr   = 12'((write_pos + slot_model[write_slot].written) % RING_DW);
@@ -617,8 +625,8 @@ module tb_mkb_pbuf;
     int s;
     if (desc_queue.size() == 0) return;
     s = desc_queue[0];
-    if (!slot_model[s].end_sent && chance(50)) return;
-    if (chance(30)) return;
+    if (!prompt && !slot_model[s].end_sent && chance(50)) return;
+    if (!prompt && chance(30)) return;
     void'(desc_queue.pop_front());
     slot_model[s].desc = {$urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom};
     slot_model[s].desc_sent = 1;
@@ -645,13 +653,22 @@ module tb_mkb_pbuf;
       check(m_slot_end == `MKB_END_PENDING || m_slot_end == 2'(slot_model[s].status),
             "offered end status early");
     end
-    if (!consume_on || !chance(70)) return;
+    if (!consume_on || !(prompt || chance(70))) return;
     m_slot_pop = 1'b1;
     slot_model[s].popped = 1;
     slot_model[s].pop_cycle = cycle;
     take_seq++;
     want = rnd(0, 99);
-    if (s == stalled_slot) begin
+    if (forced_fate.size() > 0) begin
+      slot_model[s].fate = forced_fate.pop_front();
+      slot_model[s].hold = 0;
+      if (slot_model[s].fate == 0) begin
+        read_queue.push_back(s);
+      end else begin
+        disc_queue.push_back(s);
+        disc_due.push_back(cycle + 1);
+      end
+    end else if (s == stalled_slot) begin
       slot_model[s].fate = 0;
       slot_model[s].hold = 0;
       read_queue.push_back(s);
@@ -692,7 +709,7 @@ module tb_mkb_pbuf;
       read_lines = end_dw / 32 - start_dw / 32 + 1;
       rd_pending[read_slot] = 0;
     end
-    if (chance(20)) return;
+    if (!prompt && chance(20)) return;
     s = read_slot;
     start_dw = slot_model[s].start * 4;
     end_dw = start_dw + slot_model[s].len - 1;
@@ -1200,6 +1217,63 @@ module tb_mkb_pbuf;
     check(!m_hold, "m_hold released after the drain");
   endtask
 
+  // Short write read while its line is still pending in the tail register
+  // The long write before it ends with a span three DWs short of its last unit, so the short
+  // write jumps away from a pending tail and is left pending itself. The long write is
+  // discarded, so the reader already waits on the short one when its payload lands.
+  int pending_reads = 0;
+
+  task automatic read_behind_pending_tail(input int rounds);
+    directed_t item;
+    int offset;
+    int waited;
+    int short_slot;
+    bit waiting;
+    inject_write_on = 0;
+    for (int round = 0; round < rounds; round++) begin
+      offset = (unit_tail * 4) % 32;
+      short_slot = (alloc_seq + 1) % SLOTS;
+
+      // Queue the long write, split so that its second write spans, and the short one
+      directed_queue.delete();
+      item.len = 61 - offset;
+      item.status = `MKB_END_OK;
+      directed_queue.push_back(item);
+      item.len = rnd(1, 32);
+      directed_queue.push_back(item);
+      forced_count = '{29 - offset, 32, 32};
+      forced_fate = '{1, 0};
+
+      // Hold the payload until the read of the short write waits
+      prompt = 1;
+      writes_held = 1;
+      directed_on = 1;
+      waited = 0;
+      while (!(s_rd_valid && s_rd_slot == 6'(short_slot)) && waited < 200) begin
+        step();
+        waited++;
+      end
+      waiting = s_rd_valid && s_rd_slot == 6'(short_slot);
+      check(waiting, $sformatf("read of short write %0d presented before its payload", round));
+
+      // Release the payload and see the read meet the pending line
+      writes_held = 0;
+      repeat (12) begin
+        step();
+        if (s_rd_valid && dut.u_ring.tail_pending_reg && dut.u_ring.tail_line_reg == s_rd_line)
+          pending_reads++;
+      end
+      directed_on = 0;
+      prompt = 0;
+      drain(2000);
+      check(forced_count.size() == 0 && forced_fate.size() == 0, $sformatf(
+            "forced writes and fates of round %0d used up", round));
+    end
+    check(live_slots == 0, "ring drained after the pending tail reads");
+    check(pending_reads >= rounds, $sformatf(
+          "%0d of %0d reads met their line pending in the tail register", pending_reads, rounds));
+  endtask
+
   // Credits rx loads while the link is down: free space less the reserve, clamped
   int load_checks = 0;
 
@@ -1461,6 +1535,9 @@ module tb_mkb_pbuf;
     nullified_behind_stall(4, 128);
     $display("tb_mkb_pbuf: twelve short nullified writes behind a stalled write");
     nullified_behind_stall(12, 8);
+    $display("tb_mkb_pbuf: short writes read while their line is pending in the tail register");
+    read_behind_pending_tail(24);
+    $display("tb_mkb_pbuf: %0d reads met a pending tail line", pending_reads);
 
     $display(
         "tb_mkb_pbuf: %0d TLPs, %0d reads, %0d freed, ECC events %0d corrected %0d uncorrectable",

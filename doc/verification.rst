@@ -1859,8 +1859,10 @@ RTL selects one.
 
 A mutant is killed when its testbench fails a check, when a bound checker
 assertion fires, or when the testbench's own cycle watchdog trips. A build
-error, a crash without a verdict or a wall-clock time-out (600 s, set by
-``MUTANT_TIMEOUT``) is an error, never a kill, and fails the run.
+error, a crash without a verdict or a wall-clock time-out is an error, never a
+kill, and fails the run. The time-out is 1,500 s per row unless you set
+``MUTANT_TIMEOUT``. It leaves room for the ``mkb_tag`` testbench, the slowest,
+which ran for 677 s on a heavily loaded 8-core machine.
 
 Drawing rows
 ~~~~~~~~~~~~

@@ -5,8 +5,9 @@ out=${1:-build/mutants}
 shift $(($# > 0 ? 1 : 0))
 
 # Take optional mutant ids and a wall-clock limit in seconds
+# The limit covers the mkb_tag testbench, which ran for 677 s of wall-clock time on a loaded machine.
 only=" $* "
-limit=${MUTANT_TIMEOUT:-600}
+limit=${MUTANT_TIMEOUT:-1500}
 table=dv/mutants/table.tsv
 enabled=dv/mutants/enabled.txt
 waivers=dv/mutants/waivers.tsv

@@ -1112,6 +1112,11 @@ as CA. Any other completion is an Unexpected Completion. It is dropped,
 counted in ``CPL_UNEXP`` and logged with its header on the side where it
 entered.
 
+The tracker decides on a completion three cycles after its header beat
+enters the tracker, at any load. Completions for one tag in consecutive
+beats, or in both halves of one beat, are checked in arrival order, and each
+one sees the entry as the one before it left it.
+
 You see the tracker at the ports through these rules:
 
 - A read is stamped with its arrival time when it enters the read queue, and
@@ -1147,6 +1152,12 @@ You see the tracker at the ports through these rules:
   sub-requests time out.
 - A completion for an orphan is checked and counted normally, its data is
   dropped without an error, and the tag is freed at its last byte.
+- A read from a side that goes down is never answered on that side's next
+  link, also after a one-cycle hot reset. A sub-request allocated in the
+  first cycle of down or in the cycle after it is cancelled, and an answer
+  without tags allocated in those cycles is discarded. An answer that the
+  tracker hands to the completion buffer after the first cycle of down is
+  passed as a drop, which only frees its slot.
 - A completion that finds its tag idle, reserved, complete, failed or
   quarantined is an Unexpected Completion. It is dropped and logged. A
   completion for a pending or orphaned tag that fails the Byte Count, Lower
@@ -1191,7 +1202,9 @@ split into 64-bit code words from bit 0 up, and the last code word is padded
 with zeros that are not stored. The data sits in bits [W-1:0] of the stored
 word and the check bits of code word k in bits [W+8k+7:W+8k], where W is the
 data width below. A word written in the same cycle as it is read is
-forwarded and not checked.
+forwarded and not checked. The ``u_lanes`` copies are read as the completion
+header enters the tracker and their corrected words are registered, so a
+word written in the cycle after the read is forwarded in the same way.
 
 The instances below sit in ``mkb_top.u_tag_a2b`` and ``mkb_top.u_tag_b2a``.
 Each is an ``mkb_ram_1r1w`` of 256 words, and you can corrupt a word through

@@ -1965,28 +1965,41 @@ M49 and M106 (outputs of the tracker's entry step that were removed), M56
 link's requests rewrote, and M111, M112 and M113 (``mkb_cplbuf``), whose
 lines the rework of the completion buffer removed. Five rows were drawn
 from the lines rebuilt since the last draws: M119, M120 and M121 in
-``mkb_cplbuf`` and M122 and M123 in ``mkb_tag``. Every row was followed to
-its current line with ``scripts/draw_mutants.py --refresh``.
+``mkb_cplbuf`` and M122 and M123 in ``mkb_tag``. The tracker change that
+cancels allocations in the cycle after an originator link-down and registers
+the corrected context words of the completion lanes moved M107 to M110, and
+``scripts/draw_mutants.py --refresh`` followed them to their new lines. No row
+was dropped, so none was drawn again, and every unit keeps at least eight
+rows.
 
-The figures below come from runs of ``scripts/mutants.sh``, the script
-behind ``make mutants``, on a shared 8-core machine. These rows ran on this
-tree: the 20 rows of the completion buffer, the tracker and the rows of
-``mkb_tx`` and ``mkb_pbuf`` whose lines moved (``scripts/mutants.sh
-build/mutants M119 M120 M121 M122 M123 M114 M115 M116 M117 M118 M40 M107
-M108 M109 M110 M13 M34 M36 M24 M105``), the nine ``mkb_split`` rows after
-the read queue gained SECDED, and M88. The other killed rows were killed on
-earlier trees, and ``mkb_rx``, ``mkb_xlat``, ``mkb_cfg`` and ``mkb_pbuf``
-changed after most of their rows ran, without changing the mutated lines.
-No single ``make mutants`` pass over the whole table was made. The rows in
-the last column have no verdict on this tree.
+The verdicts below come from these runs on a shared 8-core machine whose load
+average stayed between 25 and 34, so every time is an upper bound:
 
-Two rows are waived, which the requirements allow: M96 (``mkb_cfg``, a
-decode bit that every use qualifies, whose miter from reset did not finish)
-and M115 (``mkb_cplbuf``, the start entry of an empty two-entry skid). Four
-rows survive with no check yet: M105 (``mkb_pbuf``, a test that streams
-16- to 32-byte writes sharing one ring line while its tail write is pending
-would be needed), and M109, M110 and M123 (``mkb_tag``; M123 makes the
-sweep miss a tag allocated in the cycle it reads that tag's stamp).
+- ``MKB_JOBS=2 make mutants`` on this tree, with the default time-out of
+  1,500 s per row. It was stopped after 2,641 s (44 minutes) at the time
+  limit of the session, with verdicts for 33 rows: M01 to M48 in table
+  order, M51 and M52. M50 was still running, and M50 and the 65 rows from
+  M53 on did not run in that pass, so the pass did not finish.
+- ``MKB_JOBS=1 scripts/mutants.sh build/mutants M107 M108 M109 M110 M114
+  M115 M116 M117 M118 M119 M120 M121 M122 M123`` on this tree, started
+  together with the pass to cover the rows at the end of the table (the
+  *tail run* below). It was stopped at the same time after M107 to M110
+  and M114 to M118, so M119 to M123 did not run in it.
+- Before the tracker change, ``MKB_JOBS=2 scripts/mutants.sh build/mutants
+  M02 M03 M04 M48 M33 M46 M31 M50 M21 M22 M38`` (the rows that had no
+  verdict, all killed in 29 minutes) and one call of the same script with
+  the rows from M75 on, which was stopped at the tracker change after M109.
+  That tree differs from this one only in the RTL and testbench of
+  ``mkb_tag``, so its verdicts for the other units stand for this tree and
+  its tracker verdicts are replaced by the tail run.
+- The 25 rows that none of these runs reached (M53 to M74 and M119 to M123)
+  keep the verdict of an earlier tree, as the last column of the second
+  table says. M50 was killed only before the tracker change.
+
+Counted over the table, 91 rows are killed, 3 are proved equivalent, 2 are
+waived and 3 survive (M109, M110 and M123 in ``mkb_tag``). No row ended in
+an error. Of the verdicts, 26 are not from this tree, and with three
+survivors ``make mutants`` fails.
 
 .. list-table:: Mutant verdicts per unit
    :header-rows: 1
@@ -1997,14 +2010,16 @@ sweep miss a tag allocated in the cycle it reads that tag's stamp).
      - Proved equivalent
      - Waived
      - Survived
-     - Not run on this tree
+     - Error
+     - No verdict
    * - ``mkb_cfg``
      - 8
-     - 3
+     - 6
      - 1
      - 1
      - 0
-     - 3 (M02, M03, M04)
+     - 0
+     - 0
    * - ``mkb_cplbuf``
      - 8
      - 7
@@ -2012,45 +2027,52 @@ sweep miss a tag allocated in the cycle it reads that tag's stamp).
      - 1
      - 0
      - 0
+     - 0
    * - ``mkb_db``
      - 8
-     - 7
+     - 8
      - 0
      - 0
      - 0
-     - 1 (M48)
+     - 0
+     - 0
    * - ``mkb_edit``
      - 8
-     - 7
+     - 8
      - 0
      - 0
      - 0
-     - 1 (M33)
+     - 0
+     - 0
    * - ``mkb_err``
      - 8
-     - 7
+     - 8
      - 0
      - 0
      - 0
-     - 1 (M46)
+     - 0
+     - 0
    * - ``mkb_order``
      - 8
-     - 7
+     - 8
      - 0
      - 0
      - 0
-     - 1 (M31)
+     - 0
+     - 0
    * - ``mkb_pbuf``
      - 8
-     - 7
+     - 8
      - 0
      - 0
-     - 1
+     - 0
+     - 0
      - 0
    * - ``mkb_rx``
      - 9
      - 7
      - 2
+     - 0
      - 0
      - 0
      - 0
@@ -2061,13 +2083,15 @@ sweep miss a tag allocated in the cycle it reads that tag's stamp).
      - 0
      - 0
      - 0
+     - 0
    * - ``mkb_tag``
      - 8
-     - 4
+     - 5
      - 0
      - 0
      - 3
-     - 1 (M50)
+     - 0
+     - 0
    * - ``mkb_tx``
      - 8
      - 8
@@ -2075,22 +2099,129 @@ sweep miss a tag allocated in the cycle it reads that tag's stamp).
      - 0
      - 0
      - 0
+     - 0
    * - ``mkb_xlat``
      - 9
-     - 6
+     - 9
      - 0
      - 0
      - 0
-     - 3 (M21, M22, M38)
+     - 0
+     - 0
    * - All
      - 99
-     - 79
+     - 91
      - 3
      - 2
-     - 4
-     - 11
+     - 3
+     - 0
+     - 0
 
-The survivors are these:
+.. csv-table:: Verdict of every row
+   :header: Row, Unit, Verdict, Run
+   :widths: 10, 20, 25, 45
+
+   M01, ``mkb_cfg``, killed, make mutants
+   M02, ``mkb_cfg``, killed, make mutants
+   M03, ``mkb_cfg``, killed, make mutants
+   M04, ``mkb_cfg``, killed, make mutants
+   M06, ``mkb_order``, killed, make mutants
+   M10, ``mkb_edit``, killed, make mutants
+   M13, ``mkb_tx``, killed, make mutants
+   M16, ``mkb_rx``, killed, make mutants
+   M18, ``mkb_rx``, killed, make mutants
+   M19, ``mkb_rx``, killed, make mutants
+   M20, ``mkb_xlat``, killed, make mutants
+   M21, ``mkb_xlat``, killed, make mutants
+   M22, ``mkb_xlat``, killed, make mutants
+   M24, ``mkb_pbuf``, killed, make mutants
+   M25, ``mkb_pbuf``, killed, make mutants
+   M26, ``mkb_pbuf``, killed, make mutants
+   M27, ``mkb_pbuf``, killed, make mutants
+   M28, ``mkb_split``, killed, make mutants
+   M29, ``mkb_split``, killed, make mutants
+   M30, ``mkb_split``, killed, make mutants
+   M31, ``mkb_order``, killed, make mutants
+   M33, ``mkb_edit``, killed, make mutants
+   M34, ``mkb_tx``, killed, make mutants
+   M36, ``mkb_tx``, killed, make mutants
+   M37, ``mkb_rx``, proved equivalent, make mutants
+   M38, ``mkb_xlat``, killed, make mutants
+   M40, ``mkb_tag``, killed, make mutants
+   M45, ``mkb_err``, killed, make mutants
+   M46, ``mkb_err``, killed, make mutants
+   M47, ``mkb_db``, killed, make mutants
+   M48, ``mkb_db``, killed, make mutants
+   M50, ``mkb_tag``, killed, before the tracker change (not run since)
+   M51, ``mkb_rx``, killed, make mutants
+   M52, ``mkb_rx``, proved equivalent, make mutants
+   M53, ``mkb_rx``, killed, earlier tree
+   M54, ``mkb_rx``, killed, earlier tree
+   M55, ``mkb_rx``, killed, earlier tree
+   M57, ``mkb_xlat``, killed, earlier tree
+   M58, ``mkb_xlat``, killed, earlier tree
+   M59, ``mkb_xlat``, killed, earlier tree
+   M61, ``mkb_xlat``, killed, earlier tree
+   M62, ``mkb_xlat``, killed, earlier tree
+   M63, ``mkb_split``, killed, earlier tree
+   M64, ``mkb_split``, killed, earlier tree
+   M65, ``mkb_split``, killed, earlier tree
+   M66, ``mkb_split``, killed, earlier tree
+   M67, ``mkb_split``, killed, earlier tree
+   M68, ``mkb_split``, killed, earlier tree
+   M69, ``mkb_db``, killed, earlier tree
+   M70, ``mkb_db``, killed, earlier tree
+   M71, ``mkb_db``, killed, earlier tree
+   M72, ``mkb_db``, killed, earlier tree
+   M73, ``mkb_db``, killed, earlier tree
+   M74, ``mkb_db``, killed, earlier tree
+   M75, ``mkb_order``, killed, before the tracker change
+   M76, ``mkb_order``, killed, before the tracker change
+   M77, ``mkb_order``, killed, before the tracker change
+   M78, ``mkb_order``, killed, before the tracker change
+   M79, ``mkb_order``, killed, before the tracker change
+   M80, ``mkb_order``, killed, before the tracker change
+   M81, ``mkb_edit``, killed, before the tracker change
+   M82, ``mkb_edit``, killed, before the tracker change
+   M83, ``mkb_edit``, killed, before the tracker change
+   M84, ``mkb_edit``, killed, before the tracker change
+   M85, ``mkb_edit``, killed, before the tracker change
+   M86, ``mkb_edit``, killed, before the tracker change
+   M87, ``mkb_err``, killed, before the tracker change
+   M88, ``mkb_err``, killed, before the tracker change
+   M89, ``mkb_err``, killed, before the tracker change
+   M90, ``mkb_err``, killed, before the tracker change
+   M91, ``mkb_err``, killed, before the tracker change
+   M92, ``mkb_err``, killed, before the tracker change
+   M93, ``mkb_cfg``, killed, before the tracker change
+   M94, ``mkb_cfg``, proved equivalent, before the tracker change
+   M95, ``mkb_cfg``, killed, before the tracker change
+   M96, ``mkb_cfg``, waived, before the tracker change
+   M97, ``mkb_tx``, killed, before the tracker change
+   M98, ``mkb_tx``, killed, before the tracker change
+   M99, ``mkb_tx``, killed, before the tracker change
+   M100, ``mkb_tx``, killed, before the tracker change
+   M101, ``mkb_tx``, killed, before the tracker change
+   M102, ``mkb_pbuf``, killed, before the tracker change
+   M103, ``mkb_pbuf``, killed, before the tracker change
+   M104, ``mkb_pbuf``, killed, before the tracker change
+   M105, ``mkb_pbuf``, killed, before the tracker change
+   M107, ``mkb_tag``, killed, tail run
+   M108, ``mkb_tag``, killed, tail run
+   M109, ``mkb_tag``, survived, tail run
+   M110, ``mkb_tag``, survived, tail run
+   M114, ``mkb_cplbuf``, killed, tail run
+   M115, ``mkb_cplbuf``, waived, tail run
+   M116, ``mkb_cplbuf``, killed, tail run
+   M117, ``mkb_cplbuf``, killed, tail run
+   M118, ``mkb_cplbuf``, killed, tail run
+   M119, ``mkb_cplbuf``, killed, earlier tree
+   M120, ``mkb_cplbuf``, killed, earlier tree
+   M121, ``mkb_cplbuf``, killed, earlier tree
+   M122, ``mkb_tag``, killed, earlier tree
+   M123, ``mkb_tag``, survived, earlier tree
+
+The rows that are not killed are these:
 
 - M37 (``mkb_rx_cpl``) and M94 (``mkb_cfg_bar0``) are proved equivalent by
   eqy, as ``dv/mutants/equivalent.tsv`` records.
@@ -2102,48 +2233,63 @@ The survivors are these:
   same harness finds a counterexample at step 10 when the last entry is
   loaded with the wrong write port, so the assumptions do not hide a real
   difference.
-- Two rows are waived, each with its reason in ``dv/mutants/waivers.tsv``:
-  M96 (``mkb_cfg``) and M115 (``mkb_cplbuf``). Their changed values are
-  never read, but eqy cannot show it, because it lets registers start from
-  states that cannot be reached. The miter of ``mkb_cfg`` (M96) from reset
-  was built but not proved: the run reached its limit of 2,400 s in pdr, and
-  signal correspondence merged only a few percent of the registers of the
-  two copies, which points to a fault in how the miter starts them, not
-  found yet. ``mkb_cplbuf`` (M115) holds RAM macros and was not tried.
-- M88 (``mkb_err``) is killed by the ``mkb_err`` testbench step that offers
-  a log entry in the last reset cycle and raises a malformed TLP alone in the
-  first cycle after it. The header log must stay zero, and the mutant copies
-  the entry seen during reset (``scripts/mutants.sh build/mutants M88``).
-- M105 (``mkb_pbuf``) survives. It no longer holds off a read of the line
-  whose tail write is still pending and holds off reads of every other line
-  instead. No test makes a read reach the pending tail line, so the stale
-  word is never read, and ``make mutants`` fails on this row. The test that
-  kills it streams posted writes of 16 to 32 bytes on every cycle, so that
-  several share one 128-byte ring line while its tail write stays pending,
-  and reads each write as early as the ring allows. The payload must arrive
-  intact.
-- M109 and M110 (``mkb_tag``) survive. They set the reset values of
-  ``last_reg`` and ``flush_block_reg`` to all ones. They were not analysed,
-  so it is open whether they are equivalent or need a check in the
-  ``mkb_tag`` testbench, and ``make mutants`` fails on both rows. Both
-  survived again on the reworked tracker.
-- M123 (``mkb_tag``) survives. The sweep no longer ignores a stamp read in
-  the cycle in which its tag is allocated again, and ignores every other
-  stamp read in such a cycle instead. No test has a timeout sweep reach a
-  freshly allocated tag in that cycle with an old stamp that has expired,
-  and ``make mutants`` fails on this row.
+- M96 (``mkb_cfg``) and M115 (``mkb_cplbuf``) are waived, each with its
+  reason in ``dv/mutants/waivers.tsv``, which the requirements allow. Their
+  changed values are never read, but eqy cannot show it, because it lets
+  registers start from states that cannot be reached. The miter of
+  ``mkb_cfg`` (M96) from reset was built but not proved: the run reached its
+  limit of 2,400 s in pdr, and signal correspondence merged only a few
+  percent of the registers of the two copies, which points to a fault in how
+  the miter starts them, not found yet. ``mkb_cplbuf`` (M115) holds RAM
+  macros and was not tried.
+- M109 (``mkb_tag``) survives. It sets the reset value of ``last_reg`` to
+  all ones. The flag of a tag is read only by the emitter, for a tag that it
+  answers or that it walks in an aborted chain, and both need an allocation
+  of that tag, which loads the flag from the record. Read that way, the
+  mutant is equivalent, but it is not proved. The miter of
+  ``scripts/prove_equivalent.sh`` drives ``mkb_tag`` at 256 tags with free
+  inputs, which can report a departure for a tag that was never allocated,
+  and a miter under the contract of the tracker proof harness at 8 tags has
+  not been built. ``make mutants`` fails on this row.
+- M110 (``mkb_tag``) survives. It sets ``flush_block_reg`` to all ones in
+  reset, so ``flush_busy`` is high in the second cycle after reset although
+  ``egress_down`` never rose. A simulation of the tracker alone with idle
+  inputs, outside the repository's testbenches, shows this for the mutated
+  copy and not for the original. The ``mkb_tag`` testbench needs a check
+  that ``flush_busy`` stays low in the first cycles after reset while
+  ``egress_down`` is low, and it has none yet, so ``make mutants`` fails on
+  this row. At the top level ``mkb_err`` ignores ``flush_busy`` until Bus
+  Master Enable is set.
+- M123 (``mkb_tag``) survives. The sweep drops the visit of every tag whose
+  stamp is read in a cycle that allocates another tag, instead of only the
+  visit of the tag being allocated. The check that kills it keeps allocating
+  tags in the cycles in which the sweep reads the stamp of a waiting tag,
+  round after round, while that tag's read gets no completion. The read must
+  still fail between its timeout and that timeout plus 2 us. In a simulation
+  of the tracker alone, outside the repository's testbenches, with a timeout
+  of two ticks, the original answered the read 507 cycles after its
+  departure, and the mutant had not answered it after 3,000 cycles. The
+  ``mkb_tag`` testbench has no such check yet, so ``make mutants`` fails on
+  this row.
+- M105 (``mkb_pbuf``) is killed by the testbench step that reads short
+  posted writes while their line is still pending in the tail register. A
+  longer write that ends with a span three DWs short of its last unit is
+  discarded, and the short write behind it jumps away from the pending tail
+  and stays pending itself while its read already waits. The payload must
+  arrive intact. The mutant returns the old RAM word of the line in each of
+  the 24 rounds.
 
 CI subset
 ~~~~~~~~~
 
 ``make mutants-ci`` runs the first row of each unit in the table that is not
 waived, 12 rows listed in ``dv/mutants/ci.txt``, two at a time on a 2-core
-CI machine. On the shared machine
-``MKB_JOBS=2 taskset -c 0,1 make mutants-ci`` killed all 12 rows in 707 s
-of wall-clock time with 846 s of processor time, so on an otherwise idle
-2-core machine it should take about 7 minutes. That run had M42 in place of the
-``mkb_cplbuf`` row, which is M114 since the rows of that unit were drawn
-again and its first rows left the table.
+CI machine. Every row of the subset was killed on this tree in the runs
+above. On the shared machine ``MKB_JOBS=2 taskset -c 0,1 make mutants-ci``
+killed all 12 rows in 707 s of wall-clock time with 846 s of processor time,
+on an older tree with M42 in place of the ``mkb_cplbuf`` row M114, so on an
+otherwise idle 2-core machine it should take about 7 minutes. It was not
+timed again on this tree.
 
 Measured results
 ----------------

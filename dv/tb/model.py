@@ -464,6 +464,9 @@ class BridgeModel:
         self.apb_side = [self.default_apb_side(), self.default_apb_side()]
         self.cpl_timeout = 50000
         self.quarantine = 100000
+        # Keep every setting with the cycle it was written, for reads stamped before a change
+        self.timeout_history = [(0, self.cpl_timeout)]
+        self.quarantine_history = [(0, self.quarantine)]
         self.cpl_mode = 0
         self.function = [Function(self, 0), Function(self, 1)]
         self.counters = [[0] * 16 for _ in range(2)]
@@ -667,8 +670,10 @@ class BridgeModel:
                 return 0
         if address == 0x100:
             self.cpl_timeout = min(max(value, 10), 64000)
+            self.timeout_history.append((self.env.cycle, self.cpl_timeout))
         elif address == 0x104:
             self.quarantine = value
+            self.quarantine_history.append((self.env.cycle, self.quarantine))
         elif address == 0x108:
             self.cpl_mode = value & 3
         for index in range(2):

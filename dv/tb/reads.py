@@ -265,7 +265,9 @@ class ReadTracker:
 
     def tag_free_at(self, sub):
         """First cycle at which the bridge may give the tag of an unanswered sub-request to another."""
-        return sub.read.cycle + self.timeout_cycles() + self.model.quarantine * CYCLES_PER_US
+        timeout = lowest_setting(self.model.timeout_history, sub.read.cycle)
+        quarantine = lowest_setting(self.model.quarantine_history, sub.read.cycle) or 1
+        return sub.read.cycle + (timeout + quarantine) * CYCLES_PER_US
 
     def departed(self, sub, tag, raw):
         """The scoreboard matched a sub-request on the egress side."""
@@ -550,6 +552,17 @@ class ReadTracker:
             self.advance(read)
         for tag, sub in list(self.by_tag[index].items()):
             self.release(index, sub)
+
+
+def lowest_setting(history, since):
+    """Lowest value of an APB setting in force at cycle since or written after it.
+
+    A read keeps the setting of its stamp or follows a later write, and a tag may therefore be freed by the
+    lower of the two, so the bound on tag reuse takes the minimum.
+    """
+    in_force = [value for cycle, value in history if cycle <= since][-1:]
+    later = [value for cycle, value in history if cycle > since]
+    return min(in_force + later)
 
 
 def egress_attr(egress, attr):

@@ -1,15 +1,20 @@
 # Directed cases from the soak
 
 import os
+import random
 
 import cocotb
 
 import test_soak
 from tb import tlp as T
-from tb.bringup import attach_memory, bring_up, finish, set_device_control, ALLOWED_RIDS, BAR2_BASE
+from tb.bringup import (attach_memory, bring_up, finish, random_write, read_counters, set_device_control,
+                        ALLOWED_RIDS, BAR2_BASE)
 from tb.contain import check_idle_occupancy, program_timeouts, relink, take_down
+from tb.ecc import find_ring_rams, request, stored_word
 from tb.env import Env
+from tb.model import EVT_ECC_UNCOR
 from tb.stream import HDR_MOD
+from test_top import hold_posted, release_posted, wait_ends
 
 MPS = 256
 MRRS = 512
@@ -90,3 +95,78 @@ async def test_soak_seed_9_round_1(dut):
     os.environ["MKB_SEED"] = "9"
     test_soak.ROUNDS = 1
     await test_soak.test_soak.func(dut)
+
+
+async def flip_as_written(env, ram, value, max_cycles=400):
+    """Flip two bits of the DW value in the first ring write that carries it, at the edge that writes it."""
+    width = len(ram.wdata)
+    for _ in range(max_cycles):
+        await env.next_cycle()
+        if not int(ram.we.value):
+            continue
+        data = ram.wdata.value.to_unsigned()
+        for position in range(width - 31):
+            if (data >> position) & 0xFFFFFFFF == value:
+                line = ram.waddr.value.to_unsigned()
+                mask = (1 << (position + 3)) | (1 << (position + 21))
+                request(ram, line, mask)
+                await env.cycles(2)
+
+                # Flip the stored word directly if the port missed the write
+                if stored_word(ram, line) not in (None, data ^ mask):
+                    env.log.warning("ring line %d not corrupted through the port, flipping the stored word", line)
+                    ram.mem[line].value = data ^ mask
+                env.log.info("bits %d and %d of ring line %d flipped as it was written", position + 3,
+                             position + 21, line)
+                return line
+    return None
+
+
+async def first_line_error(env, write, ram, cut_through):
+    """Double-bit error in the first ring line of one write toward b, alone in the ring."""
+    board = env.scoreboard
+    delivered = board.matched[1]
+    nullified = board.nullified[1]
+    # Expect the write poisoned with its full payload, never nullified
+    write.expect_poison = True
+    if cut_through:
+        write.tail_delay = 60
+    else:
+        hold_posted(env.b)
+    task = cocotb.start_soon(flip_as_written(env, ram, write.dws[write.hdr_dw]))
+    env.a.inject(write)
+    line = await task
+    env.check(line is not None, "payload DW 0 of the write was never written into the ring")
+    await wait_ends(env, [write], 200)
+    if not cut_through:
+        await env.cycles(40)
+        env.check(board.matched[1] == delivered, "the write left although b granted no posted header credit")
+        release_posted(env.b)
+
+    # Count the line once on a
+    env.model.event(0, EVT_ECC_UNCOR)
+    await env.quiesce()
+    env.check(board.matched[1] == delivered + 1, "%d writes arrived on b, expected the poisoned one" % (
+        board.matched[1] - delivered))
+    env.check(board.nullified[1] == nullified, "the write was nullified, although only its first line failed")
+    await read_counters(env)
+
+
+@cocotb.test()
+async def test_first_line_double_error(dut):
+    """A double-bit error in the first ring line of a write poisons it, stored or cut through."""
+    env = Env(dut, watchdog=100000)
+    await bring_up(env, mps=(2, 2))
+    ram = find_ring_rams(env)["a2b"]
+    # Random payload words, so that payload DW 0 is found in the ring at its own position only
+    payload = random.Random(5).randbytes(512)
+    for number, cut_through in enumerate((False, True)):
+        env.log.info("case: first ring line of a %s 512-byte write", "cut-through" if cut_through else "stored")
+        write = T.mem_write(BAR2_BASE[0] + 0x3000 + 0x1000 * number, payload, rid=0x0100)
+        await first_line_error(env, write, ram, cut_through)
+
+        # Send good writes behind it
+        for _ in range(8):
+            env.a.inject(random_write(0, max_bytes=512))
+        await env.quiesce()
+    await finish(env)

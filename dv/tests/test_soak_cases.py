@@ -97,6 +97,18 @@ async def test_soak_seed_9_round_1(dut):
     await test_soak.test_soak.func(dut)
 
 
+@cocotb.test()
+async def test_soak_seed_1_round_6(dut):
+    """The first six soak rounds on stimulus seed 1, where round 6 takes a down by a hot reset with reads in flight.
+
+    About 3,600 cycles after the pulse, once a is enumerated again, the port checker of the A2B tracker finds a
+    tag handed out while it still owes a record (a_alloc_owed), and the simulator stops.
+    """
+    os.environ["MKB_SEED"] = "1"
+    test_soak.ROUNDS = 6
+    await test_soak.test_soak.func(dut)
+
+
 async def flip_as_written(env, ram, value, max_cycles=400):
     """Flip two bits of the DW value in the first ring write that carries it, at the edge that writes it."""
     width = len(ram.wdata)

@@ -687,6 +687,74 @@ tests failed on the tree before the old link's requests were committed
 ahead of the function reset, and pass since.
 ``test_link_down_requests_queued`` adds 3 to 6 us of link-down per round.
 
+Requester resets with reads in flight
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``test_hot_reset_reads`` takes side A down while its own reads toward B are
+in flight, once at every cycle offset of a window. Each trial sends three
+reads of 1,024 bytes at offset 0h, 768 bytes at offset 40h and 600 bytes at
+offset 20h, which B's MRRS of 256 bytes cuts into 11 sub-requests, and then
+two 64-byte writes toward B while B withholds posted credits, so that the
+writes still wait in the posted buffer when A goes down. A scripted completer
+on B holds every sub-request and answers it in full. ``CPL_TIMEOUT`` is
+10 us and ``QUARANTINE`` 20 us.
+
+A calibration burst without a down event first measures two windows. The
+issue window runs from the end of the burst on A to two cycles after the
+last third sub-request leaves on B, so it covers the allocation and issue of
+the second and third sub-requests of every read. The answer window starts
+24 cycles before the first completion piece leaves on A, counted from the
+cycle in which B starts to answer, and ends three cycles after it. In the
+issue window B answers 100 cycles after the down event, in the answer window
+before it.
+
+Three kinds of down event are placed at every offset. The hot reset pulse
+keeps ``link_up_a`` high, so A is down in exactly one cycle and the next
+cycle belongs to the new link. The shortest link-down holds ``link_up_a`` low
+only until the advertisement has settled, about eight cycles. The hot reset
+with a link-down is a pulse followed by 2,048 cycles of link-down, as in the
+soak. Every down event is followed by a link-down, a new enumeration and new
+windows of A before the next trial, because a pulse alone does not
+initialize the link partner's credits again. Note that the advertisement
+settles two cycles after ``link_up_a`` falls while ``m_rxfc_a_init_valid``
+stays high, so the bench waits for it before it raises the link again.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Test
+     - Down event and window
+   * - ``test_pulse_across_sub_requests``
+     - Hot reset pulse, issue window (24 offsets)
+   * - ``test_pulse_across_answer``
+     - Hot reset pulse, answer window (28 offsets)
+   * - ``test_link_down_across_sub_requests``
+     - Shortest link-down, issue window
+   * - ``test_link_down_across_answer``
+     - Shortest link-down, answer window
+   * - ``test_hot_reset_across_sub_requests``
+     - Hot reset and link-down, issue window
+   * - ``test_hot_reset_across_answer``
+     - Hot reset and link-down, answer window
+
+After every trial the bench checks the following:
+
+- No completion for a read of the old link leaves on A from the first cycle
+  of the new link on.
+- Every write that ended on A before the down event leaves on B once B
+  grants posted credits.
+- ``OCC_TAGS`` of A2B shows no tag in use once B has answered. A tag still
+  in use is read again after the timeout, its 2 us of slack, two quarantine
+  periods and a sweep round, and the test fails if it is still in use then.
+
+The last trial leaves its sub-requests unanswered, so that its tags time
+out and pass through quarantine. After that quarantine the bench sends 256
+one-DW reads that B holds, and all 256 sub-requests must leave with 256
+distinct tags before B answers them. The scoreboard checks every TLP against
+the model throughout, and the test ends with the usual counter, credit and
+log checks.
+
 Header parity tests of reads
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -999,9 +1067,8 @@ predicts a completion timeout only when its answer window closes, while the
 bridge raises the vector when the read fails. Errors go only into RAM models
 whose width is a multiple of the 72-bit SECDED word, and into the piece
 record store, whose words hold two copies of two code words each. The
-tracker's RAMs carry no ECC in this tree, so no tracker errors are injected.
-A tracker RAM with SECDED words would get single-bit errors only, because
-the specification gives no outcome for an uncorrectable tracker error.
+soak injects no error into the tracker's context RAMs, which
+``test_tracker_context_errors`` covers.
 
 The soak runs two rounds in CI, on stimulus seed 1 (``test_soak``) and on
 seed 2 (``test_soak_seed_2``, where a ring error in the first round
@@ -1012,6 +1079,37 @@ seed 10 in CI. ``make soak`` runs ``test_soak`` and
 (``SOAK_SEEDS`` and ``SOAK_ROUNDS`` override them) without the known-failure
 list, so that every failure counts, keeps each seed's run folders in
 ``build/soak/seed<N>`` and ends with the merged functional coverage.
+
+``test_soak_cases`` holds directed cases taken from the soak. The replays
+run in ``make regress`` only.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Test
+     - What it checks
+   * - ``test_requester_down_after_reads_complete``
+     - A's link goes down while the completions of three-step reads from A
+       wait for CPLH toward A, with 0, 1 or 2 pieces let through. After the
+       relink 300 reads take the tags again and ``OCC_TAGS`` reads 0
+   * - ``test_first_line_double_error``
+     - A 512-byte write toward B gets two bits flipped in its payload DW 0
+       as the first ring line is written, once while B withholds posted
+       credits so that the write is stored, and once as a cut-through write
+       with its last beat held 60 cycles. The write must arrive poisoned
+       with its full payload and must not be nullified, because the first
+       line is read before the header leaves. ``ECC_UNCOR`` of A counts one
+       per write, and eight good writes follow
+   * - ``test_soak_seed_1_round_6``
+     - Replay of soak rounds 1 to 6 on stimulus seed 1, which ends at the
+       A2B tracker checker (see `Soak results`_)
+   * - ``test_soak_seed_4_round_3``
+     - Replay of soak rounds 1 to 3 on stimulus seed 4, which ends at the
+       tag reuse check of the scoreboard (see `Soak results`_)
+   * - ``test_soak_seed_9_round_1``
+     - Replay of the first round on seed 9. Its random stream no longer
+       takes side A down on this tree, and it passes
 
 Soak results
 ~~~~~~~~~~~~

@@ -109,6 +109,19 @@ async def test_soak_seed_1_round_6(dut):
     await test_soak.test_soak.func(dut)
 
 
+@cocotb.test()
+async def test_soak_seed_4_round_3(dut):
+    """The first three soak rounds on stimulus seed 4, where a B2A tag comes back too early in round 3.
+
+    In all-ones mode the last 64-byte completion of a sub-request of a read from b arrives 26 cycles before the
+    read can time out at the earliest, and the answer to b shows that sub-request as failed. About 1,500 cycles
+    later the same tag leaves on a again, before one quarantine period can have passed since the failure.
+    """
+    os.environ["MKB_SEED"] = "4"
+    test_soak.ROUNDS = 3
+    await test_soak.test_soak.func(dut)
+
+
 async def flip_as_written(env, ram, value, max_cycles=400):
     """Flip two bits of the DW value in the first ring write that carries it, at the edge that writes it."""
     width = len(ram.wdata)

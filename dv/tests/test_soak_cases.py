@@ -114,8 +114,8 @@ async def test_soak_seed_4_round_3(dut):
     """The first three soak rounds on stimulus seed 4, where a B2A tag comes back too early in round 3.
 
     In all-ones mode the last 64-byte completion of a sub-request of a read from b arrives 26 cycles before the
-    read can time out at the earliest, and the answer to b shows that sub-request as failed. About 1,500 cycles
-    later the same tag leaves on a again, before one quarantine period can have passed since the failure.
+    read's earliest timeout, and the answer to b shows that sub-request as failed. About 1,200 cycles after that
+    answer the same tag leaves on a again, before one quarantine period can have passed since the failure.
     """
     os.environ["MKB_SEED"] = "4"
     test_soak.ROUNDS = 3

@@ -755,6 +755,42 @@ distinct tags before B answers them. The scoreboard checks every TLP against
 the model throughout, and the test ends with the usual counter, credit and
 log checks.
 
+All six sweeps pass on this tree. The table gives the wall-clock time of
+each on seed 1, on the shared 8-core machine under a load average near 30.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 20 35
+
+   * - Test
+     - Result
+     - Time (s)
+   * - ``test_pulse_across_sub_requests``
+     - passed
+     - 939
+   * - ``test_pulse_across_answer``
+     - passed
+     - 886
+   * - ``test_link_down_across_sub_requests``
+     - passed
+     - 688
+   * - ``test_link_down_across_answer``
+     - passed
+     - 1,014
+   * - ``test_hot_reset_across_sub_requests``
+     - passed
+     - 1,175
+   * - ``test_hot_reset_across_answer``
+     - passed
+     - 1,637
+
+None of them reaches the two windows that reading the tracker had
+suggested, a later sub-request allocated in the cycle after the pulse that
+keeps its tag, and an emitter record taken in that cycle whose answer leaves
+on the new link. A leaked tag would show in ``OCC_TAGS`` after the trial and
+in the final 256 reads, and an old answer on the new link in the per-trial
+check and in the scoreboard.
+
 Header parity tests of reads
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -1107,6 +1143,9 @@ run in ``make regress`` only.
    * - ``test_soak_seed_4_round_3``
      - Replay of soak rounds 1 to 3 on stimulus seed 4, which ends at the
        tag reuse check of the scoreboard (see `Soak results`_)
+   * - ``test_soak_seed_6_round_7``
+     - Replay of soak rounds 1 to 7 on stimulus seed 6, which ends at the
+       A2B tracker checker (see `Soak results`_)
    * - ``test_soak_seed_9_round_1``
      - Replay of the first round on seed 9. Its random stream no longer
        takes side A down on this tree, and it passes
@@ -1114,114 +1153,178 @@ run in ``make regress`` only.
 Soak results
 ~~~~~~~~~~~~
 
-The table gives the results of ``test_soak`` and ``test_contain_random`` with
-eight rounds, as ``make soak`` runs them, on the tree before the model fixes
-below and after them. The runs were made by hand, two seeds at a time, with
-the same settings as ``make soak``. A dash marks a run that was not made.
+The table gives one pass of ``make soak`` on this tree (seeds 1 to 12, eight
+rounds, ``MKB_JOBS=2``), made on a shared 8-core machine whose load average
+stayed near 30. The build took 21 minutes and a seed took 6 to 24 minutes,
+so ``make soak`` reached only seeds 1 to 7 in the 2 hours that it ran before it
+was stopped. Seeds 12, 11 and 10 were run alongside it with the same runner
+command and settings, in run folders of their own. Seeds 8 and 9 were not
+run. Each time is the
+wall-clock time that the runner reports for the test, with the two tests of a
+seed running at once.
 
 .. list-table::
    :header-rows: 1
-   :widths: 8 23 23 23 23
+   :widths: 8 15 11 18 11 37
 
    * - Seed
-     - Soak before
-     - Soak after
-     - Containment before
-     - Containment after
+     - ``test_soak``
+     - Time (s)
+     - ``test_contain_random``
+     - Time (s)
+     - Run
    * - 1
-     - failed, model (lookup-table race)
-     - failed, design (``a_record_due``)
+     - failed (design)
+     - 346
      - passed
-     - passed
+     - 152
+     - make soak
    * - 2
-     - failed, model (nullified piece)
-     - passed [#a]_
      - passed
-     - \-
+     - 770
+     - passed
+     - 197
+     - make soak
    * - 3
-     - failed, model (lookup-table race)
-     - passed [#a]_
      - passed
-     - \-
+     - 1,144
+     - passed
+     - 391
+     - make soak
    * - 4
-     - failed, model (all-ones timeout)
+     - failed (design)
+     - 454
      - passed
-     - passed
-     - \-
+     - 473
+     - make soak
    * - 5
      - passed
-     - \-
+     - 1,416
      - passed
-     - \-
+     - 377
+     - make soak
    * - 6
-     - failed, model (nullified piece)
-     - failed, design (``a_record_due``) [#a]_
+     - failed (design)
+     - 871
      - passed
-     - \-
+     - 367
+     - make soak
    * - 7
-     - failed, model (fence of a completion that met its timeout)
-     - passed
-     - failed, testbench (hot reset pulse cycle)
-     - passed
-   * - 8
-     - failed, model (fence of a completion that met its timeout)
+     - not run
      - \-
-     - failed, testbench (hot reset pulse cycle)
-     - passed
+     - not run
+     - \-
+     - \-
+   * - 8
+     - not run
+     - \-
+     - not run
+     - \-
+     - \-
    * - 9
-     - failed, design (``a_record_due``)
-     - failed, design (``a_record_due``), one round
-     - passed
+     - not run
+     - \-
+     - not run
+     - \-
      - \-
    * - 10
-     - failed, model (all-ones timeout)
-     - failed in round 8, not triaged (two writes from B toward A missing
-       after a hot reset of B)
-     - passed
+     - not run
+     - \-
+     - not run
+     - \-
      - \-
    * - 11
-     - failed at the end, not triaged (``CPL_UNEXP`` of side A one above the
-       model)
-     - \-
-     - failed, testbench (hot reset pulse cycle)
+     - failed (not triaged)
+     - 1,225
      - passed
+     - 371
+     - alongside
    * - 12
-     - failed, design (``a_record_due``)
-     - \-
      - passed
-     - \-
+     - 1,444
+     - passed
+     - 449
+     - alongside
 
-.. [#a] Run with the fixes of the lookup-table race and of the nullified
-   piece only, without the piece record errors.
+The table gives every failure of the pass. The three design faults are listed
+in ``dv/known_failures.txt`` through the replays in ``test_soak_cases``.
 
-These faults of the testbench were found and fixed:
+.. list-table::
+   :header-rows: 1
+   :widths: 12 88
+
+   * - Seed
+     - Failure
+   * - 1
+     - Round 6 takes side A down by a hot reset while reads from A are in
+       flight, and relinks it 2,048 cycles later. About 3,600 cycles after
+       the pulse, once A is enumerated again, the port checker of the A2B
+       tracker stops the simulator (``a_alloc_owed``: tag 16 handed out
+       while it owes a record). ``test_soak_seed_1_round_6`` reproduces it
+   * - 4
+     - In round 2, in all-ones mode, the last 64-byte completion of the sixth
+       sub-request of a 3,328-byte read from B enters on A 26 cycles before
+       the read can time out by the bound that the model uses (its arrival
+       plus 10 us). The answer to B shows that sub-request as failed, so its
+       tag must stay in quarantine for at least one period of 10 us. Early in
+       round 3, about 1,200 cycles after that answer and 5,500 cycles after
+       the read arrived, the same tag leaves on A for another read, and the
+       scoreboard stops the test. ``test_soak_seed_4_round_3`` reproduces it
+   * - 6
+     - Round 7 takes side A down by a hot reset while reads from A are in
+       flight. About 5,100 cycles after the pulse the port checker of the
+       A2B tracker stops the simulator (``a_record_due``: the record of tag
+       72 is overdue and none is offered). ``test_soak_seed_6_round_7``
+       replays it
+   * - 11
+     - All eight rounds run and every counter of both sides matches the
+       model at the end, but the first error log of side B (``ERR_FIRST``,
+       300h) reads event 5 (CA) where the model predicts event 4 (UR). This
+       was not triaged, so it is not known whether the model or the design
+       is at fault
+
+The faults seen on the tree before the hot reset and tracker fixes came out
+as follows in this pass:
+
+- ``a_record_due`` (seeds 1, 6, 9 and 12) recurs on seed 6, after a hot
+  reset of A as described above. Seed 12 passes all eight rounds, seed 1
+  stops earlier, in round 6, at ``a_alloc_owed`` of the same tracker, and
+  seed 9 was not run.
+- Two writes from B toward A lost after a hot reset of B in round 8 of
+  seed 10: TEN_STATUS
+- One ``CPL_UNEXP`` on side A above the model at the end of seed 11 did
+  not recur. Every counter matches, and seed 11 now fails at the error log
+  check described above.
+
+The requester reset sweeps of ``test_hot_reset_reads`` (see `Requester
+resets with reads in flight`_) were written to reach the two windows that
+reading the tracker had suggested for ``a_record_due``. All six pass, so
+neither window was reached. No sweep reproduces the ``a_alloc_owed`` stop of
+seed 1 either, which follows a hot reset and 2,048 cycles of link-down under
+the full soak traffic.
+
+Earlier runs of the soak found these faults of the testbench, which are
+fixed:
 
 - A piece of a split write nullified for a buffer error made the
   scoreboard drop the later pieces of the write, which the bridge still
   sends as TLPs of their own (seeds 2 and 6).
 - A write that raced one lookup-table rewrite and left after the next one
-  was taken as having used the new value, so a later write that correctly
-  used the same value counted as old after new (seeds 1 and 3).
+  was taken as having used the new value (seeds 1 and 3).
 - A timed-out read in all-ones mode failed all its sub-requests at once,
-  while the sweep fails each tag on its own visit, so a later sub-request
-  answered before its own tag timed out returns data (seeds 4 and 10).
+  while the sweep fails each tag on its own visit (seeds 4 and 10).
 - A completion that met its read's timeout and won took its fence when the
   answer left instead of when it arrived (seeds 7 and 8).
 - The containment check counted the cycle of a hot reset pulse as down,
   although the side is down only from the next cycle (containment seeds 7,
   8 and 11).
 
-One design fault was seen and is not explained. After a link-down or hot
-reset of the side whose reads are in flight, the port checker of that
-direction's tracker found a tag that owed a record and got none
-(``a_record_due``) about 5,000 cycles later, and the simulator stopped (A2B
-after a link-down of A on seeds 1, 6 and 9, B2A after a hot reset of B on
-seed 12). ``test_soak_seed_9_round_1`` was written to reproduce it. On the
-current tree the random stream of that test has moved, its round takes side
-B down instead of A, and it passes, so the test no longer reaches the fault
-and is not on the known-failure list. ``test_requester_down_after_reads_complete``
-takes side A down while the completions of three-step reads wait for CPLH
-toward A, and passes. The fault is listed in the README's known issues.
+The scoreboard's bound on tag reuse used to take ``CPL_TIMEOUT`` and
+``QUARANTINE`` as they were at the reuse. It now takes the lowest value in
+force since the read was stamped, because the specification does not say
+whether a later write applies to a read that is already stamped, and it
+treats a ``QUARANTINE`` of 0 as 1 us. No soak seed writes either register
+after its setup, so the change does not alter any soak result.
 
 Functional coverage
 -------------------

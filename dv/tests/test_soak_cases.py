@@ -110,6 +110,17 @@ async def test_soak_seed_1_round_6(dut):
 
 
 @cocotb.test()
+async def test_soak_seed_6_round_7(dut):
+    """The first seven soak rounds on stimulus seed 6, where round 7 takes a down by a hot reset with reads in flight.
+
+    About 5,100 cycles after the pulse the port checker of the A2B tracker finds a tag whose completion record is
+    overdue and not offered (a_record_due), and the simulator stops.
+    """
+    os.environ["MKB_SEED"] = "6"
+    test_soak.ROUNDS = 7
+    await test_soak.test_soak.func(dut)
+
+@cocotb.test()
 async def test_soak_seed_4_round_3(dut):
     """The first three soak rounds on stimulus seed 4, where a B2A tag comes back too early in round 3.
 

@@ -700,9 +700,9 @@ on B holds every sub-request and answers it in full. ``CPL_TIMEOUT`` is
 10 us and ``QUARANTINE`` 20 us.
 
 A calibration burst without a down event first measures two windows. The
-issue window runs from the end of the burst on A to two cycles after the
-last third sub-request leaves on B, so it covers the allocation and issue of
-the second and third sub-requests of every read. The answer window starts
+issue window runs from the end of the burst on A until two cycles after the
+third sub-request of the last read leaves on B, so it covers the allocation
+and issue of the second and third sub-requests of every read. The answer window starts
 24 cycles before the first completion piece leaves on A, counted from the
 cycle in which B starts to answer, and ends three cycles after it. In the
 issue window B answers 100 cycles after the down event, in the answer window
@@ -1146,6 +1146,10 @@ run in ``make regress`` only.
    * - ``test_soak_seed_6_round_7``
      - Replay of soak rounds 1 to 7 on stimulus seed 6, which ends at the
        A2B tracker checker (see `Soak results`_)
+   * - ``test_soak_seed_10_round_2``
+     - Replay of soak rounds 1 and 2 on stimulus seed 10, which ends at the
+       A2B tracker checker (see `Soak results`_). It is the shortest case of
+       the fault of seed 1
    * - ``test_soak_seed_9_round_1``
      - Replay of the first round on seed 9. Its random stream no longer
        takes side A down on this tree, and it passes
@@ -1156,12 +1160,12 @@ Soak results
 The table gives one pass of ``make soak`` on this tree (seeds 1 to 12, eight
 rounds, ``MKB_JOBS=2``), made on a shared 8-core machine whose load average
 stayed near 30. The build took 21 minutes and a seed took 6 to 24 minutes,
-so ``make soak`` reached only seeds 1 to 7 in the 2 hours that it ran before it
-was stopped. Seeds 12, 11 and 10 were run alongside it with the same runner
-command and settings, in run folders of their own. Seeds 8 and 9 were not
-run. Each time is the
-wall-clock time that the runner reports for the test, with the two tests of a
-seed running at once.
+so ``make soak`` reached only seeds 1 to 7 in the 2 hours and 10 minutes that
+it ran before it was stopped, and seed 7 did not finish. Seeds 12, 11 and 10
+were run alongside it with the same runner command and settings, in run
+folders of their own. Seeds 8 and 9 were not run. Each time is the
+wall-clock time that the runner reports for the test, with the two tests of
+a seed running at once.
 
 .. list-table::
    :header-rows: 1
@@ -1178,43 +1182,43 @@ seed running at once.
      - 346
      - passed
      - 152
-     - make soak
+     - ``make soak``
    * - 2
      - passed
      - 770
      - passed
      - 197
-     - make soak
+     - ``make soak``
    * - 3
      - passed
      - 1,144
      - passed
      - 391
-     - make soak
+     - ``make soak``
    * - 4
      - failed (design)
      - 454
      - passed
      - 473
-     - make soak
+     - ``make soak``
    * - 5
      - passed
      - 1,416
      - passed
      - 377
-     - make soak
+     - ``make soak``
    * - 6
      - failed (design)
      - 871
      - passed
      - 367
-     - make soak
+     - ``make soak``
    * - 7
-     - not run
+     - not finished
      - \-
-     - not run
-     - \-
-     - \-
+     - passed
+     - 386
+     - ``make soak``
    * - 8
      - not run
      - \-
@@ -1228,11 +1232,11 @@ seed running at once.
      - \-
      - \-
    * - 10
-     - not run
-     - \-
-     - not run
-     - \-
-     - \-
+     - failed (design)
+     - 295
+     - passed
+     - 328
+     - alongside
    * - 11
      - failed (not triaged)
      - 1,225
@@ -1246,7 +1250,7 @@ seed running at once.
      - 449
      - alongside
 
-The table gives every failure of the pass. The three design faults are listed
+The table gives every failure of the pass. The design faults are listed
 in ``dv/known_failures.txt`` through the replays in ``test_soak_cases``.
 
 .. list-table::
@@ -1276,6 +1280,11 @@ in ``dv/known_failures.txt`` through the replays in ``test_soak_cases``.
        A2B tracker stops the simulator (``a_record_due``: the record of tag
        72 is overdue and none is offered). ``test_soak_seed_6_round_7``
        replays it
+   * - 10
+     - Round 2 takes side A down by a hot reset while reads from A are in
+       flight. About 5,000 cycles after the pulse the A2B tracker checker
+       stops the simulator at ``a_alloc_owed`` for tag 0, as on seed 1.
+       ``test_soak_seed_10_round_2`` replays it in about 25,000 cycles
    * - 11
      - All eight rounds run and every counter of both sides matches the
        model at the end, but the first error log of side B (``ERR_FIRST``,
@@ -1291,7 +1300,7 @@ as follows in this pass:
   stops earlier, in round 6, at ``a_alloc_owed`` of the same tracker, and
   seed 9 was not run.
 - Two writes from B toward A lost after a hot reset of B in round 8 of
-  seed 10: TEN_STATUS
+  seed 10 were not reached, because seed 10 now stops in round 2.
 - One ``CPL_UNEXP`` on side A above the model at the end of seed 11 did
   not recur. Every counter matches, and seed 11 now fails at the error log
   check described above.

@@ -121,6 +121,17 @@ async def test_soak_seed_6_round_7(dut):
     await test_soak.test_soak.func(dut)
 
 @cocotb.test()
+async def test_soak_seed_10_round_2(dut):
+    """The first two soak rounds on stimulus seed 10, where round 2 takes a down by a hot reset with reads in flight.
+
+    About 5,000 cycles after the pulse the port checker of the A2B tracker finds tag 0 handed out while it still
+    owes a record (a_alloc_owed), as on seed 1 in round 6, and the simulator stops.
+    """
+    os.environ["MKB_SEED"] = "10"
+    test_soak.ROUNDS = 2
+    await test_soak.test_soak.func(dut)
+
+@cocotb.test()
 async def test_soak_seed_4_round_3(dut):
     """The first three soak rounds on stimulus seed 4, where a B2A tag comes back too early in round 3.
 

@@ -1160,12 +1160,12 @@ Soak results
 The table gives one pass of ``make soak`` on this tree (seeds 1 to 12, eight
 rounds, ``MKB_JOBS=2``), made on a shared 8-core machine whose load average
 stayed near 30. The build took 21 minutes and a seed took 6 to 24 minutes,
-so ``make soak`` reached only seeds 1 to 7 in the 2 hours and 10 minutes that
-it ran before it was stopped, and seed 7 did not finish. Seeds 12, 11 and 10
-were run alongside it with the same runner command and settings, in run
-folders of their own. Seeds 8 and 9 were not run. Each time is the
-wall-clock time that the runner reports for the test, with the two tests of
-a seed running at once.
+so ``make soak`` reached only seeds 1 to 8 in the 2 hours and 3 minutes that
+it ran before it was stopped, and seed 8 did not finish. Seeds 12, 11, 10, 9
+and 8 were run alongside it in that order with the same runner command and
+settings, in run folders of their own, and that run was stopped during
+``test_soak`` of seed 8. Each time is the wall-clock time that the runner
+reports for the test, with the two tests of a seed running at once.
 
 .. list-table::
    :header-rows: 1
@@ -1214,23 +1214,23 @@ a seed running at once.
      - 367
      - ``make soak``
    * - 7
-     - not finished
-     - \-
+     - passed
+     - 928
      - passed
      - 386
      - ``make soak``
    * - 8
-     - not run
+     - not finished
      - \-
-     - not run
-     - \-
-     - \-
+     - passed
+     - 95
+     - alongside
    * - 9
-     - not run
-     - \-
-     - not run
-     - \-
-     - \-
+     - passed
+     - 845
+     - passed
+     - 322
+     - alongside
    * - 10
      - failed (design)
      - 295
@@ -1296,9 +1296,8 @@ The faults seen on the tree before the hot reset and tracker fixes came out
 as follows in this pass:
 
 - ``a_record_due`` (seeds 1, 6, 9 and 12) recurs on seed 6, after a hot
-  reset of A as described above. Seed 12 passes all eight rounds, seed 1
-  stops earlier, in round 6, at ``a_alloc_owed`` of the same tracker, and
-  seed 9 was not run.
+  reset of A as described above. Seeds 9 and 12 pass all eight rounds, and
+  seed 1 stops earlier, in round 6, at ``a_alloc_owed`` of the same tracker.
 - Two writes from B toward A lost after a hot reset of B in round 8 of
   seed 10 were not reached, because seed 10 now stops in round 2.
 - One ``CPL_UNEXP`` on side A above the model at the end of seed 11 did

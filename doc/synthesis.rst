@@ -135,8 +135,8 @@ TNS are in picoseconds.
      - 0.0
      - ``make synth``
    * - mkb_xlat
-     - 24,810
-     - 820.7
+     - 24,638
+     - 781.2
      - 0.0
      - ``make synth``
    * - mkb_pbuf
@@ -175,8 +175,8 @@ TNS are in picoseconds.
      - 0.0
      - ``make synth``
    * - mkb_cfg
-     - 38,021
-     - 1130.0
+     - 37,114
+     - 1157.8
      - 0.0
      - ``make synth``
    * - mkb_err
@@ -190,8 +190,13 @@ TNS are in picoseconds.
      - 0.0
      - ``make synth``
 
-Every unit except the tracker meets the 2.5 ns clock at the
-slow corner before placement. The posted buffer has the least margin, on the path from
+Every unit meets the 2.5 ns clock at the slow corner before placement.
+The ``mkb_xlat`` and ``mkb_cfg`` rows come from a run after the function
+reset left ``mkb_xlat`` from a flop, and the ``mkb_err`` row from a run
+before it gained its function reset input. The tracker row is from the run
+with the registered lane words and before the hot-reset change of its
+allocation and emitter records, which adds a few gates on those paths.
+The posted buffer has the least margin, on the path from
 ``s_rd_slot`` through the read admission compare to the RAM read enable.
 That input now comes from the dispatch queue register of ``mkb_tx``, so in
 the whole design it arrives about 400 ps earlier than the 500 ps input delay

@@ -11,7 +11,9 @@ tracker cases that the rebuild of the tracker around RAM had to keep, and
 R25 was found by the random soak test. R26 was found by the random phase
 of the tracker's unit testbench, R27 by reading the tracker's RAM context
 against the buffer protection, and R28 and R29 by reading the containment
-logic. Each finding below has its failing
+logic. R30 and R31 were found by reading the commit of the old link after
+a down event, and R32 by reading the tracker after a one-cycle hot reset
+pulse. Each finding below has its failing
 case, its severity, the fix that is now in the specification, and the test
 or run that covers it. A finding whose test does not exist yet says so.
 
@@ -387,3 +389,41 @@ or run that covers it. A finding whose test does not exist yet says so.
      - Unit test of mkb_pbuf (old writes allocated in the cycle after a
        one-cycle down, which fails without the fix); top-level
        ``hot_reset_credit_advertisement``.
+   * - R30
+     - A posted write of side B's old link that is committed after B's hot
+       reset raises an Unsupported Request. Its ERR_NONFATAL message leaves
+       toward B about 24 cycles after the pulse, on the new link, before
+       the function reset has cleared the reporting enables.
+     - medium
+     - The error is logged and counted under the old configuration, but no
+       message and no error event leaves toward a side from its down event
+       until two cycles after its function reset. A dropped message is
+       never sent later.
+     - Unit test of mkb_err (commits of several lengths after a hot reset
+       and a link-down with errors in every cycle, which fails without the
+       fix); bound checker ``assert_no_msg_in_commit``; top-level
+       ``hot_reset_error_commit`` and ``link_down_error_commit``.
+   * - R31
+     - The function reset at the end of the old link's commit went from
+       ``mkb_xlat`` into ``mkb_cfg`` through logic, a path across units
+       that no unit synthesis times.
+     - low
+     - The function reset leaves ``mkb_xlat`` from a flop, one cycle after
+       the last old request passes, and the flush is held for that cycle so
+       that every unit leaves it together.
+     - Unit tests of mkb_xlat and mkb_cfg with the new timing; top-level
+       reset tests (``test_reset_cases``, ``test_contain``).
+   * - R32
+     - After a one-cycle hot reset pulse of the requester side, the tracker
+       marked the old link's entries one cycle late. A sub-request allocated
+       in the cycle after the pulse was neither cancelled nor dropped and
+       kept its tag, and a completion record taken by the emitter in that
+       cycle was not marked dead, so an answer to an old read could leave
+       on the new link.
+     - high
+     - The cycle after a down of the requester side counts as down for
+       allocations, answers without a tag and emitter records.
+     - Unit tests of mkb_tag (``tag_down_pulse_alloc`` and
+       ``tag_down_pulse_record``, which fail without the fix); top-level
+       sweeps of the pulse across sub-request allocation and the start of
+       the answer (``test_hot_reset_reads``, in ``make regress``).

@@ -2920,11 +2920,14 @@ module tb_mkb_tag;
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
 
-    // The occupancy counts read 0 from the first cycle out of reset
+    // The occupancy counts read 0 from the first cycle out of reset, and no
+    // flush runs while egress_down has stayed low
     for (int n = 0; n < 4; n++) begin
       check(busy_count == 9'd0 && quarantine_count == 9'd0, $sformatf(
             "occupancy %0d cycles after reset: busy %0d, quarantined %0d", n, busy_count,
             quarantine_count));
+      check(!egress_down && !flush_busy, $sformatf(
+            "flush_busy high %0d cycles after reset without a down event", n));
       @(negedge clk);
     end
     check(free_count == 9'd256, "free count after reset");

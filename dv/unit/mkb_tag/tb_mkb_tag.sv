@@ -1513,6 +1513,60 @@ module tb_mkb_tag;
     cpl_mode = 1'b0;
   endtask
 
+  // A pending read without a completion while other tags are handed out in
+  // the cycles in which the sweep reads its stamp. The visit may only be
+  // dropped for the tag being allocated, so the read still times out.
+  task automatic directed_timeout_under_alloc();
+    longint at;
+    longint due;
+    longint limit;
+    int tag;
+    int other;
+    int stamp;
+    int allocs = 0;
+    bit answered = 1'b0;
+    directed_start("timeout while the sweep meets other allocations");
+    cpl_mode = 1'b0;
+    timeout_ticks = 18'd2;
+    quarantine_us = 32'd1;
+
+    // Send the read out and never answer it
+    stamp = int'(now_stamp);
+    read_one(130, 64, tag);
+    pulse_dep(tag);
+    limit = cycle + (int'(timeout_ticks) + 2) * `MKB_TICK_CYCLES + 2 * 256 + 64;
+
+    // Allocate another tag whenever the sweep index reaches the waiting tag
+    while (!answered && cycle < limit) begin
+      #1;
+      if (int'(u_dut.u_sweep.index_reg) == tag) begin
+        read_one(131, 64, other);
+        allocs++;
+        finish_read(other, 131);
+      end else begin
+        tick();
+      end
+      foreach (em_log[k]) begin
+        if (int'(em_log[k][`MKB_EM_SLOT]) == tag) answered = 1'b1;
+      end
+    end
+    $display("tb_mkb_tag: %0d allocations in the sweep cycle of tag %0d", allocs, tag);
+    check(allocs >= 2, $sformatf("only %0d allocations met the sweep of the waiting tag", allocs));
+
+    // Expect CA inside the window
+    expect_record("timeout under allocations", tag, int'(`MKB_EMK_FAIL), int'(`MKB_CPL_CA), 130,
+                  at);
+    due = expiry_cycle(stamp);
+    check(due > 0 && at >= due && at <= due + 272, $sformatf(
+          "read under allocations answered at cycle %0d, window starts at %0d", at, due));
+    $display("tb_mkb_tag: read under allocations answered %0d cycles after its expiry", at - due);
+    pulse_free(tag);
+    timeout_ticks = '1;
+    tick(8);
+    while (quarantine_count != 0 && cycle < 4000000) tick();
+    directed_end("timeout under allocations");
+  endtask
+
   // Peer link-down with 256 reads outstanding
   task automatic directed_flush(bit mode);
     int tags[256];
@@ -2948,6 +3002,7 @@ module tb_mkb_tag;
     knobs(0);
     directed_timeouts();
     directed_timeout_chain();
+    directed_timeout_under_alloc();
     directed_flush(1'b0);
     directed_flush(1'b1);
     directed_flush_timed();

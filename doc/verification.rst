@@ -2497,7 +2497,7 @@ survivors ``make mutants`` fails.
    M107, ``mkb_tag``, killed, tail run
    M108, ``mkb_tag``, killed, tail run
    M109, ``mkb_tag``, survived, tail run
-   M110, ``mkb_tag``, survived, tail run
+   M110, ``mkb_tag``, killed, M110 and M123 run
    M114, ``mkb_cplbuf``, killed, tail run
    M115, ``mkb_cplbuf``, waived, tail run
    M116, ``mkb_cplbuf``, killed, tail run
@@ -2507,7 +2507,7 @@ survivors ``make mutants`` fails.
    M120, ``mkb_cplbuf``, killed, earlier tree
    M121, ``mkb_cplbuf``, killed, earlier tree
    M122, ``mkb_tag``, killed, earlier tree
-   M123, ``mkb_tag``, survived, earlier tree
+   M123, ``mkb_tag``, killed, M110 and M123 run
 
 The rows that are not killed are these:
 
@@ -2539,26 +2539,27 @@ The rows that are not killed are these:
   inputs, which can report a departure for a tag that was never allocated,
   and a miter under the contract of the tracker proof harness at 8 tags has
   not been built. ``make mutants`` fails on this row.
-- M110 (``mkb_tag``) survives. It sets ``flush_block_reg`` to all ones in
+- M110 (``mkb_tag``) is killed. It sets ``flush_block_reg`` to all ones in
   reset, so ``flush_busy`` is high in the second cycle after reset although
-  ``egress_down`` never rose. A simulation of the tracker alone with idle
-  inputs, outside the repository's testbenches, shows this for the mutated
-  copy and not for the original. The ``mkb_tag`` testbench needs a check
-  that ``flush_busy`` stays low in the first cycles after reset while
-  ``egress_down`` is low, and it has none yet, so ``make mutants`` fails on
-  this row. At the top level ``mkb_err`` ignores ``flush_busy`` until Bus
-  Master Enable is set.
-- M123 (``mkb_tag``) survives. The sweep drops the visit of every tag whose
+  ``egress_down`` never rose. The ``mkb_tag`` testbench checks in each of
+  the first four cycles after reset that ``flush_busy`` is low while
+  ``egress_down`` has stayed low, because a flush only follows a down event
+  of the egress side. The mutant fails that check one cycle after reset.
+  M110 and M123 were run on this tree with ``MUTANT_TIMEOUT=1500
+  MKB_JOBS=2 scripts/mutants.sh build/mutants M110 M123`` (the *M110 and
+  M123 run* in the table above).
+- M123 (``mkb_tag``) is killed. The sweep drops the visit of every tag whose
   stamp is read in a cycle that allocates another tag, instead of only the
-  visit of the tag being allocated. The check that kills it keeps allocating
-  tags in the cycles in which the sweep reads the stamp of a waiting tag,
-  round after round, while that tag's read gets no completion. The read must
-  still fail between its timeout and that timeout plus 2 us. In a simulation
-  of the tracker alone, outside the repository's testbenches, with a timeout
-  of two ticks, the original answered the read 507 cycles after its
-  departure, and the mutant had not answered it after 3,000 cycles. The
-  ``mkb_tag`` testbench has no such check yet, so ``make mutants`` fails on
-  this row.
+  visit of the tag being allocated. The directed step of the ``mkb_tag``
+  testbench that kills it sends one read out with a timeout of two ticks and
+  never answers it. In every cycle in which the sweep reads that read's
+  stamp, another tag is allocated, sent and completed. The read must be
+  answered with CA no earlier than its expiry and at most 272 cycles (one
+  sweep round and the record pipeline) after it. The original answered it
+  137 cycles after its expiry on seeds 1 and 2 and 144 cycles on seed 3.
+  The mutant answered it 905 cycles after its expiry, once the step had
+  stopped allocating, and the check failed. Its run then stopped in the
+  storm at the bound assertion ``a_record_due``.
 - M105 (``mkb_pbuf``) is killed by the testbench step that reads short
   posted writes while their line is still pending in the tail register. A
   longer write that ends with a span three DWs short of its last unit is

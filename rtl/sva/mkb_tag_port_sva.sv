@@ -107,12 +107,21 @@ module mkb_tag_port_sva #(
   logic [31:0] link_age[TAGS];
   logic [31:0] owed_age[TAGS];
   logic [1:0] ingress_recent;
+  logic [7:0] link_epoch;
+  logic [7:0] read_epoch[TAGS];
+  logic [TAGS-1:0] read_old;
   logic aborted_tail_valid;
   logic [`MKB_TAG_W-1:0] aborted_tail;
   int notag_open;
   logic notag_lossy;
 
   wire ingress_window = ingress_down || ingress_recent != 2'b00;
+
+  // A read belongs to the link on which its first sub-request was allocated.
+  // Later sub-requests of a read of an earlier link are cancelled and owe no
+  // record, however long after the down event they are allocated.
+  wire [7:0] alloc_epoch = prev_in ? read_epoch[prev_tag] : link_epoch;
+  wire alloc_old_link = ingress_window || alloc_epoch != link_epoch || (prev_in && read_old[prev_tag]);
 
   // Stream position of the completion in progress
   logic in_tlp;
@@ -187,6 +196,8 @@ module mkb_tag_port_sva #(
       sent <= '0;
       owed <= '0;
       exempt <= '0;
+      link_epoch <= '0;
+      read_old <= '0;
       slot_busy <= '0;
       touched <= '0;
       flushed <= '0;
@@ -207,6 +218,7 @@ module mkb_tag_port_sva #(
       final_pipe[1] <= '0;
     end else begin
       ingress_recent <= {ingress_recent[0], ingress_down};
+      if (ingress_down && !ingress_recent[0]) link_epoch <= link_epoch + 8'd1;
       for (int t = 0; t < TAGS; t++) begin
         if (link_age[t] != '1) link_age[t] <= link_age[t] + 1;
         if (owed_age[t] != '1) owed_age[t] <= owed_age[t] + 1;
@@ -219,7 +231,9 @@ module mkb_tag_port_sva #(
         queued[s_alloc_tag] <= 1'b1;
         sent[s_alloc_tag] <= 1'b0;
         owed[s_alloc_tag] <= 1'b1;
-        exempt[s_alloc_tag] <= ingress_window || (aborted_tail_valid &&
+        read_epoch[s_alloc_tag] <= alloc_epoch;
+        read_old[s_alloc_tag] <= alloc_old_link;
+        exempt[s_alloc_tag] <= alloc_old_link || (aborted_tail_valid &&
             !s_alloc_rec[`MKB_TA_FIRST] && s_alloc_rec[`MKB_TA_PREV] == aborted_tail);
         touched[s_alloc_tag] <= 1'b0;
         flushed[s_alloc_tag] <= egress_down;

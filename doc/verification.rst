@@ -2494,10 +2494,11 @@ average stayed between 25 and 34, so every time is an upper bound:
   keep the verdict of an earlier tree, as the last column of the second
   table says. M50 was killed only before the tracker change.
 
-Counted over the table, 91 rows are killed, 3 are proved equivalent, 2 are
-waived and 3 survive (M109, M110 and M123 in ``mkb_tag``). No row ended in
-an error. Of the verdicts, 26 are not from this tree, and with three
-survivors ``make mutants`` fails.
+Counted over the table, 93 rows are killed, 3 are proved equivalent, 2 are
+waived and 1 survives (M109 in ``mkb_tag``). No row ended in an error. Of
+the verdicts, 26 are not from this tree, and with one survivor ``make
+mutants`` fails. M110 and M123 were killed after the tracker testbench
+gained the two checks described below.
 
 .. list-table:: Mutant verdicts per unit
    :header-rows: 1
@@ -2584,10 +2585,10 @@ survivors ``make mutants`` fails.
      - 0
    * - ``mkb_tag``
      - 8
-     - 5
+     - 7
      - 0
      - 0
-     - 3
+     - 1
      - 0
      - 0
    * - ``mkb_tx``
@@ -2608,10 +2609,10 @@ survivors ``make mutants`` fails.
      - 0
    * - All
      - 99
-     - 91
+     - 93
      - 3
      - 2
-     - 3
+     - 1
      - 0
      - 0
 

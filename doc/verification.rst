@@ -1715,9 +1715,9 @@ and 3 with both, which is this tree.
      - bmc, abc bmc3
      - 21
      - no
-     - not finished, no failure in steps 0 to 18
+     - PASS
      - 3
-     - stopped after 1,113 s in step 19
+     - 801 s (506 s in ``make prove``)
    * - ``mkb_tag_timeout``
      - bmc, abc bmc3
      - 48
@@ -1823,9 +1823,13 @@ assertion reports the event, one after the event.
      - 3
      - 48 s
 
-``make prove`` runs all of the above. It does not pass on this tree,
-because ``mkb_tag_race`` did not finish at depth 21 in the time there was.
-On tree 1 the race properties, then clocked assertions, passed a bounded run
+``make prove`` runs all of the above, and on tree 3 it passes: 17 proofs
+passed and none failed in 638 s of wall time with ``PROVE_JOBS=3`` on the
+8-core machine at a load of about 10. The times in that run were 241 s for
+reuse, 142 s for once, 176 s for timeout, 232 s for flush, 506 s for race
+and 21 s to 81 s for each cover run. ``mkb_tag_race`` passed at depth 21
+first in a run of its own (``scripts/prove.sh build/formal
+mkb_tag_race``, 801 s at a load of about 20). On tree 1 the race properties, then clocked assertions, passed a bounded run
 of depth 20 in 777 s, which checks the cycles up to step 18: every verdict
 of a final completion in steps 10 to 15 and the records of those in steps
 10 to 13. ``make prove-ci`` runs the proofs of ``formal/ci.txt`` two at a
@@ -1959,8 +1963,8 @@ view of 8102) in half 0 and accepted one with Byte Count 422 in half 1. The
 sum now carries, so every sub-request lies within its 256-byte slot.
 
 Both fixes only add conditions to the harness's assumptions or narrow the
-completions that decide ``mkb_tag_race``. Every proof but
-``mkb_tag_race`` passed again on this tree (see Results).
+completions that decide ``mkb_tag_race``. Every proof passed again on
+tree 3 (see Results).
 
 Port checker
 ~~~~~~~~~~~~

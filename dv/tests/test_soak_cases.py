@@ -113,8 +113,9 @@ async def test_soak_seed_1_round_6(dut):
 async def test_soak_seed_6_round_7(dut):
     """The first seven soak rounds on stimulus seed 6, where round 7 takes a down by a hot reset with reads in flight.
 
-    About 5,100 cycles after the pulse the port checker of the A2B tracker finds a tag whose completion record is
-    overdue and not offered (a_record_due), and the simulator stops.
+    Every tag of a's reads must get its record after the pulse. On the tree before the tracker took the cycle
+    after an originator link-down as down, and before the completion lanes registered their context words, the
+    port checker of the A2B tracker found a record overdue here (a_record_due).
     """
     os.environ["MKB_SEED"] = "6"
     test_soak.ROUNDS = 7
@@ -133,11 +134,12 @@ async def test_soak_seed_10_round_2(dut):
 
 @cocotb.test()
 async def test_soak_seed_4_round_3(dut):
-    """The first three soak rounds on stimulus seed 4, where a B2A tag comes back too early in round 3.
+    """The first three soak rounds on stimulus seed 4, where the model sees a B2A tag come back early in round 3.
 
-    In all-ones mode the last 64-byte completion of a sub-request of a read from b arrives 26 cycles before the
-    read's earliest timeout, and the answer to b shows that sub-request as failed. About 1,200 cycles after that
-    answer the same tag leaves on a again, before one quarantine period can have passed since the failure.
+    In completer-abort mode the last 64-byte completion of a sub-request of a read from b arrives 26 cycles before
+    the read's earliest timeout and completes its tag. An earlier sub-request then times out, and the abort of the
+    chain frees the complete tag at once. The model takes the CA answer as a loss of that completion and stops at
+    the tag reuse check when the tag leaves on a again about 1,200 cycles later.
     """
     os.environ["MKB_SEED"] = "4"
     test_soak.ROUNDS = 3

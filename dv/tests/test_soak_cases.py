@@ -101,10 +101,9 @@ async def test_soak_seed_9_round_1(dut):
 async def test_soak_seed_1_round_6(dut):
     """The first six soak rounds on stimulus seed 1, where round 6 takes a down by a hot reset with reads in flight.
 
-    About 3,600 cycles after the pulse, once a is enumerated again, the port checker of the A2B tracker finds a
-    tag handed out while it still owes a record (a_alloc_owed), and the simulator stops. The tag belonged to a
-    read of the old link that went on allocating after a was up again and was cancelled without a record, which
-    the checker does not exempt.
+    A read of the old link goes on allocating its last sub-requests after a is up again, and the A2B tracker
+    cancels each one without a record. The port checker stopped here (a_alloc_owed) until it exempted every
+    later sub-request of a read of an earlier link.
     """
     os.environ["MKB_SEED"] = "1"
     test_soak.ROUNDS = 6
@@ -127,8 +126,8 @@ async def test_soak_seed_6_round_7(dut):
 async def test_soak_seed_10_round_2(dut):
     """The first two soak rounds on stimulus seed 10, where round 2 takes a down by a hot reset with reads in flight.
 
-    About 5,000 cycles after the pulse the port checker of the A2B tracker finds tag 0 handed out while it still
-    owes a record (a_alloc_owed), as on seed 1 in round 6, and the simulator stops. The cause is the same as there.
+    As on seed 1 in round 6, a read of the old link allocates eight more tags after a is up again, each
+    cancelled without a record, which the port checker must exempt.
     """
     os.environ["MKB_SEED"] = "10"
     test_soak.ROUNDS = 2

@@ -300,8 +300,8 @@ or run that covers it. A finding whose test does not exist yet says so.
        ``completion_meets_timeout`` and ``two_completions_one_beat``; proof
        ``formal/mkb_tag_race.sby``, whose earlier counterexamples were faults
        of its harness (a completion with T8 set counted as naming the tag,
-       and a wrapping slot check) and which has not reached its depth of 20
-       since they were fixed (no failure in steps 0 to 15).
+       and a wrapping slot check) and which passes at depth 21 since they
+       were fixed.
    * - R24
      - The peer goes down with 256 reads outstanding. A flush that fails
        one tag per cycle and an emitter that answers one read per piece must

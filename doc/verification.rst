@@ -21,7 +21,8 @@ The runner collects the cocotb tests of every ``dv/tests/test_*.py`` module
 (``test_top``, ``test_reads``, ``test_read_cases``, ``test_posted_cases``,
 ``test_contain``, ``test_aer``, ``test_aer_gaps``, ``test_db``,
 ``test_leak``, ``test_piece_records``, ``test_reset_cases``,
-``test_tracker_cases``, ``test_soak``, ``test_soak_cases`` and
+``test_tracker_cases``, ``test_soak``, ``test_soak_cases``,
+``test_hot_reset_reads``, ``test_down_commit``, ``test_coverage_bins`` and
 ``test_regress``)
 into one suite, and ``make test-top`` first runs the plain Python checks of
 the read cutting functions (``dv/tests/test_readmodel_unit.py``). It builds
@@ -36,7 +37,8 @@ that makes it fail::
 
    top/example  the open item that makes it fail
 
-The list is empty on this tree.
+On this tree it lists ``top/soak_seed_4_round_3``, which fails on a fault
+of the reference model (see Soak results).
 
 ``make test-top`` leaves out the tests listed in ``dv/regress_only.txt``,
 so that CI stays within its time on a 2-core machine, and prints each one
@@ -1250,8 +1252,9 @@ reports for the test, with the two tests of a seed running at once.
      - 449
      - alongside
 
-The table gives every failure of the pass. The design faults are listed
-in ``dv/known_failures.txt`` through the replays in ``test_soak_cases``.
+The table gives every failure of the pass, which ran on the tree before
+the tracker's hot-reset change and the port checker fix described after
+it. Each failure has a replay in ``test_soak_cases``.
 
 .. list-table::
    :header-rows: 1
@@ -1266,7 +1269,7 @@ in ``dv/known_failures.txt`` through the replays in ``test_soak_cases``.
        tracker stops the simulator (``a_alloc_owed``: tag 16 handed out
        while it owes a record). ``test_soak_seed_1_round_6`` reproduces it
    * - 4
-     - In round 2, in all-ones mode, the last 64-byte completion of the sixth
+     - In round 2, in completer-abort mode, the last 64-byte completion of the sixth
        sub-request of a 3,328-byte read from B enters on A 26 cycles before
        the read can time out by the bound that the model uses (its arrival
        plus 10 us). The answer to B shows that sub-request as failed, so its
@@ -1292,8 +1295,33 @@ in ``dv/known_failures.txt`` through the replays in ``test_soak_cases``.
        was not triaged, so it is not known whether the model or the design
        is at fault
 
+The replays were then run on this tree (``dv/run_top.py --known-failures
+/dev/null`` with the four replays, seed 1). Those of seeds 1, 6 and 10 pass,
+and seed 4 still fails:
+
+- Seeds 1 and 10 stopped on a fault of the tracker port checker. A read of
+  side A whose tags were still being allocated at the hot reset goes on
+  allocating its last sub-requests after A is up again, and the tracker
+  cancels each one and frees it without a record, as it must for a read of
+  the old link. The checker exempted only allocations while A was down and
+  in the two cycles after. It now exempts every later sub-request of a read
+  whose first sub-request was allocated on an earlier link. The same fault
+  made the all-ones storm of the ``mkb_tag`` unit testbench fail on seeds 2
+  and 4 to 8 once a new directed step had shifted its timing. Those seeds
+  pass with the fixed checker.
+- Seed 6 passes since the tracker counts the cycle after an originator
+  link-down as down for allocations and emitter records.
+- Seed 4 is a fault of the reference model. The read's chain is in
+  completer-abort mode, not in all-ones mode. The contested completion is
+  accepted, so its tag has all its bytes, and when an earlier sub-request
+  of the read times out, the abort frees that complete tag at once, as the
+  specification requires. The model reads the abort as the loss of the
+  completion and expects the tag in quarantine, and it also expects a
+  ``CPL_UNEXP`` that the design rightly never raises. The model was not
+  fixed, and the replay is listed in ``dv/known_failures.txt``.
+
 The faults seen on the tree before the hot reset and tracker fixes came out
-as follows in this pass:
+as follows in the pass:
 
 - ``a_record_due`` (seeds 1, 6, 9 and 12) recurs on seed 6, after a hot
   reset of A as described above. Seeds 9 and 12 pass all eight rounds, and

@@ -1306,9 +1306,10 @@ and seed 4 still fails:
   the old link. The checker exempted only allocations while A was down and
   in the two cycles after. It now exempts every later sub-request of a read
   whose first sub-request was allocated on an earlier link. The same fault
-  made the all-ones storm of the ``mkb_tag`` unit testbench fail on seeds 2
-  and 4 to 8 once a new directed step had shifted its timing. Those seeds
-  pass with the fixed checker.
+  made the all-ones storm of the ``mkb_tag`` unit testbench fail on seeds 4
+  to 8, and on seed 2 once a new directed step had shifted its timing. Seeds
+  1 to 8 pass with the fixed checker (``scripts/run_units.sh build/unit
+  "1 2 3 4 5" mkb_tag`` and ``"6 7 8"``).
 - Seed 6 passes since the tracker counts the cycle after an originator
   link-down as down for allocations and emitter records.
 - Seed 4 is a fault of the reference model. The read's chain is in

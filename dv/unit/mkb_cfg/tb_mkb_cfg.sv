@@ -117,6 +117,7 @@ module tb_mkb_cfg;
         .hot_reset(hot_reset[s]),
         .fcfg(fcfg[s]),
         .flush_busy(flush_busy[s]),
+        .func_reset(func_reset[s]),
         .down(down[s]),
         .usable(usable[s]),
         .peer_event(),

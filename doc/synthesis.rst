@@ -360,6 +360,14 @@ when a slack is negative, or when the router leaves a violation.
      - +31.7, 0.0
      - +1074.3, 0.0
      - +2.4, 0.0
+   * - mkb_xlat
+     - 25,199
+     - 43 %
+     - 0
+     - +554.5, 0.0
+     - +11.7, 0.0
+     - +1063.6, 0.0
+     - +33.9, 0.0
 
 The ``mkb_err`` layout was made with ``make pnr UNIT=mkb_err`` on the tree
 before the AER changes (advisory errors, Unsupported Request Reporting
@@ -380,8 +388,17 @@ cleared them all. It was made on the tree before the read queue records
 of the splitter were protected by SECDED, which added about 1,500 cells
 (``make synth``), so it is one change behind the unit as it stands. An
 earlier attempt had been stopped in detailed routing.
+
+The ``mkb_xlat`` layout was made with ``make pnr UNIT=mkb_xlat`` with three
+flow threads on a heavily loaded machine and took 11,359 s, most of it in
+detailed routing. It was made on the tree before the function reset left
+the unit from a flop, which adds one flop and moves one gate, so it is one
+change behind the unit as it stands. An earlier attempt had been stopped in
+detailed routing.
+
 ``mkb_cplbuf`` exceeds the 60,000-cell budget and is not meant for
-``make pnr`` until it meets it. ``mkb_tag`` is laid out at 64 tags.
+``make pnr`` until it meets it. The layout configuration of ``mkb_tag``
+sets 64 tags, and that layout has not been run.
 
 Whole design
 ------------
@@ -701,11 +718,11 @@ What was not run
 
 The following has not been run, so its results are not known:
 
-* place and route of every unit but ``mkb_err``, ``mkb_edit`` and
-  ``mkb_split`` (``make pnr``), so no wire parasitics, clock tree or reset buffering
+* place and route of every unit but ``mkb_err``, ``mkb_edit``,
+  ``mkb_split`` and ``mkb_xlat`` (``make pnr``), so no wire parasitics, clock tree or reset buffering
   enters their numbers above
 * hold checks and fast-corner setup checks of every unit but ``mkb_err``,
-  ``mkb_edit`` and ``mkb_split``
+  ``mkb_edit``, ``mkb_split`` and ``mkb_xlat``
 * ``make synth`` of ``mkb_pbuf`` after its read ready was qualified by its
   read valid (one more AND on the read admission path)
 * synthesis of ``mkb_top`` as a whole on this tree (both runs above are on

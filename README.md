@@ -81,7 +81,9 @@ The features below are built and run at the top level.
   before its function resets, and its receive port stays closed until then,
   so posted writes of the old link still reach the peer and nothing of the
   old link is matched against reset BARs or mixes with the next link's
-  requests.
+  requests. An error raised during that commit is logged under the old
+  configuration, and no error message leaves toward the side until its
+  function reset has taken effect.
 - AER status, masks, severity, First Error Pointer and header log per
   function (sticky across a link-down), and ERR_COR, ERR_NONFATAL and
   ERR_FATAL messages under the reporting enables, Unsupported Request
@@ -150,6 +152,7 @@ the releases named for this project, and they run together on Verilator
 | `make synth-top` | ASAP7 synthesis and slow-corner timing of the whole design with its hierarchy kept, outside CI |
 | `make pnr UNIT=<unit>` | layout of one unit with the OpenROAD flow and its timing at both corners, outside CI |
 | `make netlist-check` | unit netlists from X through reset in Icarus and under their unit testbenches in Verilator (`GLS_UNITS` names the units), outside CI |
+| `make netlist-top` | a short top-level test with the netlists of the units named in `GLS_UNITS` in place of their RTL, outside CI |
 
 The test command is `bash .ci/run`, which runs `make lint`, `make test`,
 `make elab`, `make prove-ci` and `make mutants-ci`. On this tree it passed
@@ -174,15 +177,18 @@ The simulation figures below come from the top-level tests on this tree.
 | Peer link-down with 256 reads outstanding, all completed on the survivor | 2,048 cycles | 294 cycles (completer abort), 294 cycles (all ones) | `make test` (top/read_link_down, top/read_link_down_all_ones) |
 | Peer Bus Master Enable set to first forwarded TLP after a link-down flush | 256 cycles | 33 cycles (write), 35 cycles (read sub-request) | `make test` (top/rearm) |
 | Timed-out read, 300 reads to a silent peer, from arrival to answer | between the timeout and the timeout plus 2 us | at 10 us: 169 cycles after the timeout at the earliest, 453 cycles before the end of the window at the latest; at 20 us: 127 and 499 cycles | `make test` (top/read_waits_for_tags) |
-| Cells per unit instance | 60,000 or fewer | within for every unit but `mkb_cplbuf` (76,465) and `mkb_tag` (116,638), table in `doc/synthesis.rst` | `make synth` |
-| Worst setup slack per unit, slow corner, 2.5 ns, unplaced netlist | 0 ps or more | +83.0 ps (`mkb_pbuf`, before its read ready was qualified by valid) to +1,291.8 ps (`mkb_err`) for every unit but `mkb_tag` (-134.6 ps at 1,481 endpoints) | `make synth` |
+| Cells per unit instance | 60,000 or fewer | within for every unit but `mkb_cplbuf` (76,465) and `mkb_tag` (117,143), table in `doc/synthesis.rst` | `make synth` |
+| Worst setup slack per unit, slow corner, 2.5 ns, unplaced netlist | 0 ps or more | +83.0 ps (`mkb_pbuf`, before its read ready was qualified by valid) to +1,291.8 ps (`mkb_err`); `mkb_tag` +87.9 ps | `make synth` |
 | Worst setup slack of the whole design, slow corner, 2.5 ns, unplaced netlist | 0 ps or more | -18.2 ps on an older tree, not run since (known issue) | `make synth-top` |
 | Layout of `mkb_err`, routed, both corners | no violation, no negative slack | 0 DRC violations; setup +858.5 ps (slow), +1,390.7 ps (fast); hold +8.9 ps (slow), +51.5 ps (fast); on the tree before the AER changes | `make pnr UNIT=mkb_err` |
 | Layout of `mkb_edit`, routed, both corners | no violation, no negative slack | 0 DRC violations; setup +1,156.4 ps (slow), +1,331.3 ps (fast); hold +33.7 ps (slow), +50.8 ps (fast) | `make pnr UNIT=mkb_edit` |
 | Layout of `mkb_split`, routed, both corners | no violation, no negative slack | 0 DRC violations; setup +612.4 ps (slow), +1,074.3 ps (fast); hold +31.7 ps (slow), +2.4 ps (fast); on the tree before its read queue gained SECDED | `make pnr UNIT=mkb_split` |
-| Tracker proofs at 8 tags | pass | reuse passes by k-induction; once passes as a bounded proof (depth 12), timeout liveness and flush (depth 48) passed on the tree before the context RAM words gained SECDED; race has not reached depth 20 (no failure in steps 0 to 15); cover does not finish | `make prove`, `make prove-ci` |
+| Layout of `mkb_xlat`, routed, both corners | no violation, no negative slack | 0 DRC violations; setup +554.5 ps (slow), +1,063.6 ps (fast); hold +11.7 ps (slow), +33.9 ps (fast); on the tree before its function reset was registered | `make pnr UNIT=mkb_xlat` |
+| Tracker proofs at 8 tags | pass | 17 of 17 pass in 638 s: reuse by k-induction, once (depth 18), race (depth 21), timeout liveness and flush (depth 48), two RAM model checks and nine cover points, each reached | `make prove`, `make prove-ci` |
 | Ordering proof of `mkb_order` | pass | a posted write at the head leaves within four cycles with credits, k-induction at depth 8 | `make prove-ci` |
-| Mutants | killed, at most two waived | 99 rows: 79 killed, 3 proved equivalent (eqy or a miter from reset), 2 waived with their reasons, 4 survived without a check, 11 not run on this tree | `make mutants` |
+| Mutants | killed, at most two waived | 99 rows: 93 killed, 3 proved equivalent (eqy or a miter from reset), 2 waived with their reasons, 1 survived without a check (M109); 26 verdicts from earlier trees | `make mutants` |
+| Line and branch coverage per unit | 90 % or more each | lines 97.2 % (`mkb_rx`) to 100 %, branches 98.4 % (`mkb_cplbuf`) to 100 %, from every unit testbench and 104 of the 113 top-level tests of CI | `make coverage` |
+| Functional bins | every bin hit | 31 of 31 hit | `make coverage` |
 | Murphi completion model | passes in 5 minutes | 2.9 million states, about 1 minute | `make model` |
 | Murphi pipeline model | passes in 5 minutes | 4.5 million states, about 2.5 minutes | `make model` |
 
@@ -190,25 +196,14 @@ The simulation figures below come from the top-level tests on this tree.
 
 Design faults and weaknesses found and not fixed yet:
 
-- The random soak once stopped on the tracker's port checker
-  (`a_record_due`): after a link-down or hot reset of the side whose reads
-  were in flight, a tag owed a completion record and got none about 5,000
-  cycles later (seeds 1, 6, 9 and 12 with eight rounds, on the tree before
-  the hot reset and tracker fixes). The cause was not found.
-  `top/soak_seed_9_round_1` was written to replay it, but on this tree its
-  random stream takes the other side down and it passes, so it no longer
-  reaches the fault. Reading the tracker found two windows after a one-cycle
-  hot reset pulse of the requester side that may be this fault: a later
-  sub-request of a read allocated in the cycle after the pulse is neither
-  cancelled nor dropped and may never be freed (a tag leak), and a data
-  record taken by the emitter in that cycle is not marked dead, so an answer
-  to a read of the old link could leave on the new link. Neither has a test.
-- An error raised by a posted request of the old link while that link's
-  requests are committed after a down event can send an ERR_COR,
-  ERR_NONFATAL or ERR_FATAL message toward the side that went down.
-- The function reset at the end of the old link's commit is a combinational
-  signal from `mkb_xlat` into `mkb_cfg`, and it has not been timed
-  (`make synth-top` was not run).
+- A posted write of the old link that is dropped for an Unsupported
+  Request or a completer abort, or forwarded poisoned, raises its error
+  when it leaves the posted buffer. If it leaves after the function reset,
+  behind writes that wait for the peer's credits, it sets the Device Status
+  and Status bits of the new function, and its message can go out on the
+  new link once the new host has enabled reporting. No test covers it. Any
+  error raised during the commit itself is logged under the old
+  configuration and sends no message.
 - After a one-cycle peer link-down, a read accepted in the one cycle in
   which the tracker's flush has started but `flush_busy` is still low is
   answered as flushed, although the splitter saw the peer as usable. It
@@ -219,10 +214,23 @@ Design faults and weaknesses found and not fixed yet:
   An uncorrectable chain link is not followed and holds the later
   sub-requests of its read until a flush or reset. Both are specified and
   counted as uncorrectable internal errors.
-- The soak on seed 10 lost two writes from B toward A after a hot reset of
-  B in its eighth round, and the soak on seed 11 counted one more
-  `CPL_UNEXP` on side A than the model, both on the tree before the hot
-  reset fixes. Neither was triaged or rerun on this tree.
+- A read of a side that goes down while its tags are being allocated keeps
+  allocating the rest of its chain after the side is up again, and the
+  tracker cancels each of those tags without an answer, as it must. The
+  splitter stalls such a chain for the whole down period (about 2,050
+  cycles in the soak), and the cause of that stall was not found.
+
+Test faults and failing tests:
+
+- `top/soak_seed_4_round_3` (in `dv/known_failures.txt`, outside CI)
+  fails on a fault of the reference model. In completer-abort mode a
+  sub-request whose last completion arrived just before an earlier
+  sub-request of its read timed out is complete, so the abort frees its tag
+  at once, as the specification requires. The model treats the abort as the
+  loss of that completion and expects the tag in quarantine.
+- The soak on seed 11 reads a completer abort (event 5) in side B's first
+  error log where the model predicts an Unsupported Request (event 4). Every
+  counter matches. It was not triaged.
 
 Gaps that the specification states:
 
@@ -251,52 +259,58 @@ Budgets and flows not met or not run:
 - Cells per unit (`make synth`): `mkb_cplbuf` has 76,465 cells, above the
   60,000 budget, after its second rework (queues, staging and delay in
   register-file macros). It meets the clock with +254.3 ps. The next steps
-  are in `doc/synthesis.rst`. `mkb_tag` has 116,638 cells and misses 2.5 ns by
-  134.6 ps at 1,481 endpoints, on the path from a completion lane copy of
-  its context RAM through the new SECDED correction into its `freed_reg`
-  flags. The earlier path into the quarantine generation flops and the
-  unconstrained endpoint are gone, but the correction needs a pipeline stage
-  of its own. Nothing was done to reduce its cell count, so it stays above
-  the budget, and its layout at a reduced tag count has not been made. The whole design
-  has not been synthesized since the containment, AER, doorbell and rebuild
-  changes (`make synth-top`).
+  are in `doc/synthesis.rst`. `mkb_tag` has 117,143 cells and meets the
+  clock with +87.9 ps since the corrected words of its completion lanes are
+  registered (run before its hot-reset change of allocations and emitter
+  records). Its layout configuration sets 64 tags, but neither a synthesis
+  nor a layout at 64 tags has been run.
+- `make synth-top` has not finished on a recent tree. A run started on the
+  tree before the tracker timing, hot-reset and old-link commit changes was
+  still in the flow's technology mapping of the tracker state
+  (`mkb_tag_state`) after more than three hours, so the whole design has no
+  slack figure, and the paths across units (among them the read admission
+  of `mkb_pbuf` with 83 ps of margin in its own run) are timed only per unit
+  with the 500 ps input budget.
 - Layout (`make pnr`): `mkb_err` (on the tree before the AER changes),
-  `mkb_edit` and `mkb_split` (before its read queue gained SECDED) are laid
-  out with no router violation and no negative slack at both corners. No
-  other unit has been laid out.
-- Netlist checks (`make netlist-check`): the unit netlists of `mkb_err`,
-  `mkb_edit`, `mkb_split`, `mkb_tx`, `mkb_db`, `mkb_xlat`, `mkb_order`,
-  `mkb_cfg`, `mkb_rx` and `mkb_pbuf` leave reset from X with every control
-  output known, and those of `mkb_err`, `mkb_edit` and `mkb_split` pass
-  their unit testbenches. `mkb_tag`, `mkb_cplbuf` and the whole design were
-  not run, and no top-level test has run on a netlist, so the target does
-  not pass.
-- Proofs (`make prove`): the tag reuse proof passes by k-induction, and the
-  once proof passes as a bounded proof of depth 12. The timeout and flush
-  proofs (depth 48) passed before the context RAM words gained SECDED and
-  were not run again. `mkb_tag_race` has not reached its depth of 20 since
-  two faults of its harness were fixed (no failure in steps 0 to 15), and
-  the cover run does not finish, so `make prove` fails. Exactly-once
-  completion is proved only to depth 12, against a tag life of about 63
-  cycles at the proof's timebase. The port checker of the tracker testbench
-  has the flaw that the race harness had (a completion with T9 or T8 set
-  counts as naming a tag), so it could fire on a correct tracker. No test
-  has hit it.
+  `mkb_edit`, `mkb_split` (before its read queue gained SECDED) and
+  `mkb_xlat` (before its function reset was registered) are laid out with
+  no router violation and no negative slack at both corners. `mkb_rx`,
+  `mkb_pbuf`, `mkb_order`, `mkb_tx`, `mkb_cfg` and `mkb_db` have not been
+  laid out, nor `mkb_tag` at 64 tags. `mkb_cplbuf` is over the cell budget
+  for a layout.
+- Netlist checks: the unit netlists of `mkb_err`, `mkb_edit`, `mkb_split`,
+  `mkb_tx`, `mkb_db`, `mkb_xlat`, `mkb_order`, `mkb_cfg`, `mkb_rx`,
+  `mkb_pbuf`, `mkb_cplbuf` and `mkb_tag` leave reset from X with every
+  control output known (`make netlist-check`). A short top-level test
+  passes with the netlist of `mkb_err`, `mkb_edit`, `mkb_split` or
+  `mkb_xlat` in place of its RTL (`make netlist-top`). The other eight
+  units were not run in the top-level test, and the unit testbenches of
+  `mkb_tag`, `mkb_cplbuf`, `mkb_order`, `mkb_pbuf` and `mkb_tx` do not
+  build against a netlist because they read signals inside the unit. So
+  the netlist target does not pass for the whole design.
 - The test command was not timed on a 2-core machine on this tree, and it
   may exceed the 60-minute CI budget there (see Building and testing).
-- `make coverage` has run only on a reduced set of testbenches (see
-  `doc/verification.rst`). The mutant table has not been run in one pass.
-  Four rows survive with no check (M105 in `mkb_pbuf`, M109, M110 and M123
-  in `mkb_tag`), so `make mutants` fails, and eleven rows have no verdict
-  on this tree.
-- `make soak` (seeds 1 to 12, eight rounds) was not run as one pass on this
-  tree. The seeds were run one by one during the fixes, with the results in
-  `doc/verification.rst`.
-- `top/ecc_errors` and `top/aer_internal_errors` put a double-bit error into
-  every line of the posted buffer RAM. Since the open last line of a waiting
-  write is stored in the RAM too, that write is poisoned by its first line
-  and then nullified by its last, as the specification allows, and the two
-  tests accept either outcome. No test aims a double-bit error at the first
-  line of a write alone.
+- `make coverage` ran on every unit testbench and 104 of the 113 top-level
+  tests of CI. The nine it did not reach in 84 minutes are listed in
+  `dv/coverage_skip.txt`, so the figures above leave them out.
+- The mutant table has not been run in one pass on this tree. A
+  `make mutants` pass was stopped after 33 rows, 26 verdicts come from
+  earlier trees, and M109 in `mkb_tag` (the reset value of `last_reg`)
+  survives without a check or a proof. It is thought to be equivalent,
+  because the flag is loaded at every allocation before it is read, but
+  the miter of the unit at 256 tags was not built. So `make mutants` fails.
+- `make soak` (seeds 1 to 12, eight rounds) was run once on the tree before
+  the last tracker and checker fixes and did not finish. Seeds 2, 3, 5, 7,
+  9 and 12 passed `test_soak`, seeds 1, 4, 6 and 10 failed on the causes
+  fixed or listed above, seed 11 failed on the error log above, and seed 8
+  did not finish. `test_contain_random` passed on every seed. The soak has
+  not been run again on this tree, apart from the replays of seeds 1, 6 and
+  10, which pass.
+- The sweeps of a hot reset pulse and a short link-down across the
+  allocation of a read's sub-requests (`dv/tests/test_hot_reset_reads.py`)
+  take 4 to 27 minutes each, so they run in `make regress` only. All six
+  passed on the tree before the tracker's hot-reset change. On this tree
+  `pulse_across_sub_requests`, `pulse_across_answer` and
+  `hot_reset_across_sub_requests` pass, and the other three were not run.
 - The 64 ms timeout setting is checked only in the `mkb_tag` unit testbench,
   with a read whose stamp is 199,990 ticks old.

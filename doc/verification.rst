@@ -1335,8 +1335,13 @@ as follows in the pass:
 
 The requester reset sweeps of ``test_hot_reset_reads`` (see `Requester
 resets with reads in flight`_) were written to reach the two windows that
-reading the tracker had suggested for ``a_record_due``. All six pass, so
-neither window was reached. No sweep reproduces the ``a_alloc_owed`` stop of
+reading the tracker had suggested for ``a_record_due``. All six pass on the
+tree before the tracker's hot-reset change, so neither window was reached
+at the top level, where the splitter holds every allocation in the cycle
+after a down. On this tree ``pulse_across_sub_requests``,
+``pulse_across_answer`` and ``hot_reset_across_sub_requests`` pass
+(``dv/run_top.py --jobs 3`` with the three names, seed 1), and the other
+three were not run. No sweep reproduces the ``a_alloc_owed`` stop of
 seed 1 either, which follows a hot reset and 2,048 cycles of link-down under
 the full soak traffic.
 

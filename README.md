@@ -138,7 +138,7 @@ the releases named for this project, and they run together on Verilator
 | command | what it does |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the design and on the design with its checkers |
-| `make test` | unit testbenches on fixed seeds and the cocotb top-level tests, without the four long tests of `dv/regress_only.txt` |
+| `make test` | unit testbenches on fixed seeds and the cocotb top-level tests, without the long tests listed in `dv/regress_only.txt` |
 | `make elab` | Yosys reads the synthesis view and checks for latches, loops, undriven and multiply driven nets |
 | `make prove-ci` | the SymbiYosys proofs of `formal/ci.txt`, which finish in minutes |
 | `make mutants-ci` | one mutant row per unit (`dv/mutants/ci.txt`) |

@@ -22,8 +22,8 @@ The runner collects the cocotb tests of every ``dv/tests/test_*.py`` module
 ``test_contain``, ``test_aer``, ``test_aer_gaps``, ``test_db``,
 ``test_leak``, ``test_piece_records``, ``test_reset_cases``,
 ``test_tracker_cases``, ``test_soak``, ``test_soak_cases``,
-``test_hot_reset_reads``, ``test_down_commit``, ``test_coverage_bins`` and
-``test_regress``)
+``test_hot_reset_reads``, ``test_down_commit``, ``test_old_link_errors``,
+``test_coverage_bins`` and ``test_regress``)
 into one suite, and ``make test-top`` first runs the plain Python checks of
 the read cutting functions (``dv/tests/test_readmodel_unit.py``). It builds
 ``mkb_top`` from ``rtl/mkb.f`` and ``rtl/sva.f`` with
@@ -38,7 +38,9 @@ that makes it fail::
    top/example  the open item that makes it fail
 
 On this tree it lists ``top/soak_seed_4_round_3``, which fails on a fault
-of the reference model (see Soak results).
+of the reference model (see Soak results), and
+``top/late_old_error_after_reset``, which fails on the design (see Errors of
+old-link writes).
 
 ``make test-top`` leaves out the tests listed in ``dv/regress_only.txt``,
 so that CI stays within its time on a 2-core machine, and prints each one
@@ -957,6 +959,77 @@ error bits of Device Status and Signaled Target Abort. Every test reads the
 AER registers, Device Status and the Status register after each request and
 compares them with it, and counts the error messages of each kind. The MSI-X
 error vector of an advisory error is not checked.
+
+Errors of old-link writes
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The error of a posted write that is dropped for UR or CA, or forwarded with
+EP set, is raised when the write leaves the posted buffer.
+``test_old_link_errors`` holds the write there while side A goes down. B
+withholds its posted header credits, and A sends sixteen 32-byte writes
+toward B, which fill the posted queue of B, then a 256-byte write, a
+poisoned 64-byte write, a 16-byte write from a requester off the allow list
+(CA), a 16-byte write that misses every BAR (UR) and a good 16-byte write.
+Note that a write leaves the posted buffer when it enters the posted queue of
+B, not when it leaves on the link. Without the writes ahead, the errors were
+raised about 20 cycles after the writes arrived, while B still withheld its
+credits. The old host has every reporting enable and SERR# Enable set, so an
+error raised before the down event would send a message. Each test runs two
+rounds, one with a hot reset pulse of A followed 200 cycles later by a
+link-down, and one with a link-down of 2,048 cycles. A is then enumerated
+again, and its new host sets every reporting enable, SERR# Enable, clears
+both AER mask registers, sets Bus Master Enable and enables the MSI-X error
+vector.
+
+The tests read the AER registers, Device Status and the Status register of
+function A with raw configuration reads whose answers go to the test, not to
+the scoreboard, and compare them with the AER model of ``test_aer_gaps``. The
+tests add to that model the function reset of Device Status and Signaled
+Target Abort. Error messages are taken off A's stream, also while the shim
+decodes nothing there, and so are the writes to the error vector's address.
+The counters ``UR``, ``CA`` and ``RX_POISONED`` of A must each rise by one,
+and the APB error logs of A must hold the CA write as first and the UR write
+as last entry. Every forwarded write must reach B, the poisoned one with EP
+set. Each round ends with an unexpected completion on A's new link, which
+must send ERR_NONFATAL and the error-vector write, so that the reporting
+paths of the new link are known to work.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 68
+
+   * - Test
+     - What it checks
+   * - ``test_late_old_error_after_reset``
+     - B grants its credits only after the new host's setup, so the three
+       errors are raised after function A was reset. They are counted and
+       logged, but the AER status, First Error Pointer, header log, Device
+       Status and Status of function A keep their values, and no error
+       message and no error-vector write leave on A
+   * - ``test_early_old_error_before_reset``
+     - Twelve lookup-table HI writes queued behind the old writes and APB
+       reads on both ports keep the flush of A's old link going, and B grants
+       its credits in the second cycle in which A is down. APB reads of
+       ``WIN_CTRL`` of A must show the old link's value in an access that
+       starts at least 8 cycles after the last old write left on B, so the
+       errors were raised before the function reset. The sticky AER status,
+       pointer and header log then hold the three errors under the old masks,
+       Device Status and Status are clear after the function reset, and no
+       error message or error-vector write leaves on A from the first old
+       write on
+
+Both tests simulate about 10,700 cycles on seed 1 and took 58 s to 92 s of
+wall-clock time each on a loaded 8-core machine. On this tree
+``test_early_old_error_before_reset`` passes, with ``WIN_CTRL`` still read
+as open 45 and 51 cycles after the last old write left. The flush ended
+about 85 cycles after the down event. ``test_late_old_error_after_reset``
+fails and is listed as a known failure. After the late writes have left, function A
+reads Uncorrectable Error Status 00109000h (Poisoned TLP, Completer Abort and
+Unsupported Request), First Error Pointer 12, Device Status 0Ah (Non-Fatal
+Error and Unsupported Request Detected) and Status 8810h (Detected Parity
+Error and Signaled Target Abort), and A sends two ERR_NONFATAL messages and
+two error-vector writes on its new link, in each round. The counters and
+error logs match.
 
 Doorbell, MSI-X and lookup-table tests
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

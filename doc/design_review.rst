@@ -301,7 +301,9 @@ or run that covers it. A finding whose test does not exist yet says so.
        ``formal/mkb_tag_race.sby``, whose earlier counterexamples were faults
        of its harness (a completion with T8 set counted as naming the tag,
        and a wrapping slot check) and which passes at depth 21 since they
-       were fixed.
+       were fixed; proofs ``formal/mkb_tag_once_ones.sby`` (one record per
+       allocation in all-ones mode, by induction) and
+       ``formal/mkb_tag_once.sby`` (both modes, bounded at depth 18).
    * - R24
      - The peer goes down with 256 reads outstanding. A flush that fails
        one tag per cycle and an emitter that answers one read per piece must

@@ -1513,7 +1513,12 @@ link-down.
        originator link-down or an abort of its chain. A record without a
        slot answers a read that was accepted without tags. No tag is handed
        out while it still owes a record.
-     - bounded, depth 18 (abc bmc3)
+     - bounded, depth 18 (abc bmc3), in both completion modes
+   * - ``mkb_tag_once_ones``
+     - The properties of ``mkb_tag_once`` in all-ones mode (``cpl_mode``
+       held at 1).
+     - k-induction at depth 3 (smtbmc with bitwuzla), with the invariants
+       and properties of the reuse proof and the invariants below
    * - ``mkb_tag_race``
      - A completion that carries a whole sub-request in one half, with
        type CplD, T9 and T8 clear, status SC and the right requester ID,
@@ -1607,6 +1612,47 @@ past the table. Records for such tags are not checked by the invariants.
 The invariants are not mirrored in a bound checker. The port checker below
 checks the properties themselves in simulation.
 
+Invariants of the once proof
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``mkb_tag_once_ones`` (defines ``MKB_ONCE_INDUCTION`` and ``MKB_ALL_ONES``)
+adds these invariants to those of the reuse proof. All of them, the reuse
+properties and the once properties are proved together. In this proof the
+context copies are the plain ones, and the invariants read their words.
+The harness's count of open answers without tags saturates at 15, because
+answers lost at an originator link-down are never taken off it, and a count
+that wraps to 0 would flag the next answer.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Group
+     - Invariants
+   * - Entry state
+     - A tag that is reserved, pending, complete, failed, failed in
+       quarantine or failed and cancelled owes a record. An answered tag owes
+       one exactly while its record is still inside the tracker. An idle,
+       orphaned, cancelled or quarantined tag owes no record or is exempt,
+       and so is a tag marked for a drop. A tag that holds its slot, or whose
+       free is in the registered port, owes no record.
+   * - Records
+     - The record being read and every record in the emitter FIFO name a
+       tag below ``TAGS`` that owes a record and carry that tag's read, and
+       a drop among them is for an exempt tag. An answer without tags in the
+       emitter is counted by the harness.
+   * - Context words
+     - The context word of a tag that owes a record holds its read's tag.
+       Every chain link written since the tag's allocation, the link read
+       with a record and the successor being followed name tags below
+       ``TAGS``.
+   * - Link events and chains
+     - The tracker's registered link-down flags match the harness's. The
+       abort walker is idle. While a read is still allocating, its last tag
+       has an abort hand-over or a drop mark only if the harness has
+       exempted the rest of the read or has seen an originator link-down in
+       the last two cycles.
+
 Assumptions
 ~~~~~~~~~~~
 
@@ -1679,16 +1725,61 @@ least 69 to cover that life, and the harness also allows longer lives,
 because departures, records and frees may wait. ``mkb_tag_reuse`` is
 therefore proved by induction, which covers every trace.
 
-``mkb_tag_once`` is bounded. Its induction would need invariants over the
-chain links, the abort walker and the words of the context copies, which
-have not been written. With the completion lanes active it runs to depth
-18. The first data record can come in step 15 (``mkb_tag_cover_data``
-reports it in step 16), so the run checks the first records of every kind
-but not a whole tag life, and a reuse of a tag after a timeout and
-quarantine is out of its reach. ``abc bmc3`` needs about twice the time for
-each added step from step 15 on, so depth 69 is out of reach as well. A
-once run to depth 69 with the completion lanes idle, which would cover the
-longest life that ends by timeout, has not been run.
+``mkb_tag_once_ones`` is proved by induction, so in all-ones mode it
+covers every tag life, however long. In completer-abort mode the proof is
+bounded. A failure record there hands the rest of its read to the abort
+walker, which follows the chain links in the context copies. A link can
+name a tag that an originator link-down has cancelled, and such a tag can be
+dropped at the queue head and released while the walker still has aborted
+reads queued. Whether the walker always passes that tag before it is handed
+out again depends on cycle counts: the walker's backlog (up to four aborted
+reads of up to three tags each) against the release path (the drop, the
+free search and the free count, which lags by three cycles). An induction
+in this mode needs invariants that count those cycles and tie every walker
+entry to the read it came from, and they have not been written. A run in
+both modes, with the invariants above and first invariants for the walker,
+failed in its induction step on a cancelled tag whose predecessor still gave
+a data record after an abort hand-over, a chain state that none of them
+covers.
+
+``mkb_tag_once`` therefore still runs to depth 18 in both modes. The first
+data record can come in step 15 (``mkb_tag_cover_data`` reports it in step
+16), so the run checks the first records of every kind but not a whole tag
+life. A life that ends by timeout needs depth 69 (see above), and a bounded
+run of that depth is out of reach. The solver time of ``abc bmc3`` doubles
+or more with each step from about step 13 on, also with ``timeout_ticks``
+held at 1 and also with the completion lanes idle. The table gives the
+total time at which each run passed a step. The timebase cannot be
+shortened further at 8 tags, because the quarantine period must last at
+least one sweep round of 8 cycles, and a tick of 1 cycle instead of 2 would
+shorten the life by about 3 cycles only. Exactly-once completion over a
+whole tag life is therefore proved in all-ones mode only. In
+completer-abort mode that check is unmet.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 52 16 16 16
+
+   * - Run of the once properties, ``abc bmc3``
+     - Step 14
+     - Step 15
+     - Step 16
+   * - Completion lanes active, ``timeout_ticks`` held at 1
+     - 55 s
+     - 82 s
+     - stopped
+   * - Completion lanes idle, any ``timeout_ticks``
+     - 16 s
+     - 30 s
+     - 56 s (step 17 in 173 s)
+   * - Completion lanes idle, ``timeout_ticks`` held at 1
+     - 19 s
+     - 40 s
+     - 68 s
+
+smtbmc with yices on the once harness took 90 s for step 13 alone, and
+``abc pdr`` in prove mode had not converged after 10 minutes. These runs
+were cut short and are not part of ``make prove``.
 
 ``mkb_tag_race`` needs the first final completion to meet the sweep visit of
 its tag in each of the 8 phases of the sweep round, and its properties are
@@ -1745,6 +1836,13 @@ and 3 with both, which is this tree.
      - PASS
      - 3
      - 252 s
+   * - ``mkb_tag_once_ones``
+     - prove, smtbmc bitwuzla
+     - 3
+     - yes
+     - PASS, successful proof by k-induction
+     - 3
+     - 836 s (634 s in a run of its own)
    * - ``mkb_tag_race``
      - bmc, abc bmc3
      - 21
@@ -1866,12 +1964,23 @@ first in a run of its own (``scripts/prove.sh build/formal
 mkb_tag_race``, 801 s at a load of about 20). On tree 1 the race properties, then clocked assertions, passed a bounded run
 of depth 20 in 777 s, which checks the cycles up to step 18: every verdict
 of a final completion in steps 10 to 15 and the records of those in steps
-10 to 13. ``make prove-ci`` runs the proofs of ``formal/ci.txt`` two at a
-time: reuse, once, timeout, flush, the two RAM model checks and the ordering
-proof. The nine cover runs are left to ``make prove`` to keep CI within its
-time. The CI set takes about 37 minutes of solver time on this loaded
-machine, so about 19 minutes with two at a time. It has not been timed on
-its own on a 2-core machine.
+10 to 13.
+
+With the once invariants, the all-ones assumption and the saturating count
+of answers without tags added to the harness, ``make prove`` ran again with
+``PROVE_JOBS=2``, pinned to three cores, at a load of about 20 to 25. All 18
+proofs passed and none failed in about 60 minutes of wall time: reuse in
+872 s, once in 416 s, once in all-ones mode in 836 s, race in 2,013 s,
+timeout in 742 s, flush in 610 s, the two RAM model checks in 22 s and
+29 s, the ordering proof in 16 s and the nine cover runs in 71 s to 309 s,
+each reached at the step in the table.
+
+``make prove-ci`` runs the proofs of ``formal/ci.txt`` two at a time:
+reuse, once, once in all-ones mode, timeout, flush, the two RAM model
+checks and the ordering proof. The nine cover runs are left to ``make
+prove`` to keep CI within its time. The CI set takes about 51 minutes of
+solver time on this loaded machine, so about 26 minutes with two at a time.
+It has not been timed on its own on a 2-core machine.
 
 The induction step of ``mkb_tag_reuse`` did not finish in 25 minutes with
 yices, and ``abc pdr`` did not converge in 10 minutes. With bitwuzla it
@@ -1882,6 +1991,18 @@ breaks ``inv_visit`` (a visit ends a quarantine while the tag is still in
 its quarantine time), so ``scripts/prove.sh`` reports FAIL (UNKNOWN). The
 base case of depth 3 is too short to reach that case, so a fault found by
 induction alone comes without a trace from reset.
+
+Two planted faults, each in a copy of ``mkb_tag_entry.v``, show that the
+once proofs can fail. In the first, a timed-out entry stays failed in
+quarantine when the emitter picks it, so its read is answered twice.
+``mkb_tag_once`` fails at step 13 on ``once_slot`` and ``once_drop`` in
+111 s, and the induction step of ``mkb_tag_once_ones`` fails on
+``inv_read`` in 222 s. In the second, the flush pass frees a pending entry
+without an answer. ``mkb_tag_once`` fails at step 14 on ``once_owed`` in
+110 s, and the induction step of ``mkb_tag_once_ones`` fails on
+``once_inv_none`` in 180 s. The ``mkb_tag_once_ones`` runs were induction
+steps alone, which sby reports as UNKNOWN and ``scripts/prove.sh`` counts as
+a failure.
 
 On tree 1, ``mkb_tag_race`` with the SECDED context copies and ``abc
 bmc3`` passed step 17 after 486 s of solver time, against 164 s with the

@@ -180,6 +180,9 @@ module mkb_tag_harness #(
 `ifdef MKB_PROVE_ANSWER
     assume (in_timeout_ticks == `MKB_STAMP_W'd1);
 `endif
+`ifdef MKB_ALL_ONES
+    assume (in_cpl_mode);
+`endif
 `ifdef MKB_LINK_UP
     assume (!in_egress_down);
 `endif
@@ -634,7 +637,10 @@ module mkb_tag_harness #(
 
       // Reads answered without tags
       if (alloc_fire && alloc_notag) begin
-        if (!(em_fire && em_noslot)) notag_open_reg <= notag_open_reg + 1'b1;
+        // Saturate, so that a count left by lost answers never wraps to 0
+        if (!(em_fire && em_noslot) && notag_open_reg != 4'hf) begin
+          notag_open_reg <= notag_open_reg + 1'b1;
+        end
         if (notag_open_reg == 4'd0) notag_age_reg <= '0;
       end else if (em_fire && em_noslot && notag_open_reg != 4'd0) begin
         notag_open_reg <= notag_open_reg - 1'b1;
@@ -947,6 +953,101 @@ module mkb_tag_harness #(
       assert property (@(posedge clk)
           !rst_n || st != ST_QUARANTINED || !live || !u_tag.quar_seen_reg[tag] || gen_age == 2'd0 ||
           gen_age == 2'd1 && qage > QAGE_W'(u_tag.u_sweep.prescale_reg));
+    end
+  endgenerate
+`endif
+
+`ifdef MKB_ONCE_INDUCTION
+  // Invariants that make the once proof inductive in all-ones mode, together
+  // with those of the reuse proof. The abort walker stays idle in that mode.
+  function automatic owes_record(input [3:0] st);
+    owes_record = st == 4'd1 || st == 4'd2 || st == 4'd3 || st == 4'd4 || st == 4'd7 || st == 4'd11;
+  endfunction
+
+  function automatic gives_none(input [3:0] st);
+    gives_none = st == 4'd0 || st == 4'd5 || st == 4'd6 || st == 4'd10 || st == 4'd13;
+  endfunction
+
+  wire [TAGS-1:0] owes_nothing = ~owed_reg | exempt_reg;
+  wire [`MKB_EM_W-1:0] read_record = u_tag.u_emit.read_rec;
+  wire [IDX_W-1:0] read_index = read_slot[IDX_W-1:0];
+  wire [`MKB_OTAG_W-1:0] read_owner = id_reg[read_index];
+  wire [1:0] prev_hand = u_tag.hand_reg[2*chain_prev_reg[IDX_W-1:0]+:2];
+
+  // Settings, link events and the open chain
+  once_inv_mode :
+  assert property (@(posedge clk) !rst_n || in_cpl_mode == cpl_mode_reg && cpl_mode_reg);
+  once_inv_link_events :
+  assert property (@(posedge clk)
+      !rst_n || u_tag.ingress_down_reg == ingress_recent_reg[0] && u_tag.egress_down_reg == egress_down_reg);
+  once_inv_walk_off :
+  assert property (@(posedge clk)
+      !rst_n || !u_tag.u_emit.walk_valid_reg && u_tag.u_emit.abort_count_reg == 3'd0);
+  once_inv_chain :
+  assert property (@(posedge clk)
+      !rst_n || !chain_open_reg || chain_prev_reg < TAGS &&
+      (chain_exempt_reg || ingress_recent_reg != 2'b00 ||
+       prev_hand != 2'd2 && !u_tag.drop_reg[chain_prev_reg[IDX_W-1:0]]));
+
+  // Records on their way to the emitter port
+  once_inv_notag :
+  assert property (@(posedge clk) !rst_n || !u_tag.u_emit.notag_valid_reg || notag_open_reg != 4'd0);
+  once_inv_read :
+  assert property (@(posedge clk)
+      !rst_n || !u_tag.u_emit.read_valid_reg || read_slot < TAGS && owed_reg[read_index] &&
+      read_record[`MKB_EM_OTAG] == read_owner);
+  once_inv_free :
+  assert property (@(posedge clk)
+      !rst_n || !u_tag.free_valid_reg || u_tag.free_tag_reg < TAGS &&
+      !owed_reg[u_tag.free_tag_reg[IDX_W-1:0]]);
+
+  // Chain links name tags of the table
+  once_inv_follow :
+  assert property (@(posedge clk)
+      !rst_n || !u_tag.u_emit.follow_valid_reg || u_tag.u_emit.follow_tag_reg < TAGS);
+  once_inv_read_link :
+  assert property (@(posedge clk)
+      !rst_n || !u_tag.u_emit.read_valid_reg || read_slot >= TAGS || !u_tag.next_valid_reg[read_index] ||
+      u_tag.u_emit.link_rdata < TAGS);
+
+  genvar entry;
+  generate
+    for (entry = 0; entry < 4; entry = entry + 1) begin : g_once_fifo
+      wire [1:0] em_pos = em_head + entry;
+      wire [`MKB_EM_W-1:0] record = u_tag.u_emit.em_fifo_reg[em_pos];
+      wire [`MKB_TAG_W-1:0] slot = record[`MKB_EM_SLOT];
+      wire [`MKB_OTAG_W-1:0] owner = id_reg[slot[IDX_W-1:0]];
+      wire dropped = record[`MKB_EM_KIND] == `MKB_EMK_DROP || u_tag.u_emit.em_drop_reg[em_pos];
+
+      once_inv_record :
+      assert property (@(posedge clk)
+          !rst_n || entry >= em_count || slot < TAGS && !record[`MKB_EM_NOSLOT] &&
+          owed_reg[slot[IDX_W-1:0]] && record[`MKB_EM_OTAG] == owner &&
+          (!dropped || exempt_reg[slot[IDX_W-1:0]]));
+    end
+
+    for (tag = 0; tag < TAGS; tag = tag + 1) begin : g_once_tag
+      wire [3:0] st = u_tag.state_reg[4*tag+:4];
+      wire [2:0] records = record_count[tag];
+      wire [`MKB_OTAG_W-1:0] owner = id_reg[tag];
+      // Bits 49 to 40 of the context word hold the read's tag
+      wire [65:0] stored = u_tag.u_emit.u_static.u_plain.mem[tag];
+      wire [`MKB_TAG_W-1:0] link = u_tag.u_emit.u_link.u_plain.mem[tag];
+
+      once_inv_owes :
+      assert property (@(posedge clk) !rst_n || !owes_record(st) || owed_reg[tag]);
+      once_inv_answered :
+      assert property (@(posedge clk) !rst_n || !is_answered(st) || owed_reg[tag] == (records != 3'd0));
+      once_inv_none :
+      assert property (@(posedge clk) !rst_n || !gives_none(st) || owes_nothing[tag]);
+      once_inv_drop :
+      assert property (@(posedge clk) !rst_n || !u_tag.drop_reg[tag] || owes_nothing[tag]);
+      once_inv_slot :
+      assert property (@(posedge clk) !rst_n || !slot_busy_reg[tag] || !owed_reg[tag]);
+      once_inv_link :
+      assert property (@(posedge clk) !rst_n || !u_tag.next_valid_reg[tag] || link < TAGS);
+      once_inv_static :
+      assert property (@(posedge clk) !rst_n || !owed_reg[tag] || stored[49:40] == owner);
     end
   endgenerate
 `endif

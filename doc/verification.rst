@@ -2049,11 +2049,12 @@ timeout in 742 s, flush in 610 s, the two RAM model checks in 22 s and
 each reached at the step in the table.
 
 ``make prove-ci`` runs the proofs of ``formal/ci.txt`` two at a time:
-reuse, once, once in all-ones mode, timeout, flush, the two RAM model
-checks and the ordering proof. The nine cover runs are left to ``make
-prove`` to keep CI within its time. The CI set takes about 51 minutes of
-solver time on this loaded machine, so about 26 minutes with two at a time.
-It has not been timed on its own on a 2-core machine.
+reuse, once, timeout, flush, the two RAM model checks and the ordering
+proof. The once proof in all-ones mode (10 to 14 minutes) and the nine cover
+runs are left to ``make prove`` to keep CI within its 60-minute budget on
+two cores. On the tree before the all-ones proof and its invariants, the CI
+set took 454 s of solver time in a CI run pinned to two cores (reuse 134 s,
+flush 133 s, timeout 113 s, once 60 s).
 
 The induction step of ``mkb_tag_reuse`` did not finish in 25 minutes with
 yices, and ``abc pdr`` did not converge in 10 minutes. With bitwuzla it

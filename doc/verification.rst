@@ -2477,7 +2477,9 @@ whole unit. ``formal/miter_harness.py`` writes the harness from the unit's
 port list. Both copies start with every register at zero, see ``rst_n`` low
 in the first cycle and the same free inputs after it, and the harness asserts
 in every later cycle that each output of the two copies is equal. The RAM
-simulation models are read in, with their injection ports idle. ABC first
+simulation models are read in (Yosys reads the units with ``-nosynthesis``,
+because its implied ``SYNTHESIS`` define would select the macros), with their
+injection ports idle. ABC first
 merges the registers that the two copies share by signal correspondence
 (``&scorr``), which starts from the common reset state, and pdr then proves
 that the assertions hold in every reachable state.
@@ -2486,8 +2488,11 @@ The rules of ``formal/miter_rules.tsv`` adapt a miter to one mutant. A
 qualified output is compared only while its qualifier holds, for example a
 data output only while its valid is set, where the unit that reads it ignores
 it otherwise. An assumption restricts the inputs of a module that is proved
-alone to what its unit can give it. Every rule gives its reason, and a rule
-whose reason rests on a simulation check rather than on the wiring says so.
+alone to what its unit can give it. A param rule builds both copies with a
+parameter set to a smaller value, for a unit whose full size does not fit the
+solver, and a proof made that way states its size. Every rule gives its
+reason, and a rule whose reason rests on a simulation check rather than on
+the wiring says so.
 A survivor that neither method proves is waived in
 ``dv/mutants/waivers.tsv`` with its reason. The requirements allow two
 waived rows.
@@ -2509,16 +2514,22 @@ was dropped, so none was drawn again, and every unit keeps at least eight
 rows.
 
 The verdicts below come from these runs on a shared 8-core machine whose load
-average stayed between 25 and 34, so every time is an upper bound:
+average stayed between 20 and 34, so every time is an upper bound:
 
-- ``MKB_JOBS=2 make mutants`` on this tree, with the default time-out of
-  1,500 s per row. It was stopped after 2,641 s (44 minutes) at the time
-  limit of the session, with verdicts for 33 rows: M01 to M48 in table
-  order, M51 and M52. M50 was still running, and M50 and the 65 rows from
-  M53 on did not run in that pass, so the pass did not finish.
+- ``MKB_JOBS=2 taskset -c 2,6,7 make mutants`` on this tree (the *second
+  pass*), started over all 99 rows with the default time-out of 1,500 s per
+  row. Its three cores were shared with other runs. After two hours it had
+  verdicts for the first 25 rows in table order (M01 to M37): 24 killed,
+  and M37 survived, which eqy proves equivalent. It was still running when this
+  section was written, so the rows from M38 on keep the verdicts of the runs
+  below.
+- An earlier ``MKB_JOBS=2 make mutants`` on this tree (the *first pass*).
+  It was stopped after 2,641 s (44 minutes), with verdicts for 33 rows: M01
+  to M48 in table order, M51 and M52. M50 and the 65 rows from M53 on did
+  not run in that pass.
 - ``MKB_JOBS=1 scripts/mutants.sh build/mutants M107 M108 M109 M110 M114
   M115 M116 M117 M118 M119 M120 M121 M122 M123`` on this tree, started
-  together with the pass to cover the rows at the end of the table (the
+  together with the first pass to cover the rows at the end of the table (the
   *tail run* below). It was stopped at the same time after M107 to M110
   and M114 to M118, so M119 to M123 did not run in it.
 - Before the tracker change, ``MKB_JOBS=2 scripts/mutants.sh build/mutants
@@ -2535,7 +2546,8 @@ average stayed between 25 and 34, so every time is an upper bound:
 Counted over the table, 93 rows are killed, 3 are proved equivalent, 2 are
 waived and 1 survives (M109 in ``mkb_tag``). No row ended in an error. Of
 the verdicts, 26 are not from this tree, and with one survivor ``make
-mutants`` fails. M110 and M123 were killed after the tracker testbench
+mutants`` fails. The second pass agrees with the first on every row that both
+reached. M110 and M123 were killed after the tracker testbench
 gained the two checks described below.
 
 .. list-table:: Mutant verdicts per unit
@@ -2658,40 +2670,40 @@ gained the two checks described below.
    :header: Row, Unit, Verdict, Run
    :widths: 10, 20, 25, 45
 
-   M01, ``mkb_cfg``, killed, make mutants
-   M02, ``mkb_cfg``, killed, make mutants
-   M03, ``mkb_cfg``, killed, make mutants
-   M04, ``mkb_cfg``, killed, make mutants
-   M06, ``mkb_order``, killed, make mutants
-   M10, ``mkb_edit``, killed, make mutants
-   M13, ``mkb_tx``, killed, make mutants
-   M16, ``mkb_rx``, killed, make mutants
-   M18, ``mkb_rx``, killed, make mutants
-   M19, ``mkb_rx``, killed, make mutants
-   M20, ``mkb_xlat``, killed, make mutants
-   M21, ``mkb_xlat``, killed, make mutants
-   M22, ``mkb_xlat``, killed, make mutants
-   M24, ``mkb_pbuf``, killed, make mutants
-   M25, ``mkb_pbuf``, killed, make mutants
-   M26, ``mkb_pbuf``, killed, make mutants
-   M27, ``mkb_pbuf``, killed, make mutants
-   M28, ``mkb_split``, killed, make mutants
-   M29, ``mkb_split``, killed, make mutants
-   M30, ``mkb_split``, killed, make mutants
-   M31, ``mkb_order``, killed, make mutants
-   M33, ``mkb_edit``, killed, make mutants
-   M34, ``mkb_tx``, killed, make mutants
-   M36, ``mkb_tx``, killed, make mutants
-   M37, ``mkb_rx``, proved equivalent, make mutants
-   M38, ``mkb_xlat``, killed, make mutants
-   M40, ``mkb_tag``, killed, make mutants
-   M45, ``mkb_err``, killed, make mutants
-   M46, ``mkb_err``, killed, make mutants
-   M47, ``mkb_db``, killed, make mutants
-   M48, ``mkb_db``, killed, make mutants
+   M01, ``mkb_cfg``, killed, second pass
+   M02, ``mkb_cfg``, killed, second pass
+   M03, ``mkb_cfg``, killed, second pass
+   M04, ``mkb_cfg``, killed, second pass
+   M06, ``mkb_order``, killed, second pass
+   M10, ``mkb_edit``, killed, second pass
+   M13, ``mkb_tx``, killed, second pass
+   M16, ``mkb_rx``, killed, second pass
+   M18, ``mkb_rx``, killed, second pass
+   M19, ``mkb_rx``, killed, second pass
+   M20, ``mkb_xlat``, killed, second pass
+   M21, ``mkb_xlat``, killed, second pass
+   M22, ``mkb_xlat``, killed, second pass
+   M24, ``mkb_pbuf``, killed, second pass
+   M25, ``mkb_pbuf``, killed, second pass
+   M26, ``mkb_pbuf``, killed, second pass
+   M27, ``mkb_pbuf``, killed, second pass
+   M28, ``mkb_split``, killed, second pass
+   M29, ``mkb_split``, killed, second pass
+   M30, ``mkb_split``, killed, second pass
+   M31, ``mkb_order``, killed, second pass
+   M33, ``mkb_edit``, killed, second pass
+   M34, ``mkb_tx``, killed, second pass
+   M36, ``mkb_tx``, killed, second pass
+   M37, ``mkb_rx``, proved equivalent, second pass
+   M38, ``mkb_xlat``, killed, first pass
+   M40, ``mkb_tag``, killed, first pass
+   M45, ``mkb_err``, killed, first pass
+   M46, ``mkb_err``, killed, first pass
+   M47, ``mkb_db``, killed, first pass
+   M48, ``mkb_db``, killed, first pass
    M50, ``mkb_tag``, killed, before the tracker change (not run since)
-   M51, ``mkb_rx``, killed, make mutants
-   M52, ``mkb_rx``, proved equivalent, make mutants
+   M51, ``mkb_rx``, killed, first pass
+   M52, ``mkb_rx``, proved equivalent, first pass
    M53, ``mkb_rx``, killed, earlier tree
    M54, ``mkb_rx``, killed, earlier tree
    M55, ``mkb_rx``, killed, earlier tree
@@ -2777,17 +2789,30 @@ The rows that are not killed are these:
   ``mkb_cfg`` (M96) from reset was built but not proved: the run reached its
   limit of 2,400 s in pdr, and signal correspondence merged only a few
   percent of the registers of the two copies, which points to a fault in how
-  the miter starts them, not found yet. ``mkb_cplbuf`` (M115) holds RAM
-  macros and was not tried.
-- M109 (``mkb_tag``) survives. It sets the reset value of ``last_reg`` to
-  all ones. The flag of a tag is read only by the emitter, for a tag that it
-  answers or that it walks in an aborted chain, and both need an allocation
-  of that tag, which loads the flag from the record. Read that way, the
-  mutant is equivalent, but it is not proved. The miter of
-  ``scripts/prove_equivalent.sh`` drives ``mkb_tag`` at 256 tags with free
-  inputs, which can report a departure for a tag that was never allocated,
-  and a miter under the contract of the tracker proof harness at 8 tags has
-  not been built. ``make mutants`` fails on this row.
+  the miter starts them, not found yet. The M109 miter below merges as
+  little for a cause in the design, so the M96 run need not show a fault of
+  the harness either, but that was not checked. ``mkb_cplbuf`` (M115) holds
+  RAM macros and was not tried.
+- M109 (``mkb_tag``) survives without a check or a proof. It sets the
+  reset value of ``last_reg`` to all ones. The flag of a tag is read only by
+  the emitter, at its read index and at its walker's index. The read index
+  is a tag taken from the ready search, whose entries have left the idle
+  state, which only an allocation does. The walker's index comes from a link
+  word, which holds the tag allocated in the cycle that wrote it. Every
+  allocation loads the flag from the record, so the mutated value is never
+  read, and no test can show a difference. The miter from reset was built
+  with ``PROVE_METHOD=miter PROVE_TIMEOUT=5400 scripts/prove_equivalent.sh
+  M109`` at 8 tags, set by a param rule in ``formal/miter_rules.tsv``. The
+  unit at 256 tags holds about 32 times the state and was not tried. The
+  argument above
+  does not depend on the tag count. The merged miter holds 31,714 cells and,
+  after folding, about 10,400 registers. Signal correspondence merged only
+  about 1,100 of them. The flags that differ feed the emitter's read path in
+  the induction step, and the invariant that confines a differing flag to a
+  tag never allocated is no equivalence of registers, so nearly every
+  register of the two copies stays apart. pdr then reached its 5,400 s limit
+  without a result on cores shared with other runs. The mutant is not
+  proved, and ``make mutants`` fails on this row.
 - M110 (``mkb_tag``) is killed. It sets ``flush_block_reg`` to all ones in
   reset, so ``flush_busy`` is high in the second cycle after reset although
   ``egress_down`` never rose. The ``mkb_tag`` testbench checks in each of

@@ -27,6 +27,8 @@ for line in open(rules_path):
         qualified[fields[3]] = fields[4]
     elif fields[2] == "assume":
         assumptions.append(fields[4])
+    elif fields[2] == "param":
+        continue
     else:
         sys.exit("miter: unknown rule kind %s" % fields[2])
 

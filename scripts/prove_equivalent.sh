@@ -2,7 +2,7 @@
 # Prove a surviving mutant equivalent to the original with eqy, or from reset with a miter
 set -euo pipefail
 id=${1:?usage: scripts/prove_equivalent.sh MUTANT_ID [OUT]}
-out=${2:-build/equivalent}/$id
+out=$(realpath -m "${2:-build/equivalent}/$id")
 : "${FLOW_HOME:?FLOW_HOME must point to the OpenROAD flow scripts}"
 export TMPDIR=/tmp
 limit=${PROVE_TIMEOUT:-1200}
@@ -30,7 +30,7 @@ for macro in fakeregfile_128x64 fakeregfile_64x64 fakeram_256x64 fakeram7_256x25
 done
 section=""
 for side in gold gate; do
-  section+="[$side]"$'\n'"$libs""read_verilog -sv -DSYNTHESIS -I$PWD/rtl $PWD/$out/$side/$name$others"$'\n'
+  section+="[$side]"$'\n'"$libs""read_verilog -sv -DSYNTHESIS -I$PWD/rtl $out/$side/$name$others"$'\n'
   section+="prep -top $module"$'\n\n'
 done
 cat >"$out/prove.eqy" <<EQY
@@ -55,9 +55,12 @@ fi
 # the first cycle and the same free inputs after it, and abc pdr proves that their outputs
 # never differ. The RAM simulation models are read in. Logic that the two copies share is
 # merged before the proof, so the solver sees only the cone of the mutated line. The mutated
-# module alone is tried first, then the whole unit, whose outputs are what counts.
+# module alone is tried first, then the whole unit, whose outputs are what counts. A param rule
+# of formal/miter_rules.tsv builds both copies at a reduced size, which the proof must state.
 read_side() {
-  echo "read_verilog -sv -I$PWD/rtl $PWD/$out/$2/$name$others"
+  echo "read_verilog -sv -nosynthesis -I$PWD/rtl $out/$2/$name$others"
+  awk -F'\t' -v id="$id" -v top="$1" '$1 == id && $2 == top && $3 == "param" {
+    printf "chparam -set %s %s %s\n", $4, $5, top }' formal/miter_rules.tsv
   echo "hierarchy -top $1; proc; flatten; memory -nomap; memory_map; opt_clean"
   echo "rename $1 ${2}_unit"
 }

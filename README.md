@@ -186,7 +186,7 @@ The simulation figures below come from the top-level tests on this tree.
 | Layout of `mkb_xlat`, routed, both corners | no violation, no negative slack | 0 DRC violations; setup +554.5 ps (slow), +1,063.6 ps (fast); hold +11.7 ps (slow), +33.9 ps (fast); on the tree before its function reset was registered | `make pnr UNIT=mkb_xlat` |
 | Tracker proofs at 8 tags | pass | 17 of 17 pass in 638 s: reuse by k-induction, once (depth 18), race (depth 21), timeout liveness and flush (depth 48), two RAM model checks and nine cover points, each reached | `make prove`, `make prove-ci` |
 | Ordering proof of `mkb_order` | pass | a posted write at the head leaves within four cycles with credits, k-induction at depth 8 | `make prove-ci` |
-| Mutants | killed, at most two waived | 99 rows: 93 killed, 3 proved equivalent (eqy or a miter from reset), 2 waived with their reasons, 1 survived without a check (M109); 26 verdicts from earlier trees | `make mutants` |
+| Mutants | killed, at most two waived | 99 rows: 93 killed, 3 proved equivalent (eqy or a miter from reset), 2 waived with their reasons, 1 survived without a check (M109, its miter at 8 tags undecided), 0 errors; 25 verdicts from an unfinished `make mutants` pass on this tree, the others from earlier runs, 26 of them on earlier trees | `make mutants` |
 | Line and branch coverage per unit | 90 % or more each | lines 97.2 % (`mkb_rx`) to 100 %, branches 98.4 % (`mkb_cplbuf`) to 100 %, from every unit testbench and 104 of the 113 top-level tests of CI | `make coverage` |
 | Functional bins | every bin hit | 31 of 31 hit | `make coverage` |
 | Murphi completion model | passes in 5 minutes | 2.9 million states, about 1 minute | `make model` |
@@ -293,12 +293,18 @@ Budgets and flows not met or not run:
 - `make coverage` ran on every unit testbench and 104 of the 113 top-level
   tests of CI. The nine it did not reach in 84 minutes are listed in
   `dv/coverage_skip.txt`, so the figures above leave them out.
-- The mutant table has not been run in one pass on this tree. A
-  `make mutants` pass was stopped after 33 rows, 26 verdicts come from
-  earlier trees, and M109 in `mkb_tag` (the reset value of `last_reg`)
-  survives without a check or a proof. It is thought to be equivalent,
-  because the flag is loaded at every allocation before it is read, but
-  the miter of the unit at 256 tags was not built. So `make mutants` fails.
+- `make mutants` has not finished a pass on this tree. One pass over all 99
+  rows, two at a time on three shared cores, gave verdicts for the first 25
+  rows in table order (M01 to M37) in two hours, 24 killed and M37
+  survived, which eqy proves equivalent. It was still running when these
+  figures were written. The other rows keep the verdicts of earlier runs,
+  26 of them on earlier trees.
+- M109 in `mkb_tag` (the reset value of `last_reg`) survives without a check
+  or a proof. No test can show it, because the flag is loaded at every
+  allocation of a tag before it is read. Its miter from reset was built at
+  8 tags, as the row in `formal/miter_rules.tsv` says, and pdr stopped
+  undecided at its 5,400 s limit. The unit at 256 tags was not tried. So
+  `make mutants` fails.
 - `make soak` (seeds 1 to 12, eight rounds) was run once on the tree before
   the last tracker and checker fixes and did not finish. Seeds 2, 3, 5, 7,
   9 and 12 passed `test_soak`, seeds 1, 4, 6 and 10 failed on the causes

@@ -2715,9 +2715,9 @@ average stayed between 20 and 34, so every time is an upper bound:
   pass*), started over all 99 rows with the default time-out of 1,500 s per
   row. Its three cores were shared with other runs. After two hours it had
   verdicts for the first 25 rows in table order (M01 to M37): 24 killed,
-  and M37 survived, which eqy proves equivalent. It was still running when this
-  section was written, so the rows from M38 on keep the verdicts of the runs
-  below.
+  and M37 survived, which eqy proves equivalent. It was then stopped,
+  because at about 12 rows an hour it could not finish in the time left, so
+  the rows from M38 on keep the verdicts of the runs below.
 - An earlier ``MKB_JOBS=2 make mutants`` on this tree (the *first pass*).
   It was stopped after 2,641 s (44 minutes), with verdicts for 33 rows: M01
   to M48 in table order, M51 and M52. M50 and the 65 rows from M53 on did

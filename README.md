@@ -296,8 +296,8 @@ Budgets and flows not met or not run:
 - `make mutants` has not finished a pass on this tree. One pass over all 99
   rows, two at a time on three shared cores, gave verdicts for the first 25
   rows in table order (M01 to M37) in two hours, 24 killed and M37
-  survived, which eqy proves equivalent. It was still running when these
-  figures were written. The other rows keep the verdicts of earlier runs,
+  survived, which eqy proves equivalent. It was then stopped, because at
+  about 12 rows an hour it could not finish in the time left. The other rows keep the verdicts of earlier runs,
   26 of them on earlier trees.
 - M109 in `mkb_tag` (the reset value of `last_reg`) survives without a check
   or a proof. No test can show it, because the flag is loaded at every

@@ -97,12 +97,12 @@ synth-top:
 GLS_UNITS ?= mkb_err mkb_edit mkb_split
 .PHONY: netlist-check
 netlist-check:
-	scripts/netlist_check.sh $(BUILD)/gls $(GLS_UNITS)
+	MKB_SYNTH_OUT=$(BUILD)/synth scripts/netlist_check.sh $(BUILD)/gls $(GLS_UNITS)
 
 # Top-level test with each named unit's netlist in place of its RTL, one unit at a time, outside CI
 .PHONY: netlist-top
 netlist-top: venv
-	PYTHON=$(VENV)/bin/python scripts/netlist_top.sh $(BUILD)/gls-top $(GLS_UNITS)
+	MKB_SYNTH_OUT=$(BUILD)/synth PYTHON=$(VENV)/bin/python scripts/netlist_top.sh $(BUILD)/gls-top $(GLS_UNITS)
 
 # Layout of one unit at both corners, outside CI
 pnr:

@@ -8,6 +8,7 @@ shift
 units=("$@")
 [[ ${#units[@]} -gt 0 ]] || { echo "netlist top: name at least one unit"; exit 1; }
 synth_out=${MKB_SYNTH_OUT:-build/synth}
+[[ $synth_out == /* ]] || synth_out=$root/$synth_out
 python=${PYTHON:-build/venv/bin/python}
 test_name=${MKB_NETLIST_TEST:-test_netlist_smoke}
 seed=${MKB_GLS_SEED:-1}
@@ -38,7 +39,7 @@ status=0
 results=()
 for unit in "${units[@]}"; do
   dir=$out/$unit
-  netlist=$root/$synth_out/$unit/results/asap7/$unit/base/1_2_yosys.v
+  netlist=$synth_out/$unit/results/asap7/$unit/base/1_2_yosys.v
   echo "netlist top: $unit: $(date +%T) start"
 
   # Refuse a missing or stale netlist

@@ -474,7 +474,10 @@ Netlist simulation
 ------------------
 
 A unit netlist is the flattened ``1_2_yosys.v`` that ``scripts/synth.sh``
-leaves in ``build/synth/<unit>/results/asap7/<unit>/base/``. It is simulated
+leaves in ``<unit>/results/asap7/<unit>/base/`` of its output folder. The
+make targets read it from ``$(BUILD)/synth``, where ``make synth`` puts it,
+and the scripts called alone read it from ``MKB_SYNTH_OUT`` (``build/synth``
+when unset). It is simulated
 with the ASAP7 cell models of the flow
 (``$FLOW_HOME/platforms/asap7/verilog/stdcell``, the ``*RVT*.v`` files and
 ``empty.v``, read where they lie) and the macro models in ``dv/gls/``. The
@@ -582,46 +585,101 @@ stops the build, because those cells then have no model. Icarus keeps the librar
 Results
 ~~~~~~~
 
-The top-level runs and the ``mkb_cplbuf`` and ``mkb_tag`` rows below were
-measured on this tree on seed 1, with the netlists that ``scripts/synth.sh
-build/synth <unit>`` gave on it, on a heavily loaded 8-core machine. The
-tracker netlist was synthesized after the change that registers the
-corrected context words of its completion lanes.
+Every run below was made on seed 1, on a heavily loaded 8-core machine, with
+the netlist that ``scripts/synth.sh`` gave on the tree named in the last
+column. Build is the Verilator build of the whole top level with the netlist
+in place, and Test is the simulation of ``test_netlist_smoke``.
 
 .. list-table:: Top-level smoke test with one unit netlist (``make netlist-top``)
    :header-rows: 1
-   :widths: 16 12 22 16 16
+   :widths: 14 11 11 11 11 14 28
 
    * - Unit
      - Cells
      - Result
      - Build
      - Test
+     - Tree
+     - Note
    * - mkb_err
      - 2,359
      - passed
      - 594 s
      - 144 s
+     - before ``82c6cf5``
+     - unit changed since
    * - mkb_edit
      - 6,034
      - passed
      - 678 s
      - 152 s
+     - before ``82c6cf5``
+     -
    * - mkb_split
      - 11,326
      - passed
      - 945 s
      - 187 s
+     - before ``82c6cf5``
+     -
    * - mkb_xlat
      - 23,403
      - passed
      - 1,339 s
      - 136 s
+     - before ``7f4caab``
+     - unit changed since
+   * - mkb_db
+     - 27,607
+     - passed
+     - 2,622 s
+     - 249 s
+     - ``8617e46``
+     - ``SIDE`` wrapper
+   * - mkb_order
+     - 30,042
+     - passed
+     - 4,244 s
+     - 329 s
+     - ``8617e46``
+     -
    * - none (RTL only)
      -
      - passed
      - about 450 s
      - 154 s
+     - before ``82c6cf5``
+     -
+
+The ``mkb_err``, ``mkb_edit`` and ``mkb_split`` rows come from a tree before
+the commit that first described this test, and the ``mkb_xlat`` row from a
+tree shortly after it. Two of those units have changed since. ``mkb_err``
+now holds its error messages toward a side from a down event until the
+function reset has taken effect, and ``mkb_xlat`` registers the function
+reset where it leaves the unit, so their rows are one change behind. The
+``mkb_db`` and ``mkb_order`` netlists were synthesized on ``8617e46``
+(27,607 cells in 438 s and 30,042 cells in 259 s). Their builds took longer
+than the earlier ones mainly because the three cores they were pinned to
+were shared with two other Verilator builds. Note that the smoke test
+reaches ``mkb_db`` only through the register writes of bring-up and four
+MSI-X vectors that are dropped while MSI-X is disabled, so its doorbells,
+scratchpads and MSI-X table are not exercised with its netlist in place.
+
+The top-level test with the netlist of ``mkb_rx``, ``mkb_cfg``, ``mkb_tx``,
+``mkb_pbuf``, ``mkb_cplbuf`` or ``mkb_tag`` in place has no result yet. The
+``mkb_rx`` and ``mkb_cfg`` netlists were synthesized on ``8617e46`` (47,404
+cells in 367 s and 37,114 cells in 308 s), and Verilator accepted the top
+level with either of them in place, but neither build had finished when
+these results were written. After 43 minutes the ``mkb_rx`` build was still
+compiling its precompiled header of 6 MB. ``mkb_tx`` and ``mkb_pbuf`` were
+queued behind them and not synthesized. ``mkb_cplbuf`` (76,465 cells) and
+``mkb_tag`` (117,143 cells) were not started, because their synthesis alone
+takes half an hour and more than an hour and their builds would take longer
+than those of the smaller units. Verilator reports one ``UNOPTFLAT`` warning
+on ``m_cd_first`` of the ``mkb_rx`` netlist, where some bits of the output
+vector feed the logic of others. It is a warning about simulation speed.
+Yosys ``check`` on that netlist, with the cells read from the slow-corner
+Liberty files and flattened, finds no combinational loop.
 
 Each unit was run with ``make netlist-top GLS_UNITS=<unit>`` or with several
 units named in one call. The RTL-only row is the same test built by
@@ -670,20 +728,21 @@ model.
      - not run, because the testbench waits on two internal registers
        (``held_busy_reg``, ``held_stream_reg``) that the netlist renames
    * - mkb_db
-     - passed, 5 outputs checked (``m_acc_rdata`` is read data)
+     - passed, 5 outputs checked (``m_acc_rdata`` is read data), also on
+       the netlist of ``8617e46``
      - not run for lack of time
    * - mkb_xlat
      - passed, 36 outputs checked
      - not run for lack of time
    * - mkb_order
-     - passed, 19 outputs checked
+     - passed, 19 outputs checked, also on the netlist of ``8617e46``
      - not run, and it would not build, because the testbench reads the
        credit counters inside the unit (``consumed_ph`` and others)
    * - mkb_cfg
      - passed, 56 outputs checked (APB ready and error among them)
      - not run for lack of time
    * - mkb_rx
-     - passed, 32 outputs checked
+     - passed, 32 outputs checked, and 33 on the netlist of ``8617e46``
      - not run for lack of time
    * - mkb_pbuf
      - passed, 21 outputs checked, after the read ready was qualified by
@@ -698,7 +757,8 @@ netlist-check``. The other rows come from earlier runs of the same script,
 on netlists of an earlier synthesis and with the library's UDP flip-flops in
 Verilator, and those of ``mkb_tx``, ``mkb_db``, ``mkb_xlat``, ``mkb_order``,
 ``mkb_cfg``, ``mkb_rx`` and ``mkb_pbuf`` had ``MKB_GLS_RESET_ONLY`` set. The
-unit testbench runs of ``mkb_err``, ``mkb_edit`` and ``mkb_split`` have not
+reset runs of ``mkb_db``, ``mkb_order`` and ``mkb_rx`` were repeated with
+that setting on the netlists of the top-level runs. The unit testbench runs of ``mkb_err``, ``mkb_edit`` and ``mkb_split`` have not
 been repeated with ``dv/gls/asap7_dff.v``. ``make netlist-check`` has not
 been run in one pass, and it fails as long as any unit testbench cannot run
 on its netlist.
@@ -730,8 +790,8 @@ The following has not been run, so its results are not known:
   read request of ``mkb_tx`` moved into its dispatch queue)
 * ``make synth`` of ``mkb_tag`` at 64 tags, the size of its layout
 * netlist simulation of the whole design, the top-level smoke test with the
-  netlist of ``mkb_db``, ``mkb_order``, ``mkb_cfg``, ``mkb_rx``, ``mkb_tx``,
-  ``mkb_pbuf``, ``mkb_cplbuf`` or ``mkb_tag`` in place, and the unit
+  netlist of ``mkb_cfg``, ``mkb_rx``, ``mkb_tx``, ``mkb_pbuf``,
+  ``mkb_cplbuf`` or ``mkb_tag`` in place, and the unit
   testbenches of ``mkb_tx``, ``mkb_db``, ``mkb_xlat``, ``mkb_order``,
   ``mkb_cfg``, ``mkb_rx`` and ``mkb_pbuf`` on their netlists (see Netlist
   simulation)

@@ -282,12 +282,18 @@ Budgets and flows not met or not run:
   `mkb_tx`, `mkb_db`, `mkb_xlat`, `mkb_order`, `mkb_cfg`, `mkb_rx`,
   `mkb_pbuf`, `mkb_cplbuf` and `mkb_tag` leave reset from X with every
   control output known (`make netlist-check`). A short top-level test
-  passes with the netlist of `mkb_err`, `mkb_edit`, `mkb_split` or
-  `mkb_xlat` in place of its RTL (`make netlist-top`). The other eight
-  units were not run in the top-level test, and the unit testbenches of
-  `mkb_tag`, `mkb_cplbuf`, `mkb_order`, `mkb_pbuf` and `mkb_tx` do not
-  build against a netlist because they read signals inside the unit. So
-  the netlist target does not pass for the whole design.
+  passes with the netlist of `mkb_err`, `mkb_edit`, `mkb_split`, `mkb_xlat`,
+  `mkb_db` or `mkb_order` in place of its RTL (`make netlist-top`, results
+  in `doc/synthesis.rst`). The `mkb_err` and `mkb_xlat` runs predate the
+  last change to those units. The builds with the netlist of `mkb_rx` or
+  `mkb_cfg` had not finished when the results were written, and those of
+  `mkb_tx`, `mkb_pbuf`, `mkb_cplbuf` and `mkb_tag` were not started,
+  because one such build takes more than an hour on a loaded machine and
+  the last two units also take half an hour and more than an hour to
+  synthesize. The unit testbenches of `mkb_tag`, `mkb_cplbuf`,
+  `mkb_order`, `mkb_pbuf` and `mkb_tx` do not build against a netlist
+  because they read signals inside the unit. So the netlist target does
+  not pass for the whole design.
 - The test command was not timed on a 2-core machine on this tree, and it
   may exceed the 60-minute CI budget there (see Building and testing).
 - `make coverage` ran on every unit testbench and 104 of the 113 top-level

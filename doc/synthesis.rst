@@ -643,6 +643,13 @@ in place, and Test is the simulation of ``test_netlist_smoke``.
      - 329 s
      - ``8617e46``
      -
+   * - mkb_cfg
+     - 37,114
+     - passed
+     - 1,895 s
+     - 169 s
+     - ``8617e46``
+     -
    * - none (RTL only)
      -
      - passed
@@ -657,22 +664,23 @@ tree shortly after it. Two of those units have changed since. ``mkb_err``
 now holds its error messages toward a side from a down event until the
 function reset has taken effect, and ``mkb_xlat`` registers the function
 reset where it leaves the unit, so their rows are one change behind. The
-``mkb_db`` and ``mkb_order`` netlists were synthesized on ``8617e46``
-(27,607 cells in 438 s and 30,042 cells in 259 s). Their builds took longer
+``mkb_db``, ``mkb_order`` and ``mkb_cfg`` netlists were synthesized on
+``8617e46`` (27,607 cells in 438 s, 30,042 cells in 259 s and 37,114 cells
+in 308 s). Their builds took longer
 than the earlier ones mainly because the three cores they were pinned to
 were shared with two other Verilator builds. Note that the smoke test
 reaches ``mkb_db`` only through the register writes of bring-up and four
 MSI-X vectors that are dropped while MSI-X is disabled, so its doorbells,
 scratchpads and MSI-X table are not exercised with its netlist in place.
 
-The top-level test with the netlist of ``mkb_rx``, ``mkb_cfg``, ``mkb_tx``,
+The top-level test with the netlist of ``mkb_rx``, ``mkb_tx``,
 ``mkb_pbuf``, ``mkb_cplbuf`` or ``mkb_tag`` in place has no result yet. The
-``mkb_rx`` and ``mkb_cfg`` netlists were synthesized on ``8617e46`` (47,404
-cells in 367 s and 37,114 cells in 308 s), and Verilator accepted the top
-level with either of them in place, but neither build had finished when
-these results were written. After 43 minutes the ``mkb_rx`` build was still
-compiling its precompiled header of 6 MB. ``mkb_tx`` and ``mkb_pbuf`` were
-queued behind them and not synthesized. ``mkb_cplbuf`` (76,465 cells) and
+``mkb_rx`` netlist was synthesized on ``8617e46`` (47,404 cells in 367 s),
+and Verilator accepted the top level with it in place, but the build had
+not finished when these results were written. After an hour it was still
+compiling its precompiled header of 6 MB. The ``mkb_tx`` and ``mkb_pbuf``
+runs were queued behind the others and had not finished either.
+``mkb_cplbuf`` (76,465 cells) and
 ``mkb_tag`` (117,143 cells) were not started, because their synthesis alone
 takes half an hour and more than an hour and their builds would take longer
 than those of the smaller units. Verilator reports one ``UNOPTFLAT`` warning
@@ -739,7 +747,8 @@ model.
      - not run, and it would not build, because the testbench reads the
        credit counters inside the unit (``consumed_ph`` and others)
    * - mkb_cfg
-     - passed, 56 outputs checked (APB ready and error among them)
+     - passed, 56 outputs checked (APB ready and error among them), also
+       on the netlist of ``8617e46``
      - not run for lack of time
    * - mkb_rx
      - passed, 32 outputs checked, and 33 on the netlist of ``8617e46``
@@ -757,8 +766,8 @@ netlist-check``. The other rows come from earlier runs of the same script,
 on netlists of an earlier synthesis and with the library's UDP flip-flops in
 Verilator, and those of ``mkb_tx``, ``mkb_db``, ``mkb_xlat``, ``mkb_order``,
 ``mkb_cfg``, ``mkb_rx`` and ``mkb_pbuf`` had ``MKB_GLS_RESET_ONLY`` set. The
-reset runs of ``mkb_db``, ``mkb_order`` and ``mkb_rx`` were repeated with
-that setting on the netlists of the top-level runs. The unit testbench runs of ``mkb_err``, ``mkb_edit`` and ``mkb_split`` have not
+reset runs of ``mkb_db``, ``mkb_order``, ``mkb_cfg`` and ``mkb_rx`` were
+repeated with that setting on the netlists of the top-level runs. The unit testbench runs of ``mkb_err``, ``mkb_edit`` and ``mkb_split`` have not
 been repeated with ``dv/gls/asap7_dff.v``. ``make netlist-check`` has not
 been run in one pass, and it fails as long as any unit testbench cannot run
 on its netlist.
@@ -790,8 +799,8 @@ The following has not been run, so its results are not known:
   read request of ``mkb_tx`` moved into its dispatch queue)
 * ``make synth`` of ``mkb_tag`` at 64 tags, the size of its layout
 * netlist simulation of the whole design, the top-level smoke test with the
-  netlist of ``mkb_cfg``, ``mkb_rx``, ``mkb_tx``, ``mkb_pbuf``,
-  ``mkb_cplbuf`` or ``mkb_tag`` in place, and the unit
+  netlist of ``mkb_rx``, ``mkb_tx``, ``mkb_pbuf``, ``mkb_cplbuf`` or
+  ``mkb_tag`` in place, and the unit
   testbenches of ``mkb_tx``, ``mkb_db``, ``mkb_xlat``, ``mkb_order``,
   ``mkb_cfg``, ``mkb_rx`` and ``mkb_pbuf`` on their netlists (see Netlist
   simulation)

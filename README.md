@@ -283,14 +283,14 @@ Budgets and flows not met or not run:
   `mkb_pbuf`, `mkb_cplbuf` and `mkb_tag` leave reset from X with every
   control output known (`make netlist-check`). A short top-level test
   passes with the netlist of `mkb_err`, `mkb_edit`, `mkb_split`, `mkb_xlat`,
-  `mkb_db` or `mkb_order` in place of its RTL (`make netlist-top`, results
-  in `doc/synthesis.rst`). The `mkb_err` and `mkb_xlat` runs predate the
-  last change to those units. The builds with the netlist of `mkb_rx` or
-  `mkb_cfg` had not finished when the results were written, and those of
-  `mkb_tx`, `mkb_pbuf`, `mkb_cplbuf` and `mkb_tag` were not started,
-  because one such build takes more than an hour on a loaded machine and
-  the last two units also take half an hour and more than an hour to
-  synthesize. The unit testbenches of `mkb_tag`, `mkb_cplbuf`,
+  `mkb_db`, `mkb_order` or `mkb_cfg` in place of its RTL (`make
+  netlist-top`, results in `doc/synthesis.rst`). The `mkb_err` and
+  `mkb_xlat` runs predate the last change to those units. The runs with the
+  netlist of `mkb_rx`, `mkb_tx` or `mkb_pbuf` had not finished when the
+  results were written, and those of `mkb_cplbuf` and `mkb_tag` were not
+  started, because one such build takes up to an hour and more on a loaded
+  machine and these two units also take half an hour and more than an hour
+  to synthesize. The unit testbenches of `mkb_tag`, `mkb_cplbuf`,
   `mkb_order`, `mkb_pbuf` and `mkb_tx` do not build against a netlist
   because they read signals inside the unit. So the netlist target does
   not pass for the whole design.

@@ -1,7 +1,7 @@
 # Forwarded read tracker model
 
 from . import tlp as T
-from .readmodel import byte_range, sub_requests, pieces
+from .readmodel import byte_range, failure_cycles, sub_requests, pieces
 
 EVT_CPL_UNEXP = 11
 EVT_RX_POISONED = 14
@@ -126,6 +126,15 @@ class ReadTracker:
         """
         if read.finished:
             return
+
+        # Accept the contested completions that reached the tracker before any tag of the read could fail.
+        # A complete sub-request behind the failed one is then freed by the abort without quarantine, as the
+        # rule on aborted reads in Completion tracking requires.
+        for sub in read.subs[read.head:]:
+            if sub.contested is not None and self.won_before_timeout(sub):
+                self.win_meeting(sub)
+        if read.finished:
+            return
         if not read.timed_out:
             read.timed_out = True
             self.env.log.info("read %r timed out (arrived in cycle %d)", read.raw, read.cycle)
@@ -155,6 +164,12 @@ class ReadTracker:
         self.advance(read)
         if len(queue) > before:
             queue[before].deadline = read.cycle + self.timeout_cycles() + TIMEOUT_SLACK_CYCLES
+
+    def won_before_timeout(self, sub):
+        """Whether a contested completion entered before the earliest cycle at which its read can fail."""
+        timeout = lowest_setting(self.model.timeout_history, sub.read.cycle)
+        earliest = sub.read.cycle + failure_cycles(timeout)[0]
+        return sub.contested_cycle < earliest - MEET_MARGIN_CYCLES
 
     def read_for(self, index, fields):
         """The open read of side index with this requester ID and tag."""
@@ -298,6 +313,7 @@ class ReadTracker:
                 # Either outcome is allowed, so the answer on the requester's side decides.
                 self.env.log.info("completion %r meets the timeout of its read (%d cycles after it)", raw, late)
                 sub.contested = (raw, fields, index)
+                sub.contested_cycle = self.env.cycle
                 # Keep the fence the completion got as it arrived, for when it turns out to have won
                 sub.contested_fence = self.posted_fence(index)
                 self.env.cover["completion meets the timeout"] += 1

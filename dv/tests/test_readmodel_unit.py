@@ -6,6 +6,10 @@ from pathlib import Path
 
 sys.path.insert(0, str(Path(__file__).resolve().parent.parent))
 
+from collections import Counter  # noqa: E402
+
+from tb import tlp as T  # noqa: E402
+from tb.reads import ReadTracker, EVT_CPL_UNEXP, EVT_CPL_TIMEOUT  # noqa: E402
 from tb.readmodel import byte_range, sub_requests, pieces, read_pieces, SubRequest, Piece  # noqa: E402
 
 checks = 0
@@ -78,5 +82,110 @@ expect(sum(p.length_dw for p in cut), 1024, "4 KiB read pieces add up")
 # Pieces of a partial read that ends inside a DW
 subs, cut = read_pieces(0x20F8, 3, 0xE, 0x3, 128, 128)
 expect(cut, [Piece(0x20F9, 9, 0x79, 2), Piece(0x2100, 2, 0x00, 1)], "partial read across a sub-request boundary")
+
+# Tracker model stand-ins
+class Quiet:
+    def __getattr__(self, name):
+        return lambda *args, **kwargs: None
+
+
+class Board:
+    def __init__(self):
+        self.local = [[], []]
+        self.posted = [[], []]
+        self.released = []
+
+    def release_tag(self, index, tag):
+        self.released.append((index, tag))
+
+
+class Env:
+    def __init__(self):
+        self.cycle = 0
+        self.log = Quiet()
+        self.fcov = Quiet()
+        self.cover = Counter()
+        self.scoreboard = Board()
+
+
+class Function:
+    devctl = 0
+    devctl2 = 0
+
+    def __init__(self, rid):
+        self.bus_rid = rid
+
+    def rid(self):
+        return self.bus_rid
+
+    def mps_bytes(self):
+        return 256
+
+    def mrrs_bytes(self):
+        return 256
+
+
+class Model:
+    def __init__(self, env, timeout_us, mode):
+        self.env = env
+        self.cpl_timeout = timeout_us
+        self.cpl_mode = mode
+        self.timeout_history = [(0, timeout_us)]
+        self.quarantine_history = [(0, 10)]
+        self.function = [Function(0x0100), Function(0x0200)]
+        self.events = []
+
+    def usable(self, index):
+        return True
+
+    def event(self, index, event, header=None):
+        self.events.append((index, event))
+
+
+def complete(tracker, env, sub, tag):
+    """Send the sub-request with its tag and answer it with one successful completion at the current cycle."""
+    tracker.departed(sub, tag, None)
+    length_dw = sub.spec.length_dw
+    cpl = T.completion(0x0300, T.CPL_SC, 0x0200, tag, sub.spec.byte_count, sub.spec.first_byte & 0x7F,
+                       data=[0] * length_dw)
+    return tracker.completion(1, cpl, T.parse(cpl.dws))
+
+
+# A complete sub-request behind one that times out in completer-abort mode is freed at once
+env = Env()
+model = Model(env, timeout_us=10, mode=0)
+tracker = ReadTracker(model)
+read_tlp = T.mem_read(0x10000, 768, rid=0x0300, tag=7)
+_, read = tracker.forward(0, read_tlp, T.parse(read_tlp.dws), 0x20000)
+expect(len(read.subs), 3, "768-byte read in three sub-requests")
+for number, sub in enumerate(read.subs):
+    tracker.departed(sub, 10 + number, None)
+env.cycle = 10 * 400 - 26
+outcome = complete(tracker, env, read.subs[2], 12)
+expect(outcome, ("cpl_contested",), "last completion of sub-request 2 26 cycles before the timeout is contested")
+env.cycle = 4200
+tracker.time_out(read)
+expect(read.subs[2].state, "freed", "the abort frees the complete sub-request")
+expect((1, 12) in env.scoreboard.released, True, "tag 12 is released at the abort, without quarantine")
+expect([T.parse(cpl.dws)["status"] for cpl in env.scoreboard.local[0]], [T.CPL_CA],
+       "the read is answered with one CA")
+expect(T.parse(env.scoreboard.local[0][0].dws)["byte_count"], 768, "the CA carries the Byte Count of sub-request 0")
+expect(sorted(model.events), [(1, EVT_CPL_TIMEOUT)], "one CPL_TIMEOUT and no CPL_UNEXP")
+expect(read.subs[0].quarantined and read.subs[1].quarantined, True, "the sub-requests that timed out are quarantined")
+
+# A completion that enters after the earliest failure still loses to the timeout
+env = Env()
+model = Model(env, timeout_us=10, mode=0)
+tracker = ReadTracker(model)
+_, read = tracker.forward(0, read_tlp, T.parse(read_tlp.dws), 0x20000)
+for number, sub in enumerate(read.subs):
+    tracker.departed(sub, 10 + number, None)
+env.cycle = 32 * 128 + 1
+expect(complete(tracker, env, read.subs[2], 12), ("cpl_contested",), "completion at the earliest failure is contested")
+env.cycle = 4300
+tracker.time_out(read)
+expect((1, 12) in env.scoreboard.released, False, "its tag stays in quarantine")
+expect(sorted(model.events), [(1, EVT_CPL_UNEXP), (1, EVT_CPL_TIMEOUT)], "it is counted as unexpected")
+
 
 print("readmodel: %d passed, 0 failed" % checks)

@@ -135,12 +135,12 @@ async def test_soak_seed_10_round_2(dut):
 
 @cocotb.test()
 async def test_soak_seed_4_round_3(dut):
-    """The first three soak rounds on stimulus seed 4, where the model sees a B2A tag come back early in round 3.
+    """The first three soak rounds on stimulus seed 4, where a complete B2A tag is freed by the abort of its read.
 
     In completer-abort mode the last 64-byte completion of a sub-request of a read from b arrives 26 cycles before
-    the read's earliest timeout and completes its tag. An earlier sub-request then times out, and the abort of the
-    chain frees the complete tag at once. The model takes the CA answer as a loss of that completion and stops at
-    the tag reuse check when the tag leaves on a again about 1,200 cycles later.
+    the read's timeout in the model's bound and completes its tag. An earlier sub-request then times out, and the
+    abort of the chain frees the complete tag at once, so it leaves on a again about 1,200 cycles later. The model
+    used to take the CA answer as a loss of that completion and stopped here at the tag reuse check.
     """
     os.environ["MKB_SEED"] = "4"
     test_soak.ROUNDS = 3

@@ -41,6 +41,9 @@ LUT_RACE_CYCLES = 64
 # Queued writes toward a side going down that may already be leaving, and so are counted differently
 LEAVING_AT_DOWN = 2
 
+# Cycles from the departure of the last write ahead of a dropped posted write until its error is raised
+POSTED_ERROR_CYCLES = 64
+
 # Receive credit advertisement
 PH_MAX, PD_MAX, PH_RES, PD_RES, PH_MIN, PD_MIN = 63, 992, 1, 32, 1, 32
 NPH_INIT, NPD_INIT = 32, 64
@@ -62,6 +65,33 @@ AER_ADVISORY_BIT = 13
 
 # APB error log registers of side 0, relative to 0x100 * side
 LOG_REGISTERS = range(0x200, 0x228, 4)
+
+
+class LogEntry:
+    """One logged error with the earliest and latest cycle in which the bridge may log it.
+
+    latest stays None while the writes ahead of a dropped posted write are still queued.
+    """
+
+    def __init__(self, sequence, code, header, cycle):
+        self.sequence = sequence
+        self.code = code
+        self.header = list(header[:4]) + [0] * (4 - len(header[:4]))
+        self.earliest = cycle
+        self.latest = cycle
+        self.fence = set()
+        # Set when the log was cleared while the entry may still have been waiting to be raised
+        self.optional = False
+
+    def register(self, offset):
+        """Value of the entry in the code register (offset 0) or header DW register (offset 4 to 16)."""
+        return (1 << 31) | self.code if offset == 0 else self.header[offset // 4 - 1]
+
+
+def describe_entry(entry):
+    latest = "open" if entry.latest is None else "cycle %d" % entry.latest
+    return "%s %s (cycle %d to %s)" % (EVENT_NAMES[entry.code], " ".join("%08x" % dw for dw in entry.header),
+                                       entry.earliest, latest)
 
 
 def swap32(value):
@@ -472,8 +502,12 @@ class BridgeModel:
         self.counters = [[0] * 16 for _ in range(2)]
         # How far each counter may lie below and above its prediction where the specification leaves it open
         self.counter_slack = [[[0, 0] for _ in range(16)] for _ in range(2)]
-        self.log_first = [None, None]
-        self.log_last = [None, None]
+        self.log_entries = [[], []]
+        self.log_sequence = 0
+        # Log register values read since the log could last have changed, which narrow the candidates
+        self.log_seen = [{}, {}]
+        # Entries of dropped posted writes whose writes ahead are still queued
+        self.log_waiting = [[], []]
         self.log_open = [False, False]
         self.outcomes = []
         self.reads = ReadTracker(self)
@@ -486,6 +520,8 @@ class BridgeModel:
         hooks = getattr(self.env, "hooks", None)
         if hooks is not None and self.watch_sides not in hooks:
             hooks.append(self.watch_sides)
+        if hooks is not None and self.watch_logs not in hooks:
+            hooks.append(self.watch_logs)
 
     @staticmethod
     def default_apb_side():
@@ -515,6 +551,18 @@ class BridgeModel:
                                                       "peer usable")
             self.seen_link[index] = link
             self.seen_usable[index] = usable
+
+    def watch_logs(self, cycle):
+        """Close the window of a dropped posted write's log entry once the writes ahead of it have left."""
+        for index in range(2):
+            waiting = self.log_waiting[index]
+            if not waiting:
+                continue
+            queued = {id(piece) for piece in self.env.scoreboard.posted[1 - index]}
+            for entry in list(waiting):
+                if not entry.fence & queued:
+                    entry.latest = cycle + POSTED_ERROR_CYCLES
+                    waiting.remove(entry)
 
     def lut_rewritten(self, index, entry, old):
         """Let TLPs near an APB rewrite of an entry use either value, never a mix.
@@ -609,10 +657,82 @@ class BridgeModel:
         if rising:
             function.raise_vector(function.vector_map[VECTOR_ERROR], "error")
         if header is not None:
-            entry = (event, list(header[:4]) + [0] * (4 - len(header[:4])))
-            if self.log_first[index] is None:
-                self.log_first[index] = entry
-            self.log_last[index] = entry
+            self.log_sequence += 1
+            self.log_entries[index].append(LogEntry(self.log_sequence, event, header, self.env.cycle))
+            # A new entry may have replaced the last log
+            self.log_seen[index] = {offset: value for offset, value in self.log_seen[index].items() if offset < 0x214}
+            self.prune_log(index)
+
+    def defer_log(self, index, fence):
+        """Let the entry just logged be raised at any time until the writes in fence have left."""
+        entry = self.log_entries[index][-1]
+        entry.latest = None
+        entry.fence = {id(piece) for piece in fence}
+        self.log_waiting[index].append(entry)
+
+    def log_candidates(self, index, last):
+        """Entries that may be in the first or last log of a side, the predicted one first.
+
+        The first log holds an entry that nothing else was certainly logged before, and the last log one that
+        nothing else was certainly logged after.
+        """
+        entries = self.log_entries[index]
+        certain = [entry for entry in entries if not entry.optional]
+        never = float("inf")
+        if last:
+            bound = max((entry.earliest for entry in certain), default=None)
+            found = [entry for entry in entries
+                     if bound is None or entry.latest is None or entry.latest >= bound]
+            found.sort(key=lambda entry: (-entry.earliest, -entry.sequence))
+        else:
+            bound = min((never if entry.latest is None else entry.latest for entry in certain), default=None)
+            found = [entry for entry in entries if bound is None or entry.earliest <= bound]
+            found.sort(key=lambda entry: (entry.earliest, entry.sequence))
+        return found, not certain
+
+    def prune_log(self, index):
+        """Forget entries that can be in neither log any more."""
+        entries = self.log_entries[index]
+        if len(entries) < 64:
+            return
+        keep = {id(entry) for last in (False, True) for entry in self.log_candidates(index, last)[0]}
+        self.log_entries[index] = [entry for entry in entries if id(entry) in keep or entry.latest is None]
+
+    def log_values(self, index, offset):
+        """Values that a log register of a side may read, the predicted one first."""
+        last = offset >= 0x214
+        base = 0x214 if last else 0x200
+        candidates, may_be_empty = self.log_candidates(index, last)
+        seen = self.log_seen[index]
+        narrowed = [entry for entry in candidates
+                    if all(entry.register(read - base) == value for read, value in seen.items()
+                           if base <= read < base + 0x14)]
+        values = [entry.register(offset - base) for entry in (narrowed or candidates)]
+        if may_be_empty or not candidates:
+            values.append(0)
+        return values
+
+    def take_log(self, address, seen, predicted):
+        """Adopt a log register value that one of the possible entries gives."""
+        for index in range(2):
+            offset = address - 0x100 * index
+            if offset not in LOG_REGISTERS:
+                continue
+            values = self.log_values(index, offset)
+            if seen not in values:
+                return predicted
+            if seen != predicted:
+                base = 0x214 if offset >= 0x214 else 0x200
+                candidates = self.log_candidates(index, base == 0x214)[0]
+                taken = [entry for entry in candidates if entry.register(offset - base) == seen]
+                self.env.log.info("side %s: log register 0x%03x reads 0x%08x where 0x%08x was predicted, as %s may "
+                                  "be logged there instead of %s", "ab"[index], offset, seen, predicted,
+                                  " or ".join(describe_entry(entry) for entry in taken[:3]),
+                                  describe_entry(candidates[0]))
+            if seen:
+                self.log_seen[index][offset] = seen
+            return seen
+        return predicted
 
     # APB register file
     def apb_read(self, address):
@@ -634,18 +754,8 @@ class BridgeModel:
             return self.cpl_mode, 0
         for index in range(2):
             offset = address - 0x100 * index
-            if offset == 0x200:
-                entry = self.log_first[index]
-                return ((1 << 31) | entry[0]) if entry else 0, 0
-            if 0x204 <= offset <= 0x210:
-                entry = self.log_first[index]
-                return entry[1][(offset - 0x204) // 4] if entry else 0, 0
-            if offset == 0x214:
-                entry = self.log_last[index]
-                return ((1 << 31) | entry[0]) if entry else 0, 0
-            if 0x218 <= offset <= 0x224:
-                entry = self.log_last[index]
-                return entry[1][(offset - 0x218) // 4] if entry else 0, 0
+            if offset in LOG_REGISTERS:
+                return self.log_values(index, offset)[0], 0
             if 0x280 <= offset < 0x2C0:
                 event = (offset - 0x280) // 4
                 return (self.counters[index][event] if event < 15 else 0), 0
@@ -679,13 +789,22 @@ class BridgeModel:
         for index in range(2):
             offset = address - 0x100 * index
             if offset == 0x200 and value >> 31:
-                self.log_first[index] = None
-                self.log_last[index] = None
-                self.log_open[index] = False
+                self.clear_log(index)
             if 0x280 <= offset < 0x2C0:
                 self.counters[index][(offset - 0x280) // 4] = 0
                 self.counter_slack[index][(offset - 0x280) // 4] = [0, 0]
         return 0
+
+    def clear_log(self, index):
+        """An entry that may still be waiting to be raised may appear in the cleared log."""
+        now = self.env.cycle
+        waiting = [entry for entry in self.log_entries[index] if entry.latest is None or entry.latest > now]
+        for entry in waiting:
+            entry.optional = True
+            entry.earliest = now
+        self.log_entries[index] = waiting
+        self.log_seen[index] = {}
+        self.log_open[index] = False
 
     def take_slack(self, address, seen, predicted):
         """Adopt a counter value that lies within the open range of its prediction."""
@@ -722,6 +841,7 @@ class BridgeModel:
                 self.env.log.info("APB %s read 0x%04x: 0x%08x, log not predicted until cleared", name, address,
                                   item["rdata"])
                 return
+            data = self.take_log(address, item["rdata"], data)
             self.env.check(item["slverr"] == slverr, "APB %s read 0x%04x: pslverr %d, expected %d" % (
                 name, address, item["slverr"], slverr))
             self.env.check(item["rdata"] == data, "APB %s read 0x%04x: 0x%08x, expected 0x%08x" % (
@@ -872,7 +992,12 @@ class BridgeModel:
         header = raw.dws[:raw.hdr_dw]
         if status == T.CPL_CA:
             self.function[index].status_err |= 0x0800
+        # Log a dropped write when it leaves the posted buffer, behind the writes ahead of it (Flush of the old
+        # link, the note on posted write errors), so other errors may be logged before it
         self.event(index, EVT_UR if status == T.CPL_UR else EVT_CA, header)
+        if raw.fc_class() == T.P and raw.type == T.TYPE_MEM:
+            self.defer_log(index, [piece for piece in self.env.scoreboard.posted[1 - index]
+                                   if not getattr(piece, "optional", False)])
         if raw.fc_class() == T.P:
             return ("dropped", "UR" if status == T.CPL_UR else "CA")
         return self.completion(index, fields, status)

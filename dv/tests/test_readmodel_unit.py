@@ -9,6 +9,7 @@ sys.path.insert(0, str(Path(__file__).resolve().parent.parent))
 from collections import Counter  # noqa: E402
 
 from tb import tlp as T  # noqa: E402
+from tb.model import BridgeModel, EVT_CA, EVT_UR  # noqa: E402
 from tb.reads import ReadTracker, EVT_CPL_UNEXP, EVT_CPL_TIMEOUT  # noqa: E402
 from tb.readmodel import byte_range, sub_requests, pieces, read_pieces, SubRequest, Piece  # noqa: E402
 
@@ -187,5 +188,36 @@ tracker.time_out(read)
 expect((1, 12) in env.scoreboard.released, False, "its tag stays in quarantine")
 expect(sorted(model.events), [(1, EVT_CPL_UNEXP), (1, EVT_CPL_TIMEOUT)], "it is counted as unexpected")
 
+# A dropped write's error may be logged after a later read's, until the write ahead of it has left
+env = Env()
+env.scoreboard.posted = [[T.mem_write(0x1000, bytes(64), rid=0x0300)], []]
+model = BridgeModel(env)
+dropped = T.mem_write(0x9000, bytes(16), rid=0x0300)
+env.cycle = 100
+model.reject(0, dropped, T.parse(dropped.dws), T.CPL_UR)
+stranger = T.mem_read(0x2000, 64, rid=0x0300, tag=9)
+env.cycle = 150
+model.reject(0, stranger, T.parse(stranger.dws), T.CPL_CA)
+expect(model.log_values(0, 0x200), [0x80000000 | EVT_UR, 0x80000000 | EVT_CA],
+       "first log may hold the UR of the write or the CA of the later read")
+expect(model.log_values(0, 0x214), [0x80000000 | EVT_CA, 0x80000000 | EVT_UR], "and so may the last log")
+expect(model.take_log(0x200, 0x80000000 | EVT_CA, 0x80000000 | EVT_UR), 0x80000000 | EVT_CA,
+       "a first log with the CA is taken")
+expect(model.log_values(0, 0x204), [stranger.dws[0]], "the header DWs of the first log then follow the read")
+env.scoreboard.posted[0] = []
+model.watch_logs(200)
+env.cycle = 300
+model.reject(0, stranger, T.parse(stranger.dws), T.CPL_CA)
+expect(model.log_values(0, 0x214), [0x80000000 | EVT_CA], "an error after the window closed is the only last log")
+
+# Without writes ahead, the dropped write is logged within the window after it arrived
+env = Env()
+model = BridgeModel(env)
+env.cycle = 100
+model.reject(0, dropped, T.parse(dropped.dws), T.CPL_UR)
+model.watch_logs(101)
+env.cycle = 400
+model.reject(0, stranger, T.parse(stranger.dws), T.CPL_CA)
+expect(model.log_values(0, 0x200), [0x80000000 | EVT_UR], "a UR logged well before the read is the first log")
 
 print("readmodel: %d passed, 0 failed" % checks)

@@ -37,8 +37,8 @@ that makes it fail::
 
    top/example  the open item that makes it fail
 
-On this tree it lists ``top/soak_seed_4_round_3``, which fails on a fault
-of the reference model (see Soak results).
+On this tree it lists ``top/soak_seed_8_round_8``, a soak failure that was
+not triaged (see `Soak results`_).
 
 ``make test-top`` leaves out the tests listed in ``dv/regress_only.txt``,
 so that CI stays within its time on a 2-core machine, and prints each one
@@ -196,9 +196,27 @@ with the tag masked, and tags are checked to be unique while outstanding.
 Sub-requests leave in address order within a read and never pass earlier
 posted writes, and completions with Relaxed Ordering clear never pass earlier
 writes either. The model does not check the fence of ID-based Ordering
-completions, matches two outstanding sub-requests with identical headers
-first come first served, and may order several logs of one cycle differently
-from the source order of the specification.
+completions, and it matches two outstanding sub-requests with identical
+headers first come first served.
+
+A completion that finishes its sub-request from 64 cycles before the read's
+programmed timeout onward may meet the timeout sweep, so the model lets the
+answer on the requester's side decide whether it won. A completion that
+entered more than 64 cycles before the earliest cycle at which the read can
+fail (``failure_cycles`` in ``dv/tb/readmodel.py``, counted from the read's
+arrival) has won in any case. When another sub-request of its read times
+out in completer-abort mode, the abort frees its complete tag at once and
+no ``CPL_UNEXP`` is counted.
+
+The model keeps a window of cycles for each logged error. The first log may
+hold any entry that no other entry was certainly logged before, and the last
+log any entry that no other entry was certainly logged after, so errors of
+one cycle are accepted in either order. A posted write dropped for UR or CA
+is logged when it leaves the posted buffer, behind the writes ahead of it.
+Its window therefore runs from its arrival until 64 cycles after the last
+write that was queued ahead of it has left on the other side. A log register
+read that matches one of the possible entries narrows the later reads of
+that log to the entries that match it.
 
 When a side goes down, the model resets that side's function (keeping the
 allow lists, the lookup table and the sticky AER status), discards the
@@ -1143,8 +1161,13 @@ run in ``make regress`` only.
      - Replay of soak rounds 1 to 6 on stimulus seed 1, which ends at the
        A2B tracker checker (see `Soak results`_)
    * - ``test_soak_seed_4_round_3``
-     - Replay of soak rounds 1 to 3 on stimulus seed 4, which ends at the
-       tag reuse check of the scoreboard (see `Soak results`_)
+     - Replay of soak rounds 1 to 3 on stimulus seed 4, in which a complete
+       tag is freed by the abort of its read and reused about 1,200 cycles
+       later. It stopped at the tag reuse check of the scoreboard until the
+       model fault was fixed (see `Soak results`_)
+   * - ``test_soak_seed_8_round_8``
+     - Replay of all eight soak rounds on stimulus seed 8, which ends at the
+       final check of ``PEER_DROP`` on side B (see `Soak results`_)
    * - ``test_soak_seed_6_round_7``
      - Replay of soak rounds 1 to 7 on stimulus seed 6, which ends at the
        A2B tracker checker (see `Soak results`_)
@@ -1159,102 +1182,103 @@ run in ``make regress`` only.
 Soak results
 ~~~~~~~~~~~~
 
-The table gives one pass of ``make soak`` on this tree (seeds 1 to 12, eight
-rounds, ``MKB_JOBS=2``), made on a shared 8-core machine whose load average
-stayed near 30. The build took 21 minutes and a seed took 6 to 24 minutes,
-so ``make soak`` reached only seeds 1 to 8 in the 2 hours and 3 minutes that
-it ran before it was stopped, and seed 8 did not finish. Seeds 12, 11, 10, 9
-and 8 were run alongside it in that order with the same runner command and
-settings, in run folders of their own, and that run was stopped during
-``test_soak`` of seed 8. Each time is the wall-clock time that the runner
-reports for the test, with the two tests of a seed running at once.
+The table gives the soak on this tree (seeds 1 to 12, eight rounds), with
+the runner's simulator arguments and ``--keep-going``. The seeds ran one
+after another in two lanes on a shared 8-core machine whose load average
+stayed above 20, from one build of ``mkb_top`` (31 minutes) with a run
+folder per seed, and the two tests of a seed ran one after the other. A
+seed took about 20 minutes, so only seeds 11, 8, 4, 1 and 6 were run, in
+that order. Seed 2 was stopped in ``test_soak`` at the end of the time
+given to the run, and seeds 3, 5, 7, 9, 10 and 12 were not run. Each time
+is the wall-clock time of the test.
 
 .. list-table::
    :header-rows: 1
-   :widths: 8 15 11 18 11 37
+   :widths: 10 22 12 22 12
 
    * - Seed
      - ``test_soak``
      - Time (s)
      - ``test_contain_random``
      - Time (s)
-     - Run
    * - 1
-     - failed (design)
-     - 346
      - passed
-     - 152
-     - ``make soak``
+     - 1,068
+     - passed
+     - 289
    * - 2
-     - passed
-     - 770
-     - passed
-     - 197
-     - ``make soak``
-   * - 3
-     - passed
-     - 1,144
-     - passed
-     - 391
-     - ``make soak``
-   * - 4
-     - failed (design)
-     - 454
-     - passed
-     - 473
-     - ``make soak``
-   * - 5
-     - passed
-     - 1,416
-     - passed
-     - 377
-     - ``make soak``
-   * - 6
-     - failed (design)
-     - 871
-     - passed
-     - 367
-     - ``make soak``
-   * - 7
-     - passed
-     - 928
-     - passed
-     - 386
-     - ``make soak``
-   * - 8
-     - not finished
+     - stopped
      - \-
+     - not run
+     - \-
+   * - 3
+     - not run
+     - \-
+     - not run
+     - \-
+   * - 4
      - passed
-     - 95
-     - alongside
-   * - 9
+     - 971
      - passed
-     - 845
+     - 242
+   * - 5
+     - not run
+     - \-
+     - not run
+     - \-
+   * - 6
      - passed
-     - 322
-     - alongside
-   * - 10
-     - failed (design)
-     - 295
+     - 1,056
      - passed
-     - 328
-     - alongside
-   * - 11
+     - 209
+   * - 7
+     - not run
+     - \-
+     - not run
+     - \-
+   * - 8
      - failed (not triaged)
-     - 1,225
+     - 919
      - passed
-     - 371
-     - alongside
+     - 231
+   * - 9
+     - not run
+     - \-
+     - not run
+     - \-
+   * - 10
+     - not run
+     - \-
+     - not run
+     - \-
+   * - 11
+     - passed
+     - 1,130
+     - passed
+     - 248
    * - 12
-     - passed
-     - 1,444
-     - passed
-     - 449
-     - alongside
+     - not run
+     - \-
+     - not run
+     - \-
 
-The table gives every failure of the pass, which ran on the tree before
-the tracker's hot-reset change and the port checker fix described after
-it. Each failure has a replay in ``test_soak_cases``.
+Seed 8 fails at the final counter check. ``PEER_DROP`` of side B reads 323
+where the model predicts 328, and every other counter and both error logs of
+both sides match. Side A goes down six times. At the link-down in round 5
+six writes from B are still queued toward A, and the model lets two of them
+go uncounted, as described under `Reference model and scoreboard`_, so the
+bridge is three below the open range. A second run with a passive monitor
+saw no TLP start on A's transmit stream while A was down, apart from the one
+in the cycle of each down event, and it failed in the same way. A run that
+read the counter over APB at every round changed the random stream and
+passed. It is not known whether the bridge leaves some discarded writes
+uncounted or the model predicts too many, so the case is not triaged.
+``test_soak_seed_8_round_8`` replays it with the same counts (786 s) and is
+listed in ``dv/known_failures.txt``.
+
+An earlier pass, on the tree before the tracker's hot-reset change and the
+port checker fix described after it, failed on the seeds below. Each failure
+has a replay in ``test_soak_cases``.
 
 .. list-table::
    :header-rows: 1
@@ -1272,11 +1296,12 @@ it. Each failure has a replay in ``test_soak_cases``.
      - In round 2, in completer-abort mode, the last 64-byte completion of the sixth
        sub-request of a 3,328-byte read from B enters on A 26 cycles before
        the read can time out by the bound that the model uses (its arrival
-       plus 10 us). The answer to B shows that sub-request as failed, so its
-       tag must stay in quarantine for at least one period of 10 us. Early in
-       round 3, about 1,200 cycles after that answer and 5,500 cycles after
-       the read arrived, the same tag leaves on A for another read, and the
-       scoreboard stops the test. ``test_soak_seed_4_round_3`` reproduces it
+       plus 10 us). An earlier sub-request times out, and the CA answer to B
+       aborts the read. Early in round 3, about 1,200 cycles after that
+       answer and 5,500 cycles after the read arrived, the same tag leaves on
+       A for another read, and the scoreboard stopped the test at its tag
+       reuse check. It was a fault of the model, described below.
+       ``test_soak_seed_4_round_3`` reproduces the case
    * - 6
      - Round 7 takes side A down by a hot reset while reads from A are in
        flight. About 5,100 cycles after the pulse the port checker of the
@@ -1291,13 +1316,14 @@ it. Each failure has a replay in ``test_soak_cases``.
    * - 11
      - All eight rounds run and every counter of both sides matches the
        model at the end, but the first error log of side B (``ERR_FIRST``,
-       300h) reads event 5 (CA) where the model predicts event 4 (UR). This
-       was not triaged, so it is not known whether the model or the design
-       is at fault
+       300h) reads event 5 (CA) where the model predicted event 4 (UR). It
+       was a fault of the model, described below, and it shows already in
+       the first round
 
-The replays were then run on this tree (``dv/run_top.py --known-failures
-/dev/null`` with the four replays, seed 1). Those of seeds 1, 6 and 10 pass,
-and seed 4 still fails:
+The replays of seeds 1, 6 and 10 were run on an earlier state of this tree
+(``dv/run_top.py --known-failures /dev/null`` with the four replays, seed
+1), and they pass. The replay of seed 4 passes since the model fault below
+was fixed:
 
 - Seeds 1 and 10 stopped on a fault of the tracker port checker. A read of
   side A whose tags were still being allocated at the hot reset goes on
@@ -1312,14 +1338,27 @@ and seed 4 still fails:
   "1 2 3 4 5" mkb_tag`` and ``"6 7 8"``).
 - Seed 6 passes since the tracker counts the cycle after an originator
   link-down as down for allocations and emitter records.
-- Seed 4 is a fault of the reference model. The read's chain is in
+- Seed 4 was a fault of the reference model. The read's chain is in
   completer-abort mode, not in all-ones mode. The contested completion is
   accepted, so its tag has all its bytes, and when an earlier sub-request
   of the read times out, the abort frees that complete tag at once, as the
-  specification requires. The model reads the abort as the loss of the
-  completion and expects the tag in quarantine, and it also expects a
-  ``CPL_UNEXP`` that the design rightly never raises. The model was not
-  fixed, and the replay is listed in ``dv/known_failures.txt``.
+  specification requires. The model read the abort as the loss of the
+  completion and expected the tag in quarantine and a ``CPL_UNEXP`` that
+  the design rightly never raises. The completion entered 123 cycles before
+  the earliest cycle at which the read could fail, so the model now takes
+  it as won (see `Reference model and scoreboard`_). The replay passes
+  (487 s) and has left ``dv/known_failures.txt``.
+- Seed 11 was a fault of the reference model as well. In round 1 a 16-byte
+  write from B to an unmapped lookup-table segment (header ``40300004
+  1f0000ff c01a40a4``) arrives in cycle 5,177 behind writes that are still
+  queued toward A, and a 2-DW read from requester 0300h, which is on no
+  allow list (``00000002 030040ff c0117700``), arrives in cycle 5,181. The
+  bridge logs the read's CA at translation and the write's UR when the
+  write leaves the posted buffer, as the specification requires for a
+  dropped posted write, so the CA is rightly the first entry. The model
+  logged the UR on arrival. It now accepts either entry until the writes
+  ahead have left, and a one-round run of seed 11 passes and logs the CA
+  it took.
 
 The faults seen on the tree before the hot reset and tracker fixes came out
 as follows in the pass:

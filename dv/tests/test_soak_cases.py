@@ -147,6 +147,18 @@ async def test_soak_seed_4_round_3(dut):
     await test_soak.test_soak.func(dut)
 
 
+@cocotb.test()
+async def test_soak_seed_8_round_8(dut):
+    """All eight soak rounds on stimulus seed 8, after which side b's PEER_DROP reads 323 where the model predicts 328.
+
+    Every other counter and both error logs match. Side a goes down six times, and at the link-down of round 5 six
+    writes from b are still queued toward a, of which the model lets two be counted otherwise. No TLP starts on
+    a's transmit stream while a is down, apart from the one in the cycle of the link-down.
+    """
+    os.environ["MKB_SEED"] = "8"
+    test_soak.ROUNDS = 8
+    await test_soak.test_soak.func(dut)
+
 async def flip_as_written(env, ram, value, max_cycles=400):
     """Flip two bits of the DW value in the first ring write that carries it, at the edge that writes it."""
     width = len(ram.wdata)

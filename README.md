@@ -222,15 +222,22 @@ Design faults and weaknesses found and not fixed yet:
 
 Test faults and failing tests:
 
-- `top/soak_seed_4_round_3` (in `dv/known_failures.txt`, outside CI)
-  fails on a fault of the reference model. In completer-abort mode a
-  sub-request whose last completion arrived just before an earlier
-  sub-request of its read timed out is complete, so the abort frees its tag
-  at once, as the specification requires. The model treats the abort as the
-  loss of that completion and expects the tag in quarantine.
-- The soak on seed 11 reads a completer abort (event 5) in side B's first
-  error log where the model predicts an Unsupported Request (event 4). Every
-  counter matches. It was not triaged.
+- `top/soak_seed_8_round_8` (in `dv/known_failures.txt`, outside CI)
+  replays `make soak` on seed 8, where side B's `PEER_DROP` reads 323 at
+  the end and the model predicts 328. Every other counter and both error
+  logs match. At the round 5 link-down of A six writes from B were still
+  queued toward A, and the model lets only two of them go uncounted. It
+  was not triaged, so it is not known whether the bridge or the model is
+  at fault. No TLP left on A's transmit stream while A was down.
+- The two soak failures listed before were faults of the reference
+  model, and both are fixed. On seed 4 the model took the completer-abort
+  answer of a read as the loss of a completion that had already completed
+  a later sub-request, and expected that tag in quarantine, while the abort
+  frees a complete sub-request at once (`top/soak_seed_4_round_3` passes).
+  On seed 11 the model logged a posted write dropped as an Unsupported
+  Request when it arrived. The bridge logs it when the write leaves the posted buffer
+  behind the writes ahead of it, so the completer abort of a read that
+  arrived four cycles later is rightly the first entry of side B's log.
 
 Gaps that the specification states:
 
@@ -299,13 +306,13 @@ Budgets and flows not met or not run:
   survives without a check or a proof. It is thought to be equivalent,
   because the flag is loaded at every allocation before it is read, but
   the miter of the unit at 256 tags was not built. So `make mutants` fails.
-- `make soak` (seeds 1 to 12, eight rounds) was run once on the tree before
-  the last tracker and checker fixes and did not finish. Seeds 2, 3, 5, 7,
-  9 and 12 passed `test_soak`, seeds 1, 4, 6 and 10 failed on the causes
-  fixed or listed above, seed 11 failed on the error log above, and seed 8
-  did not finish. `test_contain_random` passed on every seed. The soak has
-  not been run again on this tree, apart from the replays of seeds 1, 6 and
-  10, which pass.
+- The soak of `make soak` (eight rounds) was run on this tree for seeds
+  11, 8, 4, 1 and 6 only, two seeds at a time, because a seed took about
+  20 minutes on the shared machine. Seeds 1, 4, 6 and 11 passed
+  `test_soak` and `test_contain_random`. Seed 8 passed
+  `test_contain_random` and failed `test_soak` on the `PEER_DROP` count
+  above. Seed 2 was stopped unfinished, and seeds 3, 5, 7, 9, 10 and 12
+  were not run. Times are in `doc/verification.rst`.
 - The sweeps of a hot reset pulse and a short link-down across the
   allocation of a read's sub-requests (`dv/tests/test_hot_reset_reads.py`)
   take 4 to 27 minutes each, so they run in `make regress` only. All six

@@ -150,9 +150,9 @@ TNS are in picoseconds.
      - 0.0
      - ``make synth``
    * - mkb_tag
-     - 117,143
-     - 87.9
-     - 0.0
+     - 117,671
+     - -49.1
+     - -10,679.4
      - ``make synth``
    * - mkb_cplbuf
      - 76,465
@@ -251,17 +251,36 @@ corrected word. A write in the cycle between the read and the use is
 forwarded into that register, so the completion lane sees the same word as
 before and its verdict latency stays at three cycles. The ``make synth`` run
 of the tracker with this change took 94 minutes on a loaded machine and
-gives 117,143 cells with +87.9 ps worst setup slack and no failing endpoint.
-The worst path now runs from ``state_reg`` through the completion lane's
-commit into ``freed_reg``. The run was made before allocations and emitter
-records in the cycle after an originator link-down were treated as down,
-which adds a few gates outside that path.
+gave 117,143 cells with +87.9 ps worst setup slack and no failing endpoint.
+Its worst path ran from ``state_reg`` through the completion lane's commit
+into ``freed_reg``.
+
+Allocations and emitter records in the cycle after an originator link-down
+are now treated as down, which adds one term to the allocation cancel and
+the emitter's drop marking. The ``make synth`` run on this tree took 1,400 s
+of synthesis and gives 117,671 cells and -49.1 ps worst setup slack, with
+-10,679.4 ps TNS at 434 endpoints. Every failing path starts at
+``state_reg``: 256 end in ``freed_reg`` (worst -49.1 ps), 818 in
+``state_reg`` itself (worst -31 ps) and 146 in ``flushed_reg`` (worst
+-2 ps). These paths read an entry's state through the tag multiplexer of a
+port, run through the serial steps of ``mkb_tag_entry`` and spread the
+result back to every entry, and the change did not touch them, so most of
+the 137 ps lost is a different mapping by the timing-driven ABC pass. The
+tracker misses the clock at 256 tags after two attempts to close it (the
+quarantine generation stage and the registered lane words), so the miss
+stays listed with +87.9 ps as its best figure. The next step is to give
+every entry its own step logic, so that no state is read through a port
+multiplexer, or to split the serial steps across the two halves of the
+cycle's operations.
 
 Nothing was changed to reduce the cell count, so the tracker stays above
 the 60,000-cell budget. ``syn/pnr/mkb_tag/config.mk`` sets 64 tags
 (``VERILOG_TOP_PARAMS``) for its layout, because the RAM wrapper has no
-128-row tiling for the tracker's word widths. That size has not been
-synthesized or laid out yet.
+128-row tiling for the tracker's word widths. The synthesis and floorplan
+stages of ``make pnr UNIT=mkb_tag`` were run at that size on this tree: the
+tracker has 43,103 cells and +326.2 ps worst setup slack with no failing
+endpoint after the floorplan's timing repair. Placement and routing at
+64 tags have not been run.
 
 The completion buffer keeps every store of payload width in
 ``mkb_ram_1r1w`` wrappers, each mapped onto ``fakeregfile_64x64`` tiles: the
@@ -368,6 +387,14 @@ when a slack is negative, or when the router leaves a violation.
      - +11.7, 0.0
      - +1063.6, 0.0
      - +33.9, 0.0
+   * - mkb_db
+     - 26,175
+     - 41 %
+     - 0
+     - +688.3, 0.0
+     - +36.8, 0.0
+     - +1311.0, 0.0
+     - +50.9, 0.0
 
 The ``mkb_err`` layout was made with ``make pnr UNIT=mkb_err`` on the tree
 before the AER changes (advisory errors, Unsupported Request Reporting
@@ -396,9 +423,14 @@ the unit from a flop, which adds one flop and moves one gate, so it is one
 change behind the unit as it stands. An earlier attempt had been stopped in
 detailed routing.
 
+The ``mkb_db`` layout was made with ``make pnr UNIT=mkb_db`` with two flow
+threads on a heavily loaded machine, on the unit as it stands in this tree,
+and took 8,054 s. Its core area is 3,711 um2.
+
 ``mkb_cplbuf`` exceeds the 60,000-cell budget and is not meant for
 ``make pnr`` until it meets it. The layout configuration of ``mkb_tag``
-sets 64 tags, and that layout has not been run.
+sets 64 tags. Its synthesis and floorplan stages were run (see the
+tracker results above), and the layout itself has not been run.
 
 Whole design
 ------------
@@ -408,67 +440,61 @@ synthesis, so the units stay apart and their cells can be counted, and times
 the netlist at the slow corner with every path across units. The timing report
 adds one line per top-level instance with its leaf cells.
 
-It was run twice with the read path in, each time on the tree before mkb_err,
-mkb_db and the containment changes to the tracker, the splitter, the
-completion buffer and the egress units.
+The run on this tree, before the old-link error and splitter changes that
+were merged after it, took 5,488 s of synthesis. The design has 973,083
+cells, and 3,563 endpoints fail with -226.5 ps worst setup slack and
+-438,478.3 ps TNS. Every failing endpoint is inside one of the two tracker
+instances, on paths from the completion lanes (``u_lanes``) into the state,
+freed and flushed flags of the tracker. They end where the failing paths of
+the tracker's own run above end. The hierarchical flow keeps every submodule
+of the tracker apart as well, so mapping cannot optimize across
+``u_lanes`` and ``u_state``, and these paths lose about 180 ps more than in
+the flat unit run.
 
-The first run, on the tree just before the last change to the posted buffer's
-read stage (``mkb_pbuf_ring``), had -289.0 ps worst setup slack at 1,027
-endpoints, every one of them in the first read stage of ``u_pbuf_b2a``. The
-failing paths crossed units, from the output skid of ``u_tx_a`` through the
-read request and the read admission of ``u_pbuf_b2a``, where one enable net
-drove every data flop of the stage. That stage now captures every cycle, so
-the admission no longer drives its data flops.
+No path between units fails. Listing every endpoint within 200 ps of the
+clock finds one outside the trackers, ``r1_valid_reg`` of
+``u_pbuf_a2b.u_ring`` at +127.3 ps, on the read admission path from the
+dispatch queue of ``u_tx_b``. Every other endpoint of the design has more
+than 200 ps of slack. The endpoint listing was made with OpenSTA on the
+netlist of this run, outside ``make synth-top``.
 
-The second run, with that change, took 81 minutes of synthesis. The design has
-1,975,402 cells, and one endpoint fails by 18.2 ps: ``r1_valid_reg`` of
-``u_pbuf_b2a.u_ring``, from ``skid_valid_reg`` of ``u_tx_a`` through the read
-admission compare. Two unbuffered nets of fanout 26 and 19 take 643 ps and
-625 ps of the 2,487 ps on that path, because buffering is left to placement.
-Every other path of the design meets the clock. The cells per instance were
-within 2 % of the first run.
-
-That path no longer exists. ``mkb_tx`` now sends the read request from the
-head register of its dispatch queue, and the read admission of ``mkb_pbuf``
-ends in the RAM read enable, ``r1_valid_reg`` and a few flops of the
-dispatch queue. ``make synth-top`` has not been run since, so the whole
-design has no slack figure on this tree.
-
-.. list-table:: Cells per instance in the second run
+.. list-table:: Cells per instance
    :header-rows: 1
    :widths: 40 30
 
    * - Instance
      - Cells
    * - u_rx_a, u_rx_b
-     - 46,292, 46,544
+     - 49,181, 48,813
    * - u_xlat_a, u_xlat_b
-     - 24,412, 24,628
+     - 24,615, 24,548
    * - u_pbuf_a2b, u_pbuf_b2a
-     - 83,387, 82,191
+     - 58,915, 58,827
    * - u_split_a2b, u_split_b2a
-     - 9,396, 9,315
+     - 12,103, 12,122
    * - u_tag_a2b, u_tag_b2a
-     - 288,161, 287,517
+     - 121,927, 119,959
    * - u_cplbuf_a2b, u_cplbuf_b2a
-     - 360,262, 359,347
+     - 81,063, 80,985
    * - u_edit_a, u_edit_b
-     - 4,829, 4,829
+     - 5,928, 6,024
    * - u_order_a, u_order_b
-     - 66,799, 66,833
+     - 30,206, 30,309
    * - u_tx_a, u_tx_b
-     - 83,162, 82,543
+     - 54,589, 53,846
+   * - u_err_a, u_err_b
+     - 2,209, 2,209
+   * - u_db_a, u_db_b
+     - 26,691, 27,485
    * - u_cfg
-     - 43,398
+     - 39,157
    * - top-level glue
-     - 1,557
+     - 1,372
 
-Note that the tracker is mapped in this hierarchical run, although its own
-flat run (``make synth`` of ``mkb_tag``) did not finish. Its two instances
-and the two completion buffers hold two thirds of the design's cells. The
-tracker has since grown by its timeout sweep, quarantine and flush (an
-estimate from generic synthesis is about 20 % more cells), and it has not been
-synthesized with the flow since.
+Two earlier runs, on trees before the error, doorbell and containment
+units were complete, failed only on the read admission path of the posted
+buffer (-289.0 ps, then -18.2 ps). That path was cut in ``mkb_tx`` since,
+and it passes in the run above.
 
 Netlist simulation
 ------------------

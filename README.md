@@ -177,13 +177,14 @@ The simulation figures below come from the top-level tests on this tree.
 | Peer link-down with 256 reads outstanding, all completed on the survivor | 2,048 cycles | 294 cycles (completer abort), 294 cycles (all ones) | `make test` (top/read_link_down, top/read_link_down_all_ones) |
 | Peer Bus Master Enable set to first forwarded TLP after a link-down flush | 256 cycles | 33 cycles (write), 35 cycles (read sub-request) | `make test` (top/rearm) |
 | Timed-out read, 300 reads to a silent peer, from arrival to answer | between the timeout and the timeout plus 2 us | at 10 us: 169 cycles after the timeout at the earliest, 453 cycles before the end of the window at the latest; at 20 us: 127 and 499 cycles | `make test` (top/read_waits_for_tags) |
-| Cells per unit instance | 60,000 or fewer | within for every unit but `mkb_cplbuf` (76,465) and `mkb_tag` (117,143), table in `doc/synthesis.rst` | `make synth` |
-| Worst setup slack per unit, slow corner, 2.5 ns, unplaced netlist | 0 ps or more | +83.0 ps (`mkb_pbuf`, before its read ready was qualified by valid) to +1,291.8 ps (`mkb_err`); `mkb_tag` +87.9 ps | `make synth` |
-| Worst setup slack of the whole design, slow corner, 2.5 ns, unplaced netlist | 0 ps or more | -18.2 ps on an older tree, not run since (known issue) | `make synth-top` |
+| Cells per unit instance | 60,000 or fewer | within for every unit but `mkb_cplbuf` (76,465) and `mkb_tag` (117,671 at 256 tags; 43,103 at the 64 tags of its layout configuration, from the first stages of `make pnr UNIT=mkb_tag`), table in `doc/synthesis.rst` | `make synth` |
+| Worst setup slack per unit, slow corner, 2.5 ns, unplaced netlist | 0 ps or more | +83.0 ps (`mkb_pbuf`, before its read ready was qualified by valid) to +1,291.8 ps (`mkb_err`) for every unit but `mkb_tag`, which misses by 49.1 ps at 256 tags (best figure +87.9 ps, on the tree before its hot-reset change) and has +326.2 ps at 64 tags after the floorplan | `make synth` |
+| Worst setup slack of the whole design, slow corner, 2.5 ns, unplaced netlist | 0 ps or more | -226.5 ps at 3,563 endpoints, all inside the two tracker instances; no path between units fails, and the worst one (read admission of `mkb_pbuf`) has +127.3 ps; 973,083 cells | `make synth-top` |
 | Layout of `mkb_err`, routed, both corners | no violation, no negative slack | 0 DRC violations; setup +858.5 ps (slow), +1,390.7 ps (fast); hold +8.9 ps (slow), +51.5 ps (fast); on the tree before the AER changes | `make pnr UNIT=mkb_err` |
 | Layout of `mkb_edit`, routed, both corners | no violation, no negative slack | 0 DRC violations; setup +1,156.4 ps (slow), +1,331.3 ps (fast); hold +33.7 ps (slow), +50.8 ps (fast) | `make pnr UNIT=mkb_edit` |
 | Layout of `mkb_split`, routed, both corners | no violation, no negative slack | 0 DRC violations; setup +612.4 ps (slow), +1,074.3 ps (fast); hold +31.7 ps (slow), +2.4 ps (fast); on the tree before its read queue gained SECDED | `make pnr UNIT=mkb_split` |
 | Layout of `mkb_xlat`, routed, both corners | no violation, no negative slack | 0 DRC violations; setup +554.5 ps (slow), +1,063.6 ps (fast); hold +11.7 ps (slow), +33.9 ps (fast); on the tree before its function reset was registered | `make pnr UNIT=mkb_xlat` |
+| Layout of `mkb_db`, routed, both corners | no violation, no negative slack | 0 DRC violations; setup +688.3 ps (slow), +1,311.0 ps (fast); hold +36.8 ps (slow), +50.9 ps (fast) | `make pnr UNIT=mkb_db` |
 | Tracker proofs at 8 tags | pass | 18 of 18 pass in about 60 minutes (two at a time): reuse by k-induction, once by k-induction in all-ones mode and bounded at depth 18 in both modes, race (depth 21), timeout liveness and flush (depth 48), two RAM model checks and nine cover points, each reached. Not met for once in completer-abort mode: depth 18 does not cover a whole tag life (69 steps) and the induction does not close there | `make prove`, `make prove-ci` |
 | Ordering proof of `mkb_order` | pass | a posted write at the head leaves within four cycles with credits, k-induction at depth 8 | `make prove-ci` |
 | Mutants | killed, at most two waived | 99 rows: 93 killed, 3 proved equivalent (eqy or a miter from reset), 2 waived with their reasons, 1 survived without a check (M109, its miter at 8 tags undecided), 0 errors; 25 verdicts from an unfinished `make mutants` pass on this tree, the others from earlier runs, 26 of them on earlier trees | `make mutants` |
@@ -266,24 +267,25 @@ Budgets and flows not met or not run:
 - Cells per unit (`make synth`): `mkb_cplbuf` has 76,465 cells, above the
   60,000 budget, after its second rework (queues, staging and delay in
   register-file macros). It meets the clock with +254.3 ps. The next steps
-  are in `doc/synthesis.rst`. `mkb_tag` has 117,143 cells and meets the
-  clock with +87.9 ps since the corrected words of its completion lanes are
-  registered (run before its hot-reset change of allocations and emitter
-  records). Its layout configuration sets 64 tags, but neither a synthesis
-  nor a layout at 64 tags has been run.
-- `make synth-top` has not finished on a recent tree. A run started on the
-  tree before the tracker timing, hot-reset and old-link commit changes was
-  still in the flow's technology mapping of the tracker state
-  (`mkb_tag_state`) after more than three hours, so the whole design has no
-  slack figure, and the paths across units (among them the read admission
-  of `mkb_pbuf` with 83 ps of margin in its own run) are timed only per unit
-  with the 500 ps input budget.
+  are in `doc/synthesis.rst`. `mkb_tag` has 117,671 cells at 256 tags.
+  It met the clock with +87.9 ps once the corrected words of its
+  completion lanes were registered, and misses it by 49.1 ps (434
+  endpoints, from `state_reg` through the entry steps into `state_reg`,
+  `freed_reg` and `flushed_reg`) since its hot-reset change of allocations
+  and emitter records, after two attempts at these paths. At the 64 tags
+  of its layout configuration it has 43,103 cells and +326.2 ps after the
+  floorplan stage, and it has not been placed or routed.
+- `make synth-top` ran on this tree before the old-link error and
+  splitter changes were merged. It misses the clock by 226.5 ps at 3,563
+  endpoints, every one inside the two trackers, where the hierarchical
+  flow keeps the tracker's own submodules apart. No path between units
+  fails. It has not been run on the final tree.
 - Layout (`make pnr`): `mkb_err` (on the tree before the AER changes),
   `mkb_edit`, `mkb_split` (before its read queue gained SECDED) and
   `mkb_xlat` (before its function reset was registered) are laid out with
-  no router violation and no negative slack at both corners. `mkb_rx`,
-  `mkb_pbuf`, `mkb_order`, `mkb_tx`, `mkb_cfg` and `mkb_db` have not been
-  laid out, nor `mkb_tag` at 64 tags. `mkb_cplbuf` is over the cell budget
+  no router violation and no negative slack at both corners, and so is
+  `mkb_db` on this tree. `mkb_rx`, `mkb_pbuf`, `mkb_order`, `mkb_tx` and
+  `mkb_cfg` have not been laid out, nor `mkb_tag` at 64 tags. `mkb_cplbuf` is over the cell budget
   for a layout.
 - Netlist checks: the unit netlists of `mkb_err`, `mkb_edit`, `mkb_split`,
   `mkb_tx`, `mkb_db`, `mkb_xlat`, `mkb_order`, `mkb_cfg`, `mkb_rx`,

@@ -13,7 +13,8 @@ of the tracker's unit testbench, R27 by reading the tracker's RAM context
 against the buffer protection, and R28 and R29 by reading the containment
 logic. R30 and R31 were found by reading the commit of the old link after
 a down event, and R32 by reading the tracker after a one-cycle hot reset
-pulse. Each finding below has its failing
+pulse. R33 was found by reading the error path of the old link's posted
+writes. Each finding below has its failing
 case, its severity, the fix that is now in the specification, and the test
 or run that covers it. A finding whose test does not exist yet says so.
 
@@ -427,3 +428,21 @@ or run that covers it. A finding whose test does not exist yet says so.
        ``tag_down_pulse_record``, which fail without the fix); top-level
        sweeps of the pulse across sub-request allocation and the start of
        the answer (``test_hot_reset_reads``, in ``make regress``).
+   * - R33
+     - Side A goes down while a posted write that will be dropped for an
+       Unsupported Request waits in the posted buffer behind writes that
+       wait for B's credits. The write leaves after function A has been
+       reset, sets UR Detected and the AER status of the new function, and
+       its ERR_NONFATAL message leaves on the new link once the new host has
+       enabled reporting.
+     - medium
+     - The posted buffer counts the records that wait through a function
+       reset of their side and flags each as it is taken. The configuration
+       unit counts and logs the UR, CA and poisoned events of a flagged
+       record but keeps them from the function's status, AER and messages,
+       and the error unit takes no header from its log entry.
+     - Unit tests of mkb_pbuf (``old_slots_across_resets`` and function
+       resets in the second random run), mkb_cfg (``test_old_write``) and
+       mkb_err (old logs beside errors of their kind), which fail without
+       the fix; bound checks ``a_old_within_waiting`` and
+       ``a_all_old_after_reset``. No top-level test yet.

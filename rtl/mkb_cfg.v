@@ -85,10 +85,12 @@ module mkb_cfg (
     input  wire [                `MKB_LOG_SRC-1:0] s_log_a_valid,
     input  wire [`MKB_LOG_SRC*`MKB_LOG_CODE_W-1:0] s_log_a_code,
     input  wire [     `MKB_LOG_SRC*`MKB_HDR_W-1:0] s_log_a_hdr,
+    input  wire                                    s_old_write_a,
     input  wire [     `MKB_EVT_SRC*`MKB_EVT_N-1:0] s_evt_b,
     input  wire [                `MKB_LOG_SRC-1:0] s_log_b_valid,
     input  wire [`MKB_LOG_SRC*`MKB_LOG_CODE_W-1:0] s_log_b_code,
     input  wire [     `MKB_LOG_SRC*`MKB_HDR_W-1:0] s_log_b_hdr,
+    input  wire                                    s_old_write_b,
     output wire                                    m_aer_a_valid,
     output wire                                    m_aer_a_write,
     output wire [                             3:0] m_aer_a_addr,
@@ -100,8 +102,10 @@ module mkb_cfg (
     output wire                                    m_err_a_log_valid,
     output wire [             `MKB_LOG_CODE_W-1:0] m_err_a_log_code,
     output wire [                  `MKB_HDR_W-1:0] m_err_a_log_hdr,
+    output wire                                    m_err_a_log_old,
     output wire [             `MKB_LOG_CODE_W-1:0] m_err_a_log_last_code,
     output wire [                  `MKB_HDR_W-1:0] m_err_a_log_last_hdr,
+    output wire                                    m_err_a_log_last_old,
     input  wire                                    s_err_a_status_cor,
     input  wire                                    s_err_a_status_nonfatal,
     input  wire                                    s_err_a_status_fatal,
@@ -116,8 +120,10 @@ module mkb_cfg (
     output wire                                    m_err_b_log_valid,
     output wire [             `MKB_LOG_CODE_W-1:0] m_err_b_log_code,
     output wire [                  `MKB_HDR_W-1:0] m_err_b_log_hdr,
+    output wire                                    m_err_b_log_old,
     output wire [             `MKB_LOG_CODE_W-1:0] m_err_b_log_last_code,
     output wire [                  `MKB_HDR_W-1:0] m_err_b_log_last_hdr,
+    output wire                                    m_err_b_log_last_old,
     input  wire                                    s_err_b_status_cor,
     input  wire                                    s_err_b_status_nonfatal,
     input  wire                                    s_err_b_status_fatal,
@@ -455,6 +461,8 @@ module mkb_cfg (
   wire [     `MKB_HDR_W-1:0] log_a_hdr;
   wire [`MKB_LOG_CODE_W-1:0] log_a_last_code;
   wire [     `MKB_HDR_W-1:0] log_a_last_hdr;
+  wire                       log_a_old;
+  wire                       log_a_last_old;
   wire [               31:0] count_b_rd_data;
   wire                       count_b_rd_error;
   wire [     `MKB_EVT_N-1:0] evt_any_b;
@@ -464,12 +472,15 @@ module mkb_cfg (
   wire [     `MKB_HDR_W-1:0] log_b_hdr;
   wire [`MKB_LOG_CODE_W-1:0] log_b_last_code;
   wire [     `MKB_HDR_W-1:0] log_b_last_hdr;
+  wire                       log_b_old;
+  wire                       log_b_last_old;
   wire                       exec_bit31 = exec_be_reg[3] && exec_wdata_reg[31];
 
   mkb_cfg_count u_count_a (
       .clk(clk),
       .rst_n(rst_n),
       .s_evt(s_evt_a),
+      .s_old_write(s_old_write_a),
       .s_log_valid(s_log_a_valid),
       .s_log_code(s_log_a_code),
       .s_log_hdr(s_log_a_hdr),
@@ -484,14 +495,17 @@ module mkb_cfg (
       .m_log_valid(log_a_valid),
       .m_log_code(log_a_code),
       .m_log_hdr(log_a_hdr),
+      .m_log_old(log_a_old),
       .m_log_last_code(log_a_last_code),
-      .m_log_last_hdr(log_a_last_hdr)
+      .m_log_last_hdr(log_a_last_hdr),
+      .m_log_last_old(log_a_last_old)
   );
 
   mkb_cfg_count u_count_b (
       .clk(clk),
       .rst_n(rst_n),
       .s_evt(s_evt_b),
+      .s_old_write(s_old_write_b),
       .s_log_valid(s_log_b_valid),
       .s_log_code(s_log_b_code),
       .s_log_hdr(s_log_b_hdr),
@@ -506,8 +520,10 @@ module mkb_cfg (
       .m_log_valid(log_b_valid),
       .m_log_code(log_b_code),
       .m_log_hdr(log_b_hdr),
+      .m_log_old(log_b_old),
       .m_log_last_code(log_b_last_code),
-      .m_log_last_hdr(log_b_last_hdr)
+      .m_log_last_hdr(log_b_last_hdr),
+      .m_log_last_old(log_b_last_old)
   );
 
   // Counter events and log entries for the error units
@@ -518,6 +534,8 @@ module mkb_cfg (
   assign m_err_a_log_hdr = log_a_hdr;
   assign m_err_a_log_last_code = log_a_last_code;
   assign m_err_a_log_last_hdr = log_a_last_hdr;
+  assign m_err_a_log_old = log_a_old;
+  assign m_err_a_log_last_old = log_a_last_old;
   assign m_err_b_evt = evt_any_b;
   assign m_err_b_reject = reject_b;
   assign m_err_b_log_valid = log_b_valid;
@@ -525,6 +543,8 @@ module mkb_cfg (
   assign m_err_b_log_hdr = log_b_hdr;
   assign m_err_b_log_last_code = log_b_last_code;
   assign m_err_b_log_last_hdr = log_b_last_hdr;
+  assign m_err_b_log_old = log_b_old;
+  assign m_err_b_log_last_old = log_b_last_old;
 
   // Occupancy
   wire [31:0] occ_rd_data;

@@ -6,6 +6,7 @@ module mkb_cfg_count (
     input  wire                                    clk,
     input  wire                                    rst_n,
     input  wire [     `MKB_EVT_SRC*`MKB_EVT_N-1:0] s_evt,
+    input  wire                                    s_old_write,
     input  wire [                `MKB_LOG_SRC-1:0] s_log_valid,
     input  wire [`MKB_LOG_SRC*`MKB_LOG_CODE_W-1:0] s_log_code,
     input  wire [     `MKB_LOG_SRC*`MKB_HDR_W-1:0] s_log_hdr,
@@ -20,8 +21,10 @@ module mkb_cfg_count (
     output wire                                    m_log_valid,
     output wire [             `MKB_LOG_CODE_W-1:0] m_log_code,
     output wire [                  `MKB_HDR_W-1:0] m_log_hdr,
+    output wire                                    m_log_old,
     output wire [             `MKB_LOG_CODE_W-1:0] m_log_last_code,
-    output wire [                  `MKB_HDR_W-1:0] m_log_last_hdr
+    output wire [                  `MKB_HDR_W-1:0] m_log_last_hdr,
+    output wire                                    m_log_last_old
 );
 
   localparam INCREMENT_W = 4;
@@ -33,8 +36,33 @@ module mkb_cfg_count (
   // posted requests
   localparam REQUEST_SOURCE = 1;
 
+  // The splitter reports the errors of posted writes as they leave the posted buffer. Those of a
+  // write received before the side's last function reset are counted and logged only, so they
+  // reach neither the function's status nor AER. Internal errors keep their usual path.
+  localparam POSTED_SOURCE = 3;
+  localparam POSTED_LOG_SOURCE = 2;
+  localparam [`MKB_EVT_N-1:0] ONE_EVENT = 1;
+  localparam [`MKB_EVT_N-1:0] OLD_WRITE_EVENTS = (ONE_EVENT << `MKB_EVT_UR) |
+      (ONE_EVENT << `MKB_EVT_CA) | (ONE_EVENT << `MKB_EVT_BAR0_DROP) |
+      (ONE_EVENT << `MKB_EVT_RX_POISONED);
+
   integer event_index;
   integer source;
+
+  // Drop the old write's errors from the function's view
+  reg [`MKB_EVT_SRC*`MKB_EVT_N-1:0] reported;
+
+  always @(*) begin
+    reported = s_evt;
+    if (s_old_write) begin
+      reported[POSTED_SOURCE*`MKB_EVT_N+:`MKB_EVT_N] =
+          s_evt[POSTED_SOURCE*`MKB_EVT_N+:`MKB_EVT_N] & ~OLD_WRITE_EVENTS;
+    end
+  end
+
+  wire [`MKB_LOG_CODE_W-1:0] posted_log_code =
+      s_log_code[POSTED_LOG_SOURCE*`MKB_LOG_CODE_W+:`MKB_LOG_CODE_W];
+  wire posted_log_old = s_old_write && OLD_WRITE_EVENTS[posted_log_code];
 
   // Count sources per event and pick the logs of the lowest and highest sources
   reg [`MKB_EVT_N*INCREMENT_W-1:0] increment_next;
@@ -45,6 +73,8 @@ module mkb_cfg_count (
   reg [`MKB_HDR_W-1:0] log_hdr_next;
   reg [`MKB_LOG_CODE_W-1:0] log_last_code_next;
   reg [`MKB_HDR_W-1:0] log_last_hdr_next;
+  reg log_old_next;
+  reg log_last_old_next;
 
   always @(*) begin
     increment_next = {(`MKB_EVT_N * INCREMENT_W) {1'b0}};
@@ -54,40 +84,44 @@ module mkb_cfg_count (
         increment_next[event_index*INCREMENT_W+:INCREMENT_W] =
             increment_next[event_index*INCREMENT_W+:INCREMENT_W] +
             {{(INCREMENT_W - 1) {1'b0}}, s_evt[source*`MKB_EVT_N+event_index]};
-        any_next[event_index] = any_next[event_index] | s_evt[source*`MKB_EVT_N+event_index];
+        any_next[event_index] = any_next[event_index] | reported[source*`MKB_EVT_N+event_index];
       end
     end
 
     reject_next = {`MKB_REJ_N{1'b0}};
     for (source = 0; source < `MKB_EVT_SRC; source = source + 1) begin
       if (source == REQUEST_SOURCE) begin
-        reject_next[`MKB_REJ_UR_NP] = s_evt[source*`MKB_EVT_N+`MKB_EVT_UR];
-        reject_next[`MKB_REJ_CA_NP] = s_evt[source*`MKB_EVT_N+`MKB_EVT_CA];
+        reject_next[`MKB_REJ_UR_NP] = reported[source*`MKB_EVT_N+`MKB_EVT_UR];
+        reject_next[`MKB_REJ_CA_NP] = reported[source*`MKB_EVT_N+`MKB_EVT_CA];
       end else begin
         reject_next[`MKB_REJ_UR_P] = reject_next[`MKB_REJ_UR_P] |
-            s_evt[source*`MKB_EVT_N+`MKB_EVT_UR];
+            reported[source*`MKB_EVT_N+`MKB_EVT_UR];
         reject_next[`MKB_REJ_CA_P] = reject_next[`MKB_REJ_CA_P] |
-            s_evt[source*`MKB_EVT_N+`MKB_EVT_CA];
+            reported[source*`MKB_EVT_N+`MKB_EVT_CA];
       end
     end
 
     log_valid_next = 1'b0;
     log_code_next  = {`MKB_LOG_CODE_W{1'b0}};
     log_hdr_next   = {`MKB_HDR_W{1'b0}};
+    log_old_next   = 1'b0;
     for (source = `MKB_LOG_SRC - 1; source >= 0; source = source - 1) begin
       if (s_log_valid[source]) begin
         log_valid_next = 1'b1;
         log_code_next  = s_log_code[source*`MKB_LOG_CODE_W+:`MKB_LOG_CODE_W];
         log_hdr_next   = s_log_hdr[source*`MKB_HDR_W+:`MKB_HDR_W];
+        log_old_next   = source == POSTED_LOG_SOURCE && posted_log_old;
       end
     end
 
     log_last_code_next = log_code_next;
     log_last_hdr_next  = log_hdr_next;
+    log_last_old_next  = log_old_next;
     for (source = 0; source < `MKB_LOG_SRC; source = source + 1) begin
       if (s_log_valid[source]) begin
         log_last_code_next = s_log_code[source*`MKB_LOG_CODE_W+:`MKB_LOG_CODE_W];
         log_last_hdr_next  = s_log_hdr[source*`MKB_HDR_W+:`MKB_HDR_W];
+        log_last_old_next  = source == POSTED_LOG_SOURCE && posted_log_old;
       end
     end
   end
@@ -100,6 +134,8 @@ module mkb_cfg_count (
   reg [`MKB_HDR_W-1:0] log_hdr_reg;
   reg [`MKB_LOG_CODE_W-1:0] log_last_code_reg;
   reg [`MKB_HDR_W-1:0] log_last_hdr_reg;
+  reg log_old_reg;
+  reg log_last_old_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -107,11 +143,15 @@ module mkb_cfg_count (
       any_reg <= {`MKB_EVT_N{1'b0}};
       reject_reg <= {`MKB_REJ_N{1'b0}};
       log_valid_reg <= 1'b0;
+      log_old_reg <= 1'b0;
+      log_last_old_reg <= 1'b0;
     end else begin
       increment_reg <= increment_next;
       any_reg <= any_next;
       reject_reg <= reject_next;
       log_valid_reg <= log_valid_next;
+      log_old_reg <= log_old_next;
+      log_last_old_reg <= log_last_old_next;
     end
     log_code_reg <= log_code_next;
     log_hdr_reg <= log_hdr_next;
@@ -124,8 +164,10 @@ module mkb_cfg_count (
   assign m_log_valid = log_valid_reg;
   assign m_log_code = log_code_reg;
   assign m_log_hdr = log_hdr_reg;
+  assign m_log_old = log_old_reg;
   assign m_log_last_code = log_last_code_reg;
   assign m_log_last_hdr = log_last_hdr_reg;
+  assign m_log_last_old = log_last_old_reg;
 
   // Saturating counters, a clear keeps the increment of its cycle
   wire write = s_acc_valid && s_acc_write;

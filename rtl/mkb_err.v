@@ -36,8 +36,10 @@ module mkb_err #(
     input  wire                       s_log_valid,
     input  wire [`MKB_LOG_CODE_W-1:0] s_log_code,
     input  wire [     `MKB_HDR_W-1:0] s_log_hdr,
+    input  wire                       s_log_old,
     input  wire [`MKB_LOG_CODE_W-1:0] s_log_last_code,
     input  wire [     `MKB_HDR_W-1:0] s_log_last_hdr,
+    input  wire                       s_log_last_old,
     output wire                       m_status_cor,
     output wire                       m_status_nonfatal,
     output wire                       m_status_fatal,
@@ -247,12 +249,18 @@ module mkb_err #(
   reg [`MKB_LOG_CODE_W-1:0] previous_last_code_reg;
   reg [`MKB_HDR_W-1:0] previous_hdr_reg;
   reg [`MKB_HDR_W-1:0] previous_last_hdr_reg;
+  reg previous_old_reg;
+  reg previous_last_old_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       previous_valid_reg <= 1'b0;
+      previous_old_reg <= 1'b0;
+      previous_last_old_reg <= 1'b0;
     end else begin
       previous_valid_reg <= s_log_valid;
+      previous_old_reg <= s_log_old;
+      previous_last_old_reg <= s_log_last_old;
     end
     previous_code_reg <= s_log_code;
     previous_last_code_reg <= s_log_last_code;
@@ -286,11 +294,16 @@ module mkb_err #(
   wire take_pointer = first_error_free && new_found;
 
   // Find a header for that bit in this cycle's logs, then in the previous cycle's
+  // Skip the log of a posted write received before the last function reset, because its error
+  // never reaches this unit and a later error of the same kind must not take its header.
   wire [5:0] new_target = {1'b1, new_position};
-  wire header_now = s_log_valid && (log_bit(s_log_code) == new_target);
-  wire header_now_last = s_log_valid && (log_bit(s_log_last_code) == new_target);
-  wire header_previous = previous_valid_reg && (log_bit(previous_code_reg) == new_target);
-  wire header_previous_last = previous_valid_reg && (log_bit(previous_last_code_reg) == new_target);
+  wire header_now = s_log_valid && !s_log_old && (log_bit(s_log_code) == new_target);
+  wire header_now_last = s_log_valid && !s_log_last_old &&
+      (log_bit(s_log_last_code) == new_target);
+  wire header_previous = previous_valid_reg && !previous_old_reg &&
+      (log_bit(previous_code_reg) == new_target);
+  wire header_previous_last = previous_valid_reg && !previous_last_old_reg &&
+      (log_bit(previous_last_code_reg) == new_target);
   wire take_header = take_pointer &&
       (header_now || header_now_last || header_previous || header_previous_last);
   wire [`MKB_HDR_W-1:0] header_next = header_now ? s_log_hdr : header_now_last ? s_log_last_hdr :

@@ -6,6 +6,7 @@ module mkb_pbuf (
     input  wire                           clk,
     input  wire                           rst_n,
     input  wire                           down,
+    input  wire                           func_reset,
     input  wire                           s_pw_valid,
     input  wire [      `MKB_PB_DWP_W-1:0] s_pw_ptr,
     input  wire [                    5:0] s_pw_count,
@@ -34,6 +35,7 @@ module mkb_pbuf (
     output wire [     `MKB_PB_UNIT_W-1:0] m_slot_unit,
     output wire [         `MKB_END_W-1:0] m_slot_end,
     input  wire                           m_slot_pop,
+    output wire                           m_popped_old,
     input  wire                           s_disc_valid,
     input  wire [     `MKB_PB_SLOT_W-1:0] s_disc_slot,
     input  wire                           s_odisc_valid,
@@ -94,7 +96,7 @@ module mkb_pbuf (
 
   // Slot records
   /* verilator lint_off UNUSEDSIGNAL */
-  // Counters and flags below are read only by the bound checker
+  // Most counters and flags below are read only by the bound checker
   wire [         UNIT_W+1:0] rd_start;
   wire [     `MKB_END_W-1:0] rd_end;
   wire [           SLOT_W:0] alloc_cnt;
@@ -341,6 +343,31 @@ module mkb_pbuf (
   end
 
   assign m_hold = hold_reg;
+
+  // Mark records of an earlier link
+  // Records are taken in allocation order, so the count of those not yet taken when the function
+  // is reset marks them. The popped flag lines up with the splitter's report of that record.
+  reg  [SLOT_W:0] old_left_reg;
+  reg             popped_old_reg;
+  wire [SLOT_W:0] waiting_next = alloc_cnt + {{(SLOT_W - 1) {1'b0}}, alloc_slots} - take_cnt -
+      {{SLOT_W{1'b0}}, m_slot_pop};
+  wire            head_old = func_reset || old_left_reg != {(SLOT_W + 1) {1'b0}};
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      old_left_reg   <= {(SLOT_W + 1) {1'b0}};
+      popped_old_reg <= 1'b0;
+    end else begin
+      if (func_reset) begin
+        old_left_reg <= waiting_next;
+      end else if (m_slot_pop && head_old) begin
+        old_left_reg <= old_left_reg - {{SLOT_W{1'b0}}, 1'b1};
+      end
+      popped_old_reg <= m_slot_pop && head_old;
+    end
+  end
+
+  assign m_popped_old = popped_old_reg;
 
   // Initialization is allowed while the minimum is free and the RAM is cleared
   reg init_valid_reg;

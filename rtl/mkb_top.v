@@ -169,6 +169,8 @@ module mkb_top (
   wire [`MKB_HDR_W-1:0] err_a_log_hdr;
   wire [`MKB_LOG_CODE_W-1:0] err_a_log_last_code;
   wire [`MKB_HDR_W-1:0] err_a_log_last_hdr;
+  wire err_a_log_old;
+  wire err_a_log_last_old;
   wire err_a_status_cor;
   wire err_a_status_nonfatal;
   wire err_a_status_fatal;
@@ -185,6 +187,8 @@ module mkb_top (
   wire [`MKB_HDR_W-1:0] err_b_log_hdr;
   wire [`MKB_LOG_CODE_W-1:0] err_b_log_last_code;
   wire [`MKB_HDR_W-1:0] err_b_log_last_hdr;
+  wire err_b_log_old;
+  wire err_b_log_last_old;
   wire err_b_status_cor;
   wire err_b_status_nonfatal;
   wire err_b_status_fatal;
@@ -308,6 +312,7 @@ module mkb_top (
   wire [`MKB_EVT_N-1:0] evt_rx_a;
   wire [`MKB_EVT_N-1:0] evt_xlat_a;
   wire [`MKB_EVT_N-1:0] evt_pbuf_a2b;
+  wire old_write_a2b;
   wire [`MKB_EVT_N-1:0] evt_split_a2b;
   wire [`MKB_EVT_N-1:0] evt_edit_b;
   wire [`MKB_EVT_N-1:0] evt_order_b;
@@ -441,6 +446,7 @@ module mkb_top (
   wire [`MKB_EVT_N-1:0] evt_rx_b;
   wire [`MKB_EVT_N-1:0] evt_xlat_b;
   wire [`MKB_EVT_N-1:0] evt_pbuf_b2a;
+  wire old_write_b2a;
   wire [`MKB_EVT_N-1:0] evt_split_b2a;
   wire [`MKB_EVT_N-1:0] evt_edit_a;
   wire [`MKB_EVT_N-1:0] evt_order_a;
@@ -744,6 +750,7 @@ module mkb_top (
       .clk(clk),
       .rst_n(rst_n),
       .down(flush_a),
+      .func_reset(func_reset_a),
       .s_pw_valid(pw_a2b_valid),
       .s_pw_ptr(pw_a2b_ptr),
       .s_pw_count(pw_a2b_count),
@@ -769,6 +776,7 @@ module mkb_top (
       .m_slot_unit(slot_a2b_unit),
       .m_slot_end(slot_a2b_end),
       .m_slot_pop(slot_a2b_pop),
+      .m_popped_old(old_write_a2b),
       .s_disc_valid(disc_a2b_valid),
       .s_disc_slot(disc_a2b_slot),
       .s_odisc_valid(odisc_a2b_valid),
@@ -966,6 +974,7 @@ module mkb_top (
       .clk(clk),
       .rst_n(rst_n),
       .down(flush_b),
+      .func_reset(func_reset_b),
       .s_pw_valid(pw_b2a_valid),
       .s_pw_ptr(pw_b2a_ptr),
       .s_pw_count(pw_b2a_count),
@@ -991,6 +1000,7 @@ module mkb_top (
       .m_slot_unit(slot_b2a_unit),
       .m_slot_end(slot_b2a_end),
       .m_slot_pop(slot_b2a_pop),
+      .m_popped_old(old_write_b2a),
       .s_disc_valid(disc_b2a_valid),
       .s_disc_slot(disc_b2a_slot),
       .s_odisc_valid(odisc_b2a_valid),
@@ -1617,6 +1627,7 @@ module mkb_top (
         log_xlat_a_hdr,
         log_rx_a_hdr
       }),
+      .s_old_write_a(old_write_a2b),
       .s_evt_b({
         evt_tx_b_local,
         evt_order_b_local,
@@ -1667,6 +1678,7 @@ module mkb_top (
         log_xlat_b_hdr,
         log_rx_b_hdr
       }),
+      .s_old_write_b(old_write_b2a),
       .timeout_ticks(timeout_ticks),
       .quarantine_us(quarantine_us),
       .cpl_mode(cpl_mode),
@@ -1683,6 +1695,8 @@ module mkb_top (
       .m_err_a_log_hdr(err_a_log_hdr),
       .m_err_a_log_last_code(err_a_log_last_code),
       .m_err_a_log_last_hdr(err_a_log_last_hdr),
+      .m_err_a_log_old(err_a_log_old),
+      .m_err_a_log_last_old(err_a_log_last_old),
       .s_err_a_status_cor(err_a_status_cor),
       .s_err_a_status_nonfatal(err_a_status_nonfatal),
       .s_err_a_status_fatal(err_a_status_fatal),
@@ -1699,6 +1713,8 @@ module mkb_top (
       .m_err_b_log_hdr(err_b_log_hdr),
       .m_err_b_log_last_code(err_b_log_last_code),
       .m_err_b_log_last_hdr(err_b_log_last_hdr),
+      .m_err_b_log_old(err_b_log_old),
+      .m_err_b_log_last_old(err_b_log_last_old),
       .s_err_b_status_cor(err_b_status_cor),
       .s_err_b_status_nonfatal(err_b_status_nonfatal),
       .s_err_b_status_fatal(err_b_status_fatal),
@@ -1750,6 +1766,8 @@ module mkb_top (
       .s_log_hdr(err_a_log_hdr),
       .s_log_last_code(err_a_log_last_code),
       .s_log_last_hdr(err_a_log_last_hdr),
+      .s_log_old(err_a_log_old),
+      .s_log_last_old(err_a_log_last_old),
       .m_status_cor(err_a_status_cor),
       .m_status_nonfatal(err_a_status_nonfatal),
       .m_status_fatal(err_a_status_fatal),
@@ -1813,6 +1831,8 @@ module mkb_top (
       .s_log_hdr(err_b_log_hdr),
       .s_log_last_code(err_b_log_last_code),
       .s_log_last_hdr(err_b_log_last_hdr),
+      .s_log_old(err_b_log_old),
+      .s_log_last_old(err_b_log_last_old),
       .m_status_cor(err_b_status_cor),
       .m_status_nonfatal(err_b_status_nonfatal),
       .m_status_fatal(err_b_status_fatal),

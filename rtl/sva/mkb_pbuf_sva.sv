@@ -6,6 +6,7 @@ module mkb_pbuf_sva (
     input logic                         clk,
     input logic                         rst_n,
     input logic                         down,
+    input logic                         func_reset,
     input logic [                  1:0] s_pa_valid,
     input logic [ 2*`MKB_PB_SLOT_W-1:0] s_pa_slot,
     input logic [ 2*`MKB_PB_UNIT_W-1:0] s_pa_unit,
@@ -14,6 +15,8 @@ module mkb_pbuf_sva (
     input logic [   `MKB_PB_SLOT_W-1:0] m_slot_idx,
     input logic [        `MKB_PD_W-1:0] m_slot_desc,
     input logic                         m_slot_pop,
+    input logic                         m_popped_old,
+    input logic [     `MKB_PB_SLOT_W:0] old_left_reg,
     input logic                         s_disc_valid,
     input logic [   `MKB_PB_SLOT_W-1:0] s_disc_slot,
     input logic                         s_odisc_valid,
@@ -272,6 +275,22 @@ module mkb_pbuf_sva (
       rd_accept, 2
   ))
   else $error("read response without an accepted read");
+
+  // Old records are a prefix of those waiting to be taken
+  a_old_within_waiting :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      old_left_reg <= alloc_cnt - take_cnt)
+  else $error("%0d old records with %0d waiting", old_left_reg, alloc_cnt - take_cnt);
+
+  a_old_after_pop :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      m_popped_old |-> $past(m_slot_pop))
+  else $error("old record flagged without a pop");
+
+  a_all_old_after_reset :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      $past(func_reset) |-> old_left_reg == alloc_cnt - take_cnt)
+  else $error("records waiting through a function reset not all marked old");
 
 endmodule
 

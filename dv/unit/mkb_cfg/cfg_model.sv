@@ -19,6 +19,15 @@ package mkb_cfg_model_pkg;
     endcase
   endfunction
 
+  // A posted write received before its side's last function reset reports these events from
+  // the splitter, source 3, and its log from source 2. They are counted and logged only.
+  localparam int POSTED_SOURCE = 3;
+  localparam int POSTED_LOG_SOURCE = 2;
+
+  function automatic bit old_write_event(int unsigned event_index);
+    return event_index == 4 || event_index == 5 || event_index == 7 || event_index == 14;
+  endfunction
+
   class cfg_model;
     // APB registers
     bit [31:0] vid_did[2];
@@ -82,6 +91,7 @@ package mkb_cfg_model_pkg;
 
     // Logs of the previous cycle per side
     bit previous_valid[2];
+    bit previous_old[2][2];
     bit [3:0] previous_code[2][2];
     bit [127:0] previous_hdr[2][2];
 
@@ -95,7 +105,7 @@ package mkb_cfg_model_pkg;
     // Status bits that can be set and cleared, and mask and severity bits that can be written
     localparam bit [31:0] UNCOR_WRITABLE = 32'h0057_d000;
     localparam bit [31:0] UNCOR_CONTROL = 32'h0057_f030;
-    localparam bit [31:0] CORR_WRITABLE = 32'h0000_4000;
+    localparam bit [31:0] CORR_WRITABLE = 32'h0000_6000;
     localparam bit [31:0] CORR_CONTROL = 32'h0000_6000;
     localparam int SHADOW_NONE = -1;
     localparam int SHADOW_XLAT2 = 1000;
@@ -448,7 +458,7 @@ package mkb_cfg_model_pkg;
     endfunction
 
     // One cycle of events and logs on side f
-    function void event_cycle(int f, bit [`MKB_EVT_SRC*16-1:0] events,
+    function void event_cycle(int f, bit [`MKB_EVT_SRC*16-1:0] events, bit old_write,
                               bit [`MKB_LOG_SRC-1:0] log_valid, bit [`MKB_LOG_SRC*4-1:0] log_code,
                               bit [`MKB_LOG_SRC*128-1:0] log_hdr, bit clear_counter,
                               int clear_index, bit clear_log);
@@ -458,14 +468,29 @@ package mkb_cfg_model_pkg;
       bit corr = 0;
       int winner = -1;
       int highest = -1;
+      bit winner_old;
+      bit highest_old;
       bit [31:0] new_bits;
+      bit [`MKB_EVT_SRC*16-1:0] reported;
+
+      // Events that reach the function, AER and messages
+      reported = events;
+      if (old_write) begin
+        for (int e = 0; e < 16; e++) begin
+          if (old_write_event(e)) reported[16*POSTED_SOURCE+e] = 0;
+        end
+      end
+
       for (int e = 0; e < 16; e++) begin
         int unsigned count = 0;
+        int unsigned seen = 0;
         longint unsigned sum;
         for (int s = 0; s < `MKB_EVT_SRC; s++) count += events[16*s+e];
+        for (int s = 0; s < `MKB_EVT_SRC; s++) seen += reported[16*s+e];
         if (clear_counter && clear_index == e) counter[f][e] = 0;
         sum = longint'(counter[f][e]) + count;
         counter[f][e] = (sum > 32'hffff_ffff) ? 32'hffff_ffff : sum[31:0];
+        count = seen;
         if (count != 0 && aer_uncor_bit(e) != 0 && e != 4 && e != 5) plain[aer_uncor_bit(e)] = 1;
         if (count != 0 && e == 8) corr = 1;
         if (count != 0 && (e == 5 || e == 7)) target_abort[f] = link_up[f];
@@ -477,7 +502,7 @@ package mkb_cfg_model_pkg;
       for (int s = 0; s < `MKB_EVT_SRC; s++) begin
         for (int k = 0; k < 2; k++) begin
           int position = (k == 0) ? 20 : 15;
-          if (events[16*s+4+k]) begin
+          if (reported[16*s+4+k]) begin
             if (s == 1 && !uncor_severity[f][position]) advisory[position] = 1;
             else plain[position] = 1;
           end
@@ -492,6 +517,10 @@ package mkb_cfg_model_pkg;
       // Lowest source goes to the first log, highest to the last
       for (int s = `MKB_LOG_SRC - 1; s >= 0; s--) if (log_valid[s]) winner = s;
       for (int s = 0; s < `MKB_LOG_SRC; s++) if (log_valid[s]) highest = s;
+      winner_old = winner == POSTED_LOG_SOURCE && old_write &&
+          old_write_event(log_code[4*winner+:4]);
+      highest_old = highest == POSTED_LOG_SOURCE && old_write &&
+          old_write_event(log_code[4*highest+:4]);
       if (clear_log) begin
         first_valid[f] = 0;
         first_code[f]  = 0;
@@ -519,17 +548,20 @@ package mkb_cfg_model_pkg;
         while (!new_bits[position]) position++;
         first_error[f] = position;
 
-        // Header from a log of this bit in this cycle, else in the previous one
-        if (winner >= 0 && aer_uncor_bit(log_code[4*winner+:4]) == position) begin
+        // Header from a log of this bit in this cycle, else in the previous one, never from an
+        // old write's log
+        if (winner >= 0 && !winner_old && aer_uncor_bit(log_code[4*winner+:4]) == position) begin
           header_log[f] = log_hdr[128*winner+:128];
           found = 1;
         end
-        if (!found && winner >= 0 && aer_uncor_bit(log_code[4*highest+:4]) == position) begin
+        if (!found && winner >= 0 && !highest_old &&
+            aer_uncor_bit(log_code[4*highest+:4]) == position) begin
           header_log[f] = log_hdr[128*highest+:128];
           found = 1;
         end
         for (int k = 0; k < 2; k++) begin
-          if (!found && previous_valid[f] && aer_uncor_bit(previous_code[f][k]) == position) begin
+          if (!found && previous_valid[f] && !previous_old[f][k] &&
+              aer_uncor_bit(previous_code[f][k]) == position) begin
             header_log[f] = previous_hdr[f][k];
             found = 1;
           end
@@ -537,6 +569,8 @@ package mkb_cfg_model_pkg;
       end
       previous_valid[f] = (winner >= 0);
       if (winner >= 0) begin
+        previous_old[f][0]  = winner_old;
+        previous_old[f][1]  = highest_old;
         previous_code[f][0] = log_code[4*winner+:4];
         previous_hdr[f][0]  = log_hdr[128*winner+:128];
         previous_code[f][1] = log_code[4*highest+:4];

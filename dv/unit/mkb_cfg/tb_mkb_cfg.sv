@@ -71,6 +71,7 @@ module tb_mkb_cfg;
   logic [`MKB_LOG_SRC-1:0] log_valid[2];
   logic [`MKB_LOG_SRC*`MKB_LOG_CODE_W-1:0] log_code[2];
   logic [`MKB_LOG_SRC*`MKB_HDR_W-1:0] log_hdr[2];
+  logic old_write[2];
 
   // Error units, AER access and event feed
   logic flush_busy[2];
@@ -87,6 +88,11 @@ module tb_mkb_cfg;
   logic [`MKB_HDR_W-1:0] err_log_hdr[2];
   logic [`MKB_LOG_CODE_W-1:0] err_log_last_code[2];
   logic [`MKB_HDR_W-1:0] err_log_last_hdr[2];
+  logic err_log_old[2];
+  logic err_log_last_old[2];
+  logic error_event[2];
+  logic msg_valid[2];
+  logic [7:0] msg_code[2];
   logic status_cor[2];
   logic status_nonfatal[2];
   logic status_fatal[2];
@@ -121,7 +127,7 @@ module tb_mkb_cfg;
         .down(down[s]),
         .usable(usable[s]),
         .peer_event(),
-        .error_event(),
+        .error_event(error_event[s]),
         .s_aer_valid(aer_valid[s]),
         .s_aer_write(aer_write[s]),
         .s_aer_addr(aer_addr[s]),
@@ -135,12 +141,14 @@ module tb_mkb_cfg;
         .s_log_hdr(err_log_hdr[s]),
         .s_log_last_code(err_log_last_code[s]),
         .s_log_last_hdr(err_log_last_hdr[s]),
+        .s_log_old(err_log_old[s]),
+        .s_log_last_old(err_log_last_old[s]),
         .m_status_cor(status_cor[s]),
         .m_status_nonfatal(status_nonfatal[s]),
         .m_status_fatal(status_fatal[s]),
-        .m_msg_valid(),
+        .m_msg_valid(msg_valid[s]),
         .m_msg_ready(1'b1),
-        .m_msg_code()
+        .m_msg_code(msg_code[s])
     );
   end
 
@@ -221,10 +229,12 @@ module tb_mkb_cfg;
       .s_log_a_valid(log_valid[0]),
       .s_log_a_code(log_code[0]),
       .s_log_a_hdr(log_hdr[0]),
+      .s_old_write_a(old_write[0]),
       .s_evt_b(evt[1]),
       .s_log_b_valid(log_valid[1]),
       .s_log_b_code(log_code[1]),
       .s_log_b_hdr(log_hdr[1]),
+      .s_old_write_b(old_write[1]),
       .m_aer_a_valid(aer_valid[0]),
       .m_aer_a_write(aer_write[0]),
       .m_aer_a_addr(aer_addr[0]),
@@ -238,6 +248,8 @@ module tb_mkb_cfg;
       .m_err_a_log_hdr(err_log_hdr[0]),
       .m_err_a_log_last_code(err_log_last_code[0]),
       .m_err_a_log_last_hdr(err_log_last_hdr[0]),
+      .m_err_a_log_old(err_log_old[0]),
+      .m_err_a_log_last_old(err_log_last_old[0]),
       .s_err_a_status_cor(status_cor[0]),
       .s_err_a_status_nonfatal(status_nonfatal[0]),
       .s_err_a_status_fatal(status_fatal[0]),
@@ -254,6 +266,8 @@ module tb_mkb_cfg;
       .m_err_b_log_hdr(err_log_hdr[1]),
       .m_err_b_log_last_code(err_log_last_code[1]),
       .m_err_b_log_last_hdr(err_log_last_hdr[1]),
+      .m_err_b_log_old(err_log_old[1]),
+      .m_err_b_log_last_old(err_log_last_old[1]),
       .s_err_b_status_cor(status_cor[1]),
       .s_err_b_status_nonfatal(status_nonfatal[1]),
       .s_err_b_status_fatal(status_fatal[1]),
@@ -533,6 +547,7 @@ module tb_mkb_cfg;
       log_valid[s] = '0;
       log_code[s] = '0;
       log_hdr[s] = '0;
+      old_write[s] = 1'b0;
     end
     forever begin
       tick();
@@ -542,7 +557,9 @@ module tb_mkb_cfg;
       for (int s = 0; s < 2; s++) begin
         evt[s] = '0;
         log_valid[s] = '0;
+        old_write[s] = 1'b0;
         if (event_mode == 1) begin
+          old_write[s] = ($urandom_range(0, 3) == 0);
           for (int i = 0; i < `MKB_EVT_SRC * `MKB_EVT_N; i++)
           evt[s][i] = ($urandom_range(0, 7) == 0);
           for (int i = 0; i < `MKB_LOG_SRC; i++) begin
@@ -581,8 +598,8 @@ module tb_mkb_cfg;
             if (offset == 0 && pstrb[p][3] && pwdata[p][31]) clear_log = 1;
           end
         end
-        model.event_cycle(s, evt[s], log_valid[s], log_code[s], log_hdr[s], clear_counter,
-                          clear_index, clear_log);
+        model.event_cycle(s, evt[s], old_write[s], log_valid[s], log_code[s], log_hdr[s],
+                          clear_counter, clear_index, clear_log);
       end
     end
   end
@@ -1640,6 +1657,130 @@ module tb_mkb_cfg;
     event_mode = 0;
   endtask
 
+  // Error messages and error events of each side
+  int messages[2] = '{0, 0};
+  int error_events[2] = '{0, 0};
+  bit [7:0] last_message[2];
+
+  for (genvar s = 0; s < 2; s++) begin : g_messages
+    always @(posedge clk) begin
+      if (rst_n && msg_valid[s]) begin
+        messages[s] <= messages[s] + 1;
+        last_message[s] <= msg_code[s];
+      end
+      if (rst_n && error_event[s]) error_events[s] <= error_events[s] + 1;
+    end
+  end
+
+  // One posted write's error as the splitter reports it, with the old-link flag of the buffer
+  task automatic posted_report(int f, int event_index, bit old, bit [127:0] header);
+    evt[f] = '0;
+    log_valid[f] = '0;
+    evt[f][16*3+event_index] = 1'b1;
+    if (event_index != `MKB_EVT_RX_POISONED) begin
+      log_valid[f][2] = 1'b1;
+      log_code[f][4*2+:4] = 4'(event_index);
+      log_hdr[f][128*2+:128] = header;
+    end
+    old_write[f] = old;
+    tick();
+    evt[f] = '0;
+    log_valid[f] = '0;
+    old_write[f] = 1'b0;
+  endtask
+
+  // Errors of a posted write received before the side's function reset
+  // They are counted and logged, and touch no status, AER state or message. The same error of a
+  // write of the current link is reported in full.
+  task automatic test_old_write();
+    int kinds[4] = '{`MKB_EVT_UR, `MKB_EVT_CA, `MKB_EVT_BAR0_DROP, `MKB_EVT_RX_POISONED};
+    int aer_bits[4] = '{20, 15, 15, 12};
+    $display("tb_mkb_cfg: errors of posted writes from before the function reset");
+    event_mode = 3;
+    for (int s = 0; s < 2; s++) begin
+      evt[s] = '0;
+      log_valid[s] = '0;
+      old_write[s] = 1'b0;
+    end
+    for (int f = 0; f < 2; f++) begin
+      cfg_write(f, 'h068, 4'h1, 32'h0000_001f);
+      apb_write(f, 16'('h200 + 'h100 * f), 4'h8, 32'h8000_0000);
+      foreach (kinds[k]) begin
+        for (int old = 1; old >= 0; old--) begin
+          bit [127:0] header;
+          bit [31:0] pointer_before[5];
+          bit [31:0] pointer_after[5];
+          bit [31:0] uncor;
+          bit [31:0] status;
+          bit [31:0] device;
+          int counted;
+          int sent;
+          int raised;
+          header = {$urandom, $urandom, $urandom, $urandom};
+          cfg_write(f, 'h104, 4'hf, 32'hffff_ffff);
+          cfg_write(f, 'h110, 4'hf, 32'hffff_ffff);
+          cfg_write(f, 'h068, 4'hc, 32'h000f_0000);
+          cfg_write(f, 'h004, 4'hc, 32'hffff_0000);
+          for (int w = 0; w < 5; w++) cfg_read(f, 'h118 + 4 * w, pointer_before[w]);
+          ticks(4);
+          counted = int'(model.counter[f][kinds[k]]);
+          sent = messages[f];
+          raised = error_events[f];
+          posted_report(f, kinds[k], 1'(old), header);
+          ticks(6);
+          check(int'(model.counter[f][kinds[k]]) == counted + 1, "model counted the error");
+          apb_check_read(f, 16'('h280 + 'h100 * f + 4 * kinds[k]));
+          apb_check_read(f, 16'('h200 + 'h100 * f));
+          apb_check_read(f, 16'('h204 + 'h100 * f));
+          apb_check_read(f, 16'('h214 + 'h100 * f));
+          apb_check_read(f, 16'('h218 + 'h100 * f));
+          cfg_read(f, 'h104, uncor);
+          cfg_read(f, 'h004, status);
+          cfg_read(f, 'h068, device);
+          for (int w = 0; w < 5; w++) cfg_read(f, 'h118 + 4 * w, pointer_after[w]);
+          cfg_check(f, 'h104);
+          cfg_check(f, 'h004);
+          cfg_check(f, 'h068);
+          cfg_check(f, 'h118);
+          cfg_check(f, 'h11c);
+          if (old) begin
+            check(uncor == 0 && status[31:16] == 16'h0010 && device[19:16] == 0, $sformatf(
+                  "old write's event %0d: AER 0x%08h Status 0x%04h Device Status 0x%01h",
+                  kinds[k], uncor, status[31:16], device[19:16]));
+            check(pointer_after == pointer_before, $sformatf(
+                  "old write's event %0d moved the First Error Pointer or header log", kinds[k]));
+            check(messages[f] == sent && error_events[f] == raised, $sformatf(
+                  "old write's event %0d sent %0d messages and %0d error events", kinds[k],
+                  messages[f] - sent, error_events[f] - raised));
+          end else begin
+            check(uncor == (32'd1 << aer_bits[k]) && device[17], $sformatf(
+                  "current write's event %0d: AER 0x%08h Device Status 0x%01h", kinds[k], uncor,
+                  device[19:16]));
+            check(kinds[k] != `MKB_EVT_UR || device[19], "current write's UR Detected");
+            check(kinds[k] == `MKB_EVT_UR || kinds[k] == `MKB_EVT_RX_POISONED || status[27],
+                  "current write's Signaled Target Abort");
+            check(kinds[k] != `MKB_EVT_RX_POISONED || status[31],
+                  "current write's Detected Parity Error");
+            check(messages[f] == sent + 1 && last_message[f] == `MKB_MSG_ERR_NONFATAL &&
+                  error_events[f] == raised + 1, $sformatf(
+                  "current write's event %0d sent %0d messages and %0d error events", kinds[k],
+                  messages[f] - sent, error_events[f] - raised));
+          end
+        end
+      end
+
+      // Internal errors keep their path whatever link the write came from
+      cfg_write(f, 'h104, 4'hf, 32'hffff_ffff);
+      posted_report(f, `MKB_EVT_HDR_PARITY, 1'b1, {$urandom, $urandom, $urandom, $urandom});
+      ticks(4);
+      cfg_check(f, 'h104);
+      check(model.uncor_status[f][22], "header parity of an old write sets Uncorrectable Internal Error");
+      cfg_write(f, 'h068, 4'h1, 32'h0000_0010);
+    end
+    event_mode = 0;
+    check_logs_and_counters("old writes");
+  endtask
+
   // One cycle of rst_n in mid-run, then outputs and accesses in the first cycle after it
   task automatic test_short_reset();
     bit [`MKB_FCFG_W-1:0] expected[2];
@@ -1695,6 +1836,7 @@ module tb_mkb_cfg;
     test_table_shadows();
     test_first_error();
     test_status_and_enables();
+    test_old_write();
     test_bar0_random(200);
     test_short_reset();
     ticks(5);

@@ -84,8 +84,10 @@ package mkb_err_model_pkg;
     bit log_valid;
     bit [3:0] log_code;
     bit [127:0] log_hdr;
+    bit log_old;
     bit [3:0] log_last_code;
     bit [127:0] log_last_hdr;
+    bit log_last_old;
     bit msg_ready;
   } stim_t;
 
@@ -113,6 +115,7 @@ package mkb_err_model_pkg;
     int first_error;
     bit [127:0] header_log;
     bit previous_valid;
+    bit previous_old[2];
     bit [3:0] previous_code[2];
     bit [127:0] previous_hdr[2];
     bit pending[3];
@@ -242,6 +245,7 @@ package mkb_err_model_pkg;
         first_error = 0;
         header_log = 0;
         previous_valid = 0;
+        previous_old = '{0, 0};
         previous_code[0] = in.log_code;
         previous_code[1] = in.log_last_code;
         previous_hdr[0] = in.log_hdr;
@@ -287,7 +291,9 @@ package mkb_err_model_pkg;
         first_error = position;
         codes = '{in.log_code, in.log_last_code, previous_code[0], previous_code[1]};
         headers = '{in.log_hdr, in.log_last_hdr, previous_hdr[0], previous_hdr[1]};
-        usable_log = '{in.log_valid, in.log_valid, previous_valid, previous_valid};
+        // A log of a posted write from before the last function reset gives no header
+        usable_log = '{in.log_valid && !in.log_old, in.log_valid && !in.log_last_old,
+                       previous_valid && !previous_old[0], previous_valid && !previous_old[1]};
         for (int k = 0; k < 4; k++) begin
           if (usable_log[k] && uncor_bit(codes[k]) == position) begin
             header_log = headers[k];
@@ -296,6 +302,7 @@ package mkb_err_model_pkg;
         end
       end
       previous_valid = in.log_valid;
+      previous_old = '{in.log_old, in.log_last_old};
       previous_code[0] = in.log_code;
       previous_code[1] = in.log_last_code;
       previous_hdr[0] = in.log_hdr;

@@ -33,8 +33,10 @@ module tb_mkb_err;
   logic log_valid;
   logic [`MKB_LOG_CODE_W-1:0] log_code;
   logic [`MKB_HDR_W-1:0] log_hdr;
+  logic log_old;
   logic [`MKB_LOG_CODE_W-1:0] log_last_code;
   logic [`MKB_HDR_W-1:0] log_last_hdr;
+  logic log_last_old;
   logic status_cor;
   logic status_nonfatal;
   logic status_fatal;
@@ -69,6 +71,8 @@ module tb_mkb_err;
       .s_log_hdr(log_hdr),
       .s_log_last_code(log_last_code),
       .s_log_last_hdr(log_last_hdr),
+      .s_log_old(log_old),
+      .s_log_last_old(log_last_old),
       .m_status_cor(status_cor),
       .m_status_nonfatal(status_nonfatal),
       .m_status_fatal(status_fatal),
@@ -190,6 +194,8 @@ module tb_mkb_err;
     in.log_hdr = log_hdr;
     in.log_last_code = log_last_code;
     in.log_last_hdr = log_last_hdr;
+    in.log_old = log_old;
+    in.log_last_old = log_last_old;
     in.msg_ready = msg_ready;
     return in;
   endfunction
@@ -300,6 +306,8 @@ module tb_mkb_err;
     log_hdr = {$urandom, $urandom, $urandom, $urandom};
     log_last_code = 4'($urandom);
     log_last_hdr = {$urandom, $urandom, $urandom, $urandom};
+    log_old = 1'b0;
+    log_last_old = 1'b0;
   endtask
 
   // One AER access, read data checked against the model by the monitor
@@ -345,6 +353,8 @@ module tb_mkb_err;
     log_valid = 1'b0;
     log_code = 4'($urandom);
     log_last_code = 4'($urandom);
+    log_old = 1'b0;
+    log_last_old = 1'b0;
   endtask
 
   function automatic bit [15:0] one_event(int index);
@@ -588,6 +598,29 @@ module tb_mkb_err;
     aer_write_reg(2, 4'hf, 0);
     pulse(one_event(9), 1'b1, 3, header[4]);
     pointer_check(22, header[4], "internal error with a parity log");
+
+    // A posted write from before the function reset gives no header to an error of its kind
+    aer_write_reg(1, 4'hf, '1);
+    log_old = 1'b1;
+    log_last_old = 1'b1;
+    pulse(one_event(4), 1'b1, 4, header[0]);
+    pointer_check(20, header[4], "old write's log beside an error of its kind");
+    aer_write_reg(1, 4'hf, '1);
+    log_old = 1'b1;
+    log_last_old = 1'b1;
+    pulse(0, 1'b1, 5, header[1], 5, header[2]);
+    log_old = 1'b1;
+    pulse(one_event(5), 1'b1, 5, header[3], 0, header[5]);
+    pointer_check(15, header[4], "old write's logs in this and the previous cycle");
+    aer_write_reg(1, 4'hf, '1);
+    log_old = 1'b1;
+    pulse(one_event(5), 1'b1, 5, header[6], 5, header[7]);
+    pointer_check(15, header[7], "fresh last log beside an old first log");
+    aer_write_reg(1, 4'hf, '1);
+    log_old = 1'b1;
+    pulse(0, 1'b1, 0, header[8], 0, header[9]);
+    pulse(one_event(0));
+    pointer_check(18, header[9], "fresh previous log beside an old one");
   endtask
 
   // Status error bit 0 to 1, unmasked, gives one error event
@@ -986,6 +1019,8 @@ module tb_mkb_err;
     if ($urandom_range(0, 3) == 0) begin
       log_valid = 1'b1;
       if ($urandom_range(0, 1)) log_last_code = log_code;
+      log_old = ($urandom_range(0, 5) == 0);
+      log_last_old = ($urandom_range(0, 5) == 0);
     end
     if ($urandom_range(0, access_density) == 0) begin
       aer_valid = 1'b1;

@@ -25,6 +25,7 @@ module tb_mkb_pbuf;
 
   // DUT ports
   logic                           down;
+  logic                           func_reset;
   logic                           s_pw_valid;
   logic [      `MKB_PB_DWP_W-1:0] s_pw_ptr;
   logic [                    5:0] s_pw_count;
@@ -50,6 +51,7 @@ module tb_mkb_pbuf;
   logic [     `MKB_PB_UNIT_W-1:0] m_slot_unit;
   logic [         `MKB_END_W-1:0] m_slot_end;
   logic                           m_slot_pop;
+  logic                           m_popped_old;
   logic                           s_disc_valid;
   logic [     `MKB_PB_SLOT_W-1:0] s_disc_slot;
   logic                           s_odisc_valid;
@@ -81,6 +83,7 @@ module tb_mkb_pbuf;
       .clk            (clk),
       .rst_n          (rst_n),
       .down           (down),
+      .func_reset     (func_reset),
       .s_pw_valid     (s_pw_valid),
       .s_pw_ptr       (s_pw_ptr),
       .s_pw_count     (s_pw_count),
@@ -106,6 +109,7 @@ module tb_mkb_pbuf;
       .m_slot_unit    (m_slot_unit),
       .m_slot_end     (m_slot_end),
       .m_slot_pop     (m_slot_pop),
+      .m_popped_old   (m_popped_old),
       .s_disc_valid   (s_disc_valid),
       .s_disc_slot    (s_disc_slot),
       .s_odisc_valid  (s_odisc_valid),
@@ -177,6 +181,7 @@ module tb_mkb_pbuf;
     int fate;  // 0 read, 1 split discard, 2 order discard
     bit hold;
     bit done_sent;
+    bit old;  // waiting to be taken during a function reset
   } slot_t;
 
   slot_t slot_model[SLOTS];
@@ -424,6 +429,7 @@ module tb_mkb_pbuf;
     slot_model[s].popped = 0;
     slot_model[s].done_sent = 0;
     slot_model[s].hold = 0;
+    slot_model[s].old = func_reset;
     for (int k = 0; k < 128; k++) payload[s][k] = $urandom;
     s_pa_valid[lane] = 1'b1;
     s_pa_slot[6*lane+:6] = 6'(s);
@@ -635,6 +641,30 @@ module tb_mkb_pbuf;
     s_pd_desc = slot_model[s].desc;
   endtask
 
+  // Function resets of the ingress side
+  // Every slot not yet taken when the function is reset, or allocated in a reset cycle, belongs
+  // to an earlier link, and its pop is flagged one cycle later.
+  int func_reset_left = 0;
+  int func_reset_pct = 0;
+  int n_old_pops = 0;
+  int n_func_resets = 0;
+  bit popped_old_due = 0;
+
+  task automatic do_func_reset();
+    check(m_popped_old == popped_old_due, $sformatf(
+          "popped-old flag %0d expected %0d", m_popped_old, popped_old_due));
+    popped_old_due = 0;
+    if (func_reset_left == 0 && func_reset_pct > 0 && rnd(0, 999) < func_reset_pct) begin
+      func_reset_left = rnd(1, 4);
+    end
+    func_reset = func_reset_left > 0;
+    if (func_reset_left > 0) func_reset_left--;
+    if (func_reset) begin
+      n_func_resets++;
+      for (int seq = take_seq; seq < alloc_seq; seq++) slot_model[seq%SLOTS].old = 1;
+    end
+  endtask
+
   // Take offered slots and choose their fate
   task automatic do_take();
     int s;
@@ -655,6 +685,8 @@ module tb_mkb_pbuf;
     end
     if (!consume_on || !(prompt || chance(70))) return;
     m_slot_pop = 1'b1;
+    popped_old_due = slot_model[s].old;
+    if (slot_model[s].old) n_old_pops++;
     slot_model[s].popped = 1;
     slot_model[s].pop_cycle = cycle;
     take_seq++;
@@ -1045,6 +1077,7 @@ module tb_mkb_pbuf;
     do_credit_watch();
     do_hold_watch();
     drive_idle();
+    do_func_reset();
     do_burst();
     do_free_model();
     do_take();
@@ -1068,7 +1101,10 @@ module tb_mkb_pbuf;
     int adv_ph;
     int adv_pd;
     down = 1'b1;
-    repeat (down_cycles) step();
+    for (int k = 0; k < down_cycles; k++) begin
+      if (k == down_cycles - 2) func_reset_left = 2;
+      step();
+    end
     adv_ph = clamp(SLOTS - live_slots - PH_RES, PH_MIN, PH_MAX);
     adv_pd = clamp(UNITS - live_units - PD_RES, PD_MIN, PD_MAX);
     check(m_fc_init_ph == 8'(adv_ph), $sformatf(
@@ -1215,6 +1251,65 @@ module tb_mkb_pbuf;
     check(held_ph == PH_MAX && held_pd == PD_MAX, $sformatf(
           "credits returned after the release, PH %0d PD %0d", held_ph, held_pd));
     check(!m_hold, "m_hold released after the drain");
+  endtask
+
+  // Slots waiting through one or two function resets are flagged old when taken, and slots taken
+  // before the reset or allocated after it are not
+  task automatic old_slots_across_resets();
+    int waiting;
+    int old_before;
+    int saved_pct[3];
+    saved_pct = '{truncate_pct, null_pct, zero_pct};
+    truncate_pct = 0;
+    null_pct = 0;
+    zero_pct = 0;
+    consume_on = 0;
+    traffic_on = 1;
+    repeat (400) step();
+    traffic_on = 0;
+    consume_on = 1;
+    repeat (6) step();
+    consume_on = 0;
+    repeat (10) step();
+    waiting = alloc_seq - take_seq;
+    old_before = n_old_pops;
+    func_reset_left = 1;
+    step();
+    traffic_on = 1;
+    repeat (100) step();
+    traffic_on = 0;
+    consume_on = 1;
+    drain(20000);
+    $display("tb_mkb_pbuf: %0d slots waited through one function reset, %0d taken as old", waiting,
+             n_old_pops - old_before);
+    check(waiting > 10 && n_old_pops - old_before == waiting, $sformatf(
+          "%0d old slots taken after one reset, %0d waited", n_old_pops - old_before, waiting));
+
+    consume_on = 0;
+    traffic_on = 1;
+    repeat (200) step();
+    traffic_on = 0;
+    repeat (10) step();
+    func_reset_left = 2;
+    repeat (2) step();
+    traffic_on = 1;
+    repeat (60) step();
+    traffic_on = 0;
+    repeat (10) step();
+    func_reset_left = 1;
+    step();
+    waiting = alloc_seq - take_seq;
+    old_before = n_old_pops;
+    consume_on = 1;
+    drain(20000);
+    $display("tb_mkb_pbuf: %0d slots waited through a second function reset, %0d taken as old",
+             waiting, n_old_pops - old_before);
+    check(waiting > 10 && n_old_pops - old_before == waiting, $sformatf(
+          "%0d old slots taken after two resets, %0d waited", n_old_pops - old_before, waiting));
+    check(live_slots == 0, "ring drained after the function resets");
+    truncate_pct = saved_pct[0];
+    null_pct = saved_pct[1];
+    zero_pct = saved_pct[2];
   endtask
 
   // Short write read while its line is still pending in the tail register
@@ -1394,6 +1489,7 @@ module tb_mkb_pbuf;
     s_rd_hold = 1'b0;
     s_rd_rotate = 2'd0;
     down = 1'b1;
+    func_reset = 1'b0;
     rst_n = 1'b0;
 
     $display("tb_mkb_pbuf: codec check");
@@ -1507,7 +1603,7 @@ module tb_mkb_pbuf;
     check(held_ph == PH_MAX && held_pd == PD_MAX, $sformatf(
           "credits after cut payloads PH %0d PD %0d", held_ph, held_pd));
 
-    $display("tb_mkb_pbuf: second random run");
+    $display("tb_mkb_pbuf: second random run, with function resets");
     truncate_pct = 10;
     null_pct = 10;
     zero_pct = 5;
@@ -1515,7 +1611,9 @@ module tb_mkb_pbuf;
     inject_on = 1;
     drop_pct = 3;
     burst_mode = 1;
+    func_reset_pct = 3;
     repeat (20000) step();
+    func_reset_pct = 0;
     drop_pct   = 0;
     traffic_on = 0;
     burst_mode = 0;
@@ -1525,6 +1623,10 @@ module tb_mkb_pbuf;
     check(held_ph == PH_MAX && held_pd == PD_MAX, $sformatf(
           "credits at the end PH %0d PD %0d", held_ph, held_pd));
     check(free_slots == 7'(SLOTS) && free_units == 11'(UNITS), "free space at the end");
+
+    $display("tb_mkb_pbuf: slots of an earlier link across function resets");
+    inject_on = 0;
+    old_slots_across_resets();
 
     $display("tb_mkb_pbuf: partner fills the buffer behind a stalled write");
     inject_on = 0;
@@ -1560,6 +1662,9 @@ module tb_mkb_pbuf;
     check(n_inj_write > 10 && n_write_err_seen > 5, "injection at write time read back");
     check(load_checks > 100, "credit load checked while down");
     check(n_old_writes == 7, "old-link writes allocated at a down pulse");
+    $display("tb_mkb_pbuf: %0d function reset cycles, %0d slots taken as old", n_func_resets,
+             n_old_pops);
+    check(n_func_resets > 20 && n_old_pops > 100, "function resets with waiting slots exercised");
 
     // Collect the receive side pairing
     wait (pair_done);

@@ -444,5 +444,5 @@ or run that covers it. A finding whose test does not exist yet says so.
      - Unit tests of mkb_pbuf (``old_slots_across_resets`` and function
        resets in the second random run), mkb_cfg (``test_old_write``) and
        mkb_err (old logs beside errors of their kind), which fail without
-       the fix; bound checks ``a_old_within_waiting`` and
+       the fix. Bound checks ``a_old_within_waiting`` and
        ``a_all_old_after_reset``. No top-level test yet.

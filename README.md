@@ -83,7 +83,9 @@ The features below are built and run at the top level.
   old link is matched against reset BARs or mixes with the next link's
   requests. An error raised during that commit is logged under the old
   configuration, and no error message leaves toward the side until its
-  function reset has taken effect.
+  function reset has taken effect. A dropped or poisoned old write that leaves
+  the posted buffer after the function reset is counted and written to the
+  APB error log, and touches no status or message of the new function.
 - AER status, masks, severity, First Error Pointer and header log per
   function (sticky across a link-down), and ERR_COR, ERR_NONFATAL and
   ERR_FATAL messages under the reporting enables, Unsupported Request
@@ -197,14 +199,15 @@ The simulation figures below come from the top-level tests on this tree.
 
 Design faults and weaknesses found and not fixed yet:
 
-- A posted write of the old link that is dropped for an Unsupported
-  Request or a completer abort, or forwarded poisoned, raises its error
-  when it leaves the posted buffer. If it leaves after the function reset,
-  behind writes that wait for the peer's credits, it sets the Device Status
-  and Status bits of the new function, and its message can go out on the
-  new link once the new host has enabled reporting. No test covers it. Any
-  error raised during the commit itself is logged under the old
-  configuration and sends no message.
+- The counter unit tells an old-link error of the splitter from the
+  others by its fixed event and log source numbers (3 and 2), which follow
+  the order of the event lists in `mkb_top`. Reordering those lists would
+  break it without a failing check, because the gating of old-link errors
+  in `mkb_cfg_count` and `mkb_err` has no bound assertion.
+- A header parity or payload ECC error of a posted write of the old link
+  that leaves the posted buffer after the function reset is reported by
+  the new function, as the specification states. Only UR, CA, BAR0 drops
+  and poisoned writes are kept from the new function.
 - After a one-cycle peer link-down, a read accepted in the one cycle in
   which the tracker's flush has started but `flush_busy` is still low is
   answered as flushed, although the splitter saw the peer as usable. It

@@ -13,7 +13,8 @@ of the tracker's unit testbench, R27 by reading the tracker's RAM context
 against the buffer protection, and R28 and R29 by reading the containment
 logic. R30 and R31 were found by reading the commit of the old link after
 a down event, and R32 by reading the tracker after a one-cycle hot reset
-pulse. Each finding below has its failing
+pulse. R33 was found by the soak replays of a hot reset with reads in
+flight. Each finding below has its failing
 case, its severity, the fix that is now in the specification, and the test
 or run that covers it. A finding whose test does not exist yet says so.
 
@@ -427,3 +428,18 @@ or run that covers it. A finding whose test does not exist yet says so.
        ``tag_down_pulse_record``, which fail without the fix); top-level
        sweeps of the pulse across sub-request allocation and the start of
        the answer (``test_hot_reset_reads``, in ``make regress``).
+   * - R33
+     - The requester side goes down while a read's tags are being
+       allocated. The splitter held allocations in every cycle after a down
+       cycle, not only in the first, so the read stopped for the whole down
+       period (about 2,050 cycles in the soak), blocked the read queue of
+       the next link and then allocated the rest of its chain, each tag
+       cancelled without an answer.
+     - medium
+     - The splitter discards the read being cut in the first cycle of down,
+       also in mid-chain, and returns no NPH credit for it. The tracker
+       never waits for the rest of an open chain.
+     - Unit test of mkb_split (downs of 1 to 2,048 cycles in mid-chain,
+       which fails without the fix); bound checker ``a_down_drop``; tracker
+       proofs with a harness that may drop an open chain at the down;
+       top-level ``test_hot_reset_reads`` sweeps.

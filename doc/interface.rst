@@ -1172,10 +1172,12 @@ You see the tracker at the ports through these rules:
   first cycle of down or in the cycle after it is cancelled, and an answer
   without tags allocated in those cycles is discarded. An answer that the
   tracker hands to the completion buffer after the first cycle of down is
-  passed as a drop, which only frees its slot. A read whose tags were still being
-  allocated when its side went down goes on allocating them, also after the
-  side is up again. Each of these later sub-requests is cancelled and its
-  tag is freed at the head of its queue without an answer.
+  passed as a drop, which only frees its slot. A read whose tags are still
+  being allocated when its side goes down is discarded in the first cycle of
+  down, like the reads that wait in the read queue. It allocates no tag after
+  that cycle, its NPH credit is not returned, and the read queue serves the
+  next link's reads as soon as they arrive. The tags that it already holds
+  are cancelled or orphaned like those of any other read of the old link.
 - A completion that finds its tag idle, reserved, complete, failed or
   quarantined is an Unexpected Completion. It is dropped and logged. A
   completion for a pending or orphaned tag that fails the Byte Count, Lower

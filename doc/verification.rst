@@ -584,7 +584,11 @@ models with cycle control (``tag_originator_down``, ``tag_blocked_answer``,
 reserved and orphaned tags, the quarantine length, a flush of 256 pending
 tags, and a random storm of link-downs of both sides with lost completions
 and UR answers. The mkb_split testbench checks the read-queue timeout at its
-threshold and across the wrap of the 18-bit stamp.
+threshold and across the wrap of the 18-bit stamp. It also takes the
+ingress side down for 1 to 2,048 cycles while a 1 KiB read is in mid-chain,
+and expects no allocation after the down cycle, no NPH credit for that
+read, and the first allocation of the next read within four cycles of its
+arrival.
 
 Reset and tracker edge tests
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1300,10 +1304,11 @@ The replays were then run on this tree (``dv/run_top.py --known-failures
 and seed 4 still fails:
 
 - Seeds 1 and 10 stopped on a fault of the tracker port checker. A read of
-  side A whose tags were still being allocated at the hot reset goes on
-  allocating its last sub-requests after A is up again, and the tracker
-  cancels each one and frees it without a record, as it must for a read of
-  the old link. The checker exempted only allocations while A was down and
+  side A whose tags were still being allocated at the hot reset went on
+  allocating its last sub-requests after A was up again, and the tracker
+  cancelled each one and freed it without a record, as it must for a read of
+  the old link. Since review finding R33 the splitter discards such a read in
+  the first cycle of down instead. The checker exempted only allocations while A was down and
   in the two cycles after. It now exempts every later sub-request of a read
   whose first sub-request was allocated on an earlier link. The same fault
   made the all-ones storm of the ``mkb_tag`` unit testbench fail on seeds 4
@@ -1618,7 +1623,9 @@ Assumptions
   with gaps, and fills FIRST, LAST, PREV and the stamp as it does. A read
   of one to three sub-requests starts only while ``free_count`` covers it,
   ``flush_busy`` is low and the originator link is up. A read without tags
-  comes between reads. The stamp is at most ``timeout_ticks`` plus one tick
+  comes between reads. In a cycle in which the originator link is down, the
+  splitter may drop the read in mid-chain and allocate none of its later
+  tags. The stamp is at most ``timeout_ticks`` plus one tick
   old, because a read whose expiry was checked in the read queue can still
   wait for the allocation handshake.
   Each sub-request fits its 256-byte slot, and every sub-request after the
@@ -2495,18 +2502,21 @@ waived rows.
 Mutant results
 ~~~~~~~~~~~~~~
 
-The table holds 99 rows. Seven rows left it because their lines are gone:
+The table holds 98 rows. Eight rows left it because their lines are gone:
 M49 and M106 (outputs of the tracker's entry step that were removed), M56
 (``mkb_rx``) and M60 (``mkb_xlat``), whose lines the commit of the old
 link's requests rewrote, and M111, M112 and M113 (``mkb_cplbuf``), whose
-lines the rework of the completion buffer removed. Five rows were drawn
+lines the rework of the completion buffer removed, and M66 (``mkb_split``,
+the flag of a read cut across a link-down), whose line the fix of review
+finding R33 removed. Five rows were drawn
 from the lines rebuilt since the last draws: M119, M120 and M121 in
 ``mkb_cplbuf`` and M122 and M123 in ``mkb_tag``. The tracker change that
 cancels allocations in the cycle after an originator link-down and registers
 the corrected context words of the completion lanes moved M107 to M110, and
-``scripts/draw_mutants.py --refresh`` followed them to their new lines. No row
-was dropped, so none was drawn again, and every unit keeps at least eight
-rows.
+``scripts/draw_mutants.py --refresh`` followed them to their new lines. M63
+and M64 were moved to the lines that ``--refresh`` finds for them after R33,
+without the other moves that it proposes for rows of other units. No row was drawn again, and every unit
+keeps at least eight rows.
 
 The verdicts below come from these runs on a shared 8-core machine whose load
 average stayed between 25 and 34, so every time is an upper bound:
@@ -2703,7 +2713,6 @@ gained the two checks described below.
    M63, ``mkb_split``, killed, earlier tree
    M64, ``mkb_split``, killed, earlier tree
    M65, ``mkb_split``, killed, earlier tree
-   M66, ``mkb_split``, killed, earlier tree
    M67, ``mkb_split``, killed, earlier tree
    M68, ``mkb_split``, killed, earlier tree
    M69, ``mkb_db``, killed, earlier tree

@@ -25,6 +25,7 @@ module mkb_tag_harness #(
     input wire [   `MKB_TA_W-1:0] in_alloc_rec,
     input wire [             1:0] in_chain_len,
     input wire [`MKB_STAMP_W-1:0] in_stamp_age,
+    input wire                    in_chain_drop,
 
     // Departures and drops at the egress queue head
     input wire [             1:0] in_dep_valid,
@@ -311,6 +312,10 @@ module mkb_tag_harness #(
       end
       if (abort_open) chain_abort_reg <= 1'b1;
       if (ingress_window && chain_open_reg) chain_exempt_reg <= 1'b1;
+
+      // The splitter drops a read in mid-chain at an originator link-down,
+      // after the allocation of that cycle, and never allocates the rest
+      if (in_ingress_down && in_chain_drop) chain_open_reg <= 1'b0;
     end
   end
 

@@ -81,7 +81,6 @@ module mkb_split_read (
   reg cut_valid_reg;
   reg cut_notag_reg;
   reg cut_expired_reg;
-  reg cut_dead_reg;
   reg [`MKB_HDR_W-1:0] cut_hdr_reg;
   reg [`MKB_HPAR_W-1:0] cut_hpar_reg;
   reg [51:0] cut_page_reg;
@@ -115,7 +114,6 @@ module mkb_split_read (
   reg npret_reg;
   reg ecc_cor_reg;
   reg [5:0] read_count_reg;
-  reg down_last_reg;
 
   // Move reads along the pipeline
   wire start;
@@ -370,34 +368,20 @@ module mkb_split_read (
   wire [61:0] setup_addr = setup_body_reg[B_ADDR+:62];
   wire [1:0] setup_apar = setup_body_reg[B_APAR+:2];
 
-  // Drop a read at link down unless its first allocation has been made
-  // A read whose chain has started must close it, so it keeps allocating and issuing read items.
-  // It returns no NPH credit, because that credit belongs to the link that went down.
-  wire cut_drop = ingress_down && cut_valid_reg && cut_first_reg && !alloc_fire;
-
-  // Hold allocations in the cycle after a link down
-  // The tracker marks the chains of the old link one cycle after the down, so an allocation in
-  // that cycle could miss the mark and stay live.
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      down_last_reg <= 1'b0;
-    end else begin
-      down_last_reg <= ingress_down;
-    end
-  end
+  // Drop the read being cut at link down, also in mid-chain
+  // The tracker cancels or orphans the tags already allocated, one taken in the down cycle too,
+  // and never waits for the rest of a chain. No NPH credit returns, because it belongs to the
+  // link that went down.
+  wire cut_drop = ingress_down && cut_valid_reg;
 
   // Cut state
   always @(posedge clk) begin
     if (!rst_n) begin
       cut_valid_reg <= 1'b0;
-      cut_dead_reg  <= 1'b0;
     end else if (launch) begin
       cut_valid_reg <= 1'b1;
-      cut_dead_reg  <= 1'b0;
     end else if (cut_done || cut_drop) begin
       cut_valid_reg <= 1'b0;
-    end else if (ingress_down) begin
-      cut_dead_reg <= 1'b1;
     end
   end
 
@@ -514,7 +498,7 @@ module mkb_split_read (
     if (!rst_n) begin
       npret_reg <= 1'b0;
     end else begin
-      npret_reg <= (cut_done && !cut_dead_reg && !ingress_down) || discard;
+      npret_reg <= (cut_done && !ingress_down) || discard;
     end
   end
 
@@ -536,8 +520,7 @@ module mkb_split_read (
     end
   end
 
-  assign m_alloc_valid = cut_valid_reg && !down_last_reg &&
-      (cut_notag_reg || ri_count_reg != RI_DEPTH[1:0]);
+  assign m_alloc_valid = cut_valid_reg && (cut_notag_reg || ri_count_reg != RI_DEPTH[1:0]);
   assign m_alloc_rec = alloc_rec;
   assign m_ri_valid = ri_count_reg != 2'd0;
   assign m_ri_rec = ri_rec_reg[ri_rd_reg];

@@ -101,9 +101,9 @@ async def test_soak_seed_9_round_1(dut):
 async def test_soak_seed_1_round_6(dut):
     """The first six soak rounds on stimulus seed 1, where round 6 takes a down by a hot reset with reads in flight.
 
-    A read of the old link goes on allocating its last sub-requests after a is up again, and the A2B tracker
-    cancels each one without a record. The port checker stopped here (a_alloc_owed) until it exempted every
-    later sub-request of a read of an earlier link.
+    A read of the old link went on allocating its last sub-requests after a was up again, and the A2B tracker
+    cancelled each one without a record. The port checker stopped here (a_alloc_owed) until it exempted every
+    later sub-request of a read of an earlier link. The splitter now discards such a read at the down.
     """
     os.environ["MKB_SEED"] = "1"
     test_soak.ROUNDS = 6
@@ -126,8 +126,9 @@ async def test_soak_seed_6_round_7(dut):
 async def test_soak_seed_10_round_2(dut):
     """The first two soak rounds on stimulus seed 10, where round 2 takes a down by a hot reset with reads in flight.
 
-    As on seed 1 in round 6, a read of the old link allocates eight more tags after a is up again, each
-    cancelled without a record, which the port checker must exempt.
+    As on seed 1 in round 6, a read of the old link allocated eight more tags after a was up again, each
+    cancelled without a record, which the port checker had to exempt. The splitter now discards such a read
+    at the down.
     """
     os.environ["MKB_SEED"] = "10"
     test_soak.ROUNDS = 2

@@ -26,7 +26,7 @@ module mkb_split_read_sva (
     input logic                 setup_uncor_reg,
     input logic                 setup_expired_reg,
     input logic                 cut_free,
-    input logic                 cut_dead_reg,
+    input logic                 cut_valid_reg,
     input logic [          5:0] setup_last_k_reg,
     input logic                 alloc_fire,
     input logic                 cut_notag_reg,
@@ -127,6 +127,11 @@ module mkb_split_read_sva (
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) ingress_down |-> !launch && !discard)
   else $error("read started while the ingress side is down");
 
+  // A read of the old link makes no allocation after the down cycle, also in mid-chain
+  a_down_drop :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) ingress_down |=> !cut_valid_reg)
+  else $error("read still cut after link down");
+
   a_down_hold :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) ingress_down |=> !m_alloc_valid)
   else $error("allocation offered in the cycle after link down");
@@ -135,13 +140,8 @@ module mkb_split_read_sva (
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) ingress_down |=> !m_npret_valid)
   else $error("NPH credit returned for a read of a link that went down");
 
-  a_dead_no_npret :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-      alloc_fire && cut_last_reg && cut_dead_reg |=> !m_npret_valid)
-  else $error("NPH credit returned for a read cut across a link down");
-
   // Handshakes
-  // A read with no allocation yet is withdrawn at link down.
+  // A read is withdrawn at link down, also in mid-chain.
   a_alloc_stable :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       m_alloc_valid && !m_alloc_ready && !ingress_down |=> m_alloc_valid && $stable(

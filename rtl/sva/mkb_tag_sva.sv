@@ -221,10 +221,12 @@ module mkb_tag_sva #(
   else $error("slot %0d freed in state %0d", free_tag_reg, state_of(free_tag_reg));
 
   // The chain successor must be linked before the answered slot is freed,
-  // because the link is lost with the entry
+  // because the link is lost with the entry. A read dropped at an originator
+  // link-down allocates no successor after the down.
   a_free_linked :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-      !free_valid_reg || last_reg[free_tag_reg] || next_valid_reg[free_tag_reg])
+      !free_valid_reg || last_reg[free_tag_reg] || next_valid_reg[free_tag_reg] ||
+      drop_reg[free_tag_reg])
   else $error("slot %0d freed before its successor was allocated", free_tag_reg);
 
   // Records only for complete or failed chain heads, once each, except the

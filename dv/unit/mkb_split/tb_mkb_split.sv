@@ -488,7 +488,6 @@ module tb_mkb_split;
   int wait_hist[HIST];
   int first_seen = 0;
   int prev_done = 0;
-  bit read_dead = 0;
   int down_rise = -1;
   bit down_prev = 0;
   int n_expired = 0;
@@ -496,6 +495,8 @@ module tb_mkb_split;
   int n_down_discards = 0;
   int n_down_arrivals = 0;
   int n_dead_reads = 0;
+  int n_cut_short = 0;
+  int n_alloc_fires = 0;
   int n_count_checks = 0;
   int max_read_count = 0;
 
@@ -703,13 +704,7 @@ module tb_mkb_split;
   // Owe the NPH credit of a read that has made its last allocation
   task automatic read_closed();
     prev_done = cycle;
-    if (read_dead) begin
-      read_credits--;
-      read_dead = 0;
-      n_dead_reads++;
-    end else begin
-      npret_due = 1;
-    end
+    npret_due = 1;
   endtask
 
   // Check one allocation record against the model
@@ -847,6 +842,7 @@ module tb_mkb_split;
 
       // Tag handshakes
       if (m_alloc_valid && m_alloc_ready) begin
+        n_alloc_fires++;
         check_alloc(m_alloc_rec, m_alloc_tag);
         next_tag = next_tag + 8'd37;
         done_now = !read_active;
@@ -867,7 +863,13 @@ module tb_mkb_split;
           read_credits--;
           n_dead_reads++;
         end
-        if (read_active) read_dead = 1;
+        // A read in mid-chain is dropped too, with the allocation of this cycle as its last
+        if (read_active) begin
+          read_active = 0;
+          read_credits--;
+          n_dead_reads++;
+          n_cut_short++;
+        end
       end
       down_prev = ingress_down;
       wait_hist[cycle%HIST] = read_model.size();
@@ -1108,6 +1110,93 @@ module tb_mkb_split;
     timeout_ticks = '1;
     usable_pct = 97;
     free_pct = 30;
+  endtask
+
+  // Take the ingress side down in the middle of a read's chain, for one cycle up to a long down
+  task automatic down_mid_chain_phase(input int rounds);
+    int base;
+    int target;
+    int down_len;
+    int seen;
+    int sent;
+    int alloc_at;
+    int longest;
+    int credits_due;
+    $display("tb_mkb_split: ingress link down in the middle of a read's chain, %0d times", rounds);
+    run_reads_until_idle(50000);
+    hold_usable = 1;
+    rr_pct = 100;
+    ri_ready_pct = 100;
+    free_pct = 30;
+    timeout_ticks = '1;
+    read_mrrs = 0;
+    egress_fcfg[`MKB_FC_MRRS] = 3'd0;
+    longest = 0;
+    for (int k = 0; k < rounds; k++) begin
+      alloc_ready_pct = (k % 2 == 0) ? 100 : 60;
+      if (tags_free < 16) begin
+        tags_free = tags_free + tags_held;
+        tags_held = 0;
+      end
+
+      // One 1 KiB read of eight sub-requests, and reads queued behind it
+      base = n_subs;
+      read_shape = 2;
+      want_reads = 1;
+      while (want_reads > 0 || read_pending.size() > 0) step();
+      read_shape = 0;
+      want_reads = rnd(0, 4);
+      target = rnd(1, 6);
+      while (n_subs - base < target && cycle < WATCHDOG) step();
+      check(read_active, "read still in mid-chain before the down");
+
+      // Hold the side down and watch for allocations after the down cycle
+      case (k % 4)
+        0: down_len = 1;
+        1: down_len = rnd(2, 8);
+        2: down_len = rnd(9, 300);
+        default: down_len = 2048;
+      endcase
+      n_reads -= read_pending.size();
+      read_pending.delete();
+      want_reads = 0;
+      ingress_down = 1'b1;
+      step();
+      seen = n_alloc_fires;
+      for (int j = 1; j < down_len; j++) begin
+        step();
+        check(!m_alloc_valid, $sformatf("allocation offered %0d cycles into a down", j));
+      end
+      ingress_down = 1'b0;
+      credits_due = read_credits;
+      repeat (20) step();
+      check(n_alloc_fires == seen && !read_active, $sformatf(
+            "%0d allocations after a down in mid-chain (down for %0d cycles)", n_alloc_fires - seen,
+            down_len));
+      check(read_credits == credits_due, "NPH credit returned for a read dropped at link down");
+
+      // A new read starts at once
+      alloc_ready_pct = 100;
+      want_reads = 1;
+      sent = -1;
+      alloc_at = -1;
+      for (int j = 0; j < 40; j++) begin
+        step();
+        #2;
+        if (s_rr_valid && sent < 0) sent = cycle;
+        if (m_alloc_valid && sent >= 0 && alloc_at < 0) alloc_at = cycle;
+      end
+      check(sent >= 0 && alloc_at >= 0 && alloc_at - sent <= 4, $sformatf(
+            "read after a down in mid-chain took %0d cycles to its first allocation",
+            alloc_at - sent));
+      if (alloc_at - sent > longest) longest = alloc_at - sent;
+      run_reads_until_idle(50000);
+    end
+    $display("tb_mkb_split: %0d reads dropped in mid-chain, next read allocates within %0d cycles",
+             n_cut_short, longest);
+    check(n_cut_short >= rounds, "every down met a read in mid-chain");
+    hold_usable = 0;
+    alloc_ready_pct = 80;
   endtask
 
   // One clock of the whole environment
@@ -1382,6 +1471,7 @@ module tb_mkb_split;
     expiry_phase(1);
     random_expiry_phase();
     link_down_phase(40);
+    down_mid_chain_phase(16);
     $display("tb_mkb_split: read count checked in %0d cycles, highest %0d", n_count_checks,
              max_read_count);
     check(max_read_count >= 16, "read queue filled past half");

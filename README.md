@@ -186,7 +186,7 @@ The simulation figures below come from the top-level tests on this tree.
 | Layout of `mkb_xlat`, routed, both corners | no violation, no negative slack | 0 DRC violations; setup +554.5 ps (slow), +1,063.6 ps (fast); hold +11.7 ps (slow), +33.9 ps (fast); on the tree before its function reset was registered | `make pnr UNIT=mkb_xlat` |
 | Tracker proofs at 8 tags | pass | 17 of 17 pass in 638 s: reuse by k-induction, once (depth 18), race (depth 21), timeout liveness and flush (depth 48), two RAM model checks and nine cover points, each reached | `make prove`, `make prove-ci` |
 | Ordering proof of `mkb_order` | pass | a posted write at the head leaves within four cycles with credits, k-induction at depth 8 | `make prove-ci` |
-| Mutants | killed, at most two waived | 99 rows: 93 killed, 3 proved equivalent (eqy or a miter from reset), 2 waived with their reasons, 1 survived without a check (M109); 26 verdicts from earlier trees | `make mutants` |
+| Mutants | killed, at most two waived | 98 rows: 92 killed, 3 proved equivalent (eqy or a miter from reset), 2 waived with their reasons, 1 survived without a check (M109); 25 verdicts from earlier trees | `make mutants` |
 | Line and branch coverage per unit | 90 % or more each | lines 97.2 % (`mkb_rx`) to 100 %, branches 98.4 % (`mkb_cplbuf`) to 100 %, from every unit testbench and 104 of the 113 top-level tests of CI | `make coverage` |
 | Functional bins | every bin hit | 31 of 31 hit | `make coverage` |
 | Murphi completion model | passes in 5 minutes | 2.9 million states, about 1 minute | `make model` |
@@ -214,11 +214,6 @@ Design faults and weaknesses found and not fixed yet:
   An uncorrectable chain link is not followed and holds the later
   sub-requests of its read until a flush or reset. Both are specified and
   counted as uncorrectable internal errors.
-- A read of a side that goes down while its tags are being allocated keeps
-  allocating the rest of its chain after the side is up again, and the
-  tracker cancels each of those tags without an answer, as it must. The
-  splitter stalls such a chain for the whole down period (about 2,050
-  cycles in the soak), and the cause of that stall was not found.
 
 Test faults and failing tests:
 
@@ -294,7 +289,7 @@ Budgets and flows not met or not run:
   tests of CI. The nine it did not reach in 84 minutes are listed in
   `dv/coverage_skip.txt`, so the figures above leave them out.
 - The mutant table has not been run in one pass on this tree. A
-  `make mutants` pass was stopped after 33 rows, 26 verdicts come from
+  `make mutants` pass was stopped after 33 rows, 25 verdicts come from
   earlier trees, and M109 in `mkb_tag` (the reset value of `last_reg`)
   survives without a check or a proof. It is thought to be equivalent,
   because the flag is loaded at every allocation before it is read, but

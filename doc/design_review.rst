@@ -14,7 +14,7 @@ against the buffer protection, and R28 and R29 by reading the containment
 logic. R30 and R31 were found by reading the commit of the old link after
 a down event, and R32 by reading the tracker after a one-cycle hot reset
 pulse. R33 was found by the soak replays of a hot reset with reads in
-flight. Each finding below has its failing
+flight, and R34 by the tracker proofs. Each finding below has its failing
 case, its severity, the fix that is now in the specification, and the test
 or run that covers it. A finding whose test does not exist yet says so.
 
@@ -443,3 +443,14 @@ or run that covers it. A finding whose test does not exist yet says so.
        which fails without the fix); bound checker ``a_down_drop``; tracker
        proofs with a harness that may drop an open chain at the down;
        top-level ``test_hot_reset_reads`` sweeps.
+   * - R34
+     - After a one-cycle peer link-down, ``flush_busy`` was low in the first
+       cycle of the flush pass, because the pass counter had already
+       restarted while its done flags still showed the previous pass. A
+       read started at the tracker's port in that cycle was answered as
+       flushed. In the bridge the peer stays unusable until it is enumerated
+       again, so only the tracker's own contract was broken.
+     - low
+     - ``flush_busy`` includes the running pass itself.
+     - Unit test of mkb_tag (``tag_short_down_busy``, which fails without
+       the fix); tracker proofs.

@@ -1944,9 +1944,11 @@ cycle 2, ``flush_busy`` is low in cycle 4, the first cycle of the flush
 pass, and a read that starts then is failed at once as flushed. Its tag
 left in cycle 10 (a cancel racing the departure), was freed without
 quarantine and was handed out again in cycle 16. The fix covers the
-departure. The one cycle in which ``flush_busy`` is low while the pass
-fails every allocation remains: a read accepted in that cycle is answered
-as flushed although the splitter saw the peer as usable.
+departure. The one cycle in which ``flush_busy`` was low while the pass
+failed every allocation was closed later (review finding R34), because
+``flush_busy`` now includes the running pass. The ``mkb_tag`` unit case
+``tag_short_down_busy`` starts a read in the first cycle in which
+``flush_busy`` is low after a one-cycle ``egress_down`` and expects its data.
 
 Faults in the harness
 ~~~~~~~~~~~~~~~~~~~~~

@@ -694,6 +694,8 @@ module mkb_tag #(
     end
   end
 
-  assign flush_busy = egress_down_reg || pass_done_reg != 3'b111 || flush_left_reg;
+  // Cover the first cycle of the pass too, in which pass_done_reg still shows
+  // the end of the previous pass although allocations are already flushed
+  assign flush_busy = flush_mode || pass_done_reg != 3'b111 || flush_left_reg;
 
 endmodule

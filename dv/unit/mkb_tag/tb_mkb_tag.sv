@@ -1956,6 +1956,31 @@ module tb_mkb_tag;
     directed_end("tag_fast_rearm");
   endtask
 
+  // A read that starts in the first cycle in which flush_busy is low after a
+  // one-cycle peer link-down must not be failed by the flush pass
+  task automatic directed_short_down_busy();
+    int tag;
+    int busy_cycles;
+    directed_start("tag_short_down_busy");
+    cpl_mode = 1'b0;
+    egress_down = 1'b1;
+    tick();
+    egress_down = 1'b0;
+    busy_cycles = 0;
+    #1;
+    while (flush_busy && busy_cycles < 4000) begin
+      tick();
+      #1;
+      busy_cycles++;
+    end
+    check(busy_cycles >= 256, $sformatf(
+          "flush_busy low %0d cycles after a one-cycle egress_down, before the pass of 256 tags",
+          busy_cycles));
+    read_one(50, 64, tag);
+    finish_read(tag, 50);
+    directed_end("tag_short_down_busy");
+  endtask
+
   // A sub-request reserved across a peer link-down that leaves once the link
   // is back, before or after the flush pass reaches its tag. The pass fails
   // the read, and the tag must wait out its quarantine because a completion
@@ -3013,6 +3038,7 @@ module tb_mkb_tag;
     directed_blocked_answer(1'b0);
     directed_blocked_answer(1'b1);
     directed_fast_rearm();
+    directed_short_down_busy();
     directed_departure_after_rearm();
     directed_back_to_back();
     directed_bypass();

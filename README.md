@@ -204,10 +204,6 @@ Design faults and weaknesses found and not fixed yet:
   new link once the new host has enabled reporting. No test covers it. Any
   error raised during the commit itself is logged under the old
   configuration and sends no message.
-- After a one-cycle peer link-down, a read accepted in the one cycle in
-  which the tracker's flush has started but `flush_busy` is still low is
-  answered as flushed, although the splitter saw the peer as usable. It
-  still gets exactly one completion set (found by the tracker proofs).
 - A tracker RAM word of an outstanding read with an uncorrectable error in
   its requester fields cannot be answered, so the tag and slot are freed,
   the rest of the read is aborted and the requester's own timeout ends it.

@@ -300,8 +300,17 @@ Budgets and flows not met or not run:
 - The sweeps of a hot reset pulse and a short link-down across the
   allocation of a read's sub-requests (`dv/tests/test_hot_reset_reads.py`)
   take 4 to 27 minutes each, so they run in `make regress` only. All six
-  passed on the tree before the tracker's hot-reset change. On this tree
-  `pulse_across_sub_requests`, `pulse_across_answer` and
-  `hot_reset_across_sub_requests` pass, and the other three were not run.
+  passed on the tree before the tracker's hot-reset change.
+  `pulse_across_answer` passed on the tree before the fixes of review
+  findings R33 and R34. With them, `pulse_across_sub_requests` (1,630 s)
+  and `hot_reset_across_sub_requests` (2,623 s) pass on a loaded machine,
+  and the other four were not run.
+- `make prove` was run again after the fixes of review findings R33 and
+  R34, with the harness that may drop a read in mid-chain, pinned to three
+  shared cores with two proofs at a time. 14 of the 17 proofs passed
+  (`mkb_tag_once`, `mkb_tag_flush`, the nine cover points, both RAM model
+  checks and `mkb_order_posted`). `mkb_tag_race`, `mkb_tag_reuse` and
+  `mkb_tag_timeout` had not finished when this was written, so the figure
+  in Measured results is from the tree before these fixes.
 - The 64 ms timeout setting is checked only in the `mkb_tag` unit testbench,
   with a read whose stamp is 199,990 ticks old.

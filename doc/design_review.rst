@@ -14,7 +14,8 @@ against the buffer protection, and R28 and R29 by reading the containment
 logic. R30 and R31 were found by reading the commit of the old link after
 a down event, and R32 by reading the tracker after a one-cycle hot reset
 pulse. R33 was found by reading the error path of the old link's posted
-writes. Each finding below has its failing
+writes, R34 by the soak replays of a hot reset with reads in flight, and
+R35 by the tracker proofs. Each finding below has its failing
 case, its severity, the fix that is now in the specification, and the test
 or run that covers it. A finding whose test does not exist yet says so.
 
@@ -447,4 +448,32 @@ or run that covers it. A finding whose test does not exist yet says so.
        resets in the second random run), mkb_cfg (``test_old_write``) and
        mkb_err (old logs beside errors of their kind), which fail without
        the fix. Bound checks ``a_old_within_waiting`` and
-       ``a_all_old_after_reset``. No top-level test yet.
+       ``a_all_old_after_reset``. Top-level tests
+       ``test_late_old_error_after_reset`` (which fails without the fix) and
+       ``test_early_old_error_before_reset``.
+   * - R34
+     - The requester side goes down while a read's tags are being
+       allocated. The splitter held allocations in every cycle after a down
+       cycle, not only in the first, so the read stopped for the whole down
+       period (about 2,050 cycles in the soak), blocked the read queue of
+       the next link and then allocated the rest of its chain, each tag
+       cancelled without an answer.
+     - medium
+     - The splitter discards the read being cut in the first cycle of down,
+       also in mid-chain, and returns no NPH credit for it. The tracker
+       never waits for the rest of an open chain.
+     - Unit test of mkb_split (downs of 1 to 2,048 cycles in mid-chain,
+       which fails without the fix); bound checker ``a_down_drop``; tracker
+       proofs with a harness that may drop an open chain at the down;
+       top-level ``test_hot_reset_reads`` sweeps.
+   * - R35
+     - After a one-cycle peer link-down, ``flush_busy`` was low in the first
+       cycle of the flush pass, because the pass counter had already
+       restarted while its done flags still showed the previous pass. A
+       read started at the tracker's port in that cycle was answered as
+       flushed. In the bridge the peer stays unusable until it is enumerated
+       again, so only the tracker's own contract was broken.
+     - low
+     - ``flush_busy`` includes the running pass itself.
+     - Unit test of mkb_tag (``tag_short_down_busy``, which fails without
+       the fix); tracker proofs.

@@ -189,7 +189,7 @@ The simulation figures below come from the top-level tests on this tree.
 | Layout of `mkb_db`, routed, both corners | no violation, no negative slack | 0 DRC violations; setup +688.3 ps (slow), +1,311.0 ps (fast); hold +36.8 ps (slow), +50.9 ps (fast) | `make pnr UNIT=mkb_db` |
 | Tracker proofs at 8 tags | pass | 18 of 18 pass in about 60 minutes (two at a time): reuse by k-induction, once by k-induction in all-ones mode and bounded at depth 18 in both modes, race (depth 21), timeout liveness and flush (depth 48), two RAM model checks and nine cover points, each reached. Not met for once in completer-abort mode: depth 18 does not cover a whole tag life (69 steps) and the induction does not close there | `make prove`, `make prove-ci` |
 | Ordering proof of `mkb_order` | pass | a posted write at the head leaves within four cycles with credits, k-induction at depth 8 | `make prove-ci` |
-| Mutants | killed, at most two waived | 99 rows: 93 killed, 3 proved equivalent (eqy or a miter from reset), 2 waived with their reasons, 1 survived without a check (M109, its miter at 8 tags undecided), 0 errors; 25 verdicts from an unfinished `make mutants` pass on this tree, the others from earlier runs, 26 of them on earlier trees | `make mutants` |
+| Mutants | killed, at most two waived | 98 rows: 92 killed, 3 proved equivalent (eqy or a miter from reset), 2 waived with their reasons, 1 survived without a check (M109, its miter at 8 tags undecided), 0 errors; 25 verdicts from an unfinished `make mutants` pass on the tree before the last changes to `mkb_pbuf`, `mkb_err`, `mkb_cfg`, `mkb_split` and `mkb_tag`, the others from earlier runs | `make mutants` |
 | Line and branch coverage per unit | 90 % or more each | lines 97.2 % (`mkb_rx`) to 100 %, branches 98.4 % (`mkb_cplbuf`) to 100 %, from every unit testbench and 104 of the 113 top-level tests of CI | `make coverage` |
 | Functional bins | every bin hit | 31 of 31 hit | `make coverage` |
 | Murphi completion model | passes in 5 minutes | 2.9 million states, about 1 minute | `make model` |
@@ -208,21 +208,12 @@ Design faults and weaknesses found and not fixed yet:
   that leaves the posted buffer after the function reset is reported by
   the new function, as the specification states. Only UR, CA, BAR0 drops
   and poisoned writes are kept from the new function.
-- After a one-cycle peer link-down, a read accepted in the one cycle in
-  which the tracker's flush has started but `flush_busy` is still low is
-  answered as flushed, although the splitter saw the peer as usable. It
-  still gets exactly one completion set (found by the tracker proofs).
 - A tracker RAM word of an outstanding read with an uncorrectable error in
   its requester fields cannot be answered, so the tag and slot are freed,
   the rest of the read is aborted and the requester's own timeout ends it.
   An uncorrectable chain link is not followed and holds the later
   sub-requests of its read until a flush or reset. Both are specified and
   counted as uncorrectable internal errors.
-- A read of a side that goes down while its tags are being allocated keeps
-  allocating the rest of its chain after the side is up again, and the
-  tracker cancels each of those tags without an answer, as it must. The
-  splitter stalls such a chain for the whole down period (about 2,050
-  cycles in the soak), and the cause of that stall was not found.
 
 Test faults and failing tests:
 
@@ -316,7 +307,12 @@ Budgets and flows not met or not run:
   rows in table order (M01 to M37) in two hours, 24 killed and M37
   survived, which eqy proves equivalent. It was then stopped, because at
   about 12 rows an hour it could not finish in the time left. The other
-  rows keep the verdicts of earlier runs, 26 of them on earlier trees.
+  rows keep the verdicts of earlier runs, 25 of them on earlier trees. The
+  pass and those runs were made before the old-link error change of
+  `mkb_pbuf`, `mkb_err` and `mkb_cfg` and the splitter and `flush_busy`
+  change of `mkb_split` and `mkb_tag`, so no verdict of those five units
+  is from the final tree. The splitter change removed the line of M66, so
+  the row left the table.
 - M109 in `mkb_tag` (the reset value of `last_reg`) survives without a check
   or a proof. No test can show it, because the flag is loaded at every
   allocation of a tag before it is read. Its miter from reset was built at
@@ -333,8 +329,17 @@ Budgets and flows not met or not run:
 - The sweeps of a hot reset pulse and a short link-down across the
   allocation of a read's sub-requests (`dv/tests/test_hot_reset_reads.py`)
   take 4 to 27 minutes each, so they run in `make regress` only. All six
-  passed on the tree before the tracker's hot-reset change. On this tree
-  `pulse_across_sub_requests`, `pulse_across_answer` and
-  `hot_reset_across_sub_requests` pass, and the other three were not run.
+  passed on the tree before the tracker's hot-reset change.
+  `pulse_across_answer` passed on the tree before the fixes of review
+  findings R34 and R35. With them, `pulse_across_sub_requests` (1,630 s)
+  and `hot_reset_across_sub_requests` (2,623 s) pass on a loaded machine,
+  and the other four were not run.
+- `make prove` was run again after the fixes of review findings R34 and
+  R35, with the harness that may drop a read in mid-chain, pinned to three
+  shared cores with two proofs at a time. 14 of the 17 proofs passed
+  (`mkb_tag_once`, `mkb_tag_flush`, the nine cover points, both RAM model
+  checks and `mkb_order_posted`). `mkb_tag_race`, `mkb_tag_reuse` and
+  `mkb_tag_timeout` had not finished when this was written, so the figure
+  in Measured results is from the tree before these fixes.
 - The 64 ms timeout setting is checked only in the `mkb_tag` unit testbench,
   with a read whose stamp is 199,990 ticks old.

@@ -38,8 +38,7 @@ that makes it fail::
    top/example  the open item that makes it fail
 
 On this tree it lists ``top/soak_seed_8_round_8``, a soak failure that was
-not triaged (see `Soak results`_), and ``top/late_old_error_after_reset``,
-which fails on the design (see Errors of old-link writes).
+not triaged (see `Soak results`_).
 
 ``make test-top`` leaves out the tests listed in ``dv/regress_only.txt``,
 so that CI stays within its time on a 2-core machine, and prints each one
@@ -1044,13 +1043,14 @@ wall-clock time each on a loaded 8-core machine. On this tree
 ``test_early_old_error_before_reset`` passes, with ``WIN_CTRL`` still read
 as open 45 and 51 cycles after the last old write left. The flush ended
 about 85 cycles after the down event. ``test_late_old_error_after_reset``
-fails and is listed as a known failure. After the late writes have left, function A
-reads Uncorrectable Error Status 00109000h (Poisoned TLP, Completer Abort and
-Unsupported Request), First Error Pointer 12, Device Status 0Ah (Non-Fatal
-Error and Unsupported Request Detected) and Status 8810h (Detected Parity
-Error and Signaled Target Abort), and A sends two ERR_NONFATAL messages and
-two error-vector writes on its new link, in each round. The counters and
-error logs match.
+passes since the posted buffer flags the records that wait through a
+function reset. Before that change, after the late writes had left, function
+A read Uncorrectable Error Status 00109000h (Poisoned TLP, Completer Abort
+and Unsupported Request), First Error Pointer 12, Device Status 0Ah
+(Non-Fatal Error and Unsupported Request Detected) and Status 8810h
+(Detected Parity Error and Signaled Target Abort), and A sent two
+ERR_NONFATAL messages and two error-vector writes on its new link in each
+round, while the counters and error logs matched.
 
 Doorbell, MSI-X and lookup-table tests
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -2742,15 +2742,19 @@ waived rows.
 Mutant results
 ~~~~~~~~~~~~~~
 
-The table holds 98 rows. Eight rows left it because their lines are gone:
+The table holds 98 rows. Nine rows left it because their lines are gone:
 M49 and M106 (outputs of the tracker's entry step that were removed), M56
 (``mkb_rx``) and M60 (``mkb_xlat``), whose lines the commit of the old
 link's requests rewrote, and M111, M112 and M113 (``mkb_cplbuf``), whose
 lines the rework of the completion buffer removed, and M66 (``mkb_split``,
 the flag of a read cut across a link-down), whose line the fix of review
-finding R34 removed. Five rows were drawn
+finding R34 removed, and M89 (``mkb_err``), whose line the fix of review
+finding R33 rewrote. Six rows were drawn
 from the lines rebuilt since the last draws: M119, M120 and M121 in
-``mkb_cplbuf`` and M122 and M123 in ``mkb_tag``. The tracker change that
+``mkb_cplbuf``, M122 and M123 in ``mkb_tag``, and M124 in ``mkb_err``, drawn
+after M89 left so that the unit keeps eight rows. After the fixes of R33 and
+R34, ``--refresh`` moved M01, M02, M04, M22, M24, M45, M46, M87, M88, M90,
+M91, M92, M95 and M96 to their new lines. The tracker change that
 cancels allocations in the cycle after an originator link-down and registers
 the corrected context words of the completion lanes moved M107 to M110, and
 ``scripts/draw_mutants.py --refresh`` followed them to their new lines. M63
@@ -2788,9 +2792,12 @@ average stayed between 20 and 34, so every time is an upper bound:
   keep the verdict of an earlier tree, as the last column of the second
   table says. M50 was killed only before the tracker change.
 
-Counted over the table, 93 rows are killed, 3 are proved equivalent, 2 are
-waived and 1 survives (M109 in ``mkb_tag``). No row ended in an error. Of
-the verdicts, 26 are not from this tree, and with one survivor ``make
+Counted over the table, 92 rows are killed, 3 are proved equivalent, 2 are
+waived and 1 survives (M109 in ``mkb_tag``). No row ended in an error. M124
+was killed by ``scripts/mutants.sh`` on the final tree. Of the other
+verdicts, none of a row in ``mkb_pbuf``, ``mkb_err``, ``mkb_cfg``,
+``mkb_split`` or ``mkb_tag`` is from the final tree, 25 are from trees
+before the tracker change, and with one survivor ``make
 mutants`` fails. The second pass agrees with the first on every row that both
 reached. M110 and M123 were killed after the tracker testbench
 gained the two checks described below.
@@ -2982,7 +2989,6 @@ gained the two checks described below.
    M86, ``mkb_edit``, killed, before the tracker change
    M87, ``mkb_err``, killed, before the tracker change
    M88, ``mkb_err``, killed, before the tracker change
-   M89, ``mkb_err``, killed, before the tracker change
    M90, ``mkb_err``, killed, before the tracker change
    M91, ``mkb_err``, killed, before the tracker change
    M92, ``mkb_err``, killed, before the tracker change
@@ -3013,6 +3019,7 @@ gained the two checks described below.
    M121, ``mkb_cplbuf``, killed, earlier tree
    M122, ``mkb_tag``, killed, earlier tree
    M123, ``mkb_tag``, killed, M110 and M123 run
+   M124, ``mkb_err``, killed, final tree
 
 The rows that are not killed are these:
 

@@ -311,8 +311,10 @@ Budgets and flows not met or not run:
   pass and those runs were made before the old-link error change of
   `mkb_pbuf`, `mkb_err` and `mkb_cfg` and the splitter and `flush_busy`
   change of `mkb_split` and `mkb_tag`, so no verdict of those five units
-  is from the final tree. The splitter change removed the line of M66, so
-  the row left the table.
+  is from the final tree. The splitter change removed the line of M66
+  and the old-link error change rewrote that of M89, so both rows left the
+  table. M124 was drawn in `mkb_err` in place of M89 and is killed on the
+  final tree.
 - M109 in `mkb_tag` (the reset value of `last_reg`) survives without a check
   or a proof. No test can show it, because the flag is loaded at every
   allocation of a tag before it is read. Its miter from reset was built at

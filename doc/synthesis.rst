@@ -427,6 +427,25 @@ The ``mkb_db`` layout was made with ``make pnr UNIT=mkb_db`` with two flow
 threads on a heavily loaded machine, on the unit as it stands in this tree,
 and took 8,054 s. Its core area is 3,711 um2.
 
+The first ``make pnr UNIT=mkb_order`` attempt stopped in clock tree
+synthesis. After the clock trees were built, 4,347 endpoints failed hold by
+up to 239.8 ps, nearly all of them write-data pins of the
+``fakeregfile_64x64`` macros of the non-posted and local completion queues,
+whose own hold check is only 50 ps. The macros have their own clock tree,
+which arrives much later than that of the flops feeding them. The hold
+repair inserted 6,448 buffers, reached the flow's buffer limit at -94.4 ps
+and failed the step. The next attempt must balance the macro and register
+clock trees instead of padding every data pin, and it has not been run.
+
+The first ``make pnr UNIT=mkb_cfg`` attempt stopped in placement of its
+pins. The unit has 5,924 pins, and at 40 % core utilization the die edge has
+4,676 pin positions (a perimeter of 454.8 um where 568.7 um is needed). Its
+configuration now sets 24 % utilization, as ``mkb_edit`` does for the same
+reason, and that setting has not been run.
+
+``mkb_rx`` was started after these two and had not finished its layout
+when this was written.
+
 ``mkb_cplbuf`` exceeds the 60,000-cell budget and is not meant for
 ``make pnr`` until it meets it. The layout configuration of ``mkb_tag``
 sets 64 tags. Its synthesis and floorplan stages were run (see the

@@ -278,8 +278,11 @@ Budgets and flows not met or not run:
   `mkb_edit`, `mkb_split` (before its read queue gained SECDED) and
   `mkb_xlat` (before its function reset was registered) are laid out with
   no router violation and no negative slack at both corners, and so is
-  `mkb_db` on this tree. `mkb_rx`, `mkb_pbuf`, `mkb_order`, `mkb_tx` and
-  `mkb_cfg` have not been laid out, nor `mkb_tag` at 64 tags. `mkb_cplbuf` is over the cell budget
+  `mkb_db` on this tree. The first attempts at `mkb_order` (hold repair at
+  its queue macros reached the flow's buffer limit in clock tree synthesis)
+  and `mkb_cfg` (5,924 pins do not fit the die edge at 40 % utilization,
+  now set to 24 %) failed, and neither has been run again. `mkb_rx`,
+  `mkb_pbuf` and `mkb_tx` have not been laid out, nor `mkb_tag` at 64 tags. `mkb_cplbuf` is over the cell budget
   for a layout.
 - Netlist checks: the unit netlists of `mkb_err`, `mkb_edit`, `mkb_split`,
   `mkb_tx`, `mkb_db`, `mkb_xlat`, `mkb_order`, `mkb_cfg`, `mkb_rx`,

@@ -695,6 +695,13 @@ in place, and Test is the simulation of ``test_netlist_smoke``.
      - 169 s
      - ``8617e46``
      -
+   * - mkb_rx
+     - 47,404
+     - passed
+     - 5,575 s
+     - 237 s
+     - ``8617e46``
+     -
    * - none (RTL only)
      -
      - passed
@@ -718,15 +725,15 @@ reaches ``mkb_db`` only through the register writes of bring-up and four
 MSI-X vectors that are dropped while MSI-X is disabled, so its doorbells,
 scratchpads and MSI-X table are not exercised with its netlist in place.
 
-The top-level test with the netlist of ``mkb_rx``, ``mkb_tx``,
-``mkb_pbuf``, ``mkb_cplbuf`` or ``mkb_tag`` in place has no result yet. The
-``mkb_rx`` netlist was synthesized on ``8617e46`` (47,404 cells in 367 s),
-and Verilator accepted the top level with it in place, but the build had
-not finished when these results were written. After an hour it was still
-compiling its precompiled header of 6 MB. The ``mkb_tx`` and ``mkb_pbuf``
-runs were queued behind the others and had not finished either.
-``mkb_cplbuf`` (76,465 cells) and
-``mkb_tag`` (117,143 cells) were not started, because their synthesis alone
+The ``mkb_rx`` netlist was synthesized on ``8617e46`` (47,404 cells in
+367 s), the same unit as in the final tree, and its build took over an hour
+and a half on the shared cores. The top-level test with the netlist of
+``mkb_tx``, ``mkb_pbuf``, ``mkb_cplbuf`` or ``mkb_tag`` in place has no
+result yet. The ``mkb_tx`` and ``mkb_pbuf`` runs were queued behind the
+others and had not finished when these results were written, and the
+``mkb_pbuf`` netlist was synthesized before the old-link error change of
+that unit. ``mkb_cplbuf`` (76,465 cells) and
+``mkb_tag`` (117,671 cells) were not started, because their synthesis alone
 takes half an hour and more than an hour and their builds would take longer
 than those of the smaller units. Verilator reports one ``UNOPTFLAT`` warning
 on ``m_cd_first`` of the ``mkb_rx`` netlist, where some bits of the output

@@ -2093,6 +2093,15 @@ timeout in 742 s, flush in 610 s, the two RAM model checks in 22 s and
 29 s, the ordering proof in 16 s and the nine cover runs in 71 s to 309 s,
 each reached at the step in the table.
 
+On the final tree, with the splitter's drop of an open chain at a down
+event in the harness and ``flush_busy`` covering the first cycle of a flush
+pass, ``make prove`` ran with ``PROVE_JOBS=3`` pinned to three cores that
+were shared with a layout and simulations. All 18 proofs passed in about
+13 minutes of wall time: reuse in 498 s, once in 196 s, once in all-ones
+mode in 465 s, race in 574 s, timeout in 262 s, flush in 211 s, the two RAM
+model checks in 18 s and 26 s, the ordering proof in 8 s and the nine cover
+runs in 43 s to 193 s, each reached.
+
 ``make prove-ci`` runs the proofs of ``formal/ci.txt`` two at a time:
 reuse, once, timeout, flush, the two RAM model checks and the ordering
 proof. The once proof in all-ones mode (10 to 14 minutes) and the nine cover

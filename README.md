@@ -187,7 +187,7 @@ The simulation figures below come from the top-level tests on this tree.
 | Layout of `mkb_split`, routed, both corners | no violation, no negative slack | 0 DRC violations; setup +612.4 ps (slow), +1,074.3 ps (fast); hold +31.7 ps (slow), +2.4 ps (fast); on the tree before its read queue gained SECDED | `make pnr UNIT=mkb_split` |
 | Layout of `mkb_xlat`, routed, both corners | no violation, no negative slack | 0 DRC violations; setup +554.5 ps (slow), +1,063.6 ps (fast); hold +11.7 ps (slow), +33.9 ps (fast); on the tree before its function reset was registered | `make pnr UNIT=mkb_xlat` |
 | Layout of `mkb_db`, routed, both corners | no violation, no negative slack | 0 DRC violations; setup +688.3 ps (slow), +1,311.0 ps (fast); hold +36.8 ps (slow), +50.9 ps (fast) | `make pnr UNIT=mkb_db` |
-| Tracker proofs at 8 tags | pass | 18 of 18 pass in about 60 minutes (two at a time): reuse by k-induction, once by k-induction in all-ones mode and bounded at depth 18 in both modes, race (depth 21), timeout liveness and flush (depth 48), two RAM model checks and nine cover points, each reached. Not met for once in completer-abort mode: depth 18 does not cover a whole tag life (69 steps) and the induction does not close there | `make prove`, `make prove-ci` |
+| Tracker proofs at 8 tags | pass | 18 of 18 pass on the final tree in about 13 minutes (three at a time): reuse by k-induction, once by k-induction in all-ones mode and bounded at depth 18 in both modes, race (depth 21), timeout liveness and flush (depth 48), two RAM model checks and nine cover points, each reached. Not met for once in completer-abort mode: depth 18 does not cover a whole tag life (69 steps) and the induction does not close there | `make prove`, `make prove-ci` |
 | Ordering proof of `mkb_order` | pass | a posted write at the head leaves within four cycles with credits, k-induction at depth 8 | `make prove-ci` |
 | Mutants | killed, at most two waived | 98 rows: 92 killed, 3 proved equivalent (eqy or a miter from reset), 2 waived with their reasons, 1 survived without a check (M109, its miter at 8 tags undecided), 0 errors; 25 verdicts from an unfinished `make mutants` pass on the tree before the last changes to `mkb_pbuf`, `mkb_err`, `mkb_cfg`, `mkb_split` and `mkb_tag`, the others from earlier runs | `make mutants` |
 | Line and branch coverage per unit | 90 % or more each | lines 97.2 % (`mkb_rx`) to 100 %, branches 98.4 % (`mkb_cplbuf`) to 100 %, from every unit testbench and 104 of the 113 top-level tests of CI | `make coverage` |
@@ -289,11 +289,11 @@ Budgets and flows not met or not run:
   `mkb_pbuf`, `mkb_cplbuf` and `mkb_tag` leave reset from X with every
   control output known (`make netlist-check`). A short top-level test
   passes with the netlist of `mkb_err`, `mkb_edit`, `mkb_split`, `mkb_xlat`,
-  `mkb_db`, `mkb_order` or `mkb_cfg` in place of its RTL (`make
+  `mkb_db`, `mkb_order`, `mkb_cfg` or `mkb_rx` in place of its RTL (`make
   netlist-top`, results in `doc/synthesis.rst`). The `mkb_err` and
   `mkb_xlat` runs predate the last change to those units. The runs with the
-  netlist of `mkb_rx`, `mkb_tx` or `mkb_pbuf` had not finished when the
-  results were written, and those of `mkb_cplbuf` and `mkb_tag` were not
+  netlist of `mkb_tx` or `mkb_pbuf` had not finished when the results were
+  written, and those of `mkb_cplbuf` and `mkb_tag` were not
   started, because one such build takes up to an hour and more on a loaded
   machine and these two units also take half an hour and more than an hour
   to synthesize. The unit testbenches of `mkb_tag`, `mkb_cplbuf`,
@@ -339,12 +339,5 @@ Budgets and flows not met or not run:
   findings R34 and R35. With them, `pulse_across_sub_requests` (1,630 s)
   and `hot_reset_across_sub_requests` (2,623 s) pass on a loaded machine,
   and the other four were not run.
-- `make prove` was run again after the fixes of review findings R34 and
-  R35, with the harness that may drop a read in mid-chain, pinned to three
-  shared cores with two proofs at a time. 14 of the 17 proofs passed
-  (`mkb_tag_once`, `mkb_tag_flush`, the nine cover points, both RAM model
-  checks and `mkb_order_posted`). `mkb_tag_race`, `mkb_tag_reuse` and
-  `mkb_tag_timeout` had not finished when this was written, so the figure
-  in Measured results is from the tree before these fixes.
 - The 64 ms timeout setting is checked only in the `mkb_tag` unit testbench,
   with a read whose stamp is 199,990 ticks old.

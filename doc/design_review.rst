@@ -13,9 +13,9 @@ of the tracker's unit testbench, R27 by reading the tracker's RAM context
 against the buffer protection, and R28 and R29 by reading the containment
 logic. R30 and R31 were found by reading the commit of the old link after
 a down event, and R32 by reading the tracker after a one-cycle hot reset
-pulse. Each finding below has its failing
-case, its severity, the fix that is now in the specification, and the test
-or run that covers it. A finding whose test does not exist yet says so.
+pulse. R33 was found by a replay of the random soak test. Each finding
+below has its failing case, its severity, the fix that is now in the
+specification, and the test or run that covers it. A finding whose test does not exist yet says so.
 
 .. list-table::
    :header-rows: 1
@@ -429,3 +429,20 @@ or run that covers it. A finding whose test does not exist yet says so.
        ``tag_down_pulse_record``, which fail without the fix); top-level
        sweeps of the pulse across sub-request allocation and the start of
        the answer (``test_hot_reset_reads``, in ``make regress``).
+   * - R33
+     - After eight soak rounds on seed 8, ``PEER_DROP`` of side B read 323
+       where the model predicts 328. At a link-down of A, writes from B that
+       ``mkb_tx`` had already taken for A but not yet started on the link
+       were thrown away uncounted, because only ``mkb_order`` counted the
+       writes discarded toward a down side. Up to two TLPs per beat of the
+       nine-beat queue and one per stage before it can wait there.
+     - medium
+     - ``mkb_tx`` keeps the number of last pieces of forwarded writes
+       between issue and the link. At a link-down it counts every one whose
+       first beat has not left as ``PEER_DROP`` of the side the write came
+       from, one a cycle. A write whose first beat has left is nullified as
+       before.
+     - Unit test of mkb_tx (link down with writes queued between issue and
+       the link, and a ``PEER_DROP`` check in every phase, which fails
+       without the fix); top-level ``soak_seed_8_round_8`` (in ``make
+       regress``).

@@ -57,6 +57,10 @@ module mkb_tx #(
   localparam READ_DEPTH = 32;
   localparam READ_PTR_W = 5;
 
+  // Forwarded writes between issue and the link, at most two per beat of the queue and one per
+  // stage before it
+  localparam WRITE_LEVEL_W = 6;
+
   wire current_valid = s_tx_valid;
   wire [`MKB_Q_W-1:0] current_rec = s_tx_rec;
 
@@ -246,6 +250,7 @@ module mkb_tx #(
 
   // Slot descriptor of the issued slot
   reg issue_read;
+  reg issue_write;
   reg issue_release;
   reg issue_discard;
   reg issue_first;
@@ -267,6 +272,7 @@ module mkb_tx #(
 
   always @(*) begin
     issue_read = pseudo_fire && rec_read;
+    issue_write = new_fire && rec_last;
     issue_release = 1'b0;
     issue_discard = discard_fire;
     issue_first = new_fire || pseudo_fire;
@@ -355,7 +361,7 @@ module mkb_tx #(
 
   // Dispatch queue entries
   localparam integer ENTRY_W = 2 + 1 + 1 + `MKB_PB_SLOT_W + 1 + 1 + 1 + 1 + 1 + 12 + 5 + 12 + 12 +
-      4 + 4 + 1 + 192 + 8 + 3 + 12 + 2 + 1 + `MKB_CHG_DATA_W + `MKB_PB_LINE_W + 5;
+      4 + 4 + 1 + 192 + 8 + 3 + 12 + 2 + 1 + `MKB_CHG_DATA_W + 1 + `MKB_PB_LINE_W + 5;
 
   wire [ENTRY_W-1:0] issue_entry = {
     issue_pbuf,
@@ -382,6 +388,7 @@ module mkb_tx #(
     issue_refund_class,
     issue_refund_hdr,
     issue_refund_data,
+    issue_write,
     issue_line,
     issue_last_dw
   };
@@ -424,6 +431,7 @@ module mkb_tx #(
   wire [1:0] head_refund_class;
   wire head_refund_hdr;
   wire [`MKB_CHG_DATA_W-1:0] head_refund_data;
+  wire head_write;
   wire [`MKB_PB_LINE_W-1:0] head_line;
   wire [4:0] head_last_dw;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -453,6 +461,7 @@ module mkb_tx #(
     head_refund_class,
     head_refund_hdr,
     head_refund_data,
+    head_write,
     head_line,
     head_last_dw
   } = head_entry;
@@ -493,6 +502,7 @@ module mkb_tx #(
   wire [1:0] slot_refund_class;
   wire slot_refund_hdr;
   wire [`MKB_CHG_DATA_W-1:0] slot_refund_data;
+  wire slot_write;
   // The read request fields of a slot are used at the queue head only
   /* verilator lint_off UNUSEDSIGNAL */
   wire [`MKB_PB_LINE_W-1:0] slot_line;
@@ -524,6 +534,7 @@ module mkb_tx #(
     slot_refund_class,
     slot_refund_hdr,
     slot_refund_data,
+    slot_write,
     slot_line,
     slot_last_dw
   } = slot_entry;
@@ -608,6 +619,7 @@ module mkb_tx #(
   reg [1:0] m0_refund_class_reg;
   reg m0_refund_hdr_reg;
   reg [`MKB_CHG_DATA_W-1:0] m0_refund_data_reg;
+  reg m0_write_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -643,6 +655,7 @@ module mkb_tx #(
     m0_refund_class_reg <= slot_refund_class;
     m0_refund_hdr_reg <= slot_refund_hdr;
     m0_refund_data_reg <= slot_refund_data;
+    m0_write_reg <= slot_write;
   end
 
   // Delay completion lines to the posted buffer's read latency
@@ -701,6 +714,7 @@ module mkb_tx #(
   reg [1:0] m1_refund_class_reg;
   reg m1_refund_hdr_reg;
   reg [`MKB_CHG_DATA_W-1:0] m1_refund_data_reg;
+  reg m1_write_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -736,6 +750,7 @@ module mkb_tx #(
     m1_refund_class_reg <= m0_refund_class_reg;
     m1_refund_hdr_reg <= m0_refund_hdr_reg;
     m1_refund_data_reg <= m0_refund_data_reg;
+    m1_write_reg <= m0_write_reg;
   end
 
   // Release a slot once its last line is back
@@ -749,6 +764,7 @@ module mkb_tx #(
   wire [15:0] line_uncorrectable = m1_stream_reg ? 16'd0 : s_rd_uncorrectable;
   wire line_bad = !m1_stream_reg && s_rd_bad;
   wire [1:0] link_dep_valid;
+  wire [1:0] link_write_valid;
   wire [`MKB_EVT_N-1:0] pack_evt;
 
   // Rotate, merge and send
@@ -780,6 +796,7 @@ module mkb_tx #(
       .slot_refund_class(m1_refund_class_reg),
       .slot_refund_hdr(m1_refund_hdr_reg),
       .slot_refund_data(m1_refund_data_reg),
+      .slot_write(m1_write_reg),
       .s_rd_data(line_data),
       .s_rd_uncorrectable(line_uncorrectable),
       .s_rd_bad(line_bad),
@@ -796,6 +813,7 @@ module mkb_tx #(
       .m_tx_last_dw(m_tx_last_dw),
       .m_tx_nullify(m_tx_nullify),
       .m_dep_valid(link_dep_valid),
+      .m_write_valid(link_write_valid),
       .m_evt(pack_evt)
   );
 
@@ -865,6 +883,39 @@ module mkb_tx #(
     hold_lane0 ? dep_hold_tag_reg : read_tag_reg[read_head_reg]
   };
 
+  // Count forwarded writes thrown away by a link down
+  // The last piece of a write from the posted buffer is counted as PEER_DROP on the side it came
+  // from if a link down finds it anywhere between issue and the link, because mkb_order counts
+  // only the writes still queued there. One whose first beat has left is nullified instead. The
+  // drops are reported one a cycle from the second cycle after the down.
+  reg [WRITE_LEVEL_W-1:0] write_level_reg;
+  reg [WRITE_LEVEL_W:0] drop_owed_reg;
+  reg drop_evt_reg;
+  wire write_push = (new_fire && rec_last) || (drop_new && rec_last && !rec_retire);
+  wire [1:0] write_pops = {1'b0, link_write_valid[0]} + {1'b0, link_write_valid[1]};
+  wire [WRITE_LEVEL_W-1:0] write_level_next = write_level_reg +
+      {{(WRITE_LEVEL_W - 1) {1'b0}}, write_push} - {{(WRITE_LEVEL_W - 2) {1'b0}}, write_pops};
+  wire drop_report = drop_owed_reg != {(WRITE_LEVEL_W + 1) {1'b0}};
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      write_level_reg <= {WRITE_LEVEL_W{1'b0}};
+      drop_owed_reg <= {(WRITE_LEVEL_W + 1) {1'b0}};
+    end else if (down) begin
+      write_level_reg <= {WRITE_LEVEL_W{1'b0}};
+      drop_owed_reg <= drop_owed_reg + {1'b0, write_level_next} -
+          {{WRITE_LEVEL_W{1'b0}}, drop_report};
+    end else begin
+      write_level_reg <= write_level_next;
+      drop_owed_reg <= drop_owed_reg - {{WRITE_LEVEL_W{1'b0}}, drop_report};
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) drop_evt_reg <= 1'b0;
+    else drop_evt_reg <= drop_report;
+  end
+
   // Count and log parity discards on the side the TLP entered
   // A record flagged as reported was already counted and logged by mkb_edit.
   reg parity_evt_reg;
@@ -891,6 +942,7 @@ module mkb_tx #(
   always @(*) begin
     evt_vector = pack_evt;
     evt_vector[`MKB_EVT_HDR_PARITY] = parity_evt_reg;
+    evt_vector[`MKB_EVT_PEER_DROP] = drop_evt_reg;
     evt_local_vector = {`MKB_EVT_N{1'b0}};
     evt_local_vector[`MKB_EVT_HDR_PARITY] = parity_local_reg;
   end

@@ -33,6 +33,7 @@ module mkb_tx_pack #(
     input wire [1:0] slot_refund_class,
     input wire slot_refund_hdr,
     input wire [`MKB_CHG_DATA_W-1:0] slot_refund_data,
+    input wire slot_write,
     input wire [`MKB_DATA_W-1:0] s_rd_data,
     input wire [15:0] s_rd_uncorrectable,
     input wire s_rd_bad,
@@ -49,6 +50,7 @@ module mkb_tx_pack #(
     output wire [2*`MKB_LASTDW_W-1:0] m_tx_last_dw,
     output wire [1:0] m_tx_nullify,
     output wire [1:0] m_dep_valid,
+    output wire [1:0] m_write_valid,
     output wire [`MKB_EVT_N-1:0] m_evt
 );
 
@@ -74,6 +76,7 @@ module mkb_tx_pack #(
   reg s2_drop_reg;
   reg s2_real_reg;
   reg s2_read_reg;
+  reg s2_write_reg;
   reg s2_discard_reg;
   reg s2_first_reg;
   reg s2_cut_reg;
@@ -103,6 +106,7 @@ module mkb_tx_pack #(
     s2_drop_reg <= slot_drop || down;
     s2_real_reg <= slot_real;
     s2_read_reg <= slot_read;
+    s2_write_reg <= slot_write;
     s2_discard_reg <= slot_discard;
     s2_first_reg <= slot_first;
     s2_cut_reg <= slot_cut;
@@ -127,6 +131,7 @@ module mkb_tx_pack #(
   // Beat control ring, flattened so that no beat array is inferred as a memory
   wire [2*QUEUE_BEATS-1:0] queue_sop;
   wire [2*QUEUE_BEATS-1:0] queue_read;
+  wire [2*QUEUE_BEATS-1:0] queue_write;
   wire [2*QUEUE_BEATS-1:0] queue_eop;
   wire [8*QUEUE_BEATS-1:0] queue_last_dw;
   wire [2*QUEUE_BEATS-1:0] queue_nullify;
@@ -263,6 +268,8 @@ module mkb_tx_pack #(
       reg [1:0] sop_next;
       reg [1:0] read_reg;
       reg [1:0] read_next;
+      reg [1:0] write_reg;
+      reg [1:0] write_next;
       reg [1:0] eop_reg;
       reg [1:0] eop_next;
       reg [7:0] last_dw_reg;
@@ -281,6 +288,7 @@ module mkb_tx_pack #(
         if (freed) begin
           sop_next = 2'b00;
           read_next = 2'b00;
+          write_next = 2'b00;
           eop_next = 2'b00;
           last_dw_next = 8'd0;
           nullify_next = 2'b00;
@@ -288,6 +296,7 @@ module mkb_tx_pack #(
         end else begin
           sop_next = sop_reg;
           read_next = read_reg;
+          write_next = write_reg;
           eop_next = eop_reg;
           last_dw_next = last_dw_reg;
           nullify_next = nullify_reg;
@@ -298,6 +307,7 @@ module mkb_tx_pack #(
         if (active && s2_first_reg && (hdr_slot == slot)) begin
           sop_next[hdr_pos[0]]  = 1'b1;
           read_next[hdr_pos[0]] = s2_read_reg;
+          write_next[hdr_pos[0]] = s2_write_reg;
         end
         if (tlp_end && (eop_slot == slot)) begin
           eop_next[end_pos[4]] = 1'b1;
@@ -316,6 +326,7 @@ module mkb_tx_pack #(
         if (down) begin
           sop_next = 2'b00;
           read_next = 2'b00;
+          write_next = 2'b00;
           eop_next = (rank == 4'd0 && open_next) ? 2'b01 : 2'b00;
           last_dw_next = 8'd0;
           nullify_next = (rank == 4'd0 && open_next) ? 2'b01 : 2'b00;
@@ -327,6 +338,7 @@ module mkb_tx_pack #(
         if (!rst_n) begin
           sop_reg <= 2'b00;
           read_reg <= 2'b00;
+          write_reg <= 2'b00;
           eop_reg <= 2'b00;
           last_dw_reg <= 8'd0;
           nullify_reg <= 2'b00;
@@ -334,6 +346,7 @@ module mkb_tx_pack #(
         end else begin
           sop_reg <= sop_next;
           read_reg <= read_next;
+          write_reg <= write_next;
           eop_reg <= eop_next;
           last_dw_reg <= last_dw_next;
           nullify_reg <= nullify_next;
@@ -343,6 +356,7 @@ module mkb_tx_pack #(
 
       assign queue_sop[2*g+:2] = sop_reg;
       assign queue_read[2*g+:2] = read_reg;
+      assign queue_write[2*g+:2] = write_reg;
       assign queue_eop[2*g+:2] = eop_reg;
       assign queue_last_dw[8*g+:8] = last_dw_reg;
       assign queue_nullify[2*g+:2] = nullify_reg;
@@ -546,6 +560,7 @@ module mkb_tx_pack #(
 
   // Report read requests as their header beat is taken
   assign m_dep_valid = emit ? queue_read[2*head_index_reg+:2] : 2'b00;
+  assign m_write_valid = emit ? queue_write[2*head_index_reg+:2] : 2'b00;
   assign m_tx_eop = queue_eop[2*head_index_reg+:2];
   assign m_tx_last_dw = queue_last_dw[8*head_index_reg+:8];
   assign m_tx_nullify = queue_nullify[2*head_index_reg+:2];

@@ -31,6 +31,7 @@ module tb_mkb_tx;
     longint final_resp;
     int stream_base;
     bit skip_marker;
+    bit owes_drop;
   } rec_t;
 
   typedef struct {
@@ -181,6 +182,9 @@ module tb_mkb_tx;
   int seed = 1;
   int parity_evts = 0;
   int null_evts = 0;
+  int drop_evts = 0;
+  int drops_owed = 0;
+  int drops_seen = 0;
   int parity_exp = 0;
   int null_exp = 0;
   int grant_pct = 70;
@@ -367,6 +371,11 @@ module tb_mkb_tx;
     // Every read that tx takes is reported once, as it leaves or as it is thrown away
     if (r.chg_cls == 1 && !(^{r.hdr[63:32], r.hpar[1]}) && (down || !r.bad_par)) begin
       reads_owed[int'(r.hdr[47:40])]++;
+    end
+    // The last piece of a forwarded write counts as PEER_DROP unless its first beat leaves
+    if (r.src == `MKB_SRC_PBUF && r.last && (down || !r.bad_par)) begin
+      recs[id].owes_drop = 1'b1;
+      drops_owed++;
     end
     if (down) begin
       return;
@@ -693,6 +702,10 @@ module tb_mkb_tx;
           cur_dw.delete();
           cur_hdr_cycle = shown_since;
           cur_id = find_rec(m_tx_data[512*h+:512]);
+          if (cur_id >= 0 && recs[cur_id].owes_drop) begin
+            recs[cur_id].owes_drop = 1'b0;
+            drops_owed--;
+          end
           check(!(after_down && cur_id >= 0 && recs[cur_id].maybe_lost),
                 "queued TLP started after link down");
         end
@@ -758,6 +771,10 @@ module tb_mkb_tx;
         end
       end
       if (m_evt[`MKB_EVT_TX_NULLIFIED]) null_evts++;
+      if (m_evt[`MKB_EVT_PEER_DROP]) begin
+        check(after_down, "PEER_DROP only after a link down");
+        drop_evts++;
+      end
       cycle <= cycle + 1;
       if (cycle > WATCHDOG) begin
         $display("tb_mkb_tx: watchdog at cycle %0d", cycle);
@@ -805,6 +822,14 @@ module tb_mkb_tx;
       check(parity_evts == parity_exp, $sformatf(
             "%s HDR_PARITY %0d expected %0d", phase, parity_evts, parity_exp));
     end
+
+    // Every forwarded write thrown away before its first beat left is counted once
+    repeat (64) @(posedge clk);
+    check(drop_evts == drops_owed, $sformatf(
+          "%s PEER_DROP %0d expected %0d", phase, drop_evts, drops_owed));
+    drops_seen += drop_evts;
+    drop_evts = 0;
+    drops_owed = 0;
 
     // A nullified TLP still queued at link down is counted but never reaches the link
     if (exact) begin
@@ -1136,6 +1161,39 @@ module tb_mkb_tx;
       check_takebacks("down with reads", 1'b0);
     end
 
+    // Link down with forwarded writes queued between issue and the link
+    for (int round = 0; round < 4; round++) begin
+      int owed;
+      $display("tb_mkb_tx: link down with writes queued, round %0d", round);
+      grant_pct = 100;
+      ready_pct = 0;
+      repeat (4) @(posedge clk);
+      for (int k = 0; k < 16; k++) begin
+        rec_t r;
+        r = make_rec(`MKB_SRC_PBUF, (k % 5 == 4) ? $urandom_range(48, 33) : $urandom_range(12, 1),
+                     ring_ptr % 4096, $urandom_range(1));
+        r.cut = 1'b0;
+        r.last = k % 4 != 3;
+        ring_ptr = ring_ptr + r.len;
+        add_rec(r);
+      end
+      repeat (60) @(posedge clk);
+      ready_pct = (round % 2) ? 100 : 0;
+      repeat (round) @(posedge clk);
+      owed = drops_owed;
+      after_down = 1'b0;
+      down <= 1'b1;
+      @(posedge clk);
+      foreach (tlp_q[k]) recs[tlp_q[k]].maybe_lost = 1'b1;
+      repeat (round % 3) @(posedge clk);
+      down <= 1'b0;
+      ready_pct = 100;
+      wait_drain(5000);
+      $display("tb_mkb_tx: %0d writes waiting when the link went down", owed);
+      check(round % 2 == 1 || owed >= 4, "writes wait between issue and the link at the down");
+      check_takebacks("down with writes", 1'b0);
+    end
+
     // Link down in mid-traffic
     for (int round = 0; round < 4; round++) begin
       $display("tb_mkb_tx: link down round %0d", round);
@@ -1172,6 +1230,8 @@ module tb_mkb_tx;
       check(reads_owed[tag] == 0, $sformatf("read with tag %h reported exactly once", tag));
     end
     check(reads_gone > 20, "reads thrown away at a link down were reported");
+    $display("tb_mkb_tx: %0d forwarded writes counted as PEER_DROP at a link down", drops_seen);
+    check(drops_seen > 10, "forwarded writes thrown away at a link down were counted");
     $display("tb_mkb_tx: %0d reads reported gone after a link down", reads_gone);
     check(deps_seen > 100 && dep_holds_seen > 0 && local_parity_seen > 0,
           "reads, parity-discarded reads and completion parity discards were all seen");

@@ -149,11 +149,10 @@ async def test_soak_seed_4_round_3(dut):
 
 @cocotb.test()
 async def test_soak_seed_8_round_8(dut):
-    """All eight soak rounds on stimulus seed 8, after which side b's PEER_DROP reads 323 where the model predicts 328.
+    """All eight soak rounds on stimulus seed 8, where writes from b wait in mkb_tx of a at a link-down of a.
 
-    Every other counter and both error logs match. Side a goes down six times, and at the link-down of round 5 six
-    writes from b are still queued toward a, of which the model lets two be counted otherwise. No TLP starts on
-    a's transmit stream while a is down, apart from the one in the cycle of the link-down.
+    At the link-down of round 5 six writes from b are still queued toward a. Side b's PEER_DROP used to read 323
+    where the model predicts 328, because mkb_tx threw away the writes it had taken without counting them.
     """
     os.environ["MKB_SEED"] = "8"
     test_soak.ROUNDS = 8

@@ -37,8 +37,7 @@ that makes it fail::
 
    top/example  the open item that makes it fail
 
-On this tree it lists ``top/soak_seed_8_round_8``, a soak failure that was
-not triaged (see `Soak results`_).
+On the final tree the list is empty.
 
 ``make test-top`` leaves out the tests listed in ``dv/regress_only.txt``,
 so that CI stays within its time on a 2-core machine, and prints each one
@@ -1347,10 +1346,10 @@ bridge is three below the open range. A second run with a passive monitor
 saw no TLP start on A's transmit stream while A was down, apart from the one
 in the cycle of each down event, and it failed in the same way. A run that
 read the counter over APB at every round changed the random stream and
-passed. It is not known whether the bridge leaves some discarded writes
-uncounted or the model predicts too many, so the case is not triaged.
-``test_soak_seed_8_round_8`` replays it with the same counts (786 s) and is
-listed in ``dv/known_failures.txt``.
+passed. ``test_soak_seed_8_round_8`` replays it with the same counts
+(786 s). The cause was in the bridge: writes that ``mkb_tx`` had taken
+toward A but not yet started on the link were discarded at A's link-down
+without a count (review finding R36). With the fix the replay passes.
 
 An earlier pass, on the tree before the tracker's hot-reset change and the
 port checker fix described after it, failed on the seeds below. Each failure

@@ -215,15 +215,12 @@ Design faults and weaknesses found and not fixed yet:
   sub-requests of its read until a flush or reset. Both are specified and
   counted as uncorrectable internal errors.
 
-Test faults and failing tests:
+Test faults and soak findings:
 
-- `top/soak_seed_8_round_8` (in `dv/known_failures.txt`, outside CI)
-  replays `make soak` on seed 8, where side B's `PEER_DROP` reads 323 at
-  the end and the model predicts 328. Every other counter and both error
-  logs match. At the round 5 link-down of A six writes from B were still
-  queued toward A, and the model lets only two of them go uncounted. It
-  was not triaged, so it is not known whether the bridge or the model is
-  at fault. No TLP left on A's transmit stream while A was down.
+- The soak on seed 8 found a design fault, now fixed: writes that
+  `mkb_tx` had taken toward a side but not started on its link were
+  discarded at its link-down without a `PEER_DROP` count. The replay
+  `top/soak_seed_8_round_8` (in `make regress`) passes with the fix.
 - The two soak failures listed before were faults of the reference
   model, and both are fixed. On seed 4 the model took the completer-abort
   answer of a read as the loss of a completion that had already completed
@@ -329,7 +326,7 @@ Budgets and flows not met or not run:
   20 minutes on the shared machine. Seeds 1, 4, 6 and 11 passed
   `test_soak` and `test_contain_random`. Seed 8 passed
   `test_contain_random` and failed `test_soak` on the `PEER_DROP` count
-  above. Seed 2 was stopped unfinished, and seeds 3, 5, 7, 9, 10 and 12
+  above, which is fixed since. Seed 2 was stopped unfinished, and seeds 3, 5, 7, 9, 10 and 12
   were not run. Times are in `doc/verification.rst`.
 - The sweeps of a hot reset pulse and a short link-down across the
   allocation of a read's sub-requests (`dv/tests/test_hot_reset_reads.py`)

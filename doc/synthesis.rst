@@ -140,13 +140,13 @@ TNS are in picoseconds.
      - 0.0
      - ``make synth``
    * - mkb_pbuf
-     - 57,489
-     - 83.0
+     - 57,606
+     - 279.2
      - 0.0
      - ``make synth``
    * - mkb_split
-     - 11,326
-     - 731.8
+     - 11,486
+     - 580.7
      - 0.0
      - ``make synth``
    * - mkb_tag
@@ -170,18 +170,18 @@ TNS are in picoseconds.
      - 0.0
      - ``make synth``
    * - mkb_tx
-     - 54,319
-     - 809.6
+     - 53,996
+     - 675.0
      - 0.0
      - ``make synth``
    * - mkb_cfg
-     - 37,114
-     - 1157.8
+     - 36,842
+     - 1160.9
      - 0.0
      - ``make synth``
    * - mkb_err
-     - 2,020
-     - 1291.8
+     - 2,095
+     - 1279.9
      - 0.0
      - ``make synth``
    * - mkb_db
@@ -190,17 +190,19 @@ TNS are in picoseconds.
      - 0.0
      - ``make synth``
 
-Every unit meets the 2.5 ns clock at the slow corner before placement.
-The ``mkb_xlat`` and ``mkb_cfg`` rows come from a run after the function
-reset left ``mkb_xlat`` from a flop, and the ``mkb_err`` row from a run
-before it gained its function reset input. The tracker row is from the run
-with the registered lane words and before the hot-reset change of its
-allocation and emitter records, which adds a few gates on those paths.
-The posted buffer has the least margin, on the path from
-``s_rd_slot`` through the read admission compare to the RAM read enable.
-That input now comes from the dispatch queue register of ``mkb_tx``, so in
-the whole design it arrives about 400 ps earlier than the 500 ps input delay
-assumes.
+Every unit but the tracker meets the 2.5 ns clock at the slow corner
+before placement. The ``mkb_pbuf``, ``mkb_split``, ``mkb_tx``, ``mkb_cfg``,
+``mkb_err`` and ``mkb_tag`` rows come from runs on the final tree. The
+``mkb_xlat`` row comes from a run after the function reset left it from a
+flop, and the other rows from earlier trees on which those units were as
+they are now.
+
+The read admission path of the posted buffer, from ``s_rd_slot`` through
+the admission compare to the RAM read enable, had 83.0 ps of margin in an
+earlier run and has 279.2 ps on the final tree. That input comes from the
+dispatch queue register of ``mkb_tx``, so in the whole design it arrives
+about 400 ps earlier than the 500 ps input delay assumes, and the whole
+design run gives it +127.3 ps.
 
 The posted buffer meets the 60,000-cell budget since its payload lines are
 written through to the RAM. It keeps one line in a tail register and one in

@@ -180,7 +180,7 @@ The simulation figures below come from the top-level tests on this tree.
 | Peer Bus Master Enable set to first forwarded TLP after a link-down flush | 256 cycles | 33 cycles (write), 35 cycles (read sub-request) | `make test` (top/rearm) |
 | Timed-out read, 300 reads to a silent peer, from arrival to answer | between the timeout and the timeout plus 2 us | at 10 us: 169 cycles after the timeout at the earliest, 453 cycles before the end of the window at the latest; at 20 us: 127 and 499 cycles | `make test` (top/read_waits_for_tags) |
 | Cells per unit instance | 60,000 or fewer | within for every unit but `mkb_cplbuf` (76,465) and `mkb_tag` (117,671 at 256 tags; 43,103 at the 64 tags of its layout configuration, from the first stages of `make pnr UNIT=mkb_tag`), table in `doc/synthesis.rst` | `make synth` |
-| Worst setup slack per unit, slow corner, 2.5 ns, unplaced netlist | 0 ps or more | +279.2 ps (`mkb_pbuf`) to +1,288.2 ps (`mkb_db`) for every unit but `mkb_tag`, which misses by 49.1 ps at 256 tags (best figure +87.9 ps, on the tree before its hot-reset change) and has +326.2 ps at 64 tags after the floorplan | `make synth` |
+| Worst setup slack per unit, slow corner, 2.5 ns, unplaced netlist | 0 ps or more | +254.3 ps (`mkb_cplbuf`) to +1,288.2 ps (`mkb_db`) for every unit but `mkb_tag`, which misses by 49.1 ps at 256 tags (best figure +87.9 ps, on the tree before its hot-reset change) and has +326.2 ps at 64 tags after the floorplan | `make synth` |
 | Worst setup slack of the whole design, slow corner, 2.5 ns, unplaced netlist | 0 ps or more | -226.5 ps at 3,563 endpoints, all inside the two tracker instances; no path between units fails, and the worst one (read admission of `mkb_pbuf`) has +127.3 ps; 973,083 cells | `make synth-top` |
 | Layout of `mkb_err`, routed, both corners | no violation, no negative slack | 0 DRC violations; setup +858.5 ps (slow), +1,390.7 ps (fast); hold +8.9 ps (slow), +51.5 ps (fast); on the tree before the AER changes | `make pnr UNIT=mkb_err` |
 | Layout of `mkb_edit`, routed, both corners | no violation, no negative slack | 0 DRC violations; setup +1,156.4 ps (slow), +1,331.3 ps (fast); hold +33.7 ps (slow), +50.8 ps (fast) | `make pnr UNIT=mkb_edit` |

@@ -286,11 +286,11 @@ Budgets and flows not met or not run:
   `mkb_pbuf`, `mkb_cplbuf` and `mkb_tag` leave reset from X with every
   control output known (`make netlist-check`). A short top-level test
   passes with the netlist of `mkb_err`, `mkb_edit`, `mkb_split`, `mkb_xlat`,
-  `mkb_db`, `mkb_order`, `mkb_cfg` or `mkb_rx` in place of its RTL (`make
-  netlist-top`, results in `doc/synthesis.rst`). The `mkb_err` and
-  `mkb_xlat` runs predate the last change to those units. The runs with the
-  netlist of `mkb_tx` or `mkb_pbuf` had not finished when the results were
-  written, and those of `mkb_cplbuf` and `mkb_tag` were not
+  `mkb_db`, `mkb_order`, `mkb_cfg`, `mkb_rx` or `mkb_tx` in place of its
+  RTL (`make netlist-top`, results in `doc/synthesis.rst`). The `mkb_err`,
+  `mkb_xlat` and `mkb_tx` runs predate the last change to those units. The
+  run with the netlist of `mkb_pbuf` had not finished when the results
+  were written, and those of `mkb_cplbuf` and `mkb_tag` were not
   started, because one such build takes up to an hour and more on a loaded
   machine and these two units also take half an hour and more than an hour
   to synthesize. The unit testbenches of `mkb_tag`, `mkb_cplbuf`,

@@ -284,7 +284,9 @@ Budgets and flows not met or not run:
 - Netlist checks: the unit netlists of `mkb_err`, `mkb_edit`, `mkb_split`,
   `mkb_tx`, `mkb_db`, `mkb_xlat`, `mkb_order`, `mkb_cfg`, `mkb_rx`,
   `mkb_pbuf`, `mkb_cplbuf` and `mkb_tag` leave reset from X with every
-  control output known (`make netlist-check`). A short top-level test
+  control output known (`make netlist-check`, run before the last changes
+  to `mkb_pbuf`, `mkb_err`, `mkb_cfg`, `mkb_split`, `mkb_tag` and `mkb_tx`
+  and not repeated since). A short top-level test
   passes with the netlist of `mkb_err`, `mkb_edit`, `mkb_split`, `mkb_xlat`,
   `mkb_db`, `mkb_order`, `mkb_cfg`, `mkb_rx` or `mkb_tx` in place of its
   RTL (`make netlist-top`, results in `doc/synthesis.rst`). The `mkb_err`,

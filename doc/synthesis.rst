@@ -711,6 +711,13 @@ in place, and Test is the simulation of ``test_netlist_smoke``.
      - 292 s
      - ``8617e46``
      - before the ``PEER_DROP`` count of writes in the queue
+   * - mkb_pbuf
+     - 57,282
+     - passed
+     - 2,166 s
+     - 191 s
+     - ``8617e46``
+     - before the old-link error change
    * - none (RTL only)
      -
      - passed
@@ -737,10 +744,8 @@ scratchpads and MSI-X table are not exercised with its netlist in place.
 The ``mkb_rx`` netlist was synthesized on ``8617e46`` (47,404 cells in
 367 s), the same unit as in the final tree, and its build took over an hour
 and a half on the shared cores. The top-level test with the netlist of
-``mkb_tx``, ``mkb_pbuf``, ``mkb_cplbuf`` or ``mkb_tag`` in place has no
-result yet. The ``mkb_pbuf`` run was queued behind the others and had not
-finished when these results were written, and its netlist was synthesized
-before the old-link error change of that unit. The ``mkb_tx`` netlist was
+``mkb_cplbuf`` or ``mkb_tag`` in place has no result. The ``mkb_pbuf``
+netlist was synthesized before the old-link error change of that unit. The ``mkb_tx`` netlist was
 synthesized before ``mkb_tx`` counted the writes that a link-down finds in
 its queue, so that row is one change behind. ``mkb_cplbuf`` (76,465 cells) and
 ``mkb_tag`` (117,671 cells) were not started, because their synthesis alone

@@ -288,12 +288,11 @@ Budgets and flows not met or not run:
   to `mkb_pbuf`, `mkb_err`, `mkb_cfg`, `mkb_split`, `mkb_tag` and `mkb_tx`
   and not repeated since). A short top-level test
   passes with the netlist of `mkb_err`, `mkb_edit`, `mkb_split`, `mkb_xlat`,
-  `mkb_db`, `mkb_order`, `mkb_cfg`, `mkb_rx` or `mkb_tx` in place of its
-  RTL (`make netlist-top`, results in `doc/synthesis.rst`). The `mkb_err`,
-  `mkb_xlat` and `mkb_tx` runs predate the last change to those units. The
-  run with the netlist of `mkb_pbuf` had not finished when the results
-  were written, and those of `mkb_cplbuf` and `mkb_tag` were not
-  started, because one such build takes up to an hour and more on a loaded
+  `mkb_db`, `mkb_order`, `mkb_cfg`, `mkb_rx`, `mkb_tx` or `mkb_pbuf` in
+  place of its RTL (`make netlist-top`, results in `doc/synthesis.rst`).
+  The `mkb_err`, `mkb_xlat`, `mkb_tx` and `mkb_pbuf` runs predate the last
+  change to those units. The runs with the netlist of `mkb_cplbuf` and
+  `mkb_tag` were not started, because one such build takes up to an hour and more on a loaded
   machine and these two units also take half an hour and more than an hour
   to synthesize. The unit testbenches of `mkb_tag`, `mkb_cplbuf`,
   `mkb_order`, `mkb_pbuf` and `mkb_tx` do not build against a netlist

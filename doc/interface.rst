@@ -1072,7 +1072,10 @@ still waits for tags is counted there too.
      - requests answered or dropped as Completer Abort
    * - 6
      - ``PEER_DROP``
-     - posted writes dropped or discarded because the peer is not usable
+     - posted writes dropped or discarded because the peer is not usable,
+       counted once per write on its last TLP. A write whose first beat has
+       already left on the peer's link when the peer goes down is nullified
+       there and not counted
    * - 7
      - ``BAR0_DROP``
      - BAR0 writes of a wrong size dropped

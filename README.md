@@ -157,11 +157,10 @@ the releases named for this project, and they run together on Verilator
 | `make netlist-top` | a short top-level test with the netlists of the units named in `GLS_UNITS` in place of their RTL, outside CI |
 
 The test command is `bash .ci/run`, which runs `make lint`, `make test`,
-`make elab`, `make prove-ci` and `make mutants-ci`. On this tree it passed
-(167 checks) in 3,085 s on an 8-core machine that was also running a
-synthesis, a layout and mutant runs at the time. It was not timed on two
-cores. An older tree with fewer tests took 2,816 s pinned to two cores, so
-the 60-minute CI budget on a 2-core machine may be exceeded now.
+`make elab`, `make prove-ci` and `make mutants-ci`. On the final tree it
+passed (178 checks) in 3,561 s pinned to two cores of a machine that was
+also running a layout and syntheses on its other cores, so it fits the
+60-minute budget on two cores with less than a minute to spare.
 
 ## Measured results
 
@@ -298,8 +297,9 @@ Budgets and flows not met or not run:
   `mkb_order`, `mkb_pbuf` and `mkb_tx` do not build against a netlist
   because they read signals inside the unit. So the netlist target does
   not pass for the whole design.
-- The test command was not timed on a 2-core machine on this tree, and it
-  may exceed the 60-minute CI budget there (see Building and testing).
+- The test command takes 3,561 s on two cores, within a minute of the
+  60-minute CI budget, so any test added to CI must be paid for by moving
+  another one to `make regress`.
 - `make coverage` ran on every unit testbench and 104 of the 113 top-level
   tests of CI. The nine it did not reach in 84 minutes are listed in
   `dv/coverage_skip.txt`, so the figures above leave them out.

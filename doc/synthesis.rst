@@ -191,8 +191,10 @@ TNS are in picoseconds.
      - ``make synth``
 
 Every unit but the tracker meets the 2.5 ns clock at the slow corner
-before placement. The ``mkb_pbuf``, ``mkb_split``, ``mkb_tx``, ``mkb_cfg``,
-``mkb_err`` and ``mkb_tag`` rows come from runs on the final tree. The
+before placement. The ``mkb_pbuf``, ``mkb_split``, ``mkb_tx``, ``mkb_cfg``
+and ``mkb_err`` rows come from runs on the final tree. The ``mkb_tag`` row
+comes from the tree before ``flush_busy`` was widened to the first cycle of
+a flush pass, which adds one OR gate on an output. The
 ``mkb_xlat`` row comes from a run after the function reset left it from a
 flop, and the other rows from earlier trees on which those units were as
 they are now.

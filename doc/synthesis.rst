@@ -261,7 +261,7 @@ into ``freed_reg``.
 
 Allocations and emitter records in the cycle after an originator link-down
 are now treated as down, which adds one term to the allocation cancel and
-the emitter's drop marking. The ``make synth`` run on this tree took 1,400 s
+the emitter's drop marking. The ``make synth`` run after that change took 1,400 s
 of synthesis and gives 117,671 cells and -49.1 ps worst setup slack, with
 -10,679.4 ps TNS at 434 endpoints. Every failing path starts at
 ``state_reg``: 256 end in ``freed_reg`` (worst -49.1 ps), 818 in

@@ -213,6 +213,11 @@ Design faults and weaknesses found and not fixed yet:
   An uncorrectable chain link is not followed and holds the later
   sub-requests of its read until a flush or reset. Both are specified and
   counted as uncorrectable internal errors.
+- The abort walker of the tracker follows chain links, and a link can name
+  a tag that was cancelled and released. Whether the walker can reach such
+  a tag after it was handed out again, after a one-cycle originator
+  link-down, was not checked. The once proof in completer-abort mode is
+  bounded short of that case, and no test drives it.
 
 Test faults and soak findings:
 
@@ -220,6 +225,11 @@ Test faults and soak findings:
   `mkb_tx` had taken toward a side but not started on its link were
   discarded at its link-down without a `PEER_DROP` count. The replay
   `top/soak_seed_8_round_8` (in `make regress`) passes with the fix.
+- The reference model accepts a completion that enters more than 64
+  cycles before the earliest cycle its read can fail, and keeps a dropped
+  posted write's log entry open until 64 cycles after the writes ahead of
+  it have left. Both margins are the testbench's assumptions, not figures
+  of the specification.
 - The two soak failures listed before were faults of the reference
   model, and both are fixed. On seed 4 the model took the completer-abort
   answer of a read as the loss of a completion that had already completed

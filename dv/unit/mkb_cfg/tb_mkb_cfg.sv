@@ -341,6 +341,10 @@ module tb_mkb_cfg;
     end else begin
       failed++;
       $display("FAIL cycle %0d: %s", cycle, what);
+      if ($test$plusargs("first_fail")) begin
+        $display("tb_mkb_cfg: %0d passed, %0d failed", passed, failed);
+        $finish;
+      end
     end
   endfunction
 

@@ -142,6 +142,10 @@ module tb_mkb_cplbuf;
     end else begin
       failed++;
       if (failed <= MAX_ERRORS_SHOWN) $display("tb_mkb_cplbuf: ERROR cycle %0d: %s", cycle, what);
+      if ($test$plusargs("first_fail")) begin
+        $display("tb_mkb_cplbuf: %0d passed, %0d failed", passed, failed);
+        $finish;
+      end
     end
   endfunction
 

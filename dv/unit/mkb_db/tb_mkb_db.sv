@@ -156,6 +156,10 @@ module tb_mkb_db;
     else begin
       failed++;
       if (failed <= MAX_ERRORS_SHOWN) $display("[%0d] FAIL %s", cycle, what);
+      if ($test$plusargs("first_fail")) begin
+        $display("tb_mkb_db: %0d passed, %0d failed", passed, failed);
+        $finish;
+      end
     end
   endtask
 

@@ -174,6 +174,10 @@ module tb_mkb_edit;
     else begin
       failed++;
       if (failed < 20) $display("[%0d] FAIL %s", cycle, what);
+      if ($test$plusargs("first_fail")) begin
+        $display("tb_mkb_edit: %0d passed, %0d failed", passed, failed);
+        $finish;
+      end
     end
   endtask
 

@@ -98,6 +98,10 @@ module tb_mkb_err;
     end else begin
       failed++;
       if (failed <= MAX_ERRORS_SHOWN) $display("FAIL cycle %0d: %s", cycle, what);
+      if ($test$plusargs("first_fail")) begin
+        $display("tb_mkb_err: %0d passed, %0d failed", passed, failed);
+        $finish;
+      end
     end
   endfunction
 

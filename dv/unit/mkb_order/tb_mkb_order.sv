@@ -265,6 +265,10 @@ module tb_mkb_order;
     end else begin
       failed++;
       if (failed <= MAX_ERRORS_SHOWN) $display("tb_mkb_order: ERROR cycle %0d: %s", cycle, what);
+      if ($test$plusargs("first_fail")) begin
+        $display("tb_mkb_order: %0d passed, %0d failed", passed, failed);
+        $finish;
+      end
     end
   endfunction
 

@@ -190,6 +190,10 @@ module pbuf_rx_pair (
     else begin
       failed++;
       $display("pbuf_rx_pair: FAIL at cycle %0d: %s", cycle, what);
+      if ($test$plusargs("first_fail")) begin
+        $display("tb_mkb_pbuf: %0d passed, %0d failed", passed, failed);
+        $finish;
+      end
     end
   endtask
 

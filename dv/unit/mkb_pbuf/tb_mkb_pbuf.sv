@@ -149,6 +149,10 @@ module tb_mkb_pbuf;
     end else begin
       fail_count++;
       if (fail_count <= 30) $display("FAIL cycle %0d: %s", cycle, what);
+      if ($test$plusargs("first_fail")) begin
+        $display("tb_mkb_pbuf: %0d passed, %0d failed", pass_count, fail_count);
+        $finish;
+      end
     end
   endtask
 

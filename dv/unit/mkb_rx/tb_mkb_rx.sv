@@ -27,6 +27,10 @@ module tb_mkb_rx;
     else begin
       failed++;
       if (failed <= 40) $display("FAIL %0t %s", $time, what);
+      if ($test$plusargs("first_fail")) begin
+        $display("tb_mkb_rx: %0d passed, %0d failed", passed, failed);
+        $finish;
+      end
     end
   endtask
 

@@ -132,6 +132,10 @@ module tb_mkb_tag_replay;
     end else begin
       failed++;
       $display("tb_mkb_tag_replay: ERROR cycle %0d: %s", cycle, what);
+      if ($test$plusargs("first_fail")) begin
+        $display("tb_mkb_tag_replay: %0d passed, %0d failed", passed, failed);
+        $finish;
+      end
     end
   endfunction
 

@@ -168,6 +168,10 @@ module tb_mkb_xlat;
     end else begin
       failed++;
       if (failed <= 30) $display("tb_mkb_xlat: cycle %0d FAIL %s", cyc, what);
+      if ($test$plusargs("first_fail")) begin
+        $display("tb_mkb_xlat: %0d passed, %0d failed", passed, failed);
+        $finish;
+      end
     end
   endfunction
 

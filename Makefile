@@ -109,13 +109,12 @@ pnr:
 	@test -n "$(UNIT)" || { echo "pnr: name a unit, for example make pnr UNIT=mkb_err" >&2; exit 1; }
 	scripts/pnr.sh $(UNIT) $(BUILD)/pnr
 
-# Every mutant of the table, outside CI
+# Every row of the mutant table, one testbench build per unit
 mutants:
 	scripts/mutants.sh $(BUILD)/mutants
 
-# Fixed subset of the mutant table for CI
-mutants-ci:
-	scripts/mutants.sh $(BUILD)/mutants-ci $$(grep -v '^#' dv/mutants/ci.txt)
+# Same as mutants, kept for older scripts
+mutants-ci: mutants
 
 clean:
 	rm -rf $(BUILD)

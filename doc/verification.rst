@@ -2700,18 +2700,78 @@ Running the mutants
 ~~~~~~~~~~~~~~~~~~~
 
 ``make mutants`` runs every row of the units listed in
-``dv/mutants/enabled.txt``. ``make mutants-ci`` runs the fixed subset listed
-in ``dv/mutants/ci.txt``. To run chosen rows, give their ids::
+``dv/mutants/enabled.txt``, and CI runs it on every change. To run chosen
+rows, give their ids::
 
-   MKB_JOBS=3 scripts/mutants.sh build/mutants M51 M52
+   MKB_JOBS=2 scripts/mutants.sh build/mutants M51 M52
 
-``MKB_JOBS`` sets the number of mutants built and run at once (default 3, or
-the number of cores if fewer),
-each with one compiler job. The copies are compiled at ``-O0``, because the
-C++ build takes most of a mutant's time. Each testbench runs on seed 1 with
-``+verilator+rand+reset+2``. The run prints one verdict per row and ends with
-the line ``mutants: <killed> passed, <failed> failed``, in which a mutant
-proved equivalent counts as passed and a waived one counts in neither.
+The rows of a unit share one testbench build. ``scripts/mutant_copy.py``
+writes a copy of ``rtl/`` into the build folder in which the mutated
+expression of each row is replaced by a choice between its new and its old
+text, made at run time by the package variable ``mkb_mutant::sel``. For M47
+the line ``if (lane_active[1] && lane1_bits[0]) begin`` becomes::
+
+   if (((mkb_mutant::sel == 47) ? (lane_active[1] || lane1_bits[0]) : (lane_active[1] && lane1_bits[0]))) begin
+
+The selector is the number of the row id. It is read from ``+mutant=<n>``
+when the package is initialized, before any process of time 0 runs, and 0
+selects the original design. The generator finds the changed tokens by
+comparing the row's old and new line, on the line that the old text matches
+nearest to the recorded line number, and widens them to a complete
+expression. This is the content of the smallest enclosing parentheses, the
+item of the smallest enclosing braces or argument list, or, at statement
+level, the right-hand side up to its semicolon, which may be on a later line.
+The new text is written on one line, so every later line keeps its number.
+A row is instead applied to its own copy of ``rtl/`` and built alone, as
+before, in these cases:
+
+- its change lies in an index, a parameter, localparam or genvar, a
+  declaration, a generate condition or a case label,
+- its span overlaps the span of an earlier row in the same file,
+- the Yosys check of its file fails, or the muxed build of its unit fails.
+
+Before the build, Yosys checks every muxed file. The generator writes the
+file with the selector replaced by 0 and by the number of each of its rows,
+and each copy is compared with the original file (for 0) or with the file
+that ``scripts/apply_mutant.py`` gives for that row. Both modules are
+elaborated alone, with the modules they instantiate as black boxes. Every
+register and every child instance is cut into ports (``expose -evert-dff``
+and ``expose -evert``), so the registers of the two copies are matched by
+name, and ``sat -prove`` shows that the combinational miter of the two never
+differs. A file with any failed check is left unmuxed, and all of its rows
+are built alone. The logs are in ``<build>/mutants/<unit>/proof``.
+
+Each unit is built once at ``-O0``, because the C++ build takes most of a
+unit's time. The original design is run first as a control, on seed 1 with
+``+verilator+rand+reset+2``, and it must pass as in ``make test``. If it
+fails, every row of the unit is an error. Then each row runs on the same
+seed with ``+mutant=<n> +first_fail``. With ``+first_fail`` the check
+function of a unit testbench prints its summary line and calls ``$finish``
+at the first failed check, so a killed mutant stops early. Without it the
+testbenches run as before. Units are prepared in order of source size, the
+largest first, and the rows of a prepared unit go ahead of the work that is
+still queued, the rows listed as equivalent or waived first, because they
+run to the end.
+
+.. list-table:: Settings of ``scripts/mutants.sh``
+   :header-rows: 1
+
+   * - Variable
+     - Default
+     - Meaning
+   * - ``MKB_JOBS``
+     - the number of cores, at most 2 in CI and 4 elsewhere
+     - builds, checks and runs at once
+   * - ``MUTANT_TIMEOUT``
+     - 1500
+     - wall-clock limit of one run in seconds
+
+The run prints each unit's Yosys checks, each muxed row's original line and
+mux, and one verdict per row as it ends. It closes with the verdicts in table
+order, the counts of killed, proved equivalent, waived, survived and error
+rows, and the line ``mutants: <killed> passed, <failed> failed``, in which a
+mutant proved equivalent counts as passed and a waived one counts in
+neither.
 
 Survivors
 ~~~~~~~~~
@@ -3101,17 +3161,21 @@ The rows that are not killed are these:
   arrive intact. The mutant returns the old RAM word of the line in each of
   the 24 rounds.
 
-CI subset
-~~~~~~~~~
+Run time
+~~~~~~~~
 
-``make mutants-ci`` runs the first row of each unit in the table that is not
-waived, 12 rows listed in ``dv/mutants/ci.txt``, two at a time on a 2-core
-CI machine. Every row of the subset was killed on this tree in the runs
-above. On the shared machine ``MKB_JOBS=2 taskset -c 0,1 make mutants-ci``
-killed all 12 rows in 707 s of wall-clock time with 846 s of processor time,
-on an older tree with M42 in place of the ``mkb_cplbuf`` row M114, so on an
-otherwise idle 2-core machine it should take about 7 minutes. It was not
-timed again on this tree.
+``MKB_JOBS=2 taskset -c 0,1 make mutants`` ran the whole table of 98 rows in
+2,229 s of wall-clock time with 2,151 s of user time, on two cores that
+other runs also used. Every row was muxed, none fell back to a per-row
+build, and every Yosys check passed. The verdicts agree with the table
+above for every row: 92 killed, M37, M52 and M94 survived and are proved
+equivalent, M96 and M115 survived and are waived, and M109 survived, so
+``make mutants`` fails. The ``mkb_tag`` unit takes the longest, with its
+Yosys checks, a conversion of several minutes and a control run of 258 s,
+and M109 runs as long again. The builds of ``mkb_pbuf``, ``mkb_cplbuf``
+and ``mkb_split`` took 488 s, 460 s and 323 s. Because the other CI stages
+took about 2,850 s on two cores, CI with the whole table does not fit the
+60-minute budget on two cores.
 
 Measured results
 ----------------

@@ -143,11 +143,10 @@ the releases named for this project, and they run together on Verilator
 | `make test` | unit testbenches on fixed seeds and the cocotb top-level tests, without the long tests listed in `dv/regress_only.txt` |
 | `make elab` | Yosys reads the synthesis view and checks for latches, loops, undriven and multiply driven nets |
 | `make prove-ci` | the SymbiYosys proofs of `formal/ci.txt`, which finish in minutes |
-| `make mutants-ci` | one mutant row per unit (`dv/mutants/ci.txt`) |
+| `make mutants` | every row of the mutant table, one testbench build per unit, with a Yosys check of each row's mux (`make mutants-ci` is the same) |
 | `make regress` | the unit testbenches and every top-level test, outside CI |
 | `make soak` | the random soak and containment tests on seeds 1 to 12 with more rounds, and the merged functional coverage, outside CI |
 | `make prove` | every SymbiYosys proof in `formal/`, outside CI |
-| `make mutants` | the whole mutant table, outside CI |
 | `make coverage` | line and branch coverage of the unit and top-level runs per unit, and the functional bins, outside CI |
 | `make model` | Murphi models (needs the Debian package `rumur`), outside CI |
 | `make synth` | ASAP7 synthesis and slow-corner timing per unit, outside CI |

@@ -17,6 +17,7 @@ if not any(name == "rst_n" for name, _ in inputs):
 # Collect the qualifiers and assumptions of this mutant for this module
 qualified = {}
 assumptions = []
+invariants = []
 for line in open(rules_path):
     fields = line.rstrip("\n").split("\t")
     if line.startswith("#") or len(fields) < 5 or fields[0] != mutant or fields[1] != unit:
@@ -27,6 +28,8 @@ for line in open(rules_path):
         qualified[fields[3]] = fields[4]
     elif fields[2] == "assume":
         assumptions.append(fields[4])
+    elif fields[2] == "invariant":
+        invariants.append(fields[4])
     elif fields[2] == "param":
         continue
     else:
@@ -37,11 +40,32 @@ def vector(width):
     return "[%d:0] " % (width - 1) if width > 1 else ""
 
 
+# Registers exposed as outputs carry hierarchical names, which become escaped identifiers at
+# the ports and plain wire names inside the harness
+plain = re.compile(r"^[A-Za-z_][A-Za-z0-9_]*$")
+local = {}
+for index, (name, _) in enumerate(outputs):
+    local[name] = name if plain.match(name) else "x%d_%s" % (index, re.sub(r"\W", "_", name))
+
+
+def port(name):
+    return name if plain.match(name) else "\\%s " % name
+
+
 def gold(expression):
-    # Name the original copy's outputs in an expression
-    for name, _ in outputs:
-        expression = re.sub(r"\b%s\b" % name, "gold_" + name, expression)
-    return expression
+    # Name the original copy's outputs in an expression, and the mutant's where gate_ is written
+    token = re.compile(r"(?<![\w.$])(gate_)?([A-Za-z_][\w$]*(?:\.[A-Za-z_][\w$]*)*)((?:\[\d+\])?)")
+
+    def rename(match):
+        copy = "gate_" if match.group(1) else "gold_"
+        name = match.group(2) + match.group(3)
+        if name in local:
+            return copy + local[name]
+        if match.group(2) in local:
+            return copy + local[match.group(2)] + match.group(3)
+        return match.group(0)
+
+    return token.sub(rename, expression)
 
 
 lines = ["// Miter of %s and its mutant %s" % (unit, mutant), "", "module miter_top ("]
@@ -58,8 +82,8 @@ lines += [
     "",
 ]
 for name, width in outputs:
-    lines.append("  wire %sgold_%s;" % (vector(width), name))
-    lines.append("  wire %sgate_%s;" % (vector(width), name))
+    lines.append("  wire %sgold_%s;" % (vector(width), local[name]))
+    lines.append("  wire %sgate_%s;" % (vector(width), local[name]))
 lines.append("")
 
 for copy in ("gold", "gate"):
@@ -67,7 +91,7 @@ for copy in ("gold", "gate"):
     for name, _ in inputs:
         connections.append("      .%s(%s)" % (name, "unit_rst_n" if name == "rst_n" else name))
     for name, _ in outputs:
-        connections.append("      .%s(%s_%s)" % (name, copy, name))
+        connections.append("      .%s(%s_%s)" % (port(name), copy, local[name]))
     lines.append("  %s_unit u_%s (" % (copy, copy))
     lines.append(",\n".join(connections))
     lines += ["  );", ""]
@@ -79,10 +103,12 @@ for expression in assumptions:
 lines.append("    if (started) begin")
 for name, _ in outputs:
     if name in qualified:
-        lines.append("      if (%s) assert (gold_%s == gate_%s);" % (gold(qualified[name]), name, name))
+        lines.append("      if (%s) assert (gold_%s == gate_%s);" % (gold(qualified[name]), local[name], local[name]))
     else:
-        lines.append("      assert (gold_%s == gate_%s);" % (name, name))
+        lines.append("      assert (gold_%s == gate_%s);" % (local[name], local[name]))
+for expression in invariants:
+    lines.append("      assert (%s);" % gold(expression))
 lines += ["    end", "  end", "", "endmodule", ""]
 open(out_path, "w").write("\n".join(lines))
-print("miter: %s, %d inputs, %d outputs, %d qualified, %d assumptions" % (unit, len(inputs), len(outputs), len(qualified),
-                                                                     len(assumptions)))
+print("miter: %s, %d inputs, %d outputs, %d qualified, %d assumptions, %d invariants" %
+      (unit, len(inputs), len(outputs), len(qualified), len(assumptions), len(invariants)))

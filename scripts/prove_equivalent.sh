@@ -57,17 +57,23 @@ fi
 # merged before the proof, so the solver sees only the cone of the mutated line. The mutated
 # module alone is tried first, then the whole unit, whose outputs are what counts. A param rule
 # of formal/miter_rules.tsv builds both copies at a reduced size, which the proof must state.
+# PROVE_TOPS names the modules to try instead. PROVE_EXPOSE=1 makes every register an output of
+# both copies, so that the harness compares the registers too and an invariant rule can name
+# them. PROVE_ENGINE replaces the engine line and PROVE_DEPTH sets the depth of an induction.
 read_side() {
   echo "read_verilog -sv -nosynthesis -I$PWD/rtl $out/$2/$name$others"
   awk -F'\t' -v id="$id" -v top="$1" '$1 == id && $2 == top && $3 == "param" {
     printf "chparam -set %s %s %s\n", $4, $5, top }' formal/miter_rules.tsv
   echo "hierarchy -top $1; proc; flatten; memory -nomap; memory_map; opt_clean"
+  [[ ${PROVE_EXPOSE:-0} == 1 ]] && echo "expose -dff"
   echo "rename $1 ${2}_unit"
 }
-for top in $(printf '%s\n' "$module" "$unit" | uniq); do
+engine=${PROVE_ENGINE:-"abc &get -n; &scorr; &put; dc2; pdr"}
+depth=${PROVE_DEPTH:+"depth $PROVE_DEPTH"}
+for top in ${PROVE_TOPS:-$(printf '%s\n' "$module" "$unit" | uniq)}; do
   dir=$out/miter_$top
   mkdir -p "$dir"
-  echo "prove: $id miter of $top from reset, abc pdr"
+  echo "prove: $id miter of $top from reset, ${PROVE_ENGINE:-abc pdr}"
 
   # Take the port list from the original copy and write the harness
   { read_side "$top" gold; echo "write_json ports.json"; } >"$dir/ports.ys"
@@ -91,9 +97,10 @@ for top in $(printf '%s\n' "$module" "$unit" | uniq); do
   cat >"$dir/miter.sby" <<SBY
 [options]
 mode prove
+$depth
 
 [engines]
-abc &get -n; &scorr; &put; dc2; pdr
+$engine
 
 [script]
 read_rtlil miter.il

@@ -2750,25 +2750,89 @@ waived rows.
 Mutant results
 ~~~~~~~~~~~~~~
 
-The table holds 98 rows. Nine rows left it because their lines are gone:
-M49 and M106 (outputs of the tracker's entry step that were removed), M56
-(``mkb_rx``) and M60 (``mkb_xlat``), whose lines the commit of the old
-link's requests rewrote, and M111, M112 and M113 (``mkb_cplbuf``), whose
-lines the rework of the completion buffer removed, and M66 (``mkb_split``,
-the flag of a read cut across a link-down), whose line the fix of review
-finding R34 removed, and M89 (``mkb_err``), whose line the fix of review
-finding R33 rewrote. Six rows were drawn
-from the lines rebuilt since the last draws: M119, M120 and M121 in
-``mkb_cplbuf``, M122 and M123 in ``mkb_tag``, and M124 in ``mkb_err``, drawn
-after M89 left so that the unit keeps eight rows. After the fixes of R33 and
-R34, ``--refresh`` moved M01, M02, M04, M22, M24, M45, M46, M87, M88, M90,
-M91, M92, M95 and M96 to their new lines. The tracker change that
-cancels allocations in the cycle after an originator link-down and registers
-the corrected context words of the completion lanes moved M107 to M110, and
-``scripts/draw_mutants.py --refresh`` followed them to their new lines. M63
-and M64 were moved to the lines that ``--refresh`` finds for them after R34,
-without the other moves that it proposes for rows of other units. No row was drawn again, and every unit
-keeps at least eight rows.
+The table holds 100 rows. In the past a row left it whenever its line was
+changed or removed, also while it survived or was waived. A row that left in
+either state comes back with its original id and fault, on the line that
+now does its job. The table below lists every row that ever left, with its
+last verdict before it left. Before the per-row list of this section was
+kept, only the number of killed rows was recorded, so the killed verdicts of
+M05 to M44 come from those totals.
+
+.. list-table:: Rows that left the table
+   :header-rows: 1
+   :widths: 10 14 22 54
+
+   * - Row
+     - Unit
+     - Verdict when it left
+     - Reason, and where it is now
+   * - M08
+     - ``mkb_order``
+     - waived
+     - The sweep of the local completion queue moved into a queue module.
+       Back on ``sweep_reg`` of ``mkb_order_ramq``, which now holds that
+       queue (``u_local``) and the non-posted queue
+   * - M56
+     - ``mkb_rx``
+     - waived
+     - Its statement was realigned by one space. Back on the same reset of
+       ``credit_pd_reg``
+   * - M39, M49, M106
+     - ``mkb_tag``
+     - waived, waived, survived
+     - Rebuild of the tracker (the reset of ``em_hold_reg``, the ``freed``
+       output of the entry module and ``enter_quarantine``)
+   * - M43
+     - ``mkb_cplbuf``
+     - waived
+     - Rebuild of the completion buffer (default of ``second_entry``)
+   * - M05, M07, M32
+     - ``mkb_order``
+     - killed
+     - Lines rewritten or gone with the RAM queues
+   * - M09, M11
+     - ``mkb_edit``
+     - killed
+     - Lines rewritten
+   * - M12, M14, M15, M35
+     - ``mkb_tx``
+     - killed
+     - Lines rewritten, M35 in the rebuild of the unit
+   * - M17
+     - ``mkb_rx``
+     - killed
+     - Line rewritten
+   * - M23, M60
+     - ``mkb_xlat``
+     - killed
+     - Lines rewritten, M60 by the change of the old link's requests
+   * - M41
+     - ``mkb_tag``
+     - killed
+     - Line gone with the new tracker files
+   * - M42, M44, M111, M112, M113
+     - ``mkb_cplbuf``
+     - killed
+     - Rebuild and rework of the completion buffer
+   * - M66
+     - ``mkb_split``
+     - killed
+     - Line removed by the fix of review finding R34
+   * - M89
+     - ``mkb_err``
+     - killed
+     - Line rewritten by the fix of review finding R33
+
+No fault was ever rewritten. The old and new text, file, unit and kind of
+every row are those it was drawn with, and only line numbers have changed.
+No id was reused. M124 was drawn in ``mkb_err`` in place of M89, so that the
+unit keeps eight rows. After the fixes of R33 and R34, ``--refresh`` moved M01, M02, M04,
+M22, M24, M45, M46, M87, M88, M90, M91, M92, M95 and M96 to their new lines.
+The tracker change that cancels allocations in the cycle after an
+originator link-down and registers the corrected context words of the
+completion lanes moved M107 to M110. M63 and M64 were moved by hand to the
+lines that ``--refresh`` finds for them after R34, without the other moves
+that it proposes for rows of other units.
 
 The verdicts below come from these runs on a shared 8-core machine whose load
 average stayed between 20 and 34, so every time is an upper bound:
@@ -2799,13 +2863,17 @@ average stayed between 20 and 34, so every time is an upper bound:
 - The 25 rows that none of these runs reached (M53 to M74 and M119 to M123)
   keep the verdict of an earlier tree, as the last column of the second
   table says. M50 was killed only before the tracker change.
+- ``MKB_JOBS=1 taskset -c 1 scripts/mutants.sh build/mutants M08 M56`` on
+  the final tree, after both rows came back (the *return run*). Both
+  survived, in about 7 minutes.
 
-Counted over the table, 92 rows are killed, 3 are proved equivalent, 2 are
-waived and 1 survives (M109 in ``mkb_tag``). No row ended in an error. M124
-was killed by ``scripts/mutants.sh`` on the final tree. Of the other
+Counted over the table, 92 rows are killed, 4 are proved equivalent, 2 are
+waived and 2 survive (M08 in ``mkb_order`` and M109 in ``mkb_tag``). No row
+ended in an error. M124 was killed by ``scripts/mutants.sh`` on the final
+tree, and M56 is proved on it. Of the other
 verdicts, none of a row in ``mkb_pbuf``, ``mkb_err``, ``mkb_cfg``,
 ``mkb_split`` or ``mkb_tag`` is from the final tree, 25 are from trees
-before the tracker change, and with one survivor ``make
+before the tracker change, and with two survivors ``make
 mutants`` fails. The second pass agrees with the first on every row that both
 reached. M110 and M123 were killed after the tracker testbench
 gained the two checks described below.
@@ -2862,11 +2930,11 @@ gained the two checks described below.
      - 0
      - 0
    * - ``mkb_order``
+     - 9
      - 8
-     - 8
      - 0
      - 0
-     - 0
+     - 1
      - 0
      - 0
    * - ``mkb_pbuf``
@@ -2878,16 +2946,16 @@ gained the two checks described below.
      - 0
      - 0
    * - ``mkb_rx``
-     - 9
+     - 10
      - 7
-     - 2
+     - 3
      - 0
      - 0
      - 0
      - 0
    * - ``mkb_split``
-     - 9
-     - 9
+     - 8
+     - 8
      - 0
      - 0
      - 0
@@ -2918,11 +2986,11 @@ gained the two checks described below.
      - 0
      - 0
    * - All
-     - 99
-     - 93
-     - 3
+     - 100
+     - 92
+     - 4
      - 2
-     - 1
+     - 2
      - 0
      - 0
 
@@ -3028,6 +3096,8 @@ gained the two checks described below.
    M122, ``mkb_tag``, killed, earlier tree
    M123, ``mkb_tag``, killed, M110 and M123 run
    M124, ``mkb_err``, killed, final tree
+   M08, ``mkb_order``, survived, return run
+   M56, ``mkb_rx``, proved equivalent, return run
 
 The rows that are not killed are these:
 
@@ -3041,6 +3111,44 @@ The rows that are not killed are these:
   same harness finds a counterexample at step 10 when the last entry is
   loaded with the wrong write port, so the assumptions do not hide a real
   difference.
+- M56 (``mkb_rx``) is proved equivalent by a miter of ``mkb_rx`` from reset
+  in which every register is an output of both copies and is compared too
+  (``PROVE_METHOD=miter PROVE_EXPOSE=1 PROVE_ENGINE="smtbmc yices"
+  PROVE_DEPTH=3 scripts/prove_equivalent.sh M56``). The mutant resets
+  ``credit_pd_reg`` to all ones. Reset also sets ``flush_prev_reg``, so the
+  count is reloaded from ``pfc_load_pd`` in the next cycle, and in that
+  cycle ``s1_valid_reg`` is clear and no TLP reaches the credit check. The
+  qualify rule in ``formal/miter_rules.tsv`` lets the two counts differ only
+  while ``flush_prev_reg`` is set and ``s1_valid_reg`` is clear. Like every
+  comparison of the harness it is asserted, not assumed. With every register
+  compared the property is inductive, and smtbmc proved it by k-induction at
+  depth 3 in 13 minutes. Depth 3 covers the read register of the IDO bucket
+  memory, the only register that ``expose -dff`` leaves out. abc pdr on the
+  same miter had not finished after 6 minutes and was stopped. Without the
+  rule the same harness fails at step 1 on the two counts, so the registers
+  are compared.
+- M08 (``mkb_order``) survives without a check or a proof. It resets
+  ``sweep_reg`` of ``mkb_order_ramq`` to all ones, in both the local
+  completion queue and the non-posted queue, so the sweep reaches every
+  slot one cycle after the original does and sets each reached flag one
+  cycle later or up to a round earlier. The flag leaves the unit only as the
+  FDONE bit of ``m_tx_rec``, which ``mkb_tx`` does not read, and
+  ``head_reached`` also compares the fence with the retired count directly,
+  so the phase of the sweep can change when an entry leaves only for a fence
+  that is left without its flag until it is nearly half the count range
+  behind. The specification requires only that the flag is set long before
+  the count advances half its range, so no test can check the phase. The
+  miter of ``mkb_order`` from reset (``PROVE_METHOD=miter
+  PROVE_TOPS=mkb_order scripts/prove_equivalent.sh M08``) compares the
+  record without its FDONE bit and assumes that a fence arrives without its
+  flag only within 4,096 of the retired count, as the rows in
+  ``formal/miter_rules.tsv`` say. It merged to 78,778 cells, because the
+  sweep reaches the arbitration, and abc pdr stopped at its limit of
+  1,200 s on a shared core in frame 5, without a counterexample or a proof.
+  A proof would need invariants that bound how far the retired count can
+  run while a slot waits for the sweep. A retire record and the counts
+  gathered in the posted queue can advance it by up to 2,046 in one cycle,
+  so that bound depends on the posted queue as well, and it was not written.
 - M96 (``mkb_cfg``) and M115 (``mkb_cplbuf``) are waived, each with its
   reason in ``dv/mutants/waivers.tsv``, which the requirements allow. Their
   changed values are never read, but eqy cannot show it, because it lets

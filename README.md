@@ -188,7 +188,7 @@ The simulation figures below come from the top-level tests on this tree.
 | Layout of `mkb_db`, routed, both corners | no violation, no negative slack | 0 DRC violations; setup +688.3 ps (slow), +1,311.0 ps (fast); hold +36.8 ps (slow), +50.9 ps (fast) | `make pnr UNIT=mkb_db` |
 | Tracker proofs at 8 tags | pass | 18 of 18 pass on the final tree in about 13 minutes (three at a time): reuse by k-induction, once by k-induction in all-ones mode and bounded at depth 18 in both modes, race (depth 21), timeout liveness and flush (depth 48), two RAM model checks and nine cover points, each reached. Not met for once in completer-abort mode: depth 18 does not cover a whole tag life (69 steps) and the induction does not close there | `make prove`, `make prove-ci` |
 | Ordering proof of `mkb_order` | pass | a posted write at the head leaves within four cycles with credits, k-induction at depth 8 | `make prove-ci` |
-| Mutants | killed, at most two waived | 98 rows: 92 killed, 3 proved equivalent (eqy or a miter from reset), 2 waived with their reasons, 1 survived without a check (M109, its miter at 8 tags undecided), 0 errors; 25 verdicts from an unfinished `make mutants` pass on the tree before the last changes to `mkb_pbuf`, `mkb_err`, `mkb_cfg`, `mkb_split` and `mkb_tag`, the others from earlier runs | `make mutants` |
+| Mutants | killed, at most two waived | 100 rows: 92 killed, 4 proved equivalent (eqy or a miter from reset), 2 waived with their reasons, 2 survived without a check (M08, its miter undecided, and M109, its miter at 8 tags undecided), 0 errors; 25 verdicts from an unfinished `make mutants` pass on the tree before the last changes to `mkb_pbuf`, `mkb_err`, `mkb_cfg`, `mkb_split` and `mkb_tag`, the others from earlier runs | `make mutants` |
 | Line and branch coverage per unit | 90 % or more each | lines 97.2 % (`mkb_rx`) to 100 %, branches 98.4 % (`mkb_cplbuf`) to 100 %, from every unit testbench and 104 of the 113 top-level tests of CI | `make coverage` |
 | Functional bins | every bin hit | 31 of 31 hit | `make coverage` |
 | Murphi completion model | passes in 5 minutes | 2.9 million states, about 1 minute | `make model` |
@@ -325,13 +325,20 @@ Budgets and flows not met or not run:
   is from the final tree. The splitter change removed the line of M66
   and the old-link error change rewrote that of M89, so both rows left the
   table. M124 was drawn in `mkb_err` in place of M89 and is killed on the
-  final tree.
+  final tree. M08 and M56 had left the table while waived and are back on
+  the lines that now do their jobs. Both survived on the final tree, and
+  M56 is proved equivalent by a miter from reset.
 - M109 in `mkb_tag` (the reset value of `last_reg`) survives without a check
   or a proof. No test can show it, because the flag is loaded at every
   allocation of a tag before it is read. Its miter from reset was built at
   8 tags, as the row in `formal/miter_rules.tsv` says, and pdr stopped
   undecided at its 5,400 s limit. The unit at 256 tags was not tried. So
   `make mutants` fails.
+- M08 in `mkb_order` (the reset value of the fence sweep of
+  `mkb_order_ramq`) survives without a check or a proof. It only moves the
+  phase of the sweep, which the specification leaves free, so no test can
+  show it. Its miter from reset did not decide, as `doc/verification.rst`
+  says, so `make mutants` fails on this row too.
 - The soak of `make soak` (eight rounds) was run on this tree for seeds
   11, 8, 4, 1 and 6 only, two seeds at a time, because a seed took about
   20 minutes on the shared machine. Seeds 1, 4, 6 and 11 passed

@@ -2796,6 +2796,10 @@ average stayed between 20 and 34, so every time is an upper bound:
   That tree differs from this one only in the RTL and testbench of
   ``mkb_tag``, so its verdicts for the other units stand for this tree and
   its tracker verdicts are replaced by the tail run.
+- ``MKB_JOBS=1 scripts/mutants.sh build/mutants M110 M123`` and then the
+  same script with M39, M49 and M106 on this tree, one row at a time (the
+  *tracker rerun*). M110, M123 and M49 were killed and M39 and M106
+  survived. Each row took about 150 s to run after a build of about 150 s.
 - The 25 rows that none of these runs reached (M53 to M74 and M119 to M123)
   keep the verdict of an earlier tree, as the last column of the second
   table says. M50 was killed only before the tracker change.
@@ -2894,9 +2898,9 @@ gained the two checks described below.
      - 0
      - 0
    * - ``mkb_tag``
+     - 11
      - 8
-     - 7
-     - 0
+     - 2
      - 0
      - 1
      - 0
@@ -2956,11 +2960,13 @@ gained the two checks described below.
    M36, ``mkb_tx``, killed, second pass
    M37, ``mkb_rx``, proved equivalent, second pass
    M38, ``mkb_xlat``, killed, first pass
+   M39, ``mkb_tag``, proved equivalent, tracker rerun
    M40, ``mkb_tag``, killed, first pass
    M45, ``mkb_err``, killed, first pass
    M46, ``mkb_err``, killed, first pass
    M47, ``mkb_db``, killed, first pass
    M48, ``mkb_db``, killed, first pass
+   M49, ``mkb_tag``, killed, tracker rerun
    M50, ``mkb_tag``, killed, before the tracker change (not run since)
    M51, ``mkb_rx``, killed, first pass
    M52, ``mkb_rx``, proved equivalent, first pass
@@ -3013,10 +3019,11 @@ gained the two checks described below.
    M103, ``mkb_pbuf``, killed, before the tracker change
    M104, ``mkb_pbuf``, killed, before the tracker change
    M105, ``mkb_pbuf``, killed, before the tracker change
+   M106, ``mkb_tag``, survived, tracker rerun
    M107, ``mkb_tag``, killed, tail run
    M108, ``mkb_tag``, killed, tail run
-   M109, ``mkb_tag``, survived, tail run
-   M110, ``mkb_tag``, killed, M110 and M123 run
+   M109, ``mkb_tag``, proved equivalent, tail run
+   M110, ``mkb_tag``, killed, tracker rerun
    M114, ``mkb_cplbuf``, killed, tail run
    M115, ``mkb_cplbuf``, waived, tail run
    M116, ``mkb_cplbuf``, killed, tail run
@@ -3026,7 +3033,7 @@ gained the two checks described below.
    M120, ``mkb_cplbuf``, killed, earlier tree
    M121, ``mkb_cplbuf``, killed, earlier tree
    M122, ``mkb_tag``, killed, earlier tree
-   M123, ``mkb_tag``, killed, M110 and M123 run
+   M123, ``mkb_tag``, killed, tracker rerun
    M124, ``mkb_err``, killed, final tree
 
 The rows that are not killed are these:
@@ -3052,35 +3059,75 @@ The rows that are not killed are these:
   little for a cause in the design, so the M96 run need not show a fault of
   the harness either, but that was not checked. ``mkb_cplbuf`` (M115) holds
   RAM macros and was not tried.
-- M109 (``mkb_tag``) survives without a check or a proof. It sets the
-  reset value of ``last_reg`` to all ones. The flag of a tag is read only by
-  the emitter, at its read index and at its walker's index. The read index
-  is a tag taken from the ready search, whose entries have left the idle
-  state, which only an allocation does. The walker's index comes from a link
-  word, which holds the tag allocated in the cycle that wrote it. Every
-  allocation loads the flag from the record, so the mutated value is never
-  read, and no test can show a difference. The miter from reset was built
-  with ``PROVE_METHOD=miter PROVE_TIMEOUT=5400 scripts/prove_equivalent.sh
-  M109`` at 8 tags, set by a param rule in ``formal/miter_rules.tsv``. The
-  unit at 256 tags holds about 32 times the state and was not tried. The
-  argument above
-  does not depend on the tag count. The merged miter holds 31,714 cells and,
-  after folding, about 10,400 registers. Signal correspondence merged only
-  about 1,100 of them. The flags that differ feed the emitter's read path in
-  the induction step, and the invariant that confines a differing flag to a
-  tag never allocated is no equivalence of registers, so nearly every
-  register of the two copies stays apart. pdr then reached its 5,400 s limit
-  without a result on cores shared with other runs. The mutant is not
-  proved, and ``make mutants`` fails on this row.
+- M109 (``mkb_tag``) is proved equivalent by k-induction on a miter of the
+  whole unit at 8 tags (``PROVE_METHOD=induction scripts/prove_equivalent.sh
+  M109``). It sets the reset value of ``last_reg`` to all ones. The flag of
+  a tag is read only by the emitter, at its read index and at its walker's
+  index, and every allocation loads it from the record. The script flattens
+  both copies and writes a harness that asserts, in every step, that every
+  output and every register pair are equal, except ``last_reg``.
+  ``formal/mkb_tag_last_invariants.sv`` adds a flag per tag that the
+  allocation decode of the original copy sets, and asserts that the two
+  ``last_reg`` differ only at tags not allocated since reset. To make this
+  inductive it also asserts that every entry out of idle was allocated, that
+  every tag that the emitter reads, follows, walks or queues for its walker is
+  an allocated tag inside the table, and that the link word behind every
+  successor flag names one. Both copies start from the same zero state,
+  reset is held in the first cycle and may come again in any later one, and
+  no input is restricted. The base case and the induction step at depth 1
+  passed with smtbmc and bitwuzla in 55 s of solver time. Two runs on
+  scratch copies show that the harness can fail. With the flag loaded as 1
+  at every allocation in the mutated copy, the induction step fails on the
+  relation of the flags, and without the invariant on the walker's tag it
+  fails on ``hand_reg``. The context copies
+  are the plain model of the tracker proofs, which ``mkb_tag_ram_equiv``
+  proves equal to the coded copy while no error is injected, so a word
+  miscorrected by three or more flips is not covered. The unit at 256 tags
+  was not tried, and the param rule in ``formal/miter_rules.tsv`` gives the
+  reason why the argument does not depend on the tag count. The proof is not
+  part of ``make prove``, because its mutated copy is made by the script.
+  The earlier miter from reset with pdr (``PROVE_METHOD=miter``) did not
+  finish in 5,400 s. Signal correspondence merged only about 1,100 of its
+  10,400 registers, because the relation of the two copies' flags is no
+  equivalence of registers.
+- M39 (``mkb_tag``) came back on the line of ``mkb_tag_emit.v`` that now
+  resets ``em_hold_reg``. The mutant sets the flag in reset, so the copies
+  differ in it in the cycle after reset. The flag is read only together
+  with ``notag_valid_reg``, which reset clears, and both copies load it
+  again from the same terms. The row survives the testbench and is proved
+  equivalent by the same method (``PROVE_METHOD=induction
+  scripts/prove_equivalent.sh M39``, 8 tags).
+  ``formal/mkb_tag_hold_invariants.sv`` asserts that the two flags differ
+  only while no answer without tags waits. The proof passed in 56 s of
+  solver time, with the plain context copies as for M109.
+- M49 (``mkb_tag``) came back on the line of ``mkb_tag_state.v`` that now
+  builds the freed vector. The mutant reports every busy entry that stays
+  busy as freed, so the free count runs ahead of the idle tags. The bound
+  assertion ``a_free_count`` stops the run at cycle 115. A build of the same
+  copy without the bound checkers fails the testbench's own check that all
+  256 tags are free at quiescence, first at cycle 221 with a free count of
+  483.
+- M106 (``mkb_tag``) survives and is neither killed nor proved. It came back
+  on the line of ``mkb_tag.v`` that now stamps the quarantine generation, in
+  the cycle after the entry enters quarantine. The mutant stamps instead in
+  every cycle in which the entry is not quarantined and was not in the cycle
+  before, so a quarantined entry keeps the generation of the cycle in which
+  it entered. The two differ only when the generation steps in that cycle.
+  The tag is then freed one period earlier than by the original, at the
+  earliest one period and two cycles after it entered, where the original
+  frees none before one period and three cycles. The specification allows
+  one to two periods after entry and does not show the generation steps at
+  any port, so no test that checks the specification can kill the row, and
+  the mutant is not equivalent. M106_BMC The two waivers that the
+  requirements allow are taken by M96 and M115, so ``make mutants`` fails on
+  this row.
 - M110 (``mkb_tag``) is killed. It sets ``flush_block_reg`` to all ones in
   reset, so ``flush_busy`` is high in the second cycle after reset although
   ``egress_down`` never rose. The ``mkb_tag`` testbench checks in each of
   the first four cycles after reset that ``flush_busy`` is low while
   ``egress_down`` has stayed low, because a flush only follows a down event
   of the egress side. The mutant fails that check one cycle after reset.
-  M110 and M123 were run on this tree with ``MUTANT_TIMEOUT=1500
-  MKB_JOBS=2 scripts/mutants.sh build/mutants M110 M123`` (the *M110 and
-  M123 run* in the table above).
+  M110 and M123 were killed again in the tracker rerun, by the same checks.
 - M123 (``mkb_tag``) is killed. The sweep drops the visit of every tag whose
   stamp is read in a cycle that allocates another tag, instead of only the
   visit of the tag being allocated. The directed step of the ``mkb_tag``

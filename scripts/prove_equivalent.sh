@@ -39,6 +39,80 @@ use sat
 depth 5
 EQY
 
+# With PROVE_METHOD=induction, prove a miter of the whole unit by k-induction instead. Both
+# copies are flattened at the sizes of the param rules, with the files of the replace rules in
+# place of theirs, and start from the same zero state. Every output and every register pair
+# must stay equal in every step, except the registers of relate rules, whose relation and the
+# invariants that make it inductive are asserted by the files of include rules.
+if [[ ${PROVE_METHOD:-all} == induction ]]; then
+  dir=$out/induction
+  mkdir -p "$dir"
+  echo "prove: $id ($file:$line) miter of $unit, k-induction"
+
+  # Swap in the replacement files
+  sources=""
+  for source in $others; do
+    relative=${source#"$PWD"/}
+    swap=$(awk -F'\t' -v id="$id" -v unit="$unit" -v file="$relative" \
+      '$1 == id && $2 == unit && $3 == "replace" && $4 == file { print $5; exit }' formal/miter_rules.tsv)
+    if [[ -n $swap ]]; then
+      for part in $swap; do sources+=" $PWD/$part"; done
+    else
+      sources+=" $source"
+    fi
+  done
+
+  # Flatten both copies and keep their memories as arrays
+  for side in gold gate; do
+    {
+      echo "read_verilog -sv -nosynthesis -I$PWD/rtl $out/$side/$name$sources"
+      awk -F'\t' -v id="$id" -v top="$unit" '$1 == id && $2 == top && $3 == "param" {
+        printf "chparam -set %s %s %s\n", $4, $5, top }' formal/miter_rules.tsv
+      echo "hierarchy -top $unit; proc; flatten; memory -nomap -nordff; opt_clean"
+      echo "rename $unit ${side}_unit"
+      echo "write_verilog -noattr $side.v"
+      echo "write_json $side.json"
+    } >"$dir/$side.ys"
+    if ! (cd "$dir" && yosys -q -l "$side.log" "$side.ys" >/dev/null 2>&1); then
+      echo "prove: $id could not flatten the $side copy of $unit (see $dir/$side.log)"
+      echo "prove: $id NOT proved"
+      exit 1
+    fi
+  done
+  python3 formal/miter_induction.py "$dir/gold.json" gold_unit "$unit" formal/miter_rules.tsv "$id" "$dir/miter_top.sv" ||
+    { echo "prove: $id NOT proved"; exit 1; }
+
+  # Run the base case and the induction step
+  cat >"$dir/miter.sby" <<SBY
+[options]
+mode prove
+depth ${PROVE_DEPTH:-1}
+
+[engines]
+smtbmc ${PROVE_SOLVER:-bitwuzla}
+
+[script]
+read_slang gold.v gate.v miter_top.sv --top miter_top
+prep -top miter_top
+memory_map
+opt_clean
+setundef -zero -init
+
+[files]
+gold.v
+gate.v
+miter_top.sv
+SBY
+  (cd "$dir" && timeout "$limit" sby -f miter.sby >sby.log 2>&1) || true
+  grep -h "summary: engine\|DONE\|failed assertion" "$dir/sby.log" 2>/dev/null | tail -4 || true
+  if grep -q "DONE (PASS" "$dir/sby.log" 2>/dev/null; then
+    echo "prove: $id proved equivalent by k-induction on the miter of $unit"
+    exit 0
+  fi
+  echo "prove: $id NOT proved"
+  exit 1
+fi
+
 # Try eqy first, which matches the registers of both copies, unless PROVE_METHOD=miter
 if [[ ${PROVE_METHOD:-all} != miter ]]; then
   echo "prove: $id ($file:$line) in $module, eqy"
@@ -64,10 +138,18 @@ read_side() {
   echo "hierarchy -top $1; proc; flatten; memory -nomap; memory_map; opt_clean"
   echo "rename $1 ${2}_unit"
 }
+# PROVE_BMC_DEPTH=N looks for a difference within N steps with abc bmc3 instead, to show that a
+# mutant is not equivalent. It never proves one.
+options="mode prove"
+engine="abc &get -n; &scorr; &put; dc2; pdr"
+if [[ -n ${PROVE_BMC_DEPTH:-} ]]; then
+  options="mode bmc"$'\n'"depth $PROVE_BMC_DEPTH"
+  engine="abc bmc3"
+fi
 for top in $(printf '%s\n' "$module" "$unit" | uniq); do
   dir=$out/miter_$top
   mkdir -p "$dir"
-  echo "prove: $id miter of $top from reset, abc pdr"
+  echo "prove: $id miter of $top from reset, $engine"
 
   # Take the port list from the original copy and write the harness
   { read_side "$top" gold; echo "write_json ports.json"; } >"$dir/ports.ys"
@@ -90,10 +172,10 @@ for top in $(printf '%s\n' "$module" "$unit" | uniq); do
   } >"$dir/miter.ys"
   cat >"$dir/miter.sby" <<SBY
 [options]
-mode prove
+$options
 
 [engines]
-abc &get -n; &scorr; &put; dc2; pdr
+$engine
 
 [script]
 read_rtlil miter.il
@@ -107,6 +189,15 @@ SBY
   fi
   echo "prove: $id merged miter, $(grep -E '^ +[0-9]+ +cells$' "$dir/yosys.log" | tail -1 | tr -s ' ' | sed 's/^ //')"
   (cd "$dir" && timeout "$limit" sby -f miter.sby >sby.log 2>&1) || true
+  if [[ -n ${PROVE_BMC_DEPTH:-} ]]; then
+    step=$(grep -o 'failed assertion .* step [0-9]*' "$dir/sby.log" | tail -1 | grep -o '[0-9]*$')
+    if grep -q "DONE (FAIL" "$dir/sby.log" 2>/dev/null && [[ -n $step ]]; then
+      echo "prove: $id differs from the original in step $step of the miter of $top"
+    else
+      grep -h "summary: engine\|DONE" "$dir/sby.log" 2>/dev/null | tail -2 || true
+    fi
+    continue
+  fi
   if grep -q "DONE (PASS" "$dir/sby.log" 2>/dev/null; then
     echo "prove: $id proved equivalent by the miter of $top"
     exit 0

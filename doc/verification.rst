@@ -2799,7 +2799,8 @@ average stayed between 20 and 34, so every time is an upper bound:
 - ``MKB_JOBS=1 scripts/mutants.sh build/mutants M110 M123`` and then the
   same script with M39, M49 and M106 on this tree, one row at a time (the
   *tracker rerun*). M110, M123 and M49 were killed and M39 and M106
-  survived. Each row took about 150 s to run after a build of about 150 s.
+  survived. A build took 61 s to 169 s and a full run 140 s to 316 s, on
+  one core shared with other runs.
 - The 25 rows that none of these runs reached (M53 to M74 and M119 to M123)
   keep the verdict of an earlier tree, as the last column of the second
   table says. M50 was killed only before the tracker change.
@@ -3070,8 +3071,8 @@ The rows that are not killed are these:
   allocation decode of the original copy sets, and asserts that the two
   ``last_reg`` differ only at tags not allocated since reset. To make this
   inductive it also asserts that every entry out of idle was allocated, that
-  every tag that the emitter reads, follows, walks or queues for its walker is
-  an allocated tag inside the table, and that the link word behind every
+  every tag that the emitter reads, follows, walks or queues for its walker
+  is an allocated tag inside the table, and that the link word behind every
   successor flag names one. Both copies start from the same zero state,
   reset is held in the first cycle and may come again in any later one, and
   no input is restricted. The base case and the induction step at depth 1
@@ -3079,17 +3080,16 @@ The rows that are not killed are these:
   scratch copies show that the harness can fail. With the flag loaded as 1
   at every allocation in the mutated copy, the induction step fails on the
   relation of the flags, and without the invariant on the walker's tag it
-  fails on ``hand_reg``. The context copies
-  are the plain model of the tracker proofs, which ``mkb_tag_ram_equiv``
-  proves equal to the coded copy while no error is injected, so a word
-  miscorrected by three or more flips is not covered. The unit at 256 tags
-  was not tried, and the param rule in ``formal/miter_rules.tsv`` gives the
-  reason why the argument does not depend on the tag count. The proof is not
-  part of ``make prove``, because its mutated copy is made by the script.
-  The earlier miter from reset with pdr (``PROVE_METHOD=miter``) did not
-  finish in 5,400 s. Signal correspondence merged only about 1,100 of its
-  10,400 registers, because the relation of the two copies' flags is no
-  equivalence of registers.
+  fails on ``hand_reg``. The context copies are the plain model of the
+  tracker proofs, which ``mkb_tag_ram_equiv`` proves equal to the coded copy
+  while no error is injected, so a word miscorrected by three or more flips
+  is not covered. The unit at 256 tags was not tried, and the param rule in
+  ``formal/miter_rules.tsv`` gives the reason why the argument does not
+  depend on the tag count. The proof is not part of ``make prove``, because
+  its mutated copy is made by the script. The earlier miter from reset with
+  pdr (``PROVE_METHOD=miter``) did not finish in 5,400 s. Signal
+  correspondence merged only about 1,100 of its 10,400 registers, because
+  the relation of the two copies' flags is no equivalence of registers.
 - M39 (``mkb_tag``) came back on the line of ``mkb_tag_emit.v`` that now
   resets ``em_hold_reg``. The mutant sets the flag in reset, so the copies
   differ in it in the cycle after reset. The flag is read only together
@@ -3118,9 +3118,9 @@ The rows that are not killed are these:
   frees none before one period and three cycles. The specification allows
   one to two periods after entry and does not show the generation steps at
   any port, so no test that checks the specification can kill the row, and
-  the mutant is not equivalent. M106_BMC The two waivers that the
-  requirements allow are taken by M96 and M115, so ``make mutants`` fails on
-  this row.
+  the mutant is not equivalent. This reading of the RTL has not been checked
+  by a tool run. The two waivers that the requirements allow are taken by
+  M96 and M115, so ``make mutants`` fails on this row.
 - M110 (``mkb_tag``) is killed. It sets ``flush_block_reg`` to all ones in
   reset, so ``flush_busy`` is high in the second cycle after reset although
   ``egress_down`` never rose. The ``mkb_tag`` testbench checks in each of

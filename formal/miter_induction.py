@@ -48,7 +48,7 @@ ff_bits = set()
 for cell in module["cells"].values():
     if cell["type"] in FF_TYPES:
         ff_bits.update(bit for bit in cell["connections"]["Q"] if isinstance(bit, int))
-    elif cell["type"].startswith("$dff") or cell["type"].startswith("$_"):
+    elif cell["type"].startswith(("$dff", "$_DFF", "$_SDFF", "$_ALDFF", "$_DLATCH", "$dlatch", "$sr", "$_SR")):
         sys.exit("miter: unexpected register cell %s" % cell["type"])
 covered = set()
 for name, info in module["netnames"].items():
@@ -69,9 +69,8 @@ memories = []
 for cell in module["cells"].values():
     if cell["type"].startswith("$mem"):
         name = cell["parameters"]["MEMID"].lstrip("\\")
-        size = int(cell["parameters"]["SIZE"], 2) if isinstance(cell["parameters"]["SIZE"], str) else cell["parameters"]["SIZE"]
-        offset = cell["parameters"]["OFFSET"]
-        offset = int(offset, 2) if isinstance(offset, str) else offset
+        size, offset = (int(value, 2) if isinstance(value, str) else value
+                        for value in (cell["parameters"]["SIZE"], cell["parameters"]["OFFSET"]))
         if name not in related:
             memories.append((name, offset, size))
 

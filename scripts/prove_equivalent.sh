@@ -138,18 +138,10 @@ read_side() {
   echo "hierarchy -top $1; proc; flatten; memory -nomap; memory_map; opt_clean"
   echo "rename $1 ${2}_unit"
 }
-# PROVE_BMC_DEPTH=N looks for a difference within N steps with abc bmc3 instead, to show that a
-# mutant is not equivalent. It never proves one.
-options="mode prove"
-engine="abc &get -n; &scorr; &put; dc2; pdr"
-if [[ -n ${PROVE_BMC_DEPTH:-} ]]; then
-  options="mode bmc"$'\n'"depth $PROVE_BMC_DEPTH"
-  engine="abc bmc3"
-fi
 for top in $(printf '%s\n' "$module" "$unit" | uniq); do
   dir=$out/miter_$top
   mkdir -p "$dir"
-  echo "prove: $id miter of $top from reset, $engine"
+  echo "prove: $id miter of $top from reset, abc pdr"
 
   # Take the port list from the original copy and write the harness
   { read_side "$top" gold; echo "write_json ports.json"; } >"$dir/ports.ys"
@@ -172,10 +164,10 @@ for top in $(printf '%s\n' "$module" "$unit" | uniq); do
   } >"$dir/miter.ys"
   cat >"$dir/miter.sby" <<SBY
 [options]
-$options
+mode prove
 
 [engines]
-$engine
+abc &get -n; &scorr; &put; dc2; pdr
 
 [script]
 read_rtlil miter.il
@@ -189,15 +181,6 @@ SBY
   fi
   echo "prove: $id merged miter, $(grep -E '^ +[0-9]+ +cells$' "$dir/yosys.log" | tail -1 | tr -s ' ' | sed 's/^ //')"
   (cd "$dir" && timeout "$limit" sby -f miter.sby >sby.log 2>&1) || true
-  if [[ -n ${PROVE_BMC_DEPTH:-} ]]; then
-    step=$(grep -o 'failed assertion .* step [0-9]*' "$dir/sby.log" | tail -1 | grep -o '[0-9]*$')
-    if grep -q "DONE (FAIL" "$dir/sby.log" 2>/dev/null && [[ -n $step ]]; then
-      echo "prove: $id differs from the original in step $step of the miter of $top"
-    else
-      grep -h "summary: engine\|DONE" "$dir/sby.log" 2>/dev/null | tail -2 || true
-    fi
-    continue
-  fi
   if grep -q "DONE (PASS" "$dir/sby.log" 2>/dev/null; then
     echo "prove: $id proved equivalent by the miter of $top"
     exit 0

@@ -2800,7 +2800,9 @@ average stayed between 20 and 34, so every time is an upper bound:
   same script with M39, M49 and M106 on this tree, one row at a time (the
   *tracker rerun*). M110, M123 and M49 were killed and M39 and M106
   survived. A build took 61 s to 169 s and a full run 140 s to 316 s, on
-  one core shared with other runs.
+  one core shared with other runs. On the product, the same testbench passed
+  on seeds 1, 2 and 3 (``scripts/run_units.sh build/unit "1 2 3" mkb_tag``)
+  with 218,230, 215,439 and 233,483 checks.
 - The 25 rows that none of these runs reached (M53 to M74 and M119 to M123)
   keep the verdict of an earlier tree, as the last column of the second
   table says. M50 was killed only before the tracker change.
@@ -3083,11 +3085,15 @@ The rows that are not killed are these:
   fails on ``hand_reg``. The context copies are the plain model of the
   tracker proofs, which ``mkb_tag_ram_equiv`` proves equal to the coded copy
   while no error is injected, so a word miscorrected by three or more flips
-  is not covered. The unit at 256 tags was not tried, and the param rule in
-  ``formal/miter_rules.tsv`` gives the reason why the argument does not
-  depend on the tag count. The proof is not part of ``make prove``, because
-  its mutated copy is made by the script. The earlier miter from reset with
-  pdr (``PROVE_METHOD=miter``) did not finish in 5,400 s. Signal
+  is not covered. The committed param rule builds both copies at 8 tags.
+  With the rule set to 32 and to 64 tags the proof passed as well, in 108 s
+  of solver time at 32 tags and in 5 minutes of wall-clock time at 64 tags,
+  which needed 4.5 GB of memory. At 128 and 256 tags its front end ran out
+  of a 2.6 GB limit on address space, so the full size is not proved. The
+  param rule in ``formal/miter_rules.tsv`` gives the reason why the argument
+  does not depend on the tag count. The proof is not part of ``make prove``,
+  because its mutated copy is made by the script. The earlier miter from
+  reset with pdr (``PROVE_METHOD=miter``) did not finish in 5,400 s. Signal
   correspondence merged only about 1,100 of its 10,400 registers, because
   the relation of the two copies' flags is no equivalence of registers.
 - M39 (``mkb_tag``) came back on the line of ``mkb_tag_emit.v`` that now
@@ -3103,10 +3109,10 @@ The rows that are not killed are these:
 - M49 (``mkb_tag``) came back on the line of ``mkb_tag_state.v`` that now
   builds the freed vector. The mutant reports every busy entry that stays
   busy as freed, so the free count runs ahead of the idle tags. The bound
-  assertion ``a_free_count`` stops the run at cycle 115. A build of the same
-  copy without the bound checkers fails the testbench's own check that all
-  256 tags are free at quiescence, first at cycle 221 with a free count of
-  483.
+  assertion ``a_free_count`` stops the run in its first phase. A build of
+  the same copy without the bound checkers fails the testbench's own check
+  that all 256 tags are free at quiescence, first at cycle 221 with a free
+  count of 483.
 - M106 (``mkb_tag``) survives and is neither killed nor proved. It came back
   on the line of ``mkb_tag.v`` that now stamps the quarantine generation, in
   the cycle after the entry enters quarantine. The mutant stamps instead in

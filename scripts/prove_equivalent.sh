@@ -39,6 +39,80 @@ use sat
 depth 5
 EQY
 
+# With PROVE_METHOD=induction, prove a miter of the whole unit by k-induction instead. Both
+# copies are flattened at the sizes of the param rules, with the files of the replace rules in
+# place of theirs, and start from the same zero state. Every output and every register pair
+# must stay equal in every step, except the registers of relate rules, whose relation and the
+# invariants that make it inductive are asserted by the files of include rules.
+if [[ ${PROVE_METHOD:-all} == induction ]]; then
+  dir=$out/induction
+  mkdir -p "$dir"
+  echo "prove: $id ($file:$line) miter of $unit, k-induction"
+
+  # Swap in the replacement files
+  sources=""
+  for source in $others; do
+    relative=${source#"$PWD"/}
+    swap=$(awk -F'\t' -v id="$id" -v unit="$unit" -v file="$relative" \
+      '$1 == id && $2 == unit && $3 == "replace" && $4 == file { print $5; exit }' formal/miter_rules.tsv)
+    if [[ -n $swap ]]; then
+      for part in $swap; do sources+=" $PWD/$part"; done
+    else
+      sources+=" $source"
+    fi
+  done
+
+  # Flatten both copies and keep their memories as arrays
+  for side in gold gate; do
+    {
+      echo "read_verilog -sv -nosynthesis -I$PWD/rtl $out/$side/$name$sources"
+      awk -F'\t' -v id="$id" -v top="$unit" '$1 == id && $2 == top && $3 == "param" {
+        printf "chparam -set %s %s %s\n", $4, $5, top }' formal/miter_rules.tsv
+      echo "hierarchy -top $unit; proc; flatten; memory -nomap -nordff; opt_clean"
+      echo "rename $unit ${side}_unit"
+      echo "write_verilog -noattr $side.v"
+      echo "write_json $side.json"
+    } >"$dir/$side.ys"
+    if ! (cd "$dir" && yosys -q -l "$side.log" "$side.ys" >/dev/null 2>&1); then
+      echo "prove: $id could not flatten the $side copy of $unit (see $dir/$side.log)"
+      echo "prove: $id NOT proved"
+      exit 1
+    fi
+  done
+  python3 formal/miter_induction.py "$dir/gold.json" gold_unit "$unit" formal/miter_rules.tsv "$id" "$dir/miter_top.sv" ||
+    { echo "prove: $id NOT proved"; exit 1; }
+
+  # Run the base case and the induction step
+  cat >"$dir/miter.sby" <<SBY
+[options]
+mode prove
+depth ${PROVE_DEPTH:-1}
+
+[engines]
+smtbmc ${PROVE_SOLVER:-bitwuzla}
+
+[script]
+read_slang gold.v gate.v miter_top.sv --top miter_top
+prep -top miter_top
+memory_map
+opt_clean
+setundef -zero -init
+
+[files]
+gold.v
+gate.v
+miter_top.sv
+SBY
+  (cd "$dir" && timeout "$limit" sby -f miter.sby >sby.log 2>&1) || true
+  grep -h "summary: engine\|DONE\|failed assertion" "$dir/sby.log" 2>/dev/null | tail -4 || true
+  if grep -q "DONE (PASS" "$dir/sby.log" 2>/dev/null; then
+    echo "prove: $id proved equivalent by k-induction on the miter of $unit"
+    exit 0
+  fi
+  echo "prove: $id NOT proved"
+  exit 1
+fi
+
 # Try eqy first, which matches the registers of both copies, unless PROVE_METHOD=miter
 if [[ ${PROVE_METHOD:-all} != miter ]]; then
   echo "prove: $id ($file:$line) in $module, eqy"

@@ -22,13 +22,16 @@ mkdir -p "$out"
 command -v verilator >/dev/null || { echo "mutants: verilator not found"; exit 1; }
 command -v yosys >/dev/null || { echo "mutants: yosys not found"; exit 1; }
 
-# Compile at -O0, because the C++ build and not the run takes most of a unit's time
+# Compile at -O0, because the C++ build and not the run takes most of a unit's time. The
+# mkb_tag testbench is the exception: at -O1 its build takes about twice as long and its run
+# about a tenth, and its control and surviving rows run to the end.
 build() {
-  local dir=$1 unit=$2
+  local dir=$1 unit=$2 opt=-O0
   shift 2
+  [[ $unit == mkb_tag ]] && opt=-O1
   rm -rf "$dir/obj"
   (cd "$dir" && verilator --binary --assert --timing -Wno-fatal --x-initial unique --x-assign unique \
-    --build-jobs 1 -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" -Irtl "$@" -f "dv/unit/$unit/tb.f" \
+    --build-jobs 1 -MAKEFLAGS "OPT_FAST=$opt OPT_SLOW=-O0 OPT_GLOBAL=-O0" -Irtl "$@" -f "dv/unit/$unit/tb.f" \
     --top-module "tb_$unit" -Mdir obj >build.log 2>&1)
 }
 

@@ -663,6 +663,20 @@ class BridgeModel:
             self.log_seen[index] = {offset: value for offset, value in self.log_seen[index].items() if offset < 0x214}
             self.prune_log(index)
 
+    def possible_event(self, index, event, header=None, since=None):
+        """An event that the ports leave open: its counter may read one more, and its log entry may appear."""
+        self.counter_slack[index][event][1] += 1
+        if header is None:
+            return
+        self.log_sequence += 1
+        entry = LogEntry(self.log_sequence, event, header, self.env.cycle)
+        entry.optional = True
+        if since is not None:
+            entry.earliest = since
+        self.log_entries[index].append(entry)
+        self.log_seen[index] = {offset: value for offset, value in self.log_seen[index].items() if offset < 0x214}
+        self.prune_log(index)
+
     def defer_log(self, index, fence):
         """Let the entry just logged be raised at any time until the writes in fence have left."""
         entry = self.log_entries[index][-1]

@@ -143,6 +143,10 @@ class ReadTracker:
             # Counted where the sub-request's completion would have entered
             self.model.event(1 - read.index, EVT_CPL_TIMEOUT)
         all_ones = self.model.cpl_mode >> read.index & 1
+        if not all_ones and upto is not None:
+            for sub in read.subs[read.head:]:
+                if sub.contested is not None and sub.spec.first_byte > upto:
+                    self.open_meeting(sub)
         for sub in read.subs[read.head:]:
             if all_ones and upto is not None and sub.spec.first_byte > upto:
                 break
@@ -218,6 +222,22 @@ class ReadTracker:
         self.env.cover["completion met the timeout and lost"] += 1
         self.env.log.info("completion %r lost against the timeout of its read", raw)
         self.model.event(index, EVT_CPL_UNEXP, raw.dws[:raw.hdr_dw])
+
+    def open_meeting(self, sub):
+        """A contested completion behind the sub-request that an abort names, which the answer does not decide.
+
+        Its tag is freed at once if the completion was taken first, or met an orphan after the abort. It is
+        quarantined, and the completion is unexpected, only if its own sweep visit came first.
+        """
+        raw, fields, index = sub.contested
+        sub.contested = None
+        self.env.cover["completion met the timeout behind the abort"] += 1
+        self.env.log.info("completion %r met the timeout behind the sub-request that the abort names, "
+                          "so its tag may be free and it may be unexpected", raw)
+        self.release(index, sub)
+        sub.state = "freed"
+        sub.data = {}
+        self.model.possible_event(index, EVT_CPL_UNEXP, raw.dws[:raw.hdr_dw], since=sub.contested_cycle)
 
     # Completion buffer errors
     def buffer_error(self, index, address, length, uncorrectable=True):

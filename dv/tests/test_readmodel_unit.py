@@ -135,12 +135,16 @@ class Model:
         self.quarantine_history = [(0, 10)]
         self.function = [Function(0x0100), Function(0x0200)]
         self.events = []
+        self.possible = []
 
     def usable(self, index):
         return True
 
     def event(self, index, event, header=None):
         self.events.append((index, event))
+
+    def possible_event(self, index, event, header=None, since=None):
+        self.possible.append((index, event))
 
 
 def complete(tracker, env, sub, tag):
@@ -187,6 +191,40 @@ env.cycle = 4300
 tracker.time_out(read)
 expect((1, 12) in env.scoreboard.released, False, "its tag stays in quarantine")
 expect(sorted(model.events), [(1, EVT_CPL_UNEXP), (1, EVT_CPL_TIMEOUT)], "it is counted as unexpected")
+
+# A contested completion behind the sub-request that the abort names may have freed its tag at once
+env = Env()
+model = Model(env, timeout_us=10, mode=0)
+tracker = ReadTracker(model)
+_, read = tracker.forward(0, read_tlp, T.parse(read_tlp.dws), 0x20000)
+for number, sub in enumerate(read.subs):
+    tracker.departed(sub, 10 + number, None)
+env.cycle = 200
+expect(complete(tracker, env, read.subs[0], 10), ("cpl_done",), "sub-request 0 completes early")
+env.cycle = 10 * 400 + 87
+expect(complete(tracker, env, read.subs[2], 12), ("cpl_contested",), "last completion of sub-request 2 is contested")
+env.cycle = 4200
+answer = T.completion(0x0100, T.CPL_CA, 0x0300, 7, 512, 0x00)
+expect(tracker.unpredicted(0, answer), True, "a CA that names sub-request 1 is taken as the timeout answer")
+expect(read.subs[2].state, "freed", "sub-request 2 behind the named one is freed")
+expect((1, 12) in env.scoreboard.released, True, "tag 12 may be reused at once")
+expect(sorted(model.events), [(1, EVT_CPL_TIMEOUT)], "one CPL_TIMEOUT and no certain CPL_UNEXP")
+expect(model.possible, [(1, EVT_CPL_UNEXP)], "a CPL_UNEXP on b is left open")
+expect(read.subs[1].quarantined, True, "sub-request 1 that timed out is quarantined")
+cpl = T.parse(env.scoreboard.local[0][-1].dws)
+expect((cpl["status"], cpl["byte_count"], cpl["lower_address"]), (T.CPL_CA, 512, 0x00),
+       "the predicted CA names sub-request 1")
+
+# An open event lets its counter read one more and its log entry appear or not
+env = Env()
+model = BridgeModel(env)
+env.cycle = 300
+stray = T.completion(0x0300, T.CPL_SC, 0x0200, 12, 256, 0x00, data=[0] * 64)
+model.possible_event(1, EVT_CPL_UNEXP, stray.dws[:3], since=250)
+counter = 0x100 + 0x280 + 4 * EVT_CPL_UNEXP
+expect(model.take_slack(counter, 1, 0), 1, "CPL_UNEXP of b may read one")
+expect(model.take_slack(counter, 2, 1), 1, "but not two")
+expect(model.log_values(1, 0x200), [0x80000000 | EVT_CPL_UNEXP, 0], "the first log of b may hold the completion or nothing")
 
 # A dropped write's error may be logged after a later read's, until the write ahead of it has left
 env = Env()

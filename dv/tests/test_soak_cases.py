@@ -159,6 +159,21 @@ async def test_soak_seed_8_round_8(dut):
     test_soak.ROUNDS = 8
     await test_soak.test_soak.func(dut)
 
+
+@cocotb.test()
+async def test_soak_seed_15_round_2(dut):
+    """The first two soak rounds on stimulus seed 15, where a completion meets the timeout behind the abort.
+
+    In round 1, in completer-abort mode, the only completion of sub-request 10 of a 3,950-byte read from b enters
+    on a 10 cycles before the earliest cycle at which the read can fail, while sub-request 7 never gets one. The
+    CA answer names sub-request 7, and the tag of sub-request 10 leaves on a again about 1,060 cycles later, with
+    no CPL_UNEXP counted. The model used to take the completion as lost and stopped here at the tag reuse check.
+    """
+    os.environ["MKB_SEED"] = "15"
+    test_soak.ROUNDS = 2
+    await test_soak.test_soak.func(dut)
+
+
 async def flip_as_written(env, ram, value, max_cycles=400):
     """Flip two bits of the DW value in the first ring write that carries it, at the edge that writes it."""
     width = len(ram.wdata)

@@ -174,6 +174,20 @@ async def test_soak_seed_15_round_2(dut):
     await test_soak.test_soak.func(dut)
 
 
+@cocotb.test()
+async def test_soak_seed_18_round_8(dut):
+    """All eight soak rounds on stimulus seed 18, where writes from b arrive just after b's MPS is raised.
+
+    After the relink of b in round 8 the host of b raises its MPS to 256 bytes in cycle 91,007 and sends two
+    256-byte writes to unmapped addresses in cycles 91,010 and 91,013, before that configuration write has
+    completed. The model takes the new MPS from the write's arrival and predicts two URs, while the bridge
+    drops both writes as malformed. With --keep-going b's CPL_UNEXP also reads 17 where the model predicts 14.
+    """
+    os.environ["MKB_SEED"] = "18"
+    test_soak.ROUNDS = 8
+    await test_soak.test_soak.func(dut)
+
+
 async def flip_as_written(env, ram, value, max_cycles=400):
     """Flip two bits of the DW value in the first ring write that carries it, at the edge that writes it."""
     width = len(ram.wdata)

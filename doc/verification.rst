@@ -1205,11 +1205,12 @@ The soak runs two rounds in CI, on stimulus seed 1 (``test_soak``) and on
 seed 2 (``test_soak_seed_2``, where a ring error in the first round
 nullifies the first piece of a split write).
 ``test_contain_random_seed_10`` runs ``test_contain_random`` on stimulus
-seed 10 in CI. ``make soak`` runs ``test_soak`` and
-``test_contain_random`` on seeds 1 to 12 with eight rounds
-(``SOAK_SEEDS`` and ``SOAK_ROUNDS`` override them) without the known-failure
-list, so that every failure counts, keeps each seed's run folders in
-``build/soak/seed<N>`` and ends with the merged functional coverage.
+seed 10 in CI. ``make soak`` runs ``test_soak`` with eight rounds and
+``test_contain_random``, which always takes the sides down six times, on
+seeds 1 to 12 (``SOAK_SEEDS`` and ``SOAK_ROUNDS`` override them). It runs
+them without the known-failure list, so that every failure counts, keeps
+each seed's run folders in ``build/soak/seed<N>`` and ends with the merged
+functional coverage.
 
 ``test_soak_cases`` holds directed cases taken from the soak. The replays
 run in ``make regress`` only.
@@ -1250,6 +1251,15 @@ run in ``make regress`` only.
      - Replay of soak rounds 1 and 2 on stimulus seed 10, which ends at the
        A2B tracker checker (see `Soak results`_). It is the shortest case of
        the fault of seed 1
+   * - ``test_soak_seed_15_round_2``
+     - Replay of soak rounds 1 and 2 on stimulus seed 15, in which a
+       completion meets its read's timeout behind the sub-request that the
+       abort names. It stopped at the tag reuse check of the scoreboard
+       until the model fault was fixed (see `Soak results`_)
+   * - ``test_soak_seed_18_round_8``
+     - Replay of all eight soak rounds on stimulus seed 18, which ends at the
+       final check of ``RX_MALFORMED`` on side B (see `Soak results`_). It is
+       a known failure
    * - ``test_soak_seed_9_round_1``
      - Replay of the first round on seed 9. Its random stream no longer
        takes side A down on this tree, and it passes
@@ -1257,99 +1267,229 @@ run in ``make regress`` only.
 Soak results
 ~~~~~~~~~~~~
 
-The table gives the soak on this tree (seeds 1 to 12, eight rounds), with
-the runner's simulator arguments and ``--keep-going``. The seeds ran one
-after another in two lanes on a shared 8-core machine whose load average
-stayed above 20, from one build of ``mkb_top`` (31 minutes) with a run
-folder per seed, and the two tests of a seed ran one after the other. A
-seed took about 20 minutes, so only seeds 11, 8, 4, 1 and 6 were run, in
-that order. Seed 2 was stopped in ``test_soak`` at the end of the time
-given to the run, and seeds 3, 5, 7, 9, 10 and 12 were not run. Each time
-is the wall-clock time of the test.
+The table gives ``make soak`` on this tree for seeds 1 to 24, with eight
+rounds of ``test_soak``. Seeds 13 to 24 are beyond the default list of the
+target and were given in ``SOAK_SEEDS``. The odd seeds ran in one build
+folder and the even seeds in another, for example::
+
+   SOAK_SEEDS="1 3 5 7 9 11 13 15" make soak BUILD=build-soak1
+
+Each folder was pinned to one core of a shared 8-core machine whose load
+average was 8 to 10, and the two tests of a seed ran one after the other.
+The build of ``mkb_top`` took about 13 minutes per folder. Each time is the
+wall-clock time of the test, and the cycles are the simulated clock cycles
+of ``test_soak``. The target runs without ``--keep-going``, so a test stops
+at its first mismatch.
 
 .. list-table::
    :header-rows: 1
-   :widths: 10 22 12 22 12
+   :widths: 8 16 14 10 22 10
 
    * - Seed
      - ``test_soak``
+     - Cycles
      - Time (s)
      - ``test_contain_random``
      - Time (s)
    * - 1
      - passed
-     - 1,068
+     - 102,079
+     - 179
      - passed
-     - 289
+     - 53
    * - 2
-     - stopped
-     - \-
-     - not run
-     - \-
+     - passed
+     - 110,989
+     - 204
+     - passed
+     - 47
    * - 3
-     - not run
-     - \-
-     - not run
-     - \-
+     - passed
+     - 111,545
+     - 159
+     - passed
+     - 44
    * - 4
      - passed
-     - 971
+     - 107,513
+     - 157
      - passed
-     - 242
+     - 52
    * - 5
-     - not run
-     - \-
-     - not run
-     - \-
+     - passed
+     - 113,099
+     - 180
+     - passed
+     - 40
    * - 6
      - passed
-     - 1,056
+     - 116,915
+     - 168
      - passed
-     - 209
+     - 54
    * - 7
-     - not run
-     - \-
-     - not run
-     - \-
-   * - 8
-     - failed (not triaged)
-     - 919
      - passed
-     - 231
+     - 112,706
+     - 166
+     - passed
+     - 37
+   * - 8
+     - passed
+     - 113,832
+     - 134
+     - passed
+     - 47
    * - 9
-     - not run
-     - \-
-     - not run
-     - \-
+     - passed
+     - 118,978
+     - 171
+     - passed
+     - 55
    * - 10
-     - not run
-     - \-
-     - not run
-     - \-
+     - passed
+     - 113,342
+     - 196
+     - passed
+     - 49
    * - 11
      - passed
-     - 1,130
+     - 115,662
+     - 209
      - passed
-     - 248
+     - 45
    * - 12
-     - not run
-     - \-
-     - not run
-     - \-
+     - passed
+     - 107,996
+     - 192
+     - passed
+     - 40
+   * - 13
+     - passed
+     - 114,336
+     - 158
+     - passed
+     - 42
+   * - 14
+     - passed
+     - 119,485
+     - 181
+     - passed
+     - 53
+   * - 15
+     - passed
+     - 116,657
+     - 191
+     - passed
+     - 37
+   * - 16
+     - passed
+     - 112,282
+     - 148
+     - passed
+     - 44
+   * - 17
+     - passed
+     - 113,335
+     - 180
+     - passed
+     - 43
+   * - 18
+     - failed
+     - 110,128
+     - 175
+     - passed
+     - 47
+   * - 19
+     - passed
+     - 119,731
+     - 133
+     - passed
+     - 40
+   * - 20
+     - passed
+     - 112,281
+     - 129
+     - passed
+     - 38
+   * - 21
+     - passed
+     - 108,754
+     - 141
+     - passed
+     - 39
+   * - 22
+     - passed
+     - 119,768
+     - 158
+     - passed
+     - 40
+   * - 23
+     - passed
+     - 121,910
+     - 158
+     - passed
+     - 43
+   * - 24
+     - passed
+     - 104,638
+     - 141
+     - passed
+     - 41
 
-Seed 8 fails at the final counter check. ``PEER_DROP`` of side B reads 323
-where the model predicts 328, and every other counter and both error logs of
-both sides match. Side A goes down six times. At the link-down in round 5
-six writes from B are still queued toward A, and the model lets two of them
-go uncounted, as described under `Reference model and scoreboard`_, so the
-bridge is three below the open range. A second run with a passive monitor
-saw no TLP start on A's transmit stream while A was down, apart from the one
-in the cycle of each down event, and it failed in the same way. A run that
-read the counter over APB at every round changed the random stream and
-passed. ``test_soak_seed_8_round_8`` replays it with the same counts
-(786 s). The cause was in the bridge: writes that ``mkb_tx`` had taken
-toward A but not yet started on the link were discarded at A's link-down
-without a count (review finding R36). With the fix the replay passes.
+Every seed but 18 passes both tests, and the merged functional coverage of
+the odd seeds and of the even seeds hits 31 of 31 bins.
+
+Seed 18 fails ``test_soak`` at the final counter check: ``RX_MALFORMED`` of
+side B reads 2 where the model predicts 0. After the relink of B in round
+8, the host of B writes Device Control in cycle 91,007 to raise its MPS from
+the reset value of 128 bytes to 256 bytes, and its stimulus sends two
+256-byte writes to addresses that hit no BAR in cycles 91,010 and 91,013,
+before that configuration write has completed. The model applies the new
+MPS from the arrival of the configuration write and predicts two URs. The
+bridge drops both writes as malformed, and a run with ``--keep-going``
+reads ``UR`` of B two below the model, which fits. The specification does
+not say when a Device Control write takes effect for the TLPs that follow
+it, and a host must not send a TLP above the MPS in force before its own
+write has completed, so this is a fault of the testbench stimulus and a gap
+in the specification, not a design fault. It is not fixed. The same run
+also reads ``CPL_UNEXP`` of B as 17 where the model predicts 14, which was
+not triaged. ``test_soak_seed_18_round_8`` replays the seed and is listed in
+``dv/known_failures.txt``.
+
+A first pass over seeds 1 to 16, before the model fix below, gave the
+same result for every seed but 15, whose ``test_soak`` stopped in round 2
+at the tag reuse check of the scoreboard. Seed 15 was a fault of the
+reference model. In round 1, in completer-abort mode, a 3,950-byte read from
+B (header ``206003dc 1f004efc 00000030 00b56090``) arrives in cycle 11,743
+and is cut into 16 sub-requests. Sub-request 7 (tag 19) never gets a
+completion. The only completion of sub-request 10 (tag 6, header
+``4a000040 00080100 01000600``) enters on A in cycle 15,830, 10 cycles
+before the earliest cycle at which the read can fail. The CA answer that
+reaches B in cycle 15,928 carries Byte Count 2,176, so it names
+sub-request 7. Tag 6 leaves on A again in cycle 16,991. The model took the
+CA as the loss of the contested completion and expected tag 6 in quarantine
+until cycle 19,743 and one more ``CPL_UNEXP`` on A. A two-round run with
+``--keep-going`` read ``CPL_UNEXP`` of A as 4 where the model predicted 5,
+and every other counter and log matched, so the bridge took the completion
+and freed the tag when the read was aborted.
+
+By the specification the sweep fails each tag on its own visit, the abort
+of a read frees its complete tags at once, and an orphan is freed at its
+last byte. A CA that names an earlier sub-request therefore does not show
+whether a contested completion of a later one was taken (tag freed at
+once, nothing counted) or found its tag already failed (tag quarantined,
+Unexpected Completion counted and logged). The model now frees such a tag
+at once, lets ``CPL_UNEXP`` on the side where the completion entered read
+one more, and lets its log entry appear or not. It keeps the AER status and
+error vector of the taken case. ``test_soak_seed_15_round_2`` replays the
+case in about 36,000 cycles and passes (67 s).
+
+Seed 8 failed ``test_soak`` on the tree before review finding R36 was fixed.
+``PEER_DROP`` of side B read 323 where the model predicts 328, because
+writes that ``mkb_tx`` had taken toward A but not yet started on the link
+were discarded at A's link-down without a count. ``test_soak_seed_8_round_8``
+replays it with the same counts and passes with the fix, and so does seed 8
+in the table.
 
 An earlier pass, on the tree before the tracker's hot-reset change and the
 port checker fix described after it, failed on the seeds below. Each failure

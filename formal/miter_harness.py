@@ -27,7 +27,7 @@ for line in open(rules_path):
         qualified[fields[3]] = fields[4]
     elif fields[2] == "assume":
         assumptions.append(fields[4])
-    elif fields[2] == "param":
+    elif fields[2] in ("param", "relate", "build", "start"):
         continue
     else:
         sys.exit("miter: unknown rule kind %s" % fields[2])

@@ -39,8 +39,8 @@ use sat
 depth 5
 EQY
 
-# Try eqy first, which matches the registers of both copies, unless PROVE_METHOD=miter
-if [[ ${PROVE_METHOD:-all} != miter ]]; then
+# Try eqy first, which matches the registers of both copies, unless PROVE_METHOD=miter or induct
+if [[ ${PROVE_METHOD:-all} != miter && ${PROVE_METHOD:-all} != induct ]]; then
   echo "prove: $id ($file:$line) in $module, eqy"
   if (cd "$out" && timeout "$limit" eqy -j 1 -f prove.eqy >eqy.log 2>&1) &&
      grep -q "Successfully proved designs equivalent" "$out/eqy.log" "$out"/prove/logfile.txt 2>/dev/null; then
@@ -64,6 +64,85 @@ read_side() {
   echo "hierarchy -top $1; proc; flatten; memory -nomap; memory_map; opt_clean"
   echo "rename $1 ${2}_unit"
 }
+
+# With PROVE_METHOD=induct, prove instead by induction over one cycle, with every register of
+# each copy cut into an input for its present value and an output for its next value. The
+# invariant holds the registers of both copies equal, except those that a relate or build rule of
+# formal/miter_rules.tsv covers. One check shows that it holds after a reset cycle from any shared
+# state, or from zero under a start rule, and that from any state meeting it the outputs are
+# equal and the next state meets it again. Equal registers are one input for both copies, so
+# Yosys merges the logic that they share before abc sweeps and runs pdr.
+read_cut() {
+  read_side "$1" "$2" | sed '$d'
+  echo "expose -dff -evert-dff; opt_clean"
+  echo "select -assert-none t:\$*dff* t:\$*latch* t:\$mem*"
+  echo "rename $1 ${2}_unit"
+}
+if [[ ${PROVE_METHOD:-all} == induct ]]; then
+  for top in $(printf '%s\n' "$module" "$unit" | uniq); do
+    dir=$out/induct_$top
+    mkdir -p "$dir"
+    echo "prove: $id induction on $top, registers cut"
+
+    # Take the ports and the cut registers of both copies, which must agree
+    { read_side "$top" gold; echo "write_json ports.json"; } >"$dir/ports.ys"
+    { read_cut "$top" gold; echo "write_json cut.json"; } >"$dir/cut.ys"
+    { read_cut "$top" gate; echo "write_json cut_gate.json"; } >"$dir/cut_gate.ys"
+    failed=0
+    for script in ports cut cut_gate; do
+      (cd "$dir" && yosys -q -l "$script.log" "$script.ys" >/dev/null 2>&1) ||
+        { echo "prove: $id could not read $top (see $dir/$script.log)"; failed=1; }
+    done
+    [[ $failed -eq 0 ]] || continue
+    if ! python3 -c 'import json, sys
+widths = [{n: len(p["bits"]) for n, p in json.load(open(f))["modules"][m]["ports"].items()}
+          for f, m in zip(sys.argv[1:3], ("gold_unit", "gate_unit"))]
+sys.exit(widths[0] != widths[1])' "$dir/cut.json" "$dir/cut_gate.json"; then
+      echo "prove: $id copies of $top have different registers"; continue
+    fi
+    python3 formal/induct_harness.py "$dir/ports.json" "$dir/cut.json" gold_unit "$top" formal/miter_rules.tsv "$id" \
+      "$dir/miter_top.sv" || continue
+
+    # Join both copies under the harness, with undriven nets tied low in both alike
+    {
+      read_cut "$top" gate
+      echo "design -stash gate"
+      read_cut "$top" gold
+      echo "read_verilog -formal miter_top.sv"
+      echo "design -copy-from gate -as gate_unit gate_unit"
+      echo "hierarchy -top miter_top; proc; flatten; setundef -undriven -zero"
+      echo "opt -share_all; opt_clean -purge; stat"
+      echo "write_rtlil miter.il"
+    } >"$dir/miter.ys"
+    cat >"$dir/miter.sby" <<SBY
+[options]
+mode prove
+
+[engines]
+abc dc2; fraig; pdr
+
+[script]
+read_rtlil miter.il
+prep -top miter_top
+
+[files]
+miter.il
+SBY
+    if ! (cd "$dir" && yosys -l yosys.log miter.ys >/dev/null 2>&1); then
+      echo "prove: $id could not build the miter of $top (see $dir/yosys.log)"; continue
+    fi
+    echo "prove: $id merged miter, $(grep -E '^ +[0-9]+ +cells$' "$dir/yosys.log" | tail -1 | tr -s ' ' | sed 's/^ //')"
+    (cd "$dir" && timeout "$limit" sby -f miter.sby >sby.log 2>&1) || true
+    if grep -q "DONE (PASS" "$dir/sby.log" 2>/dev/null; then
+      echo "prove: $id proved equivalent by induction on $top"
+      exit 0
+    fi
+    grep -h "summary: engine\|DONE\|Assert failed" "$dir/sby.log" 2>/dev/null | tail -4 || true
+  done
+  echo "prove: $id NOT proved"
+  exit 1
+fi
+
 for top in $(printf '%s\n' "$module" "$unit" | uniq); do
   dir=$out/miter_$top
   mkdir -p "$dir"

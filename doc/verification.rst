@@ -2743,6 +2743,27 @@ parameter set to a smaller value, for a unit whose full size does not fit the
 solver, and a proof made that way states its size. Every rule gives its
 reason, and a rule whose reason rests on a simulation check rather than on
 the wiring says so.
+
+A mutant whose copies keep a register that differs for good, but only where
+nothing reads it, defeats signal correspondence, because every register fed
+from it then differs in the induction step as well. For such a row, set
+``PROVE_METHOD=induct``. The script then cuts every register of both copies
+into an input for its present value and an output for its next value, and
+``formal/induct_harness.py`` writes an invariant: the two copies hold equal
+registers, except those that a relate or build rule names. A relate rule
+gives the relation that replaces their equality, and a build rule gives the
+mutated copy's register as a function of the original's. One check in abc
+(``dc2``, ``fraig``, then ``pdr``) shows that the invariant holds after a
+cycle with ``rst_n`` low from any state that the two copies share, and that
+from any state that meets it, the outputs are equal and the next state meets
+it again. Because equal registers are one input for both copies, Yosys merges
+the logic that they share, and the check sees little more than the cone of
+the mutated line. A start rule of zero makes the first cycle start from all
+registers at zero, as the plain miter does. Where two names hold one
+register, the harness ties them together after the first cycle. A
+non-equivalent row of the same unit must fail the same check, and the proof
+records one that does.
+
 A survivor that neither method proves is waived in
 ``dv/mutants/waivers.tsv`` with its reason. The requirements allow two
 waived rows.
@@ -2750,7 +2771,7 @@ waived rows.
 Mutant results
 ~~~~~~~~~~~~~~
 
-The table holds 98 rows. Nine rows left it because their lines are gone:
+The table holds 99 rows. Nine rows left it because their lines are gone:
 M49 and M106 (outputs of the tracker's entry step that were removed), M56
 (``mkb_rx``) and M60 (``mkb_xlat``), whose lines the commit of the old
 link's requests rewrote, and M111, M112 and M113 (``mkb_cplbuf``), whose
@@ -2769,6 +2790,13 @@ the corrected context words of the completion lanes moved M107 to M110, and
 and M64 were moved to the lines that ``--refresh`` finds for them after R34,
 without the other moves that it proposes for rows of other units. No row was drawn again, and every unit
 keeps at least eight rows.
+
+M43 (``mkb_cplbuf``) left the table with the rework of the completion
+buffer while it was waived, so it is back with its id and its fault. It set
+the default of the second queue entry of a column write to all ones. The
+pointer queues keep no entry value of their own, because a write's data goes
+to the queue RAM of its lane a cycle ahead, and that data gets its default in
+``mkb_cplbuf_fill`` (``wr_data``). The row puts the same fault on that line.
 
 The verdicts below come from these runs on a shared 8-core machine whose load
 average stayed between 20 and 34, so every time is an upper bound:
@@ -2800,7 +2828,7 @@ average stayed between 20 and 34, so every time is an upper bound:
   keep the verdict of an earlier tree, as the last column of the second
   table says. M50 was killed only before the tracker change.
 
-Counted over the table, 92 rows are killed, 3 are proved equivalent, 2 are
+Counted over the table, 92 rows are killed, 6 are proved equivalent, none is
 waived and 1 survives (M109 in ``mkb_tag``). No row ended in an error. M124
 was killed by ``scripts/mutants.sh`` on the final tree. Of the other
 verdicts, none of a row in ``mkb_pbuf``, ``mkb_err``, ``mkb_cfg``,
@@ -2824,16 +2852,16 @@ gained the two checks described below.
    * - ``mkb_cfg``
      - 8
      - 6
-     - 1
-     - 1
+     - 2
+     - 0
      - 0
      - 0
      - 0
    * - ``mkb_cplbuf``
-     - 8
+     - 9
      - 7
+     - 2
      - 0
-     - 1
      - 0
      - 0
      - 0
@@ -2919,9 +2947,9 @@ gained the two checks described below.
      - 0
    * - All
      - 99
-     - 93
-     - 3
-     - 2
+     - 92
+     - 6
+     - 0
      - 1
      - 0
      - 0
@@ -3003,7 +3031,7 @@ gained the two checks described below.
    M93, ``mkb_cfg``, killed, before the tracker change
    M94, ``mkb_cfg``, proved equivalent, before the tracker change
    M95, ``mkb_cfg``, killed, before the tracker change
-   M96, ``mkb_cfg``, waived, before the tracker change
+   M96, ``mkb_cfg``, proved equivalent, unit run
    M97, ``mkb_tx``, killed, before the tracker change
    M98, ``mkb_tx``, killed, before the tracker change
    M99, ``mkb_tx``, killed, before the tracker change
@@ -3012,13 +3040,13 @@ gained the two checks described below.
    M102, ``mkb_pbuf``, killed, before the tracker change
    M103, ``mkb_pbuf``, killed, before the tracker change
    M104, ``mkb_pbuf``, killed, before the tracker change
-   M105, ``mkb_pbuf``, killed, before the tracker change
+   M105, ``mkb_pbuf``, killed, unit run
    M107, ``mkb_tag``, killed, tail run
    M108, ``mkb_tag``, killed, tail run
    M109, ``mkb_tag``, survived, tail run
    M110, ``mkb_tag``, killed, M110 and M123 run
    M114, ``mkb_cplbuf``, killed, tail run
-   M115, ``mkb_cplbuf``, waived, tail run
+   M115, ``mkb_cplbuf``, proved equivalent, unit run
    M116, ``mkb_cplbuf``, killed, tail run
    M117, ``mkb_cplbuf``, killed, tail run
    M118, ``mkb_cplbuf``, killed, tail run
@@ -3028,6 +3056,7 @@ gained the two checks described below.
    M122, ``mkb_tag``, killed, earlier tree
    M123, ``mkb_tag``, killed, M110 and M123 run
    M124, ``mkb_err``, killed, final tree
+   M43, ``mkb_cplbuf``, proved equivalent, unit run
 
 The rows that are not killed are these:
 
@@ -3041,17 +3070,39 @@ The rows that are not killed are these:
   same harness finds a counterexample at step 10 when the last entry is
   loaded with the wrong write port, so the assumptions do not hide a real
   difference.
-- M96 (``mkb_cfg``) and M115 (``mkb_cplbuf``) are waived, each with its
-  reason in ``dv/mutants/waivers.tsv``, which the requirements allow. Their
-  changed values are never read, but eqy cannot show it, because it lets
-  registers start from states that cannot be reached. The miter of
-  ``mkb_cfg`` (M96) from reset was built but not proved: the run reached its
-  limit of 2,400 s in pdr, and signal correspondence merged only a few
-  percent of the registers of the two copies, which points to a fault in how
-  the miter starts them, not found yet. The M109 miter below merges as
-  little for a cause in the design, so the M96 run need not show a fault of
-  the harness either, but that was not checked. ``mkb_cplbuf`` (M115) holds
-  RAM macros and was not tried.
+- M96 (``mkb_cfg``) is proved equivalent by the induction with cut
+  registers (``PROVE_METHOD=induct scripts/prove_equivalent.sh M96``). The
+  mutant sets the function bit of an APB access to the bridge-wide
+  registers, so ``exec_func_reg`` and, a stage later, ``select_func_reg``
+  differ from the original while their stage's target is ``TARGET_GLOB``.
+  The relate rule allows exactly that, and every other register must be
+  equal. The plain miter stalled because the function bit also selects which
+  deferral flag holds the arbiter. In the induction step of signal
+  correspondence the function bits could differ under a ``TARGET_BAR0``
+  target, so the grants, and with them nearly every register, were never
+  matched. The harness that starts the copies was not at fault. Without
+  the relate rule the induction fails on ``exec_func_reg``, and M95, a
+  killed row of ``mkb_cfg``, fails it as well. Both copies start in any state
+  that they share, so the proof also covers the registers without reset.
+- M115 (``mkb_cplbuf``) is proved equivalent by the same method on
+  ``mkb_cplbuf_out``. The mutated skid head starts at entry 1, so the mutant
+  keeps every record in the other entry of the pair. Two build rules give the
+  mutated head as the complement of the original and the mutated skid word
+  as the original with its entries exchanged, and every output is compared.
+  The skid words have no reset, so this holds only from equal stale words,
+  and the proof starts both copies from all registers at zero (a start rule),
+  as the plain miter does. From other stale words, ``m_cp_rec`` of the two
+  copies can differ while ``m_cp_valid`` is low and ``mkb_edit`` ignores it.
+  A first attempt that let both copies start in any shared state and
+  compared ``m_cp_rec`` only under ``m_cp_valid`` reached no result, because
+  the two SECDED decoders of the skid head were not merged. With the entries
+  of the build rule left unexchanged, the check fails.
+- M43 (``mkb_cplbuf``) is proved equivalent by the same method on
+  ``mkb_cplbuf_fill``. The loop over both halves and both column parities
+  assigns every lane of ``wr_data``, so its default is never seen, and the
+  merged check keeps no logic of the mutated line. M116, a killed row of the
+  same module, fails it. eqy split the module into 4,904 partitions
+  of about 10 s each and was stopped.
 - M109 (``mkb_tag``) survives without a check or a proof. It sets the
   reset value of ``last_reg`` to all ones. The flag of a tag is read only by
   the emitter, at its read index and at its walker's index. The read index
@@ -3093,7 +3144,7 @@ The rows that are not killed are these:
   The mutant answered it 905 cycles after its expiry, once the step had
   stopped allocating, and the check failed. Its run then stopped in the
   storm at the bound assertion ``a_record_due``.
-- M105 (``mkb_pbuf``) is killed by the testbench step that reads short
+- M105 (``mkb_pbuf``) is killed in the unit run by the testbench step that reads short
   posted writes while their line is still pending in the tail register. A
   longer write that ends with a span three DWs short of its last unit is
   discarded, and the short write behind it jumps away from the pending tail

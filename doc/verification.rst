@@ -2947,9 +2947,9 @@ the wiring says so.
 A mutant whose copies keep a register that differs for good, but only where
 nothing reads it, defeats signal correspondence, because every register fed
 from it then differs in the induction step as well. For such a row, set
-``PROVE_METHOD=induct``. The script then cuts every register of both copies
+``PROVE_METHOD=cut``. The script then cuts every register of both copies
 into an input for its present value and an output for its next value, and
-``formal/induct_harness.py`` writes an invariant: the two copies hold equal
+``formal/cut_harness.py`` writes an invariant: the two copies hold equal
 registers, except those that a relate or build rule names. A relate rule
 gives the relation that replaces their equality, and a build rule gives the
 mutated copy's register as a function of the original's. One check in abc
@@ -3464,7 +3464,7 @@ The rows that are not killed are these:
   by a tool run. The two waivers that the requirements allow are taken by
   M96 and M115, so ``make mutants`` fails on this row.
 - M96 (``mkb_cfg``) is proved equivalent by the induction with cut
-  registers (``PROVE_METHOD=induct scripts/prove_equivalent.sh M96``). The
+  registers (``PROVE_METHOD=cut scripts/prove_equivalent.sh M96``). The
   mutant sets the function bit of an APB access to the bridge-wide
   registers, so ``exec_func_reg`` and, a stage later, ``select_func_reg``
   differ from the original while their stage's target is ``TARGET_GLOB``.

@@ -113,8 +113,8 @@ SBY
   exit 1
 fi
 
-# Try eqy first, which matches the registers of both copies, unless PROVE_METHOD=miter or induct
-if [[ ${PROVE_METHOD:-all} != miter && ${PROVE_METHOD:-all} != induct ]]; then
+# Try eqy first, which matches the registers of both copies, unless PROVE_METHOD=miter or cut
+if [[ ${PROVE_METHOD:-all} != miter && ${PROVE_METHOD:-all} != cut ]]; then
   echo "prove: $id ($file:$line) in $module, eqy"
   if (cd "$out" && timeout "$limit" eqy -j 1 -f prove.eqy >eqy.log 2>&1) &&
      grep -q "Successfully proved designs equivalent" "$out/eqy.log" "$out"/prove/logfile.txt 2>/dev/null; then
@@ -143,7 +143,7 @@ read_side() {
   echo "rename $1 ${2}_unit"
 }
 
-# With PROVE_METHOD=induct, prove instead by induction over one cycle, with every register of
+# With PROVE_METHOD=cut, prove instead by induction over one cycle, with every register of
 # each copy cut into an input for its present value and an output for its next value. The
 # invariant holds the registers of both copies equal, except those that a relate or build rule of
 # formal/miter_rules.tsv covers. One check shows that it holds after a reset cycle from any shared
@@ -156,9 +156,9 @@ read_cut() {
   echo "select -assert-none t:\$*dff* t:\$*latch* t:\$mem*"
   echo "rename $1 ${2}_unit"
 }
-if [[ ${PROVE_METHOD:-all} == induct ]]; then
+if [[ ${PROVE_METHOD:-all} == cut ]]; then
   for top in $(printf '%s\n' "$module" "$unit" | uniq); do
-    dir=$out/induct_$top
+    dir=$out/cut_$top
     mkdir -p "$dir"
     echo "prove: $id induction on $top, registers cut"
 
@@ -178,7 +178,7 @@ widths = [{n: len(p["bits"]) for n, p in json.load(open(f))["modules"][m]["ports
 sys.exit(widths[0] != widths[1])' "$dir/cut.json" "$dir/cut_gate.json"; then
       echo "prove: $id copies of $top have different registers"; continue
     fi
-    python3 formal/induct_harness.py "$dir/ports.json" "$dir/cut.json" gold_unit "$top" formal/miter_rules.tsv "$id" \
+    python3 formal/cut_harness.py "$dir/ports.json" "$dir/cut.json" gold_unit "$top" formal/miter_rules.tsv "$id" \
       "$dir/miter_top.sv" || continue
 
     # Join both copies under the harness, with undriven nets tied low in both alike

@@ -169,11 +169,14 @@ class ReadTracker:
         if len(queue) > before:
             queue[before].deadline = read.cycle + self.timeout_cycles() + TIMEOUT_SLACK_CYCLES
 
+    def earliest_expiry(self, read):
+        """First cycle in which a completion entering may find a tag of the read already failed by its stamp."""
+        timeout = lowest_setting(self.model.timeout_history, read.cycle)
+        return read.cycle + failure_cycles(timeout)[0] - MEET_MARGIN_CYCLES
+
     def won_before_timeout(self, sub):
         """Whether a contested completion entered before the earliest cycle at which its read can fail."""
-        timeout = lowest_setting(self.model.timeout_history, sub.read.cycle)
-        earliest = sub.read.cycle + failure_cycles(timeout)[0]
-        return sub.contested_cycle < earliest - MEET_MARGIN_CYCLES
+        return sub.contested_cycle < self.earliest_expiry(sub.read)
 
     def read_for(self, index, fields):
         """The open read of side index with this requester ID and tag."""
@@ -339,6 +342,15 @@ class ReadTracker:
                 self.env.cover["completion meets the timeout"] += 1
                 self.env.fcov.contested()
                 return ("cpl_contested",)
+            elif sub.state == "orphan" and self.env.cycle >= self.earliest_expiry(sub.read) and \
+                    not self.reject_reason(index, raw, fields, sub):
+                # The sweep quarantines an orphan once its stamp runs out, and no answer shows which came
+                # first, so take the completion and leave its Unexpected Completion open.
+                self.env.log.info("completion %r for an orphan meets the timeout of its read (%d cycles after it), "
+                                  "so it may be unexpected", raw, late)
+                self.model.possible_event(index, EVT_CPL_UNEXP, header, since=self.env.cycle)
+                self.env.cover["completion for an orphan meets the timeout"] += 1
+                return self.accept(index, raw, fields, sub)
         reason = self.reject_reason(index, raw, fields, sub)
         if reason:
             self.env.log.info("side %s: unexpected completion %r (%s)", "ab"[index], raw, reason)

@@ -215,6 +215,29 @@ cpl = T.parse(env.scoreboard.local[0][-1].dws)
 expect((cpl["status"], cpl["byte_count"], cpl["lower_address"]), (T.CPL_CA, 512, 0x00),
        "the predicted CA names sub-request 1")
 
+# A completion for an orphan may find it quarantined once the read's stamp can have run out
+env = Env()
+model = Model(env, timeout_us=10, mode=0)
+tracker = ReadTracker(model)
+_, read = tracker.forward(0, read_tlp, T.parse(read_tlp.dws), 0x20000)
+for number, sub in enumerate(read.subs):
+    tracker.departed(sub, 10 + number, None)
+env.cycle = 300
+failure = T.completion(0x0300, T.CPL_CA, 0x0200, 10, read.subs[0].spec.byte_count, read.subs[0].spec.first_byte & 0x7F)
+expect(tracker.completion(1, failure, T.parse(failure.dws)), ("cpl_failed",), "a CA from the peer fails sub-request 0")
+expect([sub.state for sub in read.subs[1:]], ["orphan", "orphan"], "the abort leaves sub-requests 1 and 2 as orphans")
+expect(tracker.earliest_expiry(read), 32 * 128 + 1 - 64, "the stamp can run out 32 ticks and a cycle after arrival")
+for number, tag, offset, when in ((1, 11, -1, "one cycle before"), (2, 12, 0, "at")):
+    sub = read.subs[number]
+    env.cycle = tracker.earliest_expiry(read) + offset
+    cpl = T.completion(0x0300, T.CPL_SC, 0x0200, tag, sub.spec.byte_count, sub.spec.first_byte & 0x7F,
+                       data=[0] * sub.spec.length_dw)
+    expect(tracker.completion(1, cpl, T.parse(cpl.dws)), ("cpl_orphan",),
+           "the orphan of sub-request %d is answered %s its earliest expiry" % (number, when))
+    expect((1, tag) in env.scoreboard.released, True, "tag %d is released at its last byte" % tag)
+expect(model.events, [], "no certain CPL_UNEXP")
+expect(model.possible, [(1, EVT_CPL_UNEXP)], "only the answer at the earliest expiry leaves a CPL_UNEXP on b open")
+
 # An open event lets its counter read one more and its log entry appear or not
 env = Env()
 model = BridgeModel(env)

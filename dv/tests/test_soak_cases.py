@@ -181,7 +181,13 @@ async def test_soak_seed_18_round_8(dut):
     After the relink of b in round 8 the host of b raises its MPS to 256 bytes in cycle 91,007 and sends two
     256-byte writes to unmapped addresses in cycles 91,010 and 91,013, before that configuration write has
     completed. The model takes the new MPS from the write's arrival and predicts two URs, while the bridge
-    drops both writes as malformed. With --keep-going b's CPL_UNEXP also reads 17 where the model predicts 14.
+    drops both writes as malformed.
+
+    With --keep-going b's CPL_UNEXP also read 17 where the model predicted 14. In round 1 a late answer of three
+    completions for tag 3, an orphan of an aborted read from a, entered b 119 cycles after the read's nominal
+    timeout. The sweep had quarantined the orphan 11 cycles before, so all three were unexpected, while the model
+    accepted them for certain. It now leaves the count open for an orphan answered once its stamp can have run
+    out.
     """
     os.environ["MKB_SEED"] = "18"
     test_soak.ROUNDS = 8

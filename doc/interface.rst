@@ -461,6 +461,10 @@ effect. These checks are made:
   not end there.
 
 The Max Payload Size check uses the programmed value capped at 512 bytes. A
+configuration write of Device Control changes that value when the bridge
+performs the write, before its completion leaves. A TLP received after the
+completion is checked against the new value, and one received while the
+write is in flight can be checked against either. A
 malformed TLP is logged with its header as received, with DW3 zero for a
 3-DW header. A TLP that ends nullified is counted in ``RX_NULLIFIED`` only,
 even if it is also malformed.

@@ -3365,7 +3365,7 @@ The rows that are not killed are these:
   same miter had not finished after 6 minutes and was stopped. Without the
   rule the same harness fails at step 1 on the two counts, so the registers
   are compared.
-- M08 (``mkb_order``) survives without a check or a proof. It resets
+- M08 (``mkb_order``) is waived (``dv/mutants/waivers.tsv``). It resets
   ``sweep_reg`` of ``mkb_order_ramq`` to all ones, in both the local
   completion queue and the non-posted queue, so the sweep reaches every
   slot one cycle after the original does and sets each reached flag one
@@ -3387,17 +3387,8 @@ The rows that are not killed are these:
   run while a slot waits for the sweep. A retire record and the counts
   gathered in the posted queue can advance it by up to 2,046 in one cycle,
   so that bound depends on the posted queue as well, and it was not written.
-- M96 (``mkb_cfg``) and M115 (``mkb_cplbuf``) are waived, each with its
-  reason in ``dv/mutants/waivers.tsv``, which the requirements allow. Their
-  changed values are never read, but eqy cannot show it, because it lets
-  registers start from states that cannot be reached. The miter of
-  ``mkb_cfg`` (M96) from reset was built but not proved: the run reached its
-  limit of 2,400 s in pdr, and signal correspondence merged only a few
-  percent of the registers of the two copies, which points to a fault in how
-  the miter starts them, not found yet. The M109 miter below merges as
-  little for a cause in the design, so the M96 run need not show a fault of
-  the harness either, but that was not checked. ``mkb_cplbuf`` (M115) holds
-  RAM macros and was not tried.
+  No test can kill the row and no proof decided it, so it takes one of the
+  two waivers that the requirements allow.
 - M109 (``mkb_tag``) is proved equivalent by k-induction on a miter of the
   whole unit at 8 tags (``PROVE_METHOD=induction scripts/prove_equivalent.sh
   M109``). It sets the reset value of ``last_reg`` to all ones. The flag of
@@ -3449,7 +3440,7 @@ The rows that are not killed are these:
   the same copy without the bound checkers fails the testbench's own check
   that all 256 tags are free at quiescence, first at cycle 221 with a free
   count of 483.
-- M106 (``mkb_tag``) survives and is neither killed nor proved. It came back
+- M106 (``mkb_tag``) is waived (``dv/mutants/waivers.tsv``). It came back
   on the line of ``mkb_tag.v`` that now stamps the quarantine generation, in
   the cycle after the entry enters quarantine. The mutant stamps instead in
   every cycle in which the entry is not quarantined and was not in the cycle
@@ -3461,8 +3452,10 @@ The rows that are not killed are these:
   one to two periods after entry and does not show the generation steps at
   any port, so no test that checks the specification can kill the row, and
   the mutant is not equivalent. This reading of the RTL has not been checked
-  by a tool run. The two waivers that the requirements allow are taken by
-  M96 and M115, so ``make mutants`` fails on this row.
+  by a tool run. A bounded search for a trace in which the two copies free
+  a tag in different cycles stalled at frame 9 of the about 35 that one
+  quarantine period takes at the reduced timebase. The row takes the
+  second waiver.
 - M96 (``mkb_cfg``) is proved equivalent by the induction with cut
   registers (``PROVE_METHOD=cut scripts/prove_equivalent.sh M96``). The
   mutant sets the function bit of an APB access to the bridge-wide
@@ -3496,26 +3489,6 @@ The rows that are not killed are these:
   merged check keeps no logic of the mutated line. M116, a killed row of the
   same module, fails it. eqy split the module into 4,904 partitions
   of about 10 s each and was stopped.
-- M109 (``mkb_tag``) survives without a check or a proof. It sets the
-  reset value of ``last_reg`` to all ones. The flag of a tag is read only by
-  the emitter, at its read index and at its walker's index. The read index
-  is a tag taken from the ready search, whose entries have left the idle
-  state, which only an allocation does. The walker's index comes from a link
-  word, which holds the tag allocated in the cycle that wrote it. Every
-  allocation loads the flag from the record, so the mutated value is never
-  read, and no test can show a difference. The miter from reset was built
-  with ``PROVE_METHOD=miter PROVE_TIMEOUT=5400 scripts/prove_equivalent.sh
-  M109`` at 8 tags, set by a param rule in ``formal/miter_rules.tsv``. The
-  unit at 256 tags holds about 32 times the state and was not tried. The
-  argument above
-  does not depend on the tag count. The merged miter holds 31,714 cells and,
-  after folding, about 10,400 registers. Signal correspondence merged only
-  about 1,100 of them. The flags that differ feed the emitter's read path in
-  the induction step, and the invariant that confines a differing flag to a
-  tag never allocated is no equivalence of registers, so nearly every
-  register of the two copies stays apart. pdr then reached its 5,400 s limit
-  without a result on cores shared with other runs. The mutant is not
-  proved, and ``make mutants`` fails on this row.
 - M110 (``mkb_tag``) is killed. It sets ``flush_block_reg`` to all ones in
   reset, so ``flush_busy`` is high in the second cycle after reset although
   ``egress_down`` never rose. The ``mkb_tag`` testbench checks in each of

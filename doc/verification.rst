@@ -2801,6 +2801,14 @@ to the queue RAM of its lane a cycle ahead, and that data gets its default in
 The verdicts below come from these runs on a shared 8-core machine whose load
 average stayed between 20 and 34, so every time is an upper bound:
 
+- ``MKB_JOBS=1 scripts/mutants.sh build/mutants M105 M43 M115 M96`` on
+  this tree, then the same script with the other 21 rows of ``mkb_cfg``,
+  ``mkb_cplbuf`` and ``mkb_pbuf`` (the *unit run*), on one core shared with
+  the proofs above. The first call killed M105, and M43, M115 and M96
+  survived, as their proofs expect. Its summary still failed on M43,
+  whose proof was recorded after it. The second call killed 20 rows and M94
+  survived, which eqy proves equivalent, so it passed. The two calls took
+  1 h 45 min in all. Their verdicts replace those of the runs below for these three units.
 - ``MKB_JOBS=2 taskset -c 2,6,7 make mutants`` on this tree (the *second
   pass*), started over all 99 rows with the default time-out of 1,500 s per
   row. Its three cores were shared with other runs. After two hours it had
@@ -2831,10 +2839,10 @@ average stayed between 20 and 34, so every time is an upper bound:
 Counted over the table, 92 rows are killed, 6 are proved equivalent, none is
 waived and 1 survives (M109 in ``mkb_tag``). No row ended in an error. M124
 was killed by ``scripts/mutants.sh`` on the final tree. Of the other
-verdicts, none of a row in ``mkb_pbuf``, ``mkb_err``, ``mkb_cfg``,
-``mkb_split`` or ``mkb_tag`` is from the final tree, 25 are from trees
-before the tracker change, and with one survivor ``make
-mutants`` fails. The second pass agrees with the first on every row that both
+verdicts, every row of ``mkb_cfg``, ``mkb_cplbuf`` and ``mkb_pbuf`` is from
+the unit run on the final tree, none of a row in ``mkb_err``, ``mkb_split``
+or ``mkb_tag`` is from the final tree, 23 are from trees before the tracker
+change, and with one survivor ``make mutants`` fails. The second pass agrees with the first on every row that both
 reached. M110 and M123 were killed after the tracker testbench
 gained the two checks described below.
 
@@ -2958,10 +2966,10 @@ gained the two checks described below.
    :header: Row, Unit, Verdict, Run
    :widths: 10, 20, 25, 45
 
-   M01, ``mkb_cfg``, killed, second pass
-   M02, ``mkb_cfg``, killed, second pass
-   M03, ``mkb_cfg``, killed, second pass
-   M04, ``mkb_cfg``, killed, second pass
+   M01, ``mkb_cfg``, killed, unit run
+   M02, ``mkb_cfg``, killed, unit run
+   M03, ``mkb_cfg``, killed, unit run
+   M04, ``mkb_cfg``, killed, unit run
    M06, ``mkb_order``, killed, second pass
    M10, ``mkb_edit``, killed, second pass
    M13, ``mkb_tx``, killed, second pass
@@ -2971,10 +2979,10 @@ gained the two checks described below.
    M20, ``mkb_xlat``, killed, second pass
    M21, ``mkb_xlat``, killed, second pass
    M22, ``mkb_xlat``, killed, second pass
-   M24, ``mkb_pbuf``, killed, second pass
-   M25, ``mkb_pbuf``, killed, second pass
-   M26, ``mkb_pbuf``, killed, second pass
-   M27, ``mkb_pbuf``, killed, second pass
+   M24, ``mkb_pbuf``, killed, unit run
+   M25, ``mkb_pbuf``, killed, unit run
+   M26, ``mkb_pbuf``, killed, unit run
+   M27, ``mkb_pbuf``, killed, unit run
    M28, ``mkb_split``, killed, second pass
    M29, ``mkb_split``, killed, second pass
    M30, ``mkb_split``, killed, second pass
@@ -3028,31 +3036,31 @@ gained the two checks described below.
    M90, ``mkb_err``, killed, before the tracker change
    M91, ``mkb_err``, killed, before the tracker change
    M92, ``mkb_err``, killed, before the tracker change
-   M93, ``mkb_cfg``, killed, before the tracker change
-   M94, ``mkb_cfg``, proved equivalent, before the tracker change
-   M95, ``mkb_cfg``, killed, before the tracker change
+   M93, ``mkb_cfg``, killed, unit run
+   M94, ``mkb_cfg``, proved equivalent, unit run
+   M95, ``mkb_cfg``, killed, unit run
    M96, ``mkb_cfg``, proved equivalent, unit run
    M97, ``mkb_tx``, killed, before the tracker change
    M98, ``mkb_tx``, killed, before the tracker change
    M99, ``mkb_tx``, killed, before the tracker change
    M100, ``mkb_tx``, killed, before the tracker change
    M101, ``mkb_tx``, killed, before the tracker change
-   M102, ``mkb_pbuf``, killed, before the tracker change
-   M103, ``mkb_pbuf``, killed, before the tracker change
-   M104, ``mkb_pbuf``, killed, before the tracker change
+   M102, ``mkb_pbuf``, killed, unit run
+   M103, ``mkb_pbuf``, killed, unit run
+   M104, ``mkb_pbuf``, killed, unit run
    M105, ``mkb_pbuf``, killed, unit run
    M107, ``mkb_tag``, killed, tail run
    M108, ``mkb_tag``, killed, tail run
    M109, ``mkb_tag``, survived, tail run
    M110, ``mkb_tag``, killed, M110 and M123 run
-   M114, ``mkb_cplbuf``, killed, tail run
+   M114, ``mkb_cplbuf``, killed, unit run
    M115, ``mkb_cplbuf``, proved equivalent, unit run
-   M116, ``mkb_cplbuf``, killed, tail run
-   M117, ``mkb_cplbuf``, killed, tail run
-   M118, ``mkb_cplbuf``, killed, tail run
-   M119, ``mkb_cplbuf``, killed, earlier tree
-   M120, ``mkb_cplbuf``, killed, earlier tree
-   M121, ``mkb_cplbuf``, killed, earlier tree
+   M116, ``mkb_cplbuf``, killed, unit run
+   M117, ``mkb_cplbuf``, killed, unit run
+   M118, ``mkb_cplbuf``, killed, unit run
+   M119, ``mkb_cplbuf``, killed, unit run
+   M120, ``mkb_cplbuf``, killed, unit run
+   M121, ``mkb_cplbuf``, killed, unit run
    M122, ``mkb_tag``, killed, earlier tree
    M123, ``mkb_tag``, killed, M110 and M123 run
    M124, ``mkb_err``, killed, final tree
@@ -3076,11 +3084,12 @@ The rows that are not killed are these:
   registers, so ``exec_func_reg`` and, a stage later, ``select_func_reg``
   differ from the original while their stage's target is ``TARGET_GLOB``.
   The relate rule allows exactly that, and every other register must be
-  equal. The plain miter stalled because the function bit also selects which
-  deferral flag holds the arbiter. In the induction step of signal
-  correspondence the function bits could differ under a ``TARGET_BAR0``
-  target, so the grants, and with them nearly every register, were never
-  matched. The harness that starts the copies was not at fault. Without
+  equal. The design explains why the plain miter stalled. The function bit
+  also selects which deferral flag holds the arbiter, and in the induction
+  step of signal correspondence the function bits can differ under a
+  ``TARGET_BAR0`` target, so the grants, and with them nearly every
+  register, cannot be matched. The plain miter was not run again, so whether
+  the way it starts its copies also played a part was not checked. Without
   the relate rule the induction fails on ``exec_func_reg``, and M95, a
   killed row of ``mkb_cfg``, fails it as well. Both copies start in any state
   that they share, so the proof also covers the registers without reset.
@@ -3093,10 +3102,11 @@ The rows that are not killed are these:
   and the proof starts both copies from all registers at zero (a start rule),
   as the plain miter does. From other stale words, ``m_cp_rec`` of the two
   copies can differ while ``m_cp_valid`` is low and ``mkb_edit`` ignores it.
-  A first attempt that let both copies start in any shared state and
-  compared ``m_cp_rec`` only under ``m_cp_valid`` reached no result, because
-  the two SECDED decoders of the skid head were not merged. With the entries
-  of the build rule left unexchanged, the check fails.
+  A first attempt that let both copies start in any shared state, kept the
+  records that the skid holds equal by a relate rule, and compared
+  ``m_cp_rec`` only under ``m_cp_valid`` was stopped without a result after
+  7 minutes in yices and 2 minutes in abc pdr. With the entries of the build
+  rule left unexchanged, the check fails.
 - M43 (``mkb_cplbuf``) is proved equivalent by the same method on
   ``mkb_cplbuf_fill``. The loop over both halves and both column parities
   assigns every lane of ``wr_data``, so its default is never seen, and the
@@ -3144,13 +3154,15 @@ The rows that are not killed are these:
   The mutant answered it 905 cycles after its expiry, once the step had
   stopped allocating, and the check failed. Its run then stopped in the
   storm at the bound assertion ``a_record_due``.
-- M105 (``mkb_pbuf``) is killed in the unit run by the testbench step that reads short
+- M105 (``mkb_pbuf``) is killed by the testbench step that reads short
   posted writes while their line is still pending in the tail register. A
   longer write that ends with a span three DWs short of its last unit is
   discarded, and the short write behind it jumps away from the pending tail
   and stays pending itself while its read already waits. The payload must
-  arrive intact. The mutant returns the old RAM word of the line in each of
-  the 24 rounds.
+  arrive intact. In the unit run the mutant returned wrong read data 16
+  times in that step, with SECDED events on the stale words, and it had
+  already failed two read data checks and one ECC event check in the earlier
+  step with cut-short payloads and writes that jump across lines.
 
 CI subset
 ~~~~~~~~~

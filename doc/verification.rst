@@ -2882,7 +2882,9 @@ differs. A file with any failed check is left unmuxed, and all of its rows
 are built alone. The logs are in ``<build>/mutants/<unit>/proof``.
 
 Each unit is built once at ``-O0``, because the C++ build takes most of a
-unit's time. The original design is run first as a control, on seed 1 with
+unit's time. ``mkb_tag`` is built at ``-O1``, which doubles its build time
+and cuts its run to about a tenth, because its control and its surviving
+rows run to the end. The original design is run first as a control, on seed 1 with
 ``+verilator+rand+reset+2``, and it must pass as in ``make test``. If it
 fails, every row of the unit is an error. Then each row runs on the same
 seed with ``+mutant=<n> +first_fail``. With ``+first_fail`` the check
@@ -2971,7 +2973,7 @@ waived rows.
 Mutant results
 ~~~~~~~~~~~~~~
 
-The table holds 100 rows. In the past a row left it whenever its line was
+The table holds 104 rows. In the past a row left it whenever its line was
 changed or removed, also while it survived or was waived. A row that left in
 either state comes back with its original id and fault, on the line that
 now does its job. The table below lists every row that ever left, with its
@@ -3062,65 +3064,15 @@ pointer queues keep no entry value of their own, because a write's data goes
 to the queue RAM of its lane a cycle ahead, and that data gets its default in
 ``mkb_cplbuf_fill`` (``wr_data``). The row puts the same fault on that line.
 
-The verdicts below come from these runs on a shared 8-core machine whose load
-average stayed between 20 and 34, so every time is an upper bound:
+The verdicts below come from one pass of ``make mutants`` over the whole
+table on this tree, ``MKB_JOBS=3 taskset -c 0,1,4 make mutants``, which
+took 708 s on three cores shared with other runs. Every row of the 104 has a
+verdict from that pass. 93 are killed, 9 survive the testbench and are
+proved equivalent by a tool, 2 are waived with their reasons, and none
+survives unchecked or ends in an error, so ``make mutants`` passes. CI runs
+the same target on two cores (see Run time below).
 
-- ``MKB_JOBS=1 scripts/mutants.sh build/mutants M105 M43 M115 M96`` on
-  this tree, then the same script with the other 21 rows of ``mkb_cfg``,
-  ``mkb_cplbuf`` and ``mkb_pbuf`` (the *unit run*), on one core shared with
-  the proofs above. The first call killed M105, and M43, M115 and M96
-  survived, as their proofs expect. Its summary still failed on M43,
-  whose proof was recorded after it. The second call killed 20 rows and M94
-  survived, which eqy proves equivalent, so it passed. The two calls took
-  1 h 45 min in all. Their verdicts replace those of the runs below for these three units.
-- ``MKB_JOBS=2 taskset -c 2,6,7 make mutants`` on this tree (the *second
-  pass*), started over all 99 rows with the default time-out of 1,500 s per
-  row. Its three cores were shared with other runs. After two hours it had
-  verdicts for the first 25 rows in table order (M01 to M37): 24 killed,
-  and M37 survived, which eqy proves equivalent. It was then stopped,
-  because at about 12 rows an hour it could not finish in the time left, so
-  the rows from M38 on keep the verdicts of the runs below.
-- An earlier ``MKB_JOBS=2 make mutants`` on this tree (the *first pass*).
-  It was stopped after 2,641 s (44 minutes), with verdicts for 33 rows: M01
-  to M48 in table order, M51 and M52. M50 and the 65 rows from M53 on did
-  not run in that pass.
-- ``MKB_JOBS=1 scripts/mutants.sh build/mutants M107 M108 M109 M110 M114
-  M115 M116 M117 M118 M119 M120 M121 M122 M123`` on this tree, started
-  together with the first pass to cover the rows at the end of the table (the
-  *tail run* below). It was stopped at the same time after M107 to M110
-  and M114 to M118, so M119 to M123 did not run in it.
-- Before the tracker change, ``MKB_JOBS=2 scripts/mutants.sh build/mutants
-  M02 M03 M04 M48 M33 M46 M31 M50 M21 M22 M38`` (the rows that had no
-  verdict, all killed in 29 minutes) and one call of the same script with
-  the rows from M75 on, which was stopped at the tracker change after M109.
-  That tree differs from this one only in the RTL and testbench of
-  ``mkb_tag``, so its verdicts for the other units stand for this tree and
-  its tracker verdicts are replaced by the tail run.
-- ``MKB_JOBS=1 scripts/mutants.sh build/mutants M110 M123`` and then the
-  same script with M39, M49 and M106 on this tree, one row at a time (the
-  *tracker rerun*). M110, M123 and M49 were killed and M39 and M106
-  survived. A build took 61 s to 169 s and a full run 140 s to 316 s, on
-  one core shared with other runs. On the product, the same testbench passed
-  on seeds 1, 2 and 3 (``scripts/run_units.sh build/unit "1 2 3" mkb_tag``)
-  with 218,230, 215,439 and 233,483 checks.
-- The 25 rows that none of these runs reached (M53 to M74 and M119 to M123)
-  keep the verdict of an earlier tree, as the last column of the second
-  table says. M50 was killed only before the tracker change.
-- ``MKB_JOBS=1 taskset -c 1 scripts/mutants.sh build/mutants M08 M56`` on
-  the final tree, after both rows came back (the *return run*). Both
-  survived, in about 7 minutes.
-
-Counted over the table, 92 rows are killed, 6 are proved equivalent, none is
-waived and 1 survives (M109 in ``mkb_tag``). No row ended in an error. M124
-was killed by ``scripts/mutants.sh`` on the final tree. Of the other
-verdicts, none of a row in ``mkb_pbuf``, ``mkb_err``, ``mkb_cfg``,
-``mkb_split`` or ``mkb_tag`` is from the final tree, 25 are from trees
-before the tracker change, and with two survivors ``make
-mutants`` fails. The second pass agrees with the first on every row that both
-reached. M110 and M123 were killed after the tracker testbench
-gained the two checks described below.
-
-.. list-table:: Mutant verdicts per unit
+.. list-table:: Mutant verdicts per unit, one pass on this tree
    :header-rows: 1
 
    * - Unit
@@ -3130,12 +3082,10 @@ gained the two checks described below.
      - Waived
      - Survived
      - Error
-     - No verdict
    * - ``mkb_cfg``
      - 8
      - 6
      - 2
-     - 0
      - 0
      - 0
      - 0
@@ -3146,11 +3096,9 @@ gained the two checks described below.
      - 0
      - 0
      - 0
-     - 0
    * - ``mkb_db``
      - 8
      - 8
-     - 0
      - 0
      - 0
      - 0
@@ -3162,7 +3110,6 @@ gained the two checks described below.
      - 0
      - 0
      - 0
-     - 0
    * - ``mkb_err``
      - 8
      - 8
@@ -3170,11 +3117,9 @@ gained the two checks described below.
      - 0
      - 0
      - 0
-     - 0
    * - ``mkb_order``
      - 9
      - 8
-     - 0
      - 0
      - 1
      - 0
@@ -3186,12 +3131,10 @@ gained the two checks described below.
      - 0
      - 0
      - 0
-     - 0
    * - ``mkb_rx``
      - 10
      - 7
      - 3
-     - 0
      - 0
      - 0
      - 0
@@ -3202,19 +3145,16 @@ gained the two checks described below.
      - 0
      - 0
      - 0
-     - 0
    * - ``mkb_tag``
      - 11
      - 8
      - 2
-     - 0
      - 1
      - 0
      - 0
    * - ``mkb_tx``
      - 8
      - 8
-     - 0
      - 0
      - 0
      - 0
@@ -3226,124 +3166,18 @@ gained the two checks described below.
      - 0
      - 0
      - 0
-     - 0
    * - All
-     - 100
-     - 92
-     - 4
-     - 2
+     - 104
+     - 93
+     - 9
      - 2
      - 0
      - 0
 
-.. csv-table:: Verdict of every row
-   :header: Row, Unit, Verdict, Run
-   :widths: 10, 20, 25, 45
-
-   M01, ``mkb_cfg``, killed, unit run
-   M02, ``mkb_cfg``, killed, unit run
-   M03, ``mkb_cfg``, killed, unit run
-   M04, ``mkb_cfg``, killed, unit run
-   M06, ``mkb_order``, killed, second pass
-   M10, ``mkb_edit``, killed, second pass
-   M13, ``mkb_tx``, killed, second pass
-   M16, ``mkb_rx``, killed, second pass
-   M18, ``mkb_rx``, killed, second pass
-   M19, ``mkb_rx``, killed, second pass
-   M20, ``mkb_xlat``, killed, second pass
-   M21, ``mkb_xlat``, killed, second pass
-   M22, ``mkb_xlat``, killed, second pass
-   M24, ``mkb_pbuf``, killed, unit run
-   M25, ``mkb_pbuf``, killed, unit run
-   M26, ``mkb_pbuf``, killed, unit run
-   M27, ``mkb_pbuf``, killed, unit run
-   M28, ``mkb_split``, killed, second pass
-   M29, ``mkb_split``, killed, second pass
-   M30, ``mkb_split``, killed, second pass
-   M31, ``mkb_order``, killed, second pass
-   M33, ``mkb_edit``, killed, second pass
-   M34, ``mkb_tx``, killed, second pass
-   M36, ``mkb_tx``, killed, second pass
-   M37, ``mkb_rx``, proved equivalent, second pass
-   M38, ``mkb_xlat``, killed, first pass
-   M39, ``mkb_tag``, proved equivalent, tracker rerun
-   M40, ``mkb_tag``, killed, first pass
-   M45, ``mkb_err``, killed, first pass
-   M46, ``mkb_err``, killed, first pass
-   M47, ``mkb_db``, killed, first pass
-   M48, ``mkb_db``, killed, first pass
-   M49, ``mkb_tag``, killed, tracker rerun
-   M50, ``mkb_tag``, killed, before the tracker change (not run since)
-   M51, ``mkb_rx``, killed, first pass
-   M52, ``mkb_rx``, proved equivalent, first pass
-   M53, ``mkb_rx``, killed, earlier tree
-   M54, ``mkb_rx``, killed, earlier tree
-   M55, ``mkb_rx``, killed, earlier tree
-   M57, ``mkb_xlat``, killed, earlier tree
-   M58, ``mkb_xlat``, killed, earlier tree
-   M59, ``mkb_xlat``, killed, earlier tree
-   M61, ``mkb_xlat``, killed, earlier tree
-   M62, ``mkb_xlat``, killed, earlier tree
-   M63, ``mkb_split``, killed, earlier tree
-   M64, ``mkb_split``, killed, earlier tree
-   M65, ``mkb_split``, killed, earlier tree
-   M67, ``mkb_split``, killed, earlier tree
-   M68, ``mkb_split``, killed, earlier tree
-   M69, ``mkb_db``, killed, earlier tree
-   M70, ``mkb_db``, killed, earlier tree
-   M71, ``mkb_db``, killed, earlier tree
-   M72, ``mkb_db``, killed, earlier tree
-   M73, ``mkb_db``, killed, earlier tree
-   M74, ``mkb_db``, killed, earlier tree
-   M75, ``mkb_order``, killed, before the tracker change
-   M76, ``mkb_order``, killed, before the tracker change
-   M77, ``mkb_order``, killed, before the tracker change
-   M78, ``mkb_order``, killed, before the tracker change
-   M79, ``mkb_order``, killed, before the tracker change
-   M80, ``mkb_order``, killed, before the tracker change
-   M81, ``mkb_edit``, killed, before the tracker change
-   M82, ``mkb_edit``, killed, before the tracker change
-   M83, ``mkb_edit``, killed, before the tracker change
-   M84, ``mkb_edit``, killed, before the tracker change
-   M85, ``mkb_edit``, killed, before the tracker change
-   M86, ``mkb_edit``, killed, before the tracker change
-   M87, ``mkb_err``, killed, before the tracker change
-   M88, ``mkb_err``, killed, before the tracker change
-   M90, ``mkb_err``, killed, before the tracker change
-   M91, ``mkb_err``, killed, before the tracker change
-   M92, ``mkb_err``, killed, before the tracker change
-   M93, ``mkb_cfg``, killed, unit run
-   M94, ``mkb_cfg``, proved equivalent, unit run
-   M95, ``mkb_cfg``, killed, unit run
-   M96, ``mkb_cfg``, proved equivalent, unit run
-   M97, ``mkb_tx``, killed, before the tracker change
-   M98, ``mkb_tx``, killed, before the tracker change
-   M99, ``mkb_tx``, killed, before the tracker change
-   M100, ``mkb_tx``, killed, before the tracker change
-   M101, ``mkb_tx``, killed, before the tracker change
-   M102, ``mkb_pbuf``, killed, before the tracker change
-   M103, ``mkb_pbuf``, killed, before the tracker change
-   M104, ``mkb_pbuf``, killed, before the tracker change
-   M106, ``mkb_tag``, survived, tracker rerun
-   M105, ``mkb_pbuf``, killed, unit run
-   M107, ``mkb_tag``, killed, tail run
-   M108, ``mkb_tag``, killed, tail run
-   M109, ``mkb_tag``, proved equivalent, tail run
-   M110, ``mkb_tag``, killed, tracker rerun
-   M114, ``mkb_cplbuf``, killed, tail run
-   M115, ``mkb_cplbuf``, proved equivalent, unit run
-   M116, ``mkb_cplbuf``, killed, unit run
-   M117, ``mkb_cplbuf``, killed, unit run
-   M118, ``mkb_cplbuf``, killed, unit run
-   M119, ``mkb_cplbuf``, killed, unit run
-   M120, ``mkb_cplbuf``, killed, unit run
-   M121, ``mkb_cplbuf``, killed, unit run
-   M122, ``mkb_tag``, killed, earlier tree
-   M123, ``mkb_tag``, killed, tracker rerun
-   M124, ``mkb_err``, killed, final tree
-   M08, ``mkb_order``, survived, return run
-   M56, ``mkb_rx``, proved equivalent, return run
-   M43, ``mkb_cplbuf``, proved equivalent, unit run
+The earlier verdicts of the rows came from several partial runs of the
+one-build-per-row runner on older trees. Each row is killed or survives in
+the one pass as it did in those runs. M96 and M115, waived before, and M109,
+which survived without a proof, are now proved.
 
 The rows that are not killed are these:
 

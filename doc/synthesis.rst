@@ -463,23 +463,23 @@ synthesis, so the units stay apart and their cells can be counted, and times
 the netlist at the slow corner with every path across units. The timing report
 adds one line per top-level instance with its leaf cells.
 
-The run on this tree, before the old-link error and splitter changes that
-were merged after it, took 5,488 s of synthesis. The design has 973,083
-cells, and 3,563 endpoints fail with -226.5 ps worst setup slack and
--438,478.3 ps TNS. Every failing endpoint is inside one of the two tracker
-instances, on paths from the completion lanes (``u_lanes``) into the state,
-freed and flushed flags of the tracker. They end where the failing paths of
-the tracker's own run above end. The hierarchical flow keeps every submodule
-of the tracker apart as well, so mapping cannot optimize across
-``u_lanes`` and ``u_state``, and these paths lose about 180 ps more than in
-the flat unit run.
+The run on this tree took 5,535 s of synthesis on one core. The design has
+978,826 cells, and 3,595 endpoints fail with -294.6 ps worst setup slack and
+-562,400.1 ps TNS. Every failing endpoint is inside one of the two tracker
+instances (1,805 in ``u_tag_a2b``, 1,790 in ``u_tag_b2a``), on paths from
+the completion lanes (``u_lanes``) into the freed, state and flushed flags
+of the tracker. They end where the failing paths of the tracker's own run
+above end. The hierarchical flow keeps every submodule of the tracker apart
+as well, so mapping cannot optimize across ``u_lanes`` and ``u_state``, and
+these paths lose about 250 ps more than in the flat unit run.
 
-No path between units fails. Listing every endpoint within 200 ps of the
-clock finds one outside the trackers, ``r1_valid_reg`` of
-``u_pbuf_a2b.u_ring`` at +127.3 ps, on the read admission path from the
-dispatch queue of ``u_tx_b``. Every other endpoint of the design has more
-than 200 ps of slack. The endpoint listing was made with OpenSTA on the
-netlist of this run, outside ``make synth-top``.
+No path between units fails. Every register data pin outside the two
+trackers has at least 247.7 ps of slack, the worst one being
+``out_dead_reg`` of ``u_cplbuf_a2b.u_emit``. The read admission path of
+the posted buffer, which had +127.3 ps in the run before, now has more than
+200 ps. This listing was made with OpenSTA on the netlist of this run,
+outside ``make synth-top``, and it covers register data pins, not macro
+pins or output ports.
 
 .. list-table:: Cells per instance
    :header-rows: 1
@@ -488,32 +488,35 @@ netlist of this run, outside ``make synth-top``.
    * - Instance
      - Cells
    * - u_rx_a, u_rx_b
-     - 49,181, 48,813
+     - 49,187, 48,819
    * - u_xlat_a, u_xlat_b
-     - 24,615, 24,548
+     - 24,621, 24,548
    * - u_pbuf_a2b, u_pbuf_b2a
-     - 58,915, 58,827
+     - 59,453, 59,628
    * - u_split_a2b, u_split_b2a
-     - 12,103, 12,122
+     - 12,210, 12,229
    * - u_tag_a2b, u_tag_b2a
-     - 121,927, 119,959
+     - 119,613, 119,679
    * - u_cplbuf_a2b, u_cplbuf_b2a
-     - 81,063, 80,985
+     - 81,410, 82,180
    * - u_edit_a, u_edit_b
-     - 5,928, 6,024
+     - 5,939, 5,952
    * - u_order_a, u_order_b
-     - 30,206, 30,309
+     - 30,080, 30,456
    * - u_tx_a, u_tx_b
-     - 54,589, 53,846
+     - 55,022, 55,959
    * - u_err_a, u_err_b
-     - 2,209, 2,209
+     - 2,222, 2,222
    * - u_db_a, u_db_b
-     - 26,691, 27,485
+     - 27,105, 27,484
    * - u_cfg
-     - 39,157
+     - 41,085
    * - top-level glue
-     - 1,372
+     - 1,723
 
+The run before it, on the tree before the old-link error and splitter
+changes, gave 973,083 cells and -226.5 ps at 3,563 endpoints, all inside
+the trackers as well.
 Two earlier runs, on trees before the error, doorbell and containment
 units were complete, failed only on the read admission path of the posted
 buffer (-289.0 ps, then -18.2 ps). That path was cut in ``mkb_tx`` since,

@@ -179,7 +179,7 @@ The simulation figures below come from the top-level tests on this tree.
 | Timed-out read, 300 reads to a silent peer, from arrival to answer | between the timeout and the timeout plus 2 us | at 10 us: 169 cycles after the timeout at the earliest, 453 cycles before the end of the window at the latest; at 20 us: 127 and 499 cycles | `make test` (top/read_waits_for_tags) |
 | Cells per unit instance | 60,000 or fewer | within for every unit but `mkb_cplbuf` (76,465) and `mkb_tag` (117,671 at 256 tags; 43,103 at the 64 tags of its layout configuration, from the first stages of `make pnr UNIT=mkb_tag`), table in `doc/synthesis.rst` | `make synth` |
 | Worst setup slack per unit, slow corner, 2.5 ns, unplaced netlist | 0 ps or more | +254.3 ps (`mkb_cplbuf`) to +1,288.2 ps (`mkb_db`) for every unit but `mkb_tag`, which misses by 49.1 ps at 256 tags (best figure +87.9 ps, on the tree before its hot-reset change) and has +326.2 ps at 64 tags after the floorplan | `make synth` |
-| Worst setup slack of the whole design, slow corner, 2.5 ns, unplaced netlist | 0 ps or more | -226.5 ps at 3,563 endpoints, all inside the two tracker instances; no path between units fails, and the worst one (read admission of `mkb_pbuf`) has +127.3 ps; 973,083 cells | `make synth-top` |
+| Worst setup slack of the whole design, slow corner, 2.5 ns, unplaced netlist | 0 ps or more | -294.6 ps at 3,595 endpoints, all inside the two tracker instances; no path between units fails, and every register outside the trackers has at least +247.7 ps; 978,826 cells | `make synth-top` |
 | Layout of `mkb_err`, routed, both corners | no violation, no negative slack | 0 DRC violations; setup +858.5 ps (slow), +1,390.7 ps (fast); hold +8.9 ps (slow), +51.5 ps (fast); on the tree before the AER changes | `make pnr UNIT=mkb_err` |
 | Layout of `mkb_edit`, routed, both corners | no violation, no negative slack | 0 DRC violations; setup +1,156.4 ps (slow), +1,331.3 ps (fast); hold +33.7 ps (slow), +50.8 ps (fast) | `make pnr UNIT=mkb_edit` |
 | Layout of `mkb_split`, routed, both corners | no violation, no negative slack | 0 DRC violations; setup +612.4 ps (slow), +1,074.3 ps (fast); hold +31.7 ps (slow), +2.4 ps (fast); on the tree before its read queue gained SECDED | `make pnr UNIT=mkb_split` |
@@ -295,11 +295,9 @@ Budgets and flows not met or not run:
   and emitter records, after two attempts at these paths. At the 64 tags
   of its layout configuration it has 43,103 cells and +326.2 ps after the
   floorplan stage, and it has not been placed or routed.
-- `make synth-top` ran on this tree before the old-link error and
-  splitter changes were merged. It misses the clock by 226.5 ps at 3,563
-  endpoints, every one inside the two trackers, where the hierarchical
-  flow keeps the tracker's own submodules apart. No path between units
-  fails. It has not been run on the final tree.
+- `make synth-top` misses the clock by 294.6 ps at 3,595 endpoints, every
+  one inside the two trackers, where the hierarchical flow keeps the
+  tracker's own submodules apart. No path between units fails.
 - Layout (`make pnr`): `mkb_err` (on the tree before the AER changes),
   `mkb_edit`, `mkb_split` (before its read queue gained SECDED) and
   `mkb_xlat` (before its function reset was registered) are laid out with

@@ -37,13 +37,14 @@ that makes it fail::
 
    top/example  the open item that makes it fail
 
-On the final tree the list is empty.
+On the final tree the list holds one test, ``top/soak_seed_18_round_8``,
+a fault of the soak stimulus that ``make regress`` runs and CI does not.
 
 ``make test-top`` leaves out the tests listed in ``dv/regress_only.txt``,
 so that CI stays within its time on a 2-core machine, and prints each one
 with its reason. ``make regress`` runs the unit testbenches and every
 top-level test, those included. CI runs ``make lint``, ``make test``,
-``make elab``, ``make prove-ci`` and ``make mutants-ci``.
+``make elab``, ``make prove-ci`` and ``make mutants``.
 
 A listed test that fails is reported as a known failure and does not fail the
 run. A listed test that passes is reported as an unexpected pass, so that you
@@ -3365,18 +3366,13 @@ The rows that are not killed are these:
 Run time
 ~~~~~~~~
 
-``MKB_JOBS=2 taskset -c 0,1 make mutants`` ran the whole table of 98 rows in
-2,229 s of wall-clock time with 2,151 s of user time, on two cores that
-other runs also used. Every row was muxed, none fell back to a per-row
-build, and every Yosys check passed. The verdicts agree with the table
-above for every row: 92 killed, M37, M52 and M94 survived and are proved
-equivalent, M96 and M115 survived and are waived, and M109 survived, so
-``make mutants`` fails. The ``mkb_tag`` unit takes the longest, with its
-Yosys checks, a conversion of several minutes and a control run of 258 s,
-and M109 runs as long again. The builds of ``mkb_pbuf``, ``mkb_cplbuf``
-and ``mkb_split`` took 488 s, 460 s and 323 s. Because the other CI stages
-took about 2,850 s on two cores, CI with the whole table does not fit the
-60-minute budget on two cores.
+In CI, ``make mutants`` ran the whole table of 104 rows in 615 s, pinned
+to two otherwise idle cores, after the other stages had taken 1,685 s, so
+the whole of ``.ci/run`` took 2,300 s. A pass with three jobs on three
+shared cores took 708 s. The unit builds take most of the time, led by
+``mkb_pbuf``, ``mkb_cplbuf`` and ``mkb_split``, and the ``mkb_tag``
+Yosys checks take several minutes. Most killed rows stop within a second
+of their start, and a row that ends at the watchdog takes about 30 s.
 
 Measured results
 ----------------

@@ -143,7 +143,7 @@ the releases named for this project, and they run together on Verilator
 | `make test` | unit testbenches on fixed seeds and the cocotb top-level tests, without the long tests listed in `dv/regress_only.txt` |
 | `make elab` | Yosys reads the synthesis view and checks for latches, loops, undriven and multiply driven nets |
 | `make prove-ci` | the SymbiYosys proofs of `formal/ci.txt`, which finish in minutes |
-| `make mutants` | every row of the mutant table, one testbench build per unit, with a Yosys check of each row's mux (`make mutants-ci` is the same) |
+| `make mutants` | every row of the mutant table, one testbench build per unit, with a Yosys check of each row's mux, in CI (`make mutants-ci` is the same) |
 | `make regress` | the unit testbenches and every top-level test, outside CI |
 | `make soak` | the random soak and containment tests on seeds 1 to 12 (`SOAK_SEEDS` sets others) with more rounds, and the merged functional coverage, outside CI |
 | `make prove` | every SymbiYosys proof in `formal/`, outside CI |
@@ -156,10 +156,10 @@ the releases named for this project, and they run together on Verilator
 | `make netlist-top` | a short top-level test with the netlists of the units named in `GLS_UNITS` in place of their RTL, outside CI |
 
 The test command is `bash .ci/run`, which runs `make lint`, `make test`,
-`make elab`, `make prove-ci` and `make mutants-ci`. On the final tree it
-passed (178 checks) in 3,561 s pinned to two cores of a machine that was
-also running a layout and syntheses on its other cores, so it fits the
-60-minute budget on two cores with less than a minute to spare.
+`make elab`, `make prove-ci` and `make mutants`, and prints the time of each
+stage. On the final tree it passed (268 checks, among them the whole mutant
+table) in 2,300 s pinned to two otherwise idle cores: 32 s of lint, 1,483 s
+of tests, 53 s of elaboration, 117 s of proofs and 615 s of mutants.
 
 ## Measured results
 
@@ -325,9 +325,6 @@ Budgets and flows not met or not run:
   `mkb_order`, `mkb_pbuf` and `mkb_tx` do not build against a netlist
   because they read signals inside the unit. So the netlist target does
   not pass for the whole design.
-- The test command takes 3,561 s on two cores, within a minute of the
-  60-minute CI budget, so any test added to CI must be paid for by moving
-  another one to `make regress`.
 - `make coverage` ran on every unit testbench and 104 of the 113 top-level
   tests of CI. The nine it did not reach in 84 minutes are listed in
   `dv/coverage_skip.txt`, so the figures above leave them out.

@@ -340,6 +340,52 @@ shared settings of ``syn/config.mk`` and the constraints of
 ``syn/constraint.sdc`` and set the floorplan (40 % core utilization, 0.60
 placement density). The results go to ``build/pnr/<unit>/``.
 
+The constraint files of ``mkb_order``, ``mkb_cfg`` and ``mkb_rx`` time the
+ports from the clock at one sink of the unit's own tree instead of the
+``clk`` port (``-reference_pin``). In ``mkb_order`` the sink is the write
+clock of the first non-posted queue macro
+(``u_np.u_ram.g_rf64.g_tile[0].u_macro/wclk``). In ``mkb_cfg`` it is the
+register ``select_target_reg[1]`` and in ``mkb_rx`` the register
+``s1_last_reg[0]``, each near the early end of its tree. The maximum
+delays stay at 500 ps. The minimum input delay is 40 ps, which is the
+clock-to-output delay of the neighbour's register without the 110 ps of
+clock tree that the shared value contains. These budgets assume that the
+clock tree of the whole design clocks the launching register of a
+neighbour no earlier than the reference sink. Before clock tree synthesis
+the sink is on the ideal clock, so only the minimum input delay differs
+from the shared constraints.
+
+These units have deeper clock trees than ``mkb_err``, so an input timed
+from the ``clk`` port arrives well before the registers capture. The table
+gives the clock trees that OpenROAD builds with the flow's settings on the
+placed designs of their earlier attempts, and the hold endpoints left
+before repair when the ports are timed with the shared constraints.
+
+.. list-table:: Unit clock trees, arrival times in picoseconds
+   :header-rows: 1
+   :widths: 14 12 20 20 34
+
+   * - Unit
+     - Buffer levels
+     - Register clock, WC
+     - Register clock, BC
+     - Hold endpoints before repair (WC)
+   * - mkb_order
+     - 5
+     - 316 to 362
+     - 195 to 233
+     - 4,330, worst -187.3
+   * - mkb_cfg
+     - 6
+     - 352 to 422
+     - 219 to 274
+     - 1,476, worst -265.6
+   * - mkb_rx
+     - 5
+     - 348 to 417
+     - 222 to 279
+     - 2,170, worst -190.5
+
 ``scripts/pnr_report.sh`` reads the results and prints the logic cell count
 (without fill, tap and decap cells), the area and utilization, the router's
 violation count after its last iteration, and the worst slack and total
@@ -399,6 +445,14 @@ when a slack is negative, or when the router leaves a violation.
      - +36.8, 0.0
      - +1311.0, 0.0
      - +50.9, 0.0
+   * - mkb_order
+     - 30,597
+     - 42 %
+     - 0
+     - +276.0, 0.0
+     - +43.6, 0.0
+     - +1123.3, 0.0
+     - +9.6, 0.0
 
 The ``mkb_err`` layout was made with ``make pnr UNIT=mkb_err`` on the tree
 before the AER changes (advisory errors, Unsupported Request Reporting
@@ -432,23 +486,52 @@ threads on a heavily loaded machine, on the unit as it stands in this tree,
 and took 8,054 s. Its core area is 3,711 um2.
 
 The first ``make pnr UNIT=mkb_order`` attempt stopped in clock tree
-synthesis. After the clock trees were built, 4,347 endpoints failed hold by
-up to 239.8 ps, nearly all of them write-data pins of the
-``fakeregfile_64x64`` macros of the non-posted and local completion queues,
-whose own hold check is only 50 ps. The macros have their own clock tree,
-which arrives much later than that of the flops feeding them. The hold
-repair inserted 6,448 buffers, reached the flow's buffer limit at -94.4 ps
-and failed the step. The next attempt must balance the macro and register
-clock trees instead of padding every data pin, and it has not been run.
+synthesis. Hold repair inserted 6,448 buffers, reached the flow's buffer
+limit at -94.4 ps and failed the step. The write-data pins of the
+``fakeregfile_64x64`` macros were its worst endpoints, but the macros were
+not the cause. The flow balances the macro clock pins with the registers
+(306 to 341 ps at the slow corner), and every failing endpoint was fed from
+an input port. At the slow corner 3,987 register inputs and 343 macro write
+pins failed, and at the fast corner 3,220 and 344, with 14 macro address
+pins fed from registers besides. These counts come from clock tree synthesis
+of the placed design of that attempt, run in OpenROAD with the flow's
+settings and timed without repair.
+
+The second attempt times the ports from the macro clock as described above.
+It ran the stages of ``make pnr`` with the unit's configuration in two
+calls of the flow on one work area, synthesis to clock tree synthesis
+first (1,028 s) and then routing and the final report. Clock tree synthesis
+found 393 endpoints short of hold, inserted 568 hold buffers (0.7 % more
+area) and ended with +0.03 ps hold slack and no setup violation. Routing
+and the final report took 4,910 s more, so the layout took 5,938 s with
+three flow threads on a loaded machine. Detailed routing started from
+7,646 violations, cleared them in five iterations and peaked at 11.1 GB.
+The layout was made on the unit as it stands in this tree, and its cells
+take 5,945 um2. The figures in the table were read with
+``scripts/pnr_report.sh``.
 
 The first ``make pnr UNIT=mkb_cfg`` attempt stopped in placement of its
 pins. The unit has 5,924 pins, and at 40 % core utilization the die edge has
-4,676 pin positions (a perimeter of 454.8 um where 568.7 um is needed). Its
-configuration now sets 24 % utilization, as ``mkb_edit`` does for the same
-reason, and that setting has not been run.
+4,676 pin positions (a perimeter of 454.8 um where 568.7 um is needed). At
+24 % utilization, as ``mkb_edit`` uses for the same reason, the second
+attempt placed its pins and stopped in clock tree synthesis after 981 s,
+for the reason found in the first ``mkb_order`` attempt. Hold repair
+stopped at the buffer limit after 8,510 buffers at -75.0 ps, and that is
+the best figure of ``mkb_cfg``. Its constraint file now times the ports
+from a register. Clock tree synthesis of the placed design of the second
+attempt, timed with those budgets and without repair, leaves 12 endpoints
+short of hold at the slow corner (worst -37.4 ps) and 15 at the fast corner
+(worst -28.0 ps). The layout has not been run with this setting.
 
-``mkb_rx`` was started after these two and had not finished its layout
-when this was written.
+The ``mkb_rx`` layout was stopped in detailed routing before it finished.
+Its clock tree synthesis had found 2,171 endpoints short of hold and
+inserted 9,378 hold buffers, with the ports timed from the ``clk`` port.
+Clock tree synthesis of its placed design, timed without repair, shows the
+cause found in ``mkb_order``. Each of the 2,170 endpoints that fail at the
+slow corner is a register fed from an input port. With the ports timed
+from a register, the same run leaves no endpoint short of hold at either
+corner. A new ``make pnr UNIT=mkb_rx`` run with these budgets had not
+finished when this was written.
 
 ``mkb_cplbuf`` exceeds the 60,000-cell budget and is not meant for
 ``make pnr`` until it meets it. The layout configuration of ``mkb_tag``

@@ -186,6 +186,7 @@ The simulation figures below come from the top-level tests on this tree.
 | Layout of `mkb_split`, routed, both corners | no violation, no negative slack | 0 DRC violations; setup +612.4 ps (slow), +1,074.3 ps (fast); hold +31.7 ps (slow), +2.4 ps (fast); on the tree before its read queue gained SECDED | `make pnr UNIT=mkb_split` |
 | Layout of `mkb_xlat`, routed, both corners | no violation, no negative slack | 0 DRC violations; setup +554.5 ps (slow), +1,063.6 ps (fast); hold +11.7 ps (slow), +33.9 ps (fast); on the tree before its function reset was registered | `make pnr UNIT=mkb_xlat` |
 | Layout of `mkb_db`, routed, both corners | no violation, no negative slack | 0 DRC violations; setup +688.3 ps (slow), +1,311.0 ps (fast); hold +36.8 ps (slow), +50.9 ps (fast) | `make pnr UNIT=mkb_db` |
+| Layout of `mkb_order`, routed, both corners | no violation, no negative slack | 0 DRC violations; setup +276.0 ps (slow), +1,123.3 ps (fast); hold +43.6 ps (slow), +9.6 ps (fast); ports timed from the unit's own clock tree | stages of `make pnr UNIT=mkb_order`, run in two parts |
 | Tracker proofs at 8 tags | pass | 18 of 18 pass on the final tree in about 13 minutes (three at a time): reuse by k-induction, once by k-induction in all-ones mode and bounded at depth 18 in both modes, race (depth 21), timeout liveness and flush (depth 48), two RAM model checks and nine cover points, each reached. Not met for once in completer-abort mode: depth 18 does not cover a whole tag life (69 steps) and the induction does not close there | `make prove`, `make prove-ci` |
 | Ordering proof of `mkb_order` | pass | a posted write at the head leaves within four cycles with credits, k-induction at depth 8 | `make prove-ci` |
 | Mutants | killed, at most two waived | 98 rows: 92 killed, 3 proved equivalent (eqy or a miter from reset), 2 waived with their reasons, 1 survived without a check (M109, its miter at 8 tags undecided), 0 errors; 25 verdicts from an unfinished `make mutants` pass on the tree before the last changes to `mkb_pbuf`, `mkb_err`, `mkb_cfg`, `mkb_split` and `mkb_tag`, the others from earlier runs | `make mutants` |
@@ -283,13 +284,18 @@ Budgets and flows not met or not run:
 - Layout (`make pnr`): `mkb_err` (on the tree before the AER changes),
   `mkb_edit`, `mkb_split` (before its read queue gained SECDED) and
   `mkb_xlat` (before its function reset was registered) are laid out with
-  no router violation and no negative slack at both corners, and so is
-  `mkb_db` on this tree. The first attempts at `mkb_order` (hold repair at
-  its queue macros reached the flow's buffer limit in clock tree synthesis)
-  and `mkb_cfg` (5,924 pins do not fit the die edge at 40 % utilization,
-  now set to 24 %) failed, and neither has been run again. `mkb_rx`,
-  `mkb_pbuf` and `mkb_tx` have not been laid out, nor `mkb_tag` at 64 tags. `mkb_cplbuf` is over the cell budget
-  for a layout.
+  no router violation and no negative slack at both corners, and so are
+  `mkb_db` and `mkb_order` on this tree. `mkb_order`, `mkb_cfg` and
+  `mkb_rx` time their ports from a sink of their own clock tree. Their
+  registers are clocked 316 to 422 ps after the edge at the slow corner,
+  and inputs timed from the `clk` port left 1,476 to 4,330 endpoints per
+  unit short of hold (see `doc/synthesis.rst`).
+  `mkb_cfg` has no layout after two attempts. Its pins did not fit the die
+  at 40 % utilization, and at 24 % hold repair stopped at the flow's buffer
+  limit at -75.0 ps. Its new port budgets have not been run in a layout.
+  A layout of `mkb_rx` with its new budgets has not finished. `mkb_pbuf`
+  and `mkb_tx` have not been laid out, nor `mkb_tag` at 64 tags.
+  `mkb_cplbuf` is over the cell budget for a layout.
 - Netlist checks: the unit netlists of `mkb_err`, `mkb_edit`, `mkb_split`,
   `mkb_tx`, `mkb_db`, `mkb_xlat`, `mkb_order`, `mkb_cfg`, `mkb_rx`,
   `mkb_pbuf`, `mkb_cplbuf` and `mkb_tag` leave reset from X with every

@@ -530,8 +530,9 @@ Clock tree synthesis of its placed design, timed without repair, shows the
 cause found in ``mkb_order``. Each of the 2,170 endpoints that fail at the
 slow corner is a register fed from an input port. With the ports timed
 from a register, the same run leaves no endpoint short of hold at either
-corner. A new ``make pnr UNIT=mkb_rx`` run with these budgets had not
-finished when this was written.
+corner. A new ``make pnr UNIT=mkb_rx`` run with these budgets found no
+hold or setup violation after clock tree synthesis and inserted no hold
+buffer. It had not finished routing when this was written.
 
 ``mkb_cplbuf`` exceeds the 60,000-cell budget and is not meant for
 ``make pnr`` until it meets it. The layout configuration of ``mkb_tag``

@@ -293,7 +293,8 @@ Budgets and flows not met or not run:
   `mkb_cfg` has no layout after two attempts. Its pins did not fit the die
   at 40 % utilization, and at 24 % hold repair stopped at the flow's buffer
   limit at -75.0 ps. Its new port budgets have not been run in a layout.
-  A layout of `mkb_rx` with its new budgets has not finished. `mkb_pbuf`
+  A layout of `mkb_rx` with its new budgets needed no hold buffer after
+  clock tree synthesis (9,378 before) and has not finished routing. `mkb_pbuf`
   and `mkb_tx` have not been laid out, nor `mkb_tag` at 64 tags.
   `mkb_cplbuf` is over the cell budget for a layout.
 - Netlist checks: the unit netlists of `mkb_err`, `mkb_edit`, `mkb_split`,

@@ -289,14 +289,14 @@ Budgets and flows not met or not run:
   `mkb_rx` time their ports from a sink of their own clock tree. Their
   registers are clocked 316 to 422 ps after the edge at the slow corner,
   and inputs timed from the `clk` port left 1,476 to 4,330 endpoints per
-  unit short of hold (see `doc/synthesis.rst`).
-  `mkb_cfg` has no layout after two attempts. Its pins did not fit the die
-  at 40 % utilization, and at 24 % hold repair stopped at the flow's buffer
-  limit at -75.0 ps. Its new port budgets have not been run in a layout.
-  A layout of `mkb_rx` with its new budgets needed no hold buffer after
-  clock tree synthesis (9,378 before) and has not finished routing. `mkb_pbuf`
-  and `mkb_tx` have not been laid out, nor `mkb_tag` at 64 tags.
-  `mkb_cplbuf` is over the cell budget for a layout.
+  unit short of hold (see `doc/synthesis.rst`). `mkb_cfg` has no layout
+  after two attempts. Its pins did not fit the die at 40 % utilization,
+  and at 24 % hold repair stopped at the flow's buffer limit at -75.0 ps.
+  Its new port budgets have not been run in a layout. A layout of `mkb_rx`
+  with its new budgets needed no hold buffer after clock tree synthesis
+  (9,378 before) and has not finished routing. `mkb_pbuf` and `mkb_tx`
+  have not been laid out, nor `mkb_tag` at 64 tags. `mkb_cplbuf` is over
+  the cell budget for a layout.
 - Netlist checks: the unit netlists of `mkb_err`, `mkb_edit`, `mkb_split`,
   `mkb_tx`, `mkb_db`, `mkb_xlat`, `mkb_order`, `mkb_cfg`, `mkb_rx`,
   `mkb_pbuf`, `mkb_cplbuf` and `mkb_tag` leave reset from X with every

@@ -943,20 +943,14 @@ What was not run
 
 The following has not been run, so its results are not known:
 
-* place and route of every unit but ``mkb_err``, ``mkb_edit``,
-  ``mkb_split`` and ``mkb_xlat`` (``make pnr``), so no wire parasitics, clock tree or reset buffering
-  enters their numbers above
-* hold checks and fast-corner setup checks of every unit but ``mkb_err``,
-  ``mkb_edit``, ``mkb_split`` and ``mkb_xlat``
-* ``make synth`` of ``mkb_pbuf`` after its read ready was qualified by its
-  read valid (one more AND on the read admission path)
-* synthesis of ``mkb_top`` as a whole on this tree (both runs above are on
-  the tree before the containment, AER and doorbell changes and before the
-  read request of ``mkb_tx`` moved into its dispatch queue)
-* ``make synth`` of ``mkb_tag`` at 64 tags, the size of its layout
+* place and route (``make pnr``) of ``mkb_rx`` (started, not finished),
+  ``mkb_cfg`` (two failed attempts, its new port budgets not run),
+  ``mkb_pbuf``, ``mkb_tx`` and ``mkb_tag`` at 64 tags, so no wire
+  parasitics, clock tree or reset buffering enters their numbers above,
+  and no hold or fast-corner check was made on them
+* place and route of ``mkb_cplbuf``, which is over the cell budget
 * netlist simulation of the whole design, the top-level smoke test with the
-  netlist of ``mkb_rx``, ``mkb_tx``, ``mkb_pbuf``, ``mkb_cplbuf`` or
-  ``mkb_tag`` in place, and the unit
-  testbenches of ``mkb_tx``, ``mkb_db``, ``mkb_xlat``, ``mkb_order``,
-  ``mkb_cfg``, ``mkb_rx`` and ``mkb_pbuf`` on their netlists (see Netlist
-  simulation)
+  netlist of ``mkb_cplbuf`` or ``mkb_tag`` in place, and the unit
+  testbenches of ``mkb_tag``, ``mkb_cplbuf``, ``mkb_order``, ``mkb_pbuf``
+  and ``mkb_tx`` on their netlists, which read signals inside the unit
+  (see Netlist simulation)

@@ -2243,12 +2243,10 @@ model checks in 18 s and 26 s, the ordering proof in 8 s and the nine cover
 runs in 43 s to 193 s, each reached.
 
 ``make prove-ci`` runs the proofs of ``formal/ci.txt`` two at a time:
-reuse, once, timeout, flush, the two RAM model checks and the ordering
-proof. The once proof in all-ones mode (10 to 14 minutes) and the nine cover
-runs are left to ``make prove`` to keep CI within its 60-minute budget on
-two cores. On the tree before the all-ones proof and its invariants, the CI
-set took 454 s of solver time in a CI run pinned to two cores (reuse 134 s,
-flush 133 s, timeout 113 s, once 60 s).
+reuse, once in both modes, timeout, flush, the two RAM model checks and the
+ordering proof. The nine cover runs are left to ``make prove``. Pinned to
+two otherwise idle cores, the CI set passed in 166 s of wall time, with
+reuse in 95 s and once in all-ones mode in its own run in 76 s.
 
 The induction step of ``mkb_tag_reuse`` did not finish in 25 minutes with
 yices, and ``abc pdr`` did not converge in 10 minutes. With bitwuzla it

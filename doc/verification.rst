@@ -2246,7 +2246,7 @@ runs in 43 s to 193 s, each reached.
 reuse, once in both modes, timeout, flush, the two RAM model checks and the
 ordering proof. The nine cover runs are left to ``make prove``. Pinned to
 two otherwise idle cores, the CI set passed in 166 s of wall time, with
-reuse in 95 s and once in all-ones mode in its own run in 76 s.
+reuse in 95 s and once in all-ones mode in 93 s.
 
 The induction step of ``mkb_tag_reuse`` did not finish in 25 minutes with
 yices, and ``abc pdr`` did not converge in 10 minutes. With bitwuzla it

@@ -159,7 +159,9 @@ The test command is `bash .ci/run`, which runs `make lint`, `make test`,
 `make elab`, `make prove-ci` and `make mutants`, and prints the time of each
 stage. On the final tree it passed (268 checks, among them the whole mutant
 table) in 2,300 s pinned to two otherwise idle cores: 32 s of lint, 1,483 s
-of tests, 53 s of elaboration, 117 s of proofs and 615 s of mutants.
+of tests, 53 s of elaboration, 117 s of proofs and 615 s of mutants. The
+once proof in all-ones mode joined the CI proofs after that run, and the
+proof stage then took 166 s alone on the same cores.
 
 ## Measured results
 

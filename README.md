@@ -287,6 +287,11 @@ Gaps that the specification states:
 
 Budgets and flows not met or not run:
 
+- The exactly-once proof of the tracker in completer-abort mode
+  (`mkb_tag_once`) is bounded at depth 18, short of the 69 steps of a
+  whole tag life at the proofs' timebase, and its induction does not close
+  in that mode. In all-ones mode it is proved by k-induction. So the abort
+  walker case above is not covered by a proof.
 - Cells per unit (`make synth`): `mkb_cplbuf` has 76,465 cells, above the
   60,000 budget, after its second rework (queues, staging and delay in
   register-file macros). It meets the clock with +254.3 ps. The next steps

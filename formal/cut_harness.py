@@ -4,20 +4,16 @@ import json
 import re
 import sys
 
+from miter_common import PLAIN, Rules, escape, header, input_ports, instance, read_ports, vector, write
+
 ports_json, cut_json, top, unit, rules_path, mutant, out_path = sys.argv[1:8]
-PLAIN = re.compile(r"[A-Za-z_][A-Za-z0-9_]*")
 
 # Read the ports of the original copy, then the registers that the cut turned into ports
-module = json.load(open(ports_json))["modules"][top]
-ports = [(name, info["direction"], len(info["bits"])) for name, info in module["ports"].items()]
-inputs = [(name, width) for name, direction, width in ports if direction == "input"]
-outputs = [(name, width) for name, direction, width in ports if direction == "output"]
-if not any(name == "rst_n" for name, _ in inputs):
-    sys.exit("induct: %s has no rst_n input" % unit)
-
+_, inputs, outputs = read_ports(ports_json, top, unit, "induct")
+port_names = {name for name, _ in inputs + outputs}
 cut = json.load(open(cut_json))["modules"][top]["ports"]
 registers = []
-used = {name for name, _, _ in ports}
+used = set(port_names)
 for name, info in sorted(cut.items()):
     if not name.endswith(".q") or info["direction"] != "input":
         continue
@@ -29,38 +25,16 @@ for name, info in sorted(cut.items()):
         plain += "_"
     used.add(plain)
     registers.append((register, plain, len(info["bits"])))
-extra = [name for name in cut if name not in dict((n, 0) for n, _, _ in ports) and
+extra = [name for name in cut if name not in port_names and
          not any(name in (r + ".q", r + ".d", r + ".c") for r, _, _ in registers)]
 if extra:
     sys.exit("induct: unexpected ports of the cut %s: %s" % (unit, ", ".join(extra[:5])))
 
 # Collect the qualifiers, assumptions and relations of this mutant for this module
-qualified = {}
-assumptions = []
-relations = []
-related = set()
-built = {}
-zero_start = False
-for line in open(rules_path):
-    fields = line.rstrip("\n").split("\t")
-    if line.startswith("#") or len(fields) < 5 or fields[0] != mutant or fields[1] != unit:
-        continue
-    if fields[2] == "qualify":
-        if fields[3] not in dict(outputs):
-            sys.exit("induct: %s has no output %s" % (unit, fields[3]))
-        qualified[fields[3]] = fields[4]
-    elif fields[2] == "assume":
-        assumptions.append(fields[4])
-    elif fields[2] == "relate":
-        related.update(fields[3].split(","))
-        relations.append(fields[4])
-    elif fields[2] == "build":
-        related.add(fields[3])
-        built[fields[3]] = fields[4]
-    elif fields[2] == "start" and fields[4] == "zero":
-        zero_start = True
-    elif fields[2] != "param":
-        sys.exit("induct: unknown rule kind %s" % fields[2])
+rules = Rules(rules_path, mutant, unit, ("qualify", "assume", "relate", "build", "start", "param"), "induct", outputs)
+qualified, assumptions, built = rules.qualified, rules.assumptions, rules.built
+relations = [expression for _, expression in rules.relations]
+related = rules.related | set(built)
 missing = related - {plain for _, plain, _ in registers}
 if missing:
     sys.exit("induct: %s has no register %s" % (unit, ", ".join(sorted(missing))))
@@ -68,7 +42,6 @@ if missing:
 # A register that drives several named nets is cut once per name, so tie every bit whose next
 # state comes from the same net to one present bit. Related registers, then internal names, own
 # the bits that they share.
-port_names = {name for name, _, _ in ports}
 registers.sort(key=lambda entry: (entry[1] not in related, entry[0] in port_names, entry[0]))
 owner = {}
 sources = {}
@@ -101,14 +74,6 @@ def present(copy, plain):
     return "first ? %s_%s_own : {%s}" % (copy, plain, tied)
 
 
-def vector(width):
-    return "[%d:0] " % (width - 1) if width > 1 else ""
-
-
-def port(name):
-    return name if PLAIN.fullmatch(name) else "\\%s " % name
-
-
 def gold(expression):
     # Name the original copy's outputs in an expression
     for name, _ in outputs:
@@ -125,18 +90,16 @@ def following(expression):
 
 # The present state is free, shared by both copies for every register that has no relation. In
 # the first cycle, reset is held and both copies share the whole state.
-lines = ["// One-step induction of %s and its mutant %s" % (unit, mutant), "", "module miter_top ("]
-declared = ["    input wire %s%s" % (vector(width), name) for name, width in inputs]
+declared = input_ports(inputs)
 declared.append("    input wire first")
 declared += ["    input wire %sgold_%s_state" % (vector(width), plain) for _, plain, width in registers]
 declared += ["    input wire %sfree_%s" % (vector(width), plain) for _, plain, width in registers
              if plain in related and plain not in built]
-lines.append(",\n".join(declared))
-lines += [");", ""]
+lines = header("// One-step induction of %s and its mutant %s" % (unit, mutant), declared)
 
 # A start rule of zero begins both copies with every register at zero, as the plain miter does
 for _, plain, width in registers:
-    start = "first ? %d'd0 : gold_%s_state" % (width, plain) if zero_start else "gold_%s_state" % plain
+    start = "first ? %d'd0 : gold_%s_state" % (width, plain) if rules.zero_start else "gold_%s_state" % plain
     lines.append("  wire %sgold_%s_own = %s;" % (vector(width), plain, start))
 for _, plain, width in registers:
     lines.append("  wire %sgold_%s = %s;" % (vector(width), plain, present("gold", plain)))
@@ -161,16 +124,14 @@ for _, plain, width in registers:
 lines.append("")
 
 for copy in ("gold", "gate"):
-    connections = ["      .%s(%s)" % (port(name), name) for name, _ in inputs]
-    connections += ["      .%s(%s_%s)" % (port(name), copy, name) for name, _ in outputs]
+    connections = ["      .%s(%s)" % (escape(name), name) for name, _ in inputs]
+    connections += ["      .%s(%s_%s)" % (escape(name), copy, name) for name, _ in outputs]
     for register, plain, _ in registers:
-        connections.append("      .%s(%s_%s)" % (port(register + ".q"), copy, plain))
-        connections.append("      .%s(%s_%s_next)" % (port(register + ".d"), copy, plain))
+        connections.append("      .%s(%s_%s)" % (escape(register + ".q"), copy, plain))
+        connections.append("      .%s(%s_%s_next)" % (escape(register + ".d"), copy, plain))
         if register + ".c" in cut:
-            connections.append("      .%s()" % port(register + ".c"))
-    lines.append("  %s_unit u_%s (" % (copy, copy))
-    lines.append(",\n".join(connections))
-    lines += ["  );", ""]
+            connections.append("      .%s()" % escape(register + ".c"))
+    lines += instance(copy, connections)
 
 # Assume the relations now, or reset in the first cycle, and assert equal outputs after the
 # first cycle, equal next registers, and the relations in the next cycle
@@ -196,6 +157,6 @@ for expression in relations:
 for plain, expression in sorted(built.items()):
     lines.append("    assert (gate_%s_next == %s);" % (plain, following(expression)))
 lines += ["  end", "", "endmodule", ""]
-open(out_path, "w").write("\n".join(lines))
+write(out_path, lines)
 print("induct: %s, %d inputs, %d outputs, %d qualified, %d assumptions, %d registers (%d only aliases), %d related" %
       (unit, len(inputs), len(outputs), len(qualified), len(assumptions), len(registers), len(aliases), len(related)))

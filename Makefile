@@ -5,9 +5,11 @@ BUILD      ?= build
 SEEDS      ?= 1 2 3
 SOAK_SEEDS ?= 1 2 3 4 5 6 7 8 9 10 11 12
 SOAK_ROUNDS ?= 8
+COVERAGE   ?= 1
 UNITS      ?= $(sort $(notdir $(patsubst %/tb.f,%,$(wildcard dv/unit/*/tb.f))))
 PYTHON     ?= python3
 VENV       ?= $(BUILD)/venv
+COUNT      := $(if $(filter 1,$(COVERAGE)),--coverage)
 export TMPDIR ?= /tmp
 
 VERILATOR  ?= verilator
@@ -15,6 +17,7 @@ SLANG      ?= slang
 YOSYS      ?= yosys
 
 .PHONY: all lint test test-unit test-top soak regress elab model prove prove-ci synth synth-top pnr mutants mutants-ci venv clean
+.PHONY: coverage coverage-report
 
 all: lint test elab
 
@@ -29,20 +32,20 @@ lint:
 	@echo "lint: slang on the design with checkers"
 	$(SLANG) -Irtl -f rtl/mkb.f -f rtl/sva.f --top mkb_top -Werror
 
-# Self-checking unit and top-level tests
+# Self-checking unit and top-level tests, built to count line and branch coverage unless COVERAGE=0
 test: test-unit test-top
 
 test-unit:
-	scripts/run_units.sh "$(BUILD)/unit" "$(SEEDS)" $(UNITS)
+	COVERAGE=$(COVERAGE) scripts/run_units.sh "$(BUILD)/unit" "$(SEEDS)" $(UNITS)
 
 test-top: venv
 	$(VENV)/bin/python dv/tests/test_readmodel_unit.py
-	$(VENV)/bin/python dv/run_top.py --build $(BUILD)/top --skip-list dv/regress_only.txt
+	$(VENV)/bin/python dv/run_top.py --build $(BUILD)/top --skip-list dv/regress_only.txt $(COUNT)
 
 # Every unit and top-level test, the ones left out of CI included, outside CI
 regress: test-unit venv
 	$(VENV)/bin/python dv/tests/test_readmodel_unit.py
-	$(VENV)/bin/python dv/run_top.py --build $(BUILD)/top
+	$(VENV)/bin/python dv/run_top.py --build $(BUILD)/top $(COUNT)
 
 # Longer random soak on more seeds, outside CI
 soak: venv
@@ -50,7 +53,7 @@ soak: venv
 	for seed in $(SOAK_SEEDS); do \
 	  echo "soak: seed $$seed, $(SOAK_ROUNDS) rounds"; \
 	  MKB_SOAK_ROUNDS=$(SOAK_ROUNDS) $(VENV)/bin/python dv/run_top.py --build $(BUILD)/top --seed $$seed \
-	    --known-failures /dev/null test_soak test_contain_random || status=1; \
+	    --known-failures /dev/null $(COUNT) test_soak test_contain_random || status=1; \
 	  rm -rf $(BUILD)/soak/seed$$seed; mkdir -p $(BUILD)/soak/seed$$seed; \
 	  cp -r $(BUILD)/top/run/test_soak $(BUILD)/top/run/test_contain_random $(BUILD)/soak/seed$$seed/; \
 	done; \
@@ -68,10 +71,13 @@ $(VENV)/.stamp: dv/requirements.txt
 elab:
 	scripts/elab.sh $(BUILD)/elab
 
-# Line and branch coverage of the unit and top-level runs, outside CI
-.PHONY: coverage
-coverage: venv
-	PYTHON=$(VENV)/bin/python scripts/coverage.sh $(BUILD)/coverage
+# Line, branch and functional coverage of the last make test, then of a new one
+coverage-report: venv
+	SEEDS="$(SEEDS)" UNITS="$(UNITS)" PYTHON=$(VENV)/bin/python scripts/coverage.sh $(BUILD)
+
+coverage:
+	@$(MAKE) --no-print-directory test COVERAGE=1; status=$$?; \
+	$(MAKE) --no-print-directory coverage-report && exit $$status
 
 # Murphi models of the completion protocol
 model:

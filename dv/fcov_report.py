@@ -11,10 +11,15 @@ sys.path.insert(0, str(Path(__file__).resolve().parent))
 from tb.fcov import BINS, FILE_NAME  # noqa: E402
 
 
-def merge(folder):
-    """Sum the bins of every fcov.json below folder; return the totals and the files read."""
+def merge(folders):
+    """Sum the bins of every fcov.json below each folder; return the totals and the files read."""
     totals = {name: 0 for name in BINS}
-    files = sorted(Path(folder).rglob(FILE_NAME))
+    files = []
+    for folder in folders:
+        found = sorted(Path(folder).rglob(FILE_NAME))
+        if not found:
+            raise ValueError("no %s below %s" % (FILE_NAME, folder))
+        files += found
     for path in files:
         counts = json.loads(path.read_text())
         for name, count in counts.items():
@@ -28,24 +33,21 @@ def merge(folder):
 
 def main():
     parser = argparse.ArgumentParser(description="Merge the functional coverage bins of a test run.")
-    parser.add_argument("run", help="run folder, searched for %s files" % FILE_NAME)
+    parser.add_argument("run", nargs="+", help="run folders, each searched for %s files" % FILE_NAME)
     args = parser.parse_args()
 
-    folder = Path(args.run)
-    if not folder.is_dir():
-        print("no run folder %s" % folder)
+    missing = [folder for folder in args.run if not Path(folder).is_dir()]
+    if missing:
+        print("no run folder %s" % ", ".join(missing))
         return 1
     try:
-        totals, files = merge(folder)
-    except (OSError, ValueError) as error:
+        totals, files = merge(args.run)
+    except (OSError, ValueError, AttributeError) as error:
         print("cannot read the coverage files: %s" % error)
-        return 1
-    if not files:
-        print("no %s below %s" % (FILE_NAME, folder))
         return 1
 
     # Print every bin, then the ones never hit
-    print("functional coverage of %d tests below %s" % (len(files), folder))
+    print("functional coverage of %d files in %d run folders" % (len(files), len(args.run)))
     width = max(len(name) for name in BINS)
     for name in BINS:
         print("%-*s %8d" % (width, name, totals[name]))

@@ -103,6 +103,11 @@ def build(build_dir, sources, options, verbose, coverage=False):
     cocotb_tools.runner.MAX_PARALLEL_BUILD_JOBS = int(os.environ.get("MKB_JOBS", 0)) or 4
     runner = get_runner("verilator")
     extra = COVERAGE_ARGS if coverage else []
+
+    # Compile the counting build at -O1, which takes about half the time of the default -Os and runs the
+    # tests as fast, because the Python side sets their pace
+    if coverage:
+        os.environ["MAKEFLAGS"] = (os.environ.get("MAKEFLAGS", "") + " OPT_FAST=-O1").strip()
     runner.build(sources=sources, includes=[str(ROOT / "rtl")], hdl_toplevel="mkb_top",
                  build_args=BUILD_ARGS + extra + options, build_dir=build_dir, timescale=("1ns", "1ps"),
                  always=False, verbose=verbose, log_file=str(Path(build_dir) / "build.log"))
@@ -114,7 +119,7 @@ def run_one(built, build_dir, module, name, seed, verbose, keep_going, coverage=
     test_dir.mkdir(parents=True, exist_ok=True)
     results = test_dir / "results.xml"
     coverage_file = test_dir / "coverage.dat"
-    for stale in (results, coverage_file):
+    for stale in (results, coverage_file, test_dir / "fcov.json"):
         if stale.exists():
             stale.unlink()
     log_file = test_dir / "sim.log"
@@ -180,6 +185,7 @@ def main():
                         help="log every mismatch of a test instead of stopping at the first (it still fails)")
     parser.add_argument("--coverage", action="store_true",
                         help="build with line and branch coverage, each test writes coverage.dat in its run folder")
+    parser.add_argument("--list", action="store_true", help="print the tests that the run would take and stop")
     parser.add_argument("--verbose", action="store_true")
     args = parser.parse_args()
 
@@ -212,7 +218,8 @@ def main():
         print("0 passed, 1 failed")
         return 1
     counts = [(module.stem, list(owner.values()).count(module)) for module in modules]
-    print("test modules: %s" % ", ".join("%s (%d tests)" % item for item in counts if item[1]), flush=True)
+    if not args.list:
+        print("test modules: %s" % ", ".join("%s (%d tests)" % item for item in counts if item[1]), flush=True)
     args.build_dir = str(Path(args.build_dir).resolve())
     names = [("test_" + test[len(SUITE) + 1:]) if test.startswith(SUITE + "/") else test
              for test in args.tests] or list(owner)
@@ -230,11 +237,15 @@ def main():
         unknown += missing
         names = [name for name in names if suite_name(name) not in skipped]
         for label in sorted(skipped):
-            print("left out of this run  %-30s %s" % (label, skipped[label]), flush=True)
+            if not args.list:
+                print("left out of this run  %-30s %s" % (label, skipped[label]), flush=True)
     if unknown:
         print("no such test: %s" % ", ".join(unknown), flush=True)
         print("0 passed, %d failed" % len(names))
         return 1
+    if args.list:
+        print("\n".join(names))
+        return 0
     for module in modules:
         sys.path.insert(0, str(module.parent))
     print("building mkb_top in %s" % args.build_dir, flush=True)

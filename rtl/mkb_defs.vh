@@ -410,6 +410,34 @@
 `define MKB_LOG_SRC           11
 `define MKB_LOG_CODE_W        4
 
+// Event sources of one side, by index in the event vector of mkb_cfg. The peer units are those
+// of the other side's egress that carry this side's requests, the own units those of this
+// side's egress that carry its local completions.
+`define MKB_EVT_SRC_RX         0
+`define MKB_EVT_SRC_XLAT       1
+`define MKB_EVT_SRC_PBUF       2
+`define MKB_EVT_SRC_SPLIT      3
+`define MKB_EVT_SRC_PEER_EDIT  4
+`define MKB_EVT_SRC_PEER_ORDER 5
+`define MKB_EVT_SRC_PEER_TX    6
+`define MKB_EVT_SRC_TAG        7
+`define MKB_EVT_SRC_CPLBUF     8
+`define MKB_EVT_SRC_OWN_EDIT   9
+`define MKB_EVT_SRC_OWN_ORDER  10
+`define MKB_EVT_SRC_OWN_TX     11
+
+// Log sources of one side, by index in the log vectors of mkb_cfg. The receive parser has two.
+`define MKB_LOG_SRC_RX         0
+`define MKB_LOG_SRC_XLAT       2
+`define MKB_LOG_SRC_SPLIT      3
+`define MKB_LOG_SRC_TAG        4
+`define MKB_LOG_SRC_PEER_EDIT  5
+`define MKB_LOG_SRC_PEER_ORDER 6
+`define MKB_LOG_SRC_PEER_TX    7
+`define MKB_LOG_SRC_OWN_EDIT   8
+`define MKB_LOG_SRC_OWN_ORDER  9
+`define MKB_LOG_SRC_OWN_TX     10
+
 // UR and CA events by request kind, mkb_cfg to mkb_err
 `define MKB_REJ_N             4
 `define MKB_REJ_UR_NP         0

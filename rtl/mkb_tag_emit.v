@@ -247,12 +247,15 @@ module mkb_tag_emit #(
 
   // Pass the chain on from the answered entry. A successor not allocated yet
   // is handed over at its allocation, which reads the flag left here.
+  wire originator_down = ingress_down || ingress_down_reg;
   wire read_last = ent_last[read_index];
   wire read_linked = ent_next_valid[read_index];
   wire read_go = read_valid_reg && !read_last;
   // A successor link that cannot be corrected is not followed, because it
-  // could name the tag of another read
-  wire abort_push = read_go && read_linked && !link_uncor && (read_abort || read_lost);
+  // could name the tag of another read. No walk is queued while the
+  // originator is down, because its entries are being marked then.
+  wire abort_push = read_go && read_linked && !link_uncor && (read_abort || read_lost) &&
+      !originator_down;
   assign read_next = link_rdata;
   assign advance_fire = read_go && read_linked && !link_uncor && !read_abort && !read_drop;
   assign read_hand = read_go && !read_linked;
@@ -272,8 +275,11 @@ module mkb_tag_emit #(
   // Read the successor link with the tag the walker loads next
   assign walk_raddr = walk_more ? walk_rdata : abort_fifo_reg[abort_head_reg];
 
+  // Clear the walks while the originator is down. The down event cancels or
+  // orphans every entry they would reach, and a cancelled tag can be handed
+  // to a read of the next link before a lagging walk gets to it.
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n || originator_down) begin
       walk_valid_reg  <= 1'b0;
       abort_head_reg  <= 2'd0;
       abort_count_reg <= 3'd0;
@@ -323,7 +329,6 @@ module mkb_tag_emit #(
 
   // Answers without tags are discarded while the originator is down and in
   // the cycle after, since they belong to reads of the old link
-  wire originator_down = ingress_down || ingress_down_reg;
   wire notag_keep = notag_fire && !originator_down;
   wire notag_expired = notag_keep && alloc_rec[`MKB_TA_EXPIRED];
   wire [1:0] em_tail = em_head_reg + em_count_reg[1:0];

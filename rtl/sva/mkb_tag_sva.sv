@@ -428,6 +428,52 @@ module mkb_tag_sva #(
       (forced_vec[meet_tag] && timed_vec[meet_tag]))
   else $error("tag %0d left owing bytes past its timeout", meet_tag);
 
+  // Every abort walk stays on the read it was queued for. Each allocation
+  // takes the read number of its chain, a queued walk keeps the number of
+  // the read whose answer queued it, and a walked entry must still carry it.
+  // A tag released and handed to another read gets a new number, so a walk
+  // that lags behind an originator link-down cannot touch it unseen.
+  int unsigned chain_of[N];
+  int unsigned chain_total;
+  int unsigned walk_queue[4];
+  int unsigned walk_chain;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || !reset_seen) begin
+      chain_total <= 0;
+    end else begin
+      if (alloc_fire) begin
+        chain_of[alloc_tag] <= s_alloc_rec[`MKB_TA_FIRST] ? chain_total + 1 :
+            chain_of[s_alloc_rec[`MKB_TA_PREV]];
+        if (s_alloc_rec[`MKB_TA_FIRST]) chain_total <= chain_total + 1;
+      end
+      if (u_emit.abort_push) begin
+        walk_queue[2'(u_emit.abort_head_reg+u_emit.abort_count_reg[1:0])] <=
+            chain_of[u_emit.read_tag_reg];
+      end
+      if (u_emit.abort_pop) walk_chain <= walk_queue[u_emit.abort_head_reg];
+    end
+  end
+
+  a_walk_chain :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      !u_emit.walk_valid_reg || chain_of[u_emit.walk_tag_reg] == walk_chain)
+  else
+    $error(
+        "abort walk of read %0d reached tag %0d, which belongs to read %0d",
+        walk_chain,
+        u_emit.walk_tag_reg,
+        chain_of[u_emit.walk_tag_reg]
+    );
+
+  // Entries behind an aborted answer are held until the walk reaches them
+  a_walk_held :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      !u_emit.walk_valid_reg || state_of(
+      u_emit.walk_tag_reg
+  ) != ST_IDLE)
+  else $error("abort walk reached idle tag %0d", u_emit.walk_tag_reg);
+
 endmodule
 /* verilator lint_on UNUSEDSIGNAL */
 

@@ -1877,6 +1877,215 @@ module tb_mkb_tag;
     directed_end("tag_down_pulse_record");
   endtask
 
+  // Stale abort walks after a short originator link-down. Every tag but
+  // those of four reads of sixteen steps is pending, and the reads are
+  // aborted at their first step, last one first, so the walker lags by about
+  // 60 cycles. The originator goes down for a few cycles with the walks
+  // queued. The cancelled steps are dropped at the queue head, their tags go
+  // to reads of the new link, and each of those must be answered in full.
+  // The abort queue is read from the design only to time the down event.
+  localparam int RACE_READS = 4;
+  localparam int RACE_STEPS = 16;
+  localparam int RACE_FILL = 256 - RACE_READS * RACE_STEPS;
+  localparam int RACE_FRESH = RACE_READS * (RACE_STEPS - 1);
+
+  task automatic directed_walker_down_race(int down_cycles);
+    string name = $sformatf("tag_walker_down_race, %0d-cycle down", down_cycles);
+    int fillers[RACE_FILL];
+    int chain[RACE_READS][RACE_STEPS];
+    int head_key[256];
+    int step_of[256];
+    int old_queue[$];
+    int fresh_tag[RACE_FRESH];
+    bit fresh_left[RACE_FRESH];
+    bit fresh_hit[RACE_FRESH];
+    bit fresh_answered[RACE_FRESH];
+    int fresh_of[256];
+    int made = 0;
+    int reissued = 0;
+    int cancel_hits = 0;
+    int unexp0, accepts0;
+    int waited;
+    int alloc_from;
+    longint down_at;
+    directed_start(name);
+    cpl_mode = 1'b0;
+    foreach (head_key[k]) head_key[k] = -1;
+    foreach (step_of[k]) step_of[k] = -1;
+    foreach (fresh_of[k]) fresh_of[k] = -1;
+    unexp0 = unexp_events;
+
+    // Fill the table with pending single-step reads
+    for (int k = 0; k < RACE_FILL; k++) read_one('h100 + k, 64, fillers[k]);
+    for (int k = 0; k < RACE_FILL; k += 2) begin
+      s_dep_valid = 2'b11;
+      s_dep_tag   = {8'(fillers[k+1]), 8'(fillers[k])};
+      tick();
+    end
+    s_dep_valid = 2'b00;
+
+    // Reserve the four chains and send out their first steps only
+    for (int r = 0; r < RACE_READS; r++) begin
+      for (int s = 0; s < RACE_STEPS; s++) begin
+        give_alloc(sub_record(
+                   'h300 + r,
+                   64 * s,
+                   64,
+                   64 * (RACE_STEPS - s),
+                   s == 0,
+                   s == RACE_STEPS - 1,
+                   s > 0 ? chain[r][s-1] : 0,
+                   int'(now_stamp)
+                   ), chain[r][s]);
+        step_of[chain[r][s]] = s;
+        if (s == 0) head_key[chain[r][s]] = 'h300 + r;
+        else old_queue.push_back(chain[r][s]);
+      end
+    end
+    for (int r = 0; r < RACE_READS; r++) pulse_dep(chain[r][0]);
+    tick(6);
+    check(free_count == 9'd0, $sformatf("%0d tags left idle with the table full", free_count));
+
+    // Fail the first steps with UR, last read first
+    for (int r = RACE_READS - 1; r >= 0; r--) send_cpl(0, chain[r][0], 1, 64, 0, 0);
+    waited = 0;
+    while (u_dut.u_emit.abort_count_reg < 3'd3 && waited < 200) begin
+      tick();
+      waited++;
+    end
+    check(waited < 200, "abort walks never queued behind the walker");
+
+    // Take the originator down with the walks queued
+    down_at = cycle;
+    ingress_down = 1'b1;
+    tick(down_cycles);
+    ingress_down = 1'b0;
+    tick();
+    alloc_from = int'(cycle - down_at);
+    $display("tb_mkb_tag: originator down for %0d cycles, %0d cycles after the last abort",
+             down_cycles, waited);
+
+    // Drop the cancelled steps at the queue head and hand their tags to new
+    // reads. Even reads leave at once and odd ones wait past the walker.
+    while (cycle < down_at + 300) begin
+      s_alloc_valid  = 1'b0;
+      s_dep_valid    = 2'b00;
+      s_npdrop_valid = 1'b0;
+      if (cycle >= down_at + 3 && old_queue.size() > 0) begin
+        check(cancel_vec[old_queue[0]], $sformatf(
+              "step %0d (tag %0d) of a read of the old link not cancelled",
+              step_of[old_queue[0]],
+              old_queue[0]
+              ));
+        s_npdrop_valid = 1'b1;
+        s_npdrop_tag   = 8'(old_queue.pop_front());
+      end
+      for (int f = 0; f < made; f++) begin
+        if (cancel_vec[fresh_tag[f]] && !fresh_hit[f]) begin
+          fresh_hit[f] = 1'b1;
+          cancel_hits++;
+          check(1'b0, $sformatf(
+                "tag %0d of new read %0d cancelled %0d cycles after the down",
+                fresh_tag[f],
+                f,
+                cycle - down_at
+                ));
+        end
+        if (f % 2 == 0 && !fresh_left[f] && s_dep_valid == 2'b00 && !cancel_vec[fresh_tag[f]]) begin
+          s_dep_valid  = 2'b01;
+          s_dep_tag    = 16'(fresh_tag[f]);
+          fresh_left[f] = 1'b1;
+        end
+      end
+      if (made < RACE_FRESH) begin
+        s_alloc_rec   = sub_record('h400 + made, 0, 64, 64, 1'b1, 1'b1, 0, int'(now_stamp));
+        s_alloc_valid = 1'b1;
+        #1;
+        if (s_alloc_ready) begin
+          fresh_tag[made] = int'(s_alloc_tag);
+          fresh_of[fresh_tag[made]] = made;
+          if (step_of[fresh_tag[made]] > 0) reissued++;
+          made++;
+        end
+      end
+      tick();
+    end
+    s_alloc_valid  = 1'b0;
+    s_dep_valid    = 2'b00;
+    s_npdrop_valid = 1'b0;
+    check(made == RACE_FRESH, $sformatf("%0d of %0d new reads got tags", made, RACE_FRESH));
+    check(reissued > 0, "no tag of a walked read was handed out again, case not reached");
+    $display("tb_mkb_tag: %0d tags of walked reads handed out again from cycle %0d after the down",
+             reissued, alloc_from);
+
+    // Send out the waiting reads, or drop them if cancelled, and answer all
+    for (int f = 0; f < made; f++) begin
+      if (!fresh_left[f]) begin
+        if (cancel_vec[fresh_tag[f]]) begin
+          pulse_drop(fresh_tag[f]);
+          continue;
+        end
+        pulse_dep(fresh_tag[f]);
+        fresh_left[f] = 1'b1;
+      end
+    end
+    accepts0 = accepts_seen;
+    for (int f = 0; f < made; f++) begin
+      if (fresh_left[f]) send_cpl(0, fresh_tag[f], 0, 64, 0, 16);
+    end
+    tick(8);
+    check(accepts_seen - accepts0 == made, $sformatf(
+          "%0d of %0d completions of new reads accepted", accepts_seen - accepts0, made));
+
+    // One data record per new read, and only failures or drops of the old
+    // first steps besides
+    wait_records(made + RACE_READS, 400);
+    while (em_log.size() > 0) begin
+      logic [`MKB_EM_W-1:0] rec = em_log.pop_front();
+      int slot = int'(rec[`MKB_EM_SLOT]);
+      int f = fresh_of[slot];
+      void'(em_log_cycle.pop_front());
+      if (f >= 0 && int'(rec[`MKB_EM_RID]) == 'h400 + f) begin
+        check(
+            !fresh_answered[f] && rec[`MKB_EM_KIND] == `MKB_EMK_DATA &&
+                  rec[`MKB_EM_STATUS] == `MKB_CPL_SC,
+            $sformatf(
+            "new read %0d on tag %0d answered with kind %0d status %0d",
+            f,
+            slot,
+            rec[`MKB_EM_KIND],
+            rec[`MKB_EM_STATUS]
+            ));
+        fresh_answered[f] = 1'b1;
+      end else begin
+        check(
+            head_key[slot] >= 0 && int'(rec[`MKB_EM_RID]) == head_key[slot] &&
+                  (rec[`MKB_EM_KIND] == `MKB_EMK_DROP ||
+                   (rec[`MKB_EM_KIND] == `MKB_EMK_FAIL && rec[`MKB_EM_STATUS] == `MKB_CPL_UR)),
+            $sformatf(
+            "record of tag %0d, rid %0h, kind %0d, for no open read",
+            slot,
+            rec[`MKB_EM_RID],
+            rec[`MKB_EM_KIND]
+            ));
+        if (head_key[slot] >= 0) head_key[slot] = -1;
+      end
+      if (!rec[`MKB_EM_NOSLOT]) pulse_free(slot);
+    end
+    for (int f = 0; f < made; f++) begin
+      check(fresh_answered[f], $sformatf("new read %0d on tag %0d never answered", f, fresh_tag[f]
+            ));
+    end
+    check(cancel_hits == 0, $sformatf("%0d new reads cancelled by a stale walk", cancel_hits));
+
+    // The fillers are orphans now, and their late completions free them
+    for (int k = 0; k < RACE_FILL; k++) send_cpl(k % 2, fillers[k], 0, 64, 0, 16);
+    tick(10);
+    check(em_log.size() == 0, "answer sent for a read of the downed originator");
+    check(unexp_events == unexp0, $sformatf("%0d unexpected completions", unexp_events - unexp0));
+    directed_end(name);
+  endtask
+
   // Case 2: peer link-down with the answer of a two-step read blocked
   task automatic directed_blocked_answer(bit mode);
     longint at;
@@ -3039,6 +3248,7 @@ module tb_mkb_tag;
     directed_originator_down();
     directed_down_pulse_alloc();
     directed_down_pulse_record();
+    for (int n = 1; n <= 3; n++) directed_walker_down_race(n);
     directed_blocked_answer(1'b0);
     directed_blocked_answer(1'b1);
     directed_fast_rearm();

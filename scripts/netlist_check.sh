@@ -41,8 +41,9 @@ for unit in "${units[@]}"; do
   netlist=$synth_out/$unit/results/asap7/$unit/base/1_2_yosys.v
 
   # Synthesize unless the netlist is newer than the unit's own sources, the shared modules and the flow files
+  # Layout configurations under syn/pnr are skipped, because unit synthesis never reads them.
   if [[ ! -s $netlist ]] || [[ -n $(find rtl/"$unit".v rtl/"$unit"_*.v rtl/mkb_secded_*.v rtl/mkb_ram_*.v \
-    rtl/*.vh syn -newer "$netlist" -type f 2>/dev/null | head -1) ]]; then
+    rtl/*.vh syn -path syn/pnr -prune -o -type f -newer "$netlist" -print 2>/dev/null | head -1) ]]; then
     echo "netlist check: $unit: synthesizing with scripts/synth.sh"
     if ! scripts/synth.sh "$synth_out" "$unit" >"$dir/synth.log" 2>&1; then
       echo "netlist check: $unit: scripts/synth.sh reported a failure (see $dir/synth.log)"

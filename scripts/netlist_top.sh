@@ -51,8 +51,9 @@ for unit in "${units[@]}"; do
     echo "netlist top: $unit: no netlist at $netlist (run scripts/synth.sh $synth_out $unit)"
     results+=("$unit: FAILED (no netlist)"); status=1; continue
   fi
-  newer=$(find rtl/"$unit".v rtl/"$unit"_*.v rtl/mkb_secded_*.v rtl/mkb_ram_*.v rtl/*.vh syn -type f \
-    -newer "$netlist" 2>/dev/null | head -3 | tr '\n' ' ')
+  # Layout configurations under syn/pnr are skipped, because unit synthesis never reads them
+  newer=$(find rtl/"$unit".v rtl/"$unit"_*.v rtl/mkb_secded_*.v rtl/mkb_ram_*.v rtl/*.vh syn -path syn/pnr -prune \
+    -o -type f -newer "$netlist" -print 2>/dev/null | head -3 | tr '\n' ' ')
   if [[ -n $newer ]]; then
     echo "netlist top: $unit: netlist is older than $newer(run scripts/synth.sh $synth_out $unit)"
     results+=("$unit: FAILED (stale netlist)"); status=1; continue

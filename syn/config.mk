@@ -25,6 +25,16 @@ else
   UNIT_FILES   := $(notdir $(wildcard $(RTL_DIR)/$(DESIGN_NAME).v $(RTL_DIR)/$(DESIGN_NAME)_*.v)) $(WRAPPERS)
 endif
 export VERILOG_FILES        = $(addprefix $(RTL_DIR)/,$(UNIT_FILES))
+
+# Completion buffer parts
+# A part synthesized or laid out on its own gets the parameters that rtl/mkb_cplbuf.v gives
+# its instance, because its defaults differ. Keep these in step with that file.
+PART_PARAMS_mkb_cplbuf_column = COLUMN 0 DEPTH 10 HOLD_AT 5
+PART_PARAMS_mkb_cplbuf_emit   = PL_DEPTH 12 CP_DEPTH 8
+PART_PARAMS_mkb_cplbuf_out    = PL_DEPTH 12 CP_DEPTH 8
+ifneq ($(PART_PARAMS_$(DESIGN_NAME)),)
+  export VERILOG_TOP_PARAMS = $(PART_PARAMS_$(DESIGN_NAME))
+endif
 export VERILOG_INCLUDE_DIRS = $(RTL_DIR)
 export VERILOG_DEFINES      = -DSYNTHESIS
 export SDC_FILE             = $(SYN_DIR)/constraint.sdc

@@ -1,0 +1,17 @@
+# Markab-NTB mkb_cplbuf_emit layout constraints
+
+source [file join $::env(MKB_SYN_DIR) constraint.sdc]
+
+# Port budgets from the part clock tree
+# Time the ports from the write clock of the first macro of the record queue, as the mkb_order
+# layout does. Every port of the part is a port of mkb_cplbuf or a net between its parts, and
+# either end sits on the same balanced tree. The minimum input delay keeps the neighbour's
+# clock-to-output delay of 40 ps. Before clock tree synthesis the pin sits on the ideal clock
+# and adds nothing.
+set reference_pin [get_pins {u_records.g_rf64.g_tile[0].u_macro/wclk}]
+set input_delay_min_tree 40
+
+set_input_delay -max $input_delay_max -clock clk -reference_pin $reference_pin $data_inputs
+set_input_delay -min $input_delay_min_tree -clock clk -reference_pin $reference_pin $data_inputs
+set_output_delay -max $output_delay_max -clock clk -reference_pin $reference_pin [all_outputs]
+set_output_delay -min $output_delay_min -clock clk -reference_pin $reference_pin [all_outputs]

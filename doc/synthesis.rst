@@ -534,10 +534,80 @@ corner. A new ``make pnr UNIT=mkb_rx`` run with these budgets found no
 hold or setup violation after clock tree synthesis and inserted no hold
 buffer. It had not finished routing when this was written.
 
-``mkb_cplbuf`` exceeds the 60,000-cell budget and is not meant for
-``make pnr`` until it meets it. The layout configuration of ``mkb_tag``
-sets 64 tags. Its synthesis and floorplan stages were run (see the
-tracker results above), and the layout itself has not been run.
+The layout configuration of ``mkb_tag`` sets 64 tags. Its synthesis and
+floorplan stages were run (see the tracker results above), and the layout
+itself has not been run.
+
+Completion buffer by parts
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``mkb_cplbuf`` has 76,465 cells after two reworks, more than the 60,000
+cells that a layout may take on these machines, so ``make pnr`` lays it out
+by its parts. ``make synth`` still synthesizes and times the unit whole.
+Each part is one submodule of ``rtl/mkb_cplbuf.v`` with its own
+configuration and constraint file in ``syn/pnr/<part>/``, built like those
+of the units, and you lay it out with::
+
+   make pnr UNIT=mkb_cplbuf_column
+
+Every part is well within the budget on its own, so each one is a run of
+its own. The four granule columns are instances of ``mkb_cplbuf_column``
+that differ only in ``COLUMN``, the constant with which the column number
+of each write and read-ahead is compared. One layout of the module at
+``COLUMN`` 0 therefore stands for all four.
+
+A part synthesized or laid out alone gets the parameters that
+``rtl/mkb_cplbuf.v`` sets on its instance. ``syn/config.mk`` passes them
+as ``VERILOG_TOP_PARAMS`` for the three parts that have parameters, because
+the defaults of the emitter and the output stage (``PL_DEPTH`` 8) differ
+from the unit's (12). These values must be kept in step with
+``rtl/mkb_cplbuf.v``. A unit layout sets none of them.
+
+.. list-table:: Completion buffer parts
+   :header-rows: 1
+   :widths: 20 32 10 10 28
+
+   * - Part
+     - Contents
+     - Cells
+     - Setup slack
+     - Ports timed from
+   * - mkb_cplbuf_fill
+     - Completion lanes, granule merge and the delay ring
+     - 20,130
+     - +625.9
+     - ``u_delay.g_rf64.g_tile[0].u_macro/wclk``
+   * - mkb_cplbuf_column
+     - One granule column with its write queue, SECDED and RAM
+       macros (four instances)
+     - 7,405
+     - +1029.2
+     - ``u_queue_a.g_rf64.g_tile[0].u_macro/wclk``
+   * - mkb_cplbuf_emit
+     - Emitter with record queue, staging and slot rotation
+     - 21,941
+     - +250.2
+     - ``u_records.g_rf64.g_tile[0].u_macro/wclk``
+   * - mkb_cplbuf_out
+     - Payload line queue and completion record store
+     - 5,298
+     - +878.6
+     - ``u_lines.g_rf64.g_tile[0].u_macro/wclk``
+
+The cell counts and the worst setup slack (in picoseconds, slow corner,
+unplaced netlist) were measured by ``scripts/synth.sh``, the script of
+``make synth``, with the part named (``scripts/synth.sh build/synth
+mkb_cplbuf_fill``) on this tree. Together with four columns the parts have
+76,989 cells, about 500 more than the unit, because the netlists of the
+parts keep logic that the unit's synthesis shares or removes across part
+boundaries.
+
+The constraint files time the ports from the write clock of a queue macro
+of the part, as the ``mkb_order`` layout does. Every port of a part is a
+port of ``mkb_cplbuf`` or a net between two parts, and both ends of such a
+net are on the same balanced clock tree. A net between two parts gets the
+500 ps port budget at each end, which is stricter than inside the unit,
+where ``make synth`` times the whole path.
 
 Whole design
 ------------

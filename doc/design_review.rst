@@ -16,6 +16,7 @@ a down event, and R32 by reading the tracker after a one-cycle hot reset
 pulse. R33 was found by reading the error path of the old link's posted
 writes, R34 by the soak replays of a hot reset with reads in flight, and
 R35 by the tracker proofs, and R36 by a replay of the random soak test.
+R39 was found by reading the tree.
 Each finding below has its failing
 case, its severity, the fix that is now in the specification, and the test
 or run that covers it. A finding whose test does not exist yet says so.
@@ -495,3 +496,26 @@ or run that covers it. A finding whose test does not exist yet says so.
        the link, and a ``PEER_DROP`` check in every phase, which fails
        without the fix); top-level ``soak_seed_8_round_8`` (in ``make
        regress``).
+   * - R39
+     - The counter unit picked the splitter's errors of an old-link write by
+       fixed numbers, event source 3 and log source 2, that had to follow
+       the order of the event and log lists built in ``mkb_top``, and no
+       check tied them together. The log number was already wrong: the
+       receive side has two log sources, so source 2 is translation. When
+       an old write's UR left in the cycle of a current UR logged by
+       translation, the old write's log was not flagged old, the current
+       one was, and the header log took the old write's header.
+     - low
+     - Every event and log source has a named index in ``mkb_defs.vh``.
+       ``mkb_top`` places each source by its name, and ``mkb_cfg_count``
+       picks the splitter's event and log by name. The bound checkers of
+       ``mkb_cfg_count`` and ``mkb_err`` assert that an old-link event of
+       the splitter reaches no status, AER bit or message, that exactly its
+       log is flagged old, and that a flagged log sets nothing and never
+       becomes the header log.
+     - Unit test of mkb_cfg (an old write's log beside a current UR logged
+       by translation, which fails without the fix); bound checks
+       ``assert_old_event_hidden``, ``assert_old_log_flag`` and
+       ``assert_header_not_old`` with their neighbours, which fire on
+       copies with the lists reordered, the old numbers restored or the
+       flag ignored.

@@ -34,13 +34,13 @@ module mkb_cfg_count (
 
   // Translation reports UR and CA of non-posted requests only, the other sources those of
   // posted requests
-  localparam REQUEST_SOURCE = 1;
+  localparam REQUEST_SOURCE = `MKB_EVT_SRC_XLAT;
 
   // The splitter reports the errors of posted writes as they leave the posted buffer. Those of a
   // write received before the side's last function reset are counted and logged only, so they
   // reach neither the function's status nor AER. Internal errors keep their usual path.
-  localparam POSTED_SOURCE = 3;
-  localparam POSTED_LOG_SOURCE = 2;
+  localparam POSTED_SOURCE = `MKB_EVT_SRC_SPLIT;
+  localparam POSTED_LOG_SOURCE = `MKB_LOG_SRC_SPLIT;
   localparam [`MKB_EVT_N-1:0] ONE_EVENT = 1;
   localparam [`MKB_EVT_N-1:0] OLD_WRITE_EVENTS = (ONE_EVENT << `MKB_EVT_UR) |
       (ONE_EVENT << `MKB_EVT_CA) | (ONE_EVENT << `MKB_EVT_BAR0_DROP) |

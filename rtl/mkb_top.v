@@ -1503,6 +1503,106 @@ module mkb_top (
       .m_log_hdr(log_tx_b_hdr)
   );
 
+  // Place the event and log sources of side A
+  wire [`MKB_EVT_SRC*`MKB_EVT_N-1:0] evt_a;
+  wire [`MKB_LOG_SRC-1:0] log_a_valid;
+  wire [`MKB_LOG_SRC*`MKB_LOG_CODE_W-1:0] log_a_code;
+  wire [`MKB_LOG_SRC*`MKB_HDR_W-1:0] log_a_hdr;
+
+  assign evt_a[`MKB_EVT_SRC_RX*`MKB_EVT_N+:`MKB_EVT_N] = evt_rx_a;
+  assign evt_a[`MKB_EVT_SRC_XLAT*`MKB_EVT_N+:`MKB_EVT_N] = evt_xlat_a;
+  assign evt_a[`MKB_EVT_SRC_PBUF*`MKB_EVT_N+:`MKB_EVT_N] = evt_pbuf_a2b;
+  assign evt_a[`MKB_EVT_SRC_SPLIT*`MKB_EVT_N+:`MKB_EVT_N] = evt_split_a2b;
+  assign evt_a[`MKB_EVT_SRC_PEER_EDIT*`MKB_EVT_N+:`MKB_EVT_N] = evt_edit_b;
+  assign evt_a[`MKB_EVT_SRC_PEER_ORDER*`MKB_EVT_N+:`MKB_EVT_N] = evt_order_b;
+  assign evt_a[`MKB_EVT_SRC_PEER_TX*`MKB_EVT_N+:`MKB_EVT_N] = evt_tx_b;
+  assign evt_a[`MKB_EVT_SRC_TAG*`MKB_EVT_N+:`MKB_EVT_N] = evt_tag_b2a;
+  assign evt_a[`MKB_EVT_SRC_CPLBUF*`MKB_EVT_N+:`MKB_EVT_N] = evt_cplbuf_b2a;
+  assign evt_a[`MKB_EVT_SRC_OWN_EDIT*`MKB_EVT_N+:`MKB_EVT_N] = evt_edit_a_local;
+  assign evt_a[`MKB_EVT_SRC_OWN_ORDER*`MKB_EVT_N+:`MKB_EVT_N] = evt_order_a_local;
+  assign evt_a[`MKB_EVT_SRC_OWN_TX*`MKB_EVT_N+:`MKB_EVT_N] = evt_tx_a_local;
+
+  assign log_a_valid[`MKB_LOG_SRC_RX+:2] = log_rx_a_valid;
+  assign log_a_code[`MKB_LOG_SRC_RX*`MKB_LOG_CODE_W+:2*`MKB_LOG_CODE_W] = log_rx_a_code;
+  assign log_a_hdr[`MKB_LOG_SRC_RX*`MKB_HDR_W+:2*`MKB_HDR_W] = log_rx_a_hdr;
+  assign log_a_valid[`MKB_LOG_SRC_XLAT] = log_xlat_a_valid;
+  assign log_a_code[`MKB_LOG_SRC_XLAT*`MKB_LOG_CODE_W+:`MKB_LOG_CODE_W] = log_xlat_a_code;
+  assign log_a_hdr[`MKB_LOG_SRC_XLAT*`MKB_HDR_W+:`MKB_HDR_W] = log_xlat_a_hdr;
+  assign log_a_valid[`MKB_LOG_SRC_SPLIT] = log_split_a2b_valid;
+  assign log_a_code[`MKB_LOG_SRC_SPLIT*`MKB_LOG_CODE_W+:`MKB_LOG_CODE_W] = log_split_a2b_code;
+  assign log_a_hdr[`MKB_LOG_SRC_SPLIT*`MKB_HDR_W+:`MKB_HDR_W] = log_split_a2b_hdr;
+  assign log_a_valid[`MKB_LOG_SRC_TAG] = log_tag_b2a_valid;
+  assign log_a_code[`MKB_LOG_SRC_TAG*`MKB_LOG_CODE_W+:`MKB_LOG_CODE_W] = log_tag_b2a_code;
+  assign log_a_hdr[`MKB_LOG_SRC_TAG*`MKB_HDR_W+:`MKB_HDR_W] = log_tag_b2a_hdr;
+  assign log_a_valid[`MKB_LOG_SRC_PEER_EDIT] = log_edit_b_valid & ~log_edit_b_local;
+  assign log_a_code[`MKB_LOG_SRC_PEER_EDIT*`MKB_LOG_CODE_W+:`MKB_LOG_CODE_W] = log_edit_b_code;
+  assign log_a_hdr[`MKB_LOG_SRC_PEER_EDIT*`MKB_HDR_W+:`MKB_HDR_W] = log_edit_b_hdr;
+  assign log_a_valid[`MKB_LOG_SRC_PEER_ORDER] = log_order_b_valid & ~log_order_b_local;
+  assign log_a_code[`MKB_LOG_SRC_PEER_ORDER*`MKB_LOG_CODE_W+:`MKB_LOG_CODE_W] = log_order_b_code;
+  assign log_a_hdr[`MKB_LOG_SRC_PEER_ORDER*`MKB_HDR_W+:`MKB_HDR_W] = log_order_b_hdr;
+  assign log_a_valid[`MKB_LOG_SRC_PEER_TX] = log_tx_b_valid & ~log_tx_b_local;
+  assign log_a_code[`MKB_LOG_SRC_PEER_TX*`MKB_LOG_CODE_W+:`MKB_LOG_CODE_W] = log_tx_b_code;
+  assign log_a_hdr[`MKB_LOG_SRC_PEER_TX*`MKB_HDR_W+:`MKB_HDR_W] = log_tx_b_hdr;
+  assign log_a_valid[`MKB_LOG_SRC_OWN_EDIT] = log_edit_a_valid & log_edit_a_local;
+  assign log_a_code[`MKB_LOG_SRC_OWN_EDIT*`MKB_LOG_CODE_W+:`MKB_LOG_CODE_W] = log_edit_a_code;
+  assign log_a_hdr[`MKB_LOG_SRC_OWN_EDIT*`MKB_HDR_W+:`MKB_HDR_W] = log_edit_a_hdr;
+  assign log_a_valid[`MKB_LOG_SRC_OWN_ORDER] = log_order_a_valid & log_order_a_local;
+  assign log_a_code[`MKB_LOG_SRC_OWN_ORDER*`MKB_LOG_CODE_W+:`MKB_LOG_CODE_W] = log_order_a_code;
+  assign log_a_hdr[`MKB_LOG_SRC_OWN_ORDER*`MKB_HDR_W+:`MKB_HDR_W] = log_order_a_hdr;
+  assign log_a_valid[`MKB_LOG_SRC_OWN_TX] = log_tx_a_valid & log_tx_a_local;
+  assign log_a_code[`MKB_LOG_SRC_OWN_TX*`MKB_LOG_CODE_W+:`MKB_LOG_CODE_W] = log_tx_a_code;
+  assign log_a_hdr[`MKB_LOG_SRC_OWN_TX*`MKB_HDR_W+:`MKB_HDR_W] = log_tx_a_hdr;
+
+  // Place the event and log sources of side B
+  wire [`MKB_EVT_SRC*`MKB_EVT_N-1:0] evt_b;
+  wire [`MKB_LOG_SRC-1:0] log_b_valid;
+  wire [`MKB_LOG_SRC*`MKB_LOG_CODE_W-1:0] log_b_code;
+  wire [`MKB_LOG_SRC*`MKB_HDR_W-1:0] log_b_hdr;
+
+  assign evt_b[`MKB_EVT_SRC_RX*`MKB_EVT_N+:`MKB_EVT_N] = evt_rx_b;
+  assign evt_b[`MKB_EVT_SRC_XLAT*`MKB_EVT_N+:`MKB_EVT_N] = evt_xlat_b;
+  assign evt_b[`MKB_EVT_SRC_PBUF*`MKB_EVT_N+:`MKB_EVT_N] = evt_pbuf_b2a;
+  assign evt_b[`MKB_EVT_SRC_SPLIT*`MKB_EVT_N+:`MKB_EVT_N] = evt_split_b2a;
+  assign evt_b[`MKB_EVT_SRC_PEER_EDIT*`MKB_EVT_N+:`MKB_EVT_N] = evt_edit_a;
+  assign evt_b[`MKB_EVT_SRC_PEER_ORDER*`MKB_EVT_N+:`MKB_EVT_N] = evt_order_a;
+  assign evt_b[`MKB_EVT_SRC_PEER_TX*`MKB_EVT_N+:`MKB_EVT_N] = evt_tx_a;
+  assign evt_b[`MKB_EVT_SRC_TAG*`MKB_EVT_N+:`MKB_EVT_N] = evt_tag_a2b;
+  assign evt_b[`MKB_EVT_SRC_CPLBUF*`MKB_EVT_N+:`MKB_EVT_N] = evt_cplbuf_a2b;
+  assign evt_b[`MKB_EVT_SRC_OWN_EDIT*`MKB_EVT_N+:`MKB_EVT_N] = evt_edit_b_local;
+  assign evt_b[`MKB_EVT_SRC_OWN_ORDER*`MKB_EVT_N+:`MKB_EVT_N] = evt_order_b_local;
+  assign evt_b[`MKB_EVT_SRC_OWN_TX*`MKB_EVT_N+:`MKB_EVT_N] = evt_tx_b_local;
+
+  assign log_b_valid[`MKB_LOG_SRC_RX+:2] = log_rx_b_valid;
+  assign log_b_code[`MKB_LOG_SRC_RX*`MKB_LOG_CODE_W+:2*`MKB_LOG_CODE_W] = log_rx_b_code;
+  assign log_b_hdr[`MKB_LOG_SRC_RX*`MKB_HDR_W+:2*`MKB_HDR_W] = log_rx_b_hdr;
+  assign log_b_valid[`MKB_LOG_SRC_XLAT] = log_xlat_b_valid;
+  assign log_b_code[`MKB_LOG_SRC_XLAT*`MKB_LOG_CODE_W+:`MKB_LOG_CODE_W] = log_xlat_b_code;
+  assign log_b_hdr[`MKB_LOG_SRC_XLAT*`MKB_HDR_W+:`MKB_HDR_W] = log_xlat_b_hdr;
+  assign log_b_valid[`MKB_LOG_SRC_SPLIT] = log_split_b2a_valid;
+  assign log_b_code[`MKB_LOG_SRC_SPLIT*`MKB_LOG_CODE_W+:`MKB_LOG_CODE_W] = log_split_b2a_code;
+  assign log_b_hdr[`MKB_LOG_SRC_SPLIT*`MKB_HDR_W+:`MKB_HDR_W] = log_split_b2a_hdr;
+  assign log_b_valid[`MKB_LOG_SRC_TAG] = log_tag_a2b_valid;
+  assign log_b_code[`MKB_LOG_SRC_TAG*`MKB_LOG_CODE_W+:`MKB_LOG_CODE_W] = log_tag_a2b_code;
+  assign log_b_hdr[`MKB_LOG_SRC_TAG*`MKB_HDR_W+:`MKB_HDR_W] = log_tag_a2b_hdr;
+  assign log_b_valid[`MKB_LOG_SRC_PEER_EDIT] = log_edit_a_valid & ~log_edit_a_local;
+  assign log_b_code[`MKB_LOG_SRC_PEER_EDIT*`MKB_LOG_CODE_W+:`MKB_LOG_CODE_W] = log_edit_a_code;
+  assign log_b_hdr[`MKB_LOG_SRC_PEER_EDIT*`MKB_HDR_W+:`MKB_HDR_W] = log_edit_a_hdr;
+  assign log_b_valid[`MKB_LOG_SRC_PEER_ORDER] = log_order_a_valid & ~log_order_a_local;
+  assign log_b_code[`MKB_LOG_SRC_PEER_ORDER*`MKB_LOG_CODE_W+:`MKB_LOG_CODE_W] = log_order_a_code;
+  assign log_b_hdr[`MKB_LOG_SRC_PEER_ORDER*`MKB_HDR_W+:`MKB_HDR_W] = log_order_a_hdr;
+  assign log_b_valid[`MKB_LOG_SRC_PEER_TX] = log_tx_a_valid & ~log_tx_a_local;
+  assign log_b_code[`MKB_LOG_SRC_PEER_TX*`MKB_LOG_CODE_W+:`MKB_LOG_CODE_W] = log_tx_a_code;
+  assign log_b_hdr[`MKB_LOG_SRC_PEER_TX*`MKB_HDR_W+:`MKB_HDR_W] = log_tx_a_hdr;
+  assign log_b_valid[`MKB_LOG_SRC_OWN_EDIT] = log_edit_b_valid & log_edit_b_local;
+  assign log_b_code[`MKB_LOG_SRC_OWN_EDIT*`MKB_LOG_CODE_W+:`MKB_LOG_CODE_W] = log_edit_b_code;
+  assign log_b_hdr[`MKB_LOG_SRC_OWN_EDIT*`MKB_HDR_W+:`MKB_HDR_W] = log_edit_b_hdr;
+  assign log_b_valid[`MKB_LOG_SRC_OWN_ORDER] = log_order_b_valid & log_order_b_local;
+  assign log_b_code[`MKB_LOG_SRC_OWN_ORDER*`MKB_LOG_CODE_W+:`MKB_LOG_CODE_W] = log_order_b_code;
+  assign log_b_hdr[`MKB_LOG_SRC_OWN_ORDER*`MKB_HDR_W+:`MKB_HDR_W] = log_order_b_hdr;
+  assign log_b_valid[`MKB_LOG_SRC_OWN_TX] = log_tx_b_valid & log_tx_b_local;
+  assign log_b_code[`MKB_LOG_SRC_OWN_TX*`MKB_LOG_CODE_W+:`MKB_LOG_CODE_W] = log_tx_b_code;
+  assign log_b_hdr[`MKB_LOG_SRC_OWN_TX*`MKB_HDR_W+:`MKB_HDR_W] = log_tx_b_hdr;
+
   // Configuration, registers and counters
   mkb_cfg u_cfg (
       .clk(clk),
@@ -1577,107 +1677,15 @@ module mkb_top (
       .down_b(down_b),
       .func_reset_b(func_reset_b),
       .usable_b(usable_b),
-      .s_evt_a({
-        evt_tx_a_local,
-        evt_order_a_local,
-        evt_edit_a_local,
-        evt_cplbuf_b2a,
-        evt_tag_b2a,
-        evt_tx_b,
-        evt_order_b,
-        evt_edit_b,
-        evt_split_a2b,
-        evt_pbuf_a2b,
-        evt_xlat_a,
-        evt_rx_a
-      }),
-      .s_log_a_valid({
-        log_tx_a_valid & log_tx_a_local,
-        log_order_a_valid & log_order_a_local,
-        log_edit_a_valid & log_edit_a_local,
-        log_tx_b_valid & ~log_tx_b_local,
-        log_order_b_valid & ~log_order_b_local,
-        log_edit_b_valid & ~log_edit_b_local,
-        log_tag_b2a_valid,
-        log_split_a2b_valid,
-        log_xlat_a_valid,
-        log_rx_a_valid
-      }),
-      .s_log_a_code({
-        log_tx_a_code,
-        log_order_a_code,
-        log_edit_a_code,
-        log_tx_b_code,
-        log_order_b_code,
-        log_edit_b_code,
-        log_tag_b2a_code,
-        log_split_a2b_code,
-        log_xlat_a_code,
-        log_rx_a_code
-      }),
-      .s_log_a_hdr({
-        log_tx_a_hdr,
-        log_order_a_hdr,
-        log_edit_a_hdr,
-        log_tx_b_hdr,
-        log_order_b_hdr,
-        log_edit_b_hdr,
-        log_tag_b2a_hdr,
-        log_split_a2b_hdr,
-        log_xlat_a_hdr,
-        log_rx_a_hdr
-      }),
+      .s_evt_a(evt_a),
+      .s_log_a_valid(log_a_valid),
+      .s_log_a_code(log_a_code),
+      .s_log_a_hdr(log_a_hdr),
       .s_old_write_a(old_write_a2b),
-      .s_evt_b({
-        evt_tx_b_local,
-        evt_order_b_local,
-        evt_edit_b_local,
-        evt_cplbuf_a2b,
-        evt_tag_a2b,
-        evt_tx_a,
-        evt_order_a,
-        evt_edit_a,
-        evt_split_b2a,
-        evt_pbuf_b2a,
-        evt_xlat_b,
-        evt_rx_b
-      }),
-      .s_log_b_valid({
-        log_tx_b_valid & log_tx_b_local,
-        log_order_b_valid & log_order_b_local,
-        log_edit_b_valid & log_edit_b_local,
-        log_tx_a_valid & ~log_tx_a_local,
-        log_order_a_valid & ~log_order_a_local,
-        log_edit_a_valid & ~log_edit_a_local,
-        log_tag_a2b_valid,
-        log_split_b2a_valid,
-        log_xlat_b_valid,
-        log_rx_b_valid
-      }),
-      .s_log_b_code({
-        log_tx_b_code,
-        log_order_b_code,
-        log_edit_b_code,
-        log_tx_a_code,
-        log_order_a_code,
-        log_edit_a_code,
-        log_tag_a2b_code,
-        log_split_b2a_code,
-        log_xlat_b_code,
-        log_rx_b_code
-      }),
-      .s_log_b_hdr({
-        log_tx_b_hdr,
-        log_order_b_hdr,
-        log_edit_b_hdr,
-        log_tx_a_hdr,
-        log_order_a_hdr,
-        log_edit_a_hdr,
-        log_tag_a2b_hdr,
-        log_split_b2a_hdr,
-        log_xlat_b_hdr,
-        log_rx_b_hdr
-      }),
+      .s_evt_b(evt_b),
+      .s_log_b_valid(log_b_valid),
+      .s_log_b_code(log_b_code),
+      .s_log_b_hdr(log_b_hdr),
       .s_old_write_b(old_write_b2a),
       .timeout_ticks(timeout_ticks),
       .quarantine_us(quarantine_us),

@@ -16,7 +16,23 @@ module mkb_err_sva (
     input logic                   peer_event,
     input logic                   m_msg_valid,
     input logic                   m_msg_ready,
-    input logic [            7:0] m_msg_code
+    input logic [            7:0] m_msg_code,
+    input logic [ `MKB_EVT_N-1:0] s_evt,
+    input logic [ `MKB_REJ_N-1:0] s_reject,
+    input logic                   s_log_valid,
+    input logic [ `MKB_HDR_W-1:0] s_log_hdr,
+    input logic                   s_log_old,
+    input logic [ `MKB_HDR_W-1:0] s_log_last_hdr,
+    input logic                   s_log_last_old,
+    input logic                   m_status_cor,
+    input logic                   m_status_nonfatal,
+    input logic                   m_status_fatal,
+    input logic                   error_event,
+    input logic [           31:0] uncor_status_reg,
+    input logic [           31:0] corr_status_reg,
+    input logic [            4:0] first_error_reg,
+    input logic [          127:0] header_log_reg,
+    input logic [            2:0] pending_reg
 );
 
   // Watch only once reset has been seen, because the state before it is random
@@ -52,7 +68,9 @@ module mkb_err_sva (
 
   assert_no_msg_in_commit :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-      commit_quiet || func_reset || $past(func_reset) |-> !m_msg_valid);
+      commit_quiet || func_reset || $past(
+      func_reset
+  ) |-> !m_msg_valid);
 
   // Usable only while up, enabled and not flushing
   assert_usable_up :
@@ -72,6 +90,79 @@ module mkb_err_sva (
   ) && (down != $past(
       down
   )) |-> peer_event);
+
+  // Logs of a write from before the last function reset are flagged old by the counter unit, and
+  // their events never arrive here. Such a log alone must leave the function's status, AER state,
+  // messages and error vector untouched, and the header log never takes its header.
+  logic old_logs_only;
+  assign old_logs_only = s_log_valid && s_log_old && s_log_last_old && s_evt == '0 &&
+      s_reject == '0;
+
+  // Keep the state and the unflagged logs of the cycle before
+  logic watching;
+  logic [31:0] uncor_before;
+  logic [31:0] corr_before;
+  logic [4:0] pointer_before;
+  logic [127:0] header_before;
+  logic [2:0] pending_before;
+  logic [3:0] candidate_valid;
+  logic [`MKB_HDR_W-1:0] candidate_hdr[4];
+  logic previous_valid;
+  logic [`MKB_HDR_W-1:0] previous_hdr;
+  logic previous_old;
+  logic [`MKB_HDR_W-1:0] previous_last_hdr;
+  logic previous_last_old;
+
+  always_ff @(posedge clk) begin
+    watching <= rst_n;
+    uncor_before <= uncor_status_reg;
+    corr_before <= corr_status_reg;
+    pointer_before <= first_error_reg;
+    header_before <= header_log_reg;
+    pending_before <= pending_reg;
+    previous_valid <= rst_n && s_log_valid;
+    previous_hdr <= s_log_hdr;
+    previous_old <= s_log_old;
+    previous_last_hdr <= s_log_last_hdr;
+    previous_last_old <= s_log_last_old;
+    candidate_valid[0] <= s_log_valid && !s_log_old;
+    candidate_valid[1] <= s_log_valid && !s_log_last_old;
+    candidate_valid[2] <= previous_valid && !previous_old;
+    candidate_valid[3] <= previous_valid && !previous_last_old;
+    candidate_hdr[0] <= s_log_hdr;
+    candidate_hdr[1] <= s_log_last_hdr;
+    candidate_hdr[2] <= previous_hdr;
+    candidate_hdr[3] <= previous_last_hdr;
+  end
+
+  assert_old_log_no_status :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      old_logs_only |-> !m_status_cor && !m_status_nonfatal && !m_status_fatal);
+
+  assert_old_log_no_aer :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      old_logs_only |=> (uncor_status_reg & ~uncor_before) == '0 &&
+      (corr_status_reg & ~corr_before) == '0 && first_error_reg == pointer_before &&
+      header_log_reg == header_before);
+
+  assert_old_log_no_message :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      old_logs_only |=> !error_event && (pending_reg & ~pending_before) == '0);
+
+  // A new header comes from a log of the cycle before or the one ahead of it, never a flagged one
+  logic header_known;
+
+  always_comb begin
+    header_known = 1'b0;
+    for (int index = 0; index < 4; index++) begin
+      if (candidate_valid[index] && header_log_reg == candidate_hdr[index]) header_known = 1'b1;
+    end
+  end
+
+  assert_header_not_old :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      watching && header_log_reg != header_before |-> header_known)
+  else $error("header log took 0x%032h from no unflagged log", header_log_reg);
 
 endmodule
 

@@ -19,10 +19,11 @@ package mkb_cfg_model_pkg;
     endcase
   endfunction
 
-  // A posted write received before its side's last function reset reports these events from
-  // the splitter, source 3, and its log from source 2. They are counted and logged only.
-  localparam int POSTED_SOURCE = 3;
-  localparam int POSTED_LOG_SOURCE = 2;
+  // A posted write received before its side's last function reset reports these events and its
+  // log from the splitter. They are counted and logged only.
+  localparam int POSTED_SOURCE = `MKB_EVT_SRC_SPLIT;
+  localparam int POSTED_LOG_SOURCE = `MKB_LOG_SRC_SPLIT;
+  localparam int REQUEST_SOURCE = `MKB_EVT_SRC_XLAT;
 
   function automatic bit old_write_event(int unsigned event_index);
     return event_index == 4 || event_index == 5 || event_index == 7 || event_index == 14;
@@ -503,7 +504,7 @@ package mkb_cfg_model_pkg;
         for (int k = 0; k < 2; k++) begin
           int position = (k == 0) ? 20 : 15;
           if (reported[16*s+4+k]) begin
-            if (s == 1 && !uncor_severity[f][position]) advisory[position] = 1;
+            if (s == REQUEST_SOURCE && !uncor_severity[f][position]) advisory[position] = 1;
             else plain[position] = 1;
           end
         end

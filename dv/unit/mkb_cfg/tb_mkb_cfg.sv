@@ -1618,7 +1618,7 @@ module tb_mkb_cfg;
         cfg_check(f, 'h004);
       end
 
-      // UR and CA of non-posted requests come from translation, source 1
+      // UR and CA of non-posted requests come from translation
       for (int advisory_mask = 0; advisory_mask < 2; advisory_mask++) begin
         cfg_write(f, 'h114, 4'hf, advisory_mask ? 32'h0000_6000 : 32'h0000_4000);
         for (int k = 0; k < 2; k++) begin
@@ -1627,7 +1627,7 @@ module tb_mkb_cfg;
           cfg_write(f, 'h068, 4'hc, 32'h000f_0000);
           cfg_write(f, 'h004, 4'hc, 32'hffff_0000);
           evt[f] = '0;
-          evt[f][16*1+(k ? `MKB_EVT_CA : `MKB_EVT_UR)] = 1'b1;
+          evt[f][16*`MKB_EVT_SRC_XLAT+(k ? `MKB_EVT_CA : `MKB_EVT_UR)] = 1'b1;
           tick();
           evt[f] = '0;
           ticks(3);
@@ -1680,11 +1680,11 @@ module tb_mkb_cfg;
   task automatic posted_report(int f, int event_index, bit old, bit [127:0] header);
     evt[f] = '0;
     log_valid[f] = '0;
-    evt[f][16*3+event_index] = 1'b1;
+    evt[f][16*`MKB_EVT_SRC_SPLIT+event_index] = 1'b1;
     if (event_index != `MKB_EVT_RX_POISONED) begin
-      log_valid[f][2] = 1'b1;
-      log_code[f][4*2+:4] = 4'(event_index);
-      log_hdr[f][128*2+:128] = header;
+      log_valid[f][`MKB_LOG_SRC_SPLIT] = 1'b1;
+      log_code[f][4*`MKB_LOG_SRC_SPLIT+:4] = 4'(event_index);
+      log_hdr[f][128*`MKB_LOG_SRC_SPLIT+:128] = header;
     end
     old_write[f] = old;
     tick();
@@ -1779,6 +1779,31 @@ module tb_mkb_cfg;
       ticks(4);
       cfg_check(f, 'h104);
       check(model.uncor_status[f][22], "header parity of an old write sets Uncorrectable Internal Error");
+
+      // Old write's UR in the cycle of a current UR logged by translation
+      begin
+        bit [127:0] current_header;
+        bit [127:0] old_header;
+        current_header = {$urandom, $urandom, $urandom, $urandom};
+        old_header = {$urandom, $urandom, $urandom, $urandom};
+        cfg_write(f, 'h104, 4'hf, 32'hffff_ffff);
+        evt[f] = '0;
+        log_valid[f] = '0;
+        evt[f][16*`MKB_EVT_SRC_SPLIT+`MKB_EVT_UR] = 1'b1;
+        evt[f][16*`MKB_EVT_SRC_PEER_EDIT+`MKB_EVT_UR] = 1'b1;
+        log_valid[f][`MKB_LOG_SRC_SPLIT] = 1'b1;
+        log_code[f][4*`MKB_LOG_SRC_SPLIT+:4] = 4'(`MKB_EVT_UR);
+        log_hdr[f][128*`MKB_LOG_SRC_SPLIT+:128] = old_header;
+        log_valid[f][`MKB_LOG_SRC_XLAT] = 1'b1;
+        log_code[f][4*`MKB_LOG_SRC_XLAT+:4] = 4'(`MKB_EVT_UR);
+        log_hdr[f][128*`MKB_LOG_SRC_XLAT+:128] = current_header;
+        old_write[f] = 1'b1;
+        tick();
+        evt[f] = '0;
+        log_valid[f] = '0;
+        old_write[f] = 1'b0;
+        pointer_check(f, 20, current_header, "old write's log beside a current error of its kind");
+      end
       cfg_write(f, 'h068, 4'h1, 32'h0000_0010);
     end
     event_mode = 0;

@@ -16,7 +16,7 @@ a down event, and R32 by reading the tracker after a one-cycle hot reset
 pulse. R33 was found by reading the error path of the old link's posted
 writes, R34 by the soak replays of a hot reset with reads in flight, and
 R35 by the tracker proofs, and R36 by a replay of the random soak test.
-R39 was found by reading the tree.
+R38 and R39 were found by reading the tree.
 Each finding below has its failing
 case, its severity, the fix that is now in the specification, and the test
 or run that covers it. A finding whose test does not exist yet says so.
@@ -496,6 +496,19 @@ or run that covers it. A finding whose test does not exist yet says so.
        the link, and a ``PEER_DROP`` check in every phase, which fails
        without the fix); top-level ``soak_seed_8_round_8`` (in ``make
        regress``).
+   * - R38
+     - A function sends ERR_FATAL or ERR_NONFATAL while SERR# Enable is set,
+       and its Status register's Signaled System Error stays 0, where PCIe
+       requires it to be set. Software that checks the bit after a system
+       error finds nothing.
+     - medium
+     - The error unit pulses a Signaled System Error request when it hands
+       an ERR_FATAL or ERR_NONFATAL message to the posted queue while SERR#
+       Enable is set, and the function sets Status bit 14 from it. The bit
+       is RW1C and cleared by a function reset.
+     - Unit tests of mkb_cfg (``test_system_error``) and mkb_err (the bit
+       compared with the model in every cycle); top-level test of Signaled
+       System Error in ``dv/tests/``.
    * - R39
      - The counter unit picked the splitter's errors of an old-link write by
        fixed numbers, event source 3 and log source 2, that had to follow

@@ -967,9 +967,38 @@ dropped when the side goes down.
 Device Status records every error whatever the masks and enables: Correctable
 Error Detected for a correctable or advisory error, Non-Fatal or Fatal Error
 Detected for any other uncorrectable error by its severity, and Unsupported
-Request Detected for every UR. The Status register's Signaled Target Abort is
-set by every CA. An unexpected completion, a completion timeout and a
-poisoned TLP are reported by their severity and are never advisory.
+Request Detected for every UR. An unexpected completion, a completion timeout
+and a poisoned TLP are reported by their severity and are never advisory.
+
+The Status register is the upper half of DW 04h, so Status bit n is bit
+n+16 of the DW. Its error bits below are RW1C: writing 1 clears a bit,
+writing 0 leaves it, and a bit that is set and cleared in the same cycle
+stays set. A function reset clears them. The other Status bits read 0,
+except Capabilities List, which reads 1.
+
+.. list-table:: Status register error bits
+   :header-rows: 1
+   :widths: 10 25 65
+
+   * - Bit
+     - Name
+     - Set by
+   * - 11
+     - Signaled Target Abort
+     - every CA of the function's side, a BAR0 write of a wrong size included
+   * - 14
+     - Signaled System Error
+     - every ERR_FATAL or ERR_NONFATAL message that the function sends while
+       SERR# Enable (Command bit 8) is set. SERR# Enable is taken as it
+       reads when the message is issued to the posted queue, and the bit is
+       set before the message's first beat leaves on the link, so a Status
+       read that arrives after the message has left returns it set. ERR_COR
+       never sets it, and neither does an error that sends no message, such
+       as a masked error, a message dropped at a down event or an old
+       write's error after the function reset
+   * - 15
+     - Detected Parity Error
+     - every poisoned TLP received by the function's side
 
 Unsupported requests and completer aborts
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^

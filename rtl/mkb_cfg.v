@@ -109,6 +109,7 @@ module mkb_cfg (
     input  wire                                    s_err_a_status_cor,
     input  wire                                    s_err_a_status_nonfatal,
     input  wire                                    s_err_a_status_fatal,
+    input  wire                                    s_err_a_status_serr,
     output wire                                    m_aer_b_valid,
     output wire                                    m_aer_b_write,
     output wire [                             3:0] m_aer_b_addr,
@@ -127,6 +128,7 @@ module mkb_cfg (
     input  wire                                    s_err_b_status_cor,
     input  wire                                    s_err_b_status_nonfatal,
     input  wire                                    s_err_b_status_fatal,
+    input  wire                                    s_err_b_status_serr,
     output wire                                    m_db_valid,
     output wire                                    m_db_write,
     output wire                                    m_db_func,
@@ -595,6 +597,7 @@ module mkb_cfg (
       .s_status_cor(s_err_a_status_cor),
       .s_status_nonfatal(s_err_a_status_nonfatal),
       .s_status_fatal(s_err_a_status_fatal),
+      .s_status_serr(s_err_a_status_serr),
       .s_spl_valid(s_spl_a_valid),
       .s_spl_value(s_spl_a_value),
       .m_fcfg(func_a_fcfg)
@@ -622,6 +625,7 @@ module mkb_cfg (
       .s_status_cor(s_err_b_status_cor),
       .s_status_nonfatal(s_err_b_status_nonfatal),
       .s_status_fatal(s_err_b_status_fatal),
+      .s_status_serr(s_err_b_status_serr),
       .s_spl_valid(s_spl_b_valid),
       .s_spl_value(s_spl_b_value),
       .m_fcfg(func_b_fcfg)

@@ -27,6 +27,7 @@ module mkb_cfg_func (
     input  wire                   s_status_cor,
     input  wire                   s_status_nonfatal,
     input  wire                   s_status_fatal,
+    input  wire                   s_status_serr,
     input  wire                   s_spl_valid,
     input  wire [            9:0] s_spl_value,
     output wire [`MKB_FCFG_W-1:0] m_fcfg
@@ -89,6 +90,7 @@ module mkb_cfg_func (
 
   reg  [15:0] command_reg;
   reg         sig_target_abort_reg;
+  reg         sig_system_error_reg;
   reg         det_parity_error_reg;
   reg  [ 7:0] cache_line_reg;
   reg  [ 7:0] interrupt_line_reg;
@@ -179,6 +181,7 @@ module mkb_cfg_func (
     if (function_reset) begin
       command_reg <= 16'd0;
       sig_target_abort_reg <= 1'b0;
+      sig_system_error_reg <= 1'b0;
       det_parity_error_reg <= 1'b0;
       cache_line_reg <= 8'd0;
       interrupt_line_reg <= 8'd0;
@@ -205,6 +208,8 @@ module mkb_cfg_func (
       // Status error bits are RW1C, a new error wins over the clear
       sig_target_abort_reg <= (sig_target_abort_reg && !(write_command && write_bits[27])) ||
           s_evt_any[`MKB_EVT_CA] || s_evt_any[`MKB_EVT_BAR0_DROP];
+      sig_system_error_reg <= (sig_system_error_reg && !(write_command && write_bits[30])) ||
+          s_status_serr;
       det_parity_error_reg <= (det_parity_error_reg && !(write_command && write_bits[31])) ||
           s_evt_any[`MKB_EVT_RX_POISONED];
 
@@ -282,7 +287,14 @@ module mkb_cfg_func (
       REG_ID: m_rd_data <= vendor_device;
       REG_COMMAND:
       m_rd_data <= {
-        det_parity_error_reg, 3'b000, sig_target_abort_reg, 6'b000000, 1'b1, 4'b0000, command_reg
+        det_parity_error_reg,
+        sig_system_error_reg,
+        2'b00,
+        sig_target_abort_reg,
+        6'b000000,
+        1'b1,
+        4'b0000,
+        command_reg
       };
       REG_CLASS: m_rd_data <= class_revision;
       REG_HEADER: m_rd_data <= {24'd0, cache_line_reg};

@@ -43,6 +43,7 @@ module mkb_err #(
     output wire                       m_status_cor,
     output wire                       m_status_nonfatal,
     output wire                       m_status_fatal,
+    output wire                       m_status_serr,
     output wire                       m_msg_valid,
     input  wire                       m_msg_ready,
     output wire [                7:0] m_msg_code
@@ -443,6 +444,19 @@ module mkb_err #(
   end
 
   assign m_msg_valid = msg_valid_reg;
+
+  // Signaled System Error for each ERR_FATAL or ERR_NONFATAL taken while SERR# Enable is set
+  reg serr_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      serr_reg <= 1'b0;
+    end else begin
+      serr_reg <= handshake && !msg_kind_reg[KIND_COR] && serr_enable && !silent;
+    end
+  end
+
+  assign m_status_serr = serr_reg;
   assign m_msg_code = msg_kind_reg[KIND_FATAL] ? `MKB_MSG_ERR_FATAL :
       msg_kind_reg[KIND_NONFATAL] ? `MKB_MSG_ERR_NONFATAL : `MKB_MSG_ERR_COR;
 

@@ -174,6 +174,7 @@ module mkb_top (
   wire err_a_status_cor;
   wire err_a_status_nonfatal;
   wire err_a_status_fatal;
+  wire err_a_status_serr;
   wire aer_b_valid;
   wire aer_b_write;
   wire [3:0] aer_b_addr;
@@ -192,6 +193,7 @@ module mkb_top (
   wire err_b_status_cor;
   wire err_b_status_nonfatal;
   wire err_b_status_fatal;
+  wire err_b_status_serr;
 
   // Side A and direction A2B nets
   wire [`MKB_FCFG_W-1:0] fcfg_a;
@@ -1708,6 +1710,7 @@ module mkb_top (
       .s_err_a_status_cor(err_a_status_cor),
       .s_err_a_status_nonfatal(err_a_status_nonfatal),
       .s_err_a_status_fatal(err_a_status_fatal),
+      .s_err_a_status_serr(err_a_status_serr),
       .m_aer_b_valid(aer_b_valid),
       .m_aer_b_write(aer_b_write),
       .m_aer_b_addr(aer_b_addr),
@@ -1726,6 +1729,7 @@ module mkb_top (
       .s_err_b_status_cor(err_b_status_cor),
       .s_err_b_status_nonfatal(err_b_status_nonfatal),
       .s_err_b_status_fatal(err_b_status_fatal),
+      .s_err_b_status_serr(err_b_status_serr),
       .m_db_valid(db_valid),
       .m_db_write(db_write),
       .m_db_func(db_func),
@@ -1779,6 +1783,7 @@ module mkb_top (
       .m_status_cor(err_a_status_cor),
       .m_status_nonfatal(err_a_status_nonfatal),
       .m_status_fatal(err_a_status_fatal),
+      .m_status_serr(err_a_status_serr),
       .m_msg_valid(msg_a_valid),
       .m_msg_ready(msg_a_ready),
       .m_msg_code(msg_a_code)
@@ -1844,6 +1849,7 @@ module mkb_top (
       .m_status_cor(err_b_status_cor),
       .m_status_nonfatal(err_b_status_nonfatal),
       .m_status_fatal(err_b_status_fatal),
+      .m_status_serr(err_b_status_serr),
       .m_msg_valid(msg_b_valid),
       .m_msg_ready(msg_b_ready),
       .m_msg_code(msg_b_code)

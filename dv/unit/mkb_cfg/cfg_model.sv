@@ -54,6 +54,7 @@ package mkb_cfg_model_pkg;
     // Function state
     bit [15:0] command[2];
     bit target_abort[2];
+    bit system_error[2];
     bit parity_error[2];
     bit [7:0] cache_line[2];
     bit [7:0] int_line[2];
@@ -157,6 +158,7 @@ package mkb_cfg_model_pkg;
     function void function_reset(int f);
       command[f] = 0;
       target_abort[f] = 0;
+      system_error[f] = 0;
       parity_error[f] = 0;
       cache_line[f] = 0;
       int_line[f] = 0;
@@ -216,7 +218,10 @@ package mkb_cfg_model_pkg;
     function bit [31:0] cfg_read(int f, int offset);
       case (offset)
         'h000: return vid_did[f];
-        'h004: return {parity_error[f], 3'd0, target_abort[f], 6'd0, 1'b1, 4'd0, command[f]};
+        'h004:
+        return {
+          parity_error[f], system_error[f], 2'd0, target_abort[f], 6'd0, 1'b1, 4'd0, command[f]
+        };
         'h008: return class_rev[f];
         'h00c: return {24'd0, cache_line[f]};
         'h010, 'h014, 'h018, 'h01c, 'h020, 'h024: return bar_read(f, (offset - 'h10) / 4);
@@ -262,6 +267,7 @@ package mkb_cfg_model_pkg;
           command[f] = (command[f] & ~(merge(0, 32'hffff, be) & 16'h0546)) |
               (data[15:0] & merge(0, 32'hffff, be) & 16'h0546);
           if (bits[27]) target_abort[f] = 0;
+          if (bits[30]) system_error[f] = 0;
           if (bits[31]) parity_error[f] = 0;
         end
         'h00c: if (be[0]) cache_line[f] = data[7:0];
@@ -580,6 +586,11 @@ package mkb_cfg_model_pkg;
       uncor_status[f] |= uncor_set;
       if (corr) corr_status[f][14] = 1;
       if (advisory != 0) corr_status[f][13] = 1;
+    endfunction
+
+    // ERR_FATAL or ERR_NONFATAL taken from the error unit of side f while SERR# Enable is set
+    function void message_sent(int f, bit [7:0] code, bit serr_enable, bit side_up);
+      if (code != `MKB_MSG_ERR_COR && serr_enable && side_up) system_error[f] = 1;
     endfunction
 
   endclass

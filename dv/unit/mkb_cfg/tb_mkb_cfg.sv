@@ -96,6 +96,8 @@ module tb_mkb_cfg;
   logic status_cor[2];
   logic status_nonfatal[2];
   logic status_fatal[2];
+  logic status_serr[2];
+  logic msg_ready[2] = '{1'b1, 1'b1};
 
   // Doorbell bus and occupancy
   logic db_valid;
@@ -146,8 +148,9 @@ module tb_mkb_cfg;
         .m_status_cor(status_cor[s]),
         .m_status_nonfatal(status_nonfatal[s]),
         .m_status_fatal(status_fatal[s]),
+        .m_status_serr(status_serr[s]),
         .m_msg_valid(msg_valid[s]),
-        .m_msg_ready(1'b1),
+        .m_msg_ready(msg_ready[s]),
         .m_msg_code(msg_code[s])
     );
   end
@@ -253,6 +256,7 @@ module tb_mkb_cfg;
       .s_err_a_status_cor(status_cor[0]),
       .s_err_a_status_nonfatal(status_nonfatal[0]),
       .s_err_a_status_fatal(status_fatal[0]),
+      .s_err_a_status_serr(status_serr[0]),
       .m_aer_b_valid(aer_valid[1]),
       .m_aer_b_write(aer_write[1]),
       .m_aer_b_addr(aer_addr[1]),
@@ -271,6 +275,7 @@ module tb_mkb_cfg;
       .s_err_b_status_cor(status_cor[1]),
       .s_err_b_status_nonfatal(status_nonfatal[1]),
       .s_err_b_status_fatal(status_fatal[1]),
+      .s_err_b_status_serr(status_serr[1]),
       .m_db_valid(db_valid),
       .m_db_write(db_write),
       .m_db_func(db_func),
@@ -1676,6 +1681,165 @@ module tb_mkb_cfg;
     end
   end
 
+  // Feed the model every error message taken from the error units
+  int uncorrectable_sent[2] = '{0, 0};
+  int correctable_sent[2] = '{0, 0};
+
+  for (genvar s = 0; s < 2; s++) begin : g_message_model
+    always @(negedge clk) begin
+      if (rst_n && msg_valid[s] && msg_ready[s]) begin
+        model.message_sent(s, msg_code[s], fcfg[s][`MKB_FC_SERR_EN], link_up[s] && !hot_reset[s]);
+        if (msg_code[s] == `MKB_MSG_ERR_COR) correctable_sent[s]++;
+        else uncorrectable_sent[s]++;
+      end
+    end
+  end
+
+  // One error of side f with SERR# Enable and the reporting enables given, then a Status check
+  task automatic system_error_case(int f, int event_index, bit serr, bit [3:0] reporting,
+                                   bit expect_uncorrectable, bit expect_correctable, bit expected,
+                                   string what);
+    bit [31:0] status;
+    int uncorrectable;
+    int correctable;
+    cfg_write(f, 'h004, 4'h3, serr ? 32'h0000_0106 : 32'h0000_0006);
+    cfg_write(f, 'h068, 4'h1, {28'h0000_001, reporting});
+    cfg_write(f, 'h104, 4'hf, 32'hffff_ffff);
+    cfg_write(f, 'h110, 4'hf, 32'hffff_ffff);
+    cfg_write(f, 'h004, 4'h8, 32'h4000_0000);
+    ticks(4);
+    uncorrectable = uncorrectable_sent[f];
+    correctable = correctable_sent[f];
+    drive_cycle(f, event_index, -1, 0, 0, -1, 0, 0);
+    ticks(6);
+    check(uncorrectable_sent[f] == uncorrectable + int'(expect_uncorrectable) &&
+              correctable_sent[f] == correctable + int'(expect_correctable), $sformatf(
+          "%s: f%0d sent %0d uncorrectable and %0d correctable messages", what, f,
+          uncorrectable_sent[f] - uncorrectable, correctable_sent[f] - correctable));
+    cfg_read(f, 'h004, status);
+    check(status[30] == expected, $sformatf("%s: f%0d Signaled System Error %0d", what, f,
+                                            status[30]));
+    cfg_check(f, 'h004);
+  endtask
+
+  // Signaled System Error, Status bit 14
+  task automatic test_system_error();
+    bit [31:0] status;
+    int uncorrectable;
+    $display("tb_mkb_cfg: Signaled System Error");
+    event_mode = 3;
+    for (int s = 0; s < 2; s++) begin
+      evt[s] = '0;
+      log_valid[s] = '0;
+      old_write[s] = 1'b0;
+    end
+    for (int f = 0; f < 2; f++) begin
+      cfg_write(f, 'h114, 4'hf, 32'h0000_2000);
+
+      // Each uncorrectable message sent with SERR# Enable set, none without
+      system_error_case(f, `MKB_EVT_CPL_TIMEOUT, 1'b1, 4'h0, 1'b1, 1'b0, 1'b1,
+                        "ERR_NONFATAL under SERR# Enable");
+      system_error_case(f, `MKB_EVT_RX_MALFORMED, 1'b1, 4'h0, 1'b1, 1'b0, 1'b1,
+                        "ERR_FATAL under SERR# Enable");
+      system_error_case(f, `MKB_EVT_CPL_TIMEOUT, 1'b0, 4'h2, 1'b1, 1'b0, 1'b0,
+                        "ERR_NONFATAL without SERR# Enable");
+      system_error_case(f, `MKB_EVT_RX_MALFORMED, 1'b0, 4'h4, 1'b1, 1'b0, 1'b0,
+                        "ERR_FATAL without SERR# Enable");
+      system_error_case(f, `MKB_EVT_ECC_COR, 1'b1, 4'h1, 1'b0, 1'b1, 1'b0,
+                        "ERR_COR under SERR# Enable");
+      system_error_case(f, `MKB_EVT_CPL_TIMEOUT, 1'b0, 4'h0, 1'b0, 1'b0, 1'b0,
+                        "error without a message");
+
+      // A masked error sends nothing, so it sets nothing
+      cfg_write(f, 'h108, 4'hf, 32'h0000_4000);
+      system_error_case(f, `MKB_EVT_CPL_TIMEOUT, 1'b1, 4'h0, 1'b0, 1'b0, 1'b0,
+                        "masked error under SERR# Enable");
+      cfg_write(f, 'h108, 4'hf, 32'h0000_0000);
+
+      // Writing 0 keeps the bit and writing 1 clears it
+      system_error_case(f, `MKB_EVT_CPL_TIMEOUT, 1'b1, 4'h0, 1'b1, 1'b0, 1'b1, "set again");
+      cfg_write(f, 'h004, 4'hc, 32'hbfff_0000);
+      cfg_read(f, 'h004, status);
+      check(status[30], "Signaled System Error kept by a write of 0");
+      cfg_write(f, 'h004, 4'h8, 32'h4000_0000);
+      cfg_read(f, 'h004, status);
+      check(!status[30], "Signaled System Error cleared by a write of 1");
+      cfg_check(f, 'h004);
+
+      // A message held at the port sets the bit only when it is taken, under the enable of then
+      system_error_case(f, `MKB_EVT_CPL_TIMEOUT, 1'b1, 4'h2, 1'b1, 1'b0, 1'b1, "before hold");
+      cfg_write(f, 'h004, 4'h8, 32'h4000_0000);
+      msg_ready[f] = 1'b0;
+      uncorrectable = uncorrectable_sent[f];
+      drive_cycle(f, `MKB_EVT_CPL_TIMEOUT, -1, 0, 0, -1, 0, 0);
+      ticks(4);
+      cfg_read(f, 'h004, status);
+      check(!status[30] && msg_valid[f], "no Signaled System Error while the message waits");
+      cfg_write(f, 'h004, 4'h3, 32'h0000_0006);
+      ticks(4);
+      msg_ready[f] = 1'b1;
+      ticks(4);
+      cfg_read(f, 'h004, status);
+      check(uncorrectable_sent[f] == uncorrectable + 1 && !status[30],
+            "message taken after SERR# Enable was cleared sets nothing");
+      cfg_write(f, 'h004, 4'h3, 32'h0000_0106);
+      msg_ready[f] = 1'b0;
+      drive_cycle(f, `MKB_EVT_RX_MALFORMED, -1, 0, 0, -1, 0, 0);
+      ticks(4);
+      cfg_read(f, 'h004, status);
+      check(!status[30], "fatal message waiting");
+      msg_ready[f] = 1'b1;
+      ticks(4);
+      cfg_read(f, 'h004, status);
+      check(uncorrectable_sent[f] == uncorrectable + 2 && status[30],
+            "message taken under SERR# Enable sets the bit");
+      cfg_check(f, 'h004);
+
+      // An old-link write's error sends no message and sets nothing, a current one does
+      cfg_write(f, 'h004, 4'h8, 32'h4000_0000);
+      for (int old = 1; old >= 0; old--) begin
+        cfg_write(f, 'h104, 4'hf, 32'hffff_ffff);
+        ticks(4);
+        uncorrectable = uncorrectable_sent[f];
+        posted_report(f, `MKB_EVT_UR, 1'(old), {$urandom, $urandom, $urandom, $urandom});
+        ticks(6);
+        cfg_read(f, 'h004, status);
+        check(uncorrectable_sent[f] == uncorrectable + (old ? 0 : 1) && status[30] == !old,
+              $sformatf("old %0d write's UR: %0d messages, Signaled System Error %0d", old,
+                        uncorrectable_sent[f] - uncorrectable, status[30]));
+        cfg_check(f, 'h004);
+      end
+      cfg_write(f, 'h114, 4'hf, 32'h0000_6000);
+    end
+
+    // Function reset clears it
+    for (int f = 0; f < 2; f++) begin
+      cfg_read(f, 'h004, status);
+      check(status[30], "Signaled System Error set before the function reset");
+    end
+    link_up[0] = 1'b0;
+    model.link_up[0] = 0;
+    ticks(3);
+    model.function_reset(0);
+    link_up[0] = 1'b1;
+    model.link_up[0] = 1;
+    hot_reset[1] = 1'b1;
+    tick();
+    hot_reset[1] = 1'b0;
+    ticks(2);
+    model.function_reset(1);
+    ticks(4);
+    for (int f = 0; f < 2; f++) begin
+      cfg_read(f, 'h004, status);
+      check(!status[30], $sformatf("f%0d Signaled System Error cleared by the function reset", f));
+      cfg_check(f, 'h004);
+      cfg_write(f, 'h004, 4'h3, 32'h0000_0006);
+      cfg_write(f, 'h068, 4'h1, 32'h0000_0010);
+    end
+    event_mode = 0;
+    check_logs_and_counters("system error");
+  endtask
+
   // One posted write's error as the splitter reports it, with the old-link flag of the buffer
   task automatic posted_report(int f, int event_index, bit old, bit [127:0] header);
     evt[f] = '0;
@@ -1866,6 +2030,7 @@ module tb_mkb_cfg;
     test_first_error();
     test_status_and_enables();
     test_old_write();
+    test_system_error();
     test_bar0_random(200);
     test_short_reset();
     ticks(5);

@@ -99,6 +99,7 @@ package mkb_err_model_pkg;
     bit error_event;
     bit msg_valid;
     int msg_kind;
+    bit system_error;
     bit [31:0] read_data;
     bit read_known;
 
@@ -253,6 +254,7 @@ package mkb_err_model_pkg;
         foreach (pending[k]) pending[k] = 0;
         msg_valid = 0;
         msg_kind  = KIND_NONE;
+        system_error = 0;
         return;
       end
 
@@ -346,6 +348,9 @@ package mkb_err_model_pkg;
         sent = 1;
         sent_kind = msg_kind;
       end
+
+      // Signaled System Error goes with an uncorrectable message sent under SERR# Enable
+      system_error = accepted && msg_kind != KIND_COR && in.serr_en && !silent;
       if (silent) begin
         for (int k = 0; k < 3; k++) dropped_by_down += pending[k];
         dropped_by_down += (msg_valid && !accepted);

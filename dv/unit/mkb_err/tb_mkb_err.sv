@@ -40,6 +40,7 @@ module tb_mkb_err;
   logic status_cor;
   logic status_nonfatal;
   logic status_fatal;
+  logic status_serr;
   logic msg_valid;
   logic msg_ready;
   logic [7:0] msg_code;
@@ -76,6 +77,7 @@ module tb_mkb_err;
       .m_status_cor(status_cor),
       .m_status_nonfatal(status_nonfatal),
       .m_status_fatal(status_fatal),
+      .m_status_serr(status_serr),
       .m_msg_valid(msg_valid),
       .m_msg_ready(msg_ready),
       .m_msg_code(msg_code)
@@ -215,6 +217,8 @@ module tb_mkb_err;
   int sent_kinds[3] = '{0, 0, 0};
   int merges = 0;
   int down_drops = 0;
+  int system_errors = 0;
+  int sends_without_serr = 0;
   int header_moves = 0;
   int cycle_checks = 0;
   bit previous_usable = 0;
@@ -246,13 +250,13 @@ module tb_mkb_err;
           (!model.msg_valid || msg_code === kind_code(model.msg_kind));
       if (in.rst_n) begin
         same = same && (status_cor === cor) && (status_nonfatal === nonfatal) &&
-            (status_fatal === fatal);
+            (status_fatal === fatal) && (status_serr === model.system_error);
         if (model.read_known) same = same && (aer_rdata === model.read_data);
       end
       what = $sformatf(
           {
             "ports differ from the model: down %b/%b usable %b/%b peer %b/%b error %b/%b ",
-            "msg %b/%b code %02h/%02h status %b%b%b/%b%b%b rdata %08h/%08h"
+            "msg %b/%b code %02h/%02h status %b%b%b/%b%b%b system error %b/%b rdata %08h/%08h"
           },
           down,
           model.down,
@@ -274,6 +278,8 @@ module tb_mkb_err;
           cor,
           nonfatal,
           fatal,
+          status_serr,
+          model.system_error,
           aer_rdata,
           model.read_data
       );
@@ -284,6 +290,7 @@ module tb_mkb_err;
         cor_pulses += status_cor;
         nonfatal_pulses += status_nonfatal;
         fatal_pulses += status_fatal;
+        system_errors += status_serr;
         error_events += error_event;
         peer_events += peer_event;
         usable_rises += (usable && !previous_usable);
@@ -292,6 +299,7 @@ module tb_mkb_err;
     previous_usable = usable;
     model.step(in);
     if (model.sent) sent_kinds[model.sent_kind]++;
+    if (model.sent && model.sent_kind != KIND_COR && !in.serr_en) sends_without_serr++;
     merges += model.merged;
     down_drops += model.dropped_by_down;
   end
@@ -1160,6 +1168,9 @@ module tb_mkb_err;
         sent_kinds[KIND_FATAL] > 20 && sent_kinds[KIND_NONFATAL] > 20 && sent_kinds[KIND_COR] > 20,
         "every message kind sent");
     check(merges > 20 && down_drops > 5, "merges and drops at down seen");
+    check(system_errors > 20 && sends_without_serr > 20, $sformatf(
+          "%0d Signaled System Error pulses and %0d uncorrectable messages without SERR# Enable",
+          system_errors, sends_without_serr));
     check(cycle_checks > 90000, $sformatf("%0d cycles compared", cycle_checks));
     $display("tb_mkb_err: %0d passed, %0d failed", passed, failed);
     if (failed > 0) $fatal(1, "tb_mkb_err: failures");

@@ -19,10 +19,11 @@ package mkb_cfg_model_pkg;
     endcase
   endfunction
 
-  // A posted write received before its side's last function reset reports these events from
-  // the splitter, source 3, and its log from source 2. They are counted and logged only.
-  localparam int POSTED_SOURCE = 3;
-  localparam int POSTED_LOG_SOURCE = 2;
+  // A posted write received before its side's last function reset reports these events and its
+  // log from the splitter. They are counted and logged only.
+  localparam int POSTED_SOURCE = `MKB_EVT_SRC_SPLIT;
+  localparam int POSTED_LOG_SOURCE = `MKB_LOG_SRC_SPLIT;
+  localparam int REQUEST_SOURCE = `MKB_EVT_SRC_XLAT;
 
   function automatic bit old_write_event(int unsigned event_index);
     return event_index == 4 || event_index == 5 || event_index == 7 || event_index == 14;
@@ -53,6 +54,7 @@ package mkb_cfg_model_pkg;
     // Function state
     bit [15:0] command[2];
     bit target_abort[2];
+    bit system_error[2];
     bit parity_error[2];
     bit [7:0] cache_line[2];
     bit [7:0] int_line[2];
@@ -156,6 +158,7 @@ package mkb_cfg_model_pkg;
     function void function_reset(int f);
       command[f] = 0;
       target_abort[f] = 0;
+      system_error[f] = 0;
       parity_error[f] = 0;
       cache_line[f] = 0;
       int_line[f] = 0;
@@ -215,7 +218,10 @@ package mkb_cfg_model_pkg;
     function bit [31:0] cfg_read(int f, int offset);
       case (offset)
         'h000: return vid_did[f];
-        'h004: return {parity_error[f], 3'd0, target_abort[f], 6'd0, 1'b1, 4'd0, command[f]};
+        'h004:
+        return {
+          parity_error[f], system_error[f], 2'd0, target_abort[f], 6'd0, 1'b1, 4'd0, command[f]
+        };
         'h008: return class_rev[f];
         'h00c: return {24'd0, cache_line[f]};
         'h010, 'h014, 'h018, 'h01c, 'h020, 'h024: return bar_read(f, (offset - 'h10) / 4);
@@ -261,6 +267,7 @@ package mkb_cfg_model_pkg;
           command[f] = (command[f] & ~(merge(0, 32'hffff, be) & 16'h0546)) |
               (data[15:0] & merge(0, 32'hffff, be) & 16'h0546);
           if (bits[27]) target_abort[f] = 0;
+          if (bits[30]) system_error[f] = 0;
           if (bits[31]) parity_error[f] = 0;
         end
         'h00c: if (be[0]) cache_line[f] = data[7:0];
@@ -503,7 +510,7 @@ package mkb_cfg_model_pkg;
         for (int k = 0; k < 2; k++) begin
           int position = (k == 0) ? 20 : 15;
           if (reported[16*s+4+k]) begin
-            if (s == 1 && !uncor_severity[f][position]) advisory[position] = 1;
+            if (s == REQUEST_SOURCE && !uncor_severity[f][position]) advisory[position] = 1;
             else plain[position] = 1;
           end
         end
@@ -579,6 +586,11 @@ package mkb_cfg_model_pkg;
       uncor_status[f] |= uncor_set;
       if (corr) corr_status[f][14] = 1;
       if (advisory != 0) corr_status[f][13] = 1;
+    endfunction
+
+    // ERR_FATAL or ERR_NONFATAL taken from the error unit of side f while SERR# Enable is set
+    function void message_sent(int f, bit [7:0] code, bit serr_enable, bit side_up);
+      if (code != `MKB_MSG_ERR_COR && serr_enable && side_up) system_error[f] = 1;
     endfunction
 
   endclass

@@ -23,7 +23,7 @@ The runner collects the cocotb tests of every ``dv/tests/test_*.py`` module
 ``test_leak``, ``test_piece_records``, ``test_reset_cases``,
 ``test_tracker_cases``, ``test_soak``, ``test_soak_cases``,
 ``test_hot_reset_reads``, ``test_down_commit``, ``test_old_link_errors``,
-``test_coverage_bins`` and ``test_regress``)
+``test_walk_race``, ``test_coverage_bins`` and ``test_regress``)
 into one suite, and ``make test-top`` first runs the plain Python checks of
 the read cutting functions (``dv/tests/test_readmodel_unit.py``). It builds
 ``mkb_top`` from ``rtl/mkb.f`` and ``rtl/sva.f`` with
@@ -37,8 +37,8 @@ that makes it fail::
 
    top/example  the open item that makes it fail
 
-On the final tree the list holds one test, ``top/soak_seed_18_round_8``,
-a fault of the soak stimulus that ``make regress`` runs and CI does not.
+The list names each test with the fault that makes it fail, whether the
+fault lies in the design or in the testbench.
 
 ``make test-top`` leaves out the tests listed in ``dv/regress_only.txt``,
 so that CI stays within its time on a 2-core machine, and prints each one
@@ -814,6 +814,90 @@ keeps its tag, and an emitter record taken in that cycle whose answer leaves
 on the new link. A leaked tag would show in ``OCC_TAGS`` after the trial and
 in the final 256 reads, and an old answer on the new link in the per-trial
 check and in the scoreboard.
+
+Abort walks across a requester down
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+When a read fails, its later tags are cancelled, orphaned or freed one after
+the other, and a burst of failures can keep that work going for a few
+hundred cycles. ``test_walk_race`` takes side A down for one to a few cycles
+while that work is still going, brings it up at once and reads again, so
+that the new reads take tags that the failed reads held. Each trial sends 64
+reads of 512 bytes from A through BAR2, which B's MRRS of 128 bytes cuts
+into four sub-requests each, so that the reads hold all 256 A2B tags. A
+scripted completer on B holds every sub-request. The reads are then failed in
+one of two ways:
+
+- abort: B answers the first sub-request of every read with CA, 64
+  completions two a beat, and the down event is placed a number of cycles
+  after the first of them is taken;
+- timeout: the first sub-request stays unanswered in completer-abort mode,
+  and the down event is placed after the first timeout answer leaves on A.
+
+The later sub-requests of each read are either complete before the read
+fails, still pending until B answers them right after the down event, or
+answered right behind the CA of their read. The down event is a link-down of
+one to three cycles, or a hot reset pulse followed by one cycle of
+link-down. The bench raises ``link_up_a`` again at once, because no write
+waits in the posted buffer and the advertisement is therefore whole. A then
+gets four raw configuration writes (Command, BAR0, BAR2 low and high), and
+once they have completed a QW write of ``XLAT2`` and a write of ``WIN_CTRL``
+through BAR0, followed in the same stream by 32 new reads of 512 bytes that B
+answers at once. The first new read is taken about 45 cycles after the down
+event. ``CPL_TIMEOUT`` is 10 us and ``QUARANTINE`` 20 us.
+
+A calibration round without a down event first polls ``OCC_TAGS`` over APB
+B. After 64 aborts, taken in 32 cycles, the last tag is free about 180
+cycles after the last abort, so the tracker frees about one tag per cycle
+after aborts.
+
+After every trial the bench checks the following:
+
+- Every new read ends in exactly one completion set, as the model predicts
+  it (the scoreboard), with the pieces that ``readmodel`` gives at the reset
+  MPS of 128 bytes, within 4,000 cycles.
+- No answer to a read of the old link leaves on A after the down event.
+- ``CPL_UNEXP`` of B equals the model.
+- ``OCC_TAGS`` of A2B shows no tag in use 512 cycles after quiescence. After
+  timeouts the tags may be quarantined, and they must be free after the
+  timeout, its slack and two quarantine periods.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 68
+
+   * - Test
+     - Trials
+   * - ``test_walk_link_down``
+     - Link-down of one and three cycles, 2, 40, 80, 120 and 160 cycles after
+       the first abort, with the later sub-requests complete, pending and
+       answered behind the abort (30 trials)
+   * - ``test_walk_hot_reset``
+     - Hot reset with one cycle of link-down at the same offsets (15 trials)
+   * - ``test_walk_sweep``
+     - Link-down of one, two and three cycles and the hot reset at every
+       sixth cycle from 2 to 218 after the first abort, in the three states
+       of the later sub-requests, and both down events 2, 60 and 120 cycles
+       after the first timeout answer. It runs in ``make regress`` only
+
+``test_walk_hot_reset`` passes on this tree, in 34 s of wall-clock time for
+about 19,000 cycles. ``test_walk_link_down`` fails in its second trial. A
+link-down of A in cycle 5,675 only, 40 cycles after the first of the 64
+aborts was taken on B and after the last, is followed in cycle 5,676 by a CA
+answer with Byte Count 512 for one of the old reads (requester 0208h, tag
+6Ah), in the first cycle of the new link. Runs with ``--keep-going`` over
+the offsets of the sweep found the same fault after link-downs of one cycle
+with the later sub-requests complete (from 40 cycles on) or pending (from
+32 cycles on), and of two cycles with them answered behind the abort (at
+44, 74, 104, 134, 164 and 230 cycles). The hot reset never showed it in 34
+offsets with the later sub-requests pending and 39 with them answered
+behind. No new read was left unanswered in any of these runs. Those runs
+read ``OCC_TAGS`` as soon as quiescence was reached, and after down events
+within 40 cycles of the first abort 44 to 60 tags were still in use then,
+all of them free when read again later. In ``test_walk_hot_reset``, which
+waits the 512 cycles, every tag was free. ``test_walk_link_down`` and
+``test_walk_sweep`` are listed in ``dv/known_failures.txt``, and
+``test_walk_sweep`` has not been run as a whole.
 
 Header parity tests of reads
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -1342,9 +1342,9 @@ run in ``make regress`` only.
        abort names. It stopped at the tag reuse check of the scoreboard
        until the model fault was fixed (see `Soak results`_)
    * - ``test_soak_seed_18_round_8``
-     - Replay of all eight soak rounds on stimulus seed 18, which ends at the
-       final check of ``RX_MALFORMED`` on side B (see `Soak results`_). It is
-       a known failure
+     - Replay of all eight soak rounds on stimulus seed 18, which ended at
+       the final check of ``RX_MALFORMED`` on side B until the stimulus
+       followed the MPS in force (see `Soak results`_)
    * - ``test_soak_seed_9_round_1``
      - Replay of the first round on seed 9. Its random stream no longer
        takes side A down on this tree, and it passes
@@ -1532,14 +1532,23 @@ the reset value of 128 bytes to 256 bytes, and its stimulus sends two
 before that configuration write has completed. The model applies the new
 MPS from the arrival of the configuration write and predicts two URs. The
 bridge drops both writes as malformed, and a run with ``--keep-going``
-reads ``UR`` of B two below the model, which fits. The specification does
-not say when a Device Control write takes effect for the TLPs that follow
-it, and a host must not send a TLP above the MPS in force before its own
-write has completed, so this is a fault of the testbench stimulus and a gap
-in the specification, not a design fault. It is not fixed. The same run
-also reads ``CPL_UNEXP`` of B as 17 where the model predicts 14, which was
-not triaged. ``test_soak_seed_18_round_8`` replays the seed and is listed in
-``dv/known_failures.txt``.
+reads ``UR`` of B two below the model, which fits. The writes came from the
+lookup-table rewrites, which run beside the relink and sized each write by
+the model's MPS. The specification lets a TLP received while the Device
+Control write is in flight be checked against either value, so this was a
+fault of the stimulus and the model, not of the design. The same run also
+read ``CPL_UNEXP`` of B as 17 where the model predicted 14.
+
+The stimulus now sizes every write and every completion of the fault peer
+by the lower of the MPS before and after each Device Control write whose
+completion has not yet left toward the host, and a host's root complex takes
+a larger MPS only once its own write has completed. The model keeps the
+values of such writes until their completion leaves, and it fails the test
+with its own message when a TLP with a payload between the two values
+arrives meanwhile, because the outcome of its check is open. On this tree,
+``test_soak_seed_18_round_8`` passes in 167 s of wall-clock time (266,710 ns
+of simulated time), and ``test_soak`` and ``test_soak_seed_2`` pass in 74 s
+and 64 s, all run with ``dv/run_top.py --jobs 2`` on the loaded machine.
 
 A first pass over seeds 1 to 16, before the model fix below, gave the
 same result for every seed but 15, whose ``test_soak`` stopped in round 2

@@ -244,12 +244,17 @@ async def set_device_control(env, index, mps=None, mrrs=None):
     """Program Max Payload Size and Max Read Request Size in bytes; the host's own MPS follows."""
     # Start from the model's Device Control, because Device Status shares the DW and is not modelled.
     value = env.model.function[index].devctl
+    rc = (env.a, env.b)[index].rc
     if mps is not None:
-        value = (value & ~(7 << 5)) | ((mps.bit_length() - 8) << 5)
-        (env.a, env.b)[index].rc.max_payload_size = mps.bit_length() - 8
+        code = mps.bit_length() - 8
+        value = (value & ~(7 << 5)) | (code << 5)
+        # Send no larger TLP until the write has completed, because the old MPS may still be checked until then
+        rc.max_payload_size = min(rc.max_payload_size, code)
     if mrrs is not None:
         value = (value & ~(7 << 12)) | ((mrrs.bit_length() - 8) << 12)
     await config_write(env, index, CAP_EXP + 0x08, value & 0xFFFF)
+    if mps is not None:
+        rc.max_payload_size = code
 
 
 def window_span(env, index, window):

@@ -135,6 +135,8 @@ class Function:
         self.slot_power = 0
         self.win_ctrl = 0
         self.xlat = {2: 0, 4: 0}
+        # Device Control writes that changed the MPS and whose completion has not left, with the MPS before each
+        self.mps_in_flight = []
         self.shadow = {writer: entry for writer, entry in self.shadow.items()
                        if writer != "host" and entry[0][0] != "xlat"}
         self.spad = [0] * 16
@@ -157,6 +159,14 @@ class Function:
     def mps_bytes(self):
         code = (self.devctl >> 5) & 7
         return min(128 << code, 512)
+
+    def host_mps_bytes(self):
+        """MPS that the host may use: the lower of the values before and after a Device Control write in flight."""
+        return min([self.mps_bytes()] + [old for _, old in self.mps_in_flight])
+
+    def mps_settled(self, entry):
+        if entry in self.mps_in_flight:
+            self.mps_in_flight.remove(entry)
 
     def mrrs_bytes(self):
         return 128 << ((self.devctl >> 12) & 7)
@@ -882,8 +892,10 @@ class BridgeModel:
         size = raw.hdr_dw + (raw.length if raw.has_data else 0) + fields["td"]
         if len(raw.dws) != size:
             return "size"
-        if raw.has_data and raw.length * 4 > self.function[index].mps_bytes():
-            return "mps"
+        if raw.has_data:
+            self.mps_open(index, raw)
+            if raw.length * 4 > self.function[index].mps_bytes():
+                return "mps"
         if typ in (T.TYPE_MEM, T.TYPE_MEM + 1):
             length = fields["length"] if fields["length"] else 1024
             start = fields["address"]
@@ -901,6 +913,19 @@ class BridgeModel:
             if fields["length"] != 1 or fields["last_be"] or fields["tc"] or fields["attr"]:
                 return "cfg"
         return None
+
+    def mps_open(self, index, raw):
+        """A payload between the MPS before and after a Device Control write in flight may pass or fail the
+        check, so the model cannot predict it and the stimulus must not send it."""
+        function = self.function[index]
+        if not function.mps_in_flight:
+            return
+        values = [function.mps_bytes()] + [old for _, old in function.mps_in_flight]
+        size = raw.length * 4
+        self.env.check(not min(values) < size <= max(values),
+                       "side %s: %r carries %d bytes while a Device Control write that changes the MPS between %d "
+                       "and %d bytes is in flight, so its MPS check is open" % (
+                           "ab"[index], raw, size, min(values), max(values)))
 
     def classify(self, index, raw):
         """Predict the outcome of one ingress TLP and update state."""
@@ -1043,8 +1068,14 @@ class BridgeModel:
             function.bus = d2 >> 24
             function.dev = (d2 >> 19) & 0x1F
             function.bus_valid = True
+            old_mps = function.mps_bytes()
             function.cfg_write(offset, swap32(raw.dws[3]), fields["first_be"])
-            return self.completion(index, fields, T.CPL_SC)
+            outcome = self.completion(index, fields, T.CPL_SC)
+            if function.mps_bytes() != old_mps:
+                entry = (outcome[1], old_mps)
+                function.mps_in_flight.append(entry)
+                outcome[1].on_leave = lambda: function.mps_settled(entry)
+            return outcome
         value = function.cfg_read(offset)
         return self.completion(index, fields, T.CPL_SC, data=[swap32(value)])
 

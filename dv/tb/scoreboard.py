@@ -319,6 +319,9 @@ class Scoreboard:
                 self.env.cover["timeout answered in time"] += 1
             queue.pop(position)
             self.matched[index] += 1
+            on_leave = getattr(item, "on_leave", None)
+            if on_leave is not None:
+                on_leave()
             if hasattr(item, "data_mask"):
                 self.cpl_bytes[index] += 4 * len(item.data_mask)
                 if self.cpl_first[index] is None:

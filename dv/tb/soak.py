@@ -50,7 +50,7 @@ class FaultPeer(Responder):
         return random.choice(FAULTS)
 
     def schedule(self, raw):
-        self.mps = self.env.model.function[self.index].mps_bytes()
+        self.mps = self.env.model.function[self.index].host_mps_bytes()
         fault = self.pick(raw)
         self.faults.append((fault, raw))
         self.env.cover["peer fault %s" % fault] += 1
@@ -157,7 +157,7 @@ class Stimulus:
 
     def write(self, index):
         kind = random.random()
-        mps = self.env.model.function[index].mps_bytes()
+        mps = self.env.model.function[index].host_mps_bytes()
         if kind < 0.03:
             return zero_length_write(index)
         if kind < 0.05:

@@ -142,7 +142,8 @@ async def lut_churn(env, targets, stop):
 
 
 def stimulus_lut_write(env, index, segment):
-    return lut_write(env, index, segment=segment, max_bytes=env.model.function[index].mps_bytes(), rids=REQUESTERS)
+    return lut_write(env, index, segment=segment, max_bytes=env.model.function[index].host_mps_bytes(),
+                     rids=REQUESTERS)
 
 
 @cocotb.test()

@@ -51,8 +51,15 @@ echo "coverage: merging ${#data[@]} coverage files ($(echo $units | wc -w) units
 [[ ${#data[@]} -gt 0 ]] || fail "no coverage data to merge"
 
 # Merge the runs and mark the sources
-verilator_coverage --write "$out/merged.dat" "${data[@]}" >"$out/merge.log" 2>&1 ||
+verilator_coverage --write "$out/runs.dat" "${data[@]}" >"$out/merge.log" 2>&1 ||
   fail "verilator_coverage could not merge (see $out/merge.log)"
+
+# Name every design file rtl/<file>, because the top-level build gives absolute paths and the unit
+# builds relative ones, and merge again so that the annotated sources sum both
+sed 's|\x01f\x02[^\x01]*/rtl/|\x01f\x02rtl/|g' "$out/runs.dat" >"$out/paths.dat"
+verilator_coverage --write "$out/merged.dat" "$out/paths.dat" >>"$out/merge.log" 2>&1 ||
+  fail "verilator_coverage could not merge (see $out/merge.log)"
+rm -f "$out/runs.dat" "$out/paths.dat"
 verilator_coverage --write-info "$out/merged.info" --annotate "$out/annotated" --annotate-min 1 "$out/merged.dat" \
   >>"$out/merge.log" 2>&1 || fail "verilator_coverage could not annotate (see $out/merge.log)"
 

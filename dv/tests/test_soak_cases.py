@@ -178,10 +178,11 @@ async def test_soak_seed_15_round_2(dut):
 async def test_soak_seed_18_round_8(dut):
     """All eight soak rounds on stimulus seed 18, where writes from b arrive just after b's MPS is raised.
 
-    After the relink of b in round 8 the host of b raises its MPS to 256 bytes in cycle 91,007 and sends two
-    256-byte writes to unmapped addresses in cycles 91,010 and 91,013, before that configuration write has
-    completed. The model takes the new MPS from the write's arrival and predicts two URs, while the bridge
-    drops both writes as malformed.
+    After the relink of b in round 8 the host of b raised its MPS to 256 bytes in cycle 91,007 and sent two
+    256-byte writes to unmapped addresses in cycles 91,010 and 91,013, before that configuration write had
+    completed. The model took the new MPS from the write's arrival and predicted two URs, while the bridge
+    dropped both writes as malformed, which the specification allows. The stimulus now keeps to the lower MPS
+    until the write has completed.
 
     With --keep-going b's CPL_UNEXP also read 17 where the model predicted 14. In round 1 a late answer of three
     completions for tag 3, an orphan of an aborted read from a, entered b 119 cycles after the read's nominal

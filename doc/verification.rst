@@ -1056,6 +1056,11 @@ error bits of Device Status.
        ERR_NONFATAL under Non-Fatal Reporting Enable or SERR# Enable, nothing
        when Completer Abort is masked and ERR_FATAL with fatal severity, and
        leave the scratchpads unchanged
+   * - ``test_signaled_system_error``
+     - On each side, ERR_FATAL and ERR_NONFATAL with SERR# Enable set and
+       clear and the reporting enables set and clear, an ERR_COR, and a
+       masked error. Signaled System Error is set only by the first two
+       under SERR# Enable, is RW1C, and a write of 0 leaves it set
 
 The tests of ``test_aer_gaps`` run their own AER model, which adds to that of
 ``test_aer`` the advisory rule, Unsupported Request Reporting Enable, the
@@ -1063,6 +1068,31 @@ error bits of Device Status and Signaled Target Abort. Every test reads the
 AER registers, Device Status and the Status register after each request and
 compares them with it, and counts the error messages of each kind. The MSI-X
 error vector of an advisory error is not checked.
+
+Signaled System Error (Status bit 14) follows the PCIe rule: a function sets
+it when it sends ERR_FATAL or ERR_NONFATAL while SERR# Enable (Command bit
+8) is set. The AER models set it whenever they raise one of those messages
+under SERR# Enable, and the bridge model, which keeps only the reset masks
+and severities, sets it for every unmasked uncorrectable error that is not
+advisory while SERR# Enable is set. ``test_signaled_system_error`` checks it
+on both sides:
+
+- a posted CA (ERR_NONFATAL), a malformed write above the MPS (ERR_FATAL)
+  and an advisory UR with Advisory Non-Fatal unmasked (ERR_COR under
+  Correctable Error Reporting Enable), each with SERR# Enable clear and set
+  and with every reporting enable clear and set. The bit must be set after
+  the first two with SERR# Enable set, also without a reporting enable, and
+  clear in every other case;
+- a posted CA with Completer Abort masked and SERR# Enable set, which sends
+  nothing and leaves the bit clear;
+- writes of the Status register with 0 in both error bits, with 1 in
+  Signaled Target Abort only, and with 1 in Signaled System Error, of which
+  only the last clears the bit.
+
+The test fails on this tree, because the bridge does not set the bit yet,
+and it is listed in ``dv/known_failures.txt``. The model change also makes
+the tests that read the Status register after such a message fail until
+then (see the list).
 
 Errors of old-link writes
 ~~~~~~~~~~~~~~~~~~~~~~~~~

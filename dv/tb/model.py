@@ -63,6 +63,11 @@ AER_UNCOR_BIT = {EVT_RX_MALFORMED: 18, EVT_RX_OVERFLOW: 17, EVT_HDR_PARITY: 22, 
 AER_COR_BIT = {EVT_ECC_COR: 14}
 AER_ADVISORY_BIT = 13
 
+# Command and Status register bits
+CMD_SERR = 1 << 8
+STATUS_SIGNALED_TARGET_ABORT = 1 << 11
+STATUS_SIGNALED_SYSTEM_ERROR = 1 << 14
+
 # APB error log registers of side 0, relative to 0x100 * side
 LOG_REGISTERS = range(0x200, 0x228, 4)
 
@@ -498,6 +503,8 @@ class Function:
 class BridgeModel:
     def __init__(self, env):
         self.env = env
+        # A test with its own AER model replaces this rule, because only it keeps the masks and severities
+        self.sends_system_error = plain_system_error
         self.reset()
 
     def reset(self):
@@ -666,6 +673,8 @@ class BridgeModel:
             function.aer_cor |= bit
         if rising:
             function.raise_vector(function.vector_map[VECTOR_ERROR], "error")
+        if self.sends_system_error(function, event, header):
+            function.status_err |= STATUS_SIGNALED_SYSTEM_ERROR
         if header is not None:
             self.log_sequence += 1
             self.log_entries[index].append(LogEntry(self.log_sequence, event, header, self.env.cycle))
@@ -1030,7 +1039,7 @@ class BridgeModel:
     def reject(self, index, raw, fields, status):
         header = raw.dws[:raw.hdr_dw]
         if status == T.CPL_CA:
-            self.function[index].status_err |= 0x0800
+            self.function[index].status_err |= STATUS_SIGNALED_TARGET_ABORT
         # Log a dropped write when it leaves the posted buffer, behind the writes ahead of it (Flush of the old
         # link, the note on posted write errors), so other errors may be logged before it
         self.event(index, EVT_UR if status == T.CPL_UR else EVT_CA, header)
@@ -1089,7 +1098,7 @@ class BridgeModel:
                 return ("dropped", "poisoned")
             if not proper:
                 self.event(index, EVT_BAR0_DROP, raw.dws[:raw.hdr_dw])
-                function.status_err |= 0x0800
+                function.status_err |= STATUS_SIGNALED_TARGET_ABORT
                 return ("dropped", "bar0_size")
             for k, value in enumerate(swap32(dw) for dw in raw.payload()):
                 be = fields["first_be"] if k == 0 else fields["last_be"]
@@ -1100,7 +1109,7 @@ class BridgeModel:
             return ("bar0_write",)
         if not proper:
             self.event(index, EVT_CA, raw.dws[:raw.hdr_dw])
-            function.status_err |= 0x0800
+            function.status_err |= STATUS_SIGNALED_TARGET_ABORT
             return self.completion(index, fields, T.CPL_CA)
         data = [swap32(function.bar0_read(offset + 4 * k)) for k in range(length)]
         return self.completion(index, fields, T.CPL_SC, data=data)
@@ -1164,6 +1173,13 @@ class BridgeModel:
             position += count
             dw_address += 4 * count
         return pieces
+
+
+def plain_system_error(function, event, header):
+    """Whether an error sends ERR_FATAL or ERR_NONFATAL under SERR# Enable, with the reset masks."""
+    if not function.command & CMD_SERR or advisory(event, header) or event not in AER_UNCOR_BIT:
+        return False
+    return not (1 << AER_UNCOR_BIT[event]) & AER_UNCOR_MASK
 
 
 def advisory(event, header):

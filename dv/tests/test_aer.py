@@ -11,7 +11,8 @@ from tb.contain import program_timeouts, relink, take_down
 from tb.ecc import find_ring_rams, inject_all_lines
 from tb.env import Env
 from tb.model import (AER_COR_BIT, AER_UNCOR_BIT, CAP_AER, CAP_EXP, EVT_BAR0_DROP, EVT_CA, EVT_ECC_COR,
-                      EVT_ECC_UNCOR, EVT_CPL_UNEXP, EVT_HDR_PARITY, EVT_RX_MALFORMED, EVT_UR)
+                      EVT_ECC_UNCOR, EVT_CPL_UNEXP, EVT_HDR_PARITY, EVT_RX_MALFORMED, EVT_UR,
+                      STATUS_SIGNALED_SYSTEM_ERROR)
 from tb.peer import HeldPeer
 from tb.readmodel import CYCLES_PER_US, ANSWER_SLACK_CYCLES
 
@@ -74,6 +75,7 @@ class AerModel:
             original_event(index, number, header)
             self.error(index, number, header)
         model.event = event
+        model.sends_system_error = lambda function, number, header: False
         for function in model.function:
             self.wrap(function)
         for side in (env.a, env.b):
@@ -205,7 +207,14 @@ class AerModel:
         if number == EVT_UR and not function.devctl & DEVCTL_URRE:
             enable = 0
         if function.devctl & enable or function.command & CMD_SERR:
-            self.raised[index][MSG_FATAL if fatal else MSG_NONFATAL] += 1
+            self.uncorrectable_message(index, fatal)
+
+    def uncorrectable_message(self, index, fatal):
+        """Raise ERR_FATAL or ERR_NONFATAL. Under SERR# Enable the function also sets Signaled System Error."""
+        function = self.env.model.function[index]
+        self.raised[index][MSG_FATAL if fatal else MSG_NONFATAL] += 1
+        if function.command & CMD_SERR:
+            function.status_err |= STATUS_SIGNALED_SYSTEM_ERROR
 
     def expect_messages(self, index, raised_before, sent_before, what):
         """Each kind raised at least once is sent at least once, merged at most into one per error, else never."""

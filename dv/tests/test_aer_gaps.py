@@ -7,7 +7,8 @@ from tb.bringup import (bar0, bring_up, config_read, config_write, finish, read_
                         BAR2_BASE)
 from tb.contain import program_timeouts
 from tb.env import Env
-from tb.model import AER_COR_BIT, AER_UNCOR_BIT, CAP_EXP, EVT_BAR0_DROP, EVT_CA, EVT_UR
+from tb.model import (AER_COR_BIT, AER_UNCOR_BIT, CAP_EXP, EVT_BAR0_DROP, EVT_CA, EVT_UR,
+                      STATUS_SIGNALED_SYSTEM_ERROR as SIGNALED_SYSTEM_ERROR)
 from test_aer import (check_aer, clear_aer, AerModel, COR_MASK, COR_MASK_RESET, DEVCTL_COR, DEVCTL_FATAL,
                       DEVCTL_NONFATAL, KIND_NAMES, MSG_COR, MSG_FATAL, MSG_NONFATAL, STRANGER, UNCOR_MASK,
                       UNCOR_MASK_RESET, UNCOR_SEVERITY, SEVERITY_RESET, CMD_SERR)
@@ -100,7 +101,7 @@ class AdvisoryAerModel(AerModel):
         if unsupported:
             enable = enable and function.devctl & DEVCTL_URRE
         if enable or function.command & CMD_SERR:
-            self.raised[index][MSG_FATAL if fatal else MSG_NONFATAL] += 1
+            self.uncorrectable_message(index, bool(fatal))
 
     @staticmethod
     def set_uncorrectable(state, position, header):
@@ -148,7 +149,8 @@ async def clear_status(env, aer, index):
     await clear_aer(env, index)
     function = env.model.function[index]
     await config_write(env, index, DEVICE_CONTROL, (0xF << 16) | (function.devctl & 0xFFFF))
-    await config_write(env, index, STATUS_COMMAND, (SIGNALED_TARGET_ABORT << 16) | function.command)
+    await config_write(env, index, STATUS_COMMAND, ((SIGNALED_TARGET_ABORT | SIGNALED_SYSTEM_ERROR) << 16) |
+                       function.command)
 
 
 async def check_status(env, aer, index, what):
@@ -165,6 +167,10 @@ async def check_status(env, aer, index, what):
     env.check(bool(seen >> 16 & SIGNALED_TARGET_ABORT) == aer.target_abort[index],
               "%s: side %s Signaled Target Abort %d, expected %d" % (what, name, seen >> 27 & 1,
                                                                      aer.target_abort[index]))
+    want = bool(env.model.function[index].status_err & SIGNALED_SYSTEM_ERROR)
+    env.check(bool(seen >> 16 & SIGNALED_SYSTEM_ERROR) == want, "%s: side %s Signaled System Error %d, expected %d" % (
+        what, name, seen >> 30 & 1, want))
+    return seen
 
 
 async def one_case(env, aer, index, what, make, clear=True):
@@ -383,6 +389,64 @@ async def bar0_write_side(env, aer, index):
     await clear_status(env, aer, index)
 
 
+def write_above_mps(env, index):
+    """Memory write of 512 bytes through BAR2 with an MPS of 256 bytes: a malformed TLP, fatal at reset."""
+    return side_of(env, index).inject(T.mem_write(BAR2_BASE[index] + 0x3000, bytes(512), rid=0x0100))
+
+
+SYSTEM_ERROR_CASES = (("memory write off the allow list (CA), non-fatal", write_not_allowed, MSG_NONFATAL),
+                      ("memory write above the MPS (malformed), fatal", write_above_mps, MSG_FATAL),
+                      ("memory read miss (UR), advisory", read_miss, MSG_COR))
+EVERY_ENABLE = DEVCTL_COR | DEVCTL_NONFATAL | DEVCTL_FATAL | DEVCTL_URRE
+
+
+async def system_error_case(env, aer, index, what, make, want):
+    """One error, then Signaled System Error as the PCIe rule gives it and as the model has it."""
+    await one_case(env, aer, index, what, make)
+    model = bool(env.model.function[index].status_err & SIGNALED_SYSTEM_ERROR)
+    env.check(model == want, "model: %s leaves Signaled System Error %d, the rule gives %d" % (what, model, want))
+    seen = await config_read(env, index, STATUS_COMMAND)
+    env.check(bool(seen >> 16 & SIGNALED_SYSTEM_ERROR) == want, "side %s: %s: Signaled System Error %d, expected %d" % (
+        "ab"[index], what, seen >> 30 & 1, want))
+    return seen
+
+
+async def system_error_side(env, aer, index):
+    name = "ab"[index]
+    await set_masks(env, index, cor_mask=COR_MASK_RESET & ~ADVISORY)
+
+    # Only an ERR_FATAL or ERR_NONFATAL sent under SERR# Enable sets the bit
+    for serr in (False, True):
+        for bits in (0, EVERY_ENABLE):
+            await set_enables(env, index, bits, serr)
+            for what, make, kind in SYSTEM_ERROR_CASES:
+                label = "%s, enables %#x, SERR# Enable %d" % (what, bits, serr)
+                await system_error_case(env, aer, index, label, make, serr and kind != MSG_COR)
+
+    env.log.info("side %s: a masked completer abort sends nothing and signals nothing", name)
+    await set_masks(env, index, uncor_mask=UNCOR_MASK_RESET | (1 << CA_BIT), cor_mask=COR_MASK_RESET & ~ADVISORY)
+    await system_error_case(env, aer, index, "memory write off the allow list (CA), masked, SERR# Enable 1",
+                            write_not_allowed, False)
+    await set_masks(env, index, cor_mask=COR_MASK_RESET & ~ADVISORY)
+
+    env.log.info("side %s: Signaled System Error is RW1C", name)
+    seen = await system_error_case(env, aer, index, "memory write off the allow list (CA), bit kept",
+                                   write_not_allowed, True)
+    env.check(seen >> 16 & SIGNALED_TARGET_ABORT, "side %s: Signaled Target Abort clear after a CA" % name)
+    command = env.model.function[index].command
+    for written, what in ((0, "0 to both bits"), (SIGNALED_TARGET_ABORT, "1 to Signaled Target Abort only"),
+                          (SIGNALED_SYSTEM_ERROR, "1 to Signaled System Error")):
+        await config_write(env, index, STATUS_COMMAND, (written << 16) | command)
+        seen = await check_status(env, aer, index, "after writing %s" % what)
+        want = written != SIGNALED_SYSTEM_ERROR
+        env.check(bool(seen >> 16 & SIGNALED_SYSTEM_ERROR) == want, "side %s: Signaled System Error %d after "
+                  "writing %s, expected %d" % (name, seen >> 30 & 1, what, want))
+    env.check(seen >> 16 & 0xFFFF == 0x0010, "side %s: Status %#06x after clearing both bits" % (name, seen >> 16))
+    await set_masks(env, index)
+    await set_enables(env, index, 0, serr=False)
+    await clear_status(env, aer, index)
+
+
 # Tests
 
 @cocotb.test()
@@ -412,4 +476,14 @@ async def test_aer_bar0_write_size(dut):
     aer = await gaps_setup(env)
     for index in range(2):
         await bar0_write_side(env, aer, index)
+    await finish(env)
+
+
+@cocotb.test()
+async def test_signaled_system_error(dut):
+    """ERR_FATAL and ERR_NONFATAL sent under SERR# Enable set Signaled System Error (RW1C), ERR_COR never does."""
+    env = Env(dut, watchdog=600000)
+    aer = await gaps_setup(env)
+    for index in range(2):
+        await system_error_side(env, aer, index)
     await finish(env)

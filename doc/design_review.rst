@@ -15,7 +15,9 @@ logic. R30 and R31 were found by reading the commit of the old link after
 a down event, and R32 by reading the tracker after a one-cycle hot reset
 pulse. R33 was found by reading the error path of the old link's posted
 writes, R34 by the soak replays of a hot reset with reads in flight, and
-R35 by the tracker proofs, and R36 by a replay of the random soak test.
+R35 by the tracker proofs, R36 by a replay of the random soak test, and
+R37 by reading the abort walker of the tracker against a short down of the
+requester side.
 Each finding below has its failing
 case, its severity, the fix that is now in the specification, and the test
 or run that covers it. A finding whose test does not exist yet says so.
@@ -495,3 +497,22 @@ or run that covers it. A finding whose test does not exist yet says so.
        the link, and a ``PEER_DROP`` check in every phase, which fails
        without the fix); top-level ``soak_seed_8_round_8`` (in ``make
        regress``).
+   * - R37
+     - The requester side goes down for one to a few cycles while abort
+       walks wait behind the walker, which can lag about 85 cycles behind
+       the answers that queued them. The down cancels the reserved later
+       steps of the aborted reads, they are dropped at the egress queue
+       head, and their tags are handed to reads of the next link. A lagging
+       walk then followed a stale chain link and cancelled or orphaned the
+       tag of a new read, which the bridge never answered.
+     - high
+     - The tracker queues no abort walk while the requester side is down or
+       in the cycle after, and clears the queued walks and the walk in
+       progress in those cycles. The down already cancels, orphans or marks
+       for a drop every entry that such a walk would reach, so the walk has
+       nothing left to do.
+     - Unit test of mkb_tag (``tag_walker_down_race``, downs of one to
+       three cycles, which fails without the fix); bound checks
+       ``a_walk_chain`` and ``a_walk_held``, of which ``a_walk_chain``
+       stops the unit run without the fix; top-level test of the walker
+       race in dv/tests/.

@@ -601,7 +601,16 @@ models with cycle control (``tag_originator_down``, ``tag_blocked_answer``,
 ``tag_queued_timeout``, ``tag_orphan_timeout``), timeouts of pending,
 reserved and orphaned tags, the quarantine length, a flush of 256 pending
 tags, and a random storm of link-downs of both sides with lost completions
-and UR answers. The mkb_split testbench checks the read-queue timeout at its
+and UR answers. In ``tag_walker_down_race`` every tag is in use, four reads
+of sixteen steps are aborted at their first step so that three abort walks
+wait behind the walker, and the originator goes down for one, two and then
+three cycles. The cancelled steps are dropped, their 60 tags go to reads of
+the next link, and each of these must be accepted and answered with data,
+with none of its tags cancelled (review finding R37). The bound tracker
+checker numbers each read at allocation and asserts that an abort walk
+reaches only entries of the read that queued it (``a_walk_chain``) and never
+an idle entry (``a_walk_held``).
+The mkb_split testbench checks the read-queue timeout at its
 threshold and across the wrap of the 18-bit stamp. It also takes the
 ingress side down for 1 to 2,048 cycles while a 1 KiB read is in mid-chain,
 and expects no allocation after the down cycle, no NPH credit for that
@@ -3052,7 +3061,13 @@ unit keeps eight rows. After the fixes of R33 and R34, ``--refresh`` moved M01, 
 M22, M24, M45, M46, M87, M88, M90, M91, M92, M95 and M96 to their new lines.
 The tracker change that cancels allocations in the cycle after an
 originator link-down and registers the corrected context words of the
-completion lanes moved M107 to M110. M63 and M64 were moved by hand to the
+completion lanes moved M107 to M110. The fix of review finding R37 moved
+M39, M107 and M108 in ``mkb_tag_emit.v``, and the eleven rows of
+``mkb_tag`` were then run again (``MKB_JOBS=1 scripts/mutants.sh
+build/mutants`` with their ids, 583 s). Eight are killed, M39 and M109
+survive the testbench and their induction proofs pass again on the changed
+tracker (110 s and 76 s of wall-clock time), and M106 stays waived.
+M63 and M64 were moved by hand to the
 lines that ``--refresh`` finds for them after R34, without the other moves
 that it proposes for rows of other units.
 

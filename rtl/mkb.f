@@ -51,6 +51,7 @@ rtl/mkb_tag_decode.v
 rtl/mkb_tag_ram.v
 rtl/mkb_tag_emit.v
 rtl/mkb_tx.v
+rtl/mkb_tx_disp.v
 rtl/mkb_tx_pack.v
 rtl/mkb_xlat.v
 rtl/mkb_xlat_class.v

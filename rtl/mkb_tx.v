@@ -174,13 +174,9 @@ module mkb_tx #(
   // Leave one beat spare for the half that a cut-through TLP may be moved by after its issue
   wire room = ahead < QUEUE_BEATS[6:0] - 7'd1;
 
-  // Dispatch queue
-  // Issued slots wait here for their posted buffer read or completion line, so that the read
-  // request leaves from a register and the issue logic never waits on the posted buffer. Two
-  // entries keep one slot a cycle moving while the space check looks only at the registered
-  // count. A link down drains it one entry a cycle without reads, so a drop always finds room.
-  reg [1:0] disp_count_reg;
-  wire disp_space = (disp_count_reg < 2'd2) || (down && disp_count_reg != 2'd0);
+  // Room in the dispatch queue
+  wire disp_space;
+
 
   // Skip and read tracking state
   reg [3:0] skip_count_reg;
@@ -221,11 +217,6 @@ module mkb_tx #(
   wire issue_hold = held_busy_reg ? (held_cut_reg && held_final) : (rec_cut && rec_single);
   wire issue_pbuf = (held_fire && !held_stream_reg) || (new_fire && rec_pbuf);
   wire issue_stream = (held_fire && held_stream_reg) || (new_fire && rec_stream);
-
-  // The checker compares the last flag of every line taken with this.
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire line_last_expected;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // Skip lines of dropped completion pieces
   // A piece dropped here or in mkb_order still has its lines queued in the completion buffer.
@@ -359,130 +350,12 @@ module mkb_tx #(
     end
   end
 
-  // Dispatch queue entries
-  localparam integer ENTRY_W = 2 + 1 + 1 + `MKB_PB_SLOT_W + 1 + 1 + 1 + 1 + 1 + 12 + 5 + 12 + 12 +
-      4 + 4 + 1 + 192 + 8 + 3 + 12 + 2 + 1 + `MKB_CHG_DATA_W + 1 + `MKB_PB_LINE_W + 5;
-
-  wire [ENTRY_W-1:0] issue_entry = {
-    issue_pbuf,
-    issue_stream,
-    issue_read,
-    issue_release,
-    issue_slot,
-    issue_discard,
-    issue_first,
-    issue_cut,
-    issue_last,
-    issue_resolve,
-    issue_resolve_pos,
-    issue_rotate,
-    issue_payload_low,
-    issue_payload_high,
-    issue_first_word,
-    issue_last_word,
-    issue_hold,
-    rec_hdr_words,
-    issue_hdr_pos,
-    issue_hdr_count,
-    issue_end_pos,
-    issue_refund_class,
-    issue_refund_hdr,
-    issue_refund_data,
-    issue_write,
-    issue_line,
-    issue_last_dw
-  };
-
-  reg [ENTRY_W-1:0] disp_entry_reg[0:1];
-  reg [1:0] disp_valid_reg;
-  reg [1:0] disp_dropped_reg;
-  reg disp_head_reg;
-  reg disp_tail_reg;
-
-  // Read the head
-  wire head_valid = disp_valid_reg[disp_head_reg];
-  wire head_dropped = disp_dropped_reg[disp_head_reg] || down;
-  wire [ENTRY_W-1:0] head_entry = disp_entry_reg[disp_head_reg];
-
-  // The head drives the read request and the dispatch, and stage M0 takes the entry through
-  // slot_entry, so most head fields have no reader of their own.
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire head_pbuf;
-  wire head_stream;
-  wire head_read;
-  wire head_release;
-  wire [`MKB_PB_SLOT_W-1:0] head_slot;
-  wire head_discard;
-  wire head_first;
-  wire head_cut;
-  wire head_last;
-  wire head_resolve;
-  wire [11:0] head_resolve_pos;
-  wire [4:0] head_rotate;
-  wire [11:0] head_payload_low;
-  wire [11:0] head_payload_high;
-  wire [3:0] head_first_word;
-  wire [3:0] head_last_word;
-  wire head_hold;
-  wire [191:0] head_hdr_words;
-  wire [7:0] head_hdr_pos;
-  wire [2:0] head_hdr_count;
-  wire [11:0] head_end_pos;
-  wire [1:0] head_refund_class;
-  wire head_refund_hdr;
-  wire [`MKB_CHG_DATA_W-1:0] head_refund_data;
-  wire head_write;
-  wire [`MKB_PB_LINE_W-1:0] head_line;
-  wire [4:0] head_last_dw;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  assign {
-    head_pbuf,
-    head_stream,
-    head_read,
-    head_release,
-    head_slot,
-    head_discard,
-    head_first,
-    head_cut,
-    head_last,
-    head_resolve,
-    head_resolve_pos,
-    head_rotate,
-    head_payload_low,
-    head_payload_high,
-    head_first_word,
-    head_last_word,
-    head_hold,
-    head_hdr_words,
-    head_hdr_pos,
-    head_hdr_count,
-    head_end_pos,
-    head_refund_class,
-    head_refund_hdr,
-    head_refund_data,
-    head_write,
-    head_line,
-    head_last_dw
-  } = head_entry;
-
-  // Skip the queue when it is empty
-  // A slot without a posted buffer read goes straight to stage M0 when nothing waits ahead of it,
-  // and a completion line on offer is taken in the issue cycle. The slot then reaches the beat
-  // queue a cycle earlier than through the queue.
-  wire disp_empty = disp_count_reg == 2'd0;
-  wire bypass_line = disp_empty && issue_stream;
-  wire bypass = disp_empty && any_fire && !issue_pbuf && (!issue_stream || s_pl_valid);
-  wire disp_push = any_fire && !bypass;
-  wire [ENTRY_W-1:0] slot_entry = bypass ? issue_entry : head_entry;
-
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire slot_pbuf;
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire slot_stream;
+  // Queue the issued slots for their reads and line them up with the read data
+  wire line_ready;
+  wire slot_valid;
+  wire slot_drop;
+  wire slot_real;
   wire slot_read;
-  wire slot_release;
-  wire [`MKB_PB_SLOT_W-1:0] slot_slot;
   wire slot_discard;
   wire slot_first;
   wire slot_cut;
@@ -492,8 +365,7 @@ module mkb_tx #(
   wire [4:0] slot_rotate;
   wire [11:0] slot_payload_low;
   wire [11:0] slot_payload_high;
-  wire [3:0] slot_first_word;
-  wire [3:0] slot_last_word;
+  wire [15:0] slot_word_mask;
   wire slot_hold;
   wire [191:0] slot_hdr_words;
   wire [7:0] slot_hdr_pos;
@@ -503,266 +375,90 @@ module mkb_tx #(
   wire slot_refund_hdr;
   wire [`MKB_CHG_DATA_W-1:0] slot_refund_data;
   wire slot_write;
-  // The read request fields of a slot are used at the queue head only
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [`MKB_PB_LINE_W-1:0] slot_line;
-  wire [4:0] slot_last_dw;
-  /* verilator lint_on UNUSEDSIGNAL */
+  wire [`MKB_DATA_W-1:0] slot_data;
+  wire [15:0] slot_uncorrectable;
+  wire slot_bad;
 
-  assign {
-    slot_pbuf,
-    slot_stream,
-    slot_read,
-    slot_release,
-    slot_slot,
-    slot_discard,
-    slot_first,
-    slot_cut,
-    slot_last,
-    slot_resolve,
-    slot_resolve_pos,
-    slot_rotate,
-    slot_payload_low,
-    slot_payload_high,
-    slot_first_word,
-    slot_last_word,
-    slot_hold,
-    slot_hdr_words,
-    slot_hdr_pos,
-    slot_hdr_count,
-    slot_end_pos,
-    slot_refund_class,
-    slot_refund_hdr,
-    slot_refund_data,
-    slot_write,
-    slot_line,
-    slot_last_dw
-  } = slot_entry;
+  mkb_tx_disp u_disp (
+      .clk(clk),
+      .rst_n(rst_n),
+      .down(down),
+      .issue_valid(any_fire),
+      .issue_pbuf(issue_pbuf),
+      .issue_stream(issue_stream),
+      .issue_read(issue_read),
+      .issue_release(issue_release),
+      .issue_slot(issue_slot),
+      .issue_discard(issue_discard),
+      .issue_first(issue_first),
+      .issue_cut(issue_cut),
+      .issue_last(issue_last),
+      .issue_resolve(issue_resolve),
+      .issue_resolve_pos(issue_resolve_pos),
+      .issue_rotate(issue_rotate),
+      .issue_payload_low(issue_payload_low),
+      .issue_payload_high(issue_payload_high),
+      .issue_first_word(issue_first_word),
+      .issue_last_word(issue_last_word),
+      .issue_hold(issue_hold),
+      .issue_hdr_words(rec_hdr_words),
+      .issue_hdr_pos(issue_hdr_pos),
+      .issue_hdr_count(issue_hdr_count),
+      .issue_end_pos(issue_end_pos),
+      .issue_refund_class(issue_refund_class),
+      .issue_refund_hdr(issue_refund_hdr),
+      .issue_refund_data(issue_refund_data),
+      .issue_write(issue_write),
+      .issue_line(issue_line),
+      .issue_last_dw(issue_last_dw),
+      .disp_space(disp_space),
+      .disp_live_stream(disp_live_stream),
+      .disp_skip_lanes(disp_skip_lanes),
+      .s_pl_valid(s_pl_valid),
+      .line_ready(line_ready),
+      .s_pl_data(s_pl_data),
+      .m_rd_valid(m_rd_valid),
+      .m_rd_ready(m_rd_ready),
+      .m_rd_line(m_rd_line),
+      .m_rd_last_dw(m_rd_last_dw),
+      .m_rd_slot(m_rd_slot),
+      .m_rd_hold(m_rd_hold),
+      .m_rd_rotate(m_rd_rotate),
+      .s_rd_data(s_rd_data),
+      .s_rd_uncorrectable(s_rd_uncorrectable),
+      .s_rd_bad(s_rd_bad),
+      .m_release_valid(m_release_valid),
+      .m_release_slot(m_release_slot),
+      .slot_valid(slot_valid),
+      .slot_drop(slot_drop),
+      .slot_real(slot_real),
+      .slot_read(slot_read),
+      .slot_discard(slot_discard),
+      .slot_first(slot_first),
+      .slot_cut(slot_cut),
+      .slot_last(slot_last),
+      .slot_resolve(slot_resolve),
+      .slot_resolve_pos(slot_resolve_pos),
+      .slot_rotate(slot_rotate),
+      .slot_payload_low(slot_payload_low),
+      .slot_payload_high(slot_payload_high),
+      .slot_word_mask(slot_word_mask),
+      .slot_hold(slot_hold),
+      .slot_hdr_words(slot_hdr_words),
+      .slot_hdr_pos(slot_hdr_pos),
+      .slot_hdr_count(slot_hdr_count),
+      .slot_end_pos(slot_end_pos),
+      .slot_refund_class(slot_refund_class),
+      .slot_refund_hdr(slot_refund_hdr),
+      .slot_refund_data(slot_refund_data),
+      .slot_write(slot_write),
+      .slot_data(slot_data),
+      .slot_uncorrectable(slot_uncorrectable),
+      .slot_bad(slot_bad)
+  );
 
-  // Dispatch the head once its read is taken or its line is on offer
-  wire head_live = head_valid && !head_dropped;
-  wire dispatch = head_valid &&
-      (!head_live || (head_pbuf ? m_rd_ready : (!head_stream || s_pl_valid)));
+  assign s_pl_ready = line_ready || skip_take;
 
-  assign m_rd_valid = head_live && head_pbuf;
-  assign m_rd_line = head_line;
-  assign m_rd_last_dw = head_last_dw;
-  assign m_rd_slot = head_slot;
-  assign m_rd_hold = head_hold;
-  assign m_rd_rotate = head_rotate[3:2];
-  assign s_pl_ready = (head_live && head_stream) || bypass_line || skip_take;
-  assign line_last_expected = (head_live && head_stream) ? head_last : issue_last;
-
-  // Count the stream lines of each entry that a link down drops
-  wire [ENTRY_W-1:0] entry0 = disp_entry_reg[0];
-  wire [ENTRY_W-1:0] entry1 = disp_entry_reg[1];
-  localparam integer STREAM_BIT = ENTRY_W - 2;
-  localparam integer LAST_BIT = ENTRY_W - 4 - `MKB_PB_SLOT_W - 4;
-
-  assign disp_live_stream = {
-    disp_valid_reg[1] && !disp_dropped_reg[1] && entry1[STREAM_BIT],
-    disp_valid_reg[0] && !disp_dropped_reg[0] && entry0[STREAM_BIT]
-  };
-  assign disp_skip_lanes = down ? (disp_live_stream & {entry1[LAST_BIT], entry0[LAST_BIT]}) : 2'b00;
-
-  // Update the queue
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      disp_valid_reg <= 2'b00;
-      disp_dropped_reg <= 2'b00;
-      disp_head_reg <= 1'b0;
-      disp_tail_reg <= 1'b0;
-      disp_count_reg <= 2'd0;
-    end else begin
-      if (down) disp_dropped_reg <= disp_valid_reg;
-      if (dispatch) begin
-        disp_valid_reg[disp_head_reg] <= 1'b0;
-        disp_head_reg <= !disp_head_reg;
-      end
-      if (disp_push) begin
-        disp_valid_reg[disp_tail_reg] <= 1'b1;
-        disp_dropped_reg[disp_tail_reg] <= down;
-        disp_tail_reg <= !disp_tail_reg;
-      end
-      disp_count_reg <= disp_count_reg + {1'b0, disp_push} - {1'b0, dispatch};
-    end
-  end
-
-  always @(posedge clk) begin
-    if (disp_push) disp_entry_reg[disp_tail_reg] <= issue_entry;
-  end
-
-  // Stage M0
-  reg m0_valid_reg;
-  reg m0_drop_reg;
-  reg m0_real_reg;
-  reg m0_stream_reg;
-  reg m0_read_reg;
-  reg m0_release_reg;
-  reg [`MKB_PB_SLOT_W-1:0] m0_release_slot_reg;
-  reg m0_discard_reg;
-  reg m0_first_reg;
-  reg m0_cut_reg;
-  reg m0_last_reg;
-  reg m0_resolve_reg;
-  reg [11:0] m0_resolve_pos_reg;
-  reg [4:0] m0_rotate_reg;
-  reg [11:0] m0_payload_low_reg;
-  reg [11:0] m0_payload_high_reg;
-  reg [3:0] m0_first_word_reg;
-  reg [3:0] m0_last_word_reg;
-  reg m0_hold_reg;
-  reg [191:0] m0_hdr_words_reg;
-  reg [7:0] m0_hdr_pos_reg;
-  reg [2:0] m0_hdr_count_reg;
-  reg [11:0] m0_end_pos_reg;
-  reg [1:0] m0_refund_class_reg;
-  reg m0_refund_hdr_reg;
-  reg [`MKB_CHG_DATA_W-1:0] m0_refund_data_reg;
-  reg m0_write_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      m0_valid_reg <= 1'b0;
-    end else begin
-      m0_valid_reg <= dispatch || bypass;
-    end
-  end
-
-  always @(posedge clk) begin
-    m0_drop_reg <= bypass ? down : head_dropped;
-    m0_real_reg <= bypass ? slot_stream : (head_live && (head_pbuf || head_stream));
-    m0_stream_reg <= slot_stream;
-    m0_read_reg <= slot_read;
-    m0_release_reg <= slot_release;
-    m0_release_slot_reg <= slot_slot;
-    m0_discard_reg <= slot_discard;
-    m0_first_reg <= slot_first;
-    m0_cut_reg <= slot_cut;
-    m0_last_reg <= slot_last;
-    m0_resolve_reg <= slot_resolve;
-    m0_resolve_pos_reg <= slot_resolve_pos;
-    m0_rotate_reg <= slot_rotate;
-    m0_payload_low_reg <= slot_payload_low;
-    m0_payload_high_reg <= slot_payload_high;
-    m0_first_word_reg <= slot_first_word;
-    m0_last_word_reg <= slot_last_word;
-    m0_hold_reg <= slot_hold;
-    m0_hdr_words_reg <= slot_hdr_words;
-    m0_hdr_pos_reg <= slot_hdr_pos;
-    m0_hdr_count_reg <= slot_hdr_count;
-    m0_end_pos_reg <= slot_end_pos;
-    m0_refund_class_reg <= slot_refund_class;
-    m0_refund_hdr_reg <= slot_refund_hdr;
-    m0_refund_data_reg <= slot_refund_data;
-    m0_write_reg <= slot_write;
-  end
-
-  // Delay completion lines to the posted buffer's read latency
-  // The first rotate step, by four DWs, is made here for completion lines and in the posted
-  // buffer's correct stage for its own lines.
-  reg [`MKB_DATA_W-1:0] line_stage1_reg;
-  reg [`MKB_DATA_W-1:0] line_stage2_reg;
-  reg [`MKB_DATA_W-1:0] line_rotated;
-
-  always @(*) begin
-    case (m0_rotate_reg[3:2])
-      2'd0: line_rotated = line_stage1_reg;
-      2'd1: line_rotated = {line_stage1_reg[895:0], line_stage1_reg[1023:896]};
-      2'd2: line_rotated = {line_stage1_reg[767:0], line_stage1_reg[1023:768]};
-      default: line_rotated = {line_stage1_reg[639:0], line_stage1_reg[1023:640]};
-    endcase
-  end
-
-  always @(posedge clk) begin
-    line_stage1_reg <= s_pl_data;
-    line_stage2_reg <= line_rotated;
-  end
-
-  // Decode used words
-  reg [15:0] word_mask;
-  integer lane;
-  always @(*) begin
-    for (lane = 0; lane < 16; lane = lane + 1) begin
-      word_mask[lane] = (lane >= m0_first_word_reg) && (lane <= m0_last_word_reg);
-    end
-  end
-
-  // Stage M1, aligned with the read response
-  reg m1_valid_reg;
-  reg m1_drop_reg;
-  reg m1_real_reg;
-  reg m1_stream_reg;
-  reg m1_read_reg;
-  reg m1_release_reg;
-  reg [`MKB_PB_SLOT_W-1:0] m1_release_slot_reg;
-  reg m1_discard_reg;
-  reg m1_first_reg;
-  reg m1_cut_reg;
-  reg m1_last_reg;
-  reg m1_resolve_reg;
-  reg [11:0] m1_resolve_pos_reg;
-  reg [4:0] m1_rotate_reg;
-  reg [11:0] m1_payload_low_reg;
-  reg [11:0] m1_payload_high_reg;
-  reg [15:0] m1_word_mask_reg;
-  reg m1_hold_reg;
-  reg [191:0] m1_hdr_words_reg;
-  reg [7:0] m1_hdr_pos_reg;
-  reg [2:0] m1_hdr_count_reg;
-  reg [11:0] m1_end_pos_reg;
-  reg [1:0] m1_refund_class_reg;
-  reg m1_refund_hdr_reg;
-  reg [`MKB_CHG_DATA_W-1:0] m1_refund_data_reg;
-  reg m1_write_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      m1_valid_reg   <= 1'b0;
-      m1_release_reg <= 1'b0;
-    end else begin
-      m1_valid_reg   <= m0_valid_reg;
-      m1_release_reg <= m0_valid_reg && m0_release_reg;
-    end
-  end
-
-  always @(posedge clk) begin
-    m1_drop_reg <= m0_drop_reg || down;
-    m1_real_reg <= m0_real_reg;
-    m1_stream_reg <= m0_stream_reg;
-    m1_read_reg <= m0_read_reg;
-    m1_release_slot_reg <= m0_release_slot_reg;
-    m1_discard_reg <= m0_discard_reg;
-    m1_first_reg <= m0_first_reg;
-    m1_cut_reg <= m0_cut_reg;
-    m1_last_reg <= m0_last_reg;
-    m1_resolve_reg <= m0_resolve_reg;
-    m1_resolve_pos_reg <= m0_resolve_pos_reg;
-    m1_rotate_reg <= m0_rotate_reg;
-    m1_payload_low_reg <= m0_payload_low_reg;
-    m1_payload_high_reg <= m0_payload_high_reg;
-    m1_word_mask_reg <= word_mask;
-    m1_hold_reg <= m0_hold_reg;
-    m1_hdr_words_reg <= m0_hdr_words_reg;
-    m1_hdr_pos_reg <= m0_hdr_pos_reg;
-    m1_hdr_count_reg <= m0_hdr_count_reg;
-    m1_end_pos_reg <= m0_end_pos_reg;
-    m1_refund_class_reg <= m0_refund_class_reg;
-    m1_refund_hdr_reg <= m0_refund_hdr_reg;
-    m1_refund_data_reg <= m0_refund_data_reg;
-    m1_write_reg <= m0_write_reg;
-  end
-
-  // Release a slot once its last line is back
-  assign m_release_valid = m1_release_reg;
-  assign m_release_slot  = m1_release_slot_reg;
-
-  // Select the payload source
-  // Completion lines were checked before their header was released, so they
-  // never carry an error into the poison and nullify logic.
-  wire [`MKB_DATA_W-1:0] line_data = m1_stream_reg ? line_stage2_reg : s_rd_data;
-  wire [15:0] line_uncorrectable = m1_stream_reg ? 16'd0 : s_rd_uncorrectable;
-  wire line_bad = !m1_stream_reg && s_rd_bad;
   wire [1:0] link_dep_valid;
   wire [1:0] link_write_valid;
   wire [`MKB_EVT_N-1:0] pack_evt;
@@ -774,32 +470,32 @@ module mkb_tx #(
       .clk(clk),
       .rst_n(rst_n),
       .down(down),
-      .slot_valid(m1_valid_reg),
-      .slot_drop(m1_drop_reg),
-      .slot_real(m1_real_reg),
-      .slot_read(m1_read_reg),
-      .slot_discard(m1_discard_reg),
-      .slot_first(m1_first_reg),
-      .slot_cut(m1_cut_reg),
-      .slot_last(m1_last_reg),
-      .slot_resolve(m1_resolve_reg),
-      .slot_resolve_pos(m1_resolve_pos_reg),
-      .slot_rotate(m1_rotate_reg),
-      .slot_payload_low(m1_payload_low_reg),
-      .slot_payload_high(m1_payload_high_reg),
-      .slot_word_mask(m1_word_mask_reg),
-      .slot_hold(m1_hold_reg),
-      .slot_hdr_words(m1_hdr_words_reg),
-      .slot_hdr_pos(m1_hdr_pos_reg),
-      .slot_hdr_count(m1_hdr_count_reg),
-      .slot_end_pos(m1_end_pos_reg),
-      .slot_refund_class(m1_refund_class_reg),
-      .slot_refund_hdr(m1_refund_hdr_reg),
-      .slot_refund_data(m1_refund_data_reg),
-      .slot_write(m1_write_reg),
-      .s_rd_data(line_data),
-      .s_rd_uncorrectable(line_uncorrectable),
-      .s_rd_bad(line_bad),
+      .slot_valid(slot_valid),
+      .slot_drop(slot_drop),
+      .slot_real(slot_real),
+      .slot_read(slot_read),
+      .slot_discard(slot_discard),
+      .slot_first(slot_first),
+      .slot_cut(slot_cut),
+      .slot_last(slot_last),
+      .slot_resolve(slot_resolve),
+      .slot_resolve_pos(slot_resolve_pos),
+      .slot_rotate(slot_rotate),
+      .slot_payload_low(slot_payload_low),
+      .slot_payload_high(slot_payload_high),
+      .slot_word_mask(slot_word_mask),
+      .slot_hold(slot_hold),
+      .slot_hdr_words(slot_hdr_words),
+      .slot_hdr_pos(slot_hdr_pos),
+      .slot_hdr_count(slot_hdr_count),
+      .slot_end_pos(slot_end_pos),
+      .slot_refund_class(slot_refund_class),
+      .slot_refund_hdr(slot_refund_hdr),
+      .slot_refund_data(slot_refund_data),
+      .slot_write(slot_write),
+      .s_rd_data(slot_data),
+      .s_rd_uncorrectable(slot_uncorrectable),
+      .s_rd_bad(slot_bad),
       .emitted_beat(emitted_beat),
       .m_refund_valid(m_refund_valid),
       .m_refund_class(m_refund_class),
@@ -900,14 +596,14 @@ module mkb_tx #(
   always @(posedge clk) begin
     if (!rst_n) begin
       write_level_reg <= {WRITE_LEVEL_W{1'b0}};
-      drop_owed_reg <= {(WRITE_LEVEL_W + 1) {1'b0}};
+      drop_owed_reg   <= {(WRITE_LEVEL_W + 1) {1'b0}};
     end else if (down) begin
       write_level_reg <= {WRITE_LEVEL_W{1'b0}};
       drop_owed_reg <= drop_owed_reg + {1'b0, write_level_next} -
           {{WRITE_LEVEL_W{1'b0}}, drop_report};
     end else begin
       write_level_reg <= write_level_next;
-      drop_owed_reg <= drop_owed_reg - {{WRITE_LEVEL_W{1'b0}}, drop_report};
+      drop_owed_reg   <= drop_owed_reg - {{WRITE_LEVEL_W{1'b0}}, drop_report};
     end
   end
 

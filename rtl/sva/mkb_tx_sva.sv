@@ -20,18 +20,10 @@ module mkb_tx_sva #(
     input logic [                1:0] m_dep_valid,
     input logic [   2*`MKB_TAG_W-1:0] m_dep_tag,
     input logic [                1:0] link_dep_valid,
-    input logic                       head_live,
-    input logic                       head_stream,
-    input logic                       head_first,
     input logic                       held_fire,
     input logic                       new_fire,
     input logic                       pseudo_fire,
-    input logic [                1:0] disp_count_reg,
-    input logic                       disp_push,
-    input logic                       bypass_line,
-    input logic                       dispatch,
     input logic                       skip_take,
-    input logic                       line_last_expected,
     input logic [                3:0] skip_count_reg,
     input logic                       held_stream_reg,
     input logic [                5:0] read_level_reg,
@@ -194,8 +186,9 @@ module mkb_tx_sva #(
   // The dispatch queue never overflows and never pops while empty
   a_dispatch_bounded :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-      disp_count_reg <= 2'd2 && !(disp_count_reg == 2'd2 && disp_push && !dispatch) &&
-      !(disp_count_reg == 2'd0 && dispatch));
+      u_disp.disp_count_reg <= 2'd2 &&
+      !(u_disp.disp_count_reg == 2'd2 && u_disp.disp_push && !u_disp.dispatch) &&
+      !(u_disp.disp_count_reg == 2'd0 && u_disp.dispatch));
 
   // Every slot is issued with room for its beats
   a_queue_room :
@@ -205,22 +198,24 @@ module mkb_tx_sva #(
   // Completion lines: the last flag ends exactly the lines the header asks for
   a_line_last :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-      s_pl_valid && ((head_live && head_stream) || bypass_line) |-> s_pl_last == line_last_expected);
+      s_pl_valid && ((u_disp.head_live && u_disp.head_stream) || u_disp.bypass_line) |->
+      s_pl_last == u_disp.line_last_expected);
 
   // A piece's later lines are on offer once its first line was taken
   a_line_continuous :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-      head_live && head_stream && !head_first |-> s_pl_valid);
+      u_disp.head_live && u_disp.head_stream && !u_disp.head_first |-> s_pl_valid);
 
   // Skipped lines never belong to a piece still being sent
   a_skip_not_owned :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-      skip_take |-> !(held_busy_reg && held_stream_reg) && !(head_live && head_stream) && !bypass_line);
+      skip_take |-> !(held_busy_reg && held_stream_reg) &&
+      !(u_disp.head_live && u_disp.head_stream) && !u_disp.bypass_line);
   a_skip_bounded :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) skip_count_reg < 4'd14);
   a_stream_ready_owned :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-      s_pl_ready |-> (head_live && head_stream) || bypass_line || skip_take);
+      s_pl_ready |-> (u_disp.head_live && u_disp.head_stream) || u_disp.bypass_line || skip_take);
 
   // Read departures leave with their header beat
   for (genvar h = 0; h < 2; h++) begin : g_dep

@@ -20,6 +20,7 @@
 #define MKB_CMD_INTX_DISABLE       (1u << 10)
 #define MKB_STS_CAP_LIST           (1u << 20)
 #define MKB_STS_SIG_TARGET_ABORT   (1u << 27)
+#define MKB_STS_SIG_SYSTEM_ERROR   (1u << 30)
 #define MKB_STS_DET_PARITY_ERROR   (1u << 31)
 
 #define MKB_BAR_PREFETCH           0x8u

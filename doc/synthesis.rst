@@ -521,7 +521,21 @@ the best figure of ``mkb_cfg``. Its constraint file now times the ports
 from a register. Clock tree synthesis of the placed design of the second
 attempt, timed with those budgets and without repair, leaves 12 endpoints
 short of hold at the slow corner (worst -37.4 ps) and 15 at the fast corner
-(worst -28.0 ps). The layout has not been run with this setting.
+(worst -28.0 ps).
+
+The third ``make pnr UNIT=mkb_cfg`` attempt, with these budgets and 24 %
+utilization on this tree and four flow threads, passed synthesis,
+floorplan, placement and clock tree synthesis. Hold repair found 14
+endpoints short of hold and inserted 22 buffers (8,510 in the second
+attempt), and no setup violation was found. The design area after clock
+tree synthesis is 5,531 um2 at 26 % utilization. Global routing ended with
+no overflow and no setup or hold violation after its repair, and the
+estimated worst setup slack at the slow corner was +784.9 ps. Detailed
+routing was then stopped after 2,575 s of the run. The kernel ended the
+router when the shared machine ran out of memory, at 20 % of its first
+iteration with 11.4 GB in use and no violation reported so far. So the
+layout has no routed result and no figures at either corner, and it must
+be run again on a machine with about 16 GB free for it.
 
 The ``mkb_rx`` layout was stopped in detailed routing before it finished.
 Its clock tree synthesis had found 2,171 endpoints short of hold and

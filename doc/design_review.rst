@@ -15,7 +15,10 @@ logic. R30 and R31 were found by reading the commit of the old link after
 a down event, and R32 by reading the tracker after a one-cycle hot reset
 pulse. R33 was found by reading the error path of the old link's posted
 writes, R34 by the soak replays of a hot reset with reads in flight, and
-R35 by the tracker proofs, and R36 by a replay of the random soak test.
+R35 by the tracker proofs, R36 by a replay of the random soak test, and
+R37 by reading the abort walker of the tracker against a short down of the
+requester side.
+R38 and R39 were found by reading the tree.
 Each finding below has its failing
 case, its severity, the fix that is now in the specification, and the test
 or run that covers it. A finding whose test does not exist yet says so.
@@ -495,3 +498,58 @@ or run that covers it. A finding whose test does not exist yet says so.
        the link, and a ``PEER_DROP`` check in every phase, which fails
        without the fix); top-level ``soak_seed_8_round_8`` (in ``make
        regress``).
+   * - R37
+     - The requester side goes down for one to a few cycles while abort
+       walks wait behind the walker, which can lag about 85 cycles behind
+       the answers that queued them. The down cancels the reserved later
+       steps of the aborted reads, they are dropped at the egress queue
+       head, and their tags are handed to reads of the next link. A lagging
+       walk then followed a stale chain link and cancelled or orphaned the
+       tag of a new read, which the bridge never answered.
+     - high
+     - The tracker queues no abort walk while the requester side is down or
+       in the cycle after, and clears the queued walks and the walk in
+       progress in those cycles. The down already cancels, orphans or marks
+       for a drop every entry that such a walk would reach, so the walk has
+       nothing left to do.
+     - Unit test of mkb_tag (``tag_walker_down_race``, downs of one to
+       three cycles, which fails without the fix); bound checks
+       ``a_walk_chain`` and ``a_walk_held``, of which ``a_walk_chain``
+       stops the unit run without the fix; top-level test of the walker
+       race in dv/tests/.
+   * - R38
+     - A function sends ERR_FATAL or ERR_NONFATAL while SERR# Enable is set,
+       and its Status register's Signaled System Error stays 0, where PCIe
+       requires it to be set. Software that checks the bit after a system
+       error finds nothing.
+     - medium
+     - The error unit pulses a Signaled System Error request when it hands
+       an ERR_FATAL or ERR_NONFATAL message to the posted queue while SERR#
+       Enable is set, and the function sets Status bit 14 from it. The bit
+       is RW1C and cleared by a function reset.
+     - Unit tests of mkb_cfg (``test_system_error``) and mkb_err (the bit
+       compared with the model in every cycle); top-level test of Signaled
+       System Error in ``dv/tests/``.
+   * - R39
+     - The counter unit picked the splitter's errors of an old-link write by
+       fixed numbers, event source 3 and log source 2, that had to follow
+       the order of the event and log lists built in ``mkb_top``, and no
+       check tied them together. The log number was already wrong: the
+       receive side has two log sources, so source 2 is translation. When
+       an old write's UR left in the cycle of a current UR logged by
+       translation, the old write's log was not flagged old, the current
+       one was, and the header log took the old write's header.
+     - low
+     - Every event and log source has a named index in ``mkb_defs.vh``.
+       ``mkb_top`` places each source by its name, and ``mkb_cfg_count``
+       picks the splitter's event and log by name. The bound checkers of
+       ``mkb_cfg_count`` and ``mkb_err`` assert that an old-link event of
+       the splitter reaches no status, AER bit or message, that exactly its
+       log is flagged old, and that a flagged log sets nothing and never
+       becomes the header log.
+     - Unit test of mkb_cfg (an old write's log beside a current UR logged
+       by translation, which fails without the fix); bound checks
+       ``assert_old_event_hidden``, ``assert_old_log_flag`` and
+       ``assert_header_not_old`` with their neighbours, which fire on
+       copies with the lists reordered, the old numbers restored or the
+       flag ignored.

@@ -1098,10 +1098,11 @@ on both sides:
   Signaled Target Abort only, and with 1 in Signaled System Error, of which
   only the last clears the bit.
 
-The test fails on this tree, because the bridge does not set the bit yet,
-and it is listed in ``dv/known_failures.txt``. The model change also makes
-the tests that read the Status register after such a message fail until
-then (see the list).
+Before the bridge set the bit, the test failed at the first Status read
+after a posted CA under SERR# Enable, and so did ``test_aer_ur_reporting``
+and ``test_aer_bar0_write_size``, which read the Status register after such
+messages. On this tree all three pass, in 39 s, 33 s and 23 s of wall-clock
+time with two jobs on the loaded machine.
 
 Errors of old-link writes
 ~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -889,8 +889,10 @@ After every trial the bench checks the following:
        of the later sub-requests, and both down events 2, 60 and 120 cycles
        after the first timeout answer. It runs in ``make regress`` only
 
-``test_walk_hot_reset`` passes on this tree, in 34 s of wall-clock time for
-about 19,000 cycles. ``test_walk_link_down`` fails in its second trial. A
+``test_walk_hot_reset`` passes on this tree, in 34 s to 40 s of wall-clock
+time for about 19,000 cycles. ``test_walk_link_down`` fails in its second
+trial, before and after the tracker change that clears the abort walks
+while the originator is down (review finding R37). A
 link-down of A in cycle 5,675 only, 40 cycles after the first of the 64
 aborts was taken on B and after the last, is followed in cycle 5,676 by a CA
 answer with Byte Count 512 for one of the old reads (requester 0208h, tag

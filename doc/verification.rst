@@ -1394,8 +1394,9 @@ run in ``make regress`` only.
 Soak results
 ~~~~~~~~~~~~
 
-The table gives ``make soak`` on this tree for seeds 1 to 24, with eight
-rounds of ``test_soak``. Seeds 13 to 24 are beyond the default list of the
+The first table gives ``make soak`` for seeds 1 to 24 on the tree before
+the changes named below, with eight rounds of ``test_soak``. Seeds 13 to 24
+are beyond the default list of the
 target and were given in ``SOAK_SEEDS``. The odd seeds ran in one build
 folder and the even seeds in another, for example::
 
@@ -1565,6 +1566,108 @@ at its first mismatch.
 
 Every seed but 18 passes both tests, and the merged functional coverage of
 the odd seeds and of the even seeds hits 31 of 31 bins.
+
+Seeds 29 to 40, on which no change had been tuned, were run later with
+``make soak`` on commit ``e139578``, which adds to the tree of seeds 1 to 24
+the tracker change that clears the abort walks while the originator is down,
+the bridge's Signaled System Error and the soak stimulus that follows the
+MPS in force. The odd seeds ran in the build folder
+``build`` and the even seeds in ``build/soak2``, each with one job::
+
+   MKB_JOBS=1 make soak BUILD=build SOAK_SEEDS="29 31 33 35 37 39"
+   MKB_JOBS=1 make soak BUILD=build/soak2 VENV=build/venv SOAK_SEEDS="30 32 34 36 38 40"
+
+The even seeds started at 23:46 UTC, after a full build of ``mkb_top`` in
+their folder, and ended at 00:25 UTC. The odd seeds started at 23:51 UTC and
+ended at 00:20 UTC. The machine was shared with other work at a load average
+of about 20 at the start, which fell later, so the times are upper bounds.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 16 14 10 22 10
+
+   * - Seed
+     - ``test_soak``
+     - Cycles
+     - Time (s)
+     - ``test_contain_random``
+     - Time (s)
+   * - 29
+     - passed
+     - 102,329
+     - 304
+     - passed
+     - 92
+   * - 30
+     - passed
+     - 113,585
+     - 266
+     - passed
+     - 80
+   * - 31
+     - passed
+     - 115,915
+     - 256
+     - passed
+     - 73
+   * - 32
+     - passed
+     - 125,257
+     - 197
+     - passed
+     - 39
+   * - 33
+     - passed
+     - 113,064
+     - 246
+     - passed
+     - 72
+   * - 34
+     - passed
+     - 112,114
+     - 129
+     - passed
+     - 43
+   * - 35
+     - passed
+     - 115,131
+     - 223
+     - passed
+     - 55
+   * - 36
+     - passed
+     - 123,312
+     - 199
+     - passed
+     - 31
+   * - 37
+     - passed
+     - 120,535
+     - 150
+     - passed
+     - 36
+   * - 38
+     - passed
+     - 111,790
+     - 111
+     - passed
+     - 30
+   * - 39
+     - passed
+     - 111,080
+     - 187
+     - passed
+     - 41
+   * - 40
+     - passed
+     - 106,917
+     - 106
+     - passed
+     - 37
+
+Every seed passes both tests, and the merged functional coverage of each
+folder hits 31 of 31 bins. No replay was added and no line was added to
+``dv/known_failures.txt`` or ``dv/regress_only.txt`` for these seeds.
 
 Seed 18 fails ``test_soak`` at the final counter check: ``RX_MALFORMED`` of
 side B reads 2 where the model predicts 0. After the relink of B in round

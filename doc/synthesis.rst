@@ -170,8 +170,8 @@ TNS are in picoseconds.
      - 0.0
      - ``make synth``
    * - mkb_tx
-     - 53,996
-     - 675.0
+     - 54,413
+     - 689.0
      - 0.0
      - ``make synth``
    * - mkb_cfg
@@ -220,8 +220,9 @@ wire and the next beat), and the nine entries of the queue keep only their
 start, end, nullify and poison flags. Both RAM rows at the frontier are
 written in every cycle, and the unpack decision is made for both outcomes of
 ``m_tx_ready`` and picked last, so the late handshake input only selects.
-The worst path now runs from ``s_tx_rec`` through the issue checks to
-``s_pl_ready``.
+On the tree with the dispatch queue and the read stages in
+``mkb_tx_disp``, the worst path runs inside ``mkb_tx_pack``, from the
+frontier register (``resolved_reg``) to the address of a beat RAM bank.
 
 The tracker keeps only its per-tag state and flags in flops and the rest
 of each tag's context in 26 ``fakeregfile_128x64`` macros (RAM copies of 256

@@ -944,27 +944,57 @@ model.
 
 .. list-table:: Reset from X and unit testbench (``make netlist-check``)
    :header-rows: 1
-   :widths: 14 40 46
+   :widths: 14 10 30 46
 
    * - Unit
+     - Tree
      - Reset from X (Icarus)
      - Unit testbench on the netlist (Verilator)
-   * - mkb_err
-     - passed, 9 outputs checked (``m_aer_rdata`` is read data)
-     - passed, 175,029 checks (the testbench sets ``SIDE`` 1, which the
-       unit does not use)
-   * - mkb_edit
-     - passed, 20 outputs checked
-     - passed, 44,524 checks
+   * - mkb_rx
+     - this tree
+     - passed, 33 outputs checked
+     - passed, 180,977 checks (built in 313 s)
+   * - mkb_xlat
+     - this tree
+     - passed, 38 outputs checked
+     - passed, 480,479 checks (built in 192 s)
+   * - mkb_pbuf
+     - this tree
+     - passed, 22 outputs checked
+     - failed, does not build, because the testbench reads the tail and
+       spill registers of ``u_ring`` and injects errors through
+       ``u_ring.u_ram``
    * - mkb_split
+     - this tree
      - passed, 15 outputs checked
-     - passed, 1,010,896 checks
+     - failed, does not build, because the testbench injects errors through
+       ``u_read.u_queue`` at the row given by ``u_read.queue_wr_reg``
    * - mkb_cplbuf
+     - this tree
      - passed, 10 outputs checked
      - failed, does not build, because the testbench reads
        ``g_col[*].u_col.wr_now`` and ``wr_row`` and injects errors through
-       the ``u_ram`` wrappers of the columns (50 unresolved references)
+       the ``u_ram`` wrappers of the columns (51 errors)
+   * - mkb_edit
+     - this tree
+     - passed, 20 outputs checked
+     - passed, 44,524 checks (built in 64 s)
+   * - mkb_order
+     - this tree
+     - passed, 19 outputs checked
+     - failed, does not build, because the testbench reads the credit
+       counters inside the unit (``consumed_ph`` and others)
+   * - mkb_db
+     - this tree
+     - passed, 5 outputs checked (``m_acc_rdata`` is read data)
+     - passed, 186,849 checks (built in 533 s), with the ``SIDE`` wrapper
+   * - mkb_err
+     - earlier
+     - passed, 9 outputs checked (``m_aer_rdata`` is read data)
+     - passed, 175,029 checks (the testbench sets ``SIDE`` 1, which the
+       unit does not use)
    * - mkb_tag
+     - earlier
      - passed, 19 outputs checked, once the tag handed out with
        ``s_alloc_ready`` was checked only while that ready is high (the
        first run counted ``s_alloc_tag`` as control and failed on it)
@@ -972,45 +1002,75 @@ model.
        ``u_sweep.index_reg``, ``u_lanes``, ``visit_valid``, ``visit_tag``
        and ``cm_tag`` inside the unit
    * - mkb_tx
+     - earlier
      - passed, 28 outputs checked
      - not run, because the testbench waits on two internal registers
        (``held_busy_reg``, ``held_stream_reg``) that the netlist renames
-   * - mkb_db
-     - passed, 5 outputs checked (``m_acc_rdata`` is read data), also on
-       the netlist of ``8617e46``
-     - not run for lack of time
-   * - mkb_xlat
-     - passed, 36 outputs checked
-     - not run for lack of time
-   * - mkb_order
-     - passed, 19 outputs checked, also on the netlist of ``8617e46``
-     - not run, and it would not build, because the testbench reads the
-       credit counters inside the unit (``consumed_ph`` and others)
    * - mkb_cfg
-     - passed, 56 outputs checked (APB ready and error among them), also
-       on the netlist of ``8617e46``
+     - earlier
+     - passed, 56 outputs checked (APB ready and error among them)
      - not run for lack of time
-   * - mkb_rx
-     - passed, 32 outputs checked, and 33 on the netlist of ``8617e46``
-     - not run for lack of time
-   * - mkb_pbuf
-     - passed, 21 outputs checked, after the read ready was qualified by
-       the read valid (before that, ``s_rd_ready`` was X from the first
-       cycle after reset)
-     - not run, and it would not build, because the testbench injects
-       errors through ``u_ring.u_ram``
 
-The ``mkb_cplbuf`` and ``mkb_tag`` rows were measured with
-``scripts/netlist_check.sh build/gls <unit>``, the script of ``make
-netlist-check``. The other rows come from earlier runs of the same script,
-on netlists of an earlier synthesis and with the library's UDP flip-flops in
-Verilator, and those of ``mkb_tx``, ``mkb_db``, ``mkb_xlat``, ``mkb_order``,
-``mkb_cfg``, ``mkb_rx`` and ``mkb_pbuf`` had ``MKB_GLS_RESET_ONLY`` set. The
-reset runs of ``mkb_db``, ``mkb_order``, ``mkb_cfg`` and ``mkb_rx`` were
-repeated with that setting on the netlists of the top-level runs. The unit testbench runs of ``mkb_err``, ``mkb_edit`` and ``mkb_split`` have not
-been repeated with ``dv/gls/asap7_dff.v``. ``make netlist-check`` has not
-been run in one pass, and it fails as long as any unit testbench cannot run
-on its netlist.
+The eight rows marked this tree were measured by ``make netlist-check``
+on netlists that ``scripts/synth.sh build/synth <units>`` gave on this
+tree with two flow threads, in five calls on a heavily loaded machine,
+with ``GLS_UNITS`` set to ``mkb_rx``, ``mkb_xlat``, ``mkb_edit mkb_split
+mkb_order mkb_pbuf``, ``mkb_db`` and ``mkb_cplbuf``. The netlists had the cell
+counts and slack of the table below. Every one of these units leaves reset
+from X with every control output known. The unit testbench ran on the
+netlists of ``mkb_rx``, ``mkb_xlat``, ``mkb_edit`` and ``mkb_db``, with
+``dv/gls/asap7_dff.v`` in place of the library's flip-flops, and passed.
+The testbenches of the other four units reach inside the unit, so they
+cannot be built against a flat netlist, and the target fails on them.
+
+.. list-table:: Netlists of the rows marked this tree (``scripts/synth.sh``)
+   :header-rows: 1
+   :widths: 20 20 20 20
+
+   * - Unit
+     - Cells
+     - Setup slack
+     - Synthesis
+   * - mkb_rx
+     - 47,404
+     - +801.7
+     - 265 s
+   * - mkb_xlat
+     - 24,638
+     - +781.2
+     - 244 s
+   * - mkb_pbuf
+     - 57,606
+     - +279.2
+     - 394 s
+   * - mkb_split
+     - 11,486
+     - +580.7
+     - 83 s
+   * - mkb_cplbuf
+     - 76,465
+     - +254.3
+     - 590 s
+   * - mkb_edit
+     - 6,034
+     - +1260.7
+     - 34 s
+   * - mkb_order
+     - 30,042
+     - +645.5
+     - 152 s
+   * - mkb_db
+     - 27,607
+     - +1288.2
+     - 321 s
+
+The rows marked earlier are runs of the same script on netlists of units
+that have changed since, and they have not been repeated on this tree.
+Those of ``mkb_tx`` and ``mkb_cfg`` had ``MKB_GLS_RESET_ONLY`` set, and the
+unit testbench run of ``mkb_err`` used the library's UDP flip-flops in
+Verilator. ``make netlist-check`` has not been run on every unit in one
+pass, and it fails as long as any unit testbench cannot run on its
+netlist.
 
 The tracker's ``s_alloc_tag`` is the head of its ready-tag FIFO, which is not
 reset. It was X for the first three cycles after reset, while

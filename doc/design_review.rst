@@ -515,8 +515,11 @@ or run that covers it. A finding whose test does not exist yet says so.
      - Unit test of mkb_tag (``tag_walker_down_race``, downs of one to
        three cycles, which fails without the fix); bound checks
        ``a_walk_chain`` and ``a_walk_held``, of which ``a_walk_chain``
-       stops the unit run without the fix; top-level test of the walker
-       race in dv/tests/.
+       stops the unit run without the fix; top-level ``test_walk_race``.
+       Of its tests ``test_walk_hot_reset`` passes with the fix, and
+       ``test_walk_link_down`` and ``test_walk_sweep`` stay known failures
+       for another fault, an old answer that leaves on the new link after
+       a link-down of one cycle.
    * - R38
      - A function sends ERR_FATAL or ERR_NONFATAL while SERR# Enable is set,
        and its Status register's Signaled System Error stays 0, where PCIe

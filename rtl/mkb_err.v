@@ -445,7 +445,7 @@ module mkb_err #(
 
   assign m_msg_valid = msg_valid_reg;
 
-  // Signaled System Error for each ERR_FATAL or ERR_NONFATAL taken while SERR# Enable is set
+  // Flag each ERR_FATAL or ERR_NONFATAL taken while SERR# Enable is set
   reg serr_reg;
 
   always @(posedge clk) begin

@@ -499,7 +499,7 @@ module mkb_tx_disp (
   assign slot_uncorrectable = m1_stream_reg ? 16'd0 : s_rd_uncorrectable;
   assign slot_bad = !m1_stream_reg && s_rd_bad;
 
-  // Slot of stage M1 for the beat builder
+  // Hand stage M1 to the beat builder
   assign slot_valid = m1_valid_reg;
   assign slot_drop = m1_drop_reg;
   assign slot_real = m1_real_reg;

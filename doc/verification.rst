@@ -1918,7 +1918,8 @@ Assumptions
   ``quarantine_us`` is 0 or 1.
 - The splitter allocates the tags of one read back to back in its order,
   with gaps, and fills FIRST, LAST, PREV and the stamp as it does. A read
-  of one to three sub-requests starts only while ``free_count`` covers it,
+  of one to three sub-requests (up to ``TAGS`` with the define
+  ``MKB_LONG_CHAINS``) starts only while ``free_count`` covers it,
   ``flush_busy`` is low and the originator link is up. A read without tags
   comes between reads. In a cycle in which the originator link is down, the
   splitter may drop the read in mid-chain and allocate none of its later
@@ -2055,6 +2056,67 @@ The liveness proofs need a record overdue by 40 cycles to fail, so depth 48
 checks every read that is due within the first 8 cycles. The harness allows
 a read's stamp to be ``timeout_ticks`` plus one tick old when it gets its
 tag, so such a read is due at its allocation.
+
+Stale abort walk
+~~~~~~~~~~~~~~~~
+
+In completer-abort mode a failure record pushes the next tag of its read into
+the abort queue of ``mkb_tag_emit``, and the walker later cancels or orphans
+every tag it reaches along the chain links. An originator link-down does not
+clear that queue. A tag of the old read that the link-down cancelled can be
+dropped at the queue head, freed and handed to a new read before the walker
+gets there, and the walker then cancels the new read's tag. The new read is
+never answered, and its tag is handed out again while it still owes a record.
+
+``formal/mkb_tag_once_walk.sby`` replays that case on the harness (defines
+``MKB_WALK_CASE``, ``MKB_ABORT_MODE``, ``MKB_LANES_IDLE`` and
+``MKB_LONG_CHAINS``). The stimulus is pinned step by step, and the once
+properties are checked as in ``mkb_tag_once``. It expects ``once_owed`` to
+fail until the walker drops its queue at an originator link-down.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 88
+
+   * - Step
+     - Stimulus and tracker
+   * - 4 to 25
+     - Read A gets tags 0 to 7, one every three cycles (``timeout_ticks`` 10,
+       ``QUARANTINE`` 1). Tag 0 leaves in step 5, the others stay queued.
+   * - 27 to 29
+     - The sweep times out tags 0 to 3. Tags 1 to 3 become failed and
+       cancelled.
+   * - 30
+     - The originator is down for this one cycle.
+   * - 31
+     - The failure record of tag 0 is read, so tag 1 enters the abort queue.
+       Tags 4 to 7 are cancelled by the link-down.
+   * - 32
+     - Tag 7 is dropped at the queue head.
+   * - 33 to 38
+     - The walker visits tags 1 to 6.
+   * - 37
+     - Read B, of one sub-request, gets tag 7.
+   * - 39
+     - The walker follows the old link from tag 6 to tag 7 and cancels read B.
+   * - 40
+     - Tag 7 is dropped at the queue head, without a record for read B.
+   * - 45
+     - Read C gets tag 7. ``once_owed`` fails, reported in step 46.
+
+The bounded ``mkb_tag_once`` run could not find this case, for two reasons.
+The harness allowed reads of at most three sub-requests, and with eight tags
+the walker's backlog then stays at about five cycles, while a tag freed by a
+link-down needs seven cycles through the drop, the free search and the
+ready-tag FIFO before a new read can hold it. The case needs a read of seven
+or eight sub-requests. At 8 tags the free search works on a single block and
+hands out one tag every three cycles, so such a read holds all its tags only
+from step 25, and the properties see the reissued tag in step 46, far past
+depth 18. With long reads, lanes idle and ``cpl_mode`` held at 0, ``abc
+bmc3`` from reset with every other input free passed step 22 after 114 s and
+about doubled its time per step. smtbmc with yices, told to skip the first
+38 steps, had not decided step 38 after 10 minutes. Only the replay reaches
+the case.
 
 Results
 ~~~~~~~

@@ -6,7 +6,12 @@ module mkb_tag_harness #(
     parameter TAGS = 8,
     parameter BOUND = 40,
     parameter US_CYCLES = 8,
-    parameter TICK_CYCLES = 2
+    parameter TICK_CYCLES = 2,
+`ifdef MKB_LONG_CHAINS
+    parameter CHAIN_MAX = TAGS
+`else
+    parameter CHAIN_MAX = 3
+`endif
 ) (
     input wire clk,
 
@@ -23,7 +28,7 @@ module mkb_tag_harness #(
     // Splitter
     input wire                    in_alloc_valid,
     input wire [   `MKB_TA_W-1:0] in_alloc_rec,
-    input wire [             1:0] in_chain_len,
+    input wire [             3:0] in_chain_len,
     input wire [`MKB_STAMP_W-1:0] in_stamp_age,
     input wire                    in_chain_drop,
 
@@ -51,6 +56,7 @@ module mkb_tag_harness #(
   localparam QAGE_W = 12;
   localparam VLAT = `MKB_TAG_VLAT;
   localparam IDX_W = $clog2(TAGS);
+  localparam CHAIN_W = 4;
   localparam QUARANTINE_CYCLES = US_CYCLES;
 
   // Refuse a timebase below one sweep round per microsecond, because the
@@ -91,9 +97,12 @@ module mkb_tag_harness #(
   wire [      `MKB_HDR_W-1:0] log_hdr;
   reg  [       `MKB_TA_W-1:0] alloc_rec;
 
-  // The progress proof leaves the completion lanes idle, so that the model
-  // stays small enough to reach the timeout
+  // The progress proofs and the deep walker run leave the completion lanes
+  // idle, so that the model stays small enough to reach the timeout
 `ifdef MKB_PROVE_ANSWER
+  wire [1:0] cs_valid = 2'b00;
+  wire [1:0] ce_valid = 2'b00;
+`elsif MKB_LANES_IDLE
   wire [1:0] cs_valid = 2'b00;
   wire [1:0] ce_valid = 2'b00;
 `else
@@ -184,6 +193,10 @@ module mkb_tag_harness #(
 `ifdef MKB_ALL_ONES
     assume (in_cpl_mode);
 `endif
+`ifdef MKB_ABORT_MODE
+    assume (!in_cpl_mode);
+`endif
+
 `ifdef MKB_LINK_UP
     assume (!in_egress_down);
 `endif
@@ -228,8 +241,8 @@ module mkb_tag_harness #(
 
   reg chain_open_reg;
   reg [`MKB_TAG_W-1:0] chain_prev_reg;
-  reg [1:0] chain_left_reg;
-  reg [1:0] chain_pos_reg;
+  reg [CHAIN_W-1:0] chain_left_reg;
+  reg [CHAIN_W-1:0] chain_pos_reg;
   reg [`MKB_OTAG_W-1:0] chain_id_reg;
   reg [`MKB_STAMP_W-1:0] chain_stamp_reg;
   reg chain_abort_reg;
@@ -238,7 +251,7 @@ module mkb_tag_harness #(
   wire abort_open = em_abort && chain_open_reg && em_id == chain_id_reg;
 
   wire alloc_notag = in_alloc_rec[`MKB_TA_NOTAG];
-  wire [1:0] chain_len = chain_open_reg ? chain_left_reg : in_chain_len;
+  wire [CHAIN_W-1:0] chain_len = chain_open_reg ? chain_left_reg : in_chain_len;
   wire [`MKB_STAMP_W-1:0] stamp = chain_open_reg ? chain_stamp_reg : now_stamp - in_stamp_age;
   wire [`MKB_OTAG_W-1:0] alloc_id = chain_open_reg ? chain_id_reg : read_id_reg;
 
@@ -249,7 +262,7 @@ module mkb_tag_harness #(
     alloc_rec[`MKB_TA_STAMP] = stamp;
     if (!alloc_notag) begin
       alloc_rec[`MKB_TA_FIRST]   = !chain_open_reg;
-      alloc_rec[`MKB_TA_LAST]    = chain_len == 2'd1;
+      alloc_rec[`MKB_TA_LAST]    = chain_len == CHAIN_W'(1);
       alloc_rec[`MKB_TA_PREV]    = chain_open_reg ? chain_prev_reg : in_alloc_rec[`MKB_TA_PREV];
       alloc_rec[`MKB_TA_EXPIRED] = 1'b0;
     end
@@ -268,8 +281,8 @@ module mkb_tag_harness #(
       end else begin
         // A chain starts only with enough free tags and a usable peer
         if (!chain_open_reg) begin
-          assume (in_chain_len != 2'd0);
-          assume (free_count >= {7'd0, in_chain_len});
+          assume (in_chain_len != '0 && in_chain_len <= CHAIN_W'(CHAIN_MAX));
+          assume (free_count >= {5'd0, in_chain_len});
           assume (!flush_busy && !in_ingress_down);
         end
 
@@ -277,7 +290,7 @@ module mkb_tag_harness #(
         assume (sub_bytes != '0 && sub_end <= 14'd256);
         assume (!chain_open_reg || sub_start == 7'd0);
         assume (!in_alloc_rec[`MKB_TA_ZERO] ||
-                (sub_bytes == `MKB_SBYTES_W'd1 && in_alloc_rec[33:32] == 2'b00 && chain_len == 2'd1 &&
+                (sub_bytes == `MKB_SBYTES_W'd1 && in_alloc_rec[33:32] == 2'b00 && chain_len == CHAIN_W'(1) &&
                  !chain_open_reg));
       end
     end
@@ -302,10 +315,10 @@ module mkb_tag_harness #(
         read_id_reg <= read_id_reg + 1'b1;
       end
       if (tag_fire) begin
-        chain_open_reg  <= chain_len != 2'd1;
+        chain_open_reg  <= chain_len != CHAIN_W'(1);
         chain_prev_reg  <= alloc_tag;
         chain_left_reg  <= chain_len - 1'b1;
-        chain_pos_reg   <= chain_open_reg ? chain_pos_reg + 1'b1 : 2'd1;
+        chain_pos_reg   <= chain_open_reg ? chain_pos_reg + 1'b1 : CHAIN_W'(1);
         chain_id_reg    <= alloc_id;
         chain_stamp_reg <= stamp;
         if (!chain_open_reg) begin
@@ -335,7 +348,7 @@ module mkb_tag_harness #(
   reg [TAGS-1:0] won_data_reg;
   reg [TAGS-1:0] won_fail_reg;
   reg [`MKB_OTAG_W-1:0] id_reg[0:TAGS-1];
-  reg [1:0] pos_reg[0:TAGS-1];
+  reg [CHAIN_W-1:0] pos_reg[0:TAGS-1];
   reg [`MKB_SBYTES_W-1:0] bytes_reg[0:TAGS-1];
   reg [6:0] start_reg[0:TAGS-1];
   reg [TAGS-1:0] zero_reg;
@@ -568,7 +581,7 @@ module mkb_tag_harness #(
         won_fail_reg[alloc_tag[IDX_W-1:0]] <= 1'b0;
         zero_reg[alloc_tag[IDX_W-1:0]] <= in_alloc_rec[`MKB_TA_ZERO];
         id_reg[alloc_tag[IDX_W-1:0]] <= alloc_id;
-        pos_reg[alloc_tag[IDX_W-1:0]] <= chain_open_reg ? chain_pos_reg : 2'd0;
+        pos_reg[alloc_tag[IDX_W-1:0]] <= chain_open_reg ? chain_pos_reg : '0;
         bytes_reg[alloc_tag[IDX_W-1:0]] <= sub_bytes;
         start_reg[alloc_tag[IDX_W-1:0]] <= in_alloc_rec[38:32];
         age_reg[alloc_tag[IDX_W-1:0]] <= '0;
@@ -657,6 +670,52 @@ module mkb_tag_harness #(
       if (notag_open_reg == 4'd0 && !(alloc_fire && alloc_notag)) notag_lossy_reg <= 1'b0;
     end
   end
+
+`ifdef MKB_WALK_CASE
+  // Replay the stale abort walk, step by step from reset. A read of eight
+  // sub-requests times out while its tags 1 to 7 still wait in the queue.
+  // The originator goes down for one cycle just as its failure record is
+  // read, so tag 1 enters the abort queue. Tag 7 is dropped at the head and
+  // handed to read B before the walker gets there, and read C gets it next.
+  localparam [7:0] CASE_DOWN = 8'd30;
+  localparam [7:0] CASE_READ_B = 8'd37;
+  localparam [7:0] CASE_READ_C = 8'd45;
+  localparam [`MKB_TAG_W-1:0] CASE_TAG = `MKB_TAG_W'd7;
+
+  reg [7:0] case_step_reg;
+  reg case_record_reg;
+  reg [`MKB_TAG_W-1:0] case_slot_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      case_step_reg   <= 8'd1;
+      case_record_reg <= 1'b0;
+    end else begin
+      if (case_step_reg != 8'hff) case_step_reg <= case_step_reg + 1'b1;
+      case_record_reg <= em_tagged;
+    end
+    case_slot_reg <= em_slot;
+  end
+
+  wire case_read_x = case_step_reg >= 8'd4 && case_step_reg <= 8'd25 && (case_step_reg - 8'd4) % 8'd3 == 8'd0;
+  wire case_alloc = case_read_x || case_step_reg == CASE_READ_B || case_step_reg == CASE_READ_C;
+  wire case_drop = case_step_reg == CASE_DOWN + 8'd2 || case_step_reg == CASE_READ_B + 8'd3;
+
+  always @* begin
+    if (rst_n) begin
+      assume (in_timeout_ticks == `MKB_STAMP_W'd10 && in_quarantine_us == 32'd1 && !in_cpl_mode);
+      assume (!in_egress_down && in_em_ready && !in_chain_drop);
+      assume (in_ingress_down == (case_step_reg == CASE_DOWN));
+      assume (in_alloc_valid == case_alloc);
+      assume (!in_alloc_rec[`MKB_TA_NOTAG] && !in_alloc_rec[`MKB_TA_ZERO] && in_stamp_age == '0);
+      assume (in_chain_len == (case_step_reg == 8'd4 ? CHAIN_W'(8) : CHAIN_W'(1)));
+      assume (in_dep_valid == {1'b0, case_step_reg == 8'd5});
+      assume (in_dep_tag[7:0] == '0);
+      assume (in_npdrop_valid == case_drop && in_npdrop_tag == CASE_TAG);
+      assume (in_free_valid == case_record_reg && in_free_slot == case_slot_reg);
+    end
+  end
+`endif
 
   // Properties
 

@@ -2083,16 +2083,16 @@ fail until the walker drops its queue at an originator link-down.
    * - 4 to 25
      - Read A gets tags 0 to 7, one every three cycles (``timeout_ticks`` 10,
        ``QUARANTINE`` 1). Tag 0 leaves in step 5, the others stay queued.
-   * - 27 to 29
-     - The sweep times out tags 0 to 3. Tags 1 to 3 become failed and
-       cancelled.
+   * - 27 to 30
+     - The sweep times out tag 0, which is failed in quarantine from step 28,
+       and then tags 1 to 3, which become failed and cancelled.
    * - 30
      - The originator is down for this one cycle.
    * - 31
      - The failure record of tag 0 is read, so tag 1 enters the abort queue.
-       Tags 4 to 7 are cancelled by the link-down.
    * - 32
-     - Tag 7 is dropped at the queue head.
+     - Tags 4 to 7 show the cancel of the link-down, and tag 7 is dropped at
+       the queue head.
    * - 33 to 38
      - The walker visits tags 1 to 6.
    * - 37

@@ -356,6 +356,8 @@ module mkb_tag_harness #(
   reg [TAGS-1:0] flush_due_reg;
   reg [TAGS-1:0] clear_reg;
   reg [TAGS-1:0] data_given_reg;
+  reg [TAGS-1:0] succ_valid_reg;
+  reg [IDX_W-1:0] succ_reg[0:TAGS-1];
   reg [AGE_W-1:0] age_reg[0:TAGS-1];
   reg [`MKB_STAMP_W-1:0] stamp_reg[0:TAGS-1];
   reg [QAGE_W-1:0] qage_reg[0:TAGS-1];
@@ -548,6 +550,7 @@ module mkb_tag_harness #(
       flush_due_reg   <= '0;
       clear_reg       <= '0;
       data_given_reg  <= '0;
+      succ_valid_reg  <= '0;
       notag_open_reg  <= '0;
       notag_lossy_reg <= 1'b0;
       notag_age_reg   <= '0;
@@ -590,6 +593,17 @@ module mkb_tag_harness #(
         clear_reg[alloc_tag[IDX_W-1:0]] <= !chain_open_reg ||
             (clear_reg[chain_prev_reg[IDX_W-1:0]] && data_given_reg[chain_prev_reg[IDX_W-1:0]]);
         data_given_reg[alloc_tag[IDX_W-1:0]] <= 1'b0;
+
+        // Follow each read from tag to tag, and forget a link to a tag that
+        // is handed out again
+        for (t = 0; t < TAGS; t = t + 1) begin
+          if (succ_reg[t] == alloc_tag[IDX_W-1:0]) succ_valid_reg[t] <= 1'b0;
+        end
+        succ_valid_reg[alloc_tag[IDX_W-1:0]] <= 1'b0;
+        if (chain_open_reg) begin
+          succ_valid_reg[chain_prev_reg[IDX_W-1:0]] <= 1'b1;
+          succ_reg[chain_prev_reg[IDX_W-1:0]] <= alloc_tag[IDX_W-1:0];
+        end
       end
 
       // Departure and drop
@@ -636,12 +650,9 @@ module mkb_tag_harness #(
         owed_reg[em_index]       <= 1'b0;
         slot_busy_reg[em_index]  <= 1'b1;
         data_given_reg[em_index] <= em_kind == `MKB_EMK_DATA;
-        if (em_kind == `MKB_EMK_DATA && clear_reg[em_index]) begin
-          for (t = 0; t < TAGS; t = t + 1) begin
-            if (owed_reg[t] && id_reg[t] == em_id && pos_reg[t] == pos_reg[em_index] + 1'b1) begin
-              clear_reg[t] <= 1'b1;
-            end
-          end
+        if (em_kind == `MKB_EMK_DATA && clear_reg[em_index] && succ_valid_reg[em_index] &&
+            !(tag_fire && alloc_tag == {5'd0, succ_reg[em_index]})) begin
+          clear_reg[succ_reg[em_index]] <= 1'b1;
         end
       end
       if (em_abort) begin
@@ -1039,19 +1050,27 @@ module mkb_tag_harness #(
   wire [1:0] prev_hand = u_tag.hand_reg[2*chain_prev_reg[IDX_W-1:0]+:2];
 
   // Settings, link events and the open chain
+`ifdef MKB_ALL_ONES
   once_inv_mode :
   assert property (@(posedge clk) !rst_n || in_cpl_mode == cpl_mode_reg && cpl_mode_reg);
+`else
+  once_inv_mode :
+  assert property (@(posedge clk) !rst_n || in_cpl_mode == cpl_mode_reg && !cpl_mode_reg);
+`endif
   once_inv_link_events :
   assert property (@(posedge clk)
       !rst_n || u_tag.ingress_down_reg == ingress_recent_reg[0] && u_tag.egress_down_reg == egress_down_reg);
+`ifdef MKB_ALL_ONES
   once_inv_walk_off :
   assert property (@(posedge clk)
       !rst_n || !u_tag.u_emit.walk_valid_reg && u_tag.u_emit.abort_count_reg == 3'd0);
+`endif
   once_inv_chain :
   assert property (@(posedge clk)
       !rst_n || !chain_open_reg || chain_prev_reg < TAGS &&
       (chain_exempt_reg || ingress_recent_reg != 2'b00 ||
-       prev_hand != 2'd2 && !u_tag.drop_reg[chain_prev_reg[IDX_W-1:0]]));
+       !u_tag.drop_reg[chain_prev_reg[IDX_W-1:0]] && (prev_hand != 2'd2 || !cpl_mode_reg &&
+       !(clear_reg[chain_prev_reg[IDX_W-1:0]] && data_given_reg[chain_prev_reg[IDX_W-1:0]]))));
 
   // Records on their way to the emitter port
   once_inv_notag :
@@ -1103,7 +1122,8 @@ module mkb_tag_harness #(
       once_inv_answered :
       assert property (@(posedge clk) !rst_n || !is_answered(st) || owed_reg[tag] == (records != 3'd0));
       once_inv_none :
-      assert property (@(posedge clk) !rst_n || !gives_none(st) || owes_nothing[tag]);
+      assert property (@(posedge clk)
+          !rst_n || !gives_none(st) || owes_nothing[tag] || !cpl_mode_reg && !clear_reg[tag]);
       once_inv_drop :
       assert property (@(posedge clk) !rst_n || !u_tag.drop_reg[tag] || owes_nothing[tag]);
       once_inv_slot :
@@ -1114,6 +1134,177 @@ module mkb_tag_harness #(
       assert property (@(posedge clk) !rst_n || !owed_reg[tag] || stored[49:40] == owner);
     end
   endgenerate
+
+`ifndef MKB_ALL_ONES
+  // Invariants of the abort walker in completer-abort mode. A walk reaches
+  // only unanswered tags behind a failure of their read, and the chain links
+  // of every unanswered tag lead to such tags.
+  function automatic walkable(input [`MKB_TAG_W-1:0] t, input [4*TAGS-1:0] states,
+                              input [TAGS-1:0] heads, input [TAGS-1:0] drops, input [TAGS-1:0] free_of,
+                              input [TAGS-1:0] clear);
+    walkable = t < TAGS && owes_record(states[4*t[IDX_W-1:0]+:4]) && !heads[t[IDX_W-1:0]] &&
+        !drops[t[IDX_W-1:0]] && (free_of[t[IDX_W-1:0]] || !clear[t[IDX_W-1:0]]);
+  endfunction
+
+  // Flatten the link copies and the read fields for indexing by tag
+  wire [`MKB_TAG_W*TAGS-1:0] walk_links;
+  wire [`MKB_TAG_W*TAGS-1:0] read_links;
+  wire [`MKB_OTAG_W*TAGS-1:0] owners;
+  wire [CHAIN_W*TAGS-1:0] positions;
+  wire [IDX_W*TAGS-1:0] successors;
+
+  for (tag = 0; tag < TAGS; tag = tag + 1) begin : g_flat
+    assign walk_links[`MKB_TAG_W*tag+:`MKB_TAG_W] = u_tag.u_emit.u_walk_link.u_plain.mem[tag];
+    assign read_links[`MKB_TAG_W*tag+:`MKB_TAG_W] = u_tag.u_emit.u_link.u_plain.mem[tag];
+    assign owners[`MKB_OTAG_W*tag+:`MKB_OTAG_W] = id_reg[tag];
+    assign positions[CHAIN_W*tag+:CHAIN_W] = pos_reg[tag];
+    assign successors[IDX_W*tag+:IDX_W] = succ_reg[tag];
+  end
+
+  wire [2:0] abort_count = u_tag.u_emit.abort_count_reg;
+  wire [1:0] abort_head = u_tag.u_emit.abort_head_reg;
+  wire walk_on = u_tag.u_emit.walk_valid_reg;
+  wire [`MKB_TAG_W-1:0] walk_at = u_tag.u_emit.walk_tag_reg;
+
+  // Clear the walks around an originator link-down
+  abort_inv_down :
+  assert property (@(posedge clk) !rst_n || ingress_recent_reg == 2'b00 || abort_count == 3'd0 && !walk_on);
+  abort_inv_count :
+  assert property (@(posedge clk)
+      !rst_n || {1'b0, abort_count} + {3'd0, u_tag.u_emit.read_valid_reg} <= 4'd4);
+  abort_inv_walk :
+  assert property (@(posedge clk)
+      !rst_n || !walk_on || walkable(
+      walk_at, u_tag.state_reg, u_tag.head_reg, u_tag.drop_reg, owes_nothing, clear_reg
+  ));
+  abort_inv_walk_link :
+  assert property (@(posedge clk)
+      !rst_n || !walk_on || walk_at >= TAGS || !u_tag.next_valid_reg[walk_at[IDX_W-1:0]] ||
+      u_tag.u_emit.walk_rdata == walk_links[`MKB_TAG_W*walk_at[IDX_W-1:0]+:`MKB_TAG_W]);
+  abort_inv_read_link :
+  assert property (@(posedge clk)
+      !rst_n || !u_tag.u_emit.read_valid_reg || read_slot >= TAGS || !u_tag.next_valid_reg[read_index] ||
+      u_tag.u_emit.link_rdata == read_links[`MKB_TAG_W*read_index+:`MKB_TAG_W]);
+
+  for (entry = 0; entry < 4; entry = entry + 1) begin : g_abort_fifo
+    wire [`MKB_TAG_W-1:0] queued_walk = u_tag.u_emit.abort_fifo_reg[abort_head+entry];
+    abort_inv_queue :
+    assert property (@(posedge clk)
+        !rst_n || entry >= abort_count || walkable(
+        queued_walk, u_tag.state_reg, u_tag.head_reg, u_tag.drop_reg, owes_nothing, clear_reg
+    ));
+  end
+
+  wire [TAGS-1:0] chain_live;
+  wire [4:0] root_on;
+  wire [`MKB_TAG_W*5-1:0] roots;
+
+  // Name the walks that are queued or in progress
+  for (entry = 0; entry < 4; entry = entry + 1) begin : g_root
+    assign root_on[entry] = entry < abort_count;
+    assign roots[`MKB_TAG_W*entry+:`MKB_TAG_W] = u_tag.u_emit.abort_fifo_reg[abort_head+entry];
+  end
+  assign root_on[4] = walk_on;
+  assign roots[`MKB_TAG_W*4+:`MKB_TAG_W] = walk_at;
+
+  // Find the tags whose data record is still inside the tracker
+  reg [TAGS-1:0] data_pending;
+  integer pend;
+  always @* begin
+    data_pending = '0;
+    if (u_tag.u_emit.read_valid_reg && read_slot < TAGS && u_tag.u_emit.read_kind == `MKB_EMK_DATA) begin
+      data_pending[read_index] = 1'b1;
+    end
+    for (pend = 0; pend < 4; pend = pend + 1) begin
+      if (pend < em_count && u_tag.u_emit.em_fifo_reg[em_head+pend[1:0]][`MKB_EM_SLOT] < TAGS &&
+          u_tag.u_emit.em_fifo_reg[em_head+pend[1:0]][`MKB_EM_KIND] == `MKB_EMK_DATA &&
+          !u_tag.u_emit.em_drop_reg[em_head+pend[1:0]]) begin
+        data_pending[u_tag.u_emit.em_fifo_reg[em_head+pend[1:0]][IDX_W-1:0]] = 1'b1;
+      end
+    end
+  end
+
+  abort_inv_read_head :
+  assert property (@(posedge clk)
+      !rst_n || !u_tag.u_emit.read_valid_reg || read_slot >= TAGS || u_tag.head_reg[read_index] ||
+      u_tag.drop_reg[read_index]);
+
+  for (tag = 0; tag < TAGS; tag = tag + 1) begin : g_abort_tag
+    wire [3:0] st = u_tag.state_reg[4*tag+:4];
+    wire reading = u_tag.u_emit.read_valid_reg && read_slot == tag;
+    wire linked = u_tag.next_valid_reg[tag] && !u_tag.last_reg[tag];
+    wire [`MKB_TAG_W-1:0] next = walk_links[`MKB_TAG_W*tag+:`MKB_TAG_W];
+    wire [`MKB_TAG_W-1:0] next_copy = read_links[`MKB_TAG_W*tag+:`MKB_TAG_W];
+    wire [IDX_W-1:0] succ = succ_reg[tag];
+    // A link made in the down cycle may name a cancelled tag, but no walk is
+    // queued until the entries are marked for a drop
+    assign chain_live[tag] = (owes_record(st) || reading) && !u_tag.drop_reg[tag] && linked &&
+        ingress_recent_reg == 2'b00;
+
+    // Link the chain of an unanswered tag to its own read
+    abort_inv_chain :
+    assert property (@(posedge clk)
+        !rst_n || !chain_live[tag] || next == next_copy && next < TAGS && succ_valid_reg[tag] &&
+        next[IDX_W-1:0] == succ && walkable(
+        next, u_tag.state_reg, u_tag.head_reg, u_tag.drop_reg, owes_nothing, clear_reg
+    ));
+    abort_inv_given :
+    assert property (@(posedge clk) !rst_n || !owes_record(st) || !data_given_reg[tag]);
+    abort_inv_hand :
+    assert property (@(posedge clk)
+        !rst_n || !(data_given_reg[tag] || data_pending[tag]) || u_tag.drop_reg[tag] ||
+        u_tag.hand_reg[2*tag+:2] != 2'd2);
+    // A step that ends its read without a record follows no data record
+    abort_inv_dead :
+    assert property (@(posedge clk)
+        !rst_n || !succ_valid_reg[tag] || owes_nothing[succ] ||
+        !gives_none(u_tag.state_reg[4*succ+:4]) ||
+        !data_given_reg[tag] && !data_pending[tag] && !owes_record(st));
+    abort_inv_hand_none :
+    assert property (@(posedge clk)
+        !rst_n || !owes_record(st) || u_tag.drop_reg[tag] || u_tag.hand_reg[2*tag+:2] == 2'd0);
+
+    // The step ahead of a walk was answered without data
+    for (entry = 0; entry < 5; entry = entry + 1) begin : g_root_prev
+      abort_inv_before :
+      assert property (@(posedge clk)
+          !rst_n || !root_on[entry] || !succ_valid_reg[tag] ||
+          {5'd0, succ} != roots[`MKB_TAG_W*entry+:`MKB_TAG_W] ||
+          !data_given_reg[tag] && !owes_record(st) && !data_pending[tag]);
+    end
+
+    // Keep the links of live chains apart and off the walks
+    for (entry = 0; entry < TAGS; entry = entry + 1) begin : g_pair
+      if (entry > tag) begin : g_after
+        abort_inv_apart :
+        assert property (@(posedge clk)
+            !rst_n || !(chain_live[tag] && chain_live[entry]) ||
+            next != walk_links[`MKB_TAG_W*entry+:`MKB_TAG_W]);
+        abort_inv_one_before :
+        assert property (@(posedge clk)
+            !rst_n || !(succ_valid_reg[tag] && succ_valid_reg[entry]) ||
+            succ != successors[IDX_W*entry+:IDX_W]);
+      end
+    end
+    for (entry = 0; entry < 5; entry = entry + 1) begin : g_root_link
+      abort_inv_root :
+      assert property (@(posedge clk)
+          !rst_n || !(chain_live[tag] && root_on[entry]) || next != roots[`MKB_TAG_W*entry+:`MKB_TAG_W]);
+    end
+  end
+
+  // Keep the walks on distinct tags
+  for (tag = 0; tag < 5; tag = tag + 1) begin : g_root_pair
+    for (entry = 0; entry < 5; entry = entry + 1) begin : g_other
+      if (entry > tag) begin : g_after
+        abort_inv_distinct :
+        assert property (@(posedge clk)
+            !rst_n || !(root_on[tag] && root_on[entry]) ||
+            roots[`MKB_TAG_W*tag+:`MKB_TAG_W] != roots[`MKB_TAG_W*entry+:`MKB_TAG_W]);
+      end
+    end
+  end
+`endif
 `endif
 
 `ifdef MKB_PROVE_RACE

@@ -1,17 +1,18 @@
-# Every record names a tag that owes one, for its own read, and no tag is
-# handed out while it owes a record. The context RAMs are plain copies, because
-# no proof injects RAM errors (see mkb_tag_ram_equiv.sby). The first data record
-# can come in step 15, so depth 18 checks the first records of every kind.
+# Exactly-once completion in completer-abort mode, for every trace. The
+# invariants of the reuse proof, those under MKB_ONCE_INDUCTION and those of
+# the abort walker make the properties inductive. Reads may have up to 8
+# sub-requests. The context RAMs are plain copies, because no proof injects
+# RAM errors (see mkb_tag_ram_equiv.sby).
 
 [options]
-mode bmc
-depth 18
+mode prove
+depth 3
 
 [engines]
-abc bmc3
+smtbmc bitwuzla
 
 [script]
-read_slang -D MKB_PROVE_ONCE -I. mkb_tag_search.v mkb_tag_sweep.v mkb_tag_count.v mkb_tag_entry.v mkb_tag_state.v mkb_tag_decode.v mkb_tag_cpl.v mkb_tag_ram_plain.v mkb_tag_ram_swap.v mkb_tag_emit.v mkb_tag.v mkb_tag_harness.sv --top mkb_tag_harness
+read_slang -D MKB_PROVE_ONCE -D MKB_ABORT_MODE -D MKB_LONG_CHAINS -D MKB_PROVE_REUSE -D MKB_REUSE_INDUCTION -D MKB_ONCE_INDUCTION -I. mkb_tag_search.v mkb_tag_sweep.v mkb_tag_count.v mkb_tag_entry.v mkb_tag_state.v mkb_tag_decode.v mkb_tag_cpl.v mkb_tag_ram_plain.v mkb_tag_ram_swap.v mkb_tag_emit.v mkb_tag.v mkb_tag_harness.sv --top mkb_tag_harness
 prep -top mkb_tag_harness
 setundef -anyseq
 

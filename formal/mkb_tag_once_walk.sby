@@ -1,16 +1,13 @@
 # Stale abort walk after a one-cycle originator link-down, replayed in
-# completer-abort mode with the completion lanes idle. The tracker hands a tag
-# dropped at the queue head to a new read while the abort walker still has the
-# old read's chain queued, and the walker cancels that new read. The walker
-# reaches the reissued tag in step 39 and the next read gets the tag in step
-# 45, so depth 48 checks the whole case. The run fails once_owed on the
-# current tracker and is expected to fail until the walker drops its queue at
-# an originator link-down.
+# completer-abort mode with the completion lanes idle. A tag dropped at the
+# queue head goes to a new read while the old read's chain is still queued for
+# the abort walker. Before the walker cleared its queue at a down event, it
+# cancelled the new read in step 39 and the next read got the tag in step 45,
+# failing once_owed. Depth 48 checks the whole case.
 
 [options]
 mode bmc
 depth 48
-expect fail
 
 [engines]
 abc bmc3

@@ -1146,18 +1146,14 @@ module mkb_tag_harness #(
         !drops[t[IDX_W-1:0]] && (free_of[t[IDX_W-1:0]] || !clear[t[IDX_W-1:0]]);
   endfunction
 
-  // Flatten the link copies and the read fields for indexing by tag
+  // Flatten the link copies and the successors for indexing by tag
   wire [`MKB_TAG_W*TAGS-1:0] walk_links;
   wire [`MKB_TAG_W*TAGS-1:0] read_links;
-  wire [`MKB_OTAG_W*TAGS-1:0] owners;
-  wire [CHAIN_W*TAGS-1:0] positions;
   wire [IDX_W*TAGS-1:0] successors;
 
   for (tag = 0; tag < TAGS; tag = tag + 1) begin : g_flat
     assign walk_links[`MKB_TAG_W*tag+:`MKB_TAG_W] = u_tag.u_emit.u_walk_link.u_plain.mem[tag];
     assign read_links[`MKB_TAG_W*tag+:`MKB_TAG_W] = u_tag.u_emit.u_link.u_plain.mem[tag];
-    assign owners[`MKB_OTAG_W*tag+:`MKB_OTAG_W] = id_reg[tag];
-    assign positions[CHAIN_W*tag+:CHAIN_W] = pos_reg[tag];
     assign successors[IDX_W*tag+:IDX_W] = succ_reg[tag];
   end
 

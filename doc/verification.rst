@@ -1904,7 +1904,10 @@ link-down.
        originator link-down or an abort of its chain. A record without a
        slot answers a read that was accepted without tags. No tag is handed
        out while it still owes a record.
-     - bounded, depth 18 (abc bmc3), in both completion modes
+     - k-induction at depth 3 (smtbmc with bitwuzla) in completer-abort
+       mode (``cpl_mode`` held at 0), with reads of up to 8 sub-requests,
+       the invariants and properties of the reuse proof and the invariants
+       below
    * - ``mkb_tag_once_ones``
      - The properties of ``mkb_tag_once`` in all-ones mode (``cpl_mode``
        held at 1).
@@ -1945,7 +1948,11 @@ its read in completer-abort mode, from the cycle that record is offered
 specification answers neither. In completer-abort mode a tag behind a step
 of its read that has not been answered yet may also become an orphan before
 that step is answered, so ``mkb_tag_once`` treats a tag as owing a record
-only while every earlier step of its read was answered with data.
+only while every earlier step of its read was answered with data. The
+harness follows each read from tag to tag for this: it keeps, for each tag,
+the tag that its read was given next, and forgets that link when the next
+tag is handed out again. A data record of a tag whose earlier steps all
+carried data passes the mark on along that link.
 
 Invariants of the reuse proof
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -2044,6 +2051,47 @@ that wraps to 0 would flag the next answer.
        exempted the rest of the read or has seen an originator link-down in
        the last two cycles.
 
+``mkb_tag_once`` (defines ``MKB_ONCE_INDUCTION`` and ``MKB_ABORT_MODE``)
+proves the same invariants in completer-abort mode, except that the abort
+walker may run. An idle, orphaned, cancelled or quarantined tag may then
+also owe a record that the properties do not count (one behind a step not
+answered with data), and the last tag of a read still allocating may have
+an abort hand-over when it was not answered with data. These invariants
+are added. A tag is unanswered when it is reserved, pending, complete,
+failed, failed in quarantine, or failed and cancelled.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Group
+     - Invariants
+   * - Walks
+     - The abort queue and the walk in progress are empty in the two cycles
+       after an originator link-down, and the queue and the record being
+       read take at most four places. Every queued walk and the walk in
+       progress name distinct tags below ``TAGS`` that are unanswered, are
+       neither the head of their read nor marked for a drop, and owe no
+       record that the properties count. The step before each of them was
+       answered, without data, and has no data record inside the tracker.
+   * - Chain links
+     - When an unanswered tag, or the tag whose record is being read, has a
+       successor and no drop mark, and no originator link-down was seen in
+       the last two cycles, both link copies name the tag that the harness
+       saw its read given next, and that tag meets the walk condition above.
+       No two such tags, and no such tag and a walk, name the same tag. At
+       most one tag names a given tag as the next of its read.
+   * - Hand-over
+     - An unanswered tag without a drop mark has no hand-over and has given
+       no data record. A tag whose data record was given or is inside the
+       tracker has no abort hand-over unless it is marked for a drop. The
+       step before an owed tag that ended without a record has given no data
+       record, has none inside the tracker and is answered.
+   * - Records
+     - The tag whose record is being read is the head of its read or marked
+       for a drop. The link read with that record and the link read by the
+       walker equal the link copy of their tag.
+
 Assumptions
 ~~~~~~~~~~~
 
@@ -2119,36 +2167,18 @@ least 69 to cover that life, and the harness also allows longer lives,
 because departures, records and frees may wait. ``mkb_tag_reuse`` is
 therefore proved by induction, which covers every trace.
 
-``mkb_tag_once_ones`` is proved by induction, so in all-ones mode it
-covers every tag life, however long. In completer-abort mode the proof is
-bounded. A failure record there hands the rest of its read to the abort
-walker, which follows the chain links in the context copies. A link can
-name a tag that an originator link-down has cancelled, and such a tag can be
-dropped at the queue head and released while the walker still has aborted
-reads queued. Whether the walker always passes that tag before it is handed
-out again depends on cycle counts: the walker's backlog (up to four aborted
-reads of up to three tags each) against the release path (the drop, the
-free search and the free count, which lags by three cycles). An induction
-in this mode needs invariants that count those cycles and tie every walker
-entry to the read it came from, and they have not been written. A run in
-both modes, with the invariants above and first invariants for the walker,
-failed in its induction step on a cancelled tag whose predecessor still gave
-a data record after an abort hand-over, a chain state that none of them
-covers.
-
-``mkb_tag_once`` therefore still runs to depth 18 in both modes. The first
-data record can come in step 15 (``mkb_tag_cover_data`` reports it in step
-16), so the run checks the first records of every kind but not a whole tag
-life. A life that ends by timeout needs depth 69 (see above), and a bounded
-run of that depth is out of reach. The solver time of ``abc bmc3`` doubles
-or more with each step from about step 13 on, also with ``timeout_ticks``
-held at 1 and also with the completion lanes idle. The table gives the
-total time at which each run passed a step. The timebase cannot be
-shortened further at 8 tags, because the quarantine period must last at
-least one sweep round of 8 cycles, and a tick of 1 cycle instead of 2 would
-shorten the life by about 3 cycles only. Exactly-once completion over a
-whole tag life is therefore proved in all-ones mode only. In
-completer-abort mode that check is unmet.
+``mkb_tag_once_ones`` and ``mkb_tag_once`` are proved by induction, so
+exactly-once completion is covered over every tag life, however long, in
+both completion modes. Before the walker invariants were written,
+``mkb_tag_once`` ran bounded to depth 18 in both modes, which checks the
+first records of every kind but not a whole tag life. The solver time of
+``abc bmc3`` on the once properties doubles or more with each step from
+about step 13 on, also with ``timeout_ticks`` held at 1 and also with the
+completion lanes idle, so a bounded run of depth 69 is out of reach. The
+table gives the total time at which each run passed a step. The timebase
+cannot be shortened further at 8 tags, because the quarantine period must
+last at least one sweep round of 8 cycles, and a tick of 1 cycle instead
+of 2 would shorten the life by about 3 cycles only.
 
 .. list-table::
    :header-rows: 1
@@ -2197,17 +2227,21 @@ Stale abort walk
 
 In completer-abort mode a failure record pushes the next tag of its read into
 the abort queue of ``mkb_tag_emit``, and the walker later cancels or orphans
-every tag it reaches along the chain links. An originator link-down does not
-clear that queue. A tag of the old read that the link-down cancelled can be
-dropped at the queue head, freed and handed to a new read before the walker
-gets there, and the walker then cancels the new read's tag. The new read is
-never answered, and its tag is handed out again while it still owes a record.
+every tag it reaches along the chain links. Before the tracker cleared that
+queue at an originator link-down, a tag of the old read that the link-down
+cancelled could be dropped at the queue head, freed and handed to a new read
+before the walker got there, and the walker then cancelled the new read's
+tag. The new read was never answered, and its tag was handed out again while
+it still owed a record. The emitter now queues no walk while the originator
+is down or in the cycle after, and clears the queue and the walk in progress
+in those cycles.
 
 ``formal/mkb_tag_once_walk.sby`` replays that case on the harness (defines
 ``MKB_WALK_CASE``, ``MKB_ABORT_MODE``, ``MKB_LANES_IDLE`` and
 ``MKB_LONG_CHAINS``). The stimulus is pinned step by step, and the once
-properties are checked as in ``mkb_tag_once``. It expects ``once_owed`` to
-fail until the walker drops its queue at an originator link-down.
+properties are checked as in ``mkb_tag_once`` to depth 48. On the tracker
+before the fix it failed ``once_owed`` in step 46 (95 s), as the table
+below shows. On this tree it passes.
 
 .. list-table::
    :header-rows: 1
@@ -2251,7 +2285,10 @@ depth 18. With long reads, lanes idle and ``cpl_mode`` held at 0, ``abc
 bmc3`` from reset with every other input free passed step 22 after 114 s and
 about doubled its time per step. smtbmc with yices, told to skip the first
 38 steps, had not decided step 38 after 10 minutes. Only the replay reaches
-the case.
+the case from reset. The induction of ``mkb_tag_once`` covers it in every
+trace: run on a copy of the tracker with the walker as it was before the
+fix, it fails its induction step in 12 s on ``abort_inv_down`` (a walk still
+queued in the cycle after an originator link-down).
 
 Results
 ~~~~~~~

@@ -500,7 +500,6 @@ module mkb_tag #(
   ) u_state (
       .state(state_reg),
       .flushed(flushed_reg),
-      .cm_valid(cm_valid),
       .cm_tag(cm_tag),
       .cm_state(cm_state),
       .pick_valid(pick_fire),

@@ -1,11 +1,7 @@
-// Markab-NTB tracker entry next state
+// Markab-NTB tracker entry step
 
 module mkb_tag_entry (
     input  wire [3:0] state,
-    input  wire       flushed,
-    input  wire       cm0_hit,
-    input  wire       cm1_hit,
-    input  wire [7:0] cm_state,
     input  wire       pick_hit,
     input  wire       abort_hit,
     input  wire       ingress_down,
@@ -20,7 +16,8 @@ module mkb_tag_entry (
     input  wire       visit_over,
     input  wire       flushing,
     output reg  [3:0] state_next,
-    output reg        flushed_next,
+    output reg        flush_set,
+    output reg        flush_clear,
     output reg        forced,
     output reg        timed
 );
@@ -44,19 +41,15 @@ module mkb_tag_entry (
   reg        dropped;
   wire       sent_live = live || (dep_hit && dep_live);
 
-  // The completion lanes come first, so the second-port operations and the
-  // sweep of the same cycle see their result
+  // The state arrives with the completion lanes already applied. The flushed
+  // flag is left to the caller, which sees flush_clear before flush_set.
   always @(*) begin
     st = state;
-    flushed_next = flushed;
+    flush_set = 1'b0;
+    flush_clear = 1'b0;
     forced = 1'b0;
     timed = 1'b0;
     dropped = 1'b0;
-    if (cm1_hit) begin
-      st = cm_state[7:4];
-    end else if (cm0_hit) begin
-      st = cm_state[3:0];
-    end
 
     // Take emitter picks ahead of the walker, which can meet a drop pick on
     // the same entry after an originator link-down
@@ -90,7 +83,7 @@ module mkb_tag_entry (
     // Apply departures and drops. A departure while the egress link is up
     // may be answered, so the entry keeps its quarantine even when a flush
     // pass is still running.
-    if (dep_hit && dep_live) flushed_next = 1'b0;
+    if (dep_hit && dep_live) flush_clear = 1'b1;
     if (dep_hit) begin
       case (st)
         ST_RESERVED: st = ST_PENDING;
@@ -148,7 +141,7 @@ module mkb_tag_entry (
       endcase
       if (forced || (st != ST_IDLE && st != ST_COMPLETE && st != ST_FAILED && st != ST_ANSWERED))
       begin
-        flushed_next = 1'b1;
+        flush_set = 1'b1;
       end
     end else if (visit_hit) begin
       case (st)
@@ -170,19 +163,7 @@ module mkb_tag_entry (
     // and never quarantined, and it must not hold flush_busy.
     if (dropped) begin
       forced = 1'b1;
-      flushed_next = flushed_next || flushing;
-    end
-
-    // A flushed entry is never quarantined, because no completion can
-    // follow a link reset
-    if (flushed_next) begin
-      case (st)
-        ST_QUARANTINED, ST_ORPHAN: st = ST_IDLE;
-        ST_FAILED_QUAR: st = ST_FAILED;
-        ST_ANSWERED_QUAR: st = ST_ANSWERED;
-        ST_CANCEL_QUAR: st = ST_CANCELLED;
-        default: st = st;
-      endcase
+      flush_set = flush_set || flushing;
     end
 
     state_next = st;

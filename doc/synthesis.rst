@@ -150,9 +150,9 @@ TNS are in picoseconds.
      - 0.0
      - ``make synth``
    * - mkb_tag
-     - 117,671
-     - -49.1
-     - -10,679.4
+     - 138,418
+     - 514.5
+     - 0.0
      - ``make synth``
    * - mkb_cplbuf
      - 76,465
@@ -190,11 +190,9 @@ TNS are in picoseconds.
      - 0.0
      - ``make synth``
 
-Every unit but the tracker meets the 2.5 ns clock at the slow corner
-before placement. The ``mkb_pbuf``, ``mkb_split``, ``mkb_tx``, ``mkb_cfg``
-and ``mkb_err`` rows come from runs on the final tree. The ``mkb_tag`` row
-comes from the tree before ``flush_busy`` was widened to the first cycle of
-a flush pass, which adds one OR gate on an output. The
+Every unit meets the 2.5 ns clock at the slow corner before placement.
+The ``mkb_pbuf``, ``mkb_split``, ``mkb_tx``, ``mkb_cfg``, ``mkb_err`` and
+``mkb_tag`` rows come from runs on the final tree. The
 ``mkb_xlat`` row comes from a run after the function reset left it from a
 flop, and the other rows from earlier trees on which those units were as
 they are now.
@@ -262,29 +260,71 @@ into ``freed_reg``.
 Allocations and emitter records in the cycle after an originator link-down
 are now treated as down, which adds one term to the allocation cancel and
 the emitter's drop marking. The ``make synth`` run after that change took 1,400 s
-of synthesis and gives 117,671 cells and -49.1 ps worst setup slack, with
--10,679.4 ps TNS at 434 endpoints. Every failing path starts at
-``state_reg``: 256 end in ``freed_reg`` (worst -49.1 ps), 818 in
+of synthesis and gave 117,671 cells and -49.1 ps worst setup slack, with
+-10,679.4 ps TNS at 434 endpoints. Every failing path started at
+``state_reg``: 256 ended in ``freed_reg`` (worst -49.1 ps), 818 in
 ``state_reg`` itself (worst -31 ps) and 146 in ``flushed_reg`` (worst
 -2 ps). These paths read an entry's state through the tag multiplexer of a
-port, run through the serial steps of ``mkb_tag_entry`` and spread the
-result back to every entry, and the change did not touch them, so most of
-the 137 ps lost is a different mapping by the timing-driven ABC pass. The
-tracker misses the clock at 256 tags after two attempts to close it (the
-quarantine generation stage and the registered lane words), so the miss
-stays listed with +87.9 ps as its best figure. The next step is to give
-every entry its own step logic, so that no state is read through a port
-multiplexer, or to split the serial steps across the two halves of the
-cycle's operations.
+port, ran through the serial steps of ``mkb_tag_entry`` and spread the
+result back to every entry. Neither earlier fix (the quarantine generation
+stage and the registered lane words) had touched them, so the state update
+was rebuilt.
+
+Every entry now has its own step logic, one ``mkb_tag_entry`` per tag in
+``mkb_tag_state``. The tags of the emitter pick, the abort walk, the two
+departures, the queue drop, the slot free and the sweep visit are decoded
+into one-hot hits, and each entry steps its own state with the hits that
+name it. Inside the state update, no entry's state or flags pass through a
+tag multiplexer, and each step reads only the state of its own entry.
+
+The completion lanes settle their state late in the cycle, after the
+completion check. Each lane therefore steps its tag in advance for all 16
+state codes and both values of the live flag, together with the other
+operations that name the same tag, and the state that the lane leaves only
+selects one of these results. An entry that a lane names takes the result
+for its own live flag, and every entry settles its own flushed flag from
+the set and clear terms of its step. The order in which the operations of
+one cycle are applied is the same as before, so nothing changes at the
+ports.
+
+The ``make synth`` run of the tracker with the per-entry steps
+(``scripts/synth.sh build/synth mkb_tag``, 256 tags) took 2,689 s of
+synthesis on a loaded machine and gives 138,418 cells and +514.5 ps worst
+setup slack with no failing endpoint. It was made before one function
+argument in ``mkb_tag_state`` was renamed for slang, which leaves the logic
+as it is. The per-entry steps cost 20,747 cells (18 %) over the 117,671 of
+the run before. The worst paths now run from the chain follower of the
+emitter (``u_emit.follow_tag_reg``) through its read of the ready flag of
+that tag, the emitter pick and the pick decode into the entry steps and
+``freed_reg``. The worst path from ``state_reg`` takes the same route and
+has +524.4 ps. Paths from the completion lanes (``u_lanes``) have at least
++656.8 ps, and paths into ``flushed_reg`` at least +676.8 ps. These three
+figures were read from the netlist of the run with OpenSTA, outside
+``make synth``.
+
+Two reads through a tag multiplexer remain inside the state loop, both
+outside the state update. The emitter reads the ready flag of its follow
+tag (``mkb_tag_emit``), and each completion lane reads the state of its tag
+for the completion check (``mkb_tag_cpl``). Either read is the first step
+to move a cycle earlier should the tracker lose its margin.
+
+At 64 tags (``VERILOG_TOP_PARAMS="TAGS 64" scripts/synth.sh build/synth64
+mkb_tag``, the script of ``make synth`` at the tag count of the layout),
+the same change takes the unit from 41,860 cells and +385.7 ps to 46,532
+cells and +905.0 ps. Before the change, the worst path at that size ran
+from the header register of a completion lane through the lane's state
+read and commit into ``freed_reg``.
 
 Nothing was changed to reduce the cell count, so the tracker stays above
 the 60,000-cell budget. ``syn/pnr/mkb_tag/config.mk`` sets 64 tags
 (``VERILOG_TOP_PARAMS``) for its layout, because the RAM wrapper has no
-128-row tiling for the tracker's word widths. The synthesis and floorplan
-stages of ``make pnr UNIT=mkb_tag`` were run at that size on this tree: the
-tracker has 43,103 cells and +326.2 ps worst setup slack with no failing
-endpoint after the floorplan's timing repair. Placement and routing at
-64 tags have not been run.
+128-row tiling for the tracker's word widths. At 64 tags the unit has
+46,532 cells with the per-entry steps, so that size is still within the
+budget. The synthesis and floorplan stages of ``make pnr UNIT=mkb_tag``
+were run at 64 tags on the tree before the per-entry steps: the tracker
+had 43,103 cells and +326.2 ps worst setup slack with no failing endpoint
+after the floorplan's timing repair. Neither these stages nor placement and
+routing have been run with the per-entry steps.
 
 The completion buffer keeps every store of payload width in
 ``mkb_ram_1r1w`` wrappers, each mapped onto ``fakeregfile_64x64`` tiles: the
@@ -617,15 +657,21 @@ synthesis, so the units stay apart and their cells can be counted, and times
 the netlist at the slow corner with every path across units. The timing report
 adds one line per top-level instance with its leaf cells.
 
-The run on this tree took 5,535 s of synthesis on one core. The design has
-978,826 cells, and 3,595 endpoints fail with -294.6 ps worst setup slack and
--562,400.1 ps TNS. Every failing endpoint is inside one of the two tracker
-instances (1,805 in ``u_tag_a2b``, 1,790 in ``u_tag_b2a``), on paths from
-the completion lanes (``u_lanes``) into the freed, state and flushed flags
-of the tracker. They end where the failing paths of the tracker's own run
-above end. The hierarchical flow keeps every submodule of the tracker apart
+The last run was made on the tree before the tracker's per-entry steps, and
+``make synth-top`` has not been run since. It took 5,535 s of synthesis on
+one core. The design had 978,826 cells, and 3,595 endpoints failed with
+-294.6 ps worst setup slack and -562,400.1 ps TNS. Every failing endpoint
+was inside one of the two tracker instances (1,805 in ``u_tag_a2b``, 1,790
+in ``u_tag_b2a``), on paths from the completion lanes (``u_lanes``) into the
+freed, state and flushed flags of the tracker. They ended where the failing
+paths of the tracker's unit run before the per-entry steps ended. The
+hierarchical flow keeps every submodule of the tracker apart
 as well, so mapping cannot optimize across ``u_lanes`` and ``u_state``, and
-these paths lose about 250 ps more than in the flat unit run.
+these paths lost about 250 ps more than in the flat unit run. With the
+per-entry steps, a lane's late state only selects among results that
+``u_state`` works out in advance, and paths from the lanes have +656.8 ps
+in the flat unit run. Whether the trackers now meet the clock in the whole
+design has not been measured.
 
 No path between units fails. Every register data pin outside the two
 trackers has at least 247.7 ps of slack, the worst one being

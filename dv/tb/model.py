@@ -63,6 +63,11 @@ AER_UNCOR_BIT = {EVT_RX_MALFORMED: 18, EVT_RX_OVERFLOW: 17, EVT_HDR_PARITY: 22, 
 AER_COR_BIT = {EVT_ECC_COR: 14}
 AER_ADVISORY_BIT = 13
 
+# Command and Status register bits
+CMD_SERR = 1 << 8
+STATUS_SIGNALED_TARGET_ABORT = 1 << 11
+STATUS_SIGNALED_SYSTEM_ERROR = 1 << 14
+
 # APB error log registers of side 0, relative to 0x100 * side
 LOG_REGISTERS = range(0x200, 0x228, 4)
 
@@ -135,6 +140,8 @@ class Function:
         self.slot_power = 0
         self.win_ctrl = 0
         self.xlat = {2: 0, 4: 0}
+        # Device Control writes that changed the MPS and whose completion has not left, with the MPS before each
+        self.mps_in_flight = []
         self.shadow = {writer: entry for writer, entry in self.shadow.items()
                        if writer != "host" and entry[0][0] != "xlat"}
         self.spad = [0] * 16
@@ -157,6 +164,14 @@ class Function:
     def mps_bytes(self):
         code = (self.devctl >> 5) & 7
         return min(128 << code, 512)
+
+    def host_mps_bytes(self):
+        """MPS that the host may use: the lower of the values before and after a Device Control write in flight."""
+        return min([self.mps_bytes()] + [old for _, old in self.mps_in_flight])
+
+    def mps_settled(self, entry):
+        if entry in self.mps_in_flight:
+            self.mps_in_flight.remove(entry)
 
     def mrrs_bytes(self):
         return 128 << ((self.devctl >> 12) & 7)
@@ -488,6 +503,8 @@ class Function:
 class BridgeModel:
     def __init__(self, env):
         self.env = env
+        # A test with its own AER model replaces this rule, because only it keeps the masks and severities
+        self.sends_system_error = plain_system_error
         self.reset()
 
     def reset(self):
@@ -656,6 +673,8 @@ class BridgeModel:
             function.aer_cor |= bit
         if rising:
             function.raise_vector(function.vector_map[VECTOR_ERROR], "error")
+        if self.sends_system_error(function, event, header):
+            function.status_err |= STATUS_SIGNALED_SYSTEM_ERROR
         if header is not None:
             self.log_sequence += 1
             self.log_entries[index].append(LogEntry(self.log_sequence, event, header, self.env.cycle))
@@ -882,8 +901,10 @@ class BridgeModel:
         size = raw.hdr_dw + (raw.length if raw.has_data else 0) + fields["td"]
         if len(raw.dws) != size:
             return "size"
-        if raw.has_data and raw.length * 4 > self.function[index].mps_bytes():
-            return "mps"
+        if raw.has_data:
+            self.mps_open(index, raw)
+            if raw.length * 4 > self.function[index].mps_bytes():
+                return "mps"
         if typ in (T.TYPE_MEM, T.TYPE_MEM + 1):
             length = fields["length"] if fields["length"] else 1024
             start = fields["address"]
@@ -901,6 +922,19 @@ class BridgeModel:
             if fields["length"] != 1 or fields["last_be"] or fields["tc"] or fields["attr"]:
                 return "cfg"
         return None
+
+    def mps_open(self, index, raw):
+        """A payload between the MPS before and after a Device Control write in flight may pass or fail the
+        check, so the model cannot predict it and the stimulus must not send it."""
+        function = self.function[index]
+        if not function.mps_in_flight:
+            return
+        values = [function.mps_bytes()] + [old for _, old in function.mps_in_flight]
+        size = raw.length * 4
+        self.env.check(not min(values) < size <= max(values),
+                       "side %s: %r carries %d bytes while a Device Control write that changes the MPS between %d "
+                       "and %d bytes is in flight, so its MPS check is open" % (
+                           "ab"[index], raw, size, min(values), max(values)))
 
     def classify(self, index, raw):
         """Predict the outcome of one ingress TLP and update state."""
@@ -1005,7 +1039,7 @@ class BridgeModel:
     def reject(self, index, raw, fields, status):
         header = raw.dws[:raw.hdr_dw]
         if status == T.CPL_CA:
-            self.function[index].status_err |= 0x0800
+            self.function[index].status_err |= STATUS_SIGNALED_TARGET_ABORT
         # Log a dropped write when it leaves the posted buffer, behind the writes ahead of it (Flush of the old
         # link, the note on posted write errors), so other errors may be logged before it
         self.event(index, EVT_UR if status == T.CPL_UR else EVT_CA, header)
@@ -1043,8 +1077,14 @@ class BridgeModel:
             function.bus = d2 >> 24
             function.dev = (d2 >> 19) & 0x1F
             function.bus_valid = True
+            old_mps = function.mps_bytes()
             function.cfg_write(offset, swap32(raw.dws[3]), fields["first_be"])
-            return self.completion(index, fields, T.CPL_SC)
+            outcome = self.completion(index, fields, T.CPL_SC)
+            if function.mps_bytes() != old_mps:
+                entry = (outcome[1], old_mps)
+                function.mps_in_flight.append(entry)
+                outcome[1].on_leave = lambda: function.mps_settled(entry)
+            return outcome
         value = function.cfg_read(offset)
         return self.completion(index, fields, T.CPL_SC, data=[swap32(value)])
 
@@ -1058,7 +1098,7 @@ class BridgeModel:
                 return ("dropped", "poisoned")
             if not proper:
                 self.event(index, EVT_BAR0_DROP, raw.dws[:raw.hdr_dw])
-                function.status_err |= 0x0800
+                function.status_err |= STATUS_SIGNALED_TARGET_ABORT
                 return ("dropped", "bar0_size")
             for k, value in enumerate(swap32(dw) for dw in raw.payload()):
                 be = fields["first_be"] if k == 0 else fields["last_be"]
@@ -1069,7 +1109,7 @@ class BridgeModel:
             return ("bar0_write",)
         if not proper:
             self.event(index, EVT_CA, raw.dws[:raw.hdr_dw])
-            function.status_err |= 0x0800
+            function.status_err |= STATUS_SIGNALED_TARGET_ABORT
             return self.completion(index, fields, T.CPL_CA)
         data = [swap32(function.bar0_read(offset + 4 * k)) for k in range(length)]
         return self.completion(index, fields, T.CPL_SC, data=data)
@@ -1133,6 +1173,13 @@ class BridgeModel:
             position += count
             dw_address += 4 * count
         return pieces
+
+
+def plain_system_error(function, event, header):
+    """Whether an error sends ERR_FATAL or ERR_NONFATAL under SERR# Enable, with the reset masks."""
+    if not function.command & CMD_SERR or advisory(event, header) or event not in AER_UNCOR_BIT:
+        return False
+    return not (1 << AER_UNCOR_BIT[event]) & AER_UNCOR_MASK
 
 
 def advisory(event, header):

@@ -150,9 +150,9 @@ TNS are in picoseconds.
      - 0.0
      - ``make synth``
    * - mkb_tag
-     - 117,671
-     - -49.1
-     - -10,679.4
+     - 138,418
+     - 514.5
+     - 0.0
      - ``make synth``
    * - mkb_cplbuf
      - 76,465
@@ -170,8 +170,8 @@ TNS are in picoseconds.
      - 0.0
      - ``make synth``
    * - mkb_tx
-     - 53,996
-     - 675.0
+     - 54,413
+     - 689.0
      - 0.0
      - ``make synth``
    * - mkb_cfg
@@ -190,11 +190,9 @@ TNS are in picoseconds.
      - 0.0
      - ``make synth``
 
-Every unit but the tracker meets the 2.5 ns clock at the slow corner
-before placement. The ``mkb_pbuf``, ``mkb_split``, ``mkb_tx``, ``mkb_cfg``
-and ``mkb_err`` rows come from runs on the final tree. The ``mkb_tag`` row
-comes from the tree before ``flush_busy`` was widened to the first cycle of
-a flush pass, which adds one OR gate on an output. The
+Every unit meets the 2.5 ns clock at the slow corner before placement.
+The ``mkb_pbuf``, ``mkb_split``, ``mkb_tx``, ``mkb_cfg``, ``mkb_err`` and
+``mkb_tag`` rows come from runs on the final tree. The
 ``mkb_xlat`` row comes from a run after the function reset left it from a
 flop, and the other rows from earlier trees on which those units were as
 they are now.
@@ -220,8 +218,9 @@ wire and the next beat), and the nine entries of the queue keep only their
 start, end, nullify and poison flags. Both RAM rows at the frontier are
 written in every cycle, and the unpack decision is made for both outcomes of
 ``m_tx_ready`` and picked last, so the late handshake input only selects.
-The worst path now runs from ``s_tx_rec`` through the issue checks to
-``s_pl_ready``.
+On the tree with the dispatch queue and the read stages in
+``mkb_tx_disp``, the worst path runs inside ``mkb_tx_pack``, from the
+frontier register (``resolved_reg``) to the address of a beat RAM bank.
 
 The tracker keeps only its per-tag state and flags in flops and the rest
 of each tag's context in 26 ``fakeregfile_128x64`` macros (RAM copies of 256
@@ -262,29 +261,71 @@ into ``freed_reg``.
 Allocations and emitter records in the cycle after an originator link-down
 are now treated as down, which adds one term to the allocation cancel and
 the emitter's drop marking. The ``make synth`` run after that change took 1,400 s
-of synthesis and gives 117,671 cells and -49.1 ps worst setup slack, with
--10,679.4 ps TNS at 434 endpoints. Every failing path starts at
-``state_reg``: 256 end in ``freed_reg`` (worst -49.1 ps), 818 in
+of synthesis and gave 117,671 cells and -49.1 ps worst setup slack, with
+-10,679.4 ps TNS at 434 endpoints. Every failing path started at
+``state_reg``: 256 ended in ``freed_reg`` (worst -49.1 ps), 818 in
 ``state_reg`` itself (worst -31 ps) and 146 in ``flushed_reg`` (worst
 -2 ps). These paths read an entry's state through the tag multiplexer of a
-port, run through the serial steps of ``mkb_tag_entry`` and spread the
-result back to every entry, and the change did not touch them, so most of
-the 137 ps lost is a different mapping by the timing-driven ABC pass. The
-tracker misses the clock at 256 tags after two attempts to close it (the
-quarantine generation stage and the registered lane words), so the miss
-stays listed with +87.9 ps as its best figure. The next step is to give
-every entry its own step logic, so that no state is read through a port
-multiplexer, or to split the serial steps across the two halves of the
-cycle's operations.
+port, ran through the serial steps of ``mkb_tag_entry`` and spread the
+result back to every entry. Neither earlier fix (the quarantine generation
+stage and the registered lane words) had touched them, so the state update
+was rebuilt.
+
+Every entry now has its own step logic, one ``mkb_tag_entry`` per tag in
+``mkb_tag_state``. The tags of the emitter pick, the abort walk, the two
+departures, the queue drop, the slot free and the sweep visit are decoded
+into one-hot hits, and each entry steps its own state with the hits that
+name it. Inside the state update, no entry's state or flags pass through a
+tag multiplexer, and each step reads only the state of its own entry.
+
+The completion lanes settle their state late in the cycle, after the
+completion check. Each lane therefore steps its tag in advance for all 16
+state codes and both values of the live flag, together with the other
+operations that name the same tag, and the state that the lane leaves only
+selects one of these results. An entry that a lane names takes the result
+for its own live flag, and every entry settles its own flushed flag from
+the set and clear terms of its step. The order in which the operations of
+one cycle are applied is the same as before, so nothing changes at the
+ports.
+
+The ``make synth`` run of the tracker with the per-entry steps
+(``scripts/synth.sh build/synth mkb_tag``, 256 tags) took 2,689 s of
+synthesis on a loaded machine and gives 138,418 cells and +514.5 ps worst
+setup slack with no failing endpoint. It was made before one function
+argument in ``mkb_tag_state`` was renamed for slang, which leaves the logic
+as it is. The per-entry steps cost 20,747 cells (18 %) over the 117,671 of
+the run before. The worst paths now run from the chain follower of the
+emitter (``u_emit.follow_tag_reg``) through its read of the ready flag of
+that tag, the emitter pick and the pick decode into the entry steps and
+``freed_reg``. The worst path from ``state_reg`` takes the same route and
+has +524.4 ps. Paths from the completion lanes (``u_lanes``) have at least
++656.8 ps, and paths into ``flushed_reg`` at least +676.8 ps. These three
+figures were read from the netlist of the run with OpenSTA, outside
+``make synth``.
+
+Two reads through a tag multiplexer remain inside the state loop, both
+outside the state update. The emitter reads the ready flag of its follow
+tag (``mkb_tag_emit``), and each completion lane reads the state of its tag
+for the completion check (``mkb_tag_cpl``). Either read is the first step
+to move a cycle earlier should the tracker lose its margin.
+
+At 64 tags (``VERILOG_TOP_PARAMS="TAGS 64" scripts/synth.sh build/synth64
+mkb_tag``, the script of ``make synth`` at the tag count of the layout),
+the same change takes the unit from 41,860 cells and +385.7 ps to 46,532
+cells and +905.0 ps. Before the change, the worst path at that size ran
+from the header register of a completion lane through the lane's state
+read and commit into ``freed_reg``.
 
 Nothing was changed to reduce the cell count, so the tracker stays above
 the 60,000-cell budget. ``syn/pnr/mkb_tag/config.mk`` sets 64 tags
 (``VERILOG_TOP_PARAMS``) for its layout, because the RAM wrapper has no
-128-row tiling for the tracker's word widths. The synthesis and floorplan
-stages of ``make pnr UNIT=mkb_tag`` were run at that size on this tree: the
-tracker has 43,103 cells and +326.2 ps worst setup slack with no failing
-endpoint after the floorplan's timing repair. Placement and routing at
-64 tags have not been run.
+128-row tiling for the tracker's word widths. At 64 tags the unit has
+46,532 cells with the per-entry steps, so that size is still within the
+budget. The synthesis and floorplan stages of ``make pnr UNIT=mkb_tag``
+were run at 64 tags on the tree before the per-entry steps: the tracker
+had 43,103 cells and +326.2 ps worst setup slack with no failing endpoint
+after the floorplan's timing repair. Neither these stages nor placement and
+routing have been run with the per-entry steps.
 
 The completion buffer keeps every store of payload width in
 ``mkb_ram_1r1w`` wrappers, each mapped onto ``fakeregfile_64x64`` tiles: the
@@ -521,7 +562,21 @@ the best figure of ``mkb_cfg``. Its constraint file now times the ports
 from a register. Clock tree synthesis of the placed design of the second
 attempt, timed with those budgets and without repair, leaves 12 endpoints
 short of hold at the slow corner (worst -37.4 ps) and 15 at the fast corner
-(worst -28.0 ps). The layout has not been run with this setting.
+(worst -28.0 ps).
+
+The third ``make pnr UNIT=mkb_cfg`` attempt, with these budgets and 24 %
+utilization on this tree and four flow threads, passed synthesis,
+floorplan, placement and clock tree synthesis. Hold repair found 14
+endpoints short of hold and inserted 22 buffers (8,510 in the second
+attempt), and no setup violation was found. The design area after clock
+tree synthesis is 5,531 um2 at 26 % utilization. Global routing ended with
+no overflow and no setup or hold violation after its repair, and the
+estimated worst setup slack at the slow corner was +784.9 ps. Detailed
+routing was then stopped after 2,575 s of the run. The kernel ended the
+router when the shared machine ran out of memory, at 20 % of its first
+iteration with 11.4 GB in use and no violation reported so far. So the
+layout has no routed result and no figures at either corner, and it must
+be run again on a machine with about 16 GB free for it.
 
 The ``mkb_rx`` layout was stopped in detailed routing before it finished.
 Its clock tree synthesis had found 2,171 endpoints short of hold and
@@ -617,15 +672,21 @@ synthesis, so the units stay apart and their cells can be counted, and times
 the netlist at the slow corner with every path across units. The timing report
 adds one line per top-level instance with its leaf cells.
 
-The run on this tree took 5,535 s of synthesis on one core. The design has
-978,826 cells, and 3,595 endpoints fail with -294.6 ps worst setup slack and
--562,400.1 ps TNS. Every failing endpoint is inside one of the two tracker
-instances (1,805 in ``u_tag_a2b``, 1,790 in ``u_tag_b2a``), on paths from
-the completion lanes (``u_lanes``) into the freed, state and flushed flags
-of the tracker. They end where the failing paths of the tracker's own run
-above end. The hierarchical flow keeps every submodule of the tracker apart
+The last run was made on the tree before the tracker's per-entry steps, and
+``make synth-top`` has not been run since. It took 5,535 s of synthesis on
+one core. The design had 978,826 cells, and 3,595 endpoints failed with
+-294.6 ps worst setup slack and -562,400.1 ps TNS. Every failing endpoint
+was inside one of the two tracker instances (1,805 in ``u_tag_a2b``, 1,790
+in ``u_tag_b2a``), on paths from the completion lanes (``u_lanes``) into the
+freed, state and flushed flags of the tracker. They ended where the failing
+paths of the tracker's unit run before the per-entry steps ended. The
+hierarchical flow keeps every submodule of the tracker apart
 as well, so mapping cannot optimize across ``u_lanes`` and ``u_state``, and
-these paths lose about 250 ps more than in the flat unit run.
+these paths lost about 250 ps more than in the flat unit run. With the
+per-entry steps, a lane's late state only selects among results that
+``u_state`` works out in advance, and paths from the lanes have +656.8 ps
+in the flat unit run. Whether the trackers now meet the clock in the whole
+design has not been measured.
 
 No path between units fails. Every register data pin outside the two
 trackers has at least 247.7 ps of slack, the worst one being
@@ -930,27 +991,57 @@ model.
 
 .. list-table:: Reset from X and unit testbench (``make netlist-check``)
    :header-rows: 1
-   :widths: 14 40 46
+   :widths: 14 10 30 46
 
    * - Unit
+     - Tree
      - Reset from X (Icarus)
      - Unit testbench on the netlist (Verilator)
-   * - mkb_err
-     - passed, 9 outputs checked (``m_aer_rdata`` is read data)
-     - passed, 175,029 checks (the testbench sets ``SIDE`` 1, which the
-       unit does not use)
-   * - mkb_edit
-     - passed, 20 outputs checked
-     - passed, 44,524 checks
+   * - mkb_rx
+     - this tree
+     - passed, 33 outputs checked
+     - passed, 180,977 checks (built in 313 s)
+   * - mkb_xlat
+     - this tree
+     - passed, 38 outputs checked
+     - passed, 480,479 checks (built in 192 s)
+   * - mkb_pbuf
+     - this tree
+     - passed, 22 outputs checked
+     - failed, does not build, because the testbench reads the tail and
+       spill registers of ``u_ring`` and injects errors through
+       ``u_ring.u_ram``
    * - mkb_split
+     - this tree
      - passed, 15 outputs checked
-     - passed, 1,010,896 checks
+     - failed, does not build, because the testbench injects errors through
+       ``u_read.u_queue`` at the row given by ``u_read.queue_wr_reg``
    * - mkb_cplbuf
+     - this tree
      - passed, 10 outputs checked
      - failed, does not build, because the testbench reads
        ``g_col[*].u_col.wr_now`` and ``wr_row`` and injects errors through
-       the ``u_ram`` wrappers of the columns (50 unresolved references)
+       the ``u_ram`` wrappers of the columns (51 errors)
+   * - mkb_edit
+     - this tree
+     - passed, 20 outputs checked
+     - passed, 44,524 checks (built in 64 s)
+   * - mkb_order
+     - this tree
+     - passed, 19 outputs checked
+     - failed, does not build, because the testbench reads the credit
+       counters inside the unit (``consumed_ph`` and others)
+   * - mkb_db
+     - this tree
+     - passed, 5 outputs checked (``m_acc_rdata`` is read data)
+     - passed, 186,849 checks (built in 533 s), with the ``SIDE`` wrapper
+   * - mkb_err
+     - earlier
+     - passed, 9 outputs checked (``m_aer_rdata`` is read data)
+     - passed, 175,029 checks (the testbench sets ``SIDE`` 1, which the
+       unit does not use)
    * - mkb_tag
+     - earlier
      - passed, 19 outputs checked, once the tag handed out with
        ``s_alloc_ready`` was checked only while that ready is high (the
        first run counted ``s_alloc_tag`` as control and failed on it)
@@ -958,45 +1049,75 @@ model.
        ``u_sweep.index_reg``, ``u_lanes``, ``visit_valid``, ``visit_tag``
        and ``cm_tag`` inside the unit
    * - mkb_tx
+     - earlier
      - passed, 28 outputs checked
      - not run, because the testbench waits on two internal registers
        (``held_busy_reg``, ``held_stream_reg``) that the netlist renames
-   * - mkb_db
-     - passed, 5 outputs checked (``m_acc_rdata`` is read data), also on
-       the netlist of ``8617e46``
-     - not run for lack of time
-   * - mkb_xlat
-     - passed, 36 outputs checked
-     - not run for lack of time
-   * - mkb_order
-     - passed, 19 outputs checked, also on the netlist of ``8617e46``
-     - not run, and it would not build, because the testbench reads the
-       credit counters inside the unit (``consumed_ph`` and others)
    * - mkb_cfg
-     - passed, 56 outputs checked (APB ready and error among them), also
-       on the netlist of ``8617e46``
+     - earlier
+     - passed, 56 outputs checked (APB ready and error among them)
      - not run for lack of time
-   * - mkb_rx
-     - passed, 32 outputs checked, and 33 on the netlist of ``8617e46``
-     - not run for lack of time
-   * - mkb_pbuf
-     - passed, 21 outputs checked, after the read ready was qualified by
-       the read valid (before that, ``s_rd_ready`` was X from the first
-       cycle after reset)
-     - not run, and it would not build, because the testbench injects
-       errors through ``u_ring.u_ram``
 
-The ``mkb_cplbuf`` and ``mkb_tag`` rows were measured with
-``scripts/netlist_check.sh build/gls <unit>``, the script of ``make
-netlist-check``. The other rows come from earlier runs of the same script,
-on netlists of an earlier synthesis and with the library's UDP flip-flops in
-Verilator, and those of ``mkb_tx``, ``mkb_db``, ``mkb_xlat``, ``mkb_order``,
-``mkb_cfg``, ``mkb_rx`` and ``mkb_pbuf`` had ``MKB_GLS_RESET_ONLY`` set. The
-reset runs of ``mkb_db``, ``mkb_order``, ``mkb_cfg`` and ``mkb_rx`` were
-repeated with that setting on the netlists of the top-level runs. The unit testbench runs of ``mkb_err``, ``mkb_edit`` and ``mkb_split`` have not
-been repeated with ``dv/gls/asap7_dff.v``. ``make netlist-check`` has not
-been run in one pass, and it fails as long as any unit testbench cannot run
-on its netlist.
+The eight rows marked this tree were measured by ``make netlist-check``
+on netlists that ``scripts/synth.sh build/synth <units>`` gave on this
+tree with two flow threads, in five calls on a heavily loaded machine,
+with ``GLS_UNITS`` set to ``mkb_rx``, ``mkb_xlat``, ``mkb_edit mkb_split
+mkb_order mkb_pbuf``, ``mkb_db`` and ``mkb_cplbuf``. The netlists had the cell
+counts and slack of the table below. Every one of these units leaves reset
+from X with every control output known. The unit testbench ran on the
+netlists of ``mkb_rx``, ``mkb_xlat``, ``mkb_edit`` and ``mkb_db``, with
+``dv/gls/asap7_dff.v`` in place of the library's flip-flops, and passed.
+The testbenches of the other four units reach inside the unit, so they
+cannot be built against a flat netlist, and the target fails on them.
+
+.. list-table:: Netlists of the rows marked this tree (``scripts/synth.sh``)
+   :header-rows: 1
+   :widths: 20 20 20 20
+
+   * - Unit
+     - Cells
+     - Setup slack
+     - Synthesis
+   * - mkb_rx
+     - 47,404
+     - +801.7
+     - 265 s
+   * - mkb_xlat
+     - 24,638
+     - +781.2
+     - 244 s
+   * - mkb_pbuf
+     - 57,606
+     - +279.2
+     - 394 s
+   * - mkb_split
+     - 11,486
+     - +580.7
+     - 83 s
+   * - mkb_cplbuf
+     - 76,465
+     - +254.3
+     - 590 s
+   * - mkb_edit
+     - 6,034
+     - +1260.7
+     - 34 s
+   * - mkb_order
+     - 30,042
+     - +645.5
+     - 152 s
+   * - mkb_db
+     - 27,607
+     - +1288.2
+     - 321 s
+
+The rows marked earlier are runs of the same script on netlists of units
+that have changed since, and they have not been repeated on this tree.
+Those of ``mkb_tx`` and ``mkb_cfg`` had ``MKB_GLS_RESET_ONLY`` set, and the
+unit testbench run of ``mkb_err`` used the library's UDP flip-flops in
+Verilator. ``make netlist-check`` has not been run on every unit in one
+pass, and it fails as long as any unit testbench cannot run on its
+netlist.
 
 The tracker's ``s_alloc_tag`` is the head of its ready-tag FIFO, which is not
 reset. It was X for the first three cycles after reset, while

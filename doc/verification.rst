@@ -601,7 +601,16 @@ models with cycle control (``tag_originator_down``, ``tag_blocked_answer``,
 ``tag_queued_timeout``, ``tag_orphan_timeout``), timeouts of pending,
 reserved and orphaned tags, the quarantine length, a flush of 256 pending
 tags, and a random storm of link-downs of both sides with lost completions
-and UR answers. The mkb_split testbench checks the read-queue timeout at its
+and UR answers. In ``tag_walker_down_race`` every tag is in use, four reads
+of sixteen steps are aborted at their first step so that three abort walks
+wait behind the walker, and the originator goes down for one, two and then
+three cycles. The cancelled steps are dropped, their 60 tags go to reads of
+the next link, and each of these must be accepted and answered with data,
+with none of its tags cancelled (review finding R37). The bound tracker
+checker numbers each read at allocation and asserts that an abort walk
+reaches only entries of the read that queued it (``a_walk_chain``) and never
+an idle entry (``a_walk_held``).
+The mkb_split testbench checks the read-queue timeout at its
 threshold and across the wrap of the 18-bit stamp. It also takes the
 ingress side down for 1 to 2,048 cycles while a 1 KiB read is in mid-chain,
 and expects no allocation after the down cycle, no NPH credit for that
@@ -880,8 +889,10 @@ After every trial the bench checks the following:
        of the later sub-requests, and both down events 2, 60 and 120 cycles
        after the first timeout answer. It runs in ``make regress`` only
 
-``test_walk_hot_reset`` passes on this tree, in 34 s of wall-clock time for
-about 19,000 cycles. ``test_walk_link_down`` fails in its second trial. A
+``test_walk_hot_reset`` passes on this tree, in 34 s to 40 s of wall-clock
+time for about 19,000 cycles. ``test_walk_link_down`` fails in its second
+trial, before and after the tracker change that clears the abort walks
+while the originator is down (review finding R37). A
 link-down of A in cycle 5,675 only, 40 cycles after the first of the 64
 aborts was taken on B and after the last, is followed in cycle 5,676 by a CA
 answer with Byte Count 512 for one of the old reads (requester 0208h, tag
@@ -1056,6 +1067,11 @@ error bits of Device Status.
        ERR_NONFATAL under Non-Fatal Reporting Enable or SERR# Enable, nothing
        when Completer Abort is masked and ERR_FATAL with fatal severity, and
        leave the scratchpads unchanged
+   * - ``test_signaled_system_error``
+     - On each side, ERR_FATAL and ERR_NONFATAL with SERR# Enable set and
+       clear and the reporting enables set and clear, an ERR_COR, and a
+       masked error. Signaled System Error is set only by the first two
+       under SERR# Enable, is RW1C, and a write of 0 leaves it set
 
 The tests of ``test_aer_gaps`` run their own AER model, which adds to that of
 ``test_aer`` the advisory rule, Unsupported Request Reporting Enable, the
@@ -1063,6 +1079,32 @@ error bits of Device Status and Signaled Target Abort. Every test reads the
 AER registers, Device Status and the Status register after each request and
 compares them with it, and counts the error messages of each kind. The MSI-X
 error vector of an advisory error is not checked.
+
+Signaled System Error (Status bit 14) follows the PCIe rule: a function sets
+it when it sends ERR_FATAL or ERR_NONFATAL while SERR# Enable (Command bit
+8) is set. The AER models set it whenever they raise one of those messages
+under SERR# Enable, and the bridge model, which keeps only the reset masks
+and severities, sets it for every unmasked uncorrectable error that is not
+advisory while SERR# Enable is set. ``test_signaled_system_error`` checks it
+on both sides:
+
+- a posted CA (ERR_NONFATAL), a malformed write above the MPS (ERR_FATAL)
+  and an advisory UR with Advisory Non-Fatal unmasked (ERR_COR under
+  Correctable Error Reporting Enable), each with SERR# Enable clear and set
+  and with every reporting enable clear and set. The bit must be set after
+  the first two with SERR# Enable set, also without a reporting enable, and
+  clear in every other case;
+- a posted CA with Completer Abort masked and SERR# Enable set, which sends
+  nothing and leaves the bit clear;
+- writes of the Status register with 0 in both error bits, with 1 in
+  Signaled Target Abort only, and with 1 in Signaled System Error, of which
+  only the last clears the bit.
+
+Before the bridge set the bit, the test failed at the first Status read
+after a posted CA under SERR# Enable, and so did ``test_aer_ur_reporting``
+and ``test_aer_bar0_write_size``, which read the Status register after such
+messages. On this tree all three pass, in 39 s, 33 s and 23 s of wall-clock
+time with two jobs on the loaded machine.
 
 Errors of old-link writes
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1352,8 +1394,9 @@ run in ``make regress`` only.
 Soak results
 ~~~~~~~~~~~~
 
-The table gives ``make soak`` on this tree for seeds 1 to 24, with eight
-rounds of ``test_soak``. Seeds 13 to 24 are beyond the default list of the
+The first table gives ``make soak`` for seeds 1 to 24 on the tree before
+the changes named below, with eight rounds of ``test_soak``. Seeds 13 to 24
+are beyond the default list of the
 target and were given in ``SOAK_SEEDS``. The odd seeds ran in one build
 folder and the even seeds in another, for example::
 
@@ -1523,6 +1566,108 @@ at its first mismatch.
 
 Every seed but 18 passes both tests, and the merged functional coverage of
 the odd seeds and of the even seeds hits 31 of 31 bins.
+
+Seeds 29 to 40, on which no change had been tuned, were run later with
+``make soak`` on commit ``e139578``, which adds to the tree of seeds 1 to 24
+the tracker change that clears the abort walks while the originator is down,
+the bridge's Signaled System Error and the soak stimulus that follows the
+MPS in force. The odd seeds ran in the build folder
+``build`` and the even seeds in ``build/soak2``, each with one job::
+
+   MKB_JOBS=1 make soak BUILD=build SOAK_SEEDS="29 31 33 35 37 39"
+   MKB_JOBS=1 make soak BUILD=build/soak2 VENV=build/venv SOAK_SEEDS="30 32 34 36 38 40"
+
+The even seeds started at 23:46 UTC, after a full build of ``mkb_top`` in
+their folder, and ended at 00:25 UTC. The odd seeds started at 23:51 UTC and
+ended at 00:20 UTC. The machine was shared with other work at a load average
+of about 20 at the start, which fell later, so the times are upper bounds.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 16 14 10 22 10
+
+   * - Seed
+     - ``test_soak``
+     - Cycles
+     - Time (s)
+     - ``test_contain_random``
+     - Time (s)
+   * - 29
+     - passed
+     - 102,329
+     - 304
+     - passed
+     - 92
+   * - 30
+     - passed
+     - 113,585
+     - 266
+     - passed
+     - 80
+   * - 31
+     - passed
+     - 115,915
+     - 256
+     - passed
+     - 73
+   * - 32
+     - passed
+     - 125,257
+     - 197
+     - passed
+     - 39
+   * - 33
+     - passed
+     - 113,064
+     - 246
+     - passed
+     - 72
+   * - 34
+     - passed
+     - 112,114
+     - 129
+     - passed
+     - 43
+   * - 35
+     - passed
+     - 115,131
+     - 223
+     - passed
+     - 55
+   * - 36
+     - passed
+     - 123,312
+     - 199
+     - passed
+     - 31
+   * - 37
+     - passed
+     - 120,535
+     - 150
+     - passed
+     - 36
+   * - 38
+     - passed
+     - 111,790
+     - 111
+     - passed
+     - 30
+   * - 39
+     - passed
+     - 111,080
+     - 187
+     - passed
+     - 41
+   * - 40
+     - passed
+     - 106,917
+     - 106
+     - passed
+     - 37
+
+Every seed passes both tests, and the merged functional coverage of each
+folder hits 31 of 31 bins. No replay was added and no line was added to
+``dv/known_failures.txt`` or ``dv/regress_only.txt`` for these seeds.
 
 Seed 18 fails ``test_soak`` at the final counter check: ``RX_MALFORMED`` of
 side B reads 2 where the model predicts 0. After the relink of B in round
@@ -1862,7 +2007,10 @@ link-down.
        originator link-down or an abort of its chain. A record without a
        slot answers a read that was accepted without tags. No tag is handed
        out while it still owes a record.
-     - bounded, depth 18 (abc bmc3), in both completion modes
+     - k-induction at depth 3 (smtbmc with bitwuzla) in completer-abort
+       mode (``cpl_mode`` held at 0), with reads of up to 8 sub-requests,
+       the invariants and properties of the reuse proof and the invariants
+       below
    * - ``mkb_tag_once_ones``
      - The properties of ``mkb_tag_once`` in all-ones mode (``cpl_mode``
        held at 1).
@@ -1903,7 +2051,11 @@ its read in completer-abort mode, from the cycle that record is offered
 specification answers neither. In completer-abort mode a tag behind a step
 of its read that has not been answered yet may also become an orphan before
 that step is answered, so ``mkb_tag_once`` treats a tag as owing a record
-only while every earlier step of its read was answered with data.
+only while every earlier step of its read was answered with data. The
+harness follows each read from tag to tag for this: it keeps, for each tag,
+the tag that its read was given next, and forgets that link when the next
+tag is handed out again. A data record of a tag whose earlier steps all
+carried data passes the mark on along that link.
 
 Invariants of the reuse proof
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -2002,6 +2154,47 @@ that wraps to 0 would flag the next answer.
        exempted the rest of the read or has seen an originator link-down in
        the last two cycles.
 
+``mkb_tag_once`` (defines ``MKB_ONCE_INDUCTION`` and ``MKB_ABORT_MODE``)
+proves the same invariants in completer-abort mode, except that the abort
+walker may run. An idle, orphaned, cancelled or quarantined tag may then
+also owe a record that the properties do not count (one behind a step not
+answered with data), and the last tag of a read still allocating may have
+an abort hand-over when it was not answered with data. These invariants
+are added. A tag is unanswered when it is reserved, pending, complete,
+failed, failed in quarantine, or failed and cancelled.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Group
+     - Invariants
+   * - Walks
+     - The abort queue and the walk in progress are empty in the two cycles
+       after an originator link-down, and the queue and the record being
+       read take at most four places. Every queued walk and the walk in
+       progress name distinct tags below ``TAGS`` that are unanswered, are
+       neither the head of their read nor marked for a drop, and owe no
+       record that the properties count. The step before each of them was
+       answered, without data, and has no data record inside the tracker.
+   * - Chain links
+     - When an unanswered tag, or the tag whose record is being read, has a
+       successor and no drop mark, and no originator link-down was seen in
+       the last two cycles, both link copies name the tag that the harness
+       saw its read given next, and that tag meets the walk condition above.
+       No two such tags, and no such tag and a walk, name the same tag. At
+       most one tag names a given tag as the next of its read.
+   * - Hand-over
+     - An unanswered tag without a drop mark has no hand-over and has given
+       no data record. A tag whose data record was given or is inside the
+       tracker has no abort hand-over unless it is marked for a drop. The
+       step before an owed tag that ended without a record has given no data
+       record, has none inside the tracker and is answered.
+   * - Records
+     - The tag whose record is being read is the head of its read or marked
+       for a drop. The link read with that record and the link read by the
+       walker equal the link copy of their tag.
+
 Assumptions
 ~~~~~~~~~~~
 
@@ -2011,7 +2204,8 @@ Assumptions
   ``quarantine_us`` is 0 or 1.
 - The splitter allocates the tags of one read back to back in its order,
   with gaps, and fills FIRST, LAST, PREV and the stamp as it does. A read
-  of one to three sub-requests starts only while ``free_count`` covers it,
+  of one to three sub-requests (up to ``TAGS`` with the define
+  ``MKB_LONG_CHAINS``) starts only while ``free_count`` covers it,
   ``flush_busy`` is low and the originator link is up. A read without tags
   comes between reads. In a cycle in which the originator link is down, the
   splitter may drop the read in mid-chain and allocate none of its later
@@ -2076,36 +2270,18 @@ least 69 to cover that life, and the harness also allows longer lives,
 because departures, records and frees may wait. ``mkb_tag_reuse`` is
 therefore proved by induction, which covers every trace.
 
-``mkb_tag_once_ones`` is proved by induction, so in all-ones mode it
-covers every tag life, however long. In completer-abort mode the proof is
-bounded. A failure record there hands the rest of its read to the abort
-walker, which follows the chain links in the context copies. A link can
-name a tag that an originator link-down has cancelled, and such a tag can be
-dropped at the queue head and released while the walker still has aborted
-reads queued. Whether the walker always passes that tag before it is handed
-out again depends on cycle counts: the walker's backlog (up to four aborted
-reads of up to three tags each) against the release path (the drop, the
-free search and the free count, which lags by three cycles). An induction
-in this mode needs invariants that count those cycles and tie every walker
-entry to the read it came from, and they have not been written. A run in
-both modes, with the invariants above and first invariants for the walker,
-failed in its induction step on a cancelled tag whose predecessor still gave
-a data record after an abort hand-over, a chain state that none of them
-covers.
-
-``mkb_tag_once`` therefore still runs to depth 18 in both modes. The first
-data record can come in step 15 (``mkb_tag_cover_data`` reports it in step
-16), so the run checks the first records of every kind but not a whole tag
-life. A life that ends by timeout needs depth 69 (see above), and a bounded
-run of that depth is out of reach. The solver time of ``abc bmc3`` doubles
-or more with each step from about step 13 on, also with ``timeout_ticks``
-held at 1 and also with the completion lanes idle. The table gives the
-total time at which each run passed a step. The timebase cannot be
-shortened further at 8 tags, because the quarantine period must last at
-least one sweep round of 8 cycles, and a tick of 1 cycle instead of 2 would
-shorten the life by about 3 cycles only. Exactly-once completion over a
-whole tag life is therefore proved in all-ones mode only. In
-completer-abort mode that check is unmet.
+``mkb_tag_once_ones`` and ``mkb_tag_once`` are proved by induction, so
+exactly-once completion is covered over every tag life, however long, in
+both completion modes. Before the walker invariants were written,
+``mkb_tag_once`` ran bounded to depth 18 in both modes, which checks the
+first records of every kind but not a whole tag life. The solver time of
+``abc bmc3`` on the once properties doubles or more with each step from
+about step 13 on, also with ``timeout_ticks`` held at 1 and also with the
+completion lanes idle, so a bounded run of depth 69 is out of reach. The
+table gives the total time at which each run passed a step. The timebase
+cannot be shortened further at 8 tags, because the quarantine period must
+last at least one sweep round of 8 cycles, and a tick of 1 cycle instead
+of 2 would shorten the life by about 3 cycles only.
 
 .. list-table::
    :header-rows: 1
@@ -2148,6 +2324,74 @@ The liveness proofs need a record overdue by 40 cycles to fail, so depth 48
 checks every read that is due within the first 8 cycles. The harness allows
 a read's stamp to be ``timeout_ticks`` plus one tick old when it gets its
 tag, so such a read is due at its allocation.
+
+Stale abort walk
+~~~~~~~~~~~~~~~~
+
+In completer-abort mode a failure record pushes the next tag of its read into
+the abort queue of ``mkb_tag_emit``, and the walker later cancels or orphans
+every tag it reaches along the chain links. Before the tracker cleared that
+queue at an originator link-down, a tag of the old read that the link-down
+cancelled could be dropped at the queue head, freed and handed to a new read
+before the walker got there, and the walker then cancelled the new read's
+tag. The new read was never answered, and its tag was handed out again while
+it still owed a record. The emitter now queues no walk while the originator
+is down or in the cycle after, and clears the queue and the walk in progress
+in those cycles.
+
+``formal/mkb_tag_once_walk.sby`` replays that case on the harness (defines
+``MKB_WALK_CASE``, ``MKB_ABORT_MODE``, ``MKB_LANES_IDLE`` and
+``MKB_LONG_CHAINS``). The stimulus is pinned step by step, and the once
+properties are checked as in ``mkb_tag_once`` to depth 48. On the tracker
+before the fix it failed ``once_owed`` in step 46 (95 s), as the table
+below shows. On this tree it passes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 88
+
+   * - Step
+     - Stimulus and tracker
+   * - 4 to 25
+     - Read A gets tags 0 to 7, one every three cycles (``timeout_ticks`` 10,
+       ``QUARANTINE`` 1). Tag 0 leaves in step 5, the others stay queued.
+   * - 27 to 30
+     - The sweep times out tag 0, which is failed in quarantine from step 28,
+       and then tags 1 to 3, which become failed and cancelled.
+   * - 30
+     - The originator is down for this one cycle.
+   * - 31
+     - The failure record of tag 0 is read, so tag 1 enters the abort queue.
+   * - 32
+     - Tags 4 to 7 show the cancel of the link-down, and tag 7 is dropped at
+       the queue head.
+   * - 33 to 38
+     - The walker visits tags 1 to 6.
+   * - 37
+     - Read B, of one sub-request, gets tag 7.
+   * - 39
+     - The walker follows the old link from tag 6 to tag 7 and cancels read B.
+   * - 40
+     - Tag 7 is dropped at the queue head, without a record for read B.
+   * - 45
+     - Read C gets tag 7. ``once_owed`` fails, reported in step 46.
+
+The bounded ``mkb_tag_once`` run could not find this case, for two reasons.
+The harness allowed reads of at most three sub-requests, and with eight tags
+the walker's backlog then stays at about five cycles, while a tag freed by a
+link-down needs seven cycles through the drop, the free search and the
+ready-tag FIFO before a new read can hold it. The case needs a read of seven
+or eight sub-requests. At 8 tags the free search works on a single block and
+hands out one tag every three cycles, so such a read holds all its tags only
+from step 25, and the properties see the reissued tag in step 46, far past
+depth 18. With long reads, lanes idle and ``cpl_mode`` held at 0, ``abc
+bmc3`` from reset with every other input free passed step 22 after 114 s and
+about doubled its time per step. smtbmc with yices, told to skip the first
+38 steps, had not decided step 38 after 10 minutes. Only the replay reaches
+the case from reset. The induction of ``mkb_tag_once`` covers it in every
+trace: run on a copy of the tracker with the walker as it was before the
+fix, it fails its induction step in 12 s on ``abort_inv_down`` (a walk still
+queued in the cycle after an originator link-down).
 
 Results
 ~~~~~~~
@@ -3145,7 +3389,13 @@ unit keeps eight rows. After the fixes of R33 and R34, ``--refresh`` moved M01, 
 M22, M24, M45, M46, M87, M88, M90, M91, M92, M95 and M96 to their new lines.
 The tracker change that cancels allocations in the cycle after an
 originator link-down and registers the corrected context words of the
-completion lanes moved M107 to M110. M63 and M64 were moved by hand to the
+completion lanes moved M107 to M110. The fix of review finding R37 moved
+M39, M107 and M108 in ``mkb_tag_emit.v``, and the eleven rows of
+``mkb_tag`` were then run again (``MKB_JOBS=1 scripts/mutants.sh
+build/mutants`` with their ids, 583 s). Eight are killed, M39 and M109
+survive the testbench and their induction proofs pass again on the changed
+tracker (110 s and 76 s of wall-clock time), and M106 stays waived.
+M63 and M64 were moved by hand to the
 lines that ``--refresh`` finds for them after R34, without the other moves
 that it proposes for rows of other units.
 

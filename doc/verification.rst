@@ -44,7 +44,8 @@ fault lies in the design or in the testbench.
 so that CI stays within its time on a 2-core machine, and prints each one
 with its reason. ``make regress`` runs the unit testbenches and every
 top-level test, those included. CI runs ``make lint``, ``make test``,
-``make elab``, ``make prove-ci`` and ``make mutants``.
+``make coverage-report``, ``make elab``, ``make prove-ci`` and
+``make mutants`` (see `Continuous integration`_).
 
 A listed test that fails is reported as a known failure and does not fail the
 run. A listed test that passes is reported as an unexpected pass, so that you
@@ -80,8 +81,11 @@ a file list is missing, whether or not the test is listed.
    * - ``--keep-going``
      - Log every mismatch of a test instead of stopping at the first. The test still fails
    * - ``--coverage``
-     - Build with line and branch coverage. Each test also writes ``coverage.dat``,
-       and a passing test without it counts as failed
+     - Build with line and branch coverage, with the C++ compiled at ``-O1``.
+       Each test also writes ``coverage.dat``, and a passing test without it
+       counts as failed. ``make test`` sets it unless ``COVERAGE=0`` is given
+   * - ``--list``
+     - Print the tests that the run would take, one per line, and stop
 
 Each test writes ``sim.log`` and ``results.xml`` into ``run/<test>`` below the
 build folder. The build takes about two minutes, after which the suite runs in
@@ -1873,9 +1877,10 @@ bound checker keeps the counts of its last quiescence. To merge and print them::
 
    build/venv/bin/python dv/fcov_report.py build/top/run
 
-The report prints every bin with its count and names the bins never hit. It
-exits non-zero when a bin is never hit, when no ``fcov.json`` is found, or
-when a file holds an unknown bin.
+The report takes one or more run folders. It prints every bin with its count
+and names the bins never hit. It exits non-zero when a bin is never hit, when
+a folder holds no ``fcov.json``, or when a file cannot be read or holds an
+unknown bin.
 
 .. list-table::
    :header-rows: 1
@@ -2778,18 +2783,31 @@ prints the counts in its log as ``cover points``.
 Code coverage
 -------------
 
-``make coverage`` measures line and branch coverage of the RTL. It runs by
-hand, outside CI, because the whole run is slow. It builds every unit
-testbench and ``mkb_top`` with Verilator's ``--coverage-line``, which in
-Verilator 5.052 also records the two arms of an ``if`` as branch points. It
-then runs each unit testbench on seeds 1, 2 and 3 and the top-level tests
-that CI runs (``dv/run_top.py --coverage`` without the tests of
-``dv/regress_only.txt``), merges every ``coverage.dat`` with
-``verilator_coverage`` and gives one figure per unit. The unit testbenches
-are built and run two at a time beside the top-level tests, so a run takes
-``MKB_JOBS`` plus two jobs. The C++ models are compiled at ``-O1``, because
-at Verilator's default of ``-Os`` the coverage build of ``mkb_top`` takes most
-of an hour on a loaded machine.
+``make test`` builds every unit testbench and ``mkb_top`` with Verilator's
+``--coverage-line``, which in Verilator 5.052 also records the two arms of an
+``if`` as branch points. Each unit testbench run writes ``seed<N>.dat``
+beside its log in ``build/unit/<unit>``, and each top-level test writes
+``coverage.dat`` and ``fcov.json`` into its run folder. A run that passes but
+leaves no coverage data counts as failed. ``make coverage-report`` then
+merges what that run wrote, so the tests run only once, and CI runs it as its
+own stage after ``make test``. ``make coverage`` runs ``make test`` and then
+``make coverage-report``. Give ``COVERAGE=0`` to ``make test`` for a build
+that does not count.
+
+The report covers the set of runs that CI makes: every unit testbench on the
+seeds of ``SEEDS`` (1, 2 and 3) and every top-level test that
+``make test-top`` runs, which ``dv/run_top.py --list --skip-list
+dv/regress_only.txt`` prints. It merges their line and branch data with
+``verilator_coverage`` and their functional bins with ``dv/fcov_report.py``,
+prints the figures per unit and for the whole design, lists every exclusion
+with its reason, and fails when:
+
+- a run of the set left no coverage file, or only one older than its build
+- the merged data holds a line that cannot be parsed
+- a unit or the whole design is below 90 % of lines or of branches
+- a functional bin of `Functional coverage`_ was never hit, or a
+  ``fcov.json`` cannot be read
+- an exclusion has no reason
 
 A unit is the group of files named after it, so ``mkb_tag.v`` and every
 ``mkb_tag_*.v`` make unit ``mkb_tag``, and the RAM wrappers make unit
@@ -2798,40 +2816,14 @@ summed over every instance and every run. A source line counts as covered
 when every line and branch point that lists it was reached, which is how
 ``verilator_coverage --annotate`` marks lines, and each branch point counts as
 one branch. Continuous assignments carry no points, so ``mkb_top`` and the
-SECDED codecs, which hold nothing else, get no figure.
+SECDED codecs, which hold nothing else, get no figure of their own. Verilator
+counts a point once it is reached, so the figures say which code ran, not that
+its results were checked.
 
-The target is 90 % of lines and 90 % of branches in every unit. A unit below
-either figure is listed as a miss with its figures. ``make coverage`` prints
-the figures and the functional bins even when a run failed, and then fails
-when a unit testbench or a top-level test failed or could not build, when a
-unit is below the target, when a functional bin was never hit, when a run
-left no coverage data or when a line of the merged data cannot be parsed.
-
-.. list-table:: Settings of ``make coverage``
-   :header-rows: 1
-   :widths: 30 70
-
-   * - Variable
-     - Effect
-   * - ``COV_UNITS``
-     - Unit testbenches to run (default: every folder of ``dv/unit``)
-   * - ``COV_SEEDS``
-     - Seeds of the unit testbenches (default ``1 2 3``)
-   * - ``COV_TESTS``
-     - Top-level tests to run, in this order. When it is empty, every test
-       that the skip lists leave in is run
-   * - ``COV_SKIP``
-     - Skip lists of top-level tests, in the format of
-       ``dv/regress_only.txt`` (default ``dv/regress_only.txt``, which gives
-       CI's set). Name ``/dev/null`` to run every test. The run with
-       ``dv/coverage_skip.txt`` added is the one measured below
-   * - ``MKB_JOBS``
-     - Top-level tests run at once (default 2)
-   * - ``COV_BUILD_JOBS``
-     - Compile jobs of the ``mkb_top`` build (default 4)
-   * - ``COV_REPORT_ONLY``
-     - With ``1``, run nothing and merge and report the runs already below
-       ``build/coverage``. Their pass or fail is not checked again
+Every exclusion is a line of ``dv/coverage_exclusions.txt`` with a path
+pattern, an optional line range and the reason. The list holds one entry:
+the bound checkers in ``rtl/sva/`` are verification code, whose worth is in
+their assertions, so they are not counted.
 
 .. list-table:: Outputs below ``build/coverage``
    :header-rows: 1
@@ -2840,9 +2832,7 @@ left no coverage data or when a line of the merged data cannot be parsed.
    * - File
      - Content
    * - ``coverage.txt``
-     - Figures per unit, exclusions and misses
-   * - ``units.log``, ``top/run_top.log``
-     - Results of the unit testbenches and the top-level tests
+     - Figures per unit and for the design, exclusions and misses
    * - ``merged.dat``, ``merged.info``
      - Merged coverage data, and the same as LCOV
    * - ``annotated/``
@@ -2851,62 +2841,64 @@ left no coverage data or when a line of the merged data cannot be parsed.
    * - ``fcov.txt``
      - Functional coverage report
 
-You can narrow a run for a quick check, for example::
+Cost of counting
+~~~~~~~~~~~~~~~~
 
-   COV_UNITS="mkb_err mkb_cfg" COV_TESTS="test_error_log" COV_SEEDS=1 make coverage
+The C++ of the counting builds is compiled at ``-O1``, because at
+Verilator's default of ``-Os`` the counting build of ``mkb_top`` takes most
+of an hour on a loaded machine. Counting does not slow the top-level tests,
+whose pace is set by cocotb and the Python model. The top-level figures below
+come from ``dv/run_top.py --jobs 1`` with ``MKB_JOBS=1`` (one compile job) on
+``test_posted_random``, ``test_read_random`` and ``test_contain_random``.
+The unit figures come from one build of the ``mkb_tag`` testbench with
+``--build-jobs 1`` and one run on seed 1. Every figure was taken on the
+shared 8-core machine at a load average of 25 to 30, so only their ratios
+carry over to an idle machine.
 
-Every exclusion is a line of ``dv/coverage_exclusions.txt`` with a path
-pattern, an optional line range and the reason. The list holds one entry:
-the bound checkers in ``rtl/sva/`` are verification code, whose worth is in
-their assertions, so they are not counted. No unit needed another exclusion
-to reach the target.
+.. list-table:: Cost of counting, measured on a loaded machine
+   :header-rows: 1
+   :widths: 34 12 22 32
 
-Run time
-~~~~~~~~
+   * - Build
+     - C++
+     - Build time
+     - Run time
+   * - ``mkb_top``, plain
+     - ``-Os``
+     - about 950 s
+     - 203 s for the three tests
+   * - ``mkb_top``, counting
+     - ``-O1``
+     - about 470 s
+     - 185 s for the three tests
+   * - ``mkb_tag`` testbench, plain
+     - ``-Os``
+     - 428 s
+     - 8.2 s of CPU time
+   * - ``mkb_tag`` testbench, counting
+     - ``-O1``
+     - 375 s
+     - 8.7 s of CPU time
 
-The whole set does not fit in 90 minutes at two or three jobs on a shared
-machine. In the measured run the machine had 8 cores and a load average of
-25 to 30 from other work. The coverage build of ``mkb_top`` took about 12
-minutes at ``-O1`` with four compile jobs, after a part of it had been
-compiled at ``-Os``. Each unit testbench build took 5 to 40 minutes, because
-Verilator compiles the design of a unit testbench as one large C++ file when
-it builds with one job, and ``mkb_cplbuf``, ``mkb_pbuf``, ``mkb_split`` and
-``mkb_tag`` took the longest. Each unit testbench run then took a few seconds
-to about two minutes. The top-level tests ran three at a time and took 84
-minutes for 104 of the 113 tests of CI's set, about 250 minutes of test time.
-A single test took from 15 seconds to over 18 minutes
-(``test_completion_meets_timeout``). To get the most from a run that is cut
-short, pass the tests in ``COV_TESTS`` with the short directed tests first
-and the long random tests last, and list what the run did not reach in a
-skip list.
+Because the counting build at ``-O1`` compiles faster than the plain build at
+``-Os`` and runs as fast, ``make test`` builds only the counting one, and
+counting costs CI no time.
 
 Results
 ~~~~~~~
 
-The figures below come from one run of ``make coverage`` on this tree with
-``MKB_JOBS=3`` and ``COV_TESTS`` set to CI's set of top-level tests in that
-order. The run was stopped after 84 minutes of top-level tests, and the figures
-were then merged with ``COV_REPORT_ONLY=1 make coverage``. The run therefore
-holds:
+The figures below come from the coverage stage of one run of ``.ci/run``
+(see `Continuous integration`_), so from ``make test`` followed by
+``make coverage-report``. They merge every unit testbench on seeds 1, 2 and
+3 (39 runs, all passed) and the 122 top-level tests of CI's set on seed 1.
+Three of those tests (``test_aer_ur_reporting``,
+``test_aer_bar0_write_size`` and ``test_aer_ur_ca_reporting``) failed on that
+tree, because the bridge already set Signaled System Error while the model
+did not yet expect it, and ``test_walk_link_down`` failed as a known failure.
+Their coverage data is counted. Every unit and the design meet the target,
+so there is no miss and no exclusion was added.
 
-- Every unit testbench (13) on seeds 1, 2 and 3. All 39 runs passed. The
-  unit testbenches were built and run in the form that the script now has,
-  two units at a time, partly by hand beside the top-level run.
-- 104 of the 113 top-level tests of CI's set on seed 1, and all of them
-  passed. The nine tests that were not reached are listed in
-  ``dv/coverage_skip.txt``, so the same set runs with
-  ``COV_SKIP="dv/regress_only.txt dv/coverage_skip.txt" make coverage``.
-  Three of them (``test_read_waits_for_tags``, ``test_posted_random`` and
-  ``test_throughput``) had started and were stopped, and their results were
-  removed before the merge.
-- The two tests of ``dv/tests/test_coverage_bins.py``, run alone on the same
-  build, which passed.
-
-Every unit meets the target, so no exclusion was added and there is no miss.
-Verilator counts a point once it is reached, so these figures say which code
-ran, not that its results were checked.
-
-.. list-table:: Line and branch coverage from ``make coverage``
+.. list-table:: Line and branch coverage from ``make coverage-report``
    :header-rows: 1
 
    * - Unit
@@ -2914,8 +2906,8 @@ ran, not that its results were checked.
      - Branches
      - Target
    * - mkb_cfg
-     - 635 of 646, 98.3 %
-     - 223 of 224, 99.6 %
+     - 657 of 668, 98.4 %
+     - 225 of 226, 99.6 %
      - met
    * - mkb_cplbuf
      - 468 of 471, 99.4 %
@@ -2930,16 +2922,16 @@ ran, not that its results were checked.
      - 84 of 84, 100 %
      - met
    * - mkb_err
-     - 134 of 134, 100 %
-     - 48 of 48, 100 %
+     - 150 of 150, 100 %
+     - 52 of 52, 100 %
      - met
    * - mkb_order
      - 250 of 250, 100 %
      - 94 of 94, 100 %
      - met
    * - mkb_pbuf
-     - 229 of 229, 100 %
-     - 114 of 114, 100 %
+     - 239 of 239, 100 %
+     - 118 of 118, 100 %
      - met
    * - mkb_ram
      - 21 of 21, 100 %
@@ -2950,114 +2942,38 @@ ran, not that its results were checked.
      - 238 of 240, 99.2 %
      - met
    * - mkb_split
-     - 305 of 305, 100 %
-     - 110 of 110, 100 %
+     - 296 of 296, 100 %
+     - 108 of 108, 100 %
      - met
    * - mkb_tag
-     - 640 of 643, 99.5 %
-     - 311 of 314, 99.0 %
+     - 649 of 652, 99.5 %
+     - 315 of 318, 99.1 %
      - met
    * - mkb_tx
-     - 422 of 422, 100 %
-     - 184 of 184, 100 %
+     - 448 of 448, 100 %
+     - 188 of 188, 100 %
      - met
    * - mkb_xlat
-     - 399 of 400, 99.8 %
+     - 401 of 402, 99.8 %
      - 191 of 192, 99.5 %
      - met
+   * - design
+     - 4323 of 4352, 99.3 %
+     - 1882 of 1892, 99.5 %
+     - met
 
-The uncovered points that remain are few. In ``mkb_rx`` they are the case
-of the receive realignment in which a TLP end meets an end already held in
-the skid register, and one load case of the request FIFO. In ``mkb_tag`` they
-are the flush of a reserved entry and a forced flush step of
-``mkb_tag_entry``. In ``mkb_xlat`` they are the poisoned and dropped-message
-reasons of one arm of the request classification. In ``mkb_cfg`` they are the
-constant function that gives the reset value of the function configuration,
-the saturation of an event counter, a power-state write, a BAR size clamp and
-the default arm of a register read decode. You can find each one in
-``build/coverage/annotated``.
+Few whole lines never ran. In ``mkb_rx`` they are the case of the receive
+realignment in which a TLP end meets an end already held in the skid
+register, and one load case of the request FIFO. In ``mkb_cfg`` they are the
+constant function that gives the reset value of the function configuration
+and the saturation of an event counter. The other misses are single points
+on lines that ran. ``build/coverage/annotated`` marks a line that never ran
+with ``%00`` and a line with a missed point with ``~``.
 
-Every functional bin of ``dv/tb/fcov.py`` was hit in this run (31 of 31,
-from 106 ``fcov.json`` files), so no bin is listed as never hit. Two tests
-were added in ``dv/tests/test_coverage_bins.py`` for bins that the set had
-left unhit until ``test_soak`` ran late in the run. ``credit stall: receive
-NPH`` is hit by ``test_local_reads_wait_for_cpld`` only, and the ID-based
-Ordering completion bin by ``test_ordering_bypasses`` and ``test_soak`` only. The first withholds CPLD credit on side A and sends 40 BAR0 reads
-from A, so that the local completions wait for CPLD and the reads use up the
-32 NPH credits. It fails when an NPH credit comes back while every local
-completion is held. The second holds PH credit on one side and sends Relaxed
-Ordering reads, ID-based Ordering reads, and ID-based Ordering reads answered
-with IDO set, behind the held writes. The reference model checks every TLP
-that leaves, and each test fails when its bins are not reached.
-
-.. list-table:: Functional bins from ``make coverage``
-   :header-rows: 1
-   :widths: 60 20
-
-   * - Bin
-     - Count
-   * - corner: completion meets its timeout
-     - 31
-   * - corner: peer hot reset with a split read partly back
-     - 5
-   * - corner: lookup-table segment rewritten while TLPs hit it
-     - 480
-   * - corner: double-bit error after the header left
-     - 2
-   * - corner: good posted write then unsupported request in one beat
-     - 8
-   * - error: unsupported request
-     - 127
-   * - error: completer abort
-     - 37
-   * - error: poisoned
-     - 58
-   * - error: nullified
-     - 33
-   * - error: timed out
-     - 51
-   * - error: flushed with completer abort
-     - 401
-   * - error: flushed with all ones
-     - 257
-   * - side a: request forwarded
-     - 8068
-   * - side b: request forwarded
-     - 3809
-   * - side a: completion returned
-     - 16730
-   * - side b: completion returned
-     - 12799
-   * - window: lookup table
-     - 1093
-   * - window: BAR2/3
-     - 4956
-   * - window: BAR4/5
-     - 6112
-   * - window: local access
-     - 28666
-   * - ordering: Relaxed Ordering completion passed a posted write
-     - 13
-   * - ordering: ID-based Ordering read passed a posted write
-     - 10
-   * - ordering: ID-based Ordering completion passed a posted write
-     - 8
-   * - credit stall: transmit PH
-     - 182
-   * - credit stall: transmit PD
-     - 1
-   * - credit stall: transmit NPH
-     - 18
-   * - credit stall: transmit CPLH
-     - 6
-   * - credit stall: transmit CPLD
-     - 2
-   * - credit stall: receive PH
-     - 3
-   * - credit stall: receive PD
-     - 4
-   * - credit stall: receive NPH
-     - 1
+Every functional bin of ``dv/tb/fcov.py`` was hit (31 of 31, from 122
+``fcov.json`` files). The rarest are ``credit stall: transmit PD`` (1),
+``credit stall: transmit CPLD`` (3) and ``corner: double-bit error after the
+header left`` (4).
 
 
 Formal proofs
@@ -3714,6 +3630,94 @@ shared cores took 708 s. The unit builds take most of the time, led by
 ``mkb_pbuf``, ``mkb_cplbuf`` and ``mkb_split``, and the ``mkb_tag``
 Yosys checks take several minutes. Most killed rows stop within a second
 of their start, and a row that ends at the watchdog takes about 30 s.
+
+Continuous integration
+----------------------
+
+``bash .ci/run`` is the CI entry point. It runs in a fresh clone with an empty
+``HOME``, checks that Verilator, ``verilator_coverage``, slang, Yosys and
+Python are on the machine, installs the Python packages of
+``dv/requirements.txt`` into ``build/venv``, and runs the stages below in
+order. Each stage is one make target. Its output goes to
+``build/ci/<stage>.log``, its time is printed when it ends, and a stage that
+fails does not stop the stages after it, but fails the run.
+
+.. list-table:: CI stages
+   :header-rows: 1
+   :widths: 14 22 64
+
+   * - Stage
+     - Target
+     - Checks
+   * - lint
+     - ``make lint``
+     - Verilator ``-Wall`` and slang on the design, with and without its
+       checkers
+   * - test
+     - ``make test``
+     - Unit testbenches on seeds 1, 2 and 3 and the top-level tests of
+       CI's set, all built to count coverage
+   * - coverage
+     - ``make coverage-report``
+     - The line, branch and functional coverage of the test stage (see
+       `Code coverage`_)
+   * - elab
+     - ``make elab``
+     - Yosys structure checks of the whole design
+   * - prove
+     - ``make prove-ci``
+     - The SymbiYosys proofs of ``formal/ci.txt``
+   * - mutants
+     - ``make mutants``
+     - Every row of the mutant table
+
+The requirements allow CI 60 minutes on two cores and aim at 30.
+
+The table below gives one run of ``taskset -c 6,7 bash .ci/run`` in a fresh
+clone with an empty ``HOME`` and ``CI=true``, so on two cores, while other
+jobs kept the shared 8-core machine at a one-minute load average of 12 to 33
+(22 on average). Those jobs also ran on the two cores of the run, so its
+times are longer than on two idle cores, which were not measured with
+coverage counting. On two idle cores the stages before counting took 32 s
+(lint), 1,483 s (test), 53 s (elab), about 166 s (prove) and 615 s (mutants).
+The run failed because three AER tests failed on that tree, on which the
+bridge already set Signaled System Error while the model did not yet expect
+it. The later merge that brought the model change was not run through CI.
+
+.. list-table:: CI stage times on two loaded cores
+   :header-rows: 1
+   :widths: 30 30 40
+
+   * - Stage
+     - Time
+     - Result
+   * - lint
+     - 88 s
+     - pass
+   * - test
+     - 3,064 s
+     - 39 of 39 unit runs and 118 of 122 top-level tests pass, 3 fail,
+       1 known failure
+   * - coverage
+     - 6 s
+     - pass
+   * - elab
+     - 68 s
+     - pass
+   * - prove
+     - 444 s
+     - pass
+   * - mutants
+     - 900 s
+     - pass
+   * - whole run
+     - 4,570 s
+     - fail (the three AER tests)
+
+The whole run stayed within the 120 minutes that CI is given, but not within
+the 60 minutes that the requirements allow on two cores, because of the load.
+Counting coverage adds only the coverage stage itself, since the counting
+build compiles faster than the plain one did (see `Cost of counting`_).
 
 Measured results
 ----------------

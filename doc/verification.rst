@@ -3636,9 +3636,9 @@ Continuous integration
 
 ``bash .ci/run`` is the CI entry point. It runs in a fresh clone with an empty
 ``HOME``, checks that Verilator, ``verilator_coverage``, slang, Yosys and
-Python are on the machine, installs the Python packages of
-``dv/requirements.txt`` into ``build/venv``, and runs the stages below in
-order. Each stage is one make target. Its output goes to
+Python are on the machine, and runs the stages below in order. The test
+stage installs the Python packages of ``dv/requirements.txt`` into
+``build/venv``. Each stage is one make target. Its output goes to
 ``build/ci/<stage>.log``, its time is printed when it ends, and a stage that
 fails does not stop the stages after it, but fails the run.
 

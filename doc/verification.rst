@@ -3682,7 +3682,9 @@ coverage counting. On two idle cores the stages before counting took 32 s
 (lint), 1,483 s (test), 53 s (elab), about 166 s (prove) and 615 s (mutants).
 The run failed because three AER tests failed on that tree, on which the
 bridge already set Signaled System Error while the model did not yet expect
-it. The later merge that brought the model change was not run through CI.
+it. The later merge that brought the model change was not run through CI as
+a whole, but the three tests pass on it (``dv/run_top.py --coverage`` with
+the three named).
 
 .. list-table:: CI stage times on two loaded cores
    :header-rows: 1

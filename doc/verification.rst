@@ -845,7 +845,15 @@ one of two ways:
 
 The later sub-requests of each read are either complete before the read
 fails, still pending until B answers them right after the down event, or
-answered right behind the CA of their read. The down event is a link-down of
+answered right behind the CA of their read. In a fourth state, 60 reads
+have their later sub-requests complete and one read of 2 KiB, cut into 16
+sub-requests, gets only its first one out, because B then holds its NPH
+credits. The tracker then holds 252 tags, because it stops allocating the
+long read's tags while its egress queue is full, so 11 of them are reserved
+behind the first sub-request. The CA of that read comes last, so its walk
+waits behind 60 others, and its reserved tags are cancelled by the down
+event and freed once B grants NPH credits again, right after the relink.
+This is the case of review finding R37. The down event is a link-down of
 one to three cycles, or a hot reset pulse followed by one cycle of
 link-down. The bench raises ``link_up_a`` again at once, because no write
 waits in the posted buffer and the advertisement is therefore whole. A then
@@ -879,36 +887,37 @@ After every trial the bench checks the following:
      - Trials
    * - ``test_walk_link_down``
      - Link-down of one and three cycles, 2, 40, 80, 120 and 160 cycles after
-       the first abort, with the later sub-requests complete, pending and
-       answered behind the abort (30 trials)
+       the first abort, in each of the four states of the later sub-requests
+       (40 trials)
    * - ``test_walk_hot_reset``
-     - Hot reset with one cycle of link-down at the same offsets (15 trials)
+     - Hot reset with one cycle of link-down at the same offsets (20 trials)
    * - ``test_walk_sweep``
      - Link-down of one, two and three cycles and the hot reset at every
-       sixth cycle from 2 to 218 after the first abort, in the three states
+       sixth cycle from 2 to 218 after the first abort, in the four states
        of the later sub-requests, and both down events 2, 60 and 120 cycles
        after the first timeout answer. It runs in ``make regress`` only
 
-``test_walk_hot_reset`` passes on this tree, in 34 s to 40 s of wall-clock
-time for about 19,000 cycles. ``test_walk_link_down`` fails in its second
-trial, before and after the tracker change that clears the abort walks
-while the originator is down (review finding R37). A
-link-down of A in cycle 5,675 only, 40 cycles after the first of the 64
-aborts was taken on B and after the last, is followed in cycle 5,676 by a CA
-answer with Byte Count 512 for one of the old reads (requester 0208h, tag
-6Ah), in the first cycle of the new link. Runs with ``--keep-going`` over
-the offsets of the sweep found the same fault after link-downs of one cycle
-with the later sub-requests complete (from 40 cycles on) or pending (from
-32 cycles on), and of two cycles with them answered behind the abort (at
-44, 74, 104, 134, 164 and 230 cycles). The hot reset never showed it in 34
-offsets with the later sub-requests pending and 39 with them answered
-behind. No new read was left unanswered in any of these runs. Those runs
-read ``OCC_TAGS`` as soon as quiescence was reached, and after down events
-within 40 cycles of the first abort 44 to 60 tags were still in use then,
-all of them free when read again later. In ``test_walk_hot_reset``, which
-waits the 512 cycles, every tag was free. ``test_walk_link_down`` and
-``test_walk_sweep`` are listed in ``dv/known_failures.txt``, and
-``test_walk_sweep`` has not been run as a whole.
+``test_walk_hot_reset`` passes on this tree, with all four states in 42 s of
+wall-clock time for about 35,000 cycles. ``test_walk_link_down`` fails in
+its second trial, before and after the tracker change that clears the abort
+walks while the originator is down (review finding R37). A link-down of A in
+cycle 5,675 only, 40 cycles after the first of the 64 aborts was taken on B
+and after the last, is followed in cycle 5,676 by a CA answer with Byte
+Count 512 for one of the old reads (requester 0208h, tag 6Ah), in the first
+cycle of the new link. Runs with ``--keep-going`` over the offsets of the
+sweep, on the tree before that change, found the same fault after link-downs of one cycle with the later
+sub-requests complete (from 40 cycles on) or pending (from 32 cycles on),
+and of two cycles with them answered behind the abort (at 44, 74, 104, 134,
+164 and 230 cycles). The hot reset never showed it in 34 offsets with the
+later sub-requests pending and 39 with them answered behind. No new read was
+left unanswered in any of these runs. Those runs read ``OCC_TAGS`` as soon
+as quiescence was reached, and after down events within 40 cycles of the
+first abort 44 to 60 tags were still in use then, all of them free when read
+again later. In ``test_walk_hot_reset``, which waits the 512 cycles, every
+tag was free. ``test_walk_link_down`` and ``test_walk_sweep`` are listed in
+``dv/known_failures.txt``. ``test_walk_sweep`` stops at its sixth trial (a
+one-cycle link-down 32 cycles after the first abort) on this tree, so its
+later trials have not run.
 
 Header parity tests of reads
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~

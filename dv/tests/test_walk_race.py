@@ -41,7 +41,13 @@ TIMEOUT_WAIT_CYCLES = (CPL_TIMEOUT_US + 3) * CYCLES_PER_US
 CI_DELAYS = (2, 40, 80, 120, 160)
 SWEEP_DELAYS = range(2, 224, 6)
 TIMEOUT_DELAYS = (2, 60, 120)
-LATER_STATES = ("complete", "pending", "behind")
+LATER_STATES = ("complete", "pending", "behind", "reserved")
+# 60 reads of four sub-requests and one of sixteen may hold all tags
+SHORT_READS = 60
+LONG_DW = 512
+LONG_OFFSET = SHORT_READS * 4 * READ_DW
+NPH = 2
+HDR_MOD = 256
 
 
 class Relink:
@@ -137,6 +143,56 @@ async def hold_reads(bench, number, complete=True):
     env.check(seen.tags_busy == READS * SUBS, "A2B holds %d tags with %d reads open, expected %d" % (
         seen.tags_busy, READS, READS * SUBS))
     return reads, firsts
+
+
+def hold_nph(side, extra):
+    """Let side's transmit port send only extra more non-posted requests."""
+    side.tx.mode[NPH] = "starve"
+    side.tx.release(NPH)
+    side.tx.limit[NPH] = (side.tx.consumed[NPH] + extra) % HDR_MOD
+
+
+def free_nph(side):
+    side.tx.mode[NPH] = "free"
+    side.tx.release(NPH)
+    side.tx.limit[NPH] = (side.tx.consumed[NPH] + side.tx_fc_init[NPH]) % HDR_MOD
+
+
+async def hold_reads_reserved(bench, number):
+    """SHORT_READS reads with their later sub-requests complete, then one long read of which b lets only the
+    first sub-request leave, so that its other tags stay reserved behind a held NPH credit."""
+    env, peer = bench.env, bench.peer
+    peer.auto = False
+    peer.requests = []
+    peer.waiting = []
+    base = (number * TRIAL_BYTES) % WINDOW_BYTES
+    reads = [Read(env, bench.tags, 2, base + 4 * READ_DW * k, READ_DW) for k in range(SHORT_READS)]
+    for read in reads:
+        env.a.inject(read.raw)
+    await env.wait_for(lambda: len(peer.waiting) == SHORT_READS * SUBS, 6000, "every sub-request on b")
+    firsts = []
+    for read in reads:
+        subs = peer.for_read(read)
+        firsts.append(subs[0])
+        for sub in subs[1:]:
+            peer.waiting.remove(sub)
+            peer.answer(sub)
+    await env.wait_for(lambda: env.b.rx.idle(), 3000, "the completions of the later sub-requests taken on b")
+
+    # Only the first sub-request of the long read leaves
+    hold_nph(env.b, 1)
+    long_read = Read(env, bench.tags, 2, base + LONG_OFFSET, LONG_DW)
+    env.a.inject(long_read.raw)
+    await env.wait_for(lambda: peer.for_read(long_read), 2000, "the first sub-request of the long read on b")
+    await env.cycles(SETTLE_CYCLES)
+    # The tracker may stop allocating the long read's tags while its egress queue is full
+    seen = await occupancy(env, A2B)
+    env.log.info("A2B holds %d tags with the long read waiting for NPH credits on b", seen.tags_busy)
+    env.check(seen.tags_busy > SHORT_READS * SUBS + 1, "A2B holds %d tags, so no tag of the long read is "
+              "reserved behind its first sub-request" % seen.tags_busy)
+    env.check(len(peer.for_read(long_read)) == 1, "%d sub-requests of the long read left on b, expected one" % (
+        len(peer.for_read(long_read))))
+    return reads + [long_read], firsts + peer.for_read(long_read)
 
 
 def fail_firsts(bench, reads, firsts, behind=False):
@@ -240,13 +296,19 @@ async def trial(bench, relink, number, kind, delay, down_cycles, cause="abort", 
     the first one is taken. cause "timeout" leaves it unanswered, and the down event is placed after the first
     timeout answer leaves on a. The later sub-requests of each read are complete before it fails, pending until
     b answers them just after the down event, or answered right behind the abort ("behind"), so that their
-    tags are free again while the walks may still be queued.
+    tags are free again while the walks may still be queued. With "reserved", 60 reads have their later
+    sub-requests complete and one long read has only its first sub-request sent. Its abort comes last, so
+    its walk waits behind 60 others, and its reserved tags are cancelled by the down and freed as soon as
+    b grants NPH credits again.
     """
     env, peer, requester = bench.env, bench.peer, bench.requester
     label = "trial %d (%s of a %d cycles after the first %s, %d cycles down, later sub-requests %s)" % (
         number, kind, delay, cause, down_cycles, later)
     requester.seen.clear()
-    reads, firsts = await hold_reads(bench, number, later == "complete")
+    if later == "reserved":
+        reads, firsts = await hold_reads_reserved(bench, number)
+    else:
+        reads, firsts = await hold_reads(bench, number, later == "complete")
     if cause == "abort":
         sent = fail_firsts(bench, reads, firsts, later == "behind")
         down = await place_down(bench, number, kind, delay, lambda: sent[0].done_cycle is not None,
@@ -262,6 +324,8 @@ async def trial(bench, relink, number, kind, delay, down_cycles, cause="abort", 
     await relink_after(bench, number, kind, down, down_cycles)
 
     # Configure function a again and read at once
+    if later == "reserved":
+        free_nph(env.b)
     peer.answer_all()
     peer.auto = True
     await relink.restore()

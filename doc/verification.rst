@@ -845,15 +845,17 @@ one of two ways:
 
 The later sub-requests of each read are either complete before the read
 fails, still pending until B answers them right after the down event, or
-answered right behind the CA of their read. In a fourth state, 60 reads
-have their later sub-requests complete and one read of 2 KiB, cut into 16
-sub-requests, gets only its first one out, because B then holds its NPH
-credits. The tracker then holds 252 tags, because it stops allocating the
-long read's tags while its egress queue is full, so 11 of them are reserved
-behind the first sub-request. The CA of that read comes last, so its walk
-waits behind 60 others, and its reserved tags are cancelled by the down
-event and freed once B grants NPH credits again, right after the relink.
-This is the case of review finding R37. The down event is a link-down of
+answered right behind the CA of their read. In a fourth state, 61 reads
+keep their later sub-requests pending, and one read of 1,536 bytes, cut into
+12 sub-requests, gets only its first one out, because B then holds its NPH
+credits. The tracker then holds all 256 tags, and 11 of them wait reserved
+in the egress queue toward B. (A read of 16 sub-requests gets only 12 tags
+at first, because the tracker stops allocating while that queue is full.)
+The CA of the long read comes last, so its walk waits behind 61 others, and
+its reserved tags are cancelled by the down event and freed once B grants
+NPH credits again, right after the relink, while the pending tags are freed
+only as B answers them. This is the case of review finding R37. The down
+event is a link-down of
 one to three cycles, or a hot reset pulse followed by one cycle of
 link-down. The bench raises ``link_up_a`` again at once, because no write
 waits in the posted buffer and the advertisement is therefore whole. A then
@@ -897,8 +899,8 @@ After every trial the bench checks the following:
        of the later sub-requests, and both down events 2, 60 and 120 cycles
        after the first timeout answer. It runs in ``make regress`` only
 
-``test_walk_hot_reset`` passes on this tree, with all four states in 42 s of
-wall-clock time for about 35,000 cycles. ``test_walk_link_down`` fails in
+``test_walk_hot_reset`` passes on this tree, with all four states in 38 s of
+wall-clock time for about 34,400 cycles. ``test_walk_link_down`` fails in
 its second trial, before and after the tracker change that clears the abort
 walks while the originator is down (review finding R37). A link-down of A in
 cycle 5,675 only, 40 cycles after the first of the 64 aborts was taken on B
@@ -918,6 +920,14 @@ tag was free. ``test_walk_link_down`` and ``test_walk_sweep`` are listed in
 ``dv/known_failures.txt``. ``test_walk_sweep`` stops at its sixth trial (a
 one-cycle link-down 32 cycles after the first abort) on this tree, so its
 later trials have not run.
+
+The tests do not reach the fault of review finding R37. On a copy of the
+tree before its fix (commit ``3d56b09``), ``test_walk_hot_reset`` passed
+with all four states, and ``test_walk_link_down`` with ``--keep-going``
+showed only the old answers on the new link, in trials 2, 5, 12, 15, 32 and
+35 (40 and 160 cycles after the first abort), and left no new read
+unanswered. The unit case ``tag_walker_down_race`` of ``mkb_tag`` covers
+that fault.
 
 Header parity tests of reads
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~

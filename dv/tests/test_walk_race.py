@@ -42,9 +42,9 @@ CI_DELAYS = (2, 40, 80, 120, 160)
 SWEEP_DELAYS = range(2, 224, 6)
 TIMEOUT_DELAYS = (2, 60, 120)
 LATER_STATES = ("complete", "pending", "behind", "reserved")
-# 60 reads of four sub-requests and one of sixteen may hold all tags
-SHORT_READS = 60
-LONG_DW = 512
+# 61 reads of four sub-requests and one of twelve hold all tags, and twelve fit the egress queue toward b
+SHORT_READS = 61
+LONG_DW = 384
 LONG_OFFSET = SHORT_READS * 4 * READ_DW
 NPH = 2
 HDR_MOD = 256
@@ -159,8 +159,8 @@ def free_nph(side):
 
 
 async def hold_reads_reserved(bench, number):
-    """SHORT_READS reads with their later sub-requests complete, then one long read of which b lets only the
-    first sub-request leave, so that its other tags stay reserved behind a held NPH credit."""
+    """SHORT_READS reads whose sub-requests b holds, then one long read of which b lets only the first
+    sub-request leave, so that its other tags stay reserved behind a held NPH credit."""
     env, peer = bench.env, bench.peer
     peer.auto = False
     peer.requests = []
@@ -170,14 +170,7 @@ async def hold_reads_reserved(bench, number):
     for read in reads:
         env.a.inject(read.raw)
     await env.wait_for(lambda: len(peer.waiting) == SHORT_READS * SUBS, 6000, "every sub-request on b")
-    firsts = []
-    for read in reads:
-        subs = peer.for_read(read)
-        firsts.append(subs[0])
-        for sub in subs[1:]:
-            peer.waiting.remove(sub)
-            peer.answer(sub)
-    await env.wait_for(lambda: env.b.rx.idle(), 3000, "the completions of the later sub-requests taken on b")
+    firsts = [peer.for_read(read)[0] for read in reads]
 
     # Only the first sub-request of the long read leaves
     hold_nph(env.b, 1)
@@ -185,7 +178,7 @@ async def hold_reads_reserved(bench, number):
     env.a.inject(long_read.raw)
     await env.wait_for(lambda: peer.for_read(long_read), 2000, "the first sub-request of the long read on b")
     await env.cycles(SETTLE_CYCLES)
-    # The tracker may stop allocating the long read's tags while its egress queue is full
+    # Check that the long read holds its tags behind its first sub-request
     seen = await occupancy(env, A2B)
     env.log.info("A2B holds %d tags with the long read waiting for NPH credits on b", seen.tags_busy)
     env.check(seen.tags_busy > SHORT_READS * SUBS + 1, "A2B holds %d tags, so no tag of the long read is "
@@ -296,10 +289,10 @@ async def trial(bench, relink, number, kind, delay, down_cycles, cause="abort", 
     the first one is taken. cause "timeout" leaves it unanswered, and the down event is placed after the first
     timeout answer leaves on a. The later sub-requests of each read are complete before it fails, pending until
     b answers them just after the down event, or answered right behind the abort ("behind"), so that their
-    tags are free again while the walks may still be queued. With "reserved", 60 reads have their later
-    sub-requests complete and one long read has only its first sub-request sent. Its abort comes last, so
-    its walk waits behind 60 others, and its reserved tags are cancelled by the down and freed as soon as
-    b grants NPH credits again.
+    tags are free again while the walks may still be queued. With "reserved", 61 reads have their later
+    sub-requests pending and one long read has only its first sub-request sent. Its abort comes last, so
+    its walk waits behind 61 others, and its reserved tags are cancelled by the down and freed as soon as
+    b grants NPH credits again, while the other later tags are freed only as b answers them.
     """
     env, peer, requester = bench.env, bench.peer, bench.requester
     label = "trial %d (%s of a %d cycles after the first %s, %d cycles down, later sub-requests %s)" % (
@@ -320,7 +313,7 @@ async def trial(bench, relink, number, kind, delay, down_cycles, cause="abort", 
         down = await place_down(bench, number, kind, delay, lambda: any(requester.of(read) for read in reads),
                                 "first timeout answer on a")
         failed = sum(bool(requester.of(read)) for read in reads)
-    env.log.info("%s: %d of %d reads failed before the down event in cycle %d", label, failed, READS, down)
+    env.log.info("%s: %d of %d reads failed before the down event in cycle %d", label, failed, len(reads), down)
     await relink_after(bench, number, kind, down, down_cycles)
 
     # Configure function a again and read at once

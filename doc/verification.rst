@@ -2294,89 +2294,87 @@ Results
 ~~~~~~~
 
 The figures below were measured with ``scripts/prove.sh`` (``make prove``)
-on a shared 8-core machine at a load average of 20 to 37, with at most two
-proofs at a time. Run times are wall clock and include the Yosys front end,
-so on an idle machine they are shorter. The tracker changed twice during
-these runs. Its completion lanes first gained a register stage for their
-context copies, and then the cycle after an originator link-down was
-treated as down for allocations and records. The tree column gives the
-tree of each result: 1 before both changes, 2 with the register stage only
-and 3 with both, which is this tree.
+on a shared 8-core machine at a load average of about 22, with two proofs
+at a time. Run times are wall clock and include the Yosys front end, so on
+an idle machine they are shorter. The tracker changed several times during
+the proof work. Its completion lanes first gained a register stage for
+their context copies, then the cycle after an originator link-down was
+treated as down for allocations and records, and last the abort walks were
+cleared at an originator link-down. Every result below is from tree 4,
+this tree, which has all three changes. Earlier trees are named where a
+figure comes from one: 1 before the changes, 2 with the register stage
+only and 3 without the walker fix.
 
 .. list-table::
    :header-rows: 1
-   :widths: 22 18 7 5 22 6 20
+   :widths: 22 18 7 5 26 22
 
    * - Proof
      - Mode and engine
      - Depth
      - CI
      - Result
-     - Tree
      - Run time
    * - ``mkb_tag_reuse``
      - prove, smtbmc bitwuzla
      - 3
      - yes
      - PASS, successful proof by k-induction
-     - 3
-     - 1,209 s (608 s on tree 2)
+     - 130 s (1,209 s on tree 3 at a load of 35)
    * - ``mkb_tag_once``
-     - bmc, abc bmc3
-     - 18
-     - yes
-     - PASS
+     - prove, smtbmc bitwuzla
      - 3
-     - 252 s
+     - yes
+     - PASS, successful proof by k-induction
+     - 274 s
    * - ``mkb_tag_once_ones``
      - prove, smtbmc bitwuzla
      - 3
      - yes
      - PASS, successful proof by k-induction
-     - 3
-     - 836 s (634 s in a run of its own)
+     - 160 s
+   * - ``mkb_tag_once_walk``
+     - bmc, abc bmc3
+     - 48
+     - yes
+     - PASS (FAIL in step 46 before the walker fix)
+     - 26 s
    * - ``mkb_tag_race``
      - bmc, abc bmc3
      - 21
      - no
      - PASS
-     - 3
-     - 801 s (506 s in ``make prove``)
+     - 156 s
    * - ``mkb_tag_timeout``
      - bmc, abc bmc3
      - 48
      - yes
      - PASS
-     - 3
-     - 337 s
+     - 129 s
    * - ``mkb_tag_flush``
      - bmc, abc bmc3
      - 48
      - yes
      - PASS
-     - 3
-     - 440 s
+     - 153 s
    * - ``mkb_tag_ram_equiv``
      - bmc, abc bmc3
      - 6
      - yes
      - PASS
-     - 3
-     - 15 s
+     - 7 s
    * - ``mkb_tag_ram_equiv_staged``
      - bmc, abc bmc3
      - 10
      - yes
      - PASS
-     - 3
-     - 19 s
+     - 9 s
    * - ``mkb_order_posted``
      - prove, smtbmc yices
      - 8
      - yes
      - PASS, successful proof by k-induction
-     - 3
-     - 8 s
+     - 5 s
 
 Every reach run is a bounded run with ``abc bmc3`` to depth 24 that
 expects its assertion to fail. The step is the one in which the clocked
@@ -2384,70 +2382,69 @@ assertion reports the event, one after the event.
 
 .. list-table::
    :header-rows: 1
-   :widths: 30 8 8 20 8 26
+   :widths: 34 10 10 20 26
 
    * - Reach run
      - CI
      - Step
      - Result
-     - Tree
      - Run time
    * - ``mkb_tag_cover_reuse``
-     - yes
+     - no
      - 11
      - reached
-     - 3
-     - 44 s
+     - 22 s
    * - ``mkb_tag_cover_data``
-     - yes
+     - no
      - 16
      - reached
-     - 3
-     - 169 s
+     - 91 s
    * - ``mkb_tag_cover_fail``
-     - yes
-     - 10
+     - no
+     - 13
      - reached
-     - 3
-     - 40 s
+     - 25 s
    * - ``mkb_tag_cover_flush``
-     - yes
-     - 10
+     - no
+     - 13
      - reached
-     - 3
-     - 40 s
+     - 29 s
    * - ``mkb_tag_cover_drop``
-     - yes
-     - 10
+     - no
+     - 13
      - reached
-     - 3
-     - 44 s
+     - 29 s
    * - ``mkb_tag_cover_notag``
-     - yes
+     - no
      - 3
      - reached
-     - 3
-     - 38 s
+     - 22 s
    * - ``mkb_tag_cover_race``
-     - yes
-     - 15
+     - no
+     - 16
      - reached
-     - 3
-     - 166 s
+     - 60 s
    * - ``mkb_tag_cover_timeout``
-     - yes
-     - 10
+     - no
+     - 13
      - reached
-     - 3
-     - 39 s
+     - 23 s
    * - ``mkb_tag_cover_cancel``
-     - yes
+     - no
      - 6
      - reached
-     - 3
-     - 48 s
+     - 30 s
 
-``make prove`` runs all of the above, and on tree 3 it passes: 17 proofs
+The failure, flush, drop and timeout records are reached 3 steps later on
+this tree than on tree 3 (step 10), and a record after a rejected final
+completion one step later (step 15). The harness of tree 3 gives the same
+steps on this tree, so the change comes from the tracker.
+
+``make prove`` runs all of the above, and on this tree it passes: all 19
+proofs passed and none failed in 14 minutes of wall time with
+``PROVE_JOBS=2``.
+
+On tree 3 ``make prove`` passed as well: 17 proofs
 passed and none failed in 638 s of wall time with ``PROVE_JOBS=3`` on the
 8-core machine at a load of about 10. The times in that run were 241 s for
 reuse, 142 s for once, 176 s for timeout, 232 s for flush, 506 s for race
@@ -2467,20 +2464,23 @@ timeout in 742 s, flush in 610 s, the two RAM model checks in 22 s and
 29 s, the ordering proof in 16 s and the nine cover runs in 71 s to 309 s,
 each reached at the step in the table.
 
-On the final tree, with the splitter's drop of an open chain at a down
+Later on tree 3, with the splitter's drop of an open chain at a down
 event in the harness and ``flush_busy`` covering the first cycle of a flush
 pass, ``make prove`` ran with ``PROVE_JOBS=3`` pinned to three cores that
 were shared with a layout and simulations. All 18 proofs passed in about
-13 minutes of wall time: reuse in 498 s, once in 196 s, once in all-ones
+13 minutes of wall time: reuse in 498 s, the bounded once run in 196 s, once in all-ones
 mode in 465 s, race in 574 s, timeout in 262 s, flush in 211 s, the two RAM
 model checks in 18 s and 26 s, the ordering proof in 8 s and the nine cover
 runs in 43 s to 193 s, each reached.
 
 ``make prove-ci`` runs the proofs of ``formal/ci.txt`` two at a time:
-reuse, once in both modes, timeout, flush, the two RAM model checks and the
-ordering proof. The nine cover runs are left to ``make prove``. Pinned to
-two otherwise idle cores, the CI set passed in 166 s of wall time, with
-reuse in 95 s and once in all-ones mode in 93 s.
+reuse, once in both modes, the stale walk replay, timeout, flush, the two
+RAM model checks and the ordering proof. The nine cover runs and the race
+proof are left to ``make prove``. On this tree the CI set passed in 13
+minutes of wall time at a load of about 25, not pinned: reuse in 169 s, once
+in 339 s, once in all-ones mode in 189 s, the replay in 34 s, timeout in
+242 s, flush in 224 s and the other three in 4 s to 7 s. On tree 3, pinned
+to two otherwise idle cores, the CI set of then passed in 166 s.
 
 The induction step of ``mkb_tag_reuse`` did not finish in 25 minutes with
 yices, and ``abc pdr`` did not converge in 10 minutes. With bitwuzla it
@@ -2495,10 +2495,11 @@ induction alone comes without a trace from reset.
 Two planted faults, each in a copy of ``mkb_tag_entry.v``, show that the
 once proofs can fail. In the first, a timed-out entry stays failed in
 quarantine when the emitter picks it, so its read is answered twice.
-``mkb_tag_once`` fails at step 13 on ``once_slot`` and ``once_drop`` in
+The bounded ``mkb_tag_once`` run of tree 3 fails at step 13 on
+``once_slot`` and ``once_drop`` in
 111 s, and the induction step of ``mkb_tag_once_ones`` fails on
 ``inv_read`` in 222 s. In the second, the flush pass frees a pending entry
-without an answer. ``mkb_tag_once`` fails at step 14 on ``once_owed`` in
+without an answer. That run fails at step 14 on ``once_owed`` in
 110 s, and the induction step of ``mkb_tag_once_ones`` fails on
 ``once_inv_none`` in 180 s. The ``mkb_tag_once_ones`` runs were induction
 steps alone, which sby reports as UNKNOWN and ``scripts/prove.sh`` counts as

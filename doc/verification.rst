@@ -2503,7 +2503,11 @@ without an answer. That run fails at step 14 on ``once_owed`` in
 110 s, and the induction step of ``mkb_tag_once_ones`` fails on
 ``once_inv_none`` in 180 s. The ``mkb_tag_once_ones`` runs were induction
 steps alone, which sby reports as UNKNOWN and ``scripts/prove.sh`` counts as
-a failure.
+a failure. On this tree, a copy of ``mkb_tag_emit.v`` that also queues an
+abort walk after a data record makes the induction step of the
+completer-abort ``mkb_tag_once`` fail in 60 s on ``abort_inv_queue`` and
+``abort_inv_before``, and the walker as it was before its fix fails it on
+``abort_inv_down`` (see `Stale abort walk`_).
 
 On tree 1, ``mkb_tag_race`` with the SECDED context copies and ``abc
 bmc3`` passed step 17 after 486 s of solver time, against 164 s with the

@@ -2403,10 +2403,11 @@ an idle machine they are shorter. The tracker changed several times during
 the proof work. Its completion lanes first gained a register stage for
 their context copies, then the cycle after an originator link-down was
 treated as down for allocations and records, and last the abort walks were
-cleared at an originator link-down. Every result below is from tree 4,
-this tree, which has all three changes. Earlier trees are named where a
-figure comes from one: 1 before the changes, 2 with the register stage
-only and 3 without the walker fix.
+cleared at an originator link-down. Every result below is from this tree,
+which has all three changes and the entry update that steps each entry
+from its own state. Earlier trees are named where a figure comes from one:
+1 before the changes, 2 with the register stage only and 3 without the
+walker fix.
 
 .. list-table::
    :header-rows: 1
@@ -2423,61 +2424,61 @@ only and 3 without the walker fix.
      - 3
      - yes
      - PASS, successful proof by k-induction
-     - 130 s (1,209 s on tree 3 at a load of 35)
+     - 158 s (1,209 s on tree 3 at a load of 35)
    * - ``mkb_tag_once``
      - prove, smtbmc bitwuzla
      - 3
      - yes
      - PASS, successful proof by k-induction
-     - 274 s
+     - 263 s
    * - ``mkb_tag_once_ones``
      - prove, smtbmc bitwuzla
      - 3
      - yes
      - PASS, successful proof by k-induction
-     - 160 s
+     - 179 s
    * - ``mkb_tag_once_walk``
      - bmc, abc bmc3
      - 48
      - yes
      - PASS (FAIL in step 46 before the walker fix)
-     - 26 s
+     - 35 s
    * - ``mkb_tag_race``
      - bmc, abc bmc3
      - 21
      - no
      - PASS
-     - 156 s
+     - 170 s
    * - ``mkb_tag_timeout``
      - bmc, abc bmc3
      - 48
      - yes
      - PASS
-     - 129 s
+     - 145 s
    * - ``mkb_tag_flush``
      - bmc, abc bmc3
      - 48
      - yes
      - PASS
-     - 153 s
+     - 170 s
    * - ``mkb_tag_ram_equiv``
      - bmc, abc bmc3
      - 6
      - yes
      - PASS
-     - 7 s
+     - 5 s
    * - ``mkb_tag_ram_equiv_staged``
      - bmc, abc bmc3
      - 10
      - yes
      - PASS
-     - 9 s
+     - 6 s
    * - ``mkb_order_posted``
      - prove, smtbmc yices
      - 8
      - yes
      - PASS, successful proof by k-induction
-     - 5 s
+     - 3 s
 
 Every reach run is a bounded run with ``abc bmc3`` to depth 24 that
 expects its assertion to fail. The step is the one in which the clocked
@@ -2496,47 +2497,47 @@ assertion reports the event, one after the event.
      - no
      - 11
      - reached
-     - 22 s
+     - 40 s
    * - ``mkb_tag_cover_data``
      - no
      - 16
      - reached
-     - 91 s
+     - 77 s
    * - ``mkb_tag_cover_fail``
      - no
      - 13
      - reached
-     - 25 s
+     - 32 s
    * - ``mkb_tag_cover_flush``
      - no
      - 13
      - reached
-     - 29 s
+     - 42 s
    * - ``mkb_tag_cover_drop``
      - no
      - 13
      - reached
-     - 29 s
+     - 30 s
    * - ``mkb_tag_cover_notag``
      - no
      - 3
      - reached
-     - 22 s
+     - 33 s
    * - ``mkb_tag_cover_race``
      - no
      - 16
      - reached
-     - 60 s
+     - 91 s
    * - ``mkb_tag_cover_timeout``
      - no
      - 13
      - reached
-     - 23 s
+     - 37 s
    * - ``mkb_tag_cover_cancel``
      - no
      - 6
      - reached
-     - 30 s
+     - 36 s
 
 The failure, flush, drop and timeout records are reached 3 steps later on
 this tree than on tree 3 (step 10), and a record after a rejected final
@@ -2544,8 +2545,9 @@ completion one step later (step 15). The harness of tree 3 gives the same
 steps on this tree, so the change comes from the tracker.
 
 ``make prove`` runs all of the above, and on this tree it passes: all 19
-proofs passed and none failed in 14 minutes of wall time with
-``PROVE_JOBS=2``.
+proofs passed and none failed in 13 minutes of wall time with
+``PROVE_JOBS=2``. On the tree before the new entry update, with the walker
+fix, all 19 passed as well, in 14 minutes.
 
 On tree 3 ``make prove`` passed as well: 17 proofs
 passed and none failed in 638 s of wall time with ``PROVE_JOBS=3`` on the
@@ -2579,8 +2581,9 @@ runs in 43 s to 193 s, each reached.
 ``make prove-ci`` runs the proofs of ``formal/ci.txt`` two at a time:
 reuse, once in both modes, the stale walk replay, timeout, flush, the two
 RAM model checks and the ordering proof. The nine cover runs and the race
-proof are left to ``make prove``. On this tree the CI set passed in 13
-minutes of wall time at a load of about 25, not pinned: reuse in 169 s, once
+proof are left to ``make prove``. On the tree with the walker fix, before
+the new entry update, the CI set passed in 13 minutes of wall time at a
+load of about 25, not pinned: reuse in 169 s, once
 in 339 s, once in all-ones mode in 189 s, the replay in 34 s, timeout in
 242 s, flush in 224 s and the other three in 4 s to 7 s. On tree 3, pinned
 to two otherwise idle cores, the CI set of then passed in 166 s.

@@ -18,7 +18,8 @@ writes, R34 by the soak replays of a hot reset with reads in flight, and
 R35 by the tracker proofs, R36 by a replay of the random soak test, and
 R37 by reading the abort walker of the tracker against a short down of the
 requester side.
-R38 and R39 were found by reading the tree.
+R38 and R39 were found by reading the tree, and R40 by the top-level
+walker test.
 Each finding below has its failing
 case, its severity, the fix that is now in the specification, and the test
 or run that covers it. A finding whose test does not exist yet says so.
@@ -553,3 +554,24 @@ or run that covers it. A finding whose test does not exist yet says so.
        ``assert_header_not_old`` with their neighbours, which fire on
        copies with the lists reordered, the old numbers restored or the
        flag ignored.
+   * - R40
+     - Side A's link goes down for exactly one cycle while the Completer
+       Abort answers of 64 failed reads stream out on ``m_tx_a``, 40 cycles
+       after the first abort was taken on B. The transmit unit's down input
+       is a register of ``link_up_a``, so it is high in the cycle in which
+       the link is already up again. The beat on offer in that cycle, a CA
+       completion with Byte Count 512 for requester 0208h and tag 6Ah, left
+       on the new link, whose host may have reused the tag.
+     - high
+     - ``mkb_tx`` withholds the beat that it placed before the down was
+       seen, in the first cycle in which its down input is high, and offers
+       only the nullified end of an open TLP in the later cycles of down. A
+       read or write held back is reported gone or counted in ``PEER_DROP``
+       like the rest of its pipeline. The containment sequence in the
+       specification states what the transmit stream may offer then.
+     - Unit test of mkb_tx (one- and two-cycle downs with completions on
+       offer, which fails without the fix); bound check
+       ``a_down_offers_only_end``; top-level ``walk_hot_reset``, and
+       ``walk_link_down`` up to its third trial, which fails on a beat
+       offered in the cycle in which ``link_up_a`` is low (listed in the
+       known failures).

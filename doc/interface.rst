@@ -317,6 +317,12 @@ and B exchanged.
    discarded, because no completion can follow a link reset.
 #. The transmit side B discards its queues. Discarded posted writes are
    counted, and their buffer space and side A credits return.
+   In a cycle that follows a cycle in which ``link_up_b`` is low or
+   ``hot_reset_b`` is high, ``m_tx_b`` offers no beat other than the
+   nullified end of a TLP left open on the wire, so no TLP of the old link
+   starts on a link that comes up again after one cycle of down. Note that
+   after a down of one or two cycles that nullified end can be offered in
+   the first or second cycle of the next link.
 #. Every pending entry of direction B2A becomes an orphan, because A's link
    is still up and its completions will still arrive. Reserved entries are
    cancelled, and entries that were already complete are freed once their

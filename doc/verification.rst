@@ -906,9 +906,20 @@ behind. No new read was left unanswered in any of these runs. Those runs
 read ``OCC_TAGS`` as soon as quiescence was reached, and after down events
 within 40 cycles of the first abort 44 to 60 tags were still in use then,
 all of them free when read again later. In ``test_walk_hot_reset``, which
-waits the 512 cycles, every tag was free. ``test_walk_link_down`` and
-``test_walk_sweep`` are listed in ``dv/known_failures.txt``, and
-``test_walk_sweep`` has not been run as a whole.
+waits the 512 cycles, every tag was free.
+
+The second trial passes since ``mkb_tx`` withholds the beat that it placed
+before it saw the down (review finding R40), and so do two-cycle link-downs at
+44, 74, 104, 134, 164 and 230 cycles with the later sub-requests answered
+behind the abort. ``test_walk_link_down`` now fails in its third trial, 80
+cycles after the first abort, on the beat that the bridge offers in the cycle
+in which ``link_up_a`` is low. The bridge cannot see the down before that
+cycle ends, but the shim marks side A up again before it samples the cycle, so
+the beat counts as sent on the new link. With the shim counting that cycle as
+down, all 30 trials of ``test_walk_link_down`` and the 15 of
+``test_walk_hot_reset`` pass. ``test_walk_link_down`` and ``test_walk_sweep``
+are listed in ``dv/known_failures.txt``, and ``test_walk_sweep`` has not been
+run as a whole.
 
 Header parity tests of reads
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -170,7 +170,11 @@ module mkb_tx_pack #(
   endfunction
 
   // Place the current slot
-  wire emit = out_valid_reg && m_tx_ready;
+  // Withhold the beat placed before a down was seen. Down rises a cycle after link_up falls, so
+  // after a one-cycle link-down its first cycle already belongs to the next link. Later cycles of
+  // down offer only the nullified beat that ends an open TLP.
+  wire stale = down && !closing_reg;
+  wire emit = out_valid_reg && m_tx_ready && !stale;
   wire [6:0] base_beat = emitted_reg + {6'd0, emit};
   wire active = s2_valid_reg && !s2_drop_reg && !down;
 
@@ -555,7 +559,7 @@ module mkb_tx_pack #(
   end
 
   assign m_tx_data = tx_data;
-  assign m_tx_valid = out_valid_reg;
+  assign m_tx_valid = out_valid_reg && !stale;
   assign m_tx_sop = queue_sop[2*head_index_reg+:2];
 
   // Report read requests as their header beat is taken

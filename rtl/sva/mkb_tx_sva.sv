@@ -165,7 +165,12 @@ module mkb_tx_sva #(
   // Valid drops inside a TLP only while cut-through payload is still awaited
   a_no_gap_in_tlp :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-      open_reg && !m_tx_valid |-> open_cut_reg && since_wait_reg < 4'd8);
+      open_reg && !m_tx_valid && !down |-> open_cut_reg && since_wait_reg < 4'd8);
+
+  // While down, which can be the next link's first cycle, only the end of an open TLP is offered
+  a_down_offers_only_end :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      down && m_tx_valid |-> (m_tx_sop == 2'b00) && (m_tx_eop == 2'b01) && (m_tx_nullify == 2'b01));
 
   // Link down ends an open TLP with a nullified beat of its own
   a_down_ends_open_tlp :

@@ -210,6 +210,7 @@ module tb_mkb_tx;
   int gaps_seen = 0;
   bit after_down = 1'b0;
   bit expect_term = 1'b0;
+  int offered_at_down = 0;
 
   task automatic check(input bit ok, input string what);
     if (ok) passed++;
@@ -637,7 +638,7 @@ module tb_mkb_tx;
     if (m_tx_valid && !shown_reg) shown_since = cycle;
     shown_reg = m_tx_valid && !m_tx_ready;
     // Valid may drop inside a TLP only while cut-through payload has not arrived
-    if (rst_n && in_tlp && !m_tx_valid) begin
+    if (rst_n && in_tlp && !m_tx_valid && !down) begin
       bit waiting;
       waiting = cur_id >= 0 && recs[cur_id].cut &&
           (recs[cur_id].final_resp < 0 || cycle <= recs[cur_id].final_resp + 3);
@@ -684,6 +685,14 @@ module tb_mkb_tx;
           end
         end
       end
+    end
+
+    // The down input rises a cycle after the link drops, so its cycle may already belong to the
+    // next link after a one-cycle link-down. Only the nullified end of an open TLP may be offered.
+    if (rst_n && down) begin
+      check(!m_tx_valid || (m_tx_sop == 2'b00 && m_tx_eop == 2'b01 && m_tx_nullify == 2'b01),
+            "beat of the old link offered in a cycle of link down");
+      if (dut.u_pack.out_valid_reg && m_tx_sop != 2'b00) offered_at_down++;
     end
 
     if (rst_n && m_tx_valid && m_tx_ready) begin
@@ -1215,6 +1224,37 @@ module tb_mkb_tx;
       wait_drain(60000);
       check_takebacks("down", 1'b0);
       check(!in_tlp, "TLP left open after link down");
+    end
+
+    // Short link down while completions without data stream out, so a beat is on offer as it falls
+    for (int round = 0; round < 6; round++) begin
+      int offered;
+      $display("tb_mkb_tx: %0d-cycle link down under completions, round %0d", 1 + round % 2, round);
+      grant_pct = 100;
+      ready_pct = 100;
+      for (int k = 0; k < 24; k++) begin
+        rec_t r;
+        r = make_rec(`MKB_SRC_NONE, 0, 0, 1'b0);
+        r.hdr[31:24] = {`MKB_FMT_3DW, `MKB_TYPE_CPL};
+        r.hdr[127:96] = 32'd0;
+        r.hlen = 3;
+        r.hpar = hpar_of(r.hdr);
+        r.chg_cls = 2;
+        r.chg_data = 0;
+        add_rec(r);
+      end
+      @(posedge clk iff (m_tx_valid && m_tx_sop != 2'b00));
+      repeat (round / 2) @(posedge clk);
+      offered = offered_at_down;
+      after_down = 1'b0;
+      down <= 1'b1;
+      @(posedge clk);
+      foreach (tlp_q[k]) recs[tlp_q[k]].maybe_lost = 1'b1;
+      repeat (round % 2) @(posedge clk);
+      down <= 1'b0;
+      wait_drain(5000);
+      check(offered_at_down > offered, "a completion was on offer as the link went down");
+      check_takebacks("short down under completions", 1'b0);
     end
 
     $display("tb_mkb_tx: %0d TLPs, %0d poisoned, %0d nullified, %0d cycles of valid low in a TLP",

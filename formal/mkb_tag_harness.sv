@@ -6,7 +6,12 @@ module mkb_tag_harness #(
     parameter TAGS = 8,
     parameter BOUND = 40,
     parameter US_CYCLES = 8,
-    parameter TICK_CYCLES = 2
+    parameter TICK_CYCLES = 2,
+`ifdef MKB_LONG_CHAINS
+    parameter CHAIN_MAX = TAGS
+`else
+    parameter CHAIN_MAX = 3
+`endif
 ) (
     input wire clk,
 
@@ -23,7 +28,7 @@ module mkb_tag_harness #(
     // Splitter
     input wire                    in_alloc_valid,
     input wire [   `MKB_TA_W-1:0] in_alloc_rec,
-    input wire [             1:0] in_chain_len,
+    input wire [             3:0] in_chain_len,
     input wire [`MKB_STAMP_W-1:0] in_stamp_age,
     input wire                    in_chain_drop,
 
@@ -51,6 +56,7 @@ module mkb_tag_harness #(
   localparam QAGE_W = 12;
   localparam VLAT = `MKB_TAG_VLAT;
   localparam IDX_W = $clog2(TAGS);
+  localparam CHAIN_W = 4;
   localparam QUARANTINE_CYCLES = US_CYCLES;
 
   // Refuse a timebase below one sweep round per microsecond, because the
@@ -91,9 +97,12 @@ module mkb_tag_harness #(
   wire [      `MKB_HDR_W-1:0] log_hdr;
   reg  [       `MKB_TA_W-1:0] alloc_rec;
 
-  // The progress proof leaves the completion lanes idle, so that the model
-  // stays small enough to reach the timeout
+  // The progress proofs and the deep walker run leave the completion lanes
+  // idle, so that the model stays small enough to reach the timeout
 `ifdef MKB_PROVE_ANSWER
+  wire [1:0] cs_valid = 2'b00;
+  wire [1:0] ce_valid = 2'b00;
+`elsif MKB_LANES_IDLE
   wire [1:0] cs_valid = 2'b00;
   wire [1:0] ce_valid = 2'b00;
 `else
@@ -184,6 +193,10 @@ module mkb_tag_harness #(
 `ifdef MKB_ALL_ONES
     assume (in_cpl_mode);
 `endif
+`ifdef MKB_ABORT_MODE
+    assume (!in_cpl_mode);
+`endif
+
 `ifdef MKB_LINK_UP
     assume (!in_egress_down);
 `endif
@@ -228,8 +241,8 @@ module mkb_tag_harness #(
 
   reg chain_open_reg;
   reg [`MKB_TAG_W-1:0] chain_prev_reg;
-  reg [1:0] chain_left_reg;
-  reg [1:0] chain_pos_reg;
+  reg [CHAIN_W-1:0] chain_left_reg;
+  reg [CHAIN_W-1:0] chain_pos_reg;
   reg [`MKB_OTAG_W-1:0] chain_id_reg;
   reg [`MKB_STAMP_W-1:0] chain_stamp_reg;
   reg chain_abort_reg;
@@ -238,7 +251,7 @@ module mkb_tag_harness #(
   wire abort_open = em_abort && chain_open_reg && em_id == chain_id_reg;
 
   wire alloc_notag = in_alloc_rec[`MKB_TA_NOTAG];
-  wire [1:0] chain_len = chain_open_reg ? chain_left_reg : in_chain_len;
+  wire [CHAIN_W-1:0] chain_len = chain_open_reg ? chain_left_reg : in_chain_len;
   wire [`MKB_STAMP_W-1:0] stamp = chain_open_reg ? chain_stamp_reg : now_stamp - in_stamp_age;
   wire [`MKB_OTAG_W-1:0] alloc_id = chain_open_reg ? chain_id_reg : read_id_reg;
 
@@ -249,7 +262,7 @@ module mkb_tag_harness #(
     alloc_rec[`MKB_TA_STAMP] = stamp;
     if (!alloc_notag) begin
       alloc_rec[`MKB_TA_FIRST]   = !chain_open_reg;
-      alloc_rec[`MKB_TA_LAST]    = chain_len == 2'd1;
+      alloc_rec[`MKB_TA_LAST]    = chain_len == CHAIN_W'(1);
       alloc_rec[`MKB_TA_PREV]    = chain_open_reg ? chain_prev_reg : in_alloc_rec[`MKB_TA_PREV];
       alloc_rec[`MKB_TA_EXPIRED] = 1'b0;
     end
@@ -268,8 +281,8 @@ module mkb_tag_harness #(
       end else begin
         // A chain starts only with enough free tags and a usable peer
         if (!chain_open_reg) begin
-          assume (in_chain_len != 2'd0);
-          assume (free_count >= {7'd0, in_chain_len});
+          assume (in_chain_len != '0 && in_chain_len <= CHAIN_W'(CHAIN_MAX));
+          assume (free_count >= {5'd0, in_chain_len});
           assume (!flush_busy && !in_ingress_down);
         end
 
@@ -277,7 +290,7 @@ module mkb_tag_harness #(
         assume (sub_bytes != '0 && sub_end <= 14'd256);
         assume (!chain_open_reg || sub_start == 7'd0);
         assume (!in_alloc_rec[`MKB_TA_ZERO] ||
-                (sub_bytes == `MKB_SBYTES_W'd1 && in_alloc_rec[33:32] == 2'b00 && chain_len == 2'd1 &&
+                (sub_bytes == `MKB_SBYTES_W'd1 && in_alloc_rec[33:32] == 2'b00 && chain_len == CHAIN_W'(1) &&
                  !chain_open_reg));
       end
     end
@@ -302,10 +315,10 @@ module mkb_tag_harness #(
         read_id_reg <= read_id_reg + 1'b1;
       end
       if (tag_fire) begin
-        chain_open_reg  <= chain_len != 2'd1;
+        chain_open_reg  <= chain_len != CHAIN_W'(1);
         chain_prev_reg  <= alloc_tag;
         chain_left_reg  <= chain_len - 1'b1;
-        chain_pos_reg   <= chain_open_reg ? chain_pos_reg + 1'b1 : 2'd1;
+        chain_pos_reg   <= chain_open_reg ? chain_pos_reg + 1'b1 : CHAIN_W'(1);
         chain_id_reg    <= alloc_id;
         chain_stamp_reg <= stamp;
         if (!chain_open_reg) begin
@@ -335,7 +348,7 @@ module mkb_tag_harness #(
   reg [TAGS-1:0] won_data_reg;
   reg [TAGS-1:0] won_fail_reg;
   reg [`MKB_OTAG_W-1:0] id_reg[0:TAGS-1];
-  reg [1:0] pos_reg[0:TAGS-1];
+  reg [CHAIN_W-1:0] pos_reg[0:TAGS-1];
   reg [`MKB_SBYTES_W-1:0] bytes_reg[0:TAGS-1];
   reg [6:0] start_reg[0:TAGS-1];
   reg [TAGS-1:0] zero_reg;
@@ -343,6 +356,8 @@ module mkb_tag_harness #(
   reg [TAGS-1:0] flush_due_reg;
   reg [TAGS-1:0] clear_reg;
   reg [TAGS-1:0] data_given_reg;
+  reg [TAGS-1:0] succ_valid_reg;
+  reg [IDX_W-1:0] succ_reg[0:TAGS-1];
   reg [AGE_W-1:0] age_reg[0:TAGS-1];
   reg [`MKB_STAMP_W-1:0] stamp_reg[0:TAGS-1];
   reg [QAGE_W-1:0] qage_reg[0:TAGS-1];
@@ -535,6 +550,7 @@ module mkb_tag_harness #(
       flush_due_reg   <= '0;
       clear_reg       <= '0;
       data_given_reg  <= '0;
+      succ_valid_reg  <= '0;
       notag_open_reg  <= '0;
       notag_lossy_reg <= 1'b0;
       notag_age_reg   <= '0;
@@ -568,7 +584,7 @@ module mkb_tag_harness #(
         won_fail_reg[alloc_tag[IDX_W-1:0]] <= 1'b0;
         zero_reg[alloc_tag[IDX_W-1:0]] <= in_alloc_rec[`MKB_TA_ZERO];
         id_reg[alloc_tag[IDX_W-1:0]] <= alloc_id;
-        pos_reg[alloc_tag[IDX_W-1:0]] <= chain_open_reg ? chain_pos_reg : 2'd0;
+        pos_reg[alloc_tag[IDX_W-1:0]] <= chain_open_reg ? chain_pos_reg : '0;
         bytes_reg[alloc_tag[IDX_W-1:0]] <= sub_bytes;
         start_reg[alloc_tag[IDX_W-1:0]] <= in_alloc_rec[38:32];
         age_reg[alloc_tag[IDX_W-1:0]] <= '0;
@@ -577,6 +593,17 @@ module mkb_tag_harness #(
         clear_reg[alloc_tag[IDX_W-1:0]] <= !chain_open_reg ||
             (clear_reg[chain_prev_reg[IDX_W-1:0]] && data_given_reg[chain_prev_reg[IDX_W-1:0]]);
         data_given_reg[alloc_tag[IDX_W-1:0]] <= 1'b0;
+
+        // Follow each read from tag to tag, and forget a link to a tag that
+        // is handed out again
+        for (t = 0; t < TAGS; t = t + 1) begin
+          if (succ_reg[t] == alloc_tag[IDX_W-1:0]) succ_valid_reg[t] <= 1'b0;
+        end
+        succ_valid_reg[alloc_tag[IDX_W-1:0]] <= 1'b0;
+        if (chain_open_reg) begin
+          succ_valid_reg[chain_prev_reg[IDX_W-1:0]] <= 1'b1;
+          succ_reg[chain_prev_reg[IDX_W-1:0]] <= alloc_tag[IDX_W-1:0];
+        end
       end
 
       // Departure and drop
@@ -623,12 +650,9 @@ module mkb_tag_harness #(
         owed_reg[em_index]       <= 1'b0;
         slot_busy_reg[em_index]  <= 1'b1;
         data_given_reg[em_index] <= em_kind == `MKB_EMK_DATA;
-        if (em_kind == `MKB_EMK_DATA && clear_reg[em_index]) begin
-          for (t = 0; t < TAGS; t = t + 1) begin
-            if (owed_reg[t] && id_reg[t] == em_id && pos_reg[t] == pos_reg[em_index] + 1'b1) begin
-              clear_reg[t] <= 1'b1;
-            end
-          end
+        if (em_kind == `MKB_EMK_DATA && clear_reg[em_index] && succ_valid_reg[em_index] &&
+            !(tag_fire && alloc_tag == {5'd0, succ_reg[em_index]})) begin
+          clear_reg[succ_reg[em_index]] <= 1'b1;
         end
       end
       if (em_abort) begin
@@ -657,6 +681,52 @@ module mkb_tag_harness #(
       if (notag_open_reg == 4'd0 && !(alloc_fire && alloc_notag)) notag_lossy_reg <= 1'b0;
     end
   end
+
+`ifdef MKB_WALK_CASE
+  // Replay the stale abort walk, step by step from reset. A read of eight
+  // sub-requests times out while its tags 1 to 7 still wait in the queue.
+  // The originator goes down for one cycle just as its failure record is
+  // read, so tag 1 enters the abort queue. Tag 7 is dropped at the head and
+  // handed to read B before the walker gets there, and read C gets it next.
+  localparam [7:0] CASE_DOWN = 8'd30;
+  localparam [7:0] CASE_READ_B = 8'd37;
+  localparam [7:0] CASE_READ_C = 8'd45;
+  localparam [`MKB_TAG_W-1:0] CASE_TAG = `MKB_TAG_W'd7;
+
+  reg [7:0] case_step_reg;
+  reg case_record_reg;
+  reg [`MKB_TAG_W-1:0] case_slot_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      case_step_reg   <= 8'd1;
+      case_record_reg <= 1'b0;
+    end else begin
+      if (case_step_reg != 8'hff) case_step_reg <= case_step_reg + 1'b1;
+      case_record_reg <= em_tagged;
+    end
+    case_slot_reg <= em_slot;
+  end
+
+  wire case_read_x = case_step_reg >= 8'd4 && case_step_reg <= 8'd25 && (case_step_reg - 8'd4) % 8'd3 == 8'd0;
+  wire case_alloc = case_read_x || case_step_reg == CASE_READ_B || case_step_reg == CASE_READ_C;
+  wire case_drop = case_step_reg == CASE_DOWN + 8'd2 || case_step_reg == CASE_READ_B + 8'd3;
+
+  always @* begin
+    if (rst_n) begin
+      assume (in_timeout_ticks == `MKB_STAMP_W'd10 && in_quarantine_us == 32'd1 && !in_cpl_mode);
+      assume (!in_egress_down && in_em_ready && !in_chain_drop);
+      assume (in_ingress_down == (case_step_reg == CASE_DOWN));
+      assume (in_alloc_valid == case_alloc);
+      assume (!in_alloc_rec[`MKB_TA_NOTAG] && !in_alloc_rec[`MKB_TA_ZERO] && in_stamp_age == '0);
+      assume (in_chain_len == (case_step_reg == 8'd4 ? CHAIN_W'(8) : CHAIN_W'(1)));
+      assume (in_dep_valid == {1'b0, case_step_reg == 8'd5});
+      assume (in_dep_tag[7:0] == '0);
+      assume (in_npdrop_valid == case_drop && in_npdrop_tag == CASE_TAG);
+      assume (in_free_valid == case_record_reg && in_free_slot == case_slot_reg);
+    end
+  end
+`endif
 
   // Properties
 
@@ -980,19 +1050,27 @@ module mkb_tag_harness #(
   wire [1:0] prev_hand = u_tag.hand_reg[2*chain_prev_reg[IDX_W-1:0]+:2];
 
   // Settings, link events and the open chain
+`ifdef MKB_ALL_ONES
   once_inv_mode :
   assert property (@(posedge clk) !rst_n || in_cpl_mode == cpl_mode_reg && cpl_mode_reg);
+`else
+  once_inv_mode :
+  assert property (@(posedge clk) !rst_n || in_cpl_mode == cpl_mode_reg && !cpl_mode_reg);
+`endif
   once_inv_link_events :
   assert property (@(posedge clk)
       !rst_n || u_tag.ingress_down_reg == ingress_recent_reg[0] && u_tag.egress_down_reg == egress_down_reg);
+`ifdef MKB_ALL_ONES
   once_inv_walk_off :
   assert property (@(posedge clk)
       !rst_n || !u_tag.u_emit.walk_valid_reg && u_tag.u_emit.abort_count_reg == 3'd0);
+`endif
   once_inv_chain :
   assert property (@(posedge clk)
       !rst_n || !chain_open_reg || chain_prev_reg < TAGS &&
       (chain_exempt_reg || ingress_recent_reg != 2'b00 ||
-       prev_hand != 2'd2 && !u_tag.drop_reg[chain_prev_reg[IDX_W-1:0]]));
+       !u_tag.drop_reg[chain_prev_reg[IDX_W-1:0]] && (prev_hand != 2'd2 || !cpl_mode_reg &&
+       !(clear_reg[chain_prev_reg[IDX_W-1:0]] && data_given_reg[chain_prev_reg[IDX_W-1:0]]))));
 
   // Records on their way to the emitter port
   once_inv_notag :
@@ -1044,7 +1122,8 @@ module mkb_tag_harness #(
       once_inv_answered :
       assert property (@(posedge clk) !rst_n || !is_answered(st) || owed_reg[tag] == (records != 3'd0));
       once_inv_none :
-      assert property (@(posedge clk) !rst_n || !gives_none(st) || owes_nothing[tag]);
+      assert property (@(posedge clk)
+          !rst_n || !gives_none(st) || owes_nothing[tag] || !cpl_mode_reg && !clear_reg[tag]);
       once_inv_drop :
       assert property (@(posedge clk) !rst_n || !u_tag.drop_reg[tag] || owes_nothing[tag]);
       once_inv_slot :
@@ -1055,6 +1134,173 @@ module mkb_tag_harness #(
       assert property (@(posedge clk) !rst_n || !owed_reg[tag] || stored[49:40] == owner);
     end
   endgenerate
+
+`ifndef MKB_ALL_ONES
+  // Invariants of the abort walker in completer-abort mode. A walk reaches
+  // only unanswered tags behind a failure of their read, and the chain links
+  // of every unanswered tag lead to such tags.
+  function automatic walkable(input [`MKB_TAG_W-1:0] t, input [4*TAGS-1:0] states,
+                              input [TAGS-1:0] heads, input [TAGS-1:0] drops, input [TAGS-1:0] free_of,
+                              input [TAGS-1:0] clear);
+    walkable = t < TAGS && owes_record(states[4*t[IDX_W-1:0]+:4]) && !heads[t[IDX_W-1:0]] &&
+        !drops[t[IDX_W-1:0]] && (free_of[t[IDX_W-1:0]] || !clear[t[IDX_W-1:0]]);
+  endfunction
+
+  // Flatten the link copies and the successors for indexing by tag
+  wire [`MKB_TAG_W*TAGS-1:0] walk_links;
+  wire [`MKB_TAG_W*TAGS-1:0] read_links;
+  wire [IDX_W*TAGS-1:0] successors;
+
+  for (tag = 0; tag < TAGS; tag = tag + 1) begin : g_flat
+    assign walk_links[`MKB_TAG_W*tag+:`MKB_TAG_W] = u_tag.u_emit.u_walk_link.u_plain.mem[tag];
+    assign read_links[`MKB_TAG_W*tag+:`MKB_TAG_W] = u_tag.u_emit.u_link.u_plain.mem[tag];
+    assign successors[IDX_W*tag+:IDX_W] = succ_reg[tag];
+  end
+
+  wire [2:0] abort_count = u_tag.u_emit.abort_count_reg;
+  wire [1:0] abort_head = u_tag.u_emit.abort_head_reg;
+  wire walk_on = u_tag.u_emit.walk_valid_reg;
+  wire [`MKB_TAG_W-1:0] walk_at = u_tag.u_emit.walk_tag_reg;
+
+  // Clear the walks around an originator link-down
+  abort_inv_down :
+  assert property (@(posedge clk) !rst_n || ingress_recent_reg == 2'b00 || abort_count == 3'd0 && !walk_on);
+  abort_inv_count :
+  assert property (@(posedge clk)
+      !rst_n || {1'b0, abort_count} + {3'd0, u_tag.u_emit.read_valid_reg} <= 4'd4);
+  abort_inv_walk :
+  assert property (@(posedge clk)
+      !rst_n || !walk_on || walkable(
+      walk_at, u_tag.state_reg, u_tag.head_reg, u_tag.drop_reg, owes_nothing, clear_reg
+  ));
+  abort_inv_walk_link :
+  assert property (@(posedge clk)
+      !rst_n || !walk_on || walk_at >= TAGS || !u_tag.next_valid_reg[walk_at[IDX_W-1:0]] ||
+      u_tag.u_emit.walk_rdata == walk_links[`MKB_TAG_W*walk_at[IDX_W-1:0]+:`MKB_TAG_W]);
+  abort_inv_read_link :
+  assert property (@(posedge clk)
+      !rst_n || !u_tag.u_emit.read_valid_reg || read_slot >= TAGS || !u_tag.next_valid_reg[read_index] ||
+      u_tag.u_emit.link_rdata == read_links[`MKB_TAG_W*read_index+:`MKB_TAG_W]);
+
+  for (entry = 0; entry < 4; entry = entry + 1) begin : g_abort_fifo
+    wire [`MKB_TAG_W-1:0] queued_walk = u_tag.u_emit.abort_fifo_reg[abort_head+entry];
+    abort_inv_queue :
+    assert property (@(posedge clk)
+        !rst_n || entry >= abort_count || walkable(
+        queued_walk, u_tag.state_reg, u_tag.head_reg, u_tag.drop_reg, owes_nothing, clear_reg
+    ));
+  end
+
+  wire [TAGS-1:0] chain_live;
+  wire [4:0] root_on;
+  wire [`MKB_TAG_W*5-1:0] roots;
+
+  // Name the walks that are queued or in progress
+  for (entry = 0; entry < 4; entry = entry + 1) begin : g_root
+    assign root_on[entry] = entry < abort_count;
+    assign roots[`MKB_TAG_W*entry+:`MKB_TAG_W] = u_tag.u_emit.abort_fifo_reg[abort_head+entry];
+  end
+  assign root_on[4] = walk_on;
+  assign roots[`MKB_TAG_W*4+:`MKB_TAG_W] = walk_at;
+
+  // Find the tags whose data record is still inside the tracker
+  reg [TAGS-1:0] data_pending;
+  integer pend;
+  always @* begin
+    data_pending = '0;
+    if (u_tag.u_emit.read_valid_reg && read_slot < TAGS && u_tag.u_emit.read_kind == `MKB_EMK_DATA) begin
+      data_pending[read_index] = 1'b1;
+    end
+    for (pend = 0; pend < 4; pend = pend + 1) begin
+      if (pend < em_count && u_tag.u_emit.em_fifo_reg[em_head+pend[1:0]][`MKB_EM_SLOT] < TAGS &&
+          u_tag.u_emit.em_fifo_reg[em_head+pend[1:0]][`MKB_EM_KIND] == `MKB_EMK_DATA &&
+          !u_tag.u_emit.em_drop_reg[em_head+pend[1:0]]) begin
+        data_pending[u_tag.u_emit.em_fifo_reg[em_head+pend[1:0]][IDX_W-1:0]] = 1'b1;
+      end
+    end
+  end
+
+  abort_inv_read_head :
+  assert property (@(posedge clk)
+      !rst_n || !u_tag.u_emit.read_valid_reg || read_slot >= TAGS || u_tag.head_reg[read_index] ||
+      u_tag.drop_reg[read_index]);
+
+  for (tag = 0; tag < TAGS; tag = tag + 1) begin : g_abort_tag
+    wire [3:0] st = u_tag.state_reg[4*tag+:4];
+    wire reading = u_tag.u_emit.read_valid_reg && read_slot == tag;
+    wire linked = u_tag.next_valid_reg[tag] && !u_tag.last_reg[tag];
+    wire [`MKB_TAG_W-1:0] next = walk_links[`MKB_TAG_W*tag+:`MKB_TAG_W];
+    wire [`MKB_TAG_W-1:0] next_copy = read_links[`MKB_TAG_W*tag+:`MKB_TAG_W];
+    wire [IDX_W-1:0] succ = succ_reg[tag];
+    // A link made in the down cycle may name a cancelled tag, but no walk is
+    // queued until the entries are marked for a drop
+    assign chain_live[tag] = (owes_record(st) || reading) && !u_tag.drop_reg[tag] && linked &&
+        ingress_recent_reg == 2'b00;
+
+    // Link the chain of an unanswered tag to its own read
+    abort_inv_chain :
+    assert property (@(posedge clk)
+        !rst_n || !chain_live[tag] || next == next_copy && next < TAGS && succ_valid_reg[tag] &&
+        next[IDX_W-1:0] == succ && walkable(
+        next, u_tag.state_reg, u_tag.head_reg, u_tag.drop_reg, owes_nothing, clear_reg
+    ));
+    abort_inv_given :
+    assert property (@(posedge clk) !rst_n || !owes_record(st) || !data_given_reg[tag]);
+    abort_inv_hand :
+    assert property (@(posedge clk)
+        !rst_n || !(data_given_reg[tag] || data_pending[tag]) || u_tag.drop_reg[tag] ||
+        u_tag.hand_reg[2*tag+:2] != 2'd2);
+    // A step that ends its read without a record follows no data record
+    abort_inv_dead :
+    assert property (@(posedge clk)
+        !rst_n || !succ_valid_reg[tag] || owes_nothing[succ] ||
+        !gives_none(u_tag.state_reg[4*succ+:4]) ||
+        !data_given_reg[tag] && !data_pending[tag] && !owes_record(st));
+    abort_inv_hand_none :
+    assert property (@(posedge clk)
+        !rst_n || !owes_record(st) || u_tag.drop_reg[tag] || u_tag.hand_reg[2*tag+:2] == 2'd0);
+
+    // The step ahead of a walk was answered without data
+    for (entry = 0; entry < 5; entry = entry + 1) begin : g_root_prev
+      abort_inv_before :
+      assert property (@(posedge clk)
+          !rst_n || !root_on[entry] || !succ_valid_reg[tag] ||
+          {5'd0, succ} != roots[`MKB_TAG_W*entry+:`MKB_TAG_W] ||
+          !data_given_reg[tag] && !owes_record(st) && !data_pending[tag]);
+    end
+
+    // Keep the links of live chains apart and off the walks
+    for (entry = 0; entry < TAGS; entry = entry + 1) begin : g_pair
+      if (entry > tag) begin : g_after
+        abort_inv_apart :
+        assert property (@(posedge clk)
+            !rst_n || !(chain_live[tag] && chain_live[entry]) ||
+            next != walk_links[`MKB_TAG_W*entry+:`MKB_TAG_W]);
+        abort_inv_one_before :
+        assert property (@(posedge clk)
+            !rst_n || !(succ_valid_reg[tag] && succ_valid_reg[entry]) ||
+            succ != successors[IDX_W*entry+:IDX_W]);
+      end
+    end
+    for (entry = 0; entry < 5; entry = entry + 1) begin : g_root_link
+      abort_inv_root :
+      assert property (@(posedge clk)
+          !rst_n || !(chain_live[tag] && root_on[entry]) || next != roots[`MKB_TAG_W*entry+:`MKB_TAG_W]);
+    end
+  end
+
+  // Keep the walks on distinct tags
+  for (tag = 0; tag < 5; tag = tag + 1) begin : g_root_pair
+    for (entry = 0; entry < 5; entry = entry + 1) begin : g_other
+      if (entry > tag) begin : g_after
+        abort_inv_distinct :
+        assert property (@(posedge clk)
+            !rst_n || !(root_on[tag] && root_on[entry]) ||
+            roots[`MKB_TAG_W*tag+:`MKB_TAG_W] != roots[`MKB_TAG_W*entry+:`MKB_TAG_W]);
+      end
+    end
+  end
+`endif
 `endif
 
 `ifdef MKB_PROVE_RACE

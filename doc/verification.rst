@@ -916,10 +916,20 @@ left unanswered in any of these runs. Those runs read ``OCC_TAGS`` as soon
 as quiescence was reached, and after down events within 40 cycles of the
 first abort 44 to 60 tags were still in use then, all of them free when read
 again later. In ``test_walk_hot_reset``, which waits the 512 cycles, every
-tag was free. ``test_walk_link_down`` and ``test_walk_sweep`` are listed in
-``dv/known_failures.txt``. ``test_walk_sweep`` stops at its sixth trial (a
-one-cycle link-down 32 cycles after the first abort) on this tree, so its
-later trials have not run.
+tag was free.
+
+The second trial passes since ``mkb_tx`` withholds the beat that it placed
+before it saw the down (review finding R40), and so do two-cycle link-downs at
+44, 74, 104, 134, 164 and 230 cycles with the later sub-requests answered
+behind the abort. ``test_walk_link_down`` now fails in its third trial, 80
+cycles after the first abort, on the beat that the bridge offers in the cycle
+in which ``link_up_a`` is low. The bridge cannot see the down before that
+cycle ends, but the shim marks side A up again before it samples the cycle, so
+the beat counts as sent on the new link. With the shim counting that cycle as
+down, all 30 trials of ``test_walk_link_down`` and the 15 of
+``test_walk_hot_reset`` pass. ``test_walk_link_down`` and ``test_walk_sweep``
+are listed in ``dv/known_failures.txt``, and ``test_walk_sweep`` has not been
+run as a whole.
 
 The tests do not reach the fault of review finding R37. On a copy of the
 tree before its fix (commit ``3d56b09``), ``test_walk_hot_reset`` passed
@@ -2026,7 +2036,10 @@ link-down.
        originator link-down or an abort of its chain. A record without a
        slot answers a read that was accepted without tags. No tag is handed
        out while it still owes a record.
-     - bounded, depth 18 (abc bmc3), in both completion modes
+     - k-induction at depth 3 (smtbmc with bitwuzla) in completer-abort
+       mode (``cpl_mode`` held at 0), with reads of up to 8 sub-requests,
+       the invariants and properties of the reuse proof and the invariants
+       below
    * - ``mkb_tag_once_ones``
      - The properties of ``mkb_tag_once`` in all-ones mode (``cpl_mode``
        held at 1).
@@ -2067,7 +2080,11 @@ its read in completer-abort mode, from the cycle that record is offered
 specification answers neither. In completer-abort mode a tag behind a step
 of its read that has not been answered yet may also become an orphan before
 that step is answered, so ``mkb_tag_once`` treats a tag as owing a record
-only while every earlier step of its read was answered with data.
+only while every earlier step of its read was answered with data. The
+harness follows each read from tag to tag for this: it keeps, for each tag,
+the tag that its read was given next, and forgets that link when the next
+tag is handed out again. A data record of a tag whose earlier steps all
+carried data passes the mark on along that link.
 
 Invariants of the reuse proof
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -2166,6 +2183,47 @@ that wraps to 0 would flag the next answer.
        exempted the rest of the read or has seen an originator link-down in
        the last two cycles.
 
+``mkb_tag_once`` (defines ``MKB_ONCE_INDUCTION`` and ``MKB_ABORT_MODE``)
+proves the same invariants in completer-abort mode, except that the abort
+walker may run. An idle, orphaned, cancelled or quarantined tag may then
+also owe a record that the properties do not count (one behind a step not
+answered with data), and the last tag of a read still allocating may have
+an abort hand-over when it was not answered with data. These invariants
+are added. A tag is unanswered when it is reserved, pending, complete,
+failed, failed in quarantine, or failed and cancelled.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Group
+     - Invariants
+   * - Walks
+     - The abort queue and the walk in progress are empty in the two cycles
+       after an originator link-down, and the queue and the record being
+       read take at most four places. Every queued walk and the walk in
+       progress name distinct tags below ``TAGS`` that are unanswered, are
+       neither the head of their read nor marked for a drop, and owe no
+       record that the properties count. The step before each of them was
+       answered, without data, and has no data record inside the tracker.
+   * - Chain links
+     - When an unanswered tag, or the tag whose record is being read, has a
+       successor and no drop mark, and no originator link-down was seen in
+       the last two cycles, both link copies name the tag that the harness
+       saw its read given next, and that tag meets the walk condition above.
+       No two such tags, and no such tag and a walk, name the same tag. At
+       most one tag names a given tag as the next of its read.
+   * - Hand-over
+     - An unanswered tag without a drop mark has no hand-over and has given
+       no data record. A tag whose data record was given or is inside the
+       tracker has no abort hand-over unless it is marked for a drop. The
+       step before an owed tag that ended without a record has given no data
+       record, has none inside the tracker and is answered.
+   * - Records
+     - The tag whose record is being read is the head of its read or marked
+       for a drop. The link read with that record and the link read by the
+       walker equal the link copy of their tag.
+
 Assumptions
 ~~~~~~~~~~~
 
@@ -2175,7 +2233,8 @@ Assumptions
   ``quarantine_us`` is 0 or 1.
 - The splitter allocates the tags of one read back to back in its order,
   with gaps, and fills FIRST, LAST, PREV and the stamp as it does. A read
-  of one to three sub-requests starts only while ``free_count`` covers it,
+  of one to three sub-requests (up to ``TAGS`` with the define
+  ``MKB_LONG_CHAINS``) starts only while ``free_count`` covers it,
   ``flush_busy`` is low and the originator link is up. A read without tags
   comes between reads. In a cycle in which the originator link is down, the
   splitter may drop the read in mid-chain and allocate none of its later
@@ -2240,36 +2299,18 @@ least 69 to cover that life, and the harness also allows longer lives,
 because departures, records and frees may wait. ``mkb_tag_reuse`` is
 therefore proved by induction, which covers every trace.
 
-``mkb_tag_once_ones`` is proved by induction, so in all-ones mode it
-covers every tag life, however long. In completer-abort mode the proof is
-bounded. A failure record there hands the rest of its read to the abort
-walker, which follows the chain links in the context copies. A link can
-name a tag that an originator link-down has cancelled, and such a tag can be
-dropped at the queue head and released while the walker still has aborted
-reads queued. Whether the walker always passes that tag before it is handed
-out again depends on cycle counts: the walker's backlog (up to four aborted
-reads of up to three tags each) against the release path (the drop, the
-free search and the free count, which lags by three cycles). An induction
-in this mode needs invariants that count those cycles and tie every walker
-entry to the read it came from, and they have not been written. A run in
-both modes, with the invariants above and first invariants for the walker,
-failed in its induction step on a cancelled tag whose predecessor still gave
-a data record after an abort hand-over, a chain state that none of them
-covers.
-
-``mkb_tag_once`` therefore still runs to depth 18 in both modes. The first
-data record can come in step 15 (``mkb_tag_cover_data`` reports it in step
-16), so the run checks the first records of every kind but not a whole tag
-life. A life that ends by timeout needs depth 69 (see above), and a bounded
-run of that depth is out of reach. The solver time of ``abc bmc3`` doubles
-or more with each step from about step 13 on, also with ``timeout_ticks``
-held at 1 and also with the completion lanes idle. The table gives the
-total time at which each run passed a step. The timebase cannot be
-shortened further at 8 tags, because the quarantine period must last at
-least one sweep round of 8 cycles, and a tick of 1 cycle instead of 2 would
-shorten the life by about 3 cycles only. Exactly-once completion over a
-whole tag life is therefore proved in all-ones mode only. In
-completer-abort mode that check is unmet.
+``mkb_tag_once_ones`` and ``mkb_tag_once`` are proved by induction, so
+exactly-once completion is covered over every tag life, however long, in
+both completion modes. Before the walker invariants were written,
+``mkb_tag_once`` ran bounded to depth 18 in both modes, which checks the
+first records of every kind but not a whole tag life. The solver time of
+``abc bmc3`` on the once properties doubles or more with each step from
+about step 13 on, also with ``timeout_ticks`` held at 1 and also with the
+completion lanes idle, so a bounded run of depth 69 is out of reach. The
+table gives the total time at which each run passed a step. The timebase
+cannot be shortened further at 8 tags, because the quarantine period must
+last at least one sweep round of 8 cycles, and a tick of 1 cycle instead
+of 2 would shorten the life by about 3 cycles only.
 
 .. list-table::
    :header-rows: 1
@@ -2313,93 +2354,160 @@ checks every read that is due within the first 8 cycles. The harness allows
 a read's stamp to be ``timeout_ticks`` plus one tick old when it gets its
 tag, so such a read is due at its allocation.
 
+Stale abort walk
+~~~~~~~~~~~~~~~~
+
+In completer-abort mode a failure record pushes the next tag of its read into
+the abort queue of ``mkb_tag_emit``, and the walker later cancels or orphans
+every tag it reaches along the chain links. Before the tracker cleared that
+queue at an originator link-down, a tag of the old read that the link-down
+cancelled could be dropped at the queue head, freed and handed to a new read
+before the walker got there, and the walker then cancelled the new read's
+tag. The new read was never answered, and its tag was handed out again while
+it still owed a record. The emitter now queues no walk while the originator
+is down or in the cycle after, and clears the queue and the walk in progress
+in those cycles.
+
+``formal/mkb_tag_once_walk.sby`` replays that case on the harness (defines
+``MKB_WALK_CASE``, ``MKB_ABORT_MODE``, ``MKB_LANES_IDLE`` and
+``MKB_LONG_CHAINS``). The stimulus is pinned step by step, and the once
+properties are checked as in ``mkb_tag_once`` to depth 48. On the tracker
+before the fix it failed ``once_owed`` in step 46 (95 s), as the table
+below shows. On this tree it passes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 88
+
+   * - Step
+     - Stimulus and tracker
+   * - 4 to 25
+     - Read A gets tags 0 to 7, one every three cycles (``timeout_ticks`` 10,
+       ``QUARANTINE`` 1). Tag 0 leaves in step 5, the others stay queued.
+   * - 27 to 30
+     - The sweep times out tag 0, which is failed in quarantine from step 28,
+       and then tags 1 to 3, which become failed and cancelled.
+   * - 30
+     - The originator is down for this one cycle.
+   * - 31
+     - The failure record of tag 0 is read, so tag 1 enters the abort queue.
+   * - 32
+     - Tags 4 to 7 show the cancel of the link-down, and tag 7 is dropped at
+       the queue head.
+   * - 33 to 38
+     - The walker visits tags 1 to 6.
+   * - 37
+     - Read B, of one sub-request, gets tag 7.
+   * - 39
+     - The walker follows the old link from tag 6 to tag 7 and cancels read B.
+   * - 40
+     - Tag 7 is dropped at the queue head, without a record for read B.
+   * - 45
+     - Read C gets tag 7. ``once_owed`` fails, reported in step 46.
+
+The bounded ``mkb_tag_once`` run could not find this case, for two reasons.
+The harness allowed reads of at most three sub-requests, and with eight tags
+the walker's backlog then stays at about five cycles, while a tag freed by a
+link-down needs seven cycles through the drop, the free search and the
+ready-tag FIFO before a new read can hold it. The case needs a read of seven
+or eight sub-requests. At 8 tags the free search works on a single block and
+hands out one tag every three cycles, so such a read holds all its tags only
+from step 25, and the properties see the reissued tag in step 46, far past
+depth 18. With long reads, lanes idle and ``cpl_mode`` held at 0, ``abc
+bmc3`` from reset with every other input free passed step 22 after 114 s and
+about doubled its time per step. smtbmc with yices, told to skip the first
+38 steps, had not decided step 38 after 10 minutes. Only the replay reaches
+the case from reset. The induction of ``mkb_tag_once`` covers it in every
+trace: run on a copy of the tracker with the walker as it was before the
+fix, it fails its induction step in 12 s on ``abort_inv_down`` (a walk still
+queued in the cycle after an originator link-down).
+
 Results
 ~~~~~~~
 
 The figures below were measured with ``scripts/prove.sh`` (``make prove``)
-on a shared 8-core machine at a load average of 20 to 37, with at most two
-proofs at a time. Run times are wall clock and include the Yosys front end,
-so on an idle machine they are shorter. The tracker changed twice during
-these runs. Its completion lanes first gained a register stage for their
-context copies, and then the cycle after an originator link-down was
-treated as down for allocations and records. The tree column gives the
-tree of each result: 1 before both changes, 2 with the register stage only
-and 3 with both, which is this tree.
+on a shared 8-core machine at a load average of about 22, with two proofs
+at a time. Run times are wall clock and include the Yosys front end, so on
+an idle machine they are shorter. The tracker changed several times during
+the proof work. Its completion lanes first gained a register stage for
+their context copies, then the cycle after an originator link-down was
+treated as down for allocations and records, and last the abort walks were
+cleared at an originator link-down. Every result below is from this tree,
+which has all three changes and the entry update that steps each entry
+from its own state. Earlier trees are named where a figure comes from one:
+1 before the changes, 2 with the register stage only and 3 without the
+walker fix.
 
 .. list-table::
    :header-rows: 1
-   :widths: 22 18 7 5 22 6 20
+   :widths: 22 18 7 5 26 22
 
    * - Proof
      - Mode and engine
      - Depth
      - CI
      - Result
-     - Tree
      - Run time
    * - ``mkb_tag_reuse``
      - prove, smtbmc bitwuzla
      - 3
      - yes
      - PASS, successful proof by k-induction
-     - 3
-     - 1,209 s (608 s on tree 2)
+     - 158 s (1,209 s on tree 3 at a load of 35)
    * - ``mkb_tag_once``
-     - bmc, abc bmc3
-     - 18
-     - yes
-     - PASS
+     - prove, smtbmc bitwuzla
      - 3
-     - 252 s
+     - yes
+     - PASS, successful proof by k-induction
+     - 263 s
    * - ``mkb_tag_once_ones``
      - prove, smtbmc bitwuzla
      - 3
      - yes
      - PASS, successful proof by k-induction
-     - 3
-     - 836 s (634 s in a run of its own)
+     - 179 s
+   * - ``mkb_tag_once_walk``
+     - bmc, abc bmc3
+     - 48
+     - yes
+     - PASS (FAIL in step 46 before the walker fix)
+     - 35 s
    * - ``mkb_tag_race``
      - bmc, abc bmc3
      - 21
      - no
      - PASS
-     - 3
-     - 801 s (506 s in ``make prove``)
+     - 170 s
    * - ``mkb_tag_timeout``
      - bmc, abc bmc3
      - 48
      - yes
      - PASS
-     - 3
-     - 337 s
+     - 145 s
    * - ``mkb_tag_flush``
      - bmc, abc bmc3
      - 48
      - yes
      - PASS
-     - 3
-     - 440 s
+     - 170 s
    * - ``mkb_tag_ram_equiv``
      - bmc, abc bmc3
      - 6
      - yes
      - PASS
-     - 3
-     - 15 s
+     - 5 s
    * - ``mkb_tag_ram_equiv_staged``
      - bmc, abc bmc3
      - 10
      - yes
      - PASS
-     - 3
-     - 19 s
+     - 6 s
    * - ``mkb_order_posted``
      - prove, smtbmc yices
      - 8
      - yes
      - PASS, successful proof by k-induction
-     - 3
-     - 8 s
+     - 3 s
 
 Every reach run is a bounded run with ``abc bmc3`` to depth 24 that
 expects its assertion to fail. The step is the one in which the clocked
@@ -2407,70 +2515,70 @@ assertion reports the event, one after the event.
 
 .. list-table::
    :header-rows: 1
-   :widths: 30 8 8 20 8 26
+   :widths: 34 10 10 20 26
 
    * - Reach run
      - CI
      - Step
      - Result
-     - Tree
      - Run time
    * - ``mkb_tag_cover_reuse``
-     - yes
+     - no
      - 11
      - reached
-     - 3
-     - 44 s
+     - 40 s
    * - ``mkb_tag_cover_data``
-     - yes
+     - no
      - 16
      - reached
-     - 3
-     - 169 s
+     - 77 s
    * - ``mkb_tag_cover_fail``
-     - yes
-     - 10
+     - no
+     - 13
      - reached
-     - 3
-     - 40 s
+     - 32 s
    * - ``mkb_tag_cover_flush``
-     - yes
-     - 10
+     - no
+     - 13
      - reached
-     - 3
-     - 40 s
+     - 42 s
    * - ``mkb_tag_cover_drop``
-     - yes
-     - 10
+     - no
+     - 13
      - reached
-     - 3
-     - 44 s
+     - 30 s
    * - ``mkb_tag_cover_notag``
-     - yes
+     - no
      - 3
      - reached
-     - 3
-     - 38 s
+     - 33 s
    * - ``mkb_tag_cover_race``
-     - yes
-     - 15
+     - no
+     - 16
      - reached
-     - 3
-     - 166 s
+     - 91 s
    * - ``mkb_tag_cover_timeout``
-     - yes
-     - 10
+     - no
+     - 13
      - reached
-     - 3
-     - 39 s
+     - 37 s
    * - ``mkb_tag_cover_cancel``
-     - yes
+     - no
      - 6
      - reached
-     - 3
-     - 48 s
+     - 36 s
 
-``make prove`` runs all of the above, and on tree 3 it passes: 17 proofs
+The failure, flush, drop and timeout records are reached 3 steps later on
+this tree than on tree 3 (step 10), and a record after a rejected final
+completion one step later (step 15). The harness of tree 3 gives the same
+steps on this tree, so the change comes from the tracker.
+
+``make prove`` runs all of the above, and on this tree it passes: all 19
+proofs passed and none failed in 13 minutes of wall time with
+``PROVE_JOBS=2``. On the tree before the new entry update, with the walker
+fix, all 19 passed as well, in 14 minutes.
+
+On tree 3 ``make prove`` passed as well: 17 proofs
 passed and none failed in 638 s of wall time with ``PROVE_JOBS=3`` on the
 8-core machine at a load of about 10. The times in that run were 241 s for
 reuse, 142 s for once, 176 s for timeout, 232 s for flush, 506 s for race
@@ -2490,20 +2598,24 @@ timeout in 742 s, flush in 610 s, the two RAM model checks in 22 s and
 29 s, the ordering proof in 16 s and the nine cover runs in 71 s to 309 s,
 each reached at the step in the table.
 
-On the final tree, with the splitter's drop of an open chain at a down
+Later on tree 3, with the splitter's drop of an open chain at a down
 event in the harness and ``flush_busy`` covering the first cycle of a flush
 pass, ``make prove`` ran with ``PROVE_JOBS=3`` pinned to three cores that
 were shared with a layout and simulations. All 18 proofs passed in about
-13 minutes of wall time: reuse in 498 s, once in 196 s, once in all-ones
+13 minutes of wall time: reuse in 498 s, the bounded once run in 196 s, once in all-ones
 mode in 465 s, race in 574 s, timeout in 262 s, flush in 211 s, the two RAM
 model checks in 18 s and 26 s, the ordering proof in 8 s and the nine cover
 runs in 43 s to 193 s, each reached.
 
 ``make prove-ci`` runs the proofs of ``formal/ci.txt`` two at a time:
-reuse, once in both modes, timeout, flush, the two RAM model checks and the
-ordering proof. The nine cover runs are left to ``make prove``. Pinned to
-two otherwise idle cores, the CI set passed in 166 s of wall time, with
-reuse in 95 s and once in all-ones mode in 93 s.
+reuse, once in both modes, the stale walk replay, timeout, flush, the two
+RAM model checks and the ordering proof. The nine cover runs and the race
+proof are left to ``make prove``. On the tree with the walker fix, before
+the new entry update, the CI set passed in 13 minutes of wall time at a
+load of about 25, not pinned: reuse in 169 s, once
+in 339 s, once in all-ones mode in 189 s, the replay in 34 s, timeout in
+242 s, flush in 224 s and the other three in 4 s to 7 s. On tree 3, pinned
+to two otherwise idle cores, the CI set of then passed in 166 s.
 
 The induction step of ``mkb_tag_reuse`` did not finish in 25 minutes with
 yices, and ``abc pdr`` did not converge in 10 minutes. With bitwuzla it
@@ -2518,14 +2630,19 @@ induction alone comes without a trace from reset.
 Two planted faults, each in a copy of ``mkb_tag_entry.v``, show that the
 once proofs can fail. In the first, a timed-out entry stays failed in
 quarantine when the emitter picks it, so its read is answered twice.
-``mkb_tag_once`` fails at step 13 on ``once_slot`` and ``once_drop`` in
+The bounded ``mkb_tag_once`` run of tree 3 fails at step 13 on
+``once_slot`` and ``once_drop`` in
 111 s, and the induction step of ``mkb_tag_once_ones`` fails on
 ``inv_read`` in 222 s. In the second, the flush pass frees a pending entry
-without an answer. ``mkb_tag_once`` fails at step 14 on ``once_owed`` in
+without an answer. That run fails at step 14 on ``once_owed`` in
 110 s, and the induction step of ``mkb_tag_once_ones`` fails on
 ``once_inv_none`` in 180 s. The ``mkb_tag_once_ones`` runs were induction
 steps alone, which sby reports as UNKNOWN and ``scripts/prove.sh`` counts as
-a failure.
+a failure. On this tree, a copy of ``mkb_tag_emit.v`` that also queues an
+abort walk after a data record makes the induction step of the
+completer-abort ``mkb_tag_once`` fail in 60 s on ``abort_inv_queue`` and
+``abort_inv_before``, and the walker as it was before its fix fails it on
+``abort_inv_down`` (see `Stale abort walk`_).
 
 On tree 1, ``mkb_tag_race`` with the SECDED context copies and ``abc
 bmc3`` passed step 17 after 486 s of solver time, against 164 s with the

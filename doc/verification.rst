@@ -899,37 +899,38 @@ After every trial the bench checks the following:
        of the later sub-requests, and both down events 2, 60 and 120 cycles
        after the first timeout answer. It runs in ``make regress`` only
 
-``test_walk_hot_reset`` passes on this tree, with all four states in 38 s of
-wall-clock time for about 34,400 cycles. ``test_walk_link_down`` fails in
-its second trial, before and after the tracker change that clears the abort
-walks while the originator is down (review finding R37). A link-down of A in
-cycle 5,675 only, 40 cycles after the first of the 64 aborts was taken on B
-and after the last, is followed in cycle 5,676 by a CA answer with Byte
-Count 512 for one of the old reads (requester 0208h, tag 6Ah), in the first
-cycle of the new link. Runs with ``--keep-going`` over the offsets of the
-sweep, on the tree before that change, found the same fault after link-downs of one cycle with the later
-sub-requests complete (from 40 cycles on) or pending (from 32 cycles on),
-and of two cycles with them answered behind the abort (at 44, 74, 104, 134,
-164 and 230 cycles). The hot reset never showed it in 34 offsets with the
-later sub-requests pending and 39 with them answered behind. No new read was
-left unanswered in any of these runs. Those runs read ``OCC_TAGS`` as soon
-as quiescence was reached, and after down events within 40 cycles of the
-first abort 44 to 60 tags were still in use then, all of them free when read
-again later. In ``test_walk_hot_reset``, which waits the 512 cycles, every
-tag was free.
+``test_walk_hot_reset`` passes, with all four states in 38 s of wall-clock
+time for about 34,400 cycles. ``test_walk_link_down`` failed in its second
+trial, before and after the tracker change that clears the abort walks while
+the originator is down (review finding R37). A link-down of A in cycle 5,675
+only, 40 cycles after the first of the 64 aborts was taken on B and after
+the last, is followed in cycle 5,676 by a CA answer with Byte Count 512 for
+one of the old reads (requester 0208h, tag 6Ah), in the first cycle of the
+new link. Runs with ``--keep-going`` over the offsets of the sweep, on the
+tree before that change, found the same fault after link-downs of one cycle
+with the later sub-requests complete (from 40 cycles on) or pending (from 32
+cycles on), and of two cycles with them answered behind the abort (at 44,
+74, 104, 134, 164 and 230 cycles). The hot reset never showed it in 34
+offsets with the later sub-requests pending and 39 with them answered
+behind. No new read was left unanswered in any of these runs. Those runs
+read ``OCC_TAGS`` as soon as quiescence was reached, and after down events
+within 40 cycles of the first abort 44 to 60 tags were still in use then,
+all of them free when read again later. In ``test_walk_hot_reset``, which
+waits the 512 cycles, every tag was free.
 
 The second trial passes since ``mkb_tx`` withholds the beat that it placed
 before it saw the down (review finding R40), and so do two-cycle link-downs at
 44, 74, 104, 134, 164 and 230 cycles with the later sub-requests answered
-behind the abort. ``test_walk_link_down`` now fails in its third trial, 80
-cycles after the first abort, on the beat that the bridge offers in the cycle
-in which ``link_up_a`` is low. The bridge cannot see the down before that
-cycle ends, but the shim marks side A up again before it samples the cycle, so
-the beat counts as sent on the new link. With the shim counting that cycle as
-down, all 30 trials of ``test_walk_link_down`` and the 15 of
-``test_walk_hot_reset`` pass. ``test_walk_link_down`` and ``test_walk_sweep``
-are listed in ``dv/known_failures.txt``, and ``test_walk_sweep`` has not been
-run as a whole.
+behind the abort. ``test_walk_link_down`` then failed in its third trial, 80
+cycles after the first abort, on a beat that the bridge offered in the cycle
+in which ``link_up_a`` was low. That was a fault of the shim. The bench
+raises the link again from its test coroutine, which runs after the inputs
+of the cycle are driven, and the shim judged the beat of that cycle by its
+link flag, which was already set for the next cycle. The shim now judges
+each transmit beat by the ``link_up_x`` level driven in its cycle, so such a
+beat counts as sent while the side is down. With that change, all 40 trials
+of ``test_walk_link_down`` pass in 84 s and the 20 of ``test_walk_hot_reset``
+pass, and both are off the known-failure list.
 
 The tests do not reach the fault of review finding R37. On a copy of the
 tree before its fix (commit ``3d56b09``), ``test_walk_hot_reset`` passed

@@ -356,7 +356,10 @@ class Side:
             self.env.fcov.rx_beat("ab".index(self.name), self.rx.beat)
             self.rx.accepted_beat(cycle)
         tx = self.tx_sig
-        if not self.env.in_reset and (self.down_noted or not self.link) and int(tx["valid"].value):
+        # Judge a transmit beat by the link_up level driven in its cycle, because a relink may already have set
+        # the link flag for the next cycle while this cycle still had link_up low
+        if not self.env.in_reset and (self.down_noted or not self.link or not self.link_driven) and \
+                int(tx["valid"].value):
             self.down_egress.append(cycle)
         elif not self.env.in_reset and int(tx["valid"].value) and int(tx["ready"].value):
             self.tx_beats += 1

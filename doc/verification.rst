@@ -134,9 +134,11 @@ Each side has a shim between its root complex model and the DUT ports
   side is down (the cycle in which the link-down is requested, or the pulse
   cycle of a hot reset) were driven on a live link, so the shim samples them
   as usual, and only then abandons the stimulus and tells the model. Beats
-  sent on the transmit stream of a down side are counted and ignored. At the next link up a new root complex
-  model is connected, and a hook can queue APB accesses that start in the
-  cycle ``link_up_x`` rises.
+  sent on the transmit stream of a down side are counted and ignored, and
+  so is a beat in any cycle in which ``link_up_x`` is driven low, also when
+  the bench raises the link again for the next cycle. At the next link up a
+  new root complex model is connected, and a hook can queue APB accesses
+  that start in the cycle ``link_up_x`` rises.
 - Raw TLPs (malformed, nullified, messages, arbitrary requester IDs and
   formats) can be injected past the root complex. Their credits are charged
   in the shim and kept out of the root complex's own accounting.

@@ -109,11 +109,13 @@ for unit in "${units[@]}"; do
     fi
   fi
 
+  # Read the shared defines ahead of the testbench, because a model file may use them before the
+  # testbench includes them, and the flat netlist no longer brings them in
   # Compile the C++ at a low level, because the optimizer spends most of the build on the netlist
   build_start=$SECONDS
   # shellcheck disable=SC2086
   if MAKEFLAGS="OPT_FAST=${MKB_NETLIST_OPT_FAST:--O0}" timeout 5400 verilator --binary --timing -Wno-fatal -Wno-PINNOTFOUND --x-initial unique \
-    --x-assign unique --build-jobs 2 -Irtl "${sources[@]}" "${verilator_cells[@]}" "${models[@]}" $tb_files --top-module "tb_$unit" \
+    --x-assign unique --build-jobs 2 -Irtl "${sources[@]}" "${verilator_cells[@]}" "${models[@]}" rtl/mkb_defs.vh $tb_files --top-module "tb_$unit" \
     -Mdir "$dir/obj" >"$dir/unit_build.log" 2>&1 && [[ -x $dir/obj/Vtb_$unit ]]; then
     echo "netlist check: $unit: unit testbench built in $((SECONDS - build_start)) s"
     timeout 1800 "$dir/obj/Vtb_$unit" +verilator+rand+reset+2 +verilator+seed+"$seed" +seed="$seed" \

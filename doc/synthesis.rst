@@ -1036,10 +1036,10 @@ model.
      - passed, 5 outputs checked (``m_acc_rdata`` is read data)
      - passed, 186,849 checks (built in 533 s), with the ``SIDE`` wrapper
    * - mkb_err
-     - earlier
-     - passed, 9 outputs checked (``m_aer_rdata`` is read data)
-     - passed, 175,029 checks (the testbench sets ``SIDE`` 1, which the
-       unit does not use)
+     - this tree
+     - passed, 10 outputs checked (``m_aer_rdata`` is read data)
+     - passed, 175,614 checks (built in 52 s, the testbench sets ``SIDE``
+       1, which the unit does not use)
    * - mkb_tag
      - earlier
      - passed, 19 outputs checked, once the tag handed out with
@@ -1049,26 +1049,38 @@ model.
        ``u_sweep.index_reg``, ``u_lanes``, ``visit_valid``, ``visit_tag``
        and ``cm_tag`` inside the unit
    * - mkb_tx
-     - earlier
+     - this tree
      - passed, 28 outputs checked
-     - not run, because the testbench waits on two internal registers
-       (``held_busy_reg``, ``held_stream_reg``) that the netlist renames
+     - not run (``MKB_GLS_RESET_ONLY``), because the testbench waits on
+       internal registers of the unit
    * - mkb_cfg
-     - earlier
-     - passed, 56 outputs checked (APB ready and error among them)
-     - not run for lack of time
+     - this tree
+     - passed, 60 outputs checked (APB ready and error among them)
+     - passed, 7,637 checks (built in 154 s)
 
-The eight rows marked this tree were measured by ``make netlist-check``
-on netlists that ``scripts/synth.sh build/synth <units>`` gave on this
-tree with two flow threads, in five calls on a heavily loaded machine,
-with ``GLS_UNITS`` set to ``mkb_rx``, ``mkb_xlat``, ``mkb_edit mkb_split
-mkb_order mkb_pbuf``, ``mkb_db`` and ``mkb_cplbuf``. The netlists had the cell
+The rows marked this tree were measured by ``make netlist-check`` on a
+heavily loaded machine, on netlists that ``scripts/synth.sh`` gave with two
+flow threads. Eight units were synthesized before the last changes to
+``mkb_cfg``, ``mkb_err``, ``mkb_tag`` and ``mkb_tx`` arrived, and they ran
+in five calls with ``GLS_UNITS`` set to ``mkb_rx``, ``mkb_xlat``,
+``mkb_edit mkb_split mkb_order mkb_pbuf``, ``mkb_db`` and ``mkb_cplbuf``.
+Those changes add defines to ``rtl/mkb_defs.vh`` that the eight units do
+not use and touch none of their files. ``mkb_err``, ``mkb_cfg`` and
+``mkb_tx`` were synthesized by the target itself after those changes, and
+the ``mkb_tx`` run had ``MKB_GLS_RESET_ONLY`` set. The netlists had the cell
 counts and slack of the table below. Every one of these units leaves reset
 from X with every control output known. The unit testbench ran on the
-netlists of ``mkb_rx``, ``mkb_xlat``, ``mkb_edit`` and ``mkb_db``, with
-``dv/gls/asap7_dff.v`` in place of the library's flip-flops, and passed.
-The testbenches of the other four units reach inside the unit, so they
-cannot be built against a flat netlist, and the target fails on them.
+netlists of ``mkb_rx``, ``mkb_xlat``, ``mkb_edit``, ``mkb_db``, ``mkb_err``
+and ``mkb_cfg``, with ``dv/gls/asap7_dff.v`` in place of the library's
+flip-flops, and passed. The testbenches of the other units reach inside
+the unit, so they cannot be built against a flat netlist, and the target
+fails on them.
+
+The ``mkb_cfg`` testbench first failed to build on its netlist, because
+its model file uses the event and log source defines before the testbench
+includes ``rtl/mkb_defs.vh``, and with the RTL out of the file list nothing
+had read them yet. ``scripts/netlist_check.sh`` now reads that file ahead of
+the testbench.
 
 .. list-table:: Netlists of the rows marked this tree (``scripts/synth.sh``)
    :header-rows: 1
@@ -1110,14 +1122,24 @@ cannot be built against a flat netlist, and the target fails on them.
      - 27,607
      - +1288.2
      - 321 s
+   * - mkb_err
+     - 2,081
+     - +1287.0
+     - 36 s
+   * - mkb_cfg
+     - 36,747
+     - +1034.3
+     - not logged
+   * - mkb_tx
+     - 54,413
+     - +689.0
+     - not logged
 
-The rows marked earlier are runs of the same script on netlists of units
-that have changed since, and they have not been repeated on this tree.
-Those of ``mkb_tx`` and ``mkb_cfg`` had ``MKB_GLS_RESET_ONLY`` set, and the
-unit testbench run of ``mkb_err`` used the library's UDP flip-flops in
-Verilator. ``make netlist-check`` has not been run on every unit in one
-pass, and it fails as long as any unit testbench cannot run on its
-netlist.
+The ``mkb_tag`` row comes from an earlier run of the same script on a
+netlist of the tracker before its per-entry steps, and it has not been
+repeated on this tree. ``make netlist-check`` has not been run on every
+unit in one pass, and it fails as long as any unit testbench cannot run on
+its netlist.
 
 The tracker's ``s_alloc_tag`` is the head of its ready-tag FIFO, which is not
 reset. It was X for the first three cycles after reset, while

@@ -964,13 +964,16 @@ scratchpads and MSI-X table are not exercised with its netlist in place.
 The ``mkb_rx`` netlist was synthesized on ``8617e46`` (47,404 cells in
 367 s), the same unit as in the final tree, and its build took over an hour
 and a half on the shared cores. The top-level test with the netlist of
-``mkb_cplbuf`` or ``mkb_tag`` in place has no result. The ``mkb_pbuf``
+``mkb_cplbuf`` or ``mkb_tag`` in place has no result. A ``make netlist-top
+GLS_UNITS=mkb_cplbuf`` run was started, and its build was stopped after
+80 minutes, with 5 of about 490 C++ files compiled, when newer changes of
+other units were taken into the tree. A second run on this tree had not
+finished when this was written. The ``mkb_pbuf``
 netlist was synthesized before the old-link error change of that unit. The ``mkb_tx`` netlist was
 synthesized before ``mkb_tx`` counted the writes that a link-down finds in
-its queue, so that row is one change behind. ``mkb_cplbuf`` (76,465 cells) and
-``mkb_tag`` (117,671 cells) were not started, because their synthesis alone
-takes half an hour and more than an hour and their builds would take longer
-than those of the smaller units. Verilator reports one ``UNOPTFLAT`` warning
+its queue, so that row is one change behind. ``mkb_tag`` (117,671 cells)
+was not started, because its synthesis alone takes more than an hour and
+its build would take longer than those of the smaller units. Verilator reports one ``UNOPTFLAT`` warning
 on ``m_cd_first`` of the ``mkb_rx`` netlist, where some bits of the output
 vector feed the logic of others. It is a warning about simulation speed.
 Yosys ``check`` on that netlist, with the cells read from the slow-corner
@@ -1157,13 +1160,15 @@ What was not run
 The following has not been run, so its results are not known:
 
 * place and route (``make pnr``) of ``mkb_rx`` (started, not finished),
-  ``mkb_cfg`` (two failed attempts, its new port budgets not run),
-  ``mkb_pbuf``, ``mkb_tx`` and ``mkb_tag`` at 64 tags, so no wire
-  parasitics, clock tree or reset buffering enters their numbers above,
-  and no hold or fast-corner check was made on them
-* place and route of ``mkb_cplbuf``, which is over the cell budget
+  ``mkb_cfg`` (three attempts, the third stopped in detailed routing when
+  memory ran out), ``mkb_pbuf``, ``mkb_tx`` and ``mkb_tag`` at 64 tags, so
+  no wire parasitics, clock tree or reset buffering enters their numbers
+  above, and no hold or fast-corner check was made on them
+* place and route of the completion buffer parts that have no result in
+  the parts table (see Completion buffer by parts)
 * netlist simulation of the whole design, the top-level smoke test with the
-  netlist of ``mkb_cplbuf`` or ``mkb_tag`` in place, and the unit
-  testbenches of ``mkb_tag``, ``mkb_cplbuf``, ``mkb_order``, ``mkb_pbuf``
-  and ``mkb_tx`` on their netlists, which read signals inside the unit
-  (see Netlist simulation)
+  netlist of ``mkb_cplbuf`` (started, not finished) or ``mkb_tag`` in place, and the unit testbenches of ``mkb_tag``,
+  ``mkb_cplbuf``, ``mkb_order``, ``mkb_pbuf``, ``mkb_split`` and ``mkb_tx``
+  on their netlists, which read signals inside the unit (see Netlist
+  simulation)
+* the reset run from X on the tracker netlist with its per-entry steps

@@ -1054,8 +1054,7 @@ model.
    * - mkb_tx
      - this tree
      - passed, 28 outputs checked
-     - not run (``MKB_GLS_RESET_ONLY``), because the testbench waits on
-       internal registers of the unit
+     - passed, 73,698 checks (built in 149 s)
    * - mkb_cfg
      - this tree
      - passed, 60 outputs checked (APB ready and error among them)
@@ -1069,12 +1068,12 @@ in five calls with ``GLS_UNITS`` set to ``mkb_rx``, ``mkb_xlat``,
 ``mkb_edit mkb_split mkb_order mkb_pbuf``, ``mkb_db`` and ``mkb_cplbuf``.
 Those changes add defines to ``rtl/mkb_defs.vh`` that the eight units do
 not use and touch none of their files. ``mkb_err``, ``mkb_cfg`` and
-``mkb_tx`` were synthesized by the target itself after those changes, and
-the ``mkb_tx`` run had ``MKB_GLS_RESET_ONLY`` set. The netlists had the cell
+``mkb_tx`` were synthesized by the target itself after those changes.
+The netlists had the cell
 counts and slack of the table below. Every one of these units leaves reset
 from X with every control output known. The unit testbench ran on the
-netlists of ``mkb_rx``, ``mkb_xlat``, ``mkb_edit``, ``mkb_db``, ``mkb_err``
-and ``mkb_cfg``, with ``dv/gls/asap7_dff.v`` in place of the library's
+netlists of ``mkb_rx``, ``mkb_xlat``, ``mkb_edit``, ``mkb_db``, ``mkb_err``,
+``mkb_cfg`` and ``mkb_tx``, with ``dv/gls/asap7_dff.v`` in place of the library's
 flip-flops, and passed. The testbenches of the other units reach inside
 the unit, so they cannot be built against a flat netlist, and the target
 fails on them.
@@ -1168,7 +1167,7 @@ The following has not been run, so its results are not known:
   the parts table (see Completion buffer by parts)
 * netlist simulation of the whole design, the top-level smoke test with the
   netlist of ``mkb_cplbuf`` (started, not finished) or ``mkb_tag`` in place, and the unit testbenches of ``mkb_tag``,
-  ``mkb_cplbuf``, ``mkb_order``, ``mkb_pbuf``, ``mkb_split`` and ``mkb_tx``
-  on their netlists, which read signals inside the unit (see Netlist
+  ``mkb_cplbuf``, ``mkb_order``, ``mkb_pbuf`` and ``mkb_split`` on their
+  netlists, which read signals inside the unit (see Netlist
   simulation)
 * the reset run from X on the tracker netlist with its per-entry steps

@@ -664,6 +664,59 @@ net are on the same balanced clock tree. A net between two parts gets the
 500 ps port budget at each end, which is stricter than inside the unit,
 where ``make synth`` times the whole path.
 
+The fill, column and output stage layouts were started with ``make pnr
+UNIT=<part>`` and two flow threads each, on this tree and at the same
+time, on a heavily loaded machine. The emitter followed later. Every part
+got through synthesis, floorplan, placement, clock tree synthesis and
+global routing. The macro placement of the floorplan stage alone took up to
+25 minutes on the shared cores.
+
+.. list-table:: Part layouts up to global routing, slack in picoseconds
+   :header-rows: 1
+   :widths: 20 12 12 20 18 18
+
+   * - Part
+     - Area
+     - Utilization
+     - Hold repair after clock tree synthesis
+     - Hold repair after global routing
+     - Setup slack after global routing (WC)
+   * - mkb_cplbuf_fill
+     - 6,262 um2
+     - 42 %
+     - 23 endpoints, 40 buffers
+     - 11 endpoints, 16 buffers
+     - +20.8
+   * - mkb_cplbuf_column
+     - 11,337 um2
+     - 41 %
+     - 486 endpoints, 1,302 buffers
+     - 32 endpoints, 34 buffers
+     - +363.9
+   * - mkb_cplbuf_out
+     - 6,622 um2
+     - 42 %
+     - 83 endpoints, 83 buffers
+     - 14 endpoints, 14 buffers
+     - +264.7
+
+Global routing left no overflow in any part, although each needed extra
+iterations around the macros. The worst setup path of the fill runs from
+the input ``s_cv_valid`` through the lane decode to the output
+``m_wr_ahead_data``, so it spends both port budgets and has only the rest
+of the cycle for its logic. Inside the unit the same path ends at the
+column write queues and has about 500 ps more.
+
+In detailed routing the router of the column grew to 6.8 GB at a fifth of
+its first iteration and that of the output stage to 4.9 GB, while the
+machine had less than 4 GB left. The column and fill layouts were stopped
+in detailed routing, so that the machine would not run out of memory as it
+did in the ``mkb_cfg`` attempt, and the output stage went on alone. The
+other three then resume one at a time from their global routes, running
+the flow's ``route`` and ``finish`` stages on the same work area followed
+by ``scripts/pnr_report.sh``. The output stage router settled at about
+5 GB.
+
 Whole design
 ------------
 

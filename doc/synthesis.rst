@@ -704,8 +704,8 @@ Global routing left no overflow in any part, although each needed extra
 iterations around the macros. The worst setup path of the fill runs from
 the input ``s_cv_valid`` through the lane decode to the output
 ``m_wr_ahead_data``, so it spends both port budgets and has only the rest
-of the cycle for its logic. Inside the unit the same path ends at the
-column write queues and has about 500 ps more.
+of the cycle for its logic. Inside the unit the same path goes on into a
+column, and ``make synth`` times it whole.
 
 In detailed routing the router of the column grew to 6.8 GB at a fifth of
 its first iteration and that of the output stage to 4.9 GB, while the

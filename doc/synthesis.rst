@@ -664,6 +664,59 @@ net are on the same balanced clock tree. A net between two parts gets the
 500 ps port budget at each end, which is stricter than inside the unit,
 where ``make synth`` times the whole path.
 
+The fill, column and output stage layouts were started with ``make pnr
+UNIT=<part>`` and two flow threads each, on this tree and at the same
+time, on a heavily loaded machine. The emitter followed later. Every part
+got through synthesis, floorplan, placement, clock tree synthesis and
+global routing. The macro placement of the floorplan stage alone took up to
+25 minutes on the shared cores.
+
+.. list-table:: Part layouts up to global routing, slack in picoseconds
+   :header-rows: 1
+   :widths: 20 12 12 20 18 18
+
+   * - Part
+     - Area
+     - Utilization
+     - Hold repair after clock tree synthesis
+     - Hold repair after global routing
+     - Setup slack after global routing (WC)
+   * - mkb_cplbuf_fill
+     - 6,262 um2
+     - 42 %
+     - 23 endpoints, 40 buffers
+     - 11 endpoints, 16 buffers
+     - +20.8
+   * - mkb_cplbuf_column
+     - 11,337 um2
+     - 41 %
+     - 486 endpoints, 1,302 buffers
+     - 32 endpoints, 34 buffers
+     - +363.9
+   * - mkb_cplbuf_out
+     - 6,622 um2
+     - 42 %
+     - 83 endpoints, 83 buffers
+     - 14 endpoints, 14 buffers
+     - +264.7
+
+Global routing left no overflow in any part, although each needed extra
+iterations around the macros. The worst setup path of the fill runs from
+the input ``s_cv_valid`` through the lane decode to the output
+``m_wr_ahead_data``, so it spends both port budgets and has only the rest
+of the cycle for its logic. Inside the unit the same path goes on into a
+column, and ``make synth`` times it whole.
+
+In detailed routing the router of the column grew to 6.8 GB at a fifth of
+its first iteration and that of the output stage to 4.9 GB, while the
+machine had less than 4 GB left. The column and fill layouts were stopped
+in detailed routing, so that the machine would not run out of memory as it
+did in the ``mkb_cfg`` attempt, and the output stage went on alone. The
+other three then resume one at a time from their global routes, running
+the flow's ``route`` and ``finish`` stages on the same work area followed
+by ``scripts/pnr_report.sh``. The output stage router settled at about
+5 GB.
+
 Whole design
 ------------
 
@@ -964,13 +1017,16 @@ scratchpads and MSI-X table are not exercised with its netlist in place.
 The ``mkb_rx`` netlist was synthesized on ``8617e46`` (47,404 cells in
 367 s), the same unit as in the final tree, and its build took over an hour
 and a half on the shared cores. The top-level test with the netlist of
-``mkb_cplbuf`` or ``mkb_tag`` in place has no result. The ``mkb_pbuf``
+``mkb_cplbuf`` or ``mkb_tag`` in place has no result. A ``make netlist-top
+GLS_UNITS=mkb_cplbuf`` run was started, and its build was stopped after
+80 minutes, with 5 of about 490 C++ files compiled, when newer changes of
+other units were taken into the tree. A second run on this tree had not
+finished when this was written. The ``mkb_pbuf``
 netlist was synthesized before the old-link error change of that unit. The ``mkb_tx`` netlist was
 synthesized before ``mkb_tx`` counted the writes that a link-down finds in
-its queue, so that row is one change behind. ``mkb_cplbuf`` (76,465 cells) and
-``mkb_tag`` (117,671 cells) were not started, because their synthesis alone
-takes half an hour and more than an hour and their builds would take longer
-than those of the smaller units. Verilator reports one ``UNOPTFLAT`` warning
+its queue, so that row is one change behind. ``mkb_tag`` (117,671 cells)
+was not started, because its synthesis alone takes more than an hour and
+its build would take longer than those of the smaller units. Verilator reports one ``UNOPTFLAT`` warning
 on ``m_cd_first`` of the ``mkb_rx`` netlist, where some bits of the output
 vector feed the logic of others. It is a warning about simulation speed.
 Yosys ``check`` on that netlist, with the cells read from the slow-corner
@@ -1036,10 +1092,10 @@ model.
      - passed, 5 outputs checked (``m_acc_rdata`` is read data)
      - passed, 186,849 checks (built in 533 s), with the ``SIDE`` wrapper
    * - mkb_err
-     - earlier
-     - passed, 9 outputs checked (``m_aer_rdata`` is read data)
-     - passed, 175,029 checks (the testbench sets ``SIDE`` 1, which the
-       unit does not use)
+     - this tree
+     - passed, 10 outputs checked (``m_aer_rdata`` is read data)
+     - passed, 175,614 checks (built in 52 s, the testbench sets ``SIDE``
+       1, which the unit does not use)
    * - mkb_tag
      - earlier
      - passed, 19 outputs checked, once the tag handed out with
@@ -1049,26 +1105,37 @@ model.
        ``u_sweep.index_reg``, ``u_lanes``, ``visit_valid``, ``visit_tag``
        and ``cm_tag`` inside the unit
    * - mkb_tx
-     - earlier
+     - this tree
      - passed, 28 outputs checked
-     - not run, because the testbench waits on two internal registers
-       (``held_busy_reg``, ``held_stream_reg``) that the netlist renames
+     - passed, 73,698 checks (built in 149 s)
    * - mkb_cfg
-     - earlier
-     - passed, 56 outputs checked (APB ready and error among them)
-     - not run for lack of time
+     - this tree
+     - passed, 60 outputs checked (APB ready and error among them)
+     - passed, 7,637 checks (built in 154 s)
 
-The eight rows marked this tree were measured by ``make netlist-check``
-on netlists that ``scripts/synth.sh build/synth <units>`` gave on this
-tree with two flow threads, in five calls on a heavily loaded machine,
-with ``GLS_UNITS`` set to ``mkb_rx``, ``mkb_xlat``, ``mkb_edit mkb_split
-mkb_order mkb_pbuf``, ``mkb_db`` and ``mkb_cplbuf``. The netlists had the cell
+The rows marked this tree were measured by ``make netlist-check`` on a
+heavily loaded machine, on netlists that ``scripts/synth.sh`` gave with two
+flow threads. Eight units were synthesized before the last changes to
+``mkb_cfg``, ``mkb_err``, ``mkb_tag`` and ``mkb_tx`` arrived, and they ran
+in five calls with ``GLS_UNITS`` set to ``mkb_rx``, ``mkb_xlat``,
+``mkb_edit mkb_split mkb_order mkb_pbuf``, ``mkb_db`` and ``mkb_cplbuf``.
+Those changes add defines to ``rtl/mkb_defs.vh`` that the eight units do
+not use and touch none of their files. ``mkb_err``, ``mkb_cfg`` and
+``mkb_tx`` were synthesized by the target itself after those changes.
+The netlists had the cell
 counts and slack of the table below. Every one of these units leaves reset
 from X with every control output known. The unit testbench ran on the
-netlists of ``mkb_rx``, ``mkb_xlat``, ``mkb_edit`` and ``mkb_db``, with
-``dv/gls/asap7_dff.v`` in place of the library's flip-flops, and passed.
-The testbenches of the other four units reach inside the unit, so they
-cannot be built against a flat netlist, and the target fails on them.
+netlists of ``mkb_rx``, ``mkb_xlat``, ``mkb_edit``, ``mkb_db``, ``mkb_err``,
+``mkb_cfg`` and ``mkb_tx``, with ``dv/gls/asap7_dff.v`` in place of the library's
+flip-flops, and passed. The testbenches of the other units reach inside
+the unit, so they cannot be built against a flat netlist, and the target
+fails on them.
+
+The ``mkb_cfg`` testbench first failed to build on its netlist, because
+its model file uses the event and log source defines before the testbench
+includes ``rtl/mkb_defs.vh``, and with the RTL out of the file list nothing
+had read them yet. ``scripts/netlist_check.sh`` now reads that file ahead of
+the testbench.
 
 .. list-table:: Netlists of the rows marked this tree (``scripts/synth.sh``)
    :header-rows: 1
@@ -1110,14 +1177,24 @@ cannot be built against a flat netlist, and the target fails on them.
      - 27,607
      - +1288.2
      - 321 s
+   * - mkb_err
+     - 2,081
+     - +1287.0
+     - 36 s
+   * - mkb_cfg
+     - 36,747
+     - +1034.3
+     - not logged
+   * - mkb_tx
+     - 54,413
+     - +689.0
+     - not logged
 
-The rows marked earlier are runs of the same script on netlists of units
-that have changed since, and they have not been repeated on this tree.
-Those of ``mkb_tx`` and ``mkb_cfg`` had ``MKB_GLS_RESET_ONLY`` set, and the
-unit testbench run of ``mkb_err`` used the library's UDP flip-flops in
-Verilator. ``make netlist-check`` has not been run on every unit in one
-pass, and it fails as long as any unit testbench cannot run on its
-netlist.
+The ``mkb_tag`` row comes from an earlier run of the same script on a
+netlist of the tracker before its per-entry steps, and it has not been
+repeated on this tree. ``make netlist-check`` has not been run on every
+unit in one pass, and it fails as long as any unit testbench cannot run on
+its netlist.
 
 The tracker's ``s_alloc_tag`` is the head of its ready-tag FIFO, which is not
 reset. It was X for the first three cycles after reset, while
@@ -1135,13 +1212,15 @@ What was not run
 The following has not been run, so its results are not known:
 
 * place and route (``make pnr``) of ``mkb_rx`` (started, not finished),
-  ``mkb_cfg`` (two failed attempts, its new port budgets not run),
-  ``mkb_pbuf``, ``mkb_tx`` and ``mkb_tag`` at 64 tags, so no wire
-  parasitics, clock tree or reset buffering enters their numbers above,
-  and no hold or fast-corner check was made on them
-* place and route of ``mkb_cplbuf``, which is over the cell budget
+  ``mkb_cfg`` (three attempts, the third stopped in detailed routing when
+  memory ran out), ``mkb_pbuf``, ``mkb_tx`` and ``mkb_tag`` at 64 tags, so
+  no wire parasitics, clock tree or reset buffering enters their numbers
+  above, and no hold or fast-corner check was made on them
+* place and route of the completion buffer parts that have no result in
+  the parts table (see Completion buffer by parts)
 * netlist simulation of the whole design, the top-level smoke test with the
-  netlist of ``mkb_cplbuf`` or ``mkb_tag`` in place, and the unit
-  testbenches of ``mkb_tag``, ``mkb_cplbuf``, ``mkb_order``, ``mkb_pbuf``
-  and ``mkb_tx`` on their netlists, which read signals inside the unit
-  (see Netlist simulation)
+  netlist of ``mkb_cplbuf`` (started, not finished) or ``mkb_tag`` in place, and the unit testbenches of ``mkb_tag``,
+  ``mkb_cplbuf``, ``mkb_order``, ``mkb_pbuf`` and ``mkb_split`` on their
+  netlists, which read signals inside the unit (see Netlist
+  simulation)
+* the reset run from X on the tracker netlist with its per-entry steps

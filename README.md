@@ -91,7 +91,9 @@ The features below are built and run at the top level.
   ERR_FATAL messages under the reporting enables, Unsupported Request
   Reporting Enable and SERR# Enable. A UR or CA answered with a completion
   is an Advisory Non-Fatal Error, and a BAR0 write of a wrong size is a
-  completer abort of a posted request.
+  completer abort of a posted request. Signaled System Error is set in the
+  Status register for every ERR_FATAL or ERR_NONFATAL message sent while
+  SERR# Enable is set.
 - 32 doorbell bits, 16 scratchpads and 32 MSI-X vectors per function, with
   the vector map, Vector Control mask, Function Mask and pending bits. A
   doorbell's MSI-X write follows every posted write that the ringing side
@@ -140,14 +142,15 @@ the releases named for this project, and they run together on Verilator
 | command | what it does |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the design and on the design with its checkers |
-| `make test` | unit testbenches on fixed seeds and the cocotb top-level tests, without the long tests listed in `dv/regress_only.txt` |
+| `make test` | unit testbenches on fixed seeds and the cocotb top-level tests, without the long tests listed in `dv/regress_only.txt`, all built to count line and branch coverage (`COVERAGE=0` turns counting off) |
+| `make coverage-report` | merges the coverage of the last `make test`, gives lines and branches per unit and for the design and the functional bins, and fails below 90 % or on an unhit bin, in CI |
 | `make elab` | Yosys reads the synthesis view and checks for latches, loops, undriven and multiply driven nets |
 | `make prove-ci` | the SymbiYosys proofs of `formal/ci.txt`, which finish in minutes |
 | `make mutants` | every row of the mutant table, one testbench build per unit, with a Yosys check of each row's mux, in CI (`make mutants-ci` is the same) |
 | `make regress` | the unit testbenches and every top-level test, outside CI |
 | `make soak` | the random soak and containment tests on seeds 1 to 12 (`SOAK_SEEDS` sets others) with more rounds, and the merged functional coverage, outside CI |
 | `make prove` | every SymbiYosys proof in `formal/`, outside CI |
-| `make coverage` | line and branch coverage of the unit and top-level runs per unit, and the functional bins, outside CI |
+| `make coverage` | `make test` followed by `make coverage-report` |
 | `make model` | Murphi models (needs the Debian package `rumur`), outside CI |
 | `make synth` | ASAP7 synthesis and slow-corner timing per unit, outside CI |
 | `make synth-top` | ASAP7 synthesis and slow-corner timing of the whole design with its hierarchy kept, outside CI |
@@ -179,8 +182,8 @@ The simulation figures below come from the top-level tests on this tree.
 | Peer link-down with 256 reads outstanding, all completed on the survivor | 2,048 cycles | 294 cycles (completer abort), 294 cycles (all ones) | `make test` (top/read_link_down, top/read_link_down_all_ones) |
 | Peer Bus Master Enable set to first forwarded TLP after a link-down flush | 256 cycles | 33 cycles (write), 35 cycles (read sub-request) | `make test` (top/rearm) |
 | Timed-out read, 300 reads to a silent peer, from arrival to answer | between the timeout and the timeout plus 2 us | at 10 us: 169 cycles after the timeout at the earliest, 453 cycles before the end of the window at the latest; at 20 us: 127 and 499 cycles | `make test` (top/read_waits_for_tags) |
-| Cells per unit instance | 60,000 or fewer | within for every unit but `mkb_cplbuf` (76,465) and `mkb_tag` (117,671 at 256 tags; 43,103 at the 64 tags of its layout configuration, from the first stages of `make pnr UNIT=mkb_tag`), table in `doc/synthesis.rst` | `make synth` |
-| Worst setup slack per unit, slow corner, 2.5 ns, unplaced netlist | 0 ps or more | +254.3 ps (`mkb_cplbuf`) to +1,288.2 ps (`mkb_db`) for every unit but `mkb_tag`, which misses by 49.1 ps at 256 tags (best figure +87.9 ps, on the tree before its hot-reset change) and has +326.2 ps at 64 tags after the floorplan | `make synth` |
+| Cells per unit instance | 60,000 or fewer | within for every unit but `mkb_cplbuf` (76,465, laid out by its parts of 5,298 to 21,941 cells) and `mkb_tag` (138,418 at 256 tags; 46,532 at the 64 tags of its layout configuration), table in `doc/synthesis.rst` | `make synth` |
+| Worst setup slack per unit, slow corner, 2.5 ns, unplaced netlist | 0 ps or more | +254.3 ps (`mkb_cplbuf`) to +1,288.2 ps (`mkb_db`) for every unit; `mkb_tag` has +514.5 ps at 256 tags with one step logic per entry | `make synth` |
 | Worst setup slack of the whole design, slow corner, 2.5 ns, unplaced netlist | 0 ps or more | -294.6 ps at 3,595 endpoints, all inside the two tracker instances; no path between units fails, and every register outside the trackers has at least +247.7 ps; 978,826 cells | `make synth-top` |
 | Layout of `mkb_err`, routed, both corners | no violation, no negative slack | 0 DRC violations; setup +858.5 ps (slow), +1,390.7 ps (fast); hold +8.9 ps (slow), +51.5 ps (fast); on the tree before the AER changes | `make pnr UNIT=mkb_err` |
 | Layout of `mkb_edit`, routed, both corners | no violation, no negative slack | 0 DRC violations; setup +1,156.4 ps (slow), +1,331.3 ps (fast); hold +33.7 ps (slow), +50.8 ps (fast) | `make pnr UNIT=mkb_edit` |
@@ -188,11 +191,11 @@ The simulation figures below come from the top-level tests on this tree.
 | Layout of `mkb_xlat`, routed, both corners | no violation, no negative slack | 0 DRC violations; setup +554.5 ps (slow), +1,063.6 ps (fast); hold +11.7 ps (slow), +33.9 ps (fast); on the tree before its function reset was registered | `make pnr UNIT=mkb_xlat` |
 | Layout of `mkb_db`, routed, both corners | no violation, no negative slack | 0 DRC violations; setup +688.3 ps (slow), +1,311.0 ps (fast); hold +36.8 ps (slow), +50.9 ps (fast) | `make pnr UNIT=mkb_db` |
 | Layout of `mkb_order`, routed, both corners | no violation, no negative slack | 0 DRC violations; setup +276.0 ps (slow), +1,123.3 ps (fast); hold +43.6 ps (slow), +9.6 ps (fast); ports timed from the unit's own clock tree | stages of `make pnr UNIT=mkb_order`, run in two parts |
-| Tracker proofs at 8 tags | pass | 18 of 18 pass on the final tree in about 13 minutes (three at a time): reuse by k-induction, once by k-induction in all-ones mode and bounded at depth 18 in both modes, race (depth 21), timeout liveness and flush (depth 48), two RAM model checks and nine cover points, each reached. Not met for once in completer-abort mode: depth 18 does not cover a whole tag life (69 steps) and the induction does not close there | `make prove`, `make prove-ci` |
+| Tracker proofs at 8 tags | pass | 19 of 19 pass on the final tracker in about 13 minutes (two at a time): reuse by k-induction, exactly-once by k-induction in completer-abort mode (reads of up to 8 sub-requests) and in all-ones mode, the stale abort walk replay (depth 48, which fails on the tracker before its walker fix), race (depth 21), timeout liveness and flush (depth 48), two RAM model checks and nine cover points, each reached | `make prove`, `make prove-ci` |
 | Ordering proof of `mkb_order` | pass | a posted write at the head leaves within four cycles with credits, k-induction at depth 8 | `make prove-ci` |
 | Mutants | killed, at most two waived | 104 rows in one pass on this tree: 93 killed, 9 proved equivalent by a tool (eqy, a miter from reset, or induction on a miter), 2 waived with their reasons (M08, M106), 0 survived, 0 errors | `make mutants` (in CI) |
-| Line and branch coverage per unit | 90 % or more each | lines 97.2 % (`mkb_rx`) to 100 %, branches 98.4 % (`mkb_cplbuf`) to 100 %, from every unit testbench and 104 of the 113 top-level tests of CI | `make coverage` |
-| Functional bins | every bin hit | 31 of 31 hit | `make coverage` |
+| Line and branch coverage per unit | 90 % or more each | lines 97.2 % (`mkb_rx`) to 100 %, branches 98.4 % (`mkb_cplbuf`) to 100 %, design 99.3 % of lines and 99.5 % of branches, from every unit testbench on seeds 1 to 3 and every top-level test of CI | `make coverage-report` (in CI) |
+| Functional bins | every bin hit | 31 of 31 hit by the top-level tests of CI | `make coverage-report` (in CI) |
 | Murphi completion model | passes in 5 minutes | 2.9 million states, about 1 minute | `make model` |
 | Murphi pipeline model | passes in 5 minutes | 4.5 million states, about 2.5 minutes | `make model` |
 

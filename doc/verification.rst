@@ -138,9 +138,11 @@ Each side has a shim between its root complex model and the DUT ports
   side is down (the cycle in which the link-down is requested, or the pulse
   cycle of a hot reset) were driven on a live link, so the shim samples them
   as usual, and only then abandons the stimulus and tells the model. Beats
-  sent on the transmit stream of a down side are counted and ignored. At the next link up a new root complex
-  model is connected, and a hook can queue APB accesses that start in the
-  cycle ``link_up_x`` rises.
+  sent on the transmit stream of a down side are counted and ignored, and
+  so is a beat in any cycle in which ``link_up_x`` is driven low, also when
+  the bench raises the link again for the next cycle. At the next link up a
+  new root complex model is connected, and a hook can queue APB accesses
+  that start in the cycle ``link_up_x`` rises.
 - Raw TLPs (malformed, nullified, messages, arbitrary requester IDs and
   formats) can be injected past the root complex. Their credits are charged
   in the shim and kept out of the root complex's own accounting.
@@ -849,7 +851,17 @@ one of two ways:
 
 The later sub-requests of each read are either complete before the read
 fails, still pending until B answers them right after the down event, or
-answered right behind the CA of their read. The down event is a link-down of
+answered right behind the CA of their read. In a fourth state, 61 reads
+keep their later sub-requests pending, and one read of 1,536 bytes, cut into
+12 sub-requests, gets only its first one out, because B then holds its NPH
+credits. The tracker then holds all 256 tags, and 11 of them wait reserved
+in the egress queue toward B. (A read of 16 sub-requests gets only 12 tags
+at first, because the tracker stops allocating while that queue is full.)
+The CA of the long read comes last, so its walk waits behind 61 others, and
+its reserved tags are cancelled by the down event and freed once B grants
+NPH credits again, right after the relink, while the pending tags are freed
+only as B answers them. This is the case of review finding R37. The down
+event is a link-down of
 one to three cycles, or a hot reset pulse followed by one cycle of
 link-down. The bench raises ``link_up_a`` again at once, because no write
 waits in the posted buffer and the advertisement is therefore whole. A then
@@ -883,36 +895,56 @@ After every trial the bench checks the following:
      - Trials
    * - ``test_walk_link_down``
      - Link-down of one and three cycles, 2, 40, 80, 120 and 160 cycles after
-       the first abort, with the later sub-requests complete, pending and
-       answered behind the abort (30 trials)
+       the first abort, in each of the four states of the later sub-requests
+       (40 trials)
    * - ``test_walk_hot_reset``
-     - Hot reset with one cycle of link-down at the same offsets (15 trials)
+     - Hot reset with one cycle of link-down at the same offsets (20 trials)
    * - ``test_walk_sweep``
      - Link-down of one, two and three cycles and the hot reset at every
-       sixth cycle from 2 to 218 after the first abort, in the three states
+       sixth cycle from 2 to 218 after the first abort, in the four states
        of the later sub-requests, and both down events 2, 60 and 120 cycles
        after the first timeout answer. It runs in ``make regress`` only
 
-``test_walk_hot_reset`` passes on this tree, in 34 s to 40 s of wall-clock
-time for about 19,000 cycles. ``test_walk_link_down`` fails in its second
-trial, before and after the tracker change that clears the abort walks
-while the originator is down (review finding R37). A
-link-down of A in cycle 5,675 only, 40 cycles after the first of the 64
-aborts was taken on B and after the last, is followed in cycle 5,676 by a CA
-answer with Byte Count 512 for one of the old reads (requester 0208h, tag
-6Ah), in the first cycle of the new link. Runs with ``--keep-going`` over
-the offsets of the sweep found the same fault after link-downs of one cycle
-with the later sub-requests complete (from 40 cycles on) or pending (from
-32 cycles on), and of two cycles with them answered behind the abort (at
-44, 74, 104, 134, 164 and 230 cycles). The hot reset never showed it in 34
+``test_walk_hot_reset`` passes, with all four states in 38 s of wall-clock
+time for about 34,400 cycles. ``test_walk_link_down`` failed in its second
+trial, before and after the tracker change that clears the abort walks while
+the originator is down (review finding R37). A link-down of A in cycle 5,675
+only, 40 cycles after the first of the 64 aborts was taken on B and after
+the last, is followed in cycle 5,676 by a CA answer with Byte Count 512 for
+one of the old reads (requester 0208h, tag 6Ah), in the first cycle of the
+new link. Runs with ``--keep-going`` over the offsets of the sweep, on the
+tree before that change, found the same fault after link-downs of one cycle
+with the later sub-requests complete (from 40 cycles on) or pending (from 32
+cycles on), and of two cycles with them answered behind the abort (at 44,
+74, 104, 134, 164 and 230 cycles). The hot reset never showed it in 34
 offsets with the later sub-requests pending and 39 with them answered
 behind. No new read was left unanswered in any of these runs. Those runs
 read ``OCC_TAGS`` as soon as quiescence was reached, and after down events
 within 40 cycles of the first abort 44 to 60 tags were still in use then,
 all of them free when read again later. In ``test_walk_hot_reset``, which
-waits the 512 cycles, every tag was free. ``test_walk_link_down`` and
-``test_walk_sweep`` are listed in ``dv/known_failures.txt``, and
-``test_walk_sweep`` has not been run as a whole.
+waits the 512 cycles, every tag was free.
+
+The second trial passes since ``mkb_tx`` withholds the beat that it placed
+before it saw the down (review finding R40), and so do two-cycle link-downs at
+44, 74, 104, 134, 164 and 230 cycles with the later sub-requests answered
+behind the abort. ``test_walk_link_down`` then failed in its third trial, 80
+cycles after the first abort, on a beat that the bridge offered in the cycle
+in which ``link_up_a`` was low. That was a fault of the shim. The bench
+raises the link again from its test coroutine, which runs after the inputs
+of the cycle are driven, and the shim judged the beat of that cycle by its
+link flag, which was already set for the next cycle. The shim now judges
+each transmit beat by the ``link_up_x`` level driven in its cycle, so such a
+beat counts as sent while the side is down. With that change, all 40 trials
+of ``test_walk_link_down`` pass in 84 s and the 20 of ``test_walk_hot_reset``
+pass, and both are off the known-failure list.
+
+The tests do not reach the fault of review finding R37. On a copy of the
+tree before its fix (commit ``3d56b09``), ``test_walk_hot_reset`` passed
+with all four states, and ``test_walk_link_down`` with ``--keep-going``
+showed only the old answers on the new link, in trials 2, 5, 12, 15, 32 and
+35 (40 and 160 cycles after the first abort), and left no new read
+unanswered. The unit case ``tag_walker_down_race`` of ``mkb_tag`` covers
+that fault.
 
 Header parity tests of reads
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -2402,89 +2434,88 @@ Results
 ~~~~~~~
 
 The figures below were measured with ``scripts/prove.sh`` (``make prove``)
-on a shared 8-core machine at a load average of 20 to 37, with at most two
-proofs at a time. Run times are wall clock and include the Yosys front end,
-so on an idle machine they are shorter. The tracker changed twice during
-these runs. Its completion lanes first gained a register stage for their
-context copies, and then the cycle after an originator link-down was
-treated as down for allocations and records. The tree column gives the
-tree of each result: 1 before both changes, 2 with the register stage only
-and 3 with both, which is this tree.
+on a shared 8-core machine at a load average of about 22, with two proofs
+at a time. Run times are wall clock and include the Yosys front end, so on
+an idle machine they are shorter. The tracker changed several times during
+the proof work. Its completion lanes first gained a register stage for
+their context copies, then the cycle after an originator link-down was
+treated as down for allocations and records, and last the abort walks were
+cleared at an originator link-down. Every result below is from this tree,
+which has all three changes and the entry update that steps each entry
+from its own state. Earlier trees are named where a figure comes from one:
+1 before the changes, 2 with the register stage only and 3 without the
+walker fix.
 
 .. list-table::
    :header-rows: 1
-   :widths: 22 18 7 5 22 6 20
+   :widths: 22 18 7 5 26 22
 
    * - Proof
      - Mode and engine
      - Depth
      - CI
      - Result
-     - Tree
      - Run time
    * - ``mkb_tag_reuse``
      - prove, smtbmc bitwuzla
      - 3
      - yes
      - PASS, successful proof by k-induction
-     - 3
-     - 1,209 s (608 s on tree 2)
+     - 158 s (1,209 s on tree 3 at a load of 35)
    * - ``mkb_tag_once``
-     - bmc, abc bmc3
-     - 18
-     - yes
-     - PASS
+     - prove, smtbmc bitwuzla
      - 3
-     - 252 s
+     - yes
+     - PASS, successful proof by k-induction
+     - 263 s
    * - ``mkb_tag_once_ones``
      - prove, smtbmc bitwuzla
      - 3
      - yes
      - PASS, successful proof by k-induction
-     - 3
-     - 836 s (634 s in a run of its own)
+     - 179 s
+   * - ``mkb_tag_once_walk``
+     - bmc, abc bmc3
+     - 48
+     - yes
+     - PASS (FAIL in step 46 before the walker fix)
+     - 35 s
    * - ``mkb_tag_race``
      - bmc, abc bmc3
      - 21
      - no
      - PASS
-     - 3
-     - 801 s (506 s in ``make prove``)
+     - 170 s
    * - ``mkb_tag_timeout``
      - bmc, abc bmc3
      - 48
      - yes
      - PASS
-     - 3
-     - 337 s
+     - 145 s
    * - ``mkb_tag_flush``
      - bmc, abc bmc3
      - 48
      - yes
      - PASS
-     - 3
-     - 440 s
+     - 170 s
    * - ``mkb_tag_ram_equiv``
      - bmc, abc bmc3
      - 6
      - yes
      - PASS
-     - 3
-     - 15 s
+     - 5 s
    * - ``mkb_tag_ram_equiv_staged``
      - bmc, abc bmc3
      - 10
      - yes
      - PASS
-     - 3
-     - 19 s
+     - 6 s
    * - ``mkb_order_posted``
      - prove, smtbmc yices
      - 8
      - yes
      - PASS, successful proof by k-induction
-     - 3
-     - 8 s
+     - 3 s
 
 Every reach run is a bounded run with ``abc bmc3`` to depth 24 that
 expects its assertion to fail. The step is the one in which the clocked
@@ -2492,70 +2523,70 @@ assertion reports the event, one after the event.
 
 .. list-table::
    :header-rows: 1
-   :widths: 30 8 8 20 8 26
+   :widths: 34 10 10 20 26
 
    * - Reach run
      - CI
      - Step
      - Result
-     - Tree
      - Run time
    * - ``mkb_tag_cover_reuse``
-     - yes
+     - no
      - 11
      - reached
-     - 3
-     - 44 s
+     - 40 s
    * - ``mkb_tag_cover_data``
-     - yes
+     - no
      - 16
      - reached
-     - 3
-     - 169 s
+     - 77 s
    * - ``mkb_tag_cover_fail``
-     - yes
-     - 10
+     - no
+     - 13
      - reached
-     - 3
-     - 40 s
+     - 32 s
    * - ``mkb_tag_cover_flush``
-     - yes
-     - 10
+     - no
+     - 13
      - reached
-     - 3
-     - 40 s
+     - 42 s
    * - ``mkb_tag_cover_drop``
-     - yes
-     - 10
+     - no
+     - 13
      - reached
-     - 3
-     - 44 s
+     - 30 s
    * - ``mkb_tag_cover_notag``
-     - yes
+     - no
      - 3
      - reached
-     - 3
-     - 38 s
+     - 33 s
    * - ``mkb_tag_cover_race``
-     - yes
-     - 15
+     - no
+     - 16
      - reached
-     - 3
-     - 166 s
+     - 91 s
    * - ``mkb_tag_cover_timeout``
-     - yes
-     - 10
+     - no
+     - 13
      - reached
-     - 3
-     - 39 s
+     - 37 s
    * - ``mkb_tag_cover_cancel``
-     - yes
+     - no
      - 6
      - reached
-     - 3
-     - 48 s
+     - 36 s
 
-``make prove`` runs all of the above, and on tree 3 it passes: 17 proofs
+The failure, flush, drop and timeout records are reached 3 steps later on
+this tree than on tree 3 (step 10), and a record after a rejected final
+completion one step later (step 15). The harness of tree 3 gives the same
+steps on this tree, so the change comes from the tracker.
+
+``make prove`` runs all of the above, and on this tree it passes: all 19
+proofs passed and none failed in 13 minutes of wall time with
+``PROVE_JOBS=2``. On the tree before the new entry update, with the walker
+fix, all 19 passed as well, in 14 minutes.
+
+On tree 3 ``make prove`` passed as well: 17 proofs
 passed and none failed in 638 s of wall time with ``PROVE_JOBS=3`` on the
 8-core machine at a load of about 10. The times in that run were 241 s for
 reuse, 142 s for once, 176 s for timeout, 232 s for flush, 506 s for race
@@ -2575,20 +2606,24 @@ timeout in 742 s, flush in 610 s, the two RAM model checks in 22 s and
 29 s, the ordering proof in 16 s and the nine cover runs in 71 s to 309 s,
 each reached at the step in the table.
 
-On the final tree, with the splitter's drop of an open chain at a down
+Later on tree 3, with the splitter's drop of an open chain at a down
 event in the harness and ``flush_busy`` covering the first cycle of a flush
 pass, ``make prove`` ran with ``PROVE_JOBS=3`` pinned to three cores that
 were shared with a layout and simulations. All 18 proofs passed in about
-13 minutes of wall time: reuse in 498 s, once in 196 s, once in all-ones
+13 minutes of wall time: reuse in 498 s, the bounded once run in 196 s, once in all-ones
 mode in 465 s, race in 574 s, timeout in 262 s, flush in 211 s, the two RAM
 model checks in 18 s and 26 s, the ordering proof in 8 s and the nine cover
 runs in 43 s to 193 s, each reached.
 
 ``make prove-ci`` runs the proofs of ``formal/ci.txt`` two at a time:
-reuse, once in both modes, timeout, flush, the two RAM model checks and the
-ordering proof. The nine cover runs are left to ``make prove``. Pinned to
-two otherwise idle cores, the CI set passed in 166 s of wall time, with
-reuse in 95 s and once in all-ones mode in 93 s.
+reuse, once in both modes, the stale walk replay, timeout, flush, the two
+RAM model checks and the ordering proof. The nine cover runs and the race
+proof are left to ``make prove``. On the tree with the walker fix, before
+the new entry update, the CI set passed in 13 minutes of wall time at a
+load of about 25, not pinned: reuse in 169 s, once
+in 339 s, once in all-ones mode in 189 s, the replay in 34 s, timeout in
+242 s, flush in 224 s and the other three in 4 s to 7 s. On tree 3, pinned
+to two otherwise idle cores, the CI set of then passed in 166 s.
 
 The induction step of ``mkb_tag_reuse`` did not finish in 25 minutes with
 yices, and ``abc pdr`` did not converge in 10 minutes. With bitwuzla it
@@ -2603,14 +2638,19 @@ induction alone comes without a trace from reset.
 Two planted faults, each in a copy of ``mkb_tag_entry.v``, show that the
 once proofs can fail. In the first, a timed-out entry stays failed in
 quarantine when the emitter picks it, so its read is answered twice.
-``mkb_tag_once`` fails at step 13 on ``once_slot`` and ``once_drop`` in
+The bounded ``mkb_tag_once`` run of tree 3 fails at step 13 on
+``once_slot`` and ``once_drop`` in
 111 s, and the induction step of ``mkb_tag_once_ones`` fails on
 ``inv_read`` in 222 s. In the second, the flush pass frees a pending entry
-without an answer. ``mkb_tag_once`` fails at step 14 on ``once_owed`` in
+without an answer. That run fails at step 14 on ``once_owed`` in
 110 s, and the induction step of ``mkb_tag_once_ones`` fails on
 ``once_inv_none`` in 180 s. The ``mkb_tag_once_ones`` runs were induction
 steps alone, which sby reports as UNKNOWN and ``scripts/prove.sh`` counts as
-a failure.
+a failure. On this tree, a copy of ``mkb_tag_emit.v`` that also queues an
+abort walk after a data record makes the induction step of the
+completer-abort ``mkb_tag_once`` fail in 60 s on ``abort_inv_queue`` and
+``abort_inv_before``, and the walker as it was before its fix fails it on
+``abort_inv_down`` (see `Stale abort walk`_).
 
 On tree 1, ``mkb_tag_race`` with the SECDED context copies and ``abc
 bmc3`` passed step 17 after 486 s of solver time, against 164 s with the

@@ -725,29 +725,19 @@ synthesis, so the units stay apart and their cells can be counted, and times
 the netlist at the slow corner with every path across units. The timing report
 adds one line per top-level instance with its leaf cells.
 
-The last run was made on the tree before the tracker's per-entry steps, and
-``make synth-top`` has not been run since. It took 5,535 s of synthesis on
-one core. The design had 978,826 cells, and 3,595 endpoints failed with
--294.6 ps worst setup slack and -562,400.1 ps TNS. Every failing endpoint
-was inside one of the two tracker instances (1,805 in ``u_tag_a2b``, 1,790
-in ``u_tag_b2a``), on paths from the completion lanes (``u_lanes``) into the
-freed, state and flushed flags of the tracker. They ended where the failing
-paths of the tracker's unit run before the per-entry steps ended. The
-hierarchical flow keeps every submodule of the tracker apart
-as well, so mapping cannot optimize across ``u_lanes`` and ``u_state``, and
-these paths lost about 250 ps more than in the flat unit run. With the
-per-entry steps, a lane's late state only selects among results that
-``u_state`` works out in advance, and paths from the lanes have +656.8 ps
-in the flat unit run. Whether the trackers now meet the clock in the whole
-design has not been measured.
-
-No path between units fails. Every register data pin outside the two
-trackers has at least 247.7 ps of slack, the worst one being
-``out_dead_reg`` of ``u_cplbuf_a2b.u_emit``. The read admission path of
-the posted buffer, which had +127.3 ps in the run before, now has more than
-200 ps. This listing was made with OpenSTA on the netlist of this run,
-outside ``make synth-top``, and it covers register data pins, not macro
-pins or output ports.
+The last run was made on the tree in which every tracker entry has its own
+step logic, before the transmit change of review finding R40 (``mkb_tx``
+withholds the beat placed before it saw a down), which is the only RTL
+change since. It took 3,176 s of synthesis on a loaded machine. The design
+has 1,032,428 cells and meets the 2.5 ns clock with +233.4 ps worst setup
+slack, TNS 0 and no failing endpoint. The worst path runs inside
+``u_tag_b2a``, from ``state_reg`` through the emitter's pick and its decode
+into the entry steps and ``freed_reg``, as in the tracker's own run. The
+hierarchical flow keeps the tracker's submodules apart and costs that path
+about 280 ps against the flat unit run. The cell count is above the
+architecture's estimate of about 900,000 cells for the whole bridge, mainly
+because each tracker instance grew to about 151,000 cells with its per-entry
+step logic.
 
 .. list-table:: Cells per instance
    :header-rows: 1
@@ -756,39 +746,39 @@ pins or output ports.
    * - Instance
      - Cells
    * - u_rx_a, u_rx_b
-     - 49,187, 48,819
+     - 46,075, 46,138
    * - u_xlat_a, u_xlat_b
-     - 24,621, 24,548
+     - 24,550, 24,509
    * - u_pbuf_a2b, u_pbuf_b2a
-     - 59,453, 59,628
+     - 59,296, 59,931
    * - u_split_a2b, u_split_b2a
-     - 12,210, 12,229
+     - 12,149, 12,208
    * - u_tag_a2b, u_tag_b2a
-     - 119,613, 119,679
+     - 150,823, 150,851
    * - u_cplbuf_a2b, u_cplbuf_b2a
-     - 81,410, 82,180
+     - 81,497, 81,784
    * - u_edit_a, u_edit_b
-     - 5,939, 5,952
+     - 5,954, 5,961
    * - u_order_a, u_order_b
-     - 30,080, 30,456
+     - 30,518, 30,764
    * - u_tx_a, u_tx_b
-     - 55,022, 55,959
+     - 55,697, 54,614
    * - u_err_a, u_err_b
-     - 2,222, 2,222
+     - 2,359, 2,359
    * - u_db_a, u_db_b
-     - 27,105, 27,484
+     - 26,512, 26,909
    * - u_cfg
-     - 41,085
+     - 39,290
    * - top-level glue
-     - 1,723
+     - 1,680
 
-The run before it, on the tree before the old-link error and splitter
-changes, gave 973,083 cells and -226.5 ps at 3,563 endpoints, all inside
-the trackers as well.
-Two earlier runs, on trees before the error, doorbell and containment
-units were complete, failed only on the read admission path of the posted
-buffer (-289.0 ps, then -18.2 ps). That path was cut in ``mkb_tx`` since,
-and it passes in the run above.
+The run before it, on the tree before the per-entry step logic, gave
+978,826 cells and -294.6 ps at 3,595 endpoints, every one inside the two
+trackers, on paths from the completion lanes into the freed, state and
+flushed flags. No path between units failed then either. Earlier runs, on
+trees before the error, doorbell and containment units were complete,
+failed only on the read admission path of the posted buffer (-289.0 ps,
+then -18.2 ps). That path was cut in ``mkb_tx`` since.
 
 Netlist simulation
 ------------------

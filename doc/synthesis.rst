@@ -714,8 +714,35 @@ in detailed routing, so that the machine would not run out of memory as it
 did in the ``mkb_cfg`` attempt, and the output stage went on alone. The
 other three then resume one at a time from their global routes, running
 the flow's ``route`` and ``finish`` stages on the same work area followed
-by ``scripts/pnr_report.sh``. The output stage router settled at about
-5 GB.
+by ``scripts/pnr_report.sh``.
+
+.. list-table:: Completion buffer part layouts, slack and TNS in picoseconds
+   :header-rows: 1
+   :widths: 16 9 10 7 14 14 15 15
+
+   * - Part
+     - Cells
+     - Utilization
+     - DRC
+     - Setup WC (WNS, TNS)
+     - Hold WC (WNS, TNS)
+     - Setup BC (WNS, TNS)
+     - Hold BC (WNS, TNS)
+   * - mkb_cplbuf_out
+     - 7,713
+     - 42 %
+     - 0
+     - +281.0, 0.0
+     - +40.3, 0.0
+     - +1161.9, 0.0
+     - +3.6, 0.0
+
+The output stage layout was made with ``make pnr UNIT=mkb_cplbuf_out`` and
+took 7,770 s, of which detailed routing took 62 minutes. The first
+iteration of the router left 2,876 violations, which the later iterations
+cleared, and the router peaked at 6.7 GB. Its cells take 6,622 um2. The fill, column and emitter have no
+routed result yet, so ``mkb_cplbuf`` as a whole does not yet meet the
+layout requirement.
 
 Whole design
 ------------

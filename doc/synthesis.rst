@@ -1132,7 +1132,7 @@ model.
        ``u_sweep.index_reg``, ``u_lanes``, ``visit_valid``, ``visit_tag``
        and ``cm_tag`` inside the unit
    * - mkb_tx
-     - this tree
+     - earlier
      - passed, 28 outputs checked
      - passed, 73,698 checks (built in 149 s)
    * - mkb_cfg
@@ -1219,7 +1219,9 @@ the testbench.
 
 The ``mkb_tag`` row comes from an earlier run of the same script on a
 netlist of the tracker before its per-entry steps, and it has not been
-repeated on this tree. ``make netlist-check`` has not been run on every
+repeated on this tree. The ``mkb_tx`` row was measured on the tree just
+before ``mkb_tx_pack`` withheld the beat placed before a link-down, which
+changes the transmit valid, so it is one change behind. ``make netlist-check`` has not been run on every
 unit in one pass, and it fails as long as any unit testbench cannot run on
 its netlist.
 

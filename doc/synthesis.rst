@@ -1047,8 +1047,9 @@ and a half on the shared cores. The top-level test with the netlist of
 ``mkb_cplbuf`` or ``mkb_tag`` in place has no result. A ``make netlist-top
 GLS_UNITS=mkb_cplbuf`` run was started, and its build was stopped after
 80 minutes, with 5 of about 490 C++ files compiled, when newer changes of
-other units were taken into the tree. A second run on this tree had not
-finished when this was written. The ``mkb_pbuf``
+other units were taken into the tree. A second run, built on the tree just
+before the last ``mkb_tx_pack`` change, had not finished when this was
+written. The ``mkb_pbuf``
 netlist was synthesized before the old-link error change of that unit. The ``mkb_tx`` netlist was
 synthesized before ``mkb_tx`` counted the writes that a link-down finds in
 its queue, so that row is one change behind. ``mkb_tag`` (117,671 cells)

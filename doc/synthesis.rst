@@ -1133,9 +1133,11 @@ model.
        ``u_sweep.index_reg``, ``u_lanes``, ``visit_valid``, ``visit_tag``
        and ``cm_tag`` inside the unit
    * - mkb_tx
-     - earlier
+     - this tree
      - passed, 28 outputs checked
-     - passed, 73,698 checks (built in 149 s)
+     - failed, does not build, because the testbench reads
+       ``u_pack.out_valid_reg`` inside the unit (on the tree before the
+       last ``mkb_tx_pack`` change it passed, 73,698 checks)
    * - mkb_cfg
      - this tree
      - passed, 60 outputs checked (APB ready and error among them)
@@ -1153,8 +1155,8 @@ not use and touch none of their files. ``mkb_err``, ``mkb_cfg`` and
 The netlists had the cell
 counts and slack of the table below. Every one of these units leaves reset
 from X with every control output known. The unit testbench ran on the
-netlists of ``mkb_rx``, ``mkb_xlat``, ``mkb_edit``, ``mkb_db``, ``mkb_err``,
-``mkb_cfg`` and ``mkb_tx``, with ``dv/gls/asap7_dff.v`` in place of the library's
+netlists of ``mkb_rx``, ``mkb_xlat``, ``mkb_edit``, ``mkb_db``, ``mkb_err``
+and ``mkb_cfg``, with ``dv/gls/asap7_dff.v`` in place of the library's
 flip-flops, and passed. The testbenches of the other units reach inside
 the unit, so they cannot be built against a flat netlist, and the target
 fails on them.
@@ -1214,15 +1216,13 @@ the testbench.
      - +1034.3
      - not logged
    * - mkb_tx
-     - 54,413
-     - +689.0
-     - not logged
+     - 54,880
+     - +784.0
+     - 120 s
 
 The ``mkb_tag`` row comes from an earlier run of the same script on a
 netlist of the tracker before its per-entry steps, and it has not been
-repeated on this tree. The ``mkb_tx`` row was measured on the tree just
-before ``mkb_tx_pack`` withheld the beat placed before a link-down, which
-changes the transmit valid, so it is one change behind. ``make netlist-check`` has not been run on every
+repeated on this tree. ``make netlist-check`` has not been run on every
 unit in one pass, and it fails as long as any unit testbench cannot run on
 its netlist.
 
@@ -1250,7 +1250,7 @@ The following has not been run, so its results are not known:
   the parts table (see Completion buffer by parts)
 * netlist simulation of the whole design, the top-level smoke test with the
   netlist of ``mkb_cplbuf`` (started, not finished) or ``mkb_tag`` in place, and the unit testbenches of ``mkb_tag``,
-  ``mkb_cplbuf``, ``mkb_order``, ``mkb_pbuf`` and ``mkb_split`` on their
-  netlists, which read signals inside the unit (see Netlist
+  ``mkb_cplbuf``, ``mkb_order``, ``mkb_pbuf``, ``mkb_split`` and ``mkb_tx``
+  on their netlists, which read signals inside the unit (see Netlist
   simulation)
 * the reset run from X on the tracker netlist with its per-entry steps

@@ -666,10 +666,11 @@ where ``make synth`` times the whole path.
 
 The fill, column and output stage layouts were started with ``make pnr
 UNIT=<part>`` and two flow threads each, on this tree and at the same
-time, on a heavily loaded machine. The emitter followed later. Every part
-got through synthesis, floorplan, placement, clock tree synthesis and
-global routing. The macro placement of the floorplan stage alone took up to
-25 minutes on the shared cores.
+time, on a heavily loaded machine. They got through synthesis, floorplan,
+placement, clock tree synthesis and global routing. The macro placement of
+the floorplan stage alone took up to 25 minutes on the shared cores. The
+emitter was started later as the flow's stages from synthesis to placement
+on its own work area, with the same configuration.
 
 .. list-table:: Part layouts up to global routing, slack in picoseconds
    :header-rows: 1
@@ -712,9 +713,10 @@ its first iteration and that of the output stage to 4.9 GB, while the
 machine had less than 4 GB left. The column and fill layouts were stopped
 in detailed routing, so that the machine would not run out of memory as it
 did in the ``mkb_cfg`` attempt, and the output stage went on alone. The
-other three then resume one at a time from their global routes, running
-the flow's ``route`` and ``finish`` stages on the same work area followed
-by ``scripts/pnr_report.sh``.
+fill and the column then resume one at a time from their global routes and
+the emitter from its placement, each running the flow's remaining stages
+on the same work area followed by ``scripts/pnr_report.sh``, so their
+results will come from flow stages rather than one ``make pnr`` call.
 
 .. list-table:: Completion buffer part layouts, slack and TNS in picoseconds
    :header-rows: 1
@@ -740,9 +742,9 @@ by ``scripts/pnr_report.sh``.
 The output stage layout was made with ``make pnr UNIT=mkb_cplbuf_out`` and
 took 7,770 s, of which detailed routing took 62 minutes. The first
 iteration of the router left 2,876 violations, which the later iterations
-cleared, and the router peaked at 6.7 GB. Its cells take 6,622 um2. The fill, column and emitter have no
-routed result yet, so ``mkb_cplbuf`` as a whole does not yet meet the
-layout requirement.
+cleared, and the router peaked at 6.7 GB. Its cells take 6,622 um2. The
+fill, column and emitter have no routed result yet, so ``mkb_cplbuf`` as a
+whole does not yet meet the layout requirement.
 
 Whole design
 ------------

@@ -564,8 +564,9 @@ attempt, timed with those budgets and without repair, leaves 12 endpoints
 short of hold at the slow corner (worst -37.4 ps) and 15 at the fast corner
 (worst -28.0 ps).
 
-The third ``make pnr UNIT=mkb_cfg`` attempt, with these budgets and 24 %
-utilization on this tree and four flow threads, passed synthesis,
+The third ``make pnr UNIT=mkb_cfg`` attempt, with these budgets, 24 %
+utilization and four flow threads, on the tree before the last changes to
+``mkb_cfg``, passed synthesis,
 floorplan, placement and clock tree synthesis. Hold repair found 14
 endpoints short of hold and inserted 22 buffers (8,510 in the second
 attempt), and no setup violation was found. The design area after clock

@@ -564,8 +564,9 @@ attempt, timed with those budgets and without repair, leaves 12 endpoints
 short of hold at the slow corner (worst -37.4 ps) and 15 at the fast corner
 (worst -28.0 ps).
 
-The third ``make pnr UNIT=mkb_cfg`` attempt, with these budgets and 24 %
-utilization on this tree and four flow threads, passed synthesis,
+The third ``make pnr UNIT=mkb_cfg`` attempt, with these budgets, 24 %
+utilization and four flow threads, on the tree before the last changes to
+``mkb_cfg``, passed synthesis,
 floorplan, placement and clock tree synthesis. Hold repair found 14
 endpoints short of hold and inserted 22 buffers (8,510 in the second
 attempt), and no setup violation was found. The design area after clock
@@ -666,10 +667,11 @@ where ``make synth`` times the whole path.
 
 The fill, column and output stage layouts were started with ``make pnr
 UNIT=<part>`` and two flow threads each, on this tree and at the same
-time, on a heavily loaded machine. The emitter followed later. Every part
-got through synthesis, floorplan, placement, clock tree synthesis and
-global routing. The macro placement of the floorplan stage alone took up to
-25 minutes on the shared cores.
+time, on a heavily loaded machine. They got through synthesis, floorplan,
+placement, clock tree synthesis and global routing. The macro placement of
+the floorplan stage alone took up to 25 minutes on the shared cores. The
+emitter was started later as the flow's stages from synthesis to placement
+on its own work area, with the same configuration.
 
 .. list-table:: Part layouts up to global routing, slack in picoseconds
    :header-rows: 1
@@ -712,10 +714,38 @@ its first iteration and that of the output stage to 4.9 GB, while the
 machine had less than 4 GB left. The column and fill layouts were stopped
 in detailed routing, so that the machine would not run out of memory as it
 did in the ``mkb_cfg`` attempt, and the output stage went on alone. The
-other three then resume one at a time from their global routes, running
-the flow's ``route`` and ``finish`` stages on the same work area followed
-by ``scripts/pnr_report.sh``. The output stage router settled at about
-5 GB.
+fill and the column then resume one at a time from their global routes and
+the emitter from its placement, each running the flow's remaining stages
+on the same work area followed by ``scripts/pnr_report.sh``, so their
+results will come from flow stages rather than one ``make pnr`` call.
+
+.. list-table:: Completion buffer part layouts, slack and TNS in picoseconds
+   :header-rows: 1
+   :widths: 16 9 10 7 14 14 15 15
+
+   * - Part
+     - Cells
+     - Utilization
+     - DRC
+     - Setup WC (WNS, TNS)
+     - Hold WC (WNS, TNS)
+     - Setup BC (WNS, TNS)
+     - Hold BC (WNS, TNS)
+   * - mkb_cplbuf_out
+     - 7,713
+     - 42 %
+     - 0
+     - +281.0, 0.0
+     - +40.3, 0.0
+     - +1161.9, 0.0
+     - +3.6, 0.0
+
+The output stage layout was made with ``make pnr UNIT=mkb_cplbuf_out`` and
+took 7,770 s, of which detailed routing took 62 minutes. The first
+iteration of the router left 2,876 violations, which the later iterations
+cleared, and the router peaked at 6.7 GB. Its cells take 6,622 um2. The
+fill, column and emitter have no routed result yet, so ``mkb_cplbuf`` as a
+whole does not yet meet the layout requirement.
 
 Whole design
 ------------
@@ -1010,8 +1040,9 @@ and a half on the shared cores. The top-level test with the netlist of
 ``mkb_cplbuf`` or ``mkb_tag`` in place has no result. A ``make netlist-top
 GLS_UNITS=mkb_cplbuf`` run was started, and its build was stopped after
 80 minutes, with 5 of about 490 C++ files compiled, when newer changes of
-other units were taken into the tree. A second run on this tree had not
-finished when this was written. The ``mkb_pbuf``
+other units were taken into the tree. A second run, built on the tree just
+before the last ``mkb_tx_pack`` change, had not finished when this was
+written. The ``mkb_pbuf``
 netlist was synthesized before the old-link error change of that unit. The ``mkb_tx`` netlist was
 synthesized before ``mkb_tx`` counted the writes that a link-down finds in
 its queue, so that row is one change behind. ``mkb_tag`` (117,671 cells)
@@ -1097,7 +1128,9 @@ model.
    * - mkb_tx
      - this tree
      - passed, 28 outputs checked
-     - passed, 73,698 checks (built in 149 s)
+     - failed, does not build, because the testbench reads
+       ``u_pack.out_valid_reg`` inside the unit (on the tree before the
+       last ``mkb_tx_pack`` change it passed, 73,698 checks)
    * - mkb_cfg
      - this tree
      - passed, 60 outputs checked (APB ready and error among them)
@@ -1115,8 +1148,8 @@ not use and touch none of their files. ``mkb_err``, ``mkb_cfg`` and
 The netlists had the cell
 counts and slack of the table below. Every one of these units leaves reset
 from X with every control output known. The unit testbench ran on the
-netlists of ``mkb_rx``, ``mkb_xlat``, ``mkb_edit``, ``mkb_db``, ``mkb_err``,
-``mkb_cfg`` and ``mkb_tx``, with ``dv/gls/asap7_dff.v`` in place of the library's
+netlists of ``mkb_rx``, ``mkb_xlat``, ``mkb_edit``, ``mkb_db``, ``mkb_err``
+and ``mkb_cfg``, with ``dv/gls/asap7_dff.v`` in place of the library's
 flip-flops, and passed. The testbenches of the other units reach inside
 the unit, so they cannot be built against a flat netlist, and the target
 fails on them.
@@ -1176,9 +1209,9 @@ the testbench.
      - +1034.3
      - not logged
    * - mkb_tx
-     - 54,413
-     - +689.0
-     - not logged
+     - 54,880
+     - +784.0
+     - 120 s
 
 The ``mkb_tag`` row comes from an earlier run of the same script on a
 netlist of the tracker before its per-entry steps, and it has not been
@@ -1210,7 +1243,7 @@ The following has not been run, so its results are not known:
   the parts table (see Completion buffer by parts)
 * netlist simulation of the whole design, the top-level smoke test with the
   netlist of ``mkb_cplbuf`` (started, not finished) or ``mkb_tag`` in place, and the unit testbenches of ``mkb_tag``,
-  ``mkb_cplbuf``, ``mkb_order``, ``mkb_pbuf`` and ``mkb_split`` on their
-  netlists, which read signals inside the unit (see Netlist
+  ``mkb_cplbuf``, ``mkb_order``, ``mkb_pbuf``, ``mkb_split`` and ``mkb_tx``
+  on their netlists, which read signals inside the unit (see Netlist
   simulation)
 * the reset run from X on the tracker netlist with its per-entry steps

@@ -184,13 +184,14 @@ The simulation figures below come from the top-level tests on this tree.
 | Timed-out read, 300 reads to a silent peer, from arrival to answer | between the timeout and the timeout plus 2 us | at 10 us: 169 cycles after the timeout at the earliest, 453 cycles before the end of the window at the latest; at 20 us: 127 and 499 cycles | `make test` (top/read_waits_for_tags) |
 | Cells per unit instance | 60,000 or fewer | within for every unit but `mkb_cplbuf` (76,465, laid out by its parts of 5,298 to 21,941 cells) and `mkb_tag` (138,418 at 256 tags; 46,532 at the 64 tags of its layout configuration), table in `doc/synthesis.rst` | `make synth` |
 | Worst setup slack per unit, slow corner, 2.5 ns, unplaced netlist | 0 ps or more | +254.3 ps (`mkb_cplbuf`) to +1,288.2 ps (`mkb_db`) for every unit; `mkb_tag` has +514.5 ps at 256 tags with one step logic per entry | `make synth` |
-| Worst setup slack of the whole design, slow corner, 2.5 ns, unplaced netlist | 0 ps or more | -294.6 ps at 3,595 endpoints, all inside the two tracker instances; no path between units fails, and every register outside the trackers has at least +247.7 ps; 978,826 cells | `make synth-top` |
+| Worst setup slack of the whole design, slow corner, 2.5 ns, unplaced netlist | 0 ps or more | +233.4 ps, no failing endpoint, 1,032,428 cells; worst path inside a tracker instance; on the tree before the transmit fix of review finding R40 | `make synth-top` |
 | Layout of `mkb_err`, routed, both corners | no violation, no negative slack | 0 DRC violations; setup +858.5 ps (slow), +1,390.7 ps (fast); hold +8.9 ps (slow), +51.5 ps (fast); on the tree before the AER changes | `make pnr UNIT=mkb_err` |
 | Layout of `mkb_edit`, routed, both corners | no violation, no negative slack | 0 DRC violations; setup +1,156.4 ps (slow), +1,331.3 ps (fast); hold +33.7 ps (slow), +50.8 ps (fast) | `make pnr UNIT=mkb_edit` |
 | Layout of `mkb_split`, routed, both corners | no violation, no negative slack | 0 DRC violations; setup +612.4 ps (slow), +1,074.3 ps (fast); hold +31.7 ps (slow), +2.4 ps (fast); on the tree before its read queue gained SECDED | `make pnr UNIT=mkb_split` |
 | Layout of `mkb_xlat`, routed, both corners | no violation, no negative slack | 0 DRC violations; setup +554.5 ps (slow), +1,063.6 ps (fast); hold +11.7 ps (slow), +33.9 ps (fast); on the tree before its function reset was registered | `make pnr UNIT=mkb_xlat` |
 | Layout of `mkb_db`, routed, both corners | no violation, no negative slack | 0 DRC violations; setup +688.3 ps (slow), +1,311.0 ps (fast); hold +36.8 ps (slow), +50.9 ps (fast) | `make pnr UNIT=mkb_db` |
 | Layout of `mkb_order`, routed, both corners | no violation, no negative slack | 0 DRC violations; setup +276.0 ps (slow), +1,123.3 ps (fast); hold +43.6 ps (slow), +9.6 ps (fast); ports timed from the unit's own clock tree | stages of `make pnr UNIT=mkb_order`, run in two parts |
+| Layout of the `mkb_cplbuf` output stage, routed, both corners | no violation, no negative slack | `mkb_cplbuf_out`, 7,713 cells: 0 DRC violations; setup +281.0 ps (slow), +1,161.9 ps (fast); hold +40.3 ps (slow), +3.6 ps (fast); the fill, column and emitter parts have no routed result | `make pnr UNIT=mkb_cplbuf_out` |
 | Tracker proofs at 8 tags | pass | 19 of 19 pass on the final tracker in about 13 minutes (two at a time): reuse by k-induction, exactly-once by k-induction in completer-abort mode (reads of up to 8 sub-requests) and in all-ones mode, the stale abort walk replay (depth 48, which fails on the tracker before its walker fix), race (depth 21), timeout liveness and flush (depth 48), two RAM model checks and nine cover points, each reached | `make prove`, `make prove-ci` |
 | Ordering proof of `mkb_order` | pass | a posted write at the head leaves within four cycles with credits, k-induction at depth 8 | `make prove-ci` |
 | Mutants | killed, at most two waived | 104 rows in one pass on this tree: 93 killed, 9 proved equivalent by a tool (eqy, a miter from reset, or induction on a miter), 2 waived with their reasons (M08, M106), 0 survived, 0 errors | `make mutants` (in CI) |
@@ -203,11 +204,11 @@ The simulation figures below come from the top-level tests on this tree.
 
 Design faults and weaknesses found and not fixed yet:
 
-- The counter unit tells an old-link error of the splitter from the
-  others by its fixed event and log source numbers (3 and 2), which follow
-  the order of the event lists in `mkb_top`. Reordering those lists would
-  break it without a failing check, because the gating of old-link errors
-  in `mkb_cfg_count` and `mkb_err` has no bound assertion.
+- After a link-down of one or two cycles with a TLP of several beats open
+  on the transmit wire, the nullified beat that closes it (an end without a
+  start) is offered in the first or second cycle of the next link, as
+  `doc/interface.rst` states. No test covers it. Abandoning the open TLP at
+  the down, without a closing beat, would close it.
 - A header parity or payload ECC error of a posted write of the old link
   that leaves the posted buffer after the function reset is reported by
   the new function, as the specification states. Only UR, CA, BAR0 drops
@@ -218,53 +219,37 @@ Design faults and weaknesses found and not fixed yet:
   An uncorrectable chain link is not followed and holds the later
   sub-requests of its read until a flush or reset. Both are specified and
   counted as uncorrectable internal errors.
-- The abort walker of the tracker follows chain links, and a link can name
-  a tag that was cancelled and released. By a reading of the RTL, a short
-  originator link-down while abort walks are queued (the walker can lag
-  about 85 cycles) lets a stale walk cancel or orphan a tag handed out
-  again to a new read within that time, and that read is then never
-  answered by the bridge and ends by its requester's own timeout. No data
-  is corrupted. No test or proof drives the case, and the soak trace of
-  seed 18 (80 walker steps) never reached such a tag. Clearing the abort
-  queue and the walk in the down cycle would close it and was not made.
+- Two reads through a tag multiplexer remain inside the tracker's one-cycle
+  state loop (the emitter's follow tag and the completion lanes' state
+  read). The tracker meets the clock with +514.5 ps at 256 tags, and either
+  read is the first to move a cycle earlier should that margin be lost.
 
-Test faults and soak findings:
+Test faults and weaknesses:
 
-- On seed 15 the reference model took a completion that met its read's
-  timeout as lost once the completer-abort answer arrived, and expected
-  its tag in quarantine and a `CPL_UNEXP`. The answer names only the
-  sub-request that failed first, so for a later sub-request it shows
-  neither outcome. The model now accepts both, and
-  `top/soak_seed_15_round_2` (in `make regress`) passes.
-- On seed 18 side B's host sends two 256-byte writes 3 and 6 cycles after
-  the configuration write that raises its MPS, before that write has
-  completed. The bridge checks them against the old MPS and drops them as
-  malformed, which the specification allows for a TLP received while the
-  write is in flight. The soak stimulus and the model apply the new MPS as
-  soon as the write arrives, so `top/soak_seed_18_round_8` is a known
-  failure of the testbench. The stimulus must size writes from the MPS in
-  force until the write's completion returns. The same seed showed a fault
-  of the model, now fixed: it accepted a completion for an orphaned read up
-  to the end of the timeout window, where the tracker may already have
-  quarantined the tag and counts the completion as unexpected.
-- The soak on seed 8 found a design fault, now fixed: writes that
-  `mkb_tx` had taken toward a side but not started on its link were
-  discarded at its link-down without a `PEER_DROP` count. The replay
-  `top/soak_seed_8_round_8` (in `make regress`) passes with the fix.
+- `top/walk_sweep` (in `make regress` only) is listed in
+  `dv/known_failures.txt`. It has not been run as a whole since the
+  transmit fix of review finding R40 and the shim change that counts a
+  beat offered while `link_up` is low as not sent.
+- The top-level walker tests (`dv/tests/test_walk_race.py`) do not reach
+  the abort walker fault of review finding R37 on the tree before its fix.
+  That fault is shown by the `mkb_tag` unit case `tag_walker_down_race`,
+  by the bound check `a_walk_chain` and by the pinned proof replay
+  `mkb_tag_once_walk`, each of which fails without the fix.
+- The exactly-once proof in completer-abort mode closes by k-induction, but
+  a run from reset reaches the stale walk case only through the pinned
+  replay. The other tracker proofs limit reads to three sub-requests.
+- The `mkb_tag` unit testbench makes 205,315 checks on seed 1 in the
+  counting build of `make test` and 216,774 in a build without counting.
+  Both pass, and the cause of the difference has not been looked into.
 - The reference model accepts a completion that enters more than 64
   cycles before the earliest cycle its read can fail, and keeps a dropped
   posted write's log entry open until 64 cycles after the writes ahead of
   it have left. Both margins are the testbench's assumptions, not figures
   of the specification.
-- The two soak failures listed before were faults of the reference
-  model, and both are fixed. On seed 4 the model took the completer-abort
-  answer of a read as the loss of a completion that had already completed
-  a later sub-request, and expected that tag in quarantine, while the abort
-  frees a complete sub-request at once (`top/soak_seed_4_round_3` passes).
-  On seed 11 the model logged a posted write dropped as an Unsupported
-  Request when it arrived. The bridge logs it when the write leaves the posted buffer
-  behind the writes ahead of it, so the completer abort of a read that
-  arrived four cycles later is rightly the first entry of side B's log.
+- Earlier soak findings on seeds 4, 8, 11, 15 and 18 are fixed (one design
+  fault, four faults of the model, and on seed 18 a stimulus that sized
+  writes by an MPS not yet in force). Their replays pass in `make regress`,
+  and `doc/verification.rst` describes them.
 
 Gaps that the specification states:
 
@@ -282,94 +267,77 @@ Gaps that the specification states:
   while a posted write waits for space behind nullified writes, while a
   column queue of the completion buffer is nearly full, and while the old
   link's requests are committed after a down event (at most 512 cycles).
-- Only UR and CA are handled as Advisory Non-Fatal Errors. Signaled System
-  Error is not implemented.
+- Only UR and CA are handled as Advisory Non-Fatal Errors.
 - The tracker logs at most four unexpected completions of a burst. Every one
   is counted. Tracker RAM and read-queue record errors are counted but not
   written to the error logs.
 
 Budgets and flows not met or not run:
 
-- The exactly-once proof of the tracker in completer-abort mode
-  (`mkb_tag_once`) is bounded at depth 18, short of the 69 steps of a
-  whole tag life at the proofs' timebase, and its induction does not close
-  in that mode. In all-ones mode it is proved by k-induction. So the abort
-  walker case above is not covered by a proof.
 - Cells per unit (`make synth`): `mkb_cplbuf` has 76,465 cells, above the
-  60,000 budget, after its second rework (queues, staging and delay in
-  register-file macros). It meets the clock with +254.3 ps. The next steps
-  are in `doc/synthesis.rst`. `mkb_tag` has 117,671 cells at 256 tags.
-  It met the clock with +87.9 ps once the corrected words of its
-  completion lanes were registered, and misses it by 49.1 ps (434
-  endpoints, from `state_reg` through the entry steps into `state_reg`,
-  `freed_reg` and `flushed_reg`) since its hot-reset change of allocations
-  and emitter records, after two attempts at these paths. At the 64 tags
-  of its layout configuration it has 43,103 cells and +326.2 ps after the
-  floorplan stage, and it has not been placed or routed.
-- `make synth-top` misses the clock by 294.6 ps at 3,595 endpoints, every
-  one inside the two trackers, where the hierarchical flow keeps the
-  tracker's own submodules apart. No path between units fails.
+  60,000 budget, after its second rework, and is laid out by its parts (see
+  below). It meets the clock with +254.3 ps. `mkb_tag` has 138,418 cells
+  at 256 tags, 20,747 more than before its entries got their own step
+  logic, and 46,532 at the 64 tags of its layout configuration.
+- The whole design meets the clock in `make synth-top` (+233.4 ps), but has
+  1,032,428 cells, above the architecture's estimate of about 900,000,
+  mainly because each tracker instance has about 151,000 cells. That run
+  was made before the transmit fix of review finding R40, the only RTL
+  change since.
 - Layout (`make pnr`): `mkb_err` (on the tree before the AER changes),
   `mkb_edit`, `mkb_split` (before its read queue gained SECDED) and
   `mkb_xlat` (before its function reset was registered) are laid out with
   no router violation and no negative slack at both corners, and so are
-  `mkb_db` and `mkb_order` on this tree. `mkb_order`, `mkb_cfg` and
-  `mkb_rx` time their ports from a sink of their own clock tree. Their
-  registers are clocked 316 to 422 ps after the edge at the slow corner,
-  and inputs timed from the `clk` port left 1,476 to 4,330 endpoints per
-  unit short of hold (see `doc/synthesis.rst`). `mkb_cfg` has no layout
-  after two attempts. Its pins did not fit the die at 40 % utilization,
-  and at 24 % hold repair stopped at the flow's buffer limit at -75.0 ps.
-  Its new port budgets have not been run in a layout. A layout of `mkb_rx`
-  with its new budgets needed no hold buffer after clock tree synthesis
-  (9,378 before) and has not finished routing. `mkb_pbuf` and `mkb_tx`
-  have not been laid out, nor `mkb_tag` at 64 tags. `mkb_cplbuf` is over
-  the cell budget for a layout.
-- Netlist checks: the unit netlists of `mkb_err`, `mkb_edit`, `mkb_split`,
-  `mkb_tx`, `mkb_db`, `mkb_xlat`, `mkb_order`, `mkb_cfg`, `mkb_rx`,
-  `mkb_pbuf`, `mkb_cplbuf` and `mkb_tag` leave reset from X with every
-  control output known (`make netlist-check`, run before the last changes
-  to `mkb_pbuf`, `mkb_err`, `mkb_cfg`, `mkb_split`, `mkb_tag` and `mkb_tx`
-  and not repeated since). A short top-level test
-  passes with the netlist of `mkb_err`, `mkb_edit`, `mkb_split`, `mkb_xlat`,
-  `mkb_db`, `mkb_order`, `mkb_cfg`, `mkb_rx`, `mkb_tx` or `mkb_pbuf` in
-  place of its RTL (`make netlist-top`, results in `doc/synthesis.rst`).
-  The `mkb_err`, `mkb_xlat`, `mkb_tx` and `mkb_pbuf` runs predate the last
-  change to those units. The runs with the netlist of `mkb_cplbuf` and
-  `mkb_tag` were not started, because one such build takes up to an hour and more on a loaded
-  machine and these two units also take half an hour and more than an hour
-  to synthesize. The unit testbenches of `mkb_tag`, `mkb_cplbuf`,
-  `mkb_order`, `mkb_pbuf` and `mkb_tx` do not build against a netlist
-  because they read signals inside the unit. So the netlist target does
-  not pass for the whole design.
-- `make coverage` ran on every unit testbench and 104 of the 113 top-level
-  tests of CI. The nine it did not reach in 84 minutes are listed in
-  `dv/coverage_skip.txt`, so the figures above leave them out.
+  `mkb_db` and `mkb_order`. `mkb_order`, `mkb_cfg`, `mkb_rx` and the parts
+  of `mkb_cplbuf` time their ports from a sink of their own clock tree (see
+  `doc/synthesis.rst`). `mkb_cfg` has no routed layout after three
+  attempts. Its pins did not fit the die at 40 % utilization, and at 24 %
+  hold repair stopped at the flow's buffer limit at -75.0 ps. With its
+  ports timed from its own clock tree, the third attempt needed 22 hold
+  buffers and passed global routing with no violation, but its router was
+  ended in detailed routing when the shared machine ran out of memory
+  (11.4 GB for the router). A layout of `mkb_rx` with its new budgets
+  needed no hold buffer after clock tree synthesis (9,378 before) and has
+  not finished routing. `mkb_pbuf` and `mkb_tx` have not been laid out, nor
+  `mkb_tag` at 64 tags. `mkb_cplbuf` is laid out by its parts
+  (`make pnr UNIT=mkb_cplbuf_<part>`, one configuration and constraint file
+  per part, one layout of the column module for its four instances). Its
+  output stage passes, and its fill, column and emitter have no routed
+  result.
+- Netlist checks: every unit netlist leaves reset from X with every
+  control output known (`make netlist-check`). Eleven of them were checked
+  on this tree's netlists, and `mkb_tag` on a netlist from before its
+  per-entry step logic. The unit testbench passes on the netlists of
+  `mkb_rx`, `mkb_xlat`, `mkb_edit`, `mkb_db`, `mkb_err` and `mkb_cfg`.
+  Those of `mkb_tag`, `mkb_cplbuf`, `mkb_order`, `mkb_pbuf`, `mkb_split`
+  and `mkb_tx` do not build against a netlist because they read signals
+  inside the unit, so the target does not pass for the whole design. A
+  short top-level test passes with the netlist of `mkb_err`, `mkb_edit`,
+  `mkb_split`, `mkb_xlat`, `mkb_db`, `mkb_order`, `mkb_cfg`, `mkb_rx`,
+  `mkb_tx` or `mkb_pbuf` in place of its RTL (`make netlist-top`), some of
+  them on netlists from before the last change of their unit. The run with
+  the `mkb_cplbuf` netlist has not finished, and the run with `mkb_tag`
+  has not been started.
 - Two mutant rows are waived, the most the requirements allow, and both
   change behaviour that the specification leaves open, so no test can kill
   them and neither is equivalent. M08 moves the phase of the fence sweep of
   `mkb_order_ramq`, whose miter from reset did not decide. M106 can free a
   quarantined tag one cycle sooner within the allowed quarantine time, a
   reading of the RTL that no tool run has confirmed. Their reasons are in
-  `dv/mutants/waivers.tsv`. Six rows that had left the table while
-  waived or alive (M08, M39, M43, M49, M56, M106) are back on the lines
-  that now do their jobs, as `doc/verification.rst` lists. The proofs of
-  M39 and M109 run at 8 tags with the plain RAM model, as
-  `dv/mutants/equivalent.tsv` says with every proof's command.
-- The soak of `make soak` (eight rounds of `test_soak`, and
-  `test_contain_random`) was run on this tree for seeds 1 to 24, two seeds
-  at a time on two cores. A seed took 3 to 4 minutes after a build of about
-  13 minutes. Every seed passes both tests but seed 18, whose `test_soak`
-  fails at the final `RX_MALFORMED` check (see the soak findings above).
-  The first pass stopped on seed 15 at a fault of the reference model,
-  which is fixed. Times are in `doc/verification.rst`.
+  `dv/mutants/waivers.tsv`. The proofs of M39 and M109 run at 8 tags with
+  the plain RAM model, as `dv/mutants/equivalent.tsv` says with every
+  proof's command.
+- `make soak` ran on seeds 1 to 24 on an earlier tree (every seed passed
+  but 18, whose replay now passes) and on seeds 29 to 40, on which no change
+  was tuned, on the tree with the walker fix, Signaled System Error and the
+  MPS-following stimulus. All of seeds 29 to 40 pass. Neither set was run
+  after the tracker's per-entry step logic and the transmit fix of review
+  finding R40. Times are in `doc/verification.rst`.
 - The sweeps of a hot reset pulse and a short link-down across the
   allocation of a read's sub-requests (`dv/tests/test_hot_reset_reads.py`)
-  take 4 to 27 minutes each, so they run in `make regress` only. All six
-  passed on the tree before the tracker's hot-reset change.
-  `pulse_across_answer` passed on the tree before the fixes of review
-  findings R34 and R35. With them, `pulse_across_sub_requests` (1,630 s)
-  and `hot_reset_across_sub_requests` (2,623 s) pass on a loaded machine,
-  and the other four were not run.
+  take 2 to 45 minutes each, so they run in `make regress` only. All six
+  pass on the tree with the walker fix, before the tracker's per-entry
+  step logic. The link-down and pulse sweeps across the answer and across
+  the sub-requests also pass with the transmit fix of review finding R40.
 - The 64 ms timeout setting is checked only in the `mkb_tag` unit testbench,
   with a read whose stamp is 199,990 ticks old.

@@ -932,7 +932,13 @@ link flag, which was already set for the next cycle. The shim now judges
 each transmit beat by the ``link_up_x`` level driven in its cycle, so such a
 beat counts as sent while the side is down. With that change, all 40 trials
 of ``test_walk_link_down`` pass in 84 s and the 20 of ``test_walk_hot_reset``
-pass, and both are off the known-failure list.
+pass, and both are off the known-failure list. ``test_walk_sweep`` passes
+all 592 of its trials after aborts and fails in the first trial after
+timeouts (a one-cycle link-down of A 2 cycles after the first timeout
+answer), after 1,487 s of wall-clock time and about 927,000 cycles.
+``CPL_UNEXP`` of B then reads 0 where the model counts 9, while every new
+read gets its whole answer. This has not been triaged between the model and
+the design, and ``test_walk_sweep`` stays on the known-failure list.
 
 The tests do not reach the fault of review finding R37. On a copy of the
 tree before its fix (commit ``3d56b09``), ``test_walk_hot_reset`` passed

@@ -227,11 +227,16 @@ Design faults and weaknesses found and not fixed yet:
 Test faults and weaknesses:
 
 - `top/walk_sweep` (in `make regress` only) is listed in
-  `dv/known_failures.txt`. It has not been run as a whole since the
-  transmit fix of review finding R40 and the shim change that counts a
-  beat offered while `link_up` is low as not sent.
+  `dv/known_failures.txt`. Its 592 trials after completer aborts pass, and
+  its first trial after a timeout (a one-cycle link-down of A two cycles
+  after the first timeout answer) fails on `CPL_UNEXP` of B, which reads 0
+  where the reference model counts 9. Every new read still gets its whole
+  answer. The model took the later sub-requests' completions as arriving on
+  quarantined tags, which points at the model, but this is not confirmed,
+  and the five timeout trials after it have not run.
 - The top-level walker tests (`dv/tests/test_walk_race.py`) do not reach
-  the abort walker fault of review finding R37 on the tree before its fix.
+  the abort walker fault of review finding R37 on the tree before its fix,
+  in any of their four states of the later sub-requests.
   That fault is shown by the `mkb_tag` unit case `tag_walker_down_race`,
   by the bound check `a_walk_chain` and by the pinned proof replay
   `mkb_tag_once_walk`, each of which fails without the fix.
@@ -241,6 +246,9 @@ Test faults and weaknesses:
 - The `mkb_tag` unit testbench makes 205,315 checks on seed 1 in the
   counting build of `make test` and 216,774 in a build without counting.
   Both pass, and the cause of the difference has not been looked into.
+- The reference model does not predict Detected Parity Error (Status bit
+  15), and it sets Signaled System Error when the error is raised, where the
+  specification samples SERR# Enable when the message is issued.
 - The reference model accepts a completion that enters more than 64
   cycles before the earliest cycle its read can fail, and keeps a dropped
   posted write's log entry open until 64 cycles after the writes ahead of

@@ -2934,14 +2934,11 @@ Results
 ~~~~~~~
 
 The figures below come from the coverage stage of one run of ``.ci/run``
-(see `Continuous integration`_), so from ``make test`` followed by
-``make coverage-report``. They merge every unit testbench on seeds 1, 2 and
-3 (39 runs, all passed) and the 122 top-level tests of CI's set on seed 1.
-Three of those tests (``test_aer_ur_reporting``,
-``test_aer_bar0_write_size`` and ``test_aer_ur_ca_reporting``) failed on that
-tree, because the bridge already set Signaled System Error while the model
-did not yet expect it, and ``test_walk_link_down`` failed as a known failure.
-Their coverage data is counted. Every unit and the design meet the target,
+(see `Continuous integration`_) on the tree with the tracker's per-entry
+step logic and the transmit fix of review finding R40, so from ``make test``
+followed by ``make coverage-report``. They merge every unit testbench on
+seeds 1, 2 and 3 (39 runs, all passed) and the 123 top-level tests of CI's
+set on seed 1, which all passed. Every unit and the design meet the target,
 so there is no miss and no exclusion was added.
 
 .. list-table:: Line and branch coverage from ``make coverage-report``
@@ -2992,8 +2989,8 @@ so there is no miss and no exclusion was added.
      - 108 of 108, 100 %
      - met
    * - mkb_tag
-     - 649 of 652, 99.5 %
-     - 315 of 318, 99.1 %
+     - 642 of 646, 99.4 %
+     - 307 of 310, 99.0 %
      - met
    * - mkb_tx
      - 448 of 448, 100 %
@@ -3004,8 +3001,8 @@ so there is no miss and no exclusion was added.
      - 191 of 192, 99.5 %
      - met
    * - design
-     - 4323 of 4352, 99.3 %
-     - 1882 of 1892, 99.5 %
+     - 4316 of 4346, 99.3 %
+     - 1874 of 1884, 99.5 %
      - met
 
 Few whole lines never ran. In ``mkb_rx`` they are the case of the receive
@@ -3016,7 +3013,7 @@ and the saturation of an event counter. The other misses are single points
 on lines that ran. ``build/coverage/annotated`` marks a line that never ran
 with ``%00`` and a line with a missed point with ``~``.
 
-Every functional bin of ``dv/tb/fcov.py`` was hit (31 of 31, from 122
+Every functional bin of ``dv/tb/fcov.py`` was hit (31 of 31, from 123
 ``fcov.json`` files). The rarest are ``credit stall: transmit PD`` (1),
 ``credit stall: transmit CPLD`` (3) and ``corner: double-bit error after the
 header left`` (4).

@@ -159,12 +159,14 @@ the releases named for this project, and they run together on Verilator
 | `make netlist-top` | a short top-level test with the netlists of the units named in `GLS_UNITS` in place of their RTL, outside CI |
 
 The test command is `bash .ci/run`, which runs `make lint`, `make test`,
-`make elab`, `make prove-ci` and `make mutants`, and prints the time of each
-stage. On the final tree it passed (268 checks, among them the whole mutant
-table) in 2,300 s pinned to two otherwise idle cores: 32 s of lint, 1,483 s
-of tests, 53 s of elaboration, 117 s of proofs and 615 s of mutants. The
-once proof in all-ones mode joined the CI proofs after that run, and the
-proof stage then took 166 s alone on the same cores.
+`make coverage-report`, `make elab`, `make prove-ci` and `make mutants`,
+and prints the time of each stage. On the final tree it passed (273
+checks, among them the whole mutant table) in 2,467 s in a fresh clone
+with an empty `HOME`, on eight cores shared with a layout and two soak
+runs: 74 s of lint, 1,260 s of tests, 4 s of coverage, 49 s of
+elaboration, 292 s of proofs and 788 s of mutants. An earlier run pinned
+to two cores of the loaded machine took 4,570 s. CI on two idle cores,
+with coverage counting, has not been timed.
 
 ## Measured results
 

@@ -349,5 +349,10 @@ Budgets and flows not met or not run:
   pass on the tree with the walker fix, before the tracker's per-entry
   step logic. The link-down and pulse sweeps across the answer and across
   the sub-requests also pass with the transmit fix of review finding R40.
+- CI has not been timed on two idle cores since it gained the coverage
+  stage and the completer-abort once proof. A run pinned to two cores of
+  the shared machine took 4,570 s, over the 60 minutes that CI may take on
+  a two-core machine, with the other work on those cores included. CI aims
+  at half an hour there.
 - The 64 ms timeout setting is checked only in the `mkb_tag` unit testbench,
   with a read whose stamp is 199,990 ticks old.

@@ -180,7 +180,7 @@ def main():
     parser.add_argument("--skip-list", default=None,
                         help="tests left out when no test is named, one 'top/<name>  <reason>' per line")
     parser.add_argument("--seed", type=int, default=1)
-    parser.add_argument("--jobs", type=int, default=int(os.environ.get("MKB_JOBS", 0)) or os.cpu_count() or 2)
+    parser.add_argument("--jobs", type=int, default=int(os.environ.get("MKB_JOBS", 0)) or len(os.sched_getaffinity(0)) or 2)
     parser.add_argument("--keep-going", action="store_true",
                         help="log every mismatch of a test instead of stopping at the first (it still fails)")
     parser.add_argument("--coverage", action="store_true",

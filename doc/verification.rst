@@ -1711,6 +1711,19 @@ Every seed passes both tests, and the merged functional coverage of each
 folder hits 31 of 31 bins. No replay was added and no line was added to
 ``dv/known_failures.txt`` or ``dv/regress_only.txt`` for these seeds.
 
+Seeds 1 to 24 were then run again on the final tree, with the tracker's
+per-entry step logic and the transmit fix of review finding R40, as two
+runs of twelve seeds side by side in their own build folders, on a machine
+shared with a layout and a CI run::
+
+   MKB_JOBS=1 make soak BUILD=build SOAK_SEEDS="1 3 5 ... 23"
+   MKB_JOBS=1 make soak BUILD=build/soak2 VENV=build/venv2 SOAK_SEEDS="2 4 6 ... 24"
+
+Every seed passes both tests. ``test_soak`` took 167 s to 233 s and
+``test_contain_random`` 46 s to 62 s per seed, and the two runs took about
+an hour each with their builds. The merged functional coverage of each run
+hits 31 of 31 bins.
+
 Seed 18 fails ``test_soak`` at the final counter check: ``RX_MALFORMED`` of
 side B reads 2 where the model predicts 0. After the relink of B in round
 8, the host of B writes Device Control in cycle 91,007 to raise its MPS from

@@ -337,18 +337,18 @@ Budgets and flows not met or not run:
   `dv/mutants/waivers.tsv`. The proofs of M39 and M109 run at 8 tags with
   the plain RAM model, as `dv/mutants/equivalent.tsv` says with every
   proof's command.
-- `make soak` ran on seeds 1 to 24 on an earlier tree (every seed passed
-  but 18, whose replay now passes) and on seeds 29 to 40, on which no change
-  was tuned, on the tree with the walker fix, Signaled System Error and the
-  MPS-following stimulus. All of seeds 29 to 40 pass. Neither set was run
-  after the tracker's per-entry step logic and the transmit fix of review
-  finding R40. Times are in `doc/verification.rst`.
-- The sweeps of a hot reset pulse and a short link-down across the
-  allocation of a read's sub-requests (`dv/tests/test_hot_reset_reads.py`)
-  take 2 to 45 minutes each, so they run in `make regress` only. All six
-  pass on the tree with the walker fix, before the tracker's per-entry
-  step logic. The link-down and pulse sweeps across the answer and across
-  the sub-requests also pass with the transmit fix of review finding R40.
+- `make soak` (eight rounds of `test_soak`, and `test_contain_random`)
+  ran on the final tree on seeds 1 to 24, in two runs of twelve seeds side
+  by side on a shared machine, and every seed passes both tests (167 s to
+  233 s for `test_soak`). Seeds 29 to 40, on which no change was tuned,
+  ran on the tree with the walker fix, before the tracker's per-entry step
+  logic and the transmit fix of review finding R40, and all pass. Times are
+  in `doc/verification.rst`.
+- The six sweeps of a hot reset pulse, a short link-down and a hot reset
+  with a long link-down across the allocation of a read's sub-requests and
+  across its answer (`dv/tests/test_hot_reset_reads.py`) take 2 to 4
+  minutes each on this tree, and run in `make regress` only. All six pass
+  on the final tree.
 - CI has not been timed on two idle cores since it gained the coverage
   stage and the completer-abort once proof. A run pinned to two cores of
   the shared machine took 4,570 s, over the 60 minutes that CI may take on

@@ -164,9 +164,8 @@ and prints the time of each stage. On the final tree it passed (273
 checks, among them the whole mutant table) in 2,467 s in a fresh clone
 with an empty `HOME`, on eight cores shared with a layout and two soak
 runs: 74 s of lint, 1,260 s of tests, 4 s of coverage, 49 s of
-elaboration, 292 s of proofs and 788 s of mutants. An earlier run pinned
-to two cores of the loaded machine took 4,570 s. CI on two idle cores,
-with coverage counting, has not been timed.
+elaboration, 292 s of proofs and 788 s of mutants. On two cores it takes
+longer than the 60 minutes allowed (see the known issues).
 
 ## Measured results
 
@@ -349,10 +348,14 @@ Budgets and flows not met or not run:
   across its answer (`dv/tests/test_hot_reset_reads.py`) take 2 to 4
   minutes each on this tree, and run in `make regress` only. All six pass
   on the final tree.
-- CI has not been timed on two idle cores since it gained the coverage
-  stage and the completer-abort once proof. A run pinned to two cores of
-  the shared machine took 4,570 s, over the 60 minutes that CI may take on
-  a two-core machine, with the other work on those cores included. CI aims
-  at half an hour there.
+- CI on two cores misses the 60 minutes it may take there. A run of
+  `.ci/run` pinned to two cores that no other work used (`taskset -c 6,7`,
+  fresh clone, empty `HOME`) took 83 s of lint, 2,665 s of tests (unit
+  testbenches and the `mkb_top` build with coverage counting, then 123
+  top-level tests two at a time), 4 s of coverage, 61 s of elaboration and
+  398 s of proofs, so 3,211 s before the mutant stage, which took 788 s on
+  eight shared cores. The whole run therefore takes about 65 to 70 minutes
+  on two cores, against the 60 allowed and the half hour CI aims at. The
+  test stage is the place to cut.
 - The 64 ms timeout setting is checked only in the `mkb_tag` unit testbench,
   with a read whose stamp is 199,990 ticks old.

@@ -575,9 +575,30 @@ no overflow and no setup or hold violation after its repair, and the
 estimated worst setup slack at the slow corner was +784.9 ps. Detailed
 routing was then stopped after 2,575 s of the run. The kernel ended the
 router when the shared machine ran out of memory, at 20 % of its first
-iteration with 11.4 GB in use and no violation reported so far. So the
-layout has no routed result and no figures at either corner, and it must
-be run again on a machine with about 16 GB free for it.
+iteration with 11.4 GB in use and no violation reported so far.
+
+The flow's ``route`` and ``finish`` stages were then run again on the same
+work area with two flow threads, followed by ``scripts/pnr_report.sh``, so
+the layout continues from the global route of that attempt. Detailed
+routing took 6,096 s, peaked at about 16 GB and ended with no violation
+after its fifth iteration. The results at both corners are below.
+
+.. list-table:: mkb_cfg layout, slack in picoseconds
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Figure
+     - Slow corner (WC)
+     - Fast corner (BC)
+   * - Setup worst slack, TNS
+     - +805.0, 0.0
+     - +1,172.9, 0.0
+   * - Hold worst slack, TNS
+     - +27.3, 0.0
+     - +22.7, 0.0
+
+The unit has 40,096 cells after layout, 5,532 um2 at 26 % utilization, and
+the router reports no DRC violation.
 
 The ``mkb_rx`` layout was stopped in detailed routing before it finished.
 Its clock tree synthesis had found 2,171 endpoints short of hold and

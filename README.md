@@ -164,8 +164,9 @@ and prints the time of each stage. On the final tree it passed (273
 checks, among them the whole mutant table) in 2,467 s in a fresh clone
 with an empty `HOME`, on eight cores shared with a layout and two soak
 runs: 74 s of lint, 1,260 s of tests, 4 s of coverage, 49 s of
-elaboration, 292 s of proofs and 788 s of mutants. On two cores it takes
-longer than the 60 minutes allowed (see the known issues).
+elaboration, 292 s of proofs and 788 s of mutants. On two otherwise
+unused cores it passed in 4,060 s, longer than the 60 minutes allowed (see
+the known issues).
 
 ## Measured results
 
@@ -192,6 +193,7 @@ The simulation figures below come from the top-level tests on this tree.
 | Layout of `mkb_xlat`, routed, both corners | no violation, no negative slack | 0 DRC violations; setup +554.5 ps (slow), +1,063.6 ps (fast); hold +11.7 ps (slow), +33.9 ps (fast); on the tree before its function reset was registered | `make pnr UNIT=mkb_xlat` |
 | Layout of `mkb_db`, routed, both corners | no violation, no negative slack | 0 DRC violations; setup +688.3 ps (slow), +1,311.0 ps (fast); hold +36.8 ps (slow), +50.9 ps (fast) | `make pnr UNIT=mkb_db` |
 | Layout of `mkb_order`, routed, both corners | no violation, no negative slack | 0 DRC violations; setup +276.0 ps (slow), +1,123.3 ps (fast); hold +43.6 ps (slow), +9.6 ps (fast); ports timed from the unit's own clock tree | stages of `make pnr UNIT=mkb_order`, run in two parts |
+| Layout of `mkb_cfg`, routed, both corners | no violation, no negative slack | 40,096 cells, 26 % utilization: 0 DRC violations; setup +805.0 ps (slow), +1,172.9 ps (fast); hold +27.3 ps (slow), +22.7 ps (fast); ports timed from the unit's own clock tree; on the tree before Signaled System Error and the named event sources | stages of `make pnr UNIT=mkb_cfg`, routing resumed from its global route |
 | Layout of the `mkb_cplbuf` output stage, routed, both corners | no violation, no negative slack | `mkb_cplbuf_out`, 7,713 cells: 0 DRC violations; setup +281.0 ps (slow), +1,161.9 ps (fast); hold +40.3 ps (slow), +3.6 ps (fast); the fill, column and emitter parts have no routed result | `make pnr UNIT=mkb_cplbuf_out` |
 | Tracker proofs at 8 tags | pass | 19 of 19 pass on the final tracker in about 13 minutes (two at a time): reuse by k-induction, exactly-once by k-induction in completer-abort mode (reads of up to 8 sub-requests) and in all-ones mode, the stale abort walk replay (depth 48, which fails on the tracker before its walker fix), race (depth 21), timeout liveness and flush (depth 48), two RAM model checks and nine cover points, each reached | `make prove`, `make prove-ci` |
 | Ordering proof of `mkb_order` | pass | a posted write at the head leaves within four cycles with credits, k-induction at depth 8 | `make prove-ci` |
@@ -299,13 +301,11 @@ Budgets and flows not met or not run:
   no router violation and no negative slack at both corners, and so are
   `mkb_db` and `mkb_order`. `mkb_order`, `mkb_cfg`, `mkb_rx` and the parts
   of `mkb_cplbuf` time their ports from a sink of their own clock tree (see
-  `doc/synthesis.rst`). `mkb_cfg` has no routed layout after three
-  attempts. Its pins did not fit the die at 40 % utilization, and at 24 %
-  hold repair stopped at the flow's buffer limit at -75.0 ps. With its
-  ports timed from its own clock tree, the third attempt needed 22 hold
-  buffers and passed global routing with no violation, but its router was
-  ended in detailed routing when the shared machine ran out of memory
-  (11.4 GB for the router). A layout of `mkb_rx` with its new budgets
+  `doc/synthesis.rst`). `mkb_cfg` is laid out at its third attempt, with its ports timed from its
+  own clock tree, on the tree before Signaled System Error and the named
+  event sources. Its router was first ended when the shared machine ran
+  out of memory, and routing was resumed from the global route with two
+  threads (16 GB at its peak). A layout of `mkb_rx` with its new budgets
   needed no hold buffer after clock tree synthesis (9,378 before) and has
   not finished routing. `mkb_pbuf` and `mkb_tx` have not been laid out, nor
   `mkb_tag` at 64 tags. `mkb_cplbuf` is laid out by its parts
@@ -350,12 +350,11 @@ Budgets and flows not met or not run:
   on the final tree.
 - CI on two cores misses the 60 minutes it may take there. A run of
   `.ci/run` pinned to two cores that no other work used (`taskset -c 6,7`,
-  fresh clone, empty `HOME`) took 83 s of lint, 2,665 s of tests (unit
-  testbenches and the `mkb_top` build with coverage counting, then 123
-  top-level tests two at a time), 4 s of coverage, 61 s of elaboration and
-  398 s of proofs, so 3,211 s before the mutant stage, which took 788 s on
-  eight shared cores. The whole run therefore takes about 65 to 70 minutes
-  on two cores, against the 60 allowed and the half hour CI aims at. The
+  fresh clone, empty `HOME`) passed in 4,060 s: 83 s of lint, 2,665 s of
+  tests (unit testbenches and the `mkb_top` build with coverage counting,
+  then 123 top-level tests two at a time), 4 s of coverage, 61 s of
+  elaboration, 398 s of proofs and 849 s of mutants. That is within CI's
+  120 minutes but over the 60 allowed and the half hour CI aims at. The
   test stage is the place to cut.
 - The 64 ms timeout setting is checked only in the `mkb_tag` unit testbench,
   with a read whose stamp is 199,990 ticks old.

@@ -209,8 +209,8 @@ module tb_mkb_tx;
   int cur_id = -1;
   int gaps_seen = 0;
   bit after_down = 1'b0;
-  bit expect_term = 1'b0;
   int offered_at_down = 0;
+  int abandoned_seen = 0;
 
   task automatic check(input bit ok, input string what);
     if (ok) passed++;
@@ -631,6 +631,14 @@ module tb_mkb_tx;
     return -1;
   endfunction
 
+  // Tell whether the beat on the wire starts the TLP of a record
+  function automatic bit starts_rec(input int id);
+    for (int h = 0; h < 2; h++) begin
+      if (m_tx_sop[h] && m_tx_data[512*h+32+:64] == recs[id].hdr[95:32]) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
   // A beat counts as sent from the first cycle it is presented, because it may not change after
   longint shown_since = 0;
   bit shown_reg = 1'b0;
@@ -688,10 +696,9 @@ module tb_mkb_tx;
     end
 
     // The down input rises a cycle after the link drops, so its cycle may already belong to the
-    // next link after a one-cycle link-down. Only the nullified end of an open TLP may be offered.
+    // next link after a one-cycle link-down. No beat may be offered in it.
     if (rst_n && down) begin
-      check(!m_tx_valid || (m_tx_sop == 2'b00 && m_tx_eop == 2'b01 && m_tx_nullify == 2'b01),
-            "beat of the old link offered in a cycle of link down");
+      check(!m_tx_valid, "beat offered in a cycle of link down");
       if (dut.u_pack.out_valid_reg && m_tx_sop != 2'b00) offered_at_down++;
     end
 
@@ -700,13 +707,8 @@ module tb_mkb_tx;
       last_beat_cycle = cycle;
       beats_seen++;
 
-      // After link down an open TLP ends with a nullified beat of its own
-      if (expect_term) begin
-        check(m_tx_sop == 2'b00 && m_tx_eop == 2'b01 && m_tx_nullify == 2'b01,
-              "open TLP not ended by a nullified beat after link down");
-        null_exp++;
-        expect_term = 1'b0;
-      end
+      // Every beat carries a TLP, so one taken with none open must start one
+      check(in_tlp || m_tx_sop[0], "beat with no TLP open on the wire");
       for (int h = 0; h < 2; h++) begin
         int lim;
         if (m_tx_sop[h]) begin
@@ -736,9 +738,16 @@ module tb_mkb_tx;
         end
       end
     end
+    // Abandon the TLP open on the wire, which the data link layer drops with the link. It is
+    // counted as nullified.
     if (rst_n && down) begin
-      after_down  = 1'b1;
-      expect_term = in_tlp;
+      after_down = 1'b1;
+      if (in_tlp) begin
+        abandoned_seen++;
+        null_exp++;
+      end
+      in_tlp = 1'b0;
+      cur_id = -1;
     end
   end
 
@@ -1256,6 +1265,91 @@ module tb_mkb_tx;
       check(offered_at_down > offered, "a completion was on offer as the link went down");
       check_takebacks("short down under completions", 1'b0);
     end
+
+    // Short link-down and hot reset with a TLP of several beats open on the wire
+    // The down input is a register of link_up low or hot_reset high, so a link down for n cycles
+    // raises it for the n cycles after the link fell, and a hot reset pulse for one. The link is
+    // up again in the last of those cycles, so from the first cycle of down on nothing of the old
+    // link may be offered.
+    quiet_errors = 1'b1;
+    for (int src = 0; src < 2; src++) begin
+      for (int event_kind = 0; event_kind < 4; event_kind++) begin
+        int length;
+        int abandoned_before;
+        int trials;
+        string kind_name;
+        string event_name;
+        length = event_kind + 1;
+        if (event_kind == 3) length = 1;
+        abandoned_before = abandoned_seen;
+        trials = 0;
+        kind_name = "cut-through write";
+        if (src) kind_name = "completion";
+        event_name = $sformatf("%0d-cycle link down", length);
+        if (event_kind == 3) event_name = "hot reset pulse";
+        $display("tb_mkb_tx: %s open at a %s", kind_name, event_name);
+        for (int lead = 0; lead < 2; lead++) begin
+          for (int offset = 0; offset < 6; offset++) begin
+            rec_t r;
+            int id;
+            int waited;
+            grant_pct = (offset % 2) ? 60 : 100;
+            ready_pct = (lead && offset >= 3) ? 60 : 100;
+
+            // Let a one-DW write go first, so the long TLP starts in either half
+            if (lead) begin
+              r = make_rec(`MKB_SRC_INLINE, 1, 0, 1'b0);
+              add_rec(r);
+            end
+            if (src) begin
+              r = make_rec(`MKB_SRC_CPLBUF, $urandom_range(124, 97), 0, 1'b0);
+            end else begin
+              r = make_rec(`MKB_SRC_PBUF, $urandom_range(124, 97), ring_ptr % 4096, 1'b0);
+              r.cut  = 1'b1;
+              r.last = 1'b1;
+              ring_ptr = ring_ptr + r.len;
+            end
+            add_rec(r);
+            id = recs.size() - 1;
+
+            // Wait for its first beat to be taken, then for the offset
+            waited = 0;
+            while (!(m_tx_valid && m_tx_ready && starts_rec(id)) && waited < 400) begin
+              @(posedge clk);
+              waited++;
+            end
+            check(waited < 400, "long TLP started before the down");
+            repeat (offset) @(posedge clk);
+
+            // Take the link down
+            after_down = 1'b0;
+            down <= 1'b1;
+            @(posedge clk);
+            foreach (tlp_q[k]) recs[tlp_q[k]].maybe_lost = 1'b1;
+            repeat (length - 1) @(posedge clk);
+            down <= 1'b0;
+            trials++;
+
+            // Send whole TLPs of every kind on the new link
+            r = make_rec(`MKB_SRC_PBUF, $urandom_range(80, 40), ring_ptr % 4096, 1'b0);
+            r.cut  = 1'b1;
+            r.last = 1'b1;
+            ring_ptr = ring_ptr + r.len;
+            add_rec(r);
+            add_rec(make_rec(`MKB_SRC_CPLBUF, $urandom_range(80, 33), 0, 1'b0));
+            add_rec(make_rec(`MKB_SRC_INLINE, $urandom_range(2, 1), 0, 1'b0));
+            add_rec(make_rec(`MKB_SRC_NONE, 0, 0, 1'b0));
+            wait_drain(5000);
+            check(!in_tlp, "TLP left open after the new link's TLPs");
+          end
+        end
+        $display("tb_mkb_tx: %0d of %0d downs abandoned an open TLP", abandoned_seen - abandoned_before,
+                 trials);
+        check(abandoned_seen - abandoned_before >= trials / 2, "a TLP was open at most of the downs");
+        check_takebacks("abandoned TLP", 1'b1);
+      end
+    end
+    quiet_errors = 1'b0;
 
     $display("tb_mkb_tx: %0d TLPs, %0d poisoned, %0d nullified, %0d cycles of valid low in a TLP",
              tlps_seen, poisoned_seen, nullified_seen, gaps_seen);

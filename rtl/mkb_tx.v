@@ -582,8 +582,9 @@ module mkb_tx #(
   // Count forwarded writes thrown away by a link down
   // The last piece of a write from the posted buffer is counted as PEER_DROP on the side it came
   // from if a link down finds it anywhere between issue and the link, because mkb_order counts
-  // only the writes still queued there. One whose first beat has left is nullified instead. The
-  // drops are reported one a cycle from the second cycle after the down.
+  // only the writes still queued there. One whose first beat has left is abandoned on the wire and
+  // counted as nullified instead. The drops are reported one a cycle from the second cycle after
+  // the down.
   reg [WRITE_LEVEL_W-1:0] write_level_reg;
   reg [WRITE_LEVEL_W:0] drop_owed_reg;
   reg drop_evt_reg;

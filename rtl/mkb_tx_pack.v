@@ -147,8 +147,6 @@ module mkb_tx_pack #(
   reg [11:0] valid_gap;
   /* verilator lint_on UNUSEDSIGNAL */
   reg wire_open_reg;
-  reg closing_reg;
-  reg closing_next;
   reg [7:0] tlp_hdr_pos_reg;
   reg [7:0] offset_reg;
   reg at_end_reg;
@@ -170,11 +168,10 @@ module mkb_tx_pack #(
   endfunction
 
   // Place the current slot
-  // Withhold the beat placed before a down was seen. Down rises a cycle after link_up falls, so
-  // after a one-cycle link-down its first cycle already belongs to the next link. Later cycles of
-  // down offer only the nullified beat that ends an open TLP.
-  wire stale = down && !closing_reg;
-  wire emit = out_valid_reg && m_tx_ready && !stale;
+  // Offer nothing while down. Down rises a cycle after link_up falls, so after a one-cycle
+  // link-down its first cycle already belongs to the next link, and a beat placed before the down
+  // was seen must not leave in it.
+  wire emit = out_valid_reg && m_tx_ready && !down;
   wire [6:0] base_beat = emitted_reg + {6'd0, emit};
   wire active = s2_valid_reg && !s2_drop_reg && !down;
 
@@ -254,9 +251,12 @@ module mkb_tx_pack #(
   };
 
   // Track the TLP open on the wire
+  // A link down abandons it without a closing beat, because the data link layer drops a partial
+  // TLP with the link, and on the next link an end without a start is a framing error.
   wire open_mid = (wire_open_reg || m_tx_sop[0]) && !m_tx_eop[0];
   wire open_after = (open_mid || m_tx_sop[1]) && !m_tx_eop[1];
-  wire open_next = emit ? open_after : wire_open_reg;
+  wire open_next = !down && (emit ? open_after : wire_open_reg);
+  wire abandon = down && wire_open_reg;
 
   // Find each entry's place behind the head
   // The queue is a ring of QUEUE_BEATS entries. The head entry holds the beat on the wire, and
@@ -326,14 +326,14 @@ module mkb_tx_pack #(
           poison_next[own_hdr_half] = 1'b1;
         end
 
-        // Flush on link down, ending an open TLP with a nullified beat
+        // Flush on link down
         if (down) begin
           sop_next = 2'b00;
           read_next = 2'b00;
           write_next = 2'b00;
-          eop_next = (rank == 4'd0 && open_next) ? 2'b01 : 2'b00;
+          eop_next = 2'b00;
           last_dw_next = 8'd0;
-          nullify_next = (rank == 4'd0 && open_next) ? 2'b01 : 2'b00;
+          nullify_next = 2'b00;
           poison_next = 2'b00;
         end
       end
@@ -481,17 +481,11 @@ module mkb_tx_pack #(
     emitted_next  = base_beat;
     resolved_next = resolved_after;
     if (unpack_late) resolved_next = {resolved_after[11:5] + 7'd1, 5'd0};
-    closing_next = closing_reg && !emit;
 
-    // Restart after link down, behind the nullified beat if one is sent
+    // Restart after link down
     if (down) begin
       resolved_next = 12'd32;
-      if (open_next) begin
-        emitted_next = 7'd0;
-        closing_next = 1'b1;
-      end else begin
-        emitted_next = 7'd1;
-      end
+      emitted_next  = 7'd1;
     end
 
     valid_gap = resolved_next - {emitted_next + 7'd1, 5'd0};
@@ -504,7 +498,6 @@ module mkb_tx_pack #(
       resolved_reg <= 12'd0;
       out_valid_reg <= 1'b0;
       wire_open_reg <= 1'b0;
-      closing_reg <= 1'b0;
       tlp_hdr_pos_reg <= 8'd0;
       offset_reg <= 8'd0;
       at_end_reg <= 1'b0;
@@ -526,7 +519,6 @@ module mkb_tx_pack #(
         offset_reg <= offset_effective + {7'd0, unpack_late};
         at_end_reg <= at_end_after;
       end
-      closing_reg <= closing_next;
 
       // Per-TLP error state
       if (down) begin
@@ -543,7 +535,10 @@ module mkb_tx_pack #(
       refund_class_reg <= s2_refund_class_reg;
       refund_hdr_reg   <= s2_refund_hdr_reg;
       refund_data_reg  <= s2_refund_data_reg;
-      nullify_evt_reg  <= (tlp_end && nullify_total) || (closing_reg && emit);
+
+      // Count a TLP abandoned at a down as nullified
+      // It takes no credits back, because the next link starts its credits afresh.
+      nullify_evt_reg <= (tlp_end && nullify_total) || abandon;
     end
   end
 
@@ -559,7 +554,7 @@ module mkb_tx_pack #(
   end
 
   assign m_tx_data = tx_data;
-  assign m_tx_valid = out_valid_reg && !stale;
+  assign m_tx_valid = out_valid_reg && !down;
   assign m_tx_sop = queue_sop[2*head_index_reg+:2];
 
   // Report read requests as their header beat is taken

@@ -56,13 +56,13 @@ module mkb_tx_sva #(
     if (!rst_n) reset_seen <= 1'b1;
   end
 
-  // Track the TLP open on the wire
+  // Track the TLP open on the wire, which a link down abandons
   logic open_reg;
   wire  mid_open = (open_reg || m_tx_sop[0]) && !m_tx_eop[0];
   wire  end_open = (mid_open || m_tx_sop[1]) && !m_tx_eop[1];
 
   always_ff @(posedge clk) begin
-    if (!rst_n || !reset_seen) open_reg <= 1'b0;
+    if (!rst_n || !reset_seen || down) open_reg <= 1'b0;
     else if (m_tx_valid && m_tx_ready) open_reg <= end_open;
   end
 
@@ -167,16 +167,14 @@ module mkb_tx_sva #(
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       open_reg && !m_tx_valid && !down |-> open_cut_reg && since_wait_reg < 4'd8);
 
-  // While down, which can be the next link's first cycle, only the end of an open TLP is offered
-  a_down_offers_only_end :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-      down && m_tx_valid |-> (m_tx_sop == 2'b00) && (m_tx_eop == 2'b01) && (m_tx_nullify == 2'b01));
+  // Nothing is offered while down, which can be the next link's first cycle
+  a_down_offers_nothing :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) down |-> !m_tx_valid);
 
-  // Link down ends an open TLP with a nullified beat of its own
-  a_down_ends_open_tlp :
+  // A beat with no TLP open starts one in its first half
+  a_beat_in_tlp :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-      down && (sent ? end_open : open_reg) |=> m_tx_valid && (m_tx_sop == 2'b00) &&
-      (m_tx_eop == 2'b01) && (m_tx_nullify == 2'b01));
+      m_tx_valid && !open_reg |-> m_tx_sop[0]);
 
   // Read responses follow acceptance by two cycles
   a_read_latency :

@@ -707,7 +707,7 @@ module tb_mkb_tx;
       last_beat_cycle = cycle;
       beats_seen++;
 
-      // Every beat carries a TLP, so one taken with none open must start one
+      // A beat taken with no TLP open starts one in its first half
       check(in_tlp || m_tx_sop[0], "beat with no TLP open on the wire");
       for (int h = 0; h < 2; h++) begin
         int lim;
@@ -738,6 +738,7 @@ module tb_mkb_tx;
         end
       end
     end
+
     // Abandon the TLP open on the wire, which the data link layer drops with the link. It is
     // counted as nullified.
     if (rst_n && down) begin

@@ -578,3 +578,25 @@ or run that covers it. A finding whose test does not exist yet says so.
        ``walk_link_down`` up to its third trial, which fails on a beat
        offered in the cycle in which ``link_up_a`` is low (listed in the
        known failures).
+   * - R41
+     - Side B's link goes down for one cycle while a cut-through posted
+       write of four beats is open on ``m_tx_b``, one beat after its header
+       left. ``mkb_tx`` closes the write with a nullified beat that has no
+       start and offers it in the second cycle of the next link, or in its
+       first cycle after a two-cycle down. B's data link layer reset its
+       framing at the down, so that beat is an end without a start, a
+       framing error on the new link.
+     - medium
+     - ``mkb_tx`` abandons the TLP open on the wire at the down, without a
+       closing beat, and offers nothing while down. The rest of the TLP
+       frees its buffer space and slots as a discarded entry does, and the
+       TLP is counted in ``TX_NULLIFIED``. Step 3 of the containment
+       sequence in the specification states it.
+     - Unit test of mkb_tx (a cut-through write and a completion of several
+       beats open at downs of one, two and three cycles and at a hot reset
+       pulse, at six offsets from the first beat, which fails without the
+       fix); bound checks ``a_down_offers_nothing``, which replaces
+       ``a_down_offers_only_end``, and ``a_beat_in_tlp``; top-level
+       ``contain_random`` and ``contain_random_seed_10``, each of which
+       abandons a posted write at a link-down, and the other link-down,
+       hot reset and re-arm tests.

@@ -316,13 +316,15 @@ and B exchanged.
    soon as its answer is queued and its queued sub-request, if any, has been
    discarded, because no completion can follow a link reset.
 #. The transmit side B discards its queues. Discarded posted writes are
-   counted, and their buffer space and side A credits return.
+   counted, and their buffer space and side A credits return. A TLP left
+   open on the wire is abandoned without a closing beat, because B's data
+   link layer drops a partial TLP when its link goes down. Its buffer space,
+   and the side A credits of a posted write, return as for a discarded
+   entry, and it is counted in ``TX_NULLIFIED`` and not in ``PEER_DROP``.
    In a cycle that follows a cycle in which ``link_up_b`` is low or
-   ``hot_reset_b`` is high, ``m_tx_b`` offers no beat other than the
-   nullified end of a TLP left open on the wire, so no TLP of the old link
-   starts on a link that comes up again after one cycle of down. Note that
-   after a down of one or two cycles that nullified end can be offered in
-   the first or second cycle of the next link.
+   ``hot_reset_b`` is high, ``m_tx_b`` offers no beat. No beat of a TLP of
+   the old link is therefore offered on the next link, however short the
+   down, and the first beat of the next link starts a TLP in its first half.
 #. Every pending entry of direction B2A becomes an orphan, because A's link
    is still up and its completions will still arrive. Reserved entries are
    cancelled, and entries that were already complete are freed once their

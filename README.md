@@ -207,11 +207,6 @@ The simulation figures below come from the top-level tests on this tree.
 
 Design faults and weaknesses found and not fixed yet:
 
-- After a link-down of one or two cycles with a TLP of several beats open
-  on the transmit wire, the nullified beat that closes it (an end without a
-  start) is offered in the first or second cycle of the next link, as
-  `doc/interface.rst` states. No test covers it. Abandoning the open TLP at
-  the down, without a closing beat, would close it.
 - A header parity or payload ECC error of a posted write of the old link
   that leaves the posted buffer after the function reset is reported by
   the new function, as the specification states. Only UR, CA, BAR0 drops

@@ -18,8 +18,9 @@ writes, R34 by the soak replays of a hot reset with reads in flight, and
 R35 by the tracker proofs, R36 by a replay of the random soak test, and
 R37 by reading the abort walker of the tracker against a short down of the
 requester side.
-R38 and R39 were found by reading the tree, and R40 by the top-level
-walker test.
+R38 and R39 were found by reading the tree, R40 by the top-level
+walker test, and R41 by reading the transmit side against a down of one or
+two cycles.
 Each finding below has its failing
 case, its severity, the fix that is now in the specification, and the test
 or run that covers it. A finding whose test does not exist yet says so.
@@ -574,7 +575,8 @@ or run that covers it. A finding whose test does not exist yet says so.
        specification states what the transmit stream may offer then.
      - Unit test of mkb_tx (one- and two-cycle downs with completions on
        offer, which fails without the fix); bound check
-       ``a_down_offers_only_end``; top-level ``walk_hot_reset``, and
+       ``a_down_offers_only_end``, replaced by ``a_down_offers_nothing``
+       with R41; top-level ``walk_hot_reset``, and
        ``walk_link_down`` up to its third trial, which fails on a beat
        offered in the cycle in which ``link_up_a`` is low (listed in the
        known failures).

@@ -1115,8 +1115,8 @@ still waits for tags is counted there too.
      - ``PEER_DROP``
      - posted writes dropped or discarded because the peer is not usable,
        counted once per write on its last TLP. A write whose first beat has
-       already left on the peer's link when the peer goes down is nullified
-       there and not counted
+       already left on the peer's link when the peer goes down is abandoned
+       on the wire and counted in ``TX_NULLIFIED`` instead
    * - 7
      - ``BAR0_DROP``
      - BAR0 writes of a wrong size dropped
@@ -1128,7 +1128,8 @@ still waits for tags is counted there too.
      - uncorrectable buffer errors
    * - 10
      - ``TX_NULLIFIED``
-     - TLPs nullified on the egress side
+     - TLPs nullified on the egress side, and TLPs abandoned on the wire at
+       a down of their side
    * - 11
      - ``CPL_UNEXP``
      - unexpected completions

@@ -1,3 +1,17 @@
 # Markab-NTB mkb_pbuf layout constraints
 
 source [file join $::env(MKB_SYN_DIR) constraint.sdc]
+
+# Port budgets from the unit clock tree
+# Time the ports from the write clock of the first ring macro, as the mkb_order layout does. Timed from the
+# clk port, the 150 ps minimum left about 3,800 input endpoints short of hold after clock tree
+# synthesis, and their repair reached the flow's buffer limit. The minimum input delay keeps
+# the neighbour's clock-to-output delay of 40 ps. Before clock tree synthesis the pin sits on
+# the ideal clock and adds nothing.
+set reference_pin [get_pins {u_ring.u_ram.g_rf128.g_tile[0].u_macro/wclk}]
+set input_delay_min_tree 40
+
+set_input_delay -max $input_delay_max -clock clk -reference_pin $reference_pin $data_inputs
+set_input_delay -min $input_delay_min_tree -clock clk -reference_pin $reference_pin $data_inputs
+set_output_delay -max $output_delay_max -clock clk -reference_pin $reference_pin [all_outputs]
+set_output_delay -min $output_delay_min -clock clk -reference_pin $reference_pin [all_outputs]

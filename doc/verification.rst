@@ -23,7 +23,8 @@ The runner collects the cocotb tests of every ``dv/tests/test_*.py`` module
 ``test_leak``, ``test_piece_records``, ``test_reset_cases``,
 ``test_tracker_cases``, ``test_soak``, ``test_soak_cases``,
 ``test_hot_reset_reads``, ``test_down_commit``, ``test_old_link_errors``,
-``test_walk_race``, ``test_coverage_bins`` and ``test_regress``)
+``test_walk_race``, ``test_status_bits``, ``test_coverage_bins`` and
+``test_regress``)
 into one suite, and ``make test-top`` first runs the plain Python checks of
 the read cutting functions (``dv/tests/test_readmodel_unit.py``). It builds
 ``mkb_top`` from ``rtl/mkb.f`` and ``rtl/sva.f`` with
@@ -203,7 +204,13 @@ Sub-requests leave in address order within a read and never pass earlier
 posted writes, and completions with Relaxed Ordering clear never pass earlier
 writes either. The model does not check the fence of ID-based Ordering
 completions, and it matches two outstanding sub-requests with identical
-headers first come first served.
+headers first come first served. A cancelled sub-request stays in the
+scoreboard's request queue, because it may still leave if it was cancelled
+while leaving. The egress queue is FIFO, so once a later sub-request has
+left, the scoreboard drops every cancelled one queued ahead of it. Without
+that, a cancelled sub-request of an aborted read took the departure of a new
+read's sub-request with the same header, and the new read's completions were
+predicted as unexpected.
 
 A completion that finishes its sub-request from 64 cycles before the read's
 programmed timeout onward may meet the timeout sweep, so the model lets the
@@ -244,7 +251,33 @@ scoreboard accepts its all-ones pieces either as predicted or joined into
 pieces that end on the predicted boundaries at the requester's MPS. The model keeps the AER
 Uncorrectable and Correctable Error Status bits of each event, but not the
 header log, the First Error Pointer or the error bits of Device Status, which
-the scoreboard masks in configuration reads of Device Control and Status.
+the scoreboard masks in configuration reads of Device Control.
+
+A read of a side that goes down may already have failed by timeout, its
+answer then being discarded with the side, and the bridge counts it in
+``CPL_TIMEOUT``. No port shows whether it did, so for every open read of the
+down side whose stamp can have run out (``failure_cycles``), the model lets
+``CPL_TIMEOUT`` on the other side read one more.
+
+The Status register is predicted whole. Every poisoned TLP that the model
+counts in ``RX_POISONED`` sets Detected Parity Error of the function of its
+side. A poisoned completion dropped as unexpected and a poisoned malformed
+TLP leave the bit open, because the specification does not say whether they
+count as received, and the next Status read settles it. With the reset masks
+and severities the model predicts every ERR_FATAL and ERR_NONFATAL that the
+Device Control enables, Unsupported Request Reporting Enable and SERR#
+Enable send, and the scoreboard matches each one on the egress side. These
+messages do not hold up quiescence, because several tests take the messages
+off the stream before the scoreboard. Signaled System Error is set by a
+message that leaves while the SERR# Enable values it may have been issued
+under were all 1. The model collects those values from the error until the
+message leaves, leaving out the cycles in which the posted queue toward the
+side is certainly full: no posted credit is left and at least 16 writes
+toward the side that were taken 64 or more cycles earlier still wait (the
+queue holds 8). When the values differ, or the bit was cleared while the
+message waited, the bit stays open until a Status read shows it. A waiting
+message that may have been issued under SERR# Enable also leaves the bit
+open for a read.
 
 The model keeps one LO shadow per writer of each function (APB A, APB B and
 the function's own host), each tagged with its register, as the
@@ -904,6 +937,12 @@ After every trial the bench checks the following:
        sixth cycle from 2 to 218 after the first abort, in the four states
        of the later sub-requests, and both down events 2, 60 and 120 cycles
        after the first timeout answer. It runs in ``make regress`` only
+   * - ``test_walk_timeout``
+     - Trials 577 and 593 of ``test_walk_sweep``, numbered as in the sweep
+       so that their reads sit at the same addresses: the hot reset 128
+       cycles after the first abort with the long read's tags reserved, and
+       5,200 idle cycles later the link-down 2 cycles after the first
+       timeout answer
 
 ``test_walk_hot_reset`` passes, with all four states in 38 s of wall-clock
 time for about 34,400 cycles. ``test_walk_link_down`` failed in its second
@@ -941,8 +980,37 @@ all 592 of its trials after aborts and fails in the first trial after
 timeouts (a one-cycle link-down of A 2 cycles after the first timeout
 answer), after 1,487 s of wall-clock time and about 927,000 cycles.
 ``CPL_UNEXP`` of B then reads 0 where the model counts 9, while every new
-read gets its whole answer. This has not been triaged between the model and
-the design, and ``test_walk_sweep`` stays on the known-failure list.
+read gets its whole answer.
+
+That was a fault of the scoreboard, not of the design. The number of a
+trial places its reads, so trial 593 reads the addresses of trial 577,
+whose long read left 11 cancelled sub-requests in the scoreboard's request
+queue. Reads 61 to 63 of trial 593 are cut into sub-requests with the same
+headers, and the scoreboard matched nine of their departures to the
+cancelled entries. The completions of those nine then met entries of a read
+whose timeout had long passed and were predicted as unexpected, while the
+new reads, which all failed at their first sub-request, got the same CA
+either way. The scoreboard now drops a cancelled sub-request once a later
+one has left (see `Reference model and scoreboard`_), and the model check
+in ``test_readmodel_unit.py`` that builds the case fails without that
+change. ``test_walk_timeout`` replays the two trials. Without the change it
+fails in trial 593 with ``CPL_UNEXP`` 0 against 9, and with it it passes in
+29 s of wall-clock time for about 24,600 cycles. Trial 593 alone does not
+show the fault, and neither do the two trials without the idle cycles
+between them, because the cancelled entries then still belong to a read
+that has not timed out and take the completions as an orphan's.
+
+An earlier form of ``test_walk_timeout``, which replayed trials 556 to 598
+with ``--keep-going``, also showed ``CPL_TIMEOUT`` of B reading 109
+at the end where the model counted 79. Reads of A whose stamp had run out
+when A went down can have failed by timeout before the down, and the
+bridge counts them although their answers are discarded with A. The model
+now leaves one count open for every such read (see `Reference model and
+scoreboard`_).
+
+With both changes ``test_walk_sweep`` passes all 598 trials in 2,305 s of
+wall-clock time for about 1,016,600 cycles, with ``CPL_TIMEOUT`` of B
+reading 118 where 92 were certain, and it is off the known-failure list.
 
 The tests do not reach the fault of review finding R37. On a copy of the
 tree before its fix (commit ``3d56b09``), ``test_walk_hot_reset`` passed
@@ -1125,10 +1193,11 @@ error vector of an advisory error is not checked.
 Signaled System Error (Status bit 14) follows the PCIe rule: a function sets
 it when it sends ERR_FATAL or ERR_NONFATAL while SERR# Enable (Command bit
 8) is set. The AER models set it whenever they raise one of those messages
-under SERR# Enable, and the bridge model, which keeps only the reset masks
-and severities, sets it for every unmasked uncorrectable error that is not
-advisory while SERR# Enable is set. ``test_signaled_system_error`` checks it
-on both sides:
+under SERR# Enable, which is right only while SERR# Enable does not change
+between the error and the message's issue, as in these tests. The bridge
+model takes SERR# Enable when the message can be issued (see `Reference
+model and scoreboard`_), and ``test_status_bits`` checks that rule.
+``test_signaled_system_error`` checks the bit on both sides:
 
 - a posted CA (ERR_NONFATAL), a malformed write above the MPS (ERR_FATAL)
   and an advisory UR with Advisory Non-Fatal unmasked (ERR_COR under
@@ -1219,6 +1288,57 @@ and Unsupported Request), First Error Pointer 12, Device Status 0Ah
 (Detected Parity Error and Signaled Target Abort), and A sent two
 ERR_NONFATAL messages and two error-vector writes on its new link in each
 round, while the counters and error logs matched.
+
+Status register tests
+~~~~~~~~~~~~~~~~~~~~~
+
+``test_status_bits`` reads the Status register through the root complexes,
+so the scoreboard compares every bit with the bridge model, and each case
+also checks that the model gives the bit that the specification's rule
+gives.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 68
+
+   * - Test
+     - What it checks
+   * - ``test_detected_parity_error``
+     - On side A, a poisoned write through BAR2, a poisoned BAR0 write and a
+       poisoned configuration write each set Detected Parity Error, and a
+       write of 1 clears it. A nullified poisoned write and a good write
+       leave it clear. A read from A answered by B with a poisoned
+       completion sets the bit of function B and not that of A, which gets
+       the poisoned piece
+   * - ``test_system_error_sampling``
+     - On each side, 24 writes from the other side wait behind withheld
+       posted credits, so that the posted queue toward the side is full.
+       An unexpected completion then raises ERR_NONFATAL, and SERR# Enable
+       is changed before the credits are released. Signaled System Error
+       must follow SERR# Enable as it reads after the change: set when
+       ERR_NONFATAL was raised under Non-Fatal Reporting Enable with SERR#
+       Enable clear and SERR# Enable was then set, and clear when it was
+       raised under SERR# Enable alone and SERR# Enable was then cleared.
+       A third round keeps SERR# Enable set. Exactly one ERR_NONFATAL must
+       leave in each round
+
+``test_detected_parity_error`` shows the bit as the model predicts it in
+every case, and fails at the end, when the bench reads the error logs:
+side A's first log holds the poisoned BAR0 write with code ``RX_POISONED``
+(0000000Eh), where the model expects the UR of the poisoned configuration
+write. The specification lists the logged events, and a poisoned TLP is
+not among them. ``test_system_error_sampling`` fails in its first two rounds
+on both sides. In each, the ERR_NONFATAL left about 20 cycles after the
+credits were released, 220 cycles after the error, but Signaled System
+Error read as SERR# Enable was when the error was raised (0 where 1 is
+expected, then 1 where 0 is expected). The third round passes. Both tests
+are listed in ``dv/known_failures.txt``. With ``--keep-going`` they take
+12 s and 23 s of wall-clock time.
+
+With these model changes, the top-level suite without the tests of
+``dv/regress_only.txt`` (``dv/run_top.py --skip-list dv/regress_only.txt
+--jobs 1``, without counting) passes 124 tests and fails only these two,
+as known failures.
 
 Doorbell, MSI-X and lookup-table tests
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -1,7 +1,9 @@
 # Bridge reference model
 
 from . import tlp as T
-from .reads import ReadTracker, completion_attr
+from .reads import ReadTracker, completion_attr, lowest_setting
+from .readmodel import failure_cycles
+from .stream import fits
 
 # Event counters
 EVT_RX_MALFORMED = 0
@@ -31,9 +33,22 @@ MSIX_ENTRIES = 32
 VECTOR_PEER_LINK = 32
 VECTOR_ERROR = 33
 
-# AER masks at reset, which the model does not let software change
+# AER masks and severities at reset, which the model does not let software change
 AER_UNCOR_MASK = 1 << 22
 AER_COR_MASK = (1 << 13) | (1 << 14)
+AER_UNCOR_SEVERITY = (1 << 4) | (1 << 5) | (1 << 13) | (1 << 17) | (1 << 18) | (1 << 22)
+
+# Error messages and the Device Control enables that send them
+MSG_ERR_COR, MSG_ERR_NONFATAL, MSG_ERR_FATAL = 0x30, 0x31, 0x33
+ERROR_MESSAGE_NAMES = {MSG_ERR_COR: "ERR_COR", MSG_ERR_NONFATAL: "ERR_NONFATAL", MSG_ERR_FATAL: "ERR_FATAL"}
+DEVCTL_NONFATAL_REPORTING = 1 << 1
+DEVCTL_FATAL_REPORTING = 1 << 2
+DEVCTL_UR_REPORTING = 1 << 3
+
+# A full posted queue takes no message, so one raised behind these many settled writes and no credit waits
+POSTED_QUEUE_ENTRIES = 8
+POSTED_PIPELINE_MARGIN = 8
+POSTED_SETTLE_CYCLES = 64
 
 # An APB write of a lookup-table entry may meet a TLP of the function's side within this many cycles
 LUT_RACE_CYCLES = 64
@@ -67,6 +82,7 @@ AER_ADVISORY_BIT = 13
 CMD_SERR = 1 << 8
 STATUS_SIGNALED_TARGET_ABORT = 1 << 11
 STATUS_SIGNALED_SYSTEM_ERROR = 1 << 14
+STATUS_DETECTED_PARITY_ERROR = 1 << 15
 
 # APB error log registers of side 0, relative to 0x100 * side
 LOG_REGISTERS = range(0x200, 0x228, 4)
@@ -127,6 +143,8 @@ class Function:
     def down_reset(self):
         self.command = 0
         self.status_err = 0
+        # Status bits that the ports leave open until a read shows them
+        self.status_open = 0
         self.cache_line = 0
         self.int_line = 0
         self.bar = {0x10: 0, 0x14: 0, 0x18: 0, 0x1C: 0, 0x20: 0, 0x24: 0}
@@ -276,7 +294,11 @@ class Function:
         if offset == 0x04:
             self.command = merged & 0x0546
             if be & 0xC:
-                self.status_err &= ~((value >> 16) & (mask >> 16))
+                cleared = (value >> 16) & (mask >> 16)
+                self.status_err &= ~cleared
+                self.status_open &= ~cleared
+                if cleared & STATUS_SIGNALED_SYSTEM_ERROR:
+                    self.model.system_error_cleared(self.index)
             self.service_pending()
         elif offset == 0x0C:
             self.cache_line = merged & 0xFF
@@ -504,7 +526,7 @@ class BridgeModel:
     def __init__(self, env):
         self.env = env
         # A test with its own AER model replaces this rule, because only it keeps the masks and severities
-        self.sends_system_error = plain_system_error
+        self.sends_system_error = plain_error_message
         self.reset()
 
     def reset(self):
@@ -539,6 +561,8 @@ class BridgeModel:
             hooks.append(self.watch_sides)
         if hooks is not None and self.watch_logs not in hooks:
             hooks.append(self.watch_logs)
+        if hooks is not None and self.watch_messages not in hooks:
+            hooks.append(self.watch_messages)
 
     @staticmethod
     def default_apb_side():
@@ -637,6 +661,9 @@ class BridgeModel:
         board.record_errors = {key: value for key, value in board.record_errors.items() if key[0] != index}
         board.requests[index] = []
         board.msix[index] = []
+        # Waiting error messages are dropped
+        board.messages[index] = []
+        self.timeouts_at_down(index)
         self.reads.side_down(index)
         survivor = self.function[1 - index]
         survivor.raise_vector(survivor.vector_map[VECTOR_PEER_LINK], "peer down")
@@ -652,6 +679,21 @@ class BridgeModel:
             self.log_open[1 - index] = True
         self.env.log.info("side %s down: %d queued writes toward it discarded", "ab"[index], len(sources))
         return len(sources)
+
+    def timeouts_at_down(self, index):
+        """Reads of a side going down whose stamp may have run out may already have failed by timeout.
+
+        Their answers are discarded with the side, so no port shows whether the tracker failed them first, and
+        each may be counted once in CPL_TIMEOUT where its completions would have entered.
+        """
+        now = self.env.cycle
+        for read in self.reads.open_reads:
+            if read.index != index or read.finished or read.timed_out:
+                continue
+            timeout = lowest_setting(self.timeout_history, read.cycle)
+            if now >= read.cycle + failure_cycles(timeout)[0]:
+                self.possible_event(1 - index, EVT_CPL_TIMEOUT)
+                self.env.cover["read of a down side may have timed out"] += 1
 
     # Counters and logs
     def event(self, index, event, header=None):
@@ -673,14 +715,85 @@ class BridgeModel:
             function.aer_cor |= bit
         if rising:
             function.raise_vector(function.vector_map[VECTOR_ERROR], "error")
-        if self.sends_system_error(function, event, header):
-            function.status_err |= STATUS_SIGNALED_SYSTEM_ERROR
+        if event == EVT_RX_POISONED:
+            function.status_err |= STATUS_DETECTED_PARITY_ERROR
+        elif event in (EVT_CPL_UNEXP, EVT_RX_MALFORMED) and header is not None and header[0] >> 14 & 1:
+            # Whether a dropped poisoned TLP counts as received is not specified
+            function.status_open |= STATUS_DETECTED_PARITY_ERROR
+        kind = self.sends_system_error(function, event, header)
+        if kind:
+            self.raise_message(index, kind)
         if header is not None:
             self.log_sequence += 1
             self.log_entries[index].append(LogEntry(self.log_sequence, event, header, self.env.cycle))
             # A new entry may have replaced the last log
             self.log_seen[index] = {offset: value for offset, value in self.log_seen[index].items() if offset < 0x214}
             self.prune_log(index)
+
+    # Error messages and Signaled System Error
+    def posted_blocked(self, index):
+        """Whether the posted queue toward side index is full and cannot drain, so no message enters it."""
+        side = self.env.sides["ab"[index]]
+        tx = side.tx
+        if tx.infinite[0] or fits(tx.limit[0], tx.consumed[0], 1, 256):
+            return False
+        settled = self.env.cycle - POSTED_SETTLE_CYCLES
+        waiting = [piece for piece in self.env.scoreboard.posted[index] if not getattr(piece, "optional", False)
+                   and getattr(piece.source, "done_cycle", None) is not None and piece.source.done_cycle <= settled]
+        return len(waiting) >= POSTED_QUEUE_ENTRIES + POSTED_PIPELINE_MARGIN
+
+    def raise_message(self, index, kind):
+        """Expect an error message of side index and note the SERR# Enable values it may be issued under."""
+        side = self.env.sides["ab"[index]]
+        if not side.link or side.down_noted:
+            return
+        message = ErrorMessage(index, kind, self.env.cycle)
+        if not self.posted_blocked(index):
+            message.samples.add(bool(self.function[index].command & CMD_SERR))
+        self.env.scoreboard.expect_error_message(index, message)
+
+    def watch_messages(self, cycle):
+        """Sample SERR# Enable for every waiting message that may be issued to the posted queue now."""
+        for index in range(2):
+            waiting = self.env.scoreboard.messages[index]
+            if not waiting or self.posted_blocked(index):
+                continue
+            serr = bool(self.function[index].command & CMD_SERR)
+            for message in waiting:
+                message.samples.add(serr)
+
+    def system_error_cleared(self, index):
+        """A clear of Signaled System Error may come before or after a waiting message sets it."""
+        for message in self.env.scoreboard.messages[index]:
+            message.cleared = True
+
+    def message_left(self, index, message):
+        """Set Signaled System Error from the SERR# Enable values under which the message may have been issued."""
+        function = self.function[index]
+        self.env.check(message.samples, "%s: %s left while the model held its posted queue full" % (
+            "ab"[index], ERROR_MESSAGE_NAMES[message.kind]))
+        if message.kind == MSG_ERR_COR or True not in message.samples:
+            return
+        if message.samples == {True} and not message.cleared:
+            function.status_err |= STATUS_SIGNALED_SYSTEM_ERROR
+        else:
+            function.status_open |= STATUS_SIGNALED_SYSTEM_ERROR
+        self.env.cover["Signaled System Error %s" % ("certain" if message.samples == {True} else "open")] += 1
+
+    def status_open_bits(self, index):
+        """Status bits that a read may find either way: open ones and those a waiting message may have set."""
+        bits = self.function[index].status_open
+        for message in self.env.scoreboard.messages[index]:
+            if message.kind != MSG_ERR_COR and True in message.samples:
+                bits |= STATUS_SIGNALED_SYSTEM_ERROR
+        return bits
+
+    def status_seen(self, index, value):
+        """A Status read settles the open bits that it shows set, because they stay set until cleared."""
+        function = self.function[index]
+        settled = function.status_open & value
+        function.status_err |= settled
+        function.status_open &= ~settled
 
     def possible_event(self, index, event, header=None, since=None):
         """An event that the ports leave open: its counter may read one more, and its log entry may appear."""
@@ -1086,7 +1199,11 @@ class BridgeModel:
                 outcome[1].on_leave = lambda: function.mps_settled(entry)
             return outcome
         value = function.cfg_read(offset)
-        return self.completion(index, fields, T.CPL_SC, data=[swap32(value)])
+        outcome = self.completion(index, fields, T.CPL_SC, data=[swap32(value)])
+        if offset == 0x04:
+            outcome[1].status_side = index
+            outcome[1].status_open = self.status_open_bits(index)
+        return outcome
 
     def bar0_access(self, index, raw, fields, offset):
         function = self.function[index]
@@ -1175,11 +1292,38 @@ class BridgeModel:
         return pieces
 
 
-def plain_system_error(function, event, header):
-    """Whether an error sends ERR_FATAL or ERR_NONFATAL under SERR# Enable, with the reset masks."""
-    if not function.command & CMD_SERR or advisory(event, header) or event not in AER_UNCOR_BIT:
-        return False
-    return not (1 << AER_UNCOR_BIT[event]) & AER_UNCOR_MASK
+class ErrorMessage:
+    """An ERR_FATAL, ERR_NONFATAL or ERR_COR raised by a function and not yet seen on its link."""
+
+    def __init__(self, index, kind, cycle):
+        self.index = index
+        self.kind = kind
+        self.raised = cycle
+        # SERR# Enable values in force while the message could be issued to the posted queue
+        self.samples = set()
+        self.cleared = False
+
+    def __repr__(self):
+        return "%s of %s raised in cycle %d" % (ERROR_MESSAGE_NAMES[self.kind], "ab"[self.index], self.raised)
+
+
+def plain_error_message(function, event, header):
+    """Error message that an error raises with the reset masks and severities, or None.
+
+    An advisory UR or CA and a corrected error are masked at reset, so only ERR_FATAL and ERR_NONFATAL remain.
+    """
+    if advisory(event, header) or event not in AER_UNCOR_BIT:
+        return None
+    bit = 1 << AER_UNCOR_BIT[event]
+    if bit & AER_UNCOR_MASK:
+        return None
+    fatal = bool(bit & AER_UNCOR_SEVERITY)
+    enable = function.devctl & (DEVCTL_FATAL_REPORTING if fatal else DEVCTL_NONFATAL_REPORTING)
+    if event == EVT_UR and not function.devctl & DEVCTL_UR_REPORTING:
+        enable = 0
+    if not enable and not function.command & CMD_SERR:
+        return None
+    return MSG_ERR_FATAL if fatal else MSG_ERR_NONFATAL
 
 
 def advisory(event, header):

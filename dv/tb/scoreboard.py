@@ -1,7 +1,7 @@
 # Egress scoreboard
 
 from . import tlp as T
-from .model import EVT_ECC_COR, EVT_ECC_UNCOR
+from .model import EVT_ECC_COR, EVT_ECC_UNCOR, ERROR_MESSAGE_NAMES, swap32
 
 # Device Control and Status DW, and the four error bits of Device Status as they sit in the payload DW
 DEVICE_CONTROL = 0x68
@@ -42,6 +42,9 @@ class Scoreboard:
         # Pieces whose stored record got an injected error, and those that arrived poisoned for it
         self.record_errors = {}
         self.record_poisoned = [0, 0]
+        # Error messages raised by each side's function and not seen yet, and those seen by kind
+        self.messages = [[], []]
+        self.messages_seen = [{}, {}]
 
     def expect(self, index, raw, outcome):
         kind = outcome[0]
@@ -108,6 +111,35 @@ class Scoreboard:
         if not self.msix[index]:
             return " (no MSI-X write expected)"
         return "\n  MSI-X writes expected: %s" % ", ".join(dump(item.dws) for item in self.msix[index][:4])
+
+    def expect_error_message(self, index, message):
+        """Expect an error message toward host index. It does not hold up quiescence, because a test may take
+        the messages off the stream before the scoreboard. One raised while another of its kind waits may be
+        merged into it."""
+        message.merged = any(item.kind == message.kind for item in self.messages[index])
+        self.messages[index].append(message)
+        self.env.log.info("%s: expect %s%s", "ab"[index], ERROR_MESSAGE_NAMES[message.kind],
+                          ", may merge" if message.merged else "")
+
+    def match_error_message(self, index, raw):
+        """Take an ERR_FATAL, ERR_NONFATAL or ERR_COR against the oldest waiting message of its kind."""
+        env = self.env
+        name = "ab"[index]
+        kind = raw.dws[1] & 0xFF
+        fields = T.parse(raw.dws)
+        rid = env.model.function[index].rid()
+        env.check(raw.type == T.TYPE_MSG_RC and raw.fmt == T.FMT_4DW and fields["tc"] == 0 and raw.length == 0
+                  and fields["rid"] == rid, "%s: %s %r is not a 4-DW Msg to the root complex from %#06x with TC 0" % (
+                      name, ERROR_MESSAGE_NAMES[kind], raw, rid))
+        waiting = [message for message in self.messages[index] if message.kind == kind]
+        if not waiting:
+            env.fail("%s: unexpected %s %r" % (name, ERROR_MESSAGE_NAMES[kind], raw))
+            return
+        message = waiting[0]
+        self.messages[index].remove(message)
+        self.messages_seen[index][kind] = self.messages_seen[index].get(kind, 0) + 1
+        env.log.info("%s: %s left in cycle %d (%r)", name, ERROR_MESSAGE_NAMES[kind], raw.first_beat_cycle, message)
+        env.model.message_left(index, message)
 
     def expect_record_error(self, index, fields, action):
         """The record of a piece toward side index holds an injected error: "correct" or "poison"."""
@@ -287,6 +319,9 @@ class Scoreboard:
                 return
             env.fail("%s: unexpected completion %r" % (name, raw))
             return
+        if typ & 0x18 == 0x10 and (raw.dws[1] & 0xFF) in ERROR_MESSAGE_NAMES:
+            self.match_error_message(index, raw)
+            return
         if typ & 0x18 == 0x10:
             for position, item in enumerate(queue):
                 if item.type & 0x18 == 0x10 and (item.dws[1] & 0xFF) == (raw.dws[1] & 0xFF):
@@ -370,6 +405,15 @@ class Scoreboard:
             if sub.dws == seen:
                 match = sub
                 break
+        if match is not None:
+            # The egress queue is FIFO, so a cancelled sub-request ahead of the one leaving was dropped at the head
+            # and can no longer take the departure of a later one with the same header.
+            ahead = queue[:queue.index(match)]
+            stale = [sub for sub in ahead if getattr(sub, "optional", False)]
+            for sub in stale:
+                queue.remove(sub)
+            if stale:
+                env.cover["cancelled sub-request passed at the head"] += 1
         if match is None:
             fields = T.parse(raw.dws)
             near = [sub for sub in queue if sub.addr == fields["address"]]
@@ -443,6 +487,11 @@ class Scoreboard:
             # The model keeps no error bits of Device Status
             if source.dws[2] & 0xFFC == DEVICE_CONTROL:
                 mask &= ~DEVICE_STATUS_ERRORS
+            open_bits = getattr(item, "status_open", 0)
+            if open_bits and seen_data:
+                # Bits that the ports leave open are settled by what the read shows
+                self.env.model.status_seen(item.status_side, (swap_back(seen_data[0]) >> 16) & open_bits)
+                mask &= ~swap32(open_bits << 16)
             seen_data = [seen_data[0] & mask] + seen_data[1:] if seen_data else seen_data
             want_data = [want_data[0] & mask]
         if seen_data != want_data:

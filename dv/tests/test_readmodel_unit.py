@@ -9,9 +9,12 @@ sys.path.insert(0, str(Path(__file__).resolve().parent.parent))
 from collections import Counter  # noqa: E402
 
 from tb import tlp as T  # noqa: E402
-from tb.model import BridgeModel, EVT_CA, EVT_UR  # noqa: E402
+from tb.model import (BridgeModel, EVT_CA, EVT_UR, EVT_RX_MALFORMED, EVT_RX_POISONED, CMD_SERR,  # noqa: E402
+                      DEVCTL_NONFATAL_REPORTING, DEVCTL_UR_REPORTING, MSG_ERR_FATAL, MSG_ERR_NONFATAL,
+                      STATUS_DETECTED_PARITY_ERROR, STATUS_SIGNALED_SYSTEM_ERROR, plain_error_message)
+from tb.scoreboard import Scoreboard  # noqa: E402
 from tb.reads import ReadTracker, EVT_CPL_UNEXP, EVT_CPL_TIMEOUT  # noqa: E402
-from tb.readmodel import byte_range, sub_requests, pieces, read_pieces, SubRequest, Piece  # noqa: E402
+from tb.readmodel import byte_range, failure_cycles, sub_requests, pieces, read_pieces, SubRequest, Piece  # noqa: E402
 
 checks = 0
 
@@ -280,5 +283,232 @@ model.watch_logs(101)
 env.cycle = 400
 model.reject(0, stranger, T.parse(stranger.dws), T.CPL_CA)
 expect(model.log_values(0, 0x200), [0x80000000 | EVT_UR], "a UR logged well before the read is the first log")
+
+
+# A cancelled sub-request left in the request queue never takes the departure of a later one with its header
+env = Env()
+env.failures = []
+env.check = lambda condition, message: condition or env.failures.append(message)
+env.fail = env.failures.append
+env.scoreboard = Scoreboard(env)
+model = Model(env, timeout_us=10, mode=0)
+env.model = model
+tracker = model.reads = ReadTracker(model)
+board = env.scoreboard
+
+
+def depart(sub, tag):
+    """The sub-request leaves on b with tag."""
+    raw = T.RawTlp(sub.dws)
+    raw.dws[1] |= tag << 8
+    board.read_request(1, raw)
+
+
+def read_at(address, tag):
+    request = T.mem_read(0x10000, 768, rid=0x0300, tag=tag)
+    outcome = tracker.forward(0, request, T.parse(request.dws), address)
+    board.expect(0, request, outcome)
+    return outcome[1]
+
+
+old_read = read_at(0x20000, 7)
+depart(old_read.subs[0], 10)
+env.cycle = 300
+failure = T.completion(0x0300, T.CPL_CA, 0x0200, 10, old_read.subs[0].spec.byte_count, 0x00)
+expect(tracker.completion(1, failure, T.parse(failure.dws)), ("cpl_failed",), "a CA from the peer ends the old read")
+expect([sub.state for sub in old_read.subs[1:]], ["cancelled", "cancelled"], "its queued sub-requests are cancelled")
+new_read = read_at(0x20000, 8)
+for number, sub in enumerate(new_read.subs):
+    depart(sub, 20 + number)
+expect([(sub.state, sub.tag) for sub in new_read.subs], [("pending", 20), ("pending", 21), ("pending", 22)],
+       "the new read's sub-requests take the departures of their headers")
+expect([sub.state for sub in old_read.subs[1:]], ["cancelled", "cancelled"], "the cancelled ones never leave")
+expect(board.requests[1], [], "the cancelled sub-requests passed at the head leave the request queue")
+for number, sub in enumerate(new_read.subs):
+    cpl = T.completion(0x0300, T.CPL_SC, 0x0200, 20 + number, sub.spec.byte_count, sub.spec.first_byte & 0x7F,
+                       data=[0] * sub.spec.length_dw)
+    tracker.completion(1, cpl, T.parse(cpl.dws))
+expect((model.events, env.failures, new_read.finished), ([], [], True),
+       "the new read completes with no CPL_UNEXP")
+
+# Status error bits
+class Transmit:
+    def __init__(self):
+        self.infinite = [False] * 6
+        self.limit = [0] * 6
+        self.consumed = [0] * 6
+
+
+class Side:
+    def __init__(self):
+        self.link = True
+        self.down_noted = False
+        self.tx = Transmit()
+
+
+class Source:
+    def __init__(self, cycle):
+        self.done_cycle = cycle
+
+
+class Piece:
+    def __init__(self, source):
+        self.source = source
+
+
+def status_env():
+    """A model with the real scoreboard, both links up and free posted credits on both sides."""
+    env = Env()
+    env.sides = {"a": Side(), "b": Side()}
+    env.failures = []
+    env.check = lambda condition, message: condition or env.failures.append(message)
+    env.fail = env.failures.append
+    env.scoreboard = Scoreboard(env)
+    env.model = BridgeModel(env)
+    for side in env.sides.values():
+        side.tx.limit[0] = 32
+    return env
+
+
+def status(model, index):
+    return model.function[index].cfg_read(0x04) >> 16
+
+
+def fill(env, index, cycle):
+    """Hold the posted credits of a side and queue settled writes toward it, so its posted queue is full."""
+    env.sides["ab"[index]].tx.limit[0] = env.sides["ab"[index]].tx.consumed[0]
+    env.scoreboard.posted[index] = [Piece(Source(cycle)) for _ in range(16)]
+
+
+def drain(env, index):
+    env.sides["ab"[index]].tx.limit[0] = 32
+    env.scoreboard.posted[index] = []
+
+
+def leave(env, index, kind):
+    """The message of a kind leaves on the link of side index."""
+    rid = env.model.function[index].rid()
+    env.scoreboard.match_error_message(index, T.RawTlp([T.dw0(T.FMT_4DW, T.TYPE_MSG_RC, 0), (rid << 16) | kind, 0, 0]))
+
+
+stray = T.completion(0x0500, T.CPL_SC, 0x0000, 0x3F, 4, 0, data=[0])
+posted_miss = T.mem_write(0x7F00_0000, bytes(16), rid=0x0100)
+read_miss = T.mem_read(0x7F00_0000, 16, rid=0x0100, tag=3)
+
+# Detected Parity Error follows every poisoned TLP received and is RW1C
+env = status_env()
+model = env.model
+model.event(1, EVT_RX_POISONED)
+expect((status(model, 1) & STATUS_DETECTED_PARITY_ERROR, status(model, 0) & STATUS_DETECTED_PARITY_ERROR),
+       (STATUS_DETECTED_PARITY_ERROR, 0), "a poisoned TLP received on b sets Detected Parity Error of b only")
+model.function[1].cfg_write(0x04, STATUS_DETECTED_PARITY_ERROR << 16, 0xC)
+expect(status(model, 1) & STATUS_DETECTED_PARITY_ERROR, 0, "writing 1 clears Detected Parity Error")
+poisoned_stray = T.completion(0x0500, T.CPL_SC, 0x0000, 0x3F, 4, 0, data=[0])
+poisoned_stray.dws[0] |= 1 << 14
+model.event(1, EVT_CPL_UNEXP, poisoned_stray.dws[:3])
+expect((status(model, 1) & STATUS_DETECTED_PARITY_ERROR, model.status_open_bits(1)), (0, STATUS_DETECTED_PARITY_ERROR),
+       "a dropped poisoned completion leaves Detected Parity Error open")
+model.status_seen(1, STATUS_DETECTED_PARITY_ERROR)
+expect((status(model, 1) & STATUS_DETECTED_PARITY_ERROR, model.status_open_bits(1)), (STATUS_DETECTED_PARITY_ERROR, 0),
+       "a read that shows the open bit set settles it")
+model.function[1].down_reset()
+expect(status(model, 1), 0x10, "a function reset clears the Status error bits")
+
+# Which errors raise a message under the reset masks
+function = model.function[0]
+function.command = CMD_SERR
+expect(plain_error_message(function, EVT_CPL_UNEXP, stray.dws[:3]), MSG_ERR_NONFATAL,
+       "SERR# Enable alone sends ERR_NONFATAL for an unexpected completion")
+expect(plain_error_message(function, EVT_RX_MALFORMED, posted_miss.dws[:3]), MSG_ERR_FATAL,
+       "a malformed TLP is fatal at reset")
+expect(plain_error_message(function, EVT_UR, read_miss.dws[:3]), None, "an advisory UR sends nothing under its mask")
+function.command = 0
+function.devctl |= DEVCTL_NONFATAL_REPORTING
+expect(plain_error_message(function, EVT_UR, posted_miss.dws[:3]), None,
+       "a posted UR needs Unsupported Request Reporting Enable besides the severity's enable")
+function.devctl |= DEVCTL_UR_REPORTING
+expect(plain_error_message(function, EVT_UR, posted_miss.dws[:3]), MSG_ERR_NONFATAL, "and sends ERR_NONFATAL with both")
+function.devctl = 0
+expect(plain_error_message(function, EVT_CPL_UNEXP, stray.dws[:3]), None, "no enable and no SERR# sends nothing")
+
+# SERR# Enable set after the error and before the message can enter the posted queue sets the bit
+env = status_env()
+model = env.model
+model.function[0].devctl |= DEVCTL_NONFATAL_REPORTING
+env.cycle = 200
+fill(env, 0, 100)
+expect(model.posted_blocked(0), True, "16 settled writes and no posted credit hold the posted queue full")
+model.event(0, EVT_CPL_UNEXP, stray.dws[:3])
+message = env.scoreboard.messages[0][0]
+expect((message.kind, message.samples), (MSG_ERR_NONFATAL, set()), "ERR_NONFATAL waits, not yet issued")
+model.function[0].cfg_write(0x04, CMD_SERR, 0x3)
+model.watch_messages(201)
+expect((message.samples, model.status_open_bits(0)), (set(), 0), "SERR# Enable set while the queue is full")
+drain(env, 0)
+model.watch_messages(202)
+expect(message.samples, {True}, "the message can be issued only after SERR# Enable was set")
+expect(model.status_open_bits(0), STATUS_SIGNALED_SYSTEM_ERROR, "a read before the message leaves may see the bit")
+leave(env, 0, MSG_ERR_NONFATAL)
+expect((status(model, 0) & STATUS_SIGNALED_SYSTEM_ERROR, env.failures), (STATUS_SIGNALED_SYSTEM_ERROR, []),
+       "Signaled System Error is set once the message has left")
+
+# SERR# Enable cleared after the error and before the message can enter the posted queue leaves it clear
+env = status_env()
+model = env.model
+model.function[0].command = CMD_SERR
+env.cycle = 200
+fill(env, 0, 100)
+model.event(0, EVT_CPL_UNEXP, stray.dws[:3])
+model.function[0].cfg_write(0x04, 0, 0x3)
+drain(env, 0)
+model.watch_messages(201)
+leave(env, 0, MSG_ERR_NONFATAL)
+expect((status(model, 0) & STATUS_SIGNALED_SYSTEM_ERROR, model.status_open_bits(0), env.failures), (0, 0, []),
+       "a message raised under SERR# Enable and issued without it leaves Signaled System Error clear")
+
+# A change while the message may already be in the posted queue leaves the bit open
+env = status_env()
+model = env.model
+model.function[0].command = CMD_SERR
+model.event(0, EVT_CPL_UNEXP, stray.dws[:3])
+model.function[0].cfg_write(0x04, 0, 0x3)
+model.watch_messages(1)
+leave(env, 0, MSG_ERR_NONFATAL)
+expect((status(model, 0) & STATUS_SIGNALED_SYSTEM_ERROR, model.status_open_bits(0)), (0, STATUS_SIGNALED_SYSTEM_ERROR),
+       "SERR# Enable cleared while the message may be queued leaves Signaled System Error open")
+
+# A message that leaves while the model holds its queue full is a failure, and a down side drops its messages
+env = status_env()
+model = env.model
+model.function[0].command = CMD_SERR
+fill(env, 0, -100)
+model.event(0, EVT_CPL_UNEXP, stray.dws[:3])
+leave(env, 0, MSG_ERR_NONFATAL)
+expect(len(env.failures), 1, "a message seen while its posted queue is held full fails")
+model.event(0, EVT_CPL_UNEXP, stray.dws[:3])
+env.sides["a"].link = False
+model.event(0, EVT_CPL_UNEXP, stray.dws[:3])
+expect(len(env.scoreboard.messages[0]), 1, "no message is raised while the side is down")
+
+# A read of a side going down may have failed by timeout already, once its stamp can have run out
+env = status_env()
+model = env.model
+model.timeout_history = [(0, 10)]
+
+
+class OpenRead:
+    index = 0
+    cycle = 100
+    finished = False
+    timed_out = False
+
+
+model.reads.open_reads = [OpenRead()]
+env.cycle = 100 + failure_cycles(10)[0] - 1
+model.timeouts_at_down(0)
+expect(model.counter_slack[1][EVT_CPL_TIMEOUT], [0, 0], "a read whose stamp cannot have run out adds nothing")
+env.cycle += 1
+model.timeouts_at_down(0)
+expect(model.counter_slack[1][EVT_CPL_TIMEOUT], [0, 1], "one whose stamp can have run out may count on b")
 
 print("readmodel: %d passed, 0 failed" % checks)

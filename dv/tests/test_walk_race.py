@@ -41,6 +41,11 @@ TIMEOUT_WAIT_CYCLES = (CPL_TIMEOUT_US + 3) * CYCLES_PER_US
 CI_DELAYS = (2, 40, 80, 120, 160)
 SWEEP_DELAYS = range(2, 224, 6)
 TIMEOUT_DELAYS = (2, 60, 120)
+# Trials of test_walk_sweep after aborts: three link-down lengths and the hot reset, in four states
+SWEEP_TRIALS = len(SWEEP_DELAYS) * 4 * 4
+# The hot resets with reserved tags come last, and the replayed one reads where the first timeout trial does
+SWEEP_FIRST_HOT_RESERVED = SWEEP_TRIALS - len(SWEEP_DELAYS) + 1
+REPLAY_ABORT = SWEEP_TRIALS + 1 - WINDOW_BYTES // TRIAL_BYTES
 LATER_STATES = ("complete", "pending", "behind", "reserved")
 # 61 reads of four sub-requests and one of twelve hold all tags, and twelve fit the egress queue toward b
 SHORT_READS = 61
@@ -360,8 +365,12 @@ async def trial(bench, relink, number, kind, delay, down_cycles, cause="abort", 
     await check_tags_back(bench, label, quarantine=cause == "timeout")
 
 
-async def race(dut, plan):
-    """Run the trials of plan, each (kind, delays, down lengths, cause, state of the later sub-requests)."""
+async def race(dut, plan, numbers=None, spacing=0):
+    """Run the trials of plan, each (kind, delays, down lengths, cause, state of the later sub-requests).
+
+    The number of a trial places its reads. Trials are numbered from 1, or take numbers in order, so that a
+    replay keeps the numbers of the sweep. spacing idle cycles go before every trial but the first.
+    """
     env = Env(dut, watchdog=6000000)
     tags, peer, requester = await read_setup(env, mps=MPS, mrrs=MRRS, peer_mps=MPS, auto=False)
     bench = Bench(env, tags, peer, requester)
@@ -374,8 +383,11 @@ async def race(dut, plan):
                      list(delays), cause, list(down_lengths), later)
         for down_cycles in down_lengths:
             for delay in delays:
+                if number and spacing:
+                    await env.cycles(spacing)
                 number += 1
-                await trial(bench, relink, number, kind, delay, down_cycles, cause, later)
+                await trial(bench, relink, numbers[number - 1] if numbers else number, kind, delay, down_cycles,
+                            cause, later)
     env.log.info("%d trials, tags held after quiescence in %s", number, bench.leaks or "none")
     await finish(env)
 
@@ -402,3 +414,17 @@ async def test_walk_sweep(dut):
     plan.append(("link-down", TIMEOUT_DELAYS, (1,), "timeout", "complete"))
     plan.append(("hot", TIMEOUT_DELAYS, (1,), "timeout", "complete"))
     await race(dut, plan)
+
+
+@cocotb.test()
+async def test_walk_timeout(dut):
+    """Trials 577 and 593 of test_walk_sweep: a hot reset 128 cycles after the first abort with a long read's
+    tags reserved, then a link-down 2 cycles after the first timeout answer.
+
+    Trial 577 leaves cancelled sub-requests at the addresses that trial 593 reads again, and the scoreboard
+    must not take them for the departures of the new sub-requests. In the sweep the old read's timeout has long
+    passed by then, so the trials are spaced by more than a timeout.
+    """
+    await race(dut, [("hot", (SWEEP_DELAYS[REPLAY_ABORT - SWEEP_FIRST_HOT_RESERVED],), (1,), "abort", "reserved"),
+                     ("link-down", TIMEOUT_DELAYS[:1], (1,), "timeout", "complete")],
+               numbers=(REPLAY_ABORT, SWEEP_TRIALS + 1), spacing=TIMEOUT_WAIT_CYCLES)

@@ -207,6 +207,17 @@ The simulation figures below come from the top-level tests on this tree.
 
 Design faults and weaknesses found and not fixed yet:
 
+- Signaled System Error follows SERR# Enable as it read when the error was
+  raised, where the specification takes it when the message is issued to
+  the posted queue. With the posted queue held full, a change of SERR#
+  Enable between the error and the message's departure is not seen.
+  `top/system_error_sampling` shows it on both sides and is listed in
+  `dv/known_failures.txt`.
+- A poisoned BAR0 write is written to the first and last error logs with
+  code `RX_POISONED`, which the specification does not list among the
+  logged events. `top/detected_parity_error` shows it and is listed in
+  `dv/known_failures.txt`. Detected Parity Error itself is set as
+  specified in every case of that test.
 - After a link-down of one or two cycles with a TLP of several beats open
   on the transmit wire, the nullified beat that closes it (an end without a
   start) is offered in the first or second cycle of the next link, as
@@ -229,14 +240,6 @@ Design faults and weaknesses found and not fixed yet:
 
 Test faults and weaknesses:
 
-- `top/walk_sweep` (in `make regress` only) is listed in
-  `dv/known_failures.txt`. Its 592 trials after completer aborts pass, and
-  its first trial after a timeout (a one-cycle link-down of A two cycles
-  after the first timeout answer) fails on `CPL_UNEXP` of B, which reads 0
-  where the reference model counts 9. Every new read still gets its whole
-  answer. The model took the later sub-requests' completions as arriving on
-  quarantined tags, which points at the model, but this is not confirmed,
-  and the five timeout trials after it have not run.
 - The top-level walker tests (`dv/tests/test_walk_race.py`) do not reach
   the abort walker fault of review finding R37 on the tree before its fix,
   in any of their four states of the later sub-requests.
@@ -249,9 +252,17 @@ Test faults and weaknesses:
 - The `mkb_tag` unit testbench makes 205,315 checks on seed 1 in the
   counting build of `make test` and 216,774 in a build without counting.
   Both pass, and the cause of the difference has not been looked into.
-- The reference model does not predict Detected Parity Error (Status bit
-  15), and it sets Signaled System Error when the error is raised, where the
-  specification samples SERR# Enable when the message is issued.
+- The reference model takes SERR# Enable for Signaled System Error only in
+  cycles in which the message can be issued. It counts the posted queue as
+  full only with no posted credit left and at least 16 settled writes
+  waiting, and otherwise leaves the bit open when SERR# Enable changes
+  while a message waits. The AER tests keep their own models, which set the
+  bit when the error is raised, and they do not change SERR# Enable while a
+  message waits.
+- After a requester side goes down, the model lets `CPL_TIMEOUT` read one
+  more for every read of that side whose stamp can have run out, because
+  the discarded answer hides whether the tracker failed it first. The
+  count is checked only within that range there.
 - The reference model accepts a completion that enters more than 64
   cycles before the earliest cycle its read can fail, and keeps a dropped
   posted write's log entry open until 64 cycles after the writes ahead of

@@ -1338,7 +1338,11 @@ are listed in ``dv/known_failures.txt``. With ``--keep-going`` they take
 With these model changes, the top-level suite without the tests of
 ``dv/regress_only.txt`` (``dv/run_top.py --skip-list dv/regress_only.txt
 --jobs 1``, without counting) passes 124 tests and fails only these two,
-as known failures.
+as known failures. ``make soak SOAK_SEEDS="1 2 3" BUILD=build`` then
+passed on all three seeds, ``test_soak`` in 183 s, 194 s and 243 s of
+wall-clock time for 102,079, 110,989 and 114,094 cycles and
+``test_contain_random`` in 63 s, 58 s and 91 s, with 31 of 31 functional
+bins hit.
 
 Doorbell, MSI-X and lookup-table tests
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

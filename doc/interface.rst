@@ -998,9 +998,15 @@ except Capabilities List, which reads 1.
      - Signaled System Error
      - every ERR_FATAL or ERR_NONFATAL message that the function sends while
        SERR# Enable (Command bit 8) is set. SERR# Enable is taken as it
-       reads when the message is issued to the posted queue, and the bit is
-       set before the message's first beat leaves on the link, so a Status
-       read that arrives after the message has left returns it set. ERR_COR
+       reads when the error unit hands the message to the transmit path of
+       its side. That path holds one message, so this happens within a few
+       cycles of the error being recorded in the AER status, or, while an
+       earlier error message of the function still waits there for room in
+       the posted queue, when that earlier message enters the queue. A
+       change of SERR# Enable while the message itself waits for posted
+       credits is therefore not seen. The bit is set before the message's
+       first beat leaves on the link, so a Status read that arrives after
+       the message has left returns it set. ERR_COR
        never sets it, and neither does an error that sends no message, such
        as a masked error, a message dropped at a down event or an old
        write's error after the function reset

@@ -213,7 +213,9 @@ module mkb_split (
   end
 
   // Release, event and log of a record that sends no TLP
-  // A Vendor_Defined Type 1 message is counted but not logged, because it is dropped silently.
+  // A Vendor_Defined Type 1 message is counted but not logged, because it is dropped silently. A
+  // poisoned BAR0 write is counted but not logged either, because AER already logs its header as
+  // a Poisoned TLP Received error.
   reg                        disc_valid_reg;
   reg  [             SW-1:0] disc_slot_reg;
   reg  [     `MKB_EVT_N-1:0] evt_reg;
@@ -253,7 +255,7 @@ module mkb_split (
       log_valid_reg  <= 1'b0;
       if (take && !send && drop_counted) begin
         evt_reg[drop_code] <= 1'b1;
-        log_valid_reg      <= drop_code != `MKB_EVT_MSG_DROPPED;
+        log_valid_reg      <= drop_code != `MKB_EVT_MSG_DROPPED && drop_code != `MKB_EVT_RX_POISONED;
       end
       if ((take && poisoned && end_ok) || (hold_done && end_ok)) begin
         evt_reg[`MKB_EVT_RX_POISONED] <= 1'b1;

@@ -23,7 +23,8 @@ The runner collects the cocotb tests of every ``dv/tests/test_*.py`` module
 ``test_leak``, ``test_piece_records``, ``test_reset_cases``,
 ``test_tracker_cases``, ``test_soak``, ``test_soak_cases``,
 ``test_hot_reset_reads``, ``test_down_commit``, ``test_old_link_errors``,
-``test_walk_race``, ``test_coverage_bins`` and ``test_regress``)
+``test_walk_race``, ``test_tx_framing``, ``test_coverage_bins`` and
+``test_regress``)
 into one suite, and ``make test-top`` first runs the plain Python checks of
 the read cutting functions (``dv/tests/test_readmodel_unit.py``). It builds
 ``mkb_top`` from ``rtl/mkb.f`` and ``rtl/sva.f`` with
@@ -951,6 +952,114 @@ showed only the old answers on the new link, in trials 2, 5, 12, 15, 32 and
 35 (40 and 160 cycles after the first abort), and left no new read
 unanswered. The unit case ``tag_walker_down_race`` of ``mkb_tag`` covers
 that fault.
+
+Transmit framing across short downs
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A link-down or hot reset resets the framing of the data link layer, so a
+transmit stream must start afresh on every link. The shim holds a framing
+monitor for ``m_tx_a`` and ``m_tx_b`` (``TxFraming`` in
+``dv/tb/stream.py``), which is on in every top-level test. It judges each
+cycle by the ``link_up_x`` and ``hot_reset_x`` values that the bench drives.
+A cycle with ``link_up_x`` low, and the cycle after a ``hot_reset_x`` pulse,
+is down, and its beats are not judged. Every down starts a new link. The
+monitor judges every offered beat, per half, and moves on only when ready
+is high. A test fails on any of these:
+
+- an end without a start on the current link,
+- a start inside a TLP that is open on the current link,
+- a first beat of a new link that continues or ends the TLP left open on
+  the earlier link, or that carries neither a start nor an empty half 0
+  ahead of a start in half 1,
+- a beat that carries no start while no TLP is open.
+
+The transmit collector keeps its own start and end check on the beats it
+takes, and a beat that the monitor rejects is not passed to it.
+
+``dv/tests/test_tx_framing.py`` opens a multi-beat TLP on the transmit port
+of one side and takes that side down while the TLP has a chosen number of
+beats out. Both functions run at an MPS and MRRS of 512 bytes, so a
+512-byte write leaves as one TLP of 132 DWs over five beats, and a 512-byte
+read is answered toward its requester in two completions of 256 bytes,
+three beats each. The bridge cuts completions at min(MPS, 256 bytes), so no
+completion on the transmit port carries more. Each trial uses one of these
+kinds:
+
+- write: three 512-byte writes from the other side. They either cut
+  through, with the last ingress beat of the first one held 40 cycles, so
+  its egress waits with ``valid`` low, or wait while the side's posted
+  credits are held and then leave back to back.
+- completion: three 512-byte reads from the side and one write toward it.
+
+Two reads from the other side into the side's memory run alongside, and
+``ready`` of the side is high in 75 % of the cycles until the cut. Once the
+TLP has the chosen number of beats out, ``ready`` is held low until the side
+is down, so the TLP stays open at that beat. The down is ``link_up_x`` low
+for one, two or three cycles, or a ``hot_reset_x`` pulse with the link kept
+up for 32 cycles and then dropped for six cycles for the relink. The host
+then enumerates the function again, sets Memory Space and Bus Master
+Enable, the MPS and MRRS, places BAR2 and opens it through ``XLAT2`` and
+``WIN_CTRL``. The allow lists are not written again, because they survive a
+down.
+
+After every trial the bench checks the following:
+
+- ``link_up_x`` and ``hot_reset_x`` were driven in exactly the planned
+  cycles, and the down cut the planned TLP after the planned number of
+  beats.
+- ``PEER_DROP`` of the other side rose by the writes that were not
+  delivered, less the one cut on the wire. A write whose first beat was
+  taken while the side was down may be counted or not, because the
+  specification leaves it open.
+- At quiescence the scoreboard has seen every predicted TLP and nothing
+  else, so no TLP and no answer of the old link left on the new one, and
+  the reads of the other side toward the down side were answered.
+- One write and one read each way are delivered and answered with data on
+  the new link.
+
+At the end the bench reads every counter and log and checks that every
+receive credit has returned.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 68
+
+   * - Test
+     - Trials
+   * - ``test_tx_framing``
+     - Every down at every beat offset of an open completion (1 and 2) and
+       write (1 to 4), on A and on B. Writes cut through or are held in a
+       checkerboard over down and offset (48 trials)
+   * - ``test_tx_framing_swapped``
+     - The 32 write trials with the other choice of cut-through or held
+       credits. It runs in ``make regress`` only
+
+Together the two tests cover all 80 trials. Sixteen trials with
+three-cycle downs, writes held, take 46 s of wall-clock time for about
+24,000 cycles with ``dv/run_top.py``, so ``test_tx_framing`` is expected to
+take about two and a half minutes once it passes.
+
+Both tests fail on this tree and are listed in ``dv/known_failures.txt``.
+Each of the 80 trials was also run as a test of its own with
+``--keep-going``, and two faults showed:
+
+- After a link-down of one or two cycles, or a hot reset pulse, the bridge
+  offers the end of the TLP left open at the down, with ``nullify`` set, in
+  the second cycle after ``link_up_x`` fell or ``hot_reset_x`` was pulsed.
+  That is the second cycle of the new link after a one-cycle link-down and
+  the first after a two-cycle link-down or a pulse. It happens for writes
+  and completions at every offset, on both sides. For example, a completion
+  of 64 DWs starts on ``m_tx_a`` in cycle 2,797 with one beat taken,
+  ``ready`` is low in cycle 2,798, ``link_up_a`` is low in cycle 2,799 only,
+  and in cycle 2,801 ``m_tx_a`` offers a beat with ``eop`` and ``nullify``
+  in half 0 and no start. Three-cycle link-downs pass the monitor.
+- When the TLP open at the down is a write that cuts through, at one to
+  three beats out, the bound checker ``a_rd_stable`` of the posted buffer
+  toward that side (``u_pbuf_b2a`` for A, ``u_pbuf_a2b`` for B) fails in the
+  second down cycle (read request changed while waiting). This happens for
+  every down length, the three-cycle link-down included, and stops the
+  simulator. A cut-through write with four beats out, whose ingress end has
+  arrived, passes.
 
 Header parity tests of reads
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -10,7 +10,7 @@ from cocotbext.pcie.core.port import SimPort
 from cocotbext.pcie.core.tlp import Tlp, TlpType
 
 from .apb import ApbDriver
-from .stream import RxDriver, TxCollector, need, HDR_MOD, DATA_MOD
+from .stream import RxDriver, TxCollector, TxFraming, need, HDR_MOD, DATA_MOD
 from .tlp import RawTlp, bytes_to_dws, dws_to_bytes, parse, TYPE_CPL, TYPE_MEM, CPL_SC
 
 # Largest credit count a partner may hold per type (PH, PD, NPH, NPD)
@@ -58,6 +58,7 @@ class Side:
 
         self.rx = RxDriver("rx_" + name)
         self.tx = TxCollector("tx_" + name)
+        self.framing = TxFraming("tx_" + name, lambda message: self.env.fail(message))
         self.link = False
         self.link_driven = False
         self.link_up_cycle = None
@@ -356,12 +357,23 @@ class Side:
             self.env.fcov.rx_beat("ab".index(self.name), self.rx.beat)
             self.rx.accepted_beat(cycle)
         tx = self.tx_sig
+        framed = True
+        if self.env.in_reset:
+            self.framing.reset()
+        else:
+            valid = int(tx["valid"].value)
+            sop = tx["sop"].value.to_unsigned() if valid else 0
+            eop = tx["eop"].value.to_unsigned() if valid else 0
+            framed = self.framing.sample(cycle, int(self.link_sig.value), int(self.hot_reset_sig.value), valid,
+                                         int(tx["ready"].value), sop, eop,
+                                         tx["nullify"].value.to_unsigned() if eop else 0,
+                                         tx["data"].value.to_unsigned() if sop else 0)
         # Judge a transmit beat by the link_up level driven in its cycle, because a relink may already have set
         # the link flag for the next cycle while this cycle still had link_up low
         if not self.env.in_reset and (self.down_noted or not self.link or not self.link_driven) and \
                 int(tx["valid"].value):
             self.down_egress.append(cycle)
-        elif not self.env.in_reset and int(tx["valid"].value) and int(tx["ready"].value):
+        elif not self.env.in_reset and int(tx["valid"].value) and int(tx["ready"].value) and framed:
             self.tx_beats += 1
             self.tx.beat(tx["data"].value.to_unsigned(), tx["sop"].value.to_unsigned(),
                          tx["eop"].value.to_unsigned(), tx["last_dw"].value.to_unsigned(),

@@ -265,3 +265,89 @@ class TxCollector:
                 self.held[index] += amount
                 if self.cover is not None:
                     self.cover["tx %s starved" % FC_TYPES[index]] += 1
+
+
+class TxFraming:
+    """Start and end framing of one transmit stream, per link as the driven link_up and hot_reset values define it.
+
+    A cycle with link_up low, or the cycle after a hot_reset pulse, is down, and its beats are not judged. Each down
+    starts a new link, on which the TLP left open on the old one must never be continued or ended. Every offered beat
+    is judged, and the state moves on only with ready.
+    """
+
+    def __init__(self, name, on_error):
+        self.name = name
+        self.on_error = on_error
+        self.reset()
+
+    def reset(self):
+        self.link = 0
+        self.down = True
+        self.pulse = False
+        self.fresh = False
+        self.open = None
+        self.cut = []
+        self.beats = 0
+
+    def sample(self, cycle, link_up, hot_reset, valid, ready, sop, eop, nullify, data):
+        """Judge one cycle; return False for a beat that breaks the framing."""
+        down = not link_up or self.pulse
+        self.pulse = bool(hot_reset)
+
+        # Open a new link at the first down cycle
+        if down:
+            if not self.down:
+                self.link += 1
+                if self.open is not None:
+                    self.cut.append(dict(self.open, down=cycle))
+            self.down = True
+            return True
+        if self.down:
+            self.down = False
+            self.fresh = True
+        if not valid:
+            return True
+
+        # Judge the offered beat half by half
+        current = self.open if self.open is not None and self.open["link"] == self.link else None
+        old = self.open if current is None else None
+        for half in range(2):
+            if (sop >> half) & 1:
+                if current is not None:
+                    return self.error("%s: start in half %d of cycle %d inside the TLP started in cycle %d" % (
+                        self.name, half, cycle, current["start"]))
+                dw0 = (data >> (512 * half)) & 0xFFFFFFFF
+                current = {"link": self.link, "start": cycle, "dw0": dw0, "beats": 0}
+            elif current is None:
+                # An empty half 0 is allowed only ahead of a start in half 1
+                ends = (eop >> half) & 1
+                if not ends and (half or sop):
+                    continue
+                if self.fresh and old is not None and half == 0:
+                    action = "continues"
+                    if ends:
+                        action = "ends (nullify %s)" % ("set" if nullify & 1 else "clear")
+                    return self.error("%s: first beat of link %d (cycle %d) %s the TLP %08x started in cycle %d "
+                                      "on link %d" % (self.name, self.link, cycle, action, old["dw0"], old["start"],
+                                                      old["link"]))
+                if ends:
+                    return self.error("%s: end in half %d of cycle %d without a start on link %d" % (
+                        self.name, half, cycle, self.link))
+                return self.error("%s: beat in cycle %d carries neither a start nor a TLP open on link %d" % (
+                    self.name, cycle, self.link))
+            if (eop >> half) & 1:
+                current = None
+        if not ready:
+            return True
+
+        # Take the beat
+        self.fresh = False
+        self.beats += 1
+        if current is not None:
+            current["beats"] += 1
+        self.open = current
+        return True
+
+    def error(self, message):
+        self.on_error(message)
+        return False

@@ -974,7 +974,9 @@ is high. A test fails on any of these:
 - a beat that carries no start while no TLP is open.
 
 The transmit collector keeps its own start and end check on the beats it
-takes, and a beat that the monitor rejects is not passed to it.
+takes, and a beat that the monitor rejects is not passed to it. Note that
+the collector ignores the transmit port from a hot reset pulse until the
+next link up, while the monitor judges the link that follows the pulse.
 
 ``dv/tests/test_tx_framing.py`` opens a multi-beat TLP on the transmit port
 of one side and takes that side down while the TLP has a chosen number of
@@ -1060,6 +1062,23 @@ Each of the 80 trials was also run as a test of its own with
   every down length, the three-cycle link-down included, and stops the
   simulator. A cut-through write with four beats out, whose ingress end has
   arrived, passes.
+
+The monitor also made ``test_pulse_across_answer`` fail, which runs in
+``make regress`` only. In its trial 26 a hot reset pulse of A meets a
+completion on ``m_tx_a``, and its nullified end is offered in the first
+cycle of the new link, which is the first fault above. That test is listed
+in ``dv/known_failures.txt`` too.
+
+With the monitor on, every other test of ``make test-top`` passes (123
+tests, ``dv/run_top.py --jobs 2 --skip-list dv/regress_only.txt``). Of the
+tests that run in ``make regress`` only, these were run and pass:
+``test_pulse_across_sub_requests``, ``test_link_down_across_answer``,
+``test_link_down_across_sub_requests``, ``test_hot_reset_across_answer``,
+``test_hot_reset_across_sub_requests``, ``test_soak_seed_4_round_3``,
+``test_soak_seed_10_round_2`` and ``test_soak_seed_15_round_2``.
+``test_walk_sweep`` passes its 592 trials after aborts and fails in trial
+593 on ``CPL_UNEXP`` as before. The other tests of ``make regress`` were not
+run with the monitor.
 
 Header parity tests of reads
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~

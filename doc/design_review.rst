@@ -599,6 +599,10 @@ or run that covers it. A finding whose test does not exist yet says so.
        pulse, at six offsets from the first beat, which fails without the
        fix); bound checks ``a_down_offers_nothing``, which replaces
        ``a_down_offers_only_end``, and ``a_beat_in_tlp``; top-level
+       ``tx_framing`` (downs of one to three cycles and hot reset pulses at
+       every beat offset of an open write or completion, on both sides,
+       which fails without the fix), ``tx_framing_swapped`` and
+       ``pulse_across_answer`` in ``make regress``, and
        ``contain_random`` and ``contain_random_seed_10``, each of which
        abandons a posted write at a link-down, and the other link-down,
        hot reset and re-arm tests.

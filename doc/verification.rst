@@ -1104,49 +1104,37 @@ receive credit has returned.
      - The 32 write trials with the other choice of cut-through or held
        credits. It runs in ``make regress`` only
 
-Together the two tests cover all 80 trials. Sixteen trials with
-three-cycle downs, writes held, take 46 s of wall-clock time for about
-24,000 cycles with ``dv/run_top.py``, so ``test_tx_framing`` is expected to
-take about two and a half minutes once it passes.
+Together the two tests cover all 80 trials.
 
-Both tests fail on this tree and are listed in ``dv/known_failures.txt``.
-Each of the 80 trials was also run as a test of its own with
-``--keep-going``, and two faults showed:
+On the tree before review finding R41 both tests failed. Each of the 80
+trials was also run as a test of its own with ``--keep-going``, and two
+faults showed:
 
 - After a link-down of one or two cycles, or a hot reset pulse, the bridge
-  offers the end of the TLP left open at the down, with ``nullify`` set, in
-  the second cycle after ``link_up_x`` fell or ``hot_reset_x`` was pulsed.
-  That is the second cycle of the new link after a one-cycle link-down and
-  the first after a two-cycle link-down or a pulse. It happens for writes
-  and completions at every offset, on both sides. For example, a completion
-  of 64 DWs starts on ``m_tx_a`` in cycle 2,797 with one beat taken,
-  ``ready`` is low in cycle 2,798, ``link_up_a`` is low in cycle 2,799 only,
-  and in cycle 2,801 ``m_tx_a`` offers a beat with ``eop`` and ``nullify``
-  in half 0 and no start. Three-cycle link-downs pass the monitor.
-- When the TLP open at the down is a write that cuts through, at one to
-  three beats out, the bound checker ``a_rd_stable`` of the posted buffer
-  toward that side (``u_pbuf_b2a`` for A, ``u_pbuf_a2b`` for B) fails in the
-  second down cycle (read request changed while waiting). This happens for
-  every down length, the three-cycle link-down included, and stops the
-  simulator. A cut-through write with four beats out, whose ingress end has
-  arrived, passes.
+  offered the end of the TLP left open at the down, with ``nullify`` set, in
+  the second cycle after ``link_up_x`` fell or ``hot_reset_x`` was pulsed,
+  which is a cycle of the new link. For example, a completion of 64 DWs
+  started on ``m_tx_a`` in cycle 2,797 with one beat taken, ``ready`` was
+  low in cycle 2,798, ``link_up_a`` was low in cycle 2,799 only, and in
+  cycle 2,801 ``m_tx_a`` offered a beat with ``eop`` and ``nullify`` in
+  half 0 and no start. This is review finding R41, and ``mkb_tx`` now
+  abandons the open TLP at the down.
+- When the TLP open at the down was a write that cut through, at one to
+  three beats out, the bound check ``a_rd_stable`` of the posted buffer
+  toward that side failed in the second down cycle, because ``mkb_tx``
+  withdraws its waiting read request at its own down. The posted buffer
+  keeps no state for a request that was not taken, so the withdrawal is
+  allowed. ``a_rd_stable`` of ``mkb_pbuf`` now checks only a request that
+  stays, and ``a_rd_stable`` of ``mkb_tx`` checks that a request is
+  withdrawn only at a down.
 
-The monitor also made ``test_pulse_across_answer`` fail, which runs in
-``make regress`` only. In its trial 26 a hot reset pulse of A meets a
-completion on ``m_tx_a``, and its nullified end is offered in the first
-cycle of the new link, which is the first fault above. That test is listed
-in ``dv/known_failures.txt`` too.
+The monitor also made ``test_pulse_across_answer`` fail before R41. In its
+trial 26 a hot reset pulse of A met a completion on ``m_tx_a``, and its
+nullified end was offered in the first cycle of the new link.
 
-With the monitor on, every other test of ``make test-top`` passes (123
-tests, ``dv/run_top.py --jobs 2 --skip-list dv/regress_only.txt``). Of the
-tests that run in ``make regress`` only, these were run and pass:
-``test_pulse_across_sub_requests``, ``test_link_down_across_answer``,
-``test_link_down_across_sub_requests``, ``test_hot_reset_across_answer``,
-``test_hot_reset_across_sub_requests``, ``test_soak_seed_4_round_3``,
-``test_soak_seed_10_round_2`` and ``test_soak_seed_15_round_2``.
-``test_walk_sweep`` passes its 592 trials after aborts and fails in trial
-593 on ``CPL_UNEXP`` as before. The other tests of ``make regress`` were not
-run with the monitor.
+With both changes, ``test_tx_framing`` (190 s), ``test_tx_framing_swapped``
+and ``test_pulse_across_answer`` (208 s) pass on this tree on seed 1,
+three at a time with ``dv/run_top.py``.
 
 Header parity tests of reads
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -245,9 +245,11 @@ module mkb_pbuf_sva (
   else $error("m_hold disagrees with owed, free space and nullified slots");
 
   // Read handshake and response timing
+  // The reader withdraws a waiting request at a down of its own link, which this unit does not
+  // see, so only a request that stays must keep its fields. mkb_tx_sva checks the withdrawal.
   a_rd_stable :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-      s_rd_valid && !s_rd_ready |=> s_rd_valid && $stable(
+      s_rd_valid && !s_rd_ready |=> !s_rd_valid || $stable(
       s_rd_line
   ) && $stable(
       s_rd_last_dw

@@ -32,8 +32,9 @@ lint:
 	@echo "lint: slang on the design with checkers"
 	$(SLANG) -Irtl -f rtl/mkb.f -f rtl/sva.f --top mkb_top -Werror
 
-# Self-checking unit and top-level tests, built to count line and branch coverage unless COVERAGE=0
-test: test-unit test-top
+# Self-checking unit and top-level tests side by side, built to count line and branch coverage unless COVERAGE=0
+test:
+	@$(MAKE) --no-print-directory -k -j2 test-unit test-top
 
 test-unit:
 	COVERAGE=$(COVERAGE) scripts/run_units.sh "$(BUILD)/unit" "$(SEEDS)" $(UNITS)

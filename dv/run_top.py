@@ -5,6 +5,7 @@ import argparse
 import concurrent.futures
 import copy
 import os
+import subprocess
 import sys
 import time
 import xml.etree.ElementTree as ElementTree
@@ -23,6 +24,9 @@ BUILD_ARGS = ["--assert", "-Wno-fatal", "--x-initial", "unique", "--x-assign", "
               "-Wno-MULTIDRIVEN", "-O2"]
 # Verilator 5.052 records if/else branches with its line coverage
 COVERAGE_ARGS = ["--coverage-line"]
+# Tests that take minutes of CPU time and start first, so that no core is left idle by a long test
+# that started last
+LONG_TESTS = ("test_soak", "test_soak_seed_2", "test_read_waits_for_tags")
 
 
 def read_file_list(path):
@@ -97,12 +101,28 @@ def read_known_failures(path):
     return known
 
 
+def count_processor_time(runner, spent):
+    """Run the runner's commands so that each adds the CPU seconds of its process tree to spent."""
+    def execute(commands, cwd, stdout=None):
+        for command in commands:
+            process = subprocess.Popen(command, cwd=cwd, env=runner.env, stdout=stdout,
+                                       stderr=None if stdout is None else subprocess.STDOUT)
+            _, status, usage = os.wait4(process.pid, 0)
+            process.returncode = os.waitstatus_to_exitcode(status)
+            spent.append(usage.ru_utime + usage.ru_stime)
+            if process.returncode != 0:
+                raise RuntimeError("Command failed with return code: %d" % process.returncode)
+    runner._execute_cmds = execute
+
+
 def build(build_dir, sources, options, verbose, coverage=False):
     """Build once and return the runner, copied per test below."""
     # Compile with as many jobs as the machine share allows, not the runner's default of four
     cocotb_tools.runner.MAX_PARALLEL_BUILD_JOBS = int(os.environ.get("MKB_JOBS", 0)) or 4
     runner = get_runner("verilator")
     extra = COVERAGE_ARGS if coverage else []
+    spent = []
+    count_processor_time(runner, spent)
 
     # Compile the counting build at -O1, which takes about half the time of the default -Os and runs the
     # tests as fast, because the Python side sets their pace
@@ -111,6 +131,7 @@ def build(build_dir, sources, options, verbose, coverage=False):
     runner.build(sources=sources, includes=[str(ROOT / "rtl")], hdl_toplevel="mkb_top",
                  build_args=BUILD_ARGS + extra + options, build_dir=build_dir, timescale=("1ns", "1ps"),
                  always=False, verbose=verbose, log_file=str(Path(build_dir) / "build.log"))
+    print("built mkb_top in %.0f s of CPU time" % sum(spent), flush=True)
     return runner
 
 
@@ -124,6 +145,8 @@ def run_one(built, build_dir, module, name, seed, verbose, keep_going, coverage=
             stale.unlink()
     log_file = test_dir / "sim.log"
     runner = copy.copy(built)
+    spent = []
+    count_processor_time(runner, spent)
     started = time.time()
     try:
         runner.test(test_module=module.stem, hdl_toplevel="mkb_top", testcase=name,
@@ -140,7 +163,7 @@ def run_one(built, build_dir, module, name, seed, verbose, keep_going, coverage=
     result = parse_results(results, name)
     if coverage and result == "passed" and not coverage_file.exists():
         result = "no coverage data"
-    return name, result, elapsed, log_file
+    return name, result, elapsed, sum(spent), log_file
 
 
 def parse_results(path, name):
@@ -246,6 +269,7 @@ def main():
     if args.list:
         print("\n".join(names))
         return 0
+    names.sort(key=lambda name: name not in LONG_TESTS)
     for module in modules:
         sys.path.insert(0, str(module.parent))
     print("building mkb_top in %s" % args.build_dir, flush=True)
@@ -265,7 +289,7 @@ def main():
                                args.keep_going, args.coverage)
                    for name in names]
         for future in concurrent.futures.as_completed(futures):
-            name, result, elapsed, log_file = future.result()
+            name, result, elapsed, processor, log_file = future.result()
             label = suite_name(name)
             listed = label in known
             if result == "passed":
@@ -280,7 +304,7 @@ def main():
                 failed += 1
                 if result != "failed":
                     not_run.append(label)
-            print("%-36s %-14s %6.1f s  %s" % (label, result, elapsed, log_file), flush=True)
+            print("%-36s %-14s %6.1f s %6.1f s CPU  %s" % (label, result, elapsed, processor, log_file), flush=True)
             measured.extend(measured_lines(log_file))
 
     # Repeat the measured figures

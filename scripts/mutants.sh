@@ -16,6 +16,7 @@ equivalent=dv/mutants/equivalent.tsv
 cap=$([[ ${CI:-} == true ]] && echo 2 || echo 4)
 jobs=${MKB_JOBS:-$(($(nproc) < cap ? $(nproc) : cap))}
 export limit
+TIMEFORMAT="%0U %0S"
 mkdir -p "$out"
 [[ -f $table ]] || { echo "mutants: $table missing"; exit 1; }
 [[ -f $enabled ]] || { echo "mutants: $enabled missing"; exit 1; }
@@ -55,28 +56,37 @@ verdict() {
 simulate() {
   local dir=$1 unit=$2 log=$3
   shift 3
-  (cd "$dir" && timeout "$limit" "obj/Vtb_$unit" +verilator+rand+reset+2 +verilator+seed+1 +seed=1 "$@" >"$log" 2>&1)
+  { time (cd "$dir" && timeout "$limit" "obj/Vtb_$unit" +verilator+rand+reset+2 +verilator+seed+1 +seed=1 "$@" >"$log" 2>&1); } \
+    2>"$dir/$log.time"
+}
+
+# Give the CPU seconds that a timed step wrote
+spent() {
+  local user system
+  read -r user system <"$1" && echo "$((user + system)) s CPU"
 }
 
 # Generate the unit's muxed copy, check it in Yosys, build it once and run the original design
 prepare() {
   local unit=$1 dir=$out/$1 ids
   ids=$(awk -F'\t' -v unit="$unit" '$2 == unit { print $1 }' "$out/rows.txt")
-  python3 scripts/mutant_copy.py --unit "$unit" --out "$dir" --prove --jobs 1 $ids >"$out/$unit.copy.log" 2>&1 ||
+  { time python3 scripts/mutant_copy.py --unit "$unit" --out "$dir" --prove --jobs 1 $ids >"$out/$unit.copy.log" 2>&1; } \
+    2>"$out/$unit.copy.time" ||
     { echo "error generator failed (see $out/$unit.copy.log)" >"$out/$unit.status"; return; }
   mkdir -p "$dir/dv/unit"
   cp -r "dv/unit/$unit" "$dir/dv/unit/"
   if ! grep -q -P "\tmuxed\t" "$dir/rows.tsv"; then
     echo "none" >"$out/$unit.status"; return
   fi
-  if ! build "$dir" "$unit" mkb_mutant.sv; then
+  if ! { time build "$dir" "$unit" mkb_mutant.sv; } 2>"$out/$unit.build.time"; then
     echo "fallback muxed build failed (see $dir/build.log)" >"$out/$unit.status"; return
   fi
   simulate "$dir" "$unit" control.log
   local rc=$? summary
   summary=$(grep -E "^tb_$unit: [0-9]+ passed, [0-9]+ failed" "$dir/control.log" | tail -1)
   if [[ $rc -eq 0 && $summary =~ ", 0 failed" ]]; then
-    echo "ok $summary" >"$out/$unit.status"
+    echo "ok $summary; Yosys checks $(spent "$out/$unit.copy.time"), build $(spent "$out/$unit.build.time")," \
+      "control run $(spent "$dir/control.log.time")" >"$out/$unit.status"
   else
     echo "error control run failed (rc $rc, ${summary:-no summary}, see $dir/control.log)" >"$out/$unit.status"
   fi
@@ -87,6 +97,7 @@ run_muxed() {
   local id=$1 unit=$2 key=$3 dir=$out/$2
   simulate "$dir" "$unit" "run_$id.log" +mutant="$key" +first_fail
   verdict "$id" "$unit" $? "$dir/run_$id.log"
+  echo "$id run $(spent "$dir/run_$id.log.time")"
 }
 
 # Apply one row to its own copy of rtl/ and build it, for rows that cannot be muxed
@@ -184,7 +195,8 @@ while [[ ${#queue[@]} -gt 0 || ${#task_of[@]} -gt 0 ]]; do
   if [[ $kind == prepare ]]; then
     after_prepare "$name"
   else
-    echo "$(cat "$out/verdicts/$name" 2>/dev/null || echo "$name ERROR no result") ($((SECONDS - start)) s)"
+    echo "$(head -1 "$out/verdicts/$name" 2>/dev/null || echo "$name ERROR no result") ($((SECONDS - start)) s$(
+      sed -n 's/^[^ ]* run / since start, /p' "$out/verdicts/$name" 2>/dev/null))"
   fi
 done
 

@@ -54,7 +54,7 @@ echo "prove: ${#proofs[@]} proofs, $jobs at a time, time limit ${limit} s each"
 # Run one proof and leave its verdict in <proof>.result
 run_one() {
   local name=$1 file=formal/$1.sby dir=$build/$1 log=$build/$1.log
-  local start rc seconds status
+  local start rc seconds status user system
   rm -f "$build/$name.result"
   if [[ ! -f $file ]]; then
     echo "prove $name: FAIL (no file $file)"
@@ -64,9 +64,12 @@ run_one() {
   echo "prove $name: running"
   start=$(date +%s)
   # File paths in a .sby file are relative to formal/
-  (cd formal && exec timeout "$limit" sby -f -d "$dir" "$name.sby") >"$log" 2>&1
+  local TIMEFORMAT="%0U %0S"
+  { time (cd formal && exec timeout "$limit" sby -f -d "$dir" "$name.sby") >"$log" 2>&1; } 2>"$build/$name.time"
   rc=$?
   seconds=$(($(date +%s) - start))
+  read -r user system <"$build/$name.time"
+  seconds="$seconds s, $((user + system)) s CPU"
 
   # Take the verdict from the last DONE line only
   status=$(grep -o 'DONE ([A-Z]*' "$log" | tail -1 | sed 's/DONE (//')
@@ -77,17 +80,17 @@ run_one() {
   if grep -q '^expect fail' "$file"; then
     step=$(grep -o 'failed assertion .* step [0-9]*' "$log" | tail -1 | grep -o '[0-9]*$')
     if [[ $rc -eq 0 && $status == FAIL && -n $step ]]; then
-      echo "prove $name: PASS (reached in step $step, $seconds s)"
+      echo "prove $name: PASS (reached in step $step, $seconds)"
       echo PASS >"$build/$name.result"
     else
-      echo "prove $name: FAIL (not reached, ${status:-no result}, rc $rc, $seconds s, log $log)"
+      echo "prove $name: FAIL (not reached, ${status:-no result}, rc $rc, $seconds, log $log)"
       echo FAIL >"$build/$name.result"
     fi
   elif [[ $rc -eq 0 && $status == PASS ]]; then
-    echo "prove $name: PASS ($seconds s)"
+    echo "prove $name: PASS ($seconds)"
     echo PASS >"$build/$name.result"
   else
-    echo "prove $name: FAIL (${status:-no result}, rc $rc, $seconds s, log $log)"
+    echo "prove $name: FAIL (${status:-no result}, rc $rc, $seconds, log $log)"
     grep -E 'summary|failed assertion|ERROR' "$log" | tail -8
     echo FAIL >"$build/$name.result"
   fi

@@ -65,7 +65,9 @@ run_one() {
   start=$(date +%s)
   # File paths in a .sby file are relative to formal/
   local TIMEFORMAT="%0U %0S"
-  { time (cd formal && exec timeout "$limit" sby -f -d "$dir" "$name.sby") >"$log" 2>&1; } 2>"$build/$name.time"
+  # Keep the subshell from exec and from outer redirections, because bash prints the time of a
+  # timed subshell from inside it
+  { time (cd formal && timeout "$limit" sby -f -d "$dir" "$name.sby" >"$log" 2>&1); } 2>"$build/$name.time"
   rc=$?
   seconds=$(($(date +%s) - start))
   read -r user system <"$build/$name.time"

@@ -2903,10 +2903,12 @@ their assertions, so they are not counted.
 Cost of counting
 ~~~~~~~~~~~~~~~~
 
-The C++ of the counting builds is compiled at ``-O1``, because at
-Verilator's default of ``-Os`` the counting build of ``mkb_top`` takes most
-of an hour on a loaded machine. Counting does not slow the top-level tests,
-whose pace is set by cocotb and the Python model. The top-level figures below
+The C++ of the counting build of ``mkb_top`` and of the ``mkb_tag``
+testbench is compiled at ``-O1``, because at Verilator's default of ``-Os``
+the counting build of ``mkb_top`` takes most of an hour on a loaded machine.
+The other unit testbenches are compiled at ``-O0`` (see `Unit builds at
+-O0`_). Counting does not slow the top-level tests, whose pace is set by
+cocotb and the Python model. The top-level figures below
 come from ``dv/run_top.py --jobs 1`` with ``MKB_JOBS=1`` (one compile job) on
 ``test_posted_random``, ``test_read_random`` and ``test_contain_random``.
 The unit figures come from one build of the ``mkb_tag`` testbench with
@@ -2942,6 +2944,67 @@ carry over to an idle machine.
 Because the counting build at ``-O1`` compiles faster than the plain build at
 ``-Os`` and runs as fast, ``make test`` builds only the counting one, and
 counting costs CI no time.
+
+Unit builds at -O0
+~~~~~~~~~~~~~~~~~~
+
+Most unit testbenches run for a few seconds and take minutes to compile, so
+``scripts/run_units.sh`` compiles their C++ at ``-O0``, the Verilator runtime
+included. At ``-O0`` the ``mkb_cfg`` testbench took 53 s to 59 s of CPU time to
+build against 161 s at ``-O1``, and its run on seed 1 took 2.3 s against 0.2 s. The
+``mkb_tag`` testbench is the exception, because at ``-O0`` its run on seed 1
+had used more than 175 s of CPU time when it was stopped, against 8.7 s at
+``-O1``. ``MKB_OPTIMIZED_UNITS`` names the testbenches compiled at ``-O1``
+(default ``mkb_tag``). The table gives the CPU time of each counting build at
+``-O0`` and of its longest seed, from ``scripts/run_units.sh`` with
+``MKB_OPTIMIZED_UNITS=`` on two cores of the shared machine at a load average
+of about 30.
+
+.. list-table:: Unit testbenches compiled at -O0, CPU time
+   :header-rows: 1
+
+   * - Testbench
+     - Build
+     - Longest run of seeds 1 to 3
+   * - ``mkb_cfg``
+     - 59 s
+     - 2 s
+   * - ``mkb_cplbuf``
+     - 221 s
+     - 18 s
+   * - ``mkb_db``
+     - 37 s
+     - 3 s
+   * - ``mkb_edit``
+     - 30 s
+     - under 1 s
+   * - ``mkb_err``
+     - 24 s
+     - 5 s
+   * - ``mkb_order``
+     - 42 s
+     - 2 s
+   * - ``mkb_pbuf``
+     - 236 s
+     - 16 s
+   * - ``mkb_rx``
+     - 36 s
+     - 1 s
+   * - ``mkb_split``
+     - 163 s
+     - 9 s
+   * - ``mkb_tag``
+     - 98 s
+     - over 175 s on seed 1 (stopped)
+   * - ``mkb_tag_replay``
+     - 36 s
+     - under 1 s
+   * - ``mkb_tx``
+     - 41 s
+     - under 1 s
+   * - ``mkb_xlat``
+     - 51 s
+     - 3 s
 
 Results
 ~~~~~~~
@@ -3691,12 +3754,17 @@ Continuous integration
 ----------------------
 
 ``bash .ci/run`` is the CI entry point. It runs in a fresh clone with an empty
-``HOME``, checks that Verilator, ``verilator_coverage``, slang, Yosys and
-Python are on the machine, and runs the stages below in order. The test
-stage installs the Python packages of ``dv/requirements.txt`` into
+``HOME`` and checks that Verilator, ``verilator_coverage``, slang, Yosys and
+Python are on the machine. It then runs test and coverage in one sequence
+and, beside it, lint, elab, prove and mutants in another, so that neither
+leaves a core idle while the other waits on a single job. ``make test`` in
+turn runs the unit and top-level tests side by side, and the unit
+testbenches build and run two at a time on two cores. The test stage
+installs the Python packages of ``dv/requirements.txt`` into
 ``build/venv``. Each stage is one make target. Its output goes to
-``build/ci/<stage>.log``, its time is printed when it ends, and a stage that
-fails does not stop the stages after it, but fails the run.
+``build/ci/<stage>.log`` and to the console with the stage name in front of
+each line, its wall-clock and CPU time are printed when it ends, and a stage
+that fails does not stop the stages after it, but fails the run.
 
 .. list-table:: CI stages
    :header-rows: 1
@@ -3730,52 +3798,68 @@ fails does not stop the stages after it, but fails the run.
 The requirements allow CI 60 minutes on two cores and aim at 30.
 
 The table below gives one run of ``taskset -c 6,7 bash .ci/run`` in a fresh
-clone with an empty ``HOME`` and ``CI=true``, so on two cores, while other
-jobs kept the shared 8-core machine at a one-minute load average of 12 to 33
-(22 on average). Those jobs also ran on the two cores of the run, so its
-times are longer than on two idle cores, which were not measured with
-coverage counting. On two idle cores the stages before counting took 32 s
-(lint), 1,483 s (test), 53 s (elab), about 166 s (prove) and 615 s (mutants).
-The run failed because three AER tests failed on that tree, on which the
-bridge already set Signaled System Error while the model did not yet expect
-it. The later merge that brought the model change was not run through CI as
-a whole, but the three tests pass on it (``dv/run_top.py --coverage`` with
-the three named).
+clone with an empty ``HOME`` and ``CI=true``, so on two cores, while layouts
+kept the shared 8-core machine at a one-minute load average of about 21.
+Those jobs also ran on the two cores of the run, so its wall-clock times are
+longer than on two idle cores, and the stages overlap. The CPU time of each
+stage is user and system time, and the whole run took 7,916 s of it. Two
+idle cores, each kept busy, would take half of that, 3,958 s. Lint and elab
+are single jobs whose CPU time here was about 8 % above their wall-clock time
+on two idle cores in an earlier run, so the CPU time of a loaded machine is
+somewhat inflated and the run should take 3,700 to 4,000 s on two idle
+cores. That is over the 60 minutes allowed and the 30 aimed at.
 
-.. list-table:: CI stage times on two loaded cores
+.. list-table:: CI stages on two loaded cores
    :header-rows: 1
-   :widths: 30 30 40
+   :widths: 16 14 14 56
 
    * - Stage
-     - Time
+     - Wall time
+     - CPU time
      - Result
    * - lint
-     - 88 s
+     - 349 s
+     - 90 s
      - pass
    * - test
-     - 3,064 s
-     - 39 of 39 unit runs and 118 of 122 top-level tests pass, 3 fail,
-       1 known failure
+     - 4,330 s
+     - 4,889 s
+     - 39 of 39 unit runs and 123 of 123 top-level tests pass, 61 model
+       checks pass
    * - coverage
-     - 6 s
-     - pass
+     - 4 s
+     - 3 s
+     - pass, 31 of 31 functional bins hit
    * - elab
-     - 68 s
+     - 231 s
+     - 66 s
      - pass
    * - prove
-     - 444 s
-     - pass
+     - 1,363 s
+     - 826 s
+     - 9 of 9 proofs pass
    * - mutants
-     - 900 s
-     - pass
+     - 2,376 s
+     - 2,037 s
+     - 104 rows: 93 killed, 9 proved equivalent, 2 waived, no survivor
+       and no error
    * - whole run
-     - 4,570 s
-     - fail (the three AER tests)
+     - 4,334 s
+     - 7,916 s
+     - pass, 273 checks
 
-The whole run stayed within the 120 minutes that CI is given, but not within
-the 60 minutes that the requirements allow on two cores, because of the load.
-Counting coverage adds only the coverage stage itself, since the counting
-build compiles faster than the plain one did (see `Cost of counting`_).
+Within the test stage, the 13 unit testbench builds took 1,252 s of CPU
+time and their 39 runs 285 s, the ``mkb_top`` build 356 s and the 123
+top-level tests 2,957 s. The longest top-level tests were
+``test_completion_meets_timeout`` (177 s), ``test_read_waits_for_tags``
+(129 s), ``test_walk_link_down`` (124 s) and ``test_soak`` (99 s), and all
+but one took 7 s or more, because each starts a simulation and enumerates
+both sides. The long tests that ``dv/run_top.py`` knows of start first, so
+that no core is left with a long test at the end. In the mutant stage the
+unit builds took 1,124 s, the Yosys checks of the muxes 462 s (206 s for
+``mkb_tag`` and 126 s for ``mkb_db``), the control runs 69 s and the 104
+rows 330 s. The runners print these times, one line per build, run, proof
+and row.
 
 Measured results
 ----------------

@@ -158,15 +158,15 @@ the releases named for this project, and they run together on Verilator
 | `make netlist-check` | unit netlists from X through reset in Icarus and under their unit testbenches in Verilator (`GLS_UNITS` names the units), outside CI |
 | `make netlist-top` | a short top-level test with the netlists of the units named in `GLS_UNITS` in place of their RTL, outside CI |
 
-The test command is `bash .ci/run`, which runs `make lint`, `make test`,
-`make coverage-report`, `make elab`, `make prove-ci` and `make mutants`,
-and prints the time of each stage. On the final tree it passed (273
-checks, among them the whole mutant table) in 2,467 s in a fresh clone
-with an empty `HOME`, on eight cores shared with a layout and two soak
-runs: 74 s of lint, 1,260 s of tests, 4 s of coverage, 49 s of
-elaboration, 292 s of proofs and 788 s of mutants. On two otherwise
-unused cores it passed in 4,060 s, longer than the 60 minutes allowed (see
-the known issues).
+The test command is `bash .ci/run`. It runs `make test` and then
+`make coverage-report`, and beside them `make lint`, `make elab`,
+`make prove-ci` and `make mutants`, so that two cores are kept busy, and it
+prints the wall-clock and CPU time of each stage. Pinned to two cores of the
+shared 8-core machine (`taskset -c 6,7`, fresh clone, empty `HOME`,
+`CI=true`) while layouts kept it at a load average of about 21, it passed
+(273 checks, among them the whole mutant table) in 4,334 s and 7,916 s of
+CPU time. On two idle cores that is about 3,700 to 4,000 s, which is over
+the 60 minutes allowed (see the known issues).
 
 ## Measured results
 
@@ -348,13 +348,17 @@ Budgets and flows not met or not run:
   across its answer (`dv/tests/test_hot_reset_reads.py`) take 2 to 4
   minutes each on this tree, and run in `make regress` only. All six pass
   on the final tree.
-- CI on two cores misses the 60 minutes it may take there. A run of
-  `.ci/run` pinned to two cores that no other work used (`taskset -c 6,7`,
-  fresh clone, empty `HOME`) passed in 4,060 s: 83 s of lint, 2,665 s of
-  tests (unit testbenches and the `mkb_top` build with coverage counting,
-  then 123 top-level tests two at a time), 4 s of coverage, 61 s of
-  elaboration, 398 s of proofs and 849 s of mutants. That is within CI's
-  120 minutes but over the 60 allowed and the half hour CI aims at. The
-  test stage is the place to cut.
+- CI on two cores misses the 60 minutes it may take there, by up to
+  7 minutes by estimate. Two idle cores were not available, so the figure
+  comes from the CPU time of a `.ci/run` pinned to two loaded cores
+  (`taskset -c 6,7`), which passed in 4,334 s of wall-clock time. Its
+  stages took 90 s of CPU time for lint, 4,889 s for test (1,537 s of unit
+  builds and runs, 356 s for the `mkb_top` build and 2,957 s for the 123
+  top-level tests), 3 s for coverage, 66 s for elab, 826 s for prove and
+  2,037 s for mutants. Half of the 7,916 s in all is 3,958 s, and lint and
+  elab took about 8 % more CPU time there than wall-clock time on idle cores
+  before, so the run should take 3,700 to 4,000 s on two idle cores. The
+  top-level tests are the largest share, and all but one take 7 s of CPU
+  time or more, because each starts a simulation and enumerates both sides.
 - The 64 ms timeout setting is checked only in the `mkb_tag` unit testbench,
   with a read whose stamp is 199,990 ticks old.

@@ -308,7 +308,10 @@ module tb_mkb_tag;
     r.otag = reads.size() % 1024;
     r.tc = urange(0, 7);
     r.attr = urange(0, 7);
-    r.notag = force_notag || pct(notag_pct);
+    // Draw under an explicit if, never inside || or &&, because a Verilator build without
+    // coverage calls the function either way and a counting build does not
+    if (force_notag) r.notag = 1'b1;
+    else r.notag = pct(notag_pct);
     r.zero = pct(zero_pct);
     r.fail_at = -1;
     r.seen = 0;
@@ -649,7 +652,9 @@ module tb_mkb_tag;
     if (pct(idle_pct)) return;
     for (int h = 0; h < 2; h++) begin
       if (!tlp_active) begin
-        if (h == 1 && pct(20)) continue;
+        if (h == 1) begin
+          if (pct(20)) continue;
+        end
         t.sub = -1;
         t.inject = INJ_NONE;
         if (pct(inject_pct)) begin
@@ -1520,6 +1525,7 @@ module tb_mkb_tag;
   // A pending read without a completion while other tags are handed out in
   // the cycles in which the sweep reads its stamp. The visit may only be
   // dropped for the tag being allocated, so the read still times out.
+`ifndef MKB_NETLIST
   task automatic directed_timeout_under_alloc();
     longint at;
     longint due;
@@ -1570,6 +1576,7 @@ module tb_mkb_tag;
     while (quarantine_count != 0 && cycle < 4000000) tick();
     directed_end("timeout under allocations");
   endtask
+`endif
 
   // Peer link-down with 256 reads outstanding
   task automatic directed_flush(bit mode);
@@ -1836,6 +1843,7 @@ module tb_mkb_tag;
 
   // A record still waiting at a one-cycle originator link-down and taken in
   // the cycle after it must leave as a drop
+`ifndef MKB_NETLIST
   task automatic directed_down_pulse_record();
     longint at;
     int tag;
@@ -1876,6 +1884,7 @@ module tb_mkb_tag;
     pulse_free(tag);
     directed_end("tag_down_pulse_record");
   endtask
+`endif
 
   // Stale abort walks after a short originator link-down. Every tag but
   // those of four reads of sixteen steps is pending, and the reads are
@@ -1889,6 +1898,7 @@ module tb_mkb_tag;
   localparam int RACE_FILL = 256 - RACE_READS * RACE_STEPS;
   localparam int RACE_FRESH = RACE_READS * (RACE_STEPS - 1);
 
+`ifndef MKB_NETLIST
   task automatic directed_walker_down_race(int down_cycles);
     string name = $sformatf("tag_walker_down_race, %0d-cycle down", down_cycles);
     int fillers[RACE_FILL];
@@ -2085,6 +2095,7 @@ module tb_mkb_tag;
     check(unexp_events == unexp0, $sformatf("%0d unexpected completions", unexp_events - unexp0));
     directed_end(name);
   endtask
+`endif
 
   // Case 2: peer link-down with the answer of a two-step read blocked
   task automatic directed_blocked_answer(bit mode);
@@ -2199,6 +2210,7 @@ module tb_mkb_tag;
   // the read, and the tag must wait out its quarantine because a completion
   // may still come on the new link. The sweep position is read from the
   // design only to time the departure against the visit.
+`ifndef MKB_NETLIST
   task automatic directed_departure_after_rearm();
     longint at;
     longint left;
@@ -2251,11 +2263,13 @@ module tb_mkb_tag;
     end
     directed_end("tag_departure_after_rearm");
   endtask
+`endif
 
   // Case 4: a tag handed out while the sweep that read its old stamp is in
   // flight. Every idle entry still holds a stamp from an earlier case, which
   // is expired against a timeout of one tick. The sweep position is read from
   // the design only to time the allocation.
+`ifndef MKB_NETLIST
   task automatic directed_idle_reuse();
     longint at;
     int tag;
@@ -2283,8 +2297,10 @@ module tb_mkb_tag;
     timeout_ticks = '1;
     directed_end("tag_idle_reuse");
   endtask
+`endif
 
   // Case 3: operations on one tag in consecutive cycles
+`ifndef MKB_NETLIST
   task automatic directed_back_to_back();
     longint at;
     int tag;
@@ -2364,6 +2380,7 @@ module tb_mkb_tag;
     pulse_drop(tag);
     directed_end("tag_back_to_back");
   endtask
+`endif
 
   // Completion pieces of one sub-request, cut at 64 bytes: piece k of a
   // 256-byte sub-request at slot byte 0 starts at byte 64k and owes 256-64k
@@ -2548,6 +2565,7 @@ module tb_mkb_tag;
   endtask
 
   // Flip bits of one word of a tracker RAM copy at the next clock edge
+`ifndef MKB_NETLIST
   task automatic ram_flip(string ram, int tag, int bit_a, int bit_b);
     logic [127:0] mask = '0;
     mask[bit_a] = 1'b1;
@@ -2582,6 +2600,7 @@ module tb_mkb_tag;
     endcase
     tick();
   endtask
+`endif
 
   // Wait until no tag is quarantined any more
   task automatic wait_quarantine(string what);
@@ -2603,6 +2622,7 @@ module tb_mkb_tag;
   // Single- and double-bit errors in the tracker RAM copies. A single flip is
   // corrected and counted. A double flip fails the read in the completion
   // mode, or drops the answer when the requester fields are lost.
+`ifndef MKB_NETLIST
   task automatic directed_ram_errors();
     longint at;
     int tag;
@@ -2706,9 +2726,11 @@ module tb_mkb_tag;
     expect_ecc("link with one flip", 1'b1, 1'b0);
     directed_end("tracker RAM errors");
   endtask
+`endif
 
   // Bypass of every context read port. Each case writes an entry and reads
   // it again in the next cycle through a different port or lane.
+`ifndef MKB_NETLIST
   task automatic directed_bypass();
     int tag;
     int tag2;
@@ -2840,6 +2862,7 @@ module tb_mkb_tag;
     end
     directed_end("context bypass");
   endtask
+`endif
 
   // The 64 ms setting (200000 ticks). The read enters with a stamp from
   // 199990 ticks ago, so only its last ticks are simulated and the age wraps
@@ -2941,6 +2964,9 @@ module tb_mkb_tag;
     while (cycle < limit) begin
       bit quiet;
       bit was_down;
+      bit start_read;
+      int egress_roll;
+      int ingress_roll;
       was_down = ingress_down;
       s_alloc_valid = 1'b0;
       s_dep_valid = 2'b00;
@@ -2953,13 +2979,15 @@ module tb_mkb_tag;
       // Link events
       if (egress_left > 0 && --egress_left == 0) egress_down = 1'b0;
       if (ingress_left > 0 && --ingress_left == 0) ingress_down = 1'b0;
-      if (made < count && !egress_down && ($urandom % 1500) == 0) begin
+      egress_roll = $urandom % 1500;
+      if (made < count && !egress_down && egress_roll == 0) begin
         egress_down = 1'b1;
         egress_left = urange(1, 400);
         flush_epoch++;
         completer.delete();
       end
-      if (made < count && !ingress_down && ($urandom % 1500) == 0) begin
+      ingress_roll = $urandom % 1500;
+      if (made < count && !ingress_down && ingress_roll == 0) begin
         ingress_down = 1'b1;
         ingress_left = urange(1, 40);
         origin_epoch++;
@@ -2967,7 +2995,9 @@ module tb_mkb_tag;
       end
 
       // Split: a new read, its tags one handshake each
-      if (cur_read < 0 && made < count && !ingress_down && pct(40)) begin
+      start_read = 1'b0;
+      if (cur_read < 0 && made < count && !ingress_down) start_read = pct(40);
+      if (start_read) begin
         storm_read_t r;
         r.first = storm_subs.size();
         r.nsub = urange(1, 3);
@@ -3049,15 +3079,17 @@ module tb_mkb_tag;
           s_npdrop_tag = 8'(tag);
           storm_subs[si].queued = 1'b0;
           void'(order_fifo.pop_front());
-        end else if (!egress_down && pct(60)) begin
-          s_dep_valid = 2'b01;
-          s_dep_tag = 16'(tag);
-          storm_subs[si].queued = 1'b0;
-          storm_subs[si].left = 1'b1;
-          storm_subs[si].ready_at = cycle + longint'(urange(4, 200));
-          storm_subs[si].lost = pct(4);
-          completer.push_back(si);
-          void'(order_fifo.pop_front());
+        end else if (!egress_down) begin
+          if (pct(60)) begin
+            s_dep_valid = 2'b01;
+            s_dep_tag = 16'(tag);
+            storm_subs[si].queued = 1'b0;
+            storm_subs[si].left = 1'b1;
+            storm_subs[si].ready_at = cycle + longint'(urange(4, 200));
+            storm_subs[si].lost = pct(4);
+            completer.push_back(si);
+            void'(order_fifo.pop_front());
+          end
         end
       end
 
@@ -3238,26 +3270,40 @@ module tb_mkb_tag;
     reset_phase();
     burst_phase();
     knobs(0);
+`ifdef MKB_NETLIST
+    // Leave out the cases that time their stimulus by the sweep index or flip RAM bits
+    $display("tb_mkb_tag: netlist build, cases that read inside the tracker are left out");
+`endif
     directed_timeouts();
     directed_timeout_chain();
+`ifndef MKB_NETLIST
     directed_timeout_under_alloc();
+`endif
     directed_flush(1'b0);
     directed_flush(1'b1);
     directed_flush_timed();
+`ifndef MKB_NETLIST
     directed_idle_reuse();
+`endif
     directed_originator_down();
     directed_down_pulse_alloc();
+`ifndef MKB_NETLIST
     directed_down_pulse_record();
     for (int n = 1; n <= 3; n++) directed_walker_down_race(n);
+`endif
     directed_blocked_answer(1'b0);
     directed_blocked_answer(1'b1);
     directed_fast_rearm();
     directed_short_down_busy();
+`ifndef MKB_NETLIST
     directed_departure_after_rearm();
     directed_back_to_back();
     directed_bypass();
+`endif
     directed_same_beat();
+`ifndef MKB_NETLIST
     directed_ram_errors();
+`endif
     directed_longest_timeout();
     storm_phase(1'b0, 1500);
     storm_phase(1'b1, 1500);

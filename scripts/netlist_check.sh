@@ -92,7 +92,8 @@ for unit in "${units[@]}"; do
   fi
   echo "netlist check: $unit: unit testbench on the netlist, seed $seed (log $dir/unit.log)"
   unit_result="FAILED"
-  tb_files=$(grep -v -E '^[[:space:]]*(rtl/|#|//|$)' "dv/unit/$unit/tb.f" | tr '\n' ' ')
+  # Keep the RTL of other units that the testbench instances, and leave out the unit's own files
+  tb_files=$(grep -v -E "^[[:space:]]*(rtl/sva/|rtl/$unit(_[a-z0-9_]+)?\.v|#|//|\$)" "dv/unit/$unit/tb.f" | tr '\n' ' ')
 
   # The netlist has no parameters left, so a testbench that sets one gets the synthesized default
   # (PINNOTFOUND is waived for that). Say so, because the default may not be what it expects.
@@ -112,10 +113,11 @@ for unit in "${units[@]}"; do
   # Read the shared defines ahead of the testbench, because a model file may use them before the
   # testbench includes them, and the flat netlist no longer brings them in
   # Compile the C++ at a low level, because the optimizer spends most of the build on the netlist
+  # MKB_NETLIST removes the testbench's reads of signals inside the unit and its error injection.
   build_start=$SECONDS
   # shellcheck disable=SC2086
   if MAKEFLAGS="OPT_FAST=${MKB_NETLIST_OPT_FAST:--O0}" timeout 5400 verilator --binary --timing -Wno-fatal -Wno-PINNOTFOUND --x-initial unique \
-    --x-assign unique --build-jobs 2 -Irtl "${sources[@]}" "${verilator_cells[@]}" "${models[@]}" rtl/mkb_defs.vh $tb_files --top-module "tb_$unit" \
+    --x-assign unique +define+MKB_NETLIST --build-jobs 2 -Irtl "${sources[@]}" "${verilator_cells[@]}" "${models[@]}" rtl/mkb_defs.vh $tb_files --top-module "tb_$unit" \
     -Mdir "$dir/obj" >"$dir/unit_build.log" 2>&1 && [[ -x $dir/obj/Vtb_$unit ]]; then
     echo "netlist check: $unit: unit testbench built in $((SECONDS - build_start)) s"
     timeout 1800 "$dir/obj/Vtb_$unit" +verilator+rand+reset+2 +verilator+seed+"$seed" +seed="$seed" \

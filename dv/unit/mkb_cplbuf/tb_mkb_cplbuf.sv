@@ -487,7 +487,9 @@ module tb_mkb_cplbuf;
     plan_completions(slot);
     if (kind == KIND_DATA) begin
       sr_cpl_left[slot] = sr_cpl_first[slot].size();
+`ifndef MKB_NETLIST
       if (chance(inj_pct)) plan_injection(slot);
+`endif
     end else begin
       sr_cpl_left[slot] = rnd(0, sr_cpl_first[slot].size() - 1);
     end
@@ -625,25 +627,36 @@ module tb_mkb_cplbuf;
   endtask
 
   // Column RAM access for injection
+  // A netlist has no column internals or injection ports, so its build sees no column write
+  // and plans no bit error.
   function automatic bit column_writes(input int col, input int row);
+`ifdef MKB_NETLIST
+    return 0;
+`else
     case (col)
       0: return dut.g_col[0].u_col.wr_now && int'(dut.g_col[0].u_col.wr_row) == row;
       1: return dut.g_col[1].u_col.wr_now && int'(dut.g_col[1].u_col.wr_row) == row;
       2: return dut.g_col[2].u_col.wr_now && int'(dut.g_col[2].u_col.wr_row) == row;
       default: return dut.g_col[3].u_col.wr_now && int'(dut.g_col[3].u_col.wr_row) == row;
     endcase
+`endif
   endfunction
 
   function automatic int column_write_row(input int col);
+`ifdef MKB_NETLIST
+    return -1;
+`else
     case (col)
       0: return dut.g_col[0].u_col.wr_now ? int'(dut.g_col[0].u_col.wr_row) : -1;
       1: return dut.g_col[1].u_col.wr_now ? int'(dut.g_col[1].u_col.wr_row) : -1;
       2: return dut.g_col[2].u_col.wr_now ? int'(dut.g_col[2].u_col.wr_row) : -1;
       default: return dut.g_col[3].u_col.wr_now ? int'(dut.g_col[3].u_col.wr_row) : -1;
     endcase
+`endif
   endfunction
 
   task automatic ram_inject(input int col, input int row, input logic [ECC_W-1:0] mask);
+`ifndef MKB_NETLIST
     case (col)
       0: begin
         dut.g_col[0].u_col.u_ram.inj_addr  = 8'(row);
@@ -666,6 +679,7 @@ module tb_mkb_cplbuf;
         dut.g_col[3].u_col.u_ram.inj_valid = 1'b1;
       end
     endcase
+`endif
   endtask
 
   // Flip bits as a granule is written, or in the stored granule afterwards
@@ -1027,6 +1041,7 @@ module tb_mkb_cplbuf;
   task automatic do_record_inject();
     int how;
     logic [REC_W-1:0] mask;
+`ifndef MKB_NETLIST
     for (int bank = 0; bank < 2; bank++) begin
       bit writes;
       writes = bank == 0 ? dut.u_out.even_we : dut.u_out.odd_we;
@@ -1047,6 +1062,7 @@ module tb_mkb_cplbuf;
       end
       rec_written++;
     end
+`endif
   endtask
 
   // Random traffic with errors in the stored piece records
@@ -1077,6 +1093,7 @@ module tb_mkb_cplbuf;
       $display("tb_mkb_cplbuf: %0d passed, %0d failed", passed, failed + 1);
       $fatal(1, "watchdog expired");
     end
+`ifndef MKB_NETLIST
     for (int c = 0; c < 4; c++) begin
       int depth;
       case (c)
@@ -1088,6 +1105,7 @@ module tb_mkb_cplbuf;
       if (depth > max_queue) max_queue = depth;
       if (depth > phase_queue) phase_queue = depth;
     end
+`endif
     phase_cycles++;
     if (m_hold) held_cycles++;
     held_run = m_hold ? held_run + 1 : 0;
@@ -1183,6 +1201,7 @@ module tb_mkb_cplbuf;
         "tb_mkb_cplbuf: hot column %s held %0d of %0d cycles (%0.1f%%, longest %0d), queue peaked at %0d",
         how, held_cycles, phase_cycles, 100.0 * held_share(), longest_hold, phase_queue);
     check(held_cycles > 0, "hot column never raised the hold");
+`ifndef MKB_NETLIST
     check(phase_queue >= HOLD_LEVEL && phase_queue <= QUEUE_DEPTH, $sformatf(
           "hot column queue peaked at %0d entries, expected %0d to %0d",
           phase_queue,
@@ -1194,6 +1213,7 @@ module tb_mkb_cplbuf;
             "hot column burst reached %0d entries, the hold bound is %0d", phase_queue, QUEUE_DEPTH
             ));
     end
+`endif
     drain({"hot column ", how});
     in_rate   = 0.0;
     stall_pct = 0;
@@ -1453,7 +1473,9 @@ module tb_mkb_cplbuf;
     $display("tb_mkb_cplbuf: %0d dropped slots freed, deepest write queue %0d",
              n_drop_frees - drops, phase_queue);
     check(n_drop_frees - drops == count, "every dropped slot freed once");
+`ifndef MKB_NETLIST
     check(phase_queue >= HOLD_LEVEL, "write queue filled ahead of the dropped slots");
+`endif
     em_fast = 0;
   endtask
 
@@ -1567,7 +1589,9 @@ module tb_mkb_cplbuf;
     hot_column_phase(200, 0, 20);
     hot_column_phase(200, 1, 0);
     drop_burst_phase(24, 16);
+`ifndef MKB_NETLIST
     record_error_phase(600, rnd(0, 2));
+`endif
     link_down_phase(30);
     reset_phase();
     rate_phase();
@@ -1587,7 +1611,9 @@ module tb_mkb_cplbuf;
     $display("tb_mkb_cplbuf: %0d DROP records freed their slots, writes checked in %0d cycles",
              n_kind[KIND_DROP], n_quiet_checks);
     check(n_kind[KIND_DROP] > 50, "too few DROP records");
+`ifndef MKB_NETLIST
     check(n_inj_write > 5 && n_inj_read > 5, "too few injections at write and read time");
+`endif
     check(n_poison_pieces > 5 && n_wrap > 5 && n_rejected > 5,
           "too few poisoned, wrapping or rejected cases");
     $display("tb_mkb_cplbuf: %0d passed, %0d failed", passed, failed);

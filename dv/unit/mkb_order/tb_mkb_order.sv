@@ -1340,7 +1340,9 @@ module tb_mkb_order;
   endtask
 
   // Consumed counts must match the model once every take-back has landed
+  // A netlist has no counters left to read, so its build checks the credits at the ports only.
   task automatic check_consumed();
+`ifndef MKB_NETLIST
     check(u_dut.consumed_ph == HDR_W'(consumed[PH]), $sformatf(
           "PH consumed %0d, model %0d", u_dut.consumed_ph, wrap(consumed[PH], HDR_W)));
     check(u_dut.consumed_pd == DATA_W'(consumed[PD]), $sformatf(
@@ -1353,6 +1355,7 @@ module tb_mkb_order;
           "NPH consumed %0d, model %0d", u_dut.consumed_nph, wrap(consumed[NPH], HDR_W)));
     check(u_dut.consumed_npd == DATA_W'(consumed[NPD]), $sformatf(
           "NPD consumed %0d, model %0d", u_dut.consumed_npd, wrap(consumed[NPD], DATA_W)));
+`endif
   endtask
 
   task automatic settle(int cycles);
@@ -1361,6 +1364,24 @@ module tb_mkb_order;
     ready_pct   = 100;
     set_returns(100, 100, 100, 100);
     cover_fences();
+`ifdef MKB_NETLIST
+    // Wait for 200 quiet cycles at the ports, because a netlist has no busy flags left
+    begin
+      int waited;
+      int quiet;
+      waited = 0;
+      quiet = 0;
+      while (waited < 5000 && quiet < 200) begin
+        @(posedge clk);
+        waited++;
+        if (s_lq_valid || s_nq_valid || s_cq_valid || s_pq_valid || m_tx_valid || m_npdrop_valid
+            || m_skip_valid || m_odisc_valid || m_log_valid)
+          quiet = 0;
+        else quiet++;
+      end
+      check(waited < 5000, "ports go quiet once credits return");
+    end
+`else
     begin
       int waited;
       waited = 0;
@@ -1379,6 +1400,7 @@ module tb_mkb_order;
             u_dut.out_valid_reg
             ));
     end
+`endif
     repeat (cycles) @(posedge clk);
     check_consumed();
   endtask
@@ -1687,7 +1709,9 @@ module tb_mkb_order;
       check(np_unknown_drops == unknown_before + 1, "the read with both tags bad is dropped");
     end
 
-    // A DW1 bit flipped in the queue RAM through the model's injection port
+    // Flip a DW1 bit in the queue RAM through the model's injection port
+    // The netlist's RAM macros have no injection port, so its build leaves this phase out.
+`ifndef MKB_NETLIST
     settle(200);
     $display("tb_mkb_order: phase read corrupted in the queue RAM");
     relink(32, 1024, 32, 1024, 0, 0, 0, 0, 0, 64);
@@ -1726,6 +1750,7 @@ module tb_mkb_order;
       check(events_seen == 1, "the corrupted read raises HDR_PARITY");
       check(np_offers == sends_before + 3, "the other three reads are sent");
     end
+`endif
     parity_mode = 1;
 
     // Drain and final accounting

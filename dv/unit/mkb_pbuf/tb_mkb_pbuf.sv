@@ -933,6 +933,9 @@ module tb_mkb_pbuf;
     int end_dw;
     int dw;
     logic [`MKB_PB_ECC_W-1:0] mask;
+`ifdef MKB_NETLIST
+    return;
+`else
     if (!inject_on || !chance(20)) return;
     if (dut.u_ring.u_ram.inj_valid) return;
     s = rnd(0, SLOTS - 1);
@@ -962,6 +965,7 @@ module tb_mkb_pbuf;
     dut.u_ring.u_ram.inj_addr = 7'(line);
     dut.u_ring.u_ram.inj_mask = mask;
     dut.u_ring.u_ram.inj_valid = 1'b1;
+`endif
   endtask
 
   // Corrupt a line in the cycle of its last write to the RAM
@@ -970,6 +974,9 @@ module tb_mkb_pbuf;
     int word;
     int bit_a;
     logic [`MKB_PB_ECC_W-1:0] mask;
+`ifdef MKB_NETLIST
+    return;
+`else
     if (!inject_write_on || !chance(30)) return;
     if (dut.u_ring.u_ram.inj_valid) return;
     if (!dut.u_ring.write_final) return;
@@ -992,6 +999,7 @@ module tb_mkb_pbuf;
     dut.u_ring.u_ram.inj_addr  = 7'(line);
     dut.u_ring.u_ram.inj_mask  = mask;
     dut.u_ring.u_ram.inj_valid = 1'b1;
+`endif
   endtask
 
   // Credit returns seen by the partner
@@ -1014,6 +1022,10 @@ module tb_mkb_pbuf;
 
   // Compare m_hold with the partner's credits and the free space once both have settled
   bit hold_expected_prev = 0;
+`ifdef MKB_NETLIST
+  int held_ph_prev = 0;
+  int held_pd_prev = 0;
+`endif
   int hold_settled = 0;
   int hold_checks = 0;
   int up_cycles = 0;
@@ -1025,22 +1037,38 @@ module tb_mkb_pbuf;
     up_cycles = down ? 0 : up_cycles + 1;
     // The buffer frees one slot per cycle and counts ends and allocations a cycle after the
     // partner, so wait until its free space and owed credits have caught up
+`ifdef MKB_NETLIST
+    // Take steady partner credits as settled, because a netlist has no owed counts to read
+    if (hold_expected != hold_expected_prev || int'(free_slots) != SLOTS - live_slots ||
+        int'(free_units) != UNITS - live_units || held_ph != held_ph_prev ||
+        held_pd != held_pd_prev) begin
+`else
     if (hold_expected != hold_expected_prev || int'(free_slots) != SLOTS - live_slots ||
         int'(free_units) != UNITS - live_units || $signed(
             dut.owed_ph
         ) != held_ph || $signed(
             dut.owed_pd
         ) != held_pd) begin
+`endif
       hold_settled = 0;
     end else begin
       hold_settled++;
     end
     hold_expected_prev = hold_expected;
+`ifdef MKB_NETLIST
+    held_ph_prev = held_ph;
+    held_pd_prev = held_pd;
+`endif
     if (m_hold) hold_cycles++;
     if (down || up_cycles < 4) begin
       check(!m_hold, "m_hold while the link is down");
     end else if (hold_settled >= 8) begin
       hold_checks++;
+`ifdef MKB_NETLIST
+      check(m_hold == hold_expected, $sformatf(
+            "m_hold %0d with partner PH %0d PD %0d and free %0d/%0d", m_hold, held_ph, held_pd,
+            SLOTS - live_slots, UNITS - live_units));
+`else
       check(m_hold == hold_expected, $sformatf(
             "m_hold %0d with partner PH %0d PD %0d (owed %0d/%0d) and free %0d/%0d",
             m_hold,
@@ -1055,6 +1083,7 @@ module tb_mkb_pbuf;
             SLOTS - live_slots,
             UNITS - live_units
             ));
+`endif
     end
   endtask
 
@@ -1074,8 +1103,10 @@ module tb_mkb_pbuf;
       $display("tb_mkb_pbuf: %0d passed, %0d failed", pass_count, fail_count + 1);
       $fatal(1, "watchdog expired");
     end
+`ifndef MKB_NETLIST
     if (int'(dut.u_ring.spill_valid_reg) > max_queue) max_queue = int'(dut.u_ring.spill_valid_reg);
     if (dut.u_ring.spill_load) n_double_push++;
+`endif
     hold_history = {hold_history[6:0], m_hold};
     check_response();
     do_credit_watch();
@@ -1359,8 +1390,10 @@ module tb_mkb_pbuf;
       writes_held = 0;
       repeat (12) begin
         step();
+`ifndef MKB_NETLIST
         if (s_rd_valid && dut.u_ring.tail_pending_reg && dut.u_ring.tail_line_reg == s_rd_line)
           pending_reads++;
+`endif
       end
       directed_on = 0;
       prompt = 0;
@@ -1369,8 +1402,10 @@ module tb_mkb_pbuf;
             "forced writes and fates of round %0d used up", round));
     end
     check(live_slots == 0, "ring drained after the pending tail reads");
+`ifndef MKB_NETLIST
     check(pending_reads >= rounds, $sformatf(
           "%0d of %0d reads met their line pending in the tail register", pending_reads, rounds));
+`endif
   endtask
 
   // Credits rx loads while the link is down: free space less the reserve, clamped
@@ -1654,16 +1689,21 @@ module tb_mkb_pbuf;
     $display(
         "tb_mkb_pbuf: %0d writes within credits found no room, %0d of them inside the hold latency",
         space_stalls, window_overflows);
+    // Leave out the counts of injected errors and internal states on a netlist, which has neither
+`ifndef MKB_NETLIST
     check(n_cor > 10 && n_uncor > 10, "too few ECC errors were read back to check the events");
+`endif
     $display(
         "tb_mkb_pbuf: %0d posted and %0d non-posted drops, %0d jumping writes, %0d away from a pending tail",
         n_drops, n_np_drops, n_jumps, n_double_push);
     $display("tb_mkb_pbuf: %0d injections at write time, %0d reads found them", n_inj_write,
              n_write_err_seen);
     check(n_drops > 50 && n_np_drops > 10, "ingress drops exercised");
+`ifndef MKB_NETLIST
     check(n_double_push > 5, "jumps away from a tail not yet in the RAM exercised");
     check(max_queue <= 1, "spill register stayed within its one line");
     check(n_inj_write > 10 && n_write_err_seen > 5, "injection at write time read back");
+`endif
     check(load_checks > 100, "credit load checked while down");
     check(n_old_writes == 7, "old-link writes allocated at a down pulse");
     $display("tb_mkb_pbuf: %0d function reset cycles, %0d slots taken as old", n_func_resets,

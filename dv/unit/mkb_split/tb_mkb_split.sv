@@ -637,11 +637,13 @@ module tb_mkb_split;
       s_rr_valid = 1'b1;
       s_rr_rec = read_pending[0].rec;
       read_credits++;
+`ifndef MKB_NETLIST
       if (read_pending[0].flip != 0 && !ingress_down) begin
         dut.u_read.u_queue.inj_addr  = {1'b0, dut.u_read.queue_wr_reg};
         dut.u_read.u_queue.inj_mask  = read_pending[0].flip;
         dut.u_read.u_queue.inj_valid = 1'b1;
       end
+`endif
     end
     if (chance(stamp_pct)) now_stamp = now_stamp + 1'b1;
     m_alloc_ready = chance(alloc_ready_pct);
@@ -1470,7 +1472,10 @@ module tb_mkb_split;
           n_npret_discard, n_reads_bad));
     check(n_read_parity_seen == n_reads_bad, "every discarded read counted");
 
+    // Skip the bit errors on a netlist, whose queue RAM has no injection port
+`ifndef MKB_NETLIST
     ecc_phase(12);
+`endif
     expiry_phase(0);
     expiry_phase(1);
     random_expiry_phase();

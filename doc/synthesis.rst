@@ -883,11 +883,47 @@ Unit testbench on the netlist
 
 Verilator runs the unit testbench of ``dv/unit/<unit>`` on seed 1 with the
 netlist in place of the RTL and without the bound checkers, which bind to
-signals that synthesis renames or removes. Verilator has no X, so this run
-checks function only. A testbench that reads a signal inside the unit or
-injects an error into a RAM wrapper cannot be built against a flat netlist,
-and that is a failure of the run. A unit named in ``MKB_GLS_RESET_ONLY``
-gets the reset run only, and the target then fails as well.
+signals that synthesis renames or removes. The unit's own files are taken
+out of the testbench's file list, and the RTL of any other unit that the
+testbench instances stays in (``mkb_pbuf`` is also tested behind an
+``mkb_rx``). Verilator has no X, so this run checks function only. A unit
+named in ``MKB_GLS_RESET_ONLY`` gets the reset run only, and the target then
+fails as well.
+
+The script defines ``MKB_NETLIST`` for this build. The testbenches of
+``mkb_order``, ``mkb_split``, ``mkb_pbuf``, ``mkb_cplbuf`` and ``mkb_tag``
+read signals inside the unit or inject bit errors through the RAM wrapper
+models, and under that define they leave exactly those parts out, so their
+checks at the ports run on the netlist. Without the define the testbench is
+the same as before. The parts left out are:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 84
+
+   * - Testbench
+     - Left out in a netlist build
+   * - ``mkb_order``
+     - The comparison of the consumed credit counters with the model, the
+       phase with a bit flipped in the read queue RAM, and the drain wait on
+       the internal busy flags, which is replaced by a wait for 200 quiet
+       cycles at the ports
+   * - ``mkb_split``
+     - The phase with single and double bit errors in queued read records
+   * - ``mkb_pbuf``
+     - Bit errors in the payload RAM, the spill register and pending tail
+       counts and their checks, and the owed credit counters in the hold
+       check, which then waits until the partner's credits have been
+       steady for eight cycles
+   * - ``mkb_cplbuf``
+     - Bit errors in the granule columns and piece records (the record
+       error phase among them), the column write queue depths and their
+       checks, and the check that no freed slot is written
+   * - ``mkb_tag``
+     - The cases that time their stimulus by the sweep index or read the
+       completion lanes (timeout under allocations, idle reuse, down pulse
+       at a record, walker race, departure after re-arm, back to back,
+       context bypass) and the tracker RAM errors
 
 Top-level test with a unit netlist
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1032,6 +1068,13 @@ in place, and Test is the simulation of ``test_netlist_smoke``.
      - 191 s
      - ``8617e46``
      - before the old-link error change
+   * - mkb_cplbuf
+     - 76,465
+     - passed
+     - 2,932 s
+     - 153 s
+     - ``e70ad71``
+     -
    * - none (RTL only)
      -
      - passed
@@ -1057,25 +1100,26 @@ scratchpads and MSI-X table are not exercised with its netlist in place.
 
 The ``mkb_rx`` netlist was synthesized on ``8617e46`` (47,404 cells in
 367 s), the same unit as in the final tree, and its build took over an hour
-and a half on the shared cores. The top-level test with the netlist of
-``mkb_cplbuf`` or ``mkb_tag`` in place has no result. A ``make netlist-top
-GLS_UNITS=mkb_cplbuf`` run was started, and its build was stopped after
-80 minutes, with 5 of about 490 C++ files compiled, when newer changes of
-other units were taken into the tree. A second run, built on the tree just
-before the last ``mkb_tx_pack`` change, had not finished when this was
-written. The ``mkb_pbuf``
-netlist was synthesized before the old-link error change of that unit. The ``mkb_tx`` netlist was
+and a half on the shared cores. The ``mkb_cplbuf`` netlist was synthesized
+on ``e70ad71`` (76,465 cells in 272 s), the same unit as in the final tree.
+Of its build, Verilator took about 10 minutes, the two precompiled headers
+of the top level about 30 minutes, and the other 528 C++ files about
+11 minutes on two jobs.
+The test with the netlist of ``mkb_tag`` in place has not been run. Its
+netlist (138,418 cells, synthesized on ``e70ad71`` in 3,502 s) is almost
+twice that of ``mkb_cplbuf``, so its build would need well over the
+50 minutes that one took, and no such build has been started. The
+``mkb_pbuf`` netlist was synthesized before the old-link error change of that unit. The ``mkb_tx`` netlist was
 synthesized before ``mkb_tx`` counted the writes that a link-down finds in
-its queue, so that row is one change behind. ``mkb_tag`` (117,671 cells)
-was not started, because its synthesis alone takes more than an hour and
-its build would take longer than those of the smaller units. Verilator reports one ``UNOPTFLAT`` warning
+its queue, so that row is one change behind. Verilator reports one ``UNOPTFLAT`` warning
 on ``m_cd_first`` of the ``mkb_rx`` netlist, where some bits of the output
 vector feed the logic of others. It is a warning about simulation speed.
 Yosys ``check`` on that netlist, with the cells read from the slow-corner
 Liberty files and flattened, finds no combinational loop.
 
 Each unit was run with ``make netlist-top GLS_UNITS=<unit>`` or with several
-units named in one call. The RTL-only row is the same test built by
+units named in one call, ``mkb_cplbuf`` alone on a machine with a load
+average of about 20. The RTL-only row is the same test built by
 ``dv/run_top.py --module dv/gls/test_netlist_top.py`` with the same C++
 level, for comparison. In every passing run the model matched 68 egress TLPs
 on side A and 72 on side B, and no error counter moved.
@@ -1106,20 +1150,17 @@ model.
    * - mkb_pbuf
      - this tree
      - passed, 22 outputs checked
-     - failed, does not build, because the testbench reads the tail and
-       spill registers of ``u_ring`` and injects errors through
-       ``u_ring.u_ram``
+     - passed, 531,791 checks (built in 166 s), without its payload bit
+       errors and ring register counts
    * - mkb_split
      - this tree
      - passed, 15 outputs checked
-     - failed, does not build, because the testbench injects errors through
-       ``u_read.u_queue`` at the row given by ``u_read.queue_wr_reg``
+     - passed, 1,052,995 checks (built in 49 s), without its bit error phase
    * - mkb_cplbuf
      - this tree
      - passed, 10 outputs checked
-     - failed, does not build, because the testbench reads
-       ``g_col[*].u_col.wr_now`` and ``wr_row`` and injects errors through
-       the ``u_ram`` wrappers of the columns (51 errors)
+     - passed, 89,657 checks (built in 304 s), without its bit errors and
+       column queue checks
    * - mkb_edit
      - this tree
      - passed, 20 outputs checked
@@ -1127,8 +1168,8 @@ model.
    * - mkb_order
      - this tree
      - passed, 19 outputs checked
-     - failed, does not build, because the testbench reads the credit
-       counters inside the unit (``consumed_ph`` and others)
+     - passed, 463,629 checks (built in 49 s), without its counter checks
+       and queue RAM phase
    * - mkb_db
      - this tree
      - passed, 5 outputs checked (``m_acc_rdata`` is read data)
@@ -1139,13 +1180,13 @@ model.
      - passed, 175,614 checks (built in 52 s, the testbench sets ``SIDE``
        1, which the unit does not use)
    * - mkb_tag
-     - earlier
-     - passed, 19 outputs checked, once the tag handed out with
-       ``s_alloc_ready`` was checked only while that ready is high (the
-       first run counted ``s_alloc_tag`` as control and failed on it)
-     - failed, does not build, because the testbench reads
-       ``u_sweep.index_reg``, ``u_lanes``, ``visit_valid``, ``visit_tag``
-       and ``cm_tag`` inside the unit
+     - this tree
+     - failed, 17 of 19 outputs known, ``busy_count`` and ``free_count``
+       unknown from 20 and 21 cycles after reset (see below)
+     - not run. The testbench elaborates against the netlist
+       (``verilator --lint-only`` with ``MKB_NETLIST``, 346 s, 2.6 GB), but
+       the build was not started because the shared machine had only 3 to
+       5 GB of memory free while its layouts ran
    * - mkb_tx
      - this tree
      - passed, 28 outputs checked
@@ -1166,20 +1207,19 @@ in five calls with ``GLS_UNITS`` set to ``mkb_rx``, ``mkb_xlat``,
 Those changes add defines to ``rtl/mkb_defs.vh`` that the eight units do
 not use and touch none of their files. ``mkb_err``, ``mkb_cfg`` and
 ``mkb_tx`` were synthesized by the target itself after those changes.
-The netlists had the cell
-counts and slack of the table below. Every one of these units leaves reset
-from X with every control output known. The unit testbench ran on the
-netlists of ``mkb_rx``, ``mkb_xlat``, ``mkb_edit``, ``mkb_db``, ``mkb_err``
-and ``mkb_cfg``, with ``dv/gls/asap7_dff.v`` in place of the library's
-flip-flops, and passed. The testbenches of the other units reach inside
-the unit, so they cannot be built against a flat netlist, and the target
-fails on them.
-
-The ``mkb_cfg`` testbench first failed to build on its netlist, because
-its model file uses the event and log source defines before the testbench
-includes ``rtl/mkb_defs.vh``, and with the RTL out of the file list nothing
-had read them yet. ``scripts/netlist_check.sh`` now reads that file ahead of
-the testbench.
+``mkb_split``, ``mkb_order``, ``mkb_pbuf``, ``mkb_cplbuf`` and ``mkb_tag``
+were synthesized again on ``e70ad71``, the final RTL, and gave the same cell
+counts and slack as before (``mkb_tag`` in the table of units above). Their reset runs and unit testbenches ran in the calls
+``GLS_UNITS=mkb_cplbuf``, ``GLS_UNITS="mkb_split mkb_order mkb_pbuf"`` and,
+for the reset run alone, ``MKB_GLS_RESET_ONLY=mkb_tag`` with
+``GLS_UNITS=mkb_tag``. The netlists had the cell counts and slack of the
+table below. Every unit but ``mkb_tag`` leaves reset from X with every
+control output known. The unit testbench ran on the netlists of
+``mkb_rx``, ``mkb_xlat``, ``mkb_edit``, ``mkb_db``, ``mkb_err``, ``mkb_cfg``,
+``mkb_split``, ``mkb_order``, ``mkb_pbuf`` and ``mkb_cplbuf``, with
+``dv/gls/asap7_dff.v`` in place of the library's flip-flops, and passed.
+The testbench of ``mkb_tx`` still reaches inside its unit, so it cannot be
+built against a flat netlist, and the target fails on it.
 
 .. list-table:: Netlists of the rows marked this tree (``scripts/synth.sh``)
    :header-rows: 1
@@ -1234,21 +1274,32 @@ the testbench.
      - +784.0
      - 120 s
 
-The ``mkb_tag`` row comes from an earlier run of the same script on a
-netlist of the tracker before its per-entry steps, and it has not been
-repeated on this tree. ``make netlist-check`` has not been run on every
-unit in one pass, and it fails as long as any unit testbench cannot run on
-its netlist.
+The tracker's netlist with one step logic per entry does not leave reset
+from X known. With every input at zero, ``busy_count`` has an unknown bit
+from the 20th cycle after reset and ``free_count`` from the 21st, while the
+other 17 outputs stay known. A dump of the first 24 cycles shows the first
+flip-flop that turns unknown after reset to be one bit of ``state_reg``,
+about 15 cycles after reset. Its input cone reaches the sweep's
+``visit_expired``, which has no reset and is computed from the unwritten
+stamp RAM, and the completion lanes' RAM read data and error flags, which
+are unknown because the lane RAMs are unwritten. The same netlist was then
+run twice more in Icarus with every flip-flop and RAM word given a random
+value instead of X (the second run with every value inverted). In both,
+``busy_count`` stayed 0, ``free_count`` 256 and ``quarantine_count`` 0 for
+all 256 cycles, and no event was raised. That points at X pessimism of the
+gate-level simulation in the per-entry logic rather than at state that
+really depends on the RAM contents, but two random fills prove nothing, and
+the check fails until the tracker keeps those unknowns out of the entry
+state. Those two runs used copies of the flip-flop and RAM models that are
+not part of the repository.
 
-The tracker's ``s_alloc_tag`` is the head of its ready-tag FIFO, which is not
-reset. It was X for the first three cycles after reset, while
-``s_alloc_ready`` was low, and known in all 253 cycles in which the ready
-was high (a monitor added to a copy of the generated testbench). The
-reset testbench now treats an output with a sibling ``<group>_ready`` and no
-valid of its own as payload of that ready. The rerun that passed was
-``MKB_GLS_RESET_ONLY=mkb_tag scripts/netlist_check.sh build/gls-reset
-mkb_tag``. The tracker netlist has 117,143 cells, and Icarus builds and runs
-it in about two minutes.
+The earlier run that passed was made on a netlist from before the per-entry
+step logic (117,143 cells). In it the tracker's ``s_alloc_tag``, the head of
+its ready-tag FIFO, which is not reset, was X for the first three cycles
+after reset, while ``s_alloc_ready`` was low, and known in all 253 cycles in
+which the ready was high. The reset testbench therefore treats an output
+with a sibling ``<group>_ready`` and no valid of its own as payload of that
+ready.
 
 What was not run
 ----------------
@@ -1263,8 +1314,6 @@ The following has not been run, so its results are not known:
 * place and route of the completion buffer parts that have no result in
   the parts table (see Completion buffer by parts)
 * netlist simulation of the whole design, the top-level smoke test with the
-  netlist of ``mkb_cplbuf`` (started, not finished) or ``mkb_tag`` in place, and the unit testbenches of ``mkb_tag``,
-  ``mkb_cplbuf``, ``mkb_order``, ``mkb_pbuf``, ``mkb_split`` and ``mkb_tx``
-  on their netlists, which read signals inside the unit (see Netlist
-  simulation)
-* the reset run from X on the tracker netlist with its per-entry steps
+  netlist of ``mkb_tag`` in place, and the unit testbenches of ``mkb_tag``
+  (not started for lack of memory) and ``mkb_tx`` (reads signals inside the
+  unit) on their netlists (see Netlist simulation)

@@ -2943,6 +2943,19 @@ Because the counting build at ``-O1`` compiles faster than the plain build at
 ``-Os`` and runs as fast, ``make test`` builds only the counting one, and
 counting costs CI no time.
 
+The two builds must draw the same random stream, or a seed means different
+stimulus in each. Verilator 5.052 calls a function on the right of ``&&`` or
+``||`` whatever the left side gives in a plain build, and skips it as the
+language requires in a counting build. The ``mkb_tag`` testbench drew with
+``pct()`` there in four places, so seed 1 made 216,774 checks in the plain
+build and 205,708 in the counting one, both passing. Those draws now sit
+under an explicit ``if``, and both builds make 205,708 checks on seed 1,
+192,827 on seed 2 and 224,024 on seed 3, which is what the counting build
+made before. Draws inside the conditions of ``?:`` are taken in order by
+both builds. The testbenches of ``mkb_cplbuf``, ``mkb_pbuf``, ``mkb_rx``,
+``mkb_split`` and ``mkb_xlat`` still draw inside ``&&`` or ``||``, so their
+plain and counting builds may differ in the same way.
+
 Results
 ~~~~~~~
 
@@ -3776,6 +3789,54 @@ The whole run stayed within the 120 minutes that CI is given, but not within
 the 60 minutes that the requirements allow on two cores, because of the load.
 Counting coverage adds only the coverage stage itself, since the counting
 build compiles faster than the plain one did (see `Cost of counting`_).
+
+Netlist runs
+------------
+
+The unit testbenches of ``mkb_order``, ``mkb_split``, ``mkb_pbuf``,
+``mkb_cplbuf`` and ``mkb_tag`` also build against a synthesized netlist.
+``scripts/netlist_check.sh`` defines ``MKB_NETLIST``, which removes their
+reads of signals inside the unit and their bit errors through the RAM
+wrapper models, so their checks at the ports run on the netlist. Without
+the define each testbench is unchanged, and what each leaves out is listed
+under Netlist simulation in ``doc/synthesis.rst``. The runs below were made
+on seed 1 on the final RTL, on a shared machine with a load average of
+about 20.
+
+.. list-table:: Netlist runs of the final RTL
+   :header-rows: 1
+   :widths: 14 22 34 30
+
+   * - Unit
+     - Reset from X (``make netlist-check``)
+     - Unit testbench on the netlist (``make netlist-check``)
+     - Top-level smoke test (``make netlist-top``)
+   * - mkb_split
+     - passed, 15 outputs
+     - passed, 1,052,995 checks
+     - passed on an earlier netlist
+   * - mkb_order
+     - passed, 19 outputs
+     - passed, 463,629 checks
+     - passed on an earlier netlist
+   * - mkb_pbuf
+     - passed, 22 outputs
+     - passed, 531,791 checks
+     - passed on an earlier netlist
+   * - mkb_cplbuf
+     - passed, 10 outputs
+     - passed, 89,657 checks
+     - passed, build 2,932 s, test 153 s, 68 and 72 egress TLPs matched
+   * - mkb_tag
+     - failed, ``busy_count`` and ``free_count`` unknown from 20 and 21
+       cycles after reset
+     - not run, memory too short for the build
+     - not run
+
+The tracker's failure from X comes from unknown RAM read data and the
+unreset ``visit_expired`` of its sweep reaching one entry's state. With
+random values in place of X the counts stay right, so it is most likely X
+pessimism of the gate-level run, and it is reported as a failure.
 
 Measured results
 ----------------

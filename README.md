@@ -246,9 +246,12 @@ Test faults and weaknesses:
 - The exactly-once proof in completer-abort mode closes by k-induction, but
   a run from reset reaches the stale walk case only through the pinned
   replay. The other tracker proofs limit reads to three sub-requests.
-- The `mkb_tag` unit testbench makes 205,315 checks on seed 1 in the
-  counting build of `make test` and 216,774 in a build without counting.
-  Both pass, and the cause of the difference has not been looked into.
+- The unit testbenches of `mkb_cplbuf`, `mkb_pbuf`, `mkb_rx`,
+  `mkb_split` and `mkb_xlat` draw random values inside `&&` and `||`,
+  which a Verilator build without coverage evaluates either way, so a seed
+  may give other stimulus there than in the counting build of `make test`.
+  The `mkb_tag` testbench had the same fault and now draws the same stream
+  in both builds.
 - The reference model does not predict Detected Parity Error (Status bit
   15), and it sets Signaled System Error when the error is raised, where the
   specification samples SERR# Enable when the message is issued.
@@ -313,20 +316,28 @@ Budgets and flows not met or not run:
   per part, one layout of the column module for its four instances). Its
   output stage passes, and its fill, column and emitter have no routed
   result.
-- Netlist checks: every unit netlist leaves reset from X with every
-  control output known (`make netlist-check`). Eleven of them were checked
-  on this tree's netlists, and `mkb_tag` on a netlist from before its
-  per-entry step logic. The unit testbench passes on the netlists of
-  `mkb_rx`, `mkb_xlat`, `mkb_edit`, `mkb_db`, `mkb_err` and `mkb_cfg`.
-  Those of `mkb_tag`, `mkb_cplbuf`, `mkb_order`, `mkb_pbuf`, `mkb_split`
-  and `mkb_tx` do not build against a netlist because they read signals
-  inside the unit, so the target does not pass for the whole design. A
-  short top-level test passes with the netlist of `mkb_err`, `mkb_edit`,
-  `mkb_split`, `mkb_xlat`, `mkb_db`, `mkb_order`, `mkb_cfg`, `mkb_rx`,
-  `mkb_tx` or `mkb_pbuf` in place of its RTL (`make netlist-top`), some of
-  them on netlists from before the last change of their unit. The run with
-  the `mkb_cplbuf` netlist has not finished, and the run with `mkb_tag`
-  has not been started.
+- Netlist checks: every unit netlist but that of `mkb_tag` leaves reset
+  from X with every control output known (`make netlist-check`). The
+  tracker netlist with its per-entry step logic (138,418 cells) has
+  `busy_count` and `free_count` unknown from 20 and 21 cycles after
+  reset, because unknown RAM read data and the unreset `visit_expired`
+  reach one entry's state. With random values in place of X the counts
+  stay 0 and 256, which points at X pessimism of the gate-level run, but
+  the check fails until the tracker keeps those unknowns out of its entry
+  state. The unit testbench passes on the netlists of `mkb_rx`,
+  `mkb_xlat`, `mkb_edit`, `mkb_db`, `mkb_err`, `mkb_cfg`, `mkb_split`,
+  `mkb_order`, `mkb_pbuf` and `mkb_cplbuf`. The last four leave out, in
+  the netlist build only, their reads inside the unit and their RAM bit
+  errors (`doc/synthesis.rst` lists what). That of `mkb_tag` elaborates
+  against its netlist but its build was not started for lack of free
+  memory, and that of `mkb_tx` still reads signals inside the unit, so the
+  target does not pass for the whole design. A short top-level test passes
+  with the netlist of `mkb_err`, `mkb_edit`, `mkb_split`, `mkb_xlat`,
+  `mkb_db`, `mkb_order`, `mkb_cfg`, `mkb_rx`, `mkb_tx`, `mkb_pbuf` or
+  `mkb_cplbuf` in place of its RTL (`make netlist-top`), some of them on
+  netlists from before the last change of their unit. The run with
+  `mkb_tag` has not been made, because its build would take well over the
+  50 minutes that `mkb_cplbuf` needed.
 - Two mutant rows are waived, the most the requirements allow, and both
   change behaviour that the specification leaves open, so no test can kill
   them and neither is equivalent. M08 moves the phase of the fence sweep of

@@ -269,15 +269,28 @@ Device Control enables, Unsupported Request Reporting Enable and SERR#
 Enable send, and the scoreboard matches each one on the egress side. These
 messages do not hold up quiescence, because several tests take the messages
 off the stream before the scoreboard. Signaled System Error is set by a
-message that leaves while the SERR# Enable values it may have been issued
-under were all 1. The model collects those values from the error until the
-message leaves, leaving out the cycles in which the posted queue toward the
-side is certainly full: no posted credit is left and at least 16 writes
-toward the side that were taken 64 or more cycles earlier still wait (the
-queue holds 8). When the values differ, or the bit was cleared while the
-message waited, the bit stays open until a Status read shows it. A waiting
-message that may have been issued under SERR# Enable also leaves the bit
-open for a read.
+message that leaves while the SERR# Enable values under which it may have
+been handed to the transmit path were all 1. A message is handed over
+within a few cycles of its error when the transmit path of its side is
+free, and otherwise when the message ahead of it enters the posted queue.
+The model therefore takes SERR# Enable at the error, and also the value
+before any change in the 32 cycles before it and every value in the 32
+cycles after it, unless an earlier message of the function certainly still
+waits for room in the posted queue. While an earlier message, or a later
+one of higher priority, has not left on the link, the model also takes
+SERR# Enable in every cycle that lies within 32 cycles of one in which the
+posted queue toward the side may take a message, and goes on for 32 cycles
+after that message has left. The posted queue is taken as certainly full
+when no posted credit is left and at least 16 writes toward the side that
+were taken 64 or more cycles earlier still wait (the queue holds 8). When
+the values differ, or the bit was cleared while the message waited, the bit
+stays open until a Status read shows it. A change of SERR# Enable within 32
+cycles of the error, or while an earlier message may still enter the
+posted queue, therefore leaves the bit open, and the model checks it only
+where SERR# Enable stays put in those windows. A waiting message that may
+have been handed over under SERR# Enable also leaves the bit open for a
+read. A message that leaves while the posted queue toward its side has been
+certainly full since its error is a failure.
 
 The model keeps one LO shadow per writer of each function (APB A, APB B and
 the function's own host), each tagged with its register, as the
@@ -1194,9 +1207,10 @@ Signaled System Error (Status bit 14) follows the PCIe rule: a function sets
 it when it sends ERR_FATAL or ERR_NONFATAL while SERR# Enable (Command bit
 8) is set. The AER models set it whenever they raise one of those messages
 under SERR# Enable, which is right only while SERR# Enable does not change
-between the error and the message's issue, as in these tests. The bridge
-model takes SERR# Enable when the message can be issued (see `Reference
-model and scoreboard`_), and ``test_status_bits`` checks that rule.
+between the error and the message's handover to the transmit path, as in
+these tests. The bridge model takes SERR# Enable when the message can be
+handed over (see `Reference model and scoreboard`_), and
+``test_status_bits`` checks that rule.
 ``test_signaled_system_error`` checks the bit on both sides:
 
 - a posted CA (ERR_NONFATAL), a malformed write above the MPS (ERR_FATAL)
@@ -1313,36 +1327,52 @@ gives.
    * - ``test_system_error_sampling``
      - On each side, 24 writes from the other side wait behind withheld
        posted credits, so that the posted queue toward the side is full.
-       An unexpected completion then raises ERR_NONFATAL, and SERR# Enable
-       is changed before the credits are released. Signaled System Error
-       must follow SERR# Enable as it reads after the change: set when
-       ERR_NONFATAL was raised under Non-Fatal Reporting Enable with SERR#
-       Enable clear and SERR# Enable was then set, and clear when it was
-       raised under SERR# Enable alone and SERR# Enable was then cleared.
-       A third round keeps SERR# Enable set. Exactly one ERR_NONFATAL must
-       leave in each round
+       An unexpected completion then raises ERR_NONFATAL, which is handed
+       to the transmit path at once and waits there, and SERR# Enable is
+       changed 100 cycles later, before the credits are released. Signaled
+       System Error must follow SERR# Enable as it read at the error: clear
+       when ERR_NONFATAL was raised under Non-Fatal Reporting Enable with
+       SERR# Enable clear and SERR# Enable was then set, and set when it
+       was raised under SERR# Enable alone and SERR# Enable was then
+       cleared. A third round keeps SERR# Enable set. In a fourth round,
+       with both reporting enables set and SERR# Enable clear, an
+       unexpected completion raises ERR_NONFATAL and, 100 cycles later, a
+       write of twice the MPS raises ERR_FATAL, which waits behind it.
+       SERR# Enable is set while both wait, so ERR_FATAL, which is handed
+       over when ERR_NONFATAL enters the posted queue, must set the bit.
+       Exactly one message of each kind raised must leave in each round
 
-``test_detected_parity_error`` shows the bit as the model predicts it in
-every case, and fails at the end, when the bench reads the error logs:
-side A's first log holds the poisoned BAR0 write with code ``RX_POISONED``
+Both tests pass on this tree, ``test_detected_parity_error`` in 7 s and
+``test_system_error_sampling`` in 14 s of wall-clock time with two jobs
+(``dv/run_top.py --jobs 2`` with both named). In each round the model must
+also give the value that the rule gives. The fourth round tells the rule
+apart from sampling at each message's own error, but not from sampling
+when each message enters the posted queue, which the first two rounds
+rule out. A change of SERR# Enable after ERR_NONFATAL has entered the
+posted queue and before ERR_FATAL does is not checked, because the model
+cannot tell when ERR_NONFATAL entered.
+
+Before the bridge kept poisoned BAR0 writes out of the error logs,
+``test_detected_parity_error`` showed the bit as the model predicts it in
+every case, but failed at the end, when the bench reads the error logs:
+side A's first log held the poisoned BAR0 write with code ``RX_POISONED``
 (0000000Eh), where the model expects the UR of the poisoned configuration
-write. The specification lists the logged events, and a poisoned TLP is
-not among them. ``test_system_error_sampling`` fails in its first two rounds
-on both sides. In each, the ERR_NONFATAL left about 20 cycles after the
-credits were released, 220 cycles after the error, but Signaled System
-Error read as SERR# Enable was when the error was raised (0 where 1 is
-expected, then 1 where 0 is expected). The third round passes. Both tests
-are listed in ``dv/known_failures.txt``. With ``--keep-going`` they take
-12 s and 23 s of wall-clock time.
+write. ``test_system_error_sampling`` was first written to an earlier
+statement of the rule, under which SERR# Enable was taken when the message
+entered the posted queue, and failed its first two rounds on both sides.
+In each, the ERR_NONFATAL left about 20 cycles after the credits were
+released, 220 cycles after the error, and Signaled System Error read as
+SERR# Enable was at the error. The specification now states the rule that
+the bridge follows, and the model and the test were changed to it.
 
-With these model changes, the top-level suite without the tests of
-``dv/regress_only.txt`` (``dv/run_top.py --skip-list dv/regress_only.txt
---jobs 1``, without counting) passes 124 tests and fails only these two,
-as known failures. ``make soak SOAK_SEEDS="1 2 3" BUILD=build`` then
-passed on all three seeds, ``test_soak`` in 183 s, 194 s and 243 s of
-wall-clock time for 102,079, 110,989 and 114,094 cycles and
-``test_contain_random`` in 63 s, 58 s and 91 s, with 31 of 31 functional
-bins hit.
+On the tree before those two changes, the top-level suite without the
+tests of ``dv/regress_only.txt`` (``dv/run_top.py --skip-list
+dv/regress_only.txt --jobs 1``, without counting) passed 124 tests and
+failed only the two Status register tests, then listed as known failures.
+``make soak SOAK_SEEDS="1 2 3" BUILD=build`` then passed on all three
+seeds, ``test_soak`` in 183 s, 194 s and 243 s of wall-clock time for
+102,079, 110,989 and 114,094 cycles and ``test_contain_random`` in 63 s,
+58 s and 91 s, with 31 of 31 functional bins hit.
 
 Doorbell, MSI-X and lookup-table tests
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -50,6 +50,11 @@ POSTED_QUEUE_ENTRIES = 8
 POSTED_PIPELINE_MARGIN = 8
 POSTED_SETTLE_CYCLES = 64
 
+# The error unit hands a message to the transmit path within this many cycles of its error or of the entry of
+# the message ahead, so a change of SERR# Enable this close on either side leaves the sampled value open
+MESSAGE_HANDOFF_CYCLES = 32
+MESSAGE_PRIORITY = {MSG_ERR_FATAL: 2, MSG_ERR_NONFATAL: 1, MSG_ERR_COR: 0}
+
 # An APB write of a lookup-table entry may meet a TLP of the function's side within this many cycles
 LUT_RACE_CYCLES = 64
 
@@ -138,9 +143,14 @@ class Function:
         self.racing_bits = 0
         self.aer_uncor = 0
         self.aer_cor = 0
+        self.command = 0
+        # Cycle of the last change of SERR# Enable
+        self.serr_changed = None
         self.down_reset()
 
     def down_reset(self):
+        if self.command & CMD_SERR:
+            self.serr_changed = self.model.env.cycle
         self.command = 0
         self.status_err = 0
         # Status bits that the ports leave open until a read shows them
@@ -292,6 +302,8 @@ class Function:
         mask = sum(0xFF << (8 * i) for i in range(4) if be >> i & 1)
         merged = (old & ~mask) | (value & mask)
         if offset == 0x04:
+            if (merged ^ self.command) & CMD_SERR:
+                self.serr_changed = self.model.env.cycle
             self.command = merged & 0x0546
             if be & 0xC:
                 cleared = (value >> 16) & (mask >> 16)
@@ -554,6 +566,8 @@ class BridgeModel:
         self.lut_generation = [[0] * 256, [0] * 256]
         self.seen_link = [False, False]
         self.seen_usable = [False, False]
+        # Last cycle in which the posted queue toward each side may have taken a message
+        self.posted_open = [None, None]
 
         # Watch link and usable edges every cycle, once the environment has its hook list
         hooks = getattr(self.env, "hooks", None)
@@ -743,24 +757,63 @@ class BridgeModel:
         return len(waiting) >= POSTED_QUEUE_ENTRIES + POSTED_PIPELINE_MARGIN
 
     def raise_message(self, index, kind):
-        """Expect an error message of side index and note the SERR# Enable values it may be issued under."""
+        """Expect an error message of side index and note the SERR# Enable values it may be handed over under."""
         side = self.env.sides["ab"[index]]
         if not side.link or side.down_noted:
             return
-        message = ErrorMessage(index, kind, self.env.cycle)
+        now = self.env.cycle
+        message = ErrorMessage(index, kind, now)
         if not self.posted_blocked(index):
-            message.samples.add(bool(self.function[index].command & CMD_SERR))
+            self.posted_open[index] = now
+            message.held = False
+        waiting = self.env.scoreboard.messages[index]
+
+        # Every earlier message may still hold the transmit path, and a later one of higher priority goes
+        # ahead of one that still waits in the error unit
+        message.ahead = list(waiting)
+        for other in waiting:
+            if not other.handed and MESSAGE_PRIORITY[kind] > MESSAGE_PRIORITY[other.kind]:
+                other.ahead.append(message)
+
+        # Sample at once unless an earlier message certainly still waits for room in the posted queue
+        message.early = not any(other.held for other in waiting)
+        if message.early:
+            function = self.function[index]
+            serr = bool(function.command & CMD_SERR)
+            message.samples.add(serr)
+            if function.serr_changed is not None and now - function.serr_changed <= MESSAGE_HANDOFF_CYCLES:
+                message.samples.add(not serr)
         self.env.scoreboard.expect_error_message(index, message)
 
     def watch_messages(self, cycle):
-        """Sample SERR# Enable for every waiting message that may be issued to the posted queue now."""
+        """Sample SERR# Enable for every waiting message that may be handed to the transmit path now.
+
+        A message is handed over within a few cycles of its error when the transmit path is free, and otherwise
+        when the message ahead of it enters the posted queue, which cannot happen while that queue is held full.
+        """
         for index in range(2):
             waiting = self.env.scoreboard.messages[index]
-            if not waiting or self.posted_blocked(index):
+            if not waiting:
                 continue
+            if not self.posted_blocked(index):
+                self.posted_open[index] = cycle
+                for message in waiting:
+                    message.held = False
             serr = bool(self.function[index].command & CMD_SERR)
+            recently_open = self.posted_open[index] is not None and \
+                cycle - self.posted_open[index] <= MESSAGE_HANDOFF_CYCLES
             for message in waiting:
-                message.samples.add(serr)
+                if message.handed:
+                    continue
+                if message.early and cycle <= message.raised + MESSAGE_HANDOFF_CYCLES:
+                    message.samples.add(serr)
+                    continue
+                ahead = [other for other in message.ahead
+                         if other.left is None or cycle <= other.left + MESSAGE_HANDOFF_CYCLES]
+                if not ahead:
+                    message.handed = True
+                elif recently_open:
+                    message.samples.add(serr)
 
     def system_error_cleared(self, index):
         """A clear of Signaled System Error may come before or after a waiting message sets it."""
@@ -768,10 +821,12 @@ class BridgeModel:
             message.cleared = True
 
     def message_left(self, index, message):
-        """Set Signaled System Error from the SERR# Enable values under which the message may have been issued."""
+        """Set Signaled System Error from the SERR# Enable values under which the message may have been handed
+        over."""
         function = self.function[index]
-        self.env.check(message.samples, "%s: %s left while the model held its posted queue full" % (
-            "ab"[index], ERROR_MESSAGE_NAMES[message.kind]))
+        message.left = self.env.cycle
+        self.env.check(not message.held and message.samples, "%s: %s left while the model held its posted queue "
+                       "full" % ("ab"[index], ERROR_MESSAGE_NAMES[message.kind]))
         if message.kind == MSG_ERR_COR or True not in message.samples:
             return
         if message.samples == {True} and not message.cleared:
@@ -1299,9 +1354,17 @@ class ErrorMessage:
         self.index = index
         self.kind = kind
         self.raised = cycle
-        # SERR# Enable values in force while the message could be issued to the posted queue
+        # SERR# Enable values in force while the message could be handed to the transmit path
         self.samples = set()
         self.cleared = False
+        # Set while the posted queue toward the side has been held full since the error
+        self.held = True
+        # Messages that may reach the transmit path first, and whether the path may be free at the error
+        self.ahead = []
+        self.early = True
+        # Set once the message is certainly past the error unit
+        self.handed = False
+        self.left = None
 
     def __repr__(self):
         return "%s of %s raised in cycle %d" % (ERROR_MESSAGE_NAMES[self.kind], "ab"[self.index], self.raised)

@@ -10,8 +10,9 @@ from collections import Counter  # noqa: E402
 
 from tb import tlp as T  # noqa: E402
 from tb.model import (BridgeModel, EVT_CA, EVT_UR, EVT_RX_MALFORMED, EVT_RX_POISONED, CMD_SERR,  # noqa: E402
-                      DEVCTL_NONFATAL_REPORTING, DEVCTL_UR_REPORTING, MSG_ERR_FATAL, MSG_ERR_NONFATAL,
-                      STATUS_DETECTED_PARITY_ERROR, STATUS_SIGNALED_SYSTEM_ERROR, plain_error_message)
+                      DEVCTL_FATAL_REPORTING, DEVCTL_NONFATAL_REPORTING, DEVCTL_UR_REPORTING, MSG_ERR_FATAL,
+                      MSG_ERR_NONFATAL, STATUS_DETECTED_PARITY_ERROR, STATUS_SIGNALED_SYSTEM_ERROR,
+                      plain_error_message)
 from tb.scoreboard import Scoreboard  # noqa: E402
 from tb.reads import ReadTracker, EVT_CPL_UNEXP, EVT_CPL_TIMEOUT  # noqa: E402
 from tb.readmodel import byte_range, failure_cycles, sub_requests, pieces, read_pieces, SubRequest, Piece  # noqa: E402
@@ -385,6 +386,13 @@ def drain(env, index):
     env.scoreboard.posted[index] = []
 
 
+def run_cycles(env, first, last):
+    """Advance the model cycle by cycle, as the testbench hooks do."""
+    for cycle in range(first, last + 1):
+        env.cycle = cycle
+        env.model.watch_messages(cycle)
+
+
 def leave(env, index, kind):
     """The message of a kind leaves on the link of side index."""
     rid = env.model.function[index].rid()
@@ -431,7 +439,7 @@ expect(plain_error_message(function, EVT_UR, posted_miss.dws[:3]), MSG_ERR_NONFA
 function.devctl = 0
 expect(plain_error_message(function, EVT_CPL_UNEXP, stray.dws[:3]), None, "no enable and no SERR# sends nothing")
 
-# SERR# Enable set after the error and before the message can enter the posted queue sets the bit
+# SERR# Enable is taken when the message is handed over, so a change while it waits for credits is not seen
 env = status_env()
 model = env.model
 model.function[0].devctl |= DEVCTL_NONFATAL_REPORTING
@@ -440,42 +448,121 @@ fill(env, 0, 100)
 expect(model.posted_blocked(0), True, "16 settled writes and no posted credit hold the posted queue full")
 model.event(0, EVT_CPL_UNEXP, stray.dws[:3])
 message = env.scoreboard.messages[0][0]
-expect((message.kind, message.samples), (MSG_ERR_NONFATAL, set()), "ERR_NONFATAL waits, not yet issued")
+expect((message.kind, message.samples, message.held), (MSG_ERR_NONFATAL, {False}, True),
+       "ERR_NONFATAL is handed over under SERR# Enable clear and waits for the posted queue")
+run_cycles(env, 201, 299)
+expect(message.handed, True, "the handover window closes a few cycles after the error")
 model.function[0].cfg_write(0x04, CMD_SERR, 0x3)
-model.watch_messages(201)
-expect((message.samples, model.status_open_bits(0)), (set(), 0), "SERR# Enable set while the queue is full")
+run_cycles(env, 300, 399)
+expect((message.samples, model.status_open_bits(0)), ({False}, 0), "SERR# Enable set while the message waits")
 drain(env, 0)
-model.watch_messages(202)
-expect(message.samples, {True}, "the message can be issued only after SERR# Enable was set")
-expect(model.status_open_bits(0), STATUS_SIGNALED_SYSTEM_ERROR, "a read before the message leaves may see the bit")
+run_cycles(env, 400, 420)
 leave(env, 0, MSG_ERR_NONFATAL)
-expect((status(model, 0) & STATUS_SIGNALED_SYSTEM_ERROR, env.failures), (STATUS_SIGNALED_SYSTEM_ERROR, []),
-       "Signaled System Error is set once the message has left")
+expect((status(model, 0) & STATUS_SIGNALED_SYSTEM_ERROR, model.status_open_bits(0), env.failures), (0, 0, []),
+       "a message handed over without SERR# Enable leaves Signaled System Error clear")
 
-# SERR# Enable cleared after the error and before the message can enter the posted queue leaves it clear
+# SERR# Enable cleared while the message waits for credits still sets the bit
 env = status_env()
 model = env.model
 model.function[0].command = CMD_SERR
 env.cycle = 200
 fill(env, 0, 100)
 model.event(0, EVT_CPL_UNEXP, stray.dws[:3])
+run_cycles(env, 201, 299)
 model.function[0].cfg_write(0x04, 0, 0x3)
+run_cycles(env, 300, 399)
 drain(env, 0)
-model.watch_messages(201)
+run_cycles(env, 400, 420)
+expect(model.status_open_bits(0), STATUS_SIGNALED_SYSTEM_ERROR, "a read before the message leaves may see the bit")
 leave(env, 0, MSG_ERR_NONFATAL)
-expect((status(model, 0) & STATUS_SIGNALED_SYSTEM_ERROR, model.status_open_bits(0), env.failures), (0, 0, []),
-       "a message raised under SERR# Enable and issued without it leaves Signaled System Error clear")
+expect((status(model, 0) & STATUS_SIGNALED_SYSTEM_ERROR, model.status_open_bits(0), env.failures),
+       (STATUS_SIGNALED_SYSTEM_ERROR, 0, []), "a message handed over under SERR# Enable sets the bit")
 
-# A change while the message may already be in the posted queue leaves the bit open
+# A change of SERR# Enable close to the error, before or after it, leaves the bit open
+for change in (-20, 20):
+    env = status_env()
+    model = env.model
+    model.function[0].command = CMD_SERR
+    env.cycle = 200
+    fill(env, 0, 100)
+    if change < 0:
+        env.cycle = 200 + change
+        model.function[0].cfg_write(0x04, 0, 0x3)
+        run_cycles(env, 200 + change + 1, 200)
+        model.function[0].devctl |= DEVCTL_NONFATAL_REPORTING
+        model.event(0, EVT_CPL_UNEXP, stray.dws[:3])
+    else:
+        model.event(0, EVT_CPL_UNEXP, stray.dws[:3])
+        run_cycles(env, 201, 200 + change)
+        model.function[0].cfg_write(0x04, 0, 0x3)
+    run_cycles(env, env.cycle + 1, 300)
+    drain(env, 0)
+    run_cycles(env, 301, 320)
+    leave(env, 0, MSG_ERR_NONFATAL)
+    expect((status(model, 0) & STATUS_SIGNALED_SYSTEM_ERROR, model.status_open_bits(0), env.failures),
+           (0, STATUS_SIGNALED_SYSTEM_ERROR, []),
+           "SERR# Enable cleared %d cycles %s the error leaves Signaled System Error open" % (
+               abs(change), "before" if change < 0 else "after"))
+
+# A second message behind one held for credits is handed over when the first enters the posted queue
+for serr_after, want in ((True, {True}), (False, {False})):
+    env = status_env()
+    model = env.model
+    model.function[0].devctl |= DEVCTL_NONFATAL_REPORTING | DEVCTL_FATAL_REPORTING
+    model.function[0].command = 0 if serr_after else CMD_SERR
+    env.cycle = 200
+    fill(env, 0, 100)
+    model.event(0, EVT_CPL_UNEXP, stray.dws[:3])
+    run_cycles(env, 201, 299)
+    model.event(0, EVT_RX_MALFORMED, posted_miss.dws[:3])
+    second = env.scoreboard.messages[0][1]
+    expect((second.kind, second.samples, second.early), (MSG_ERR_FATAL, set(), False),
+           "ERR_FATAL raised behind a held ERR_NONFATAL is not handed over yet")
+    run_cycles(env, 300, 349)
+    model.function[0].cfg_write(0x04, CMD_SERR if serr_after else 0, 0x3)
+    run_cycles(env, 350, 399)
+    expect(second.samples, set(), "SERR# Enable changed while both wait is not sampled yet")
+    drain(env, 0)
+    run_cycles(env, 400, 420)
+    leave(env, 0, MSG_ERR_NONFATAL)
+    run_cycles(env, 421, 460)
+    expect((second.samples, second.handed), (want, True),
+           "ERR_FATAL is handed over under SERR# Enable %d once ERR_NONFATAL has entered the queue" % serr_after)
+    leave(env, 0, MSG_ERR_FATAL)
+    expect((status(model, 0) & STATUS_SIGNALED_SYSTEM_ERROR, model.status_open_bits(0), env.failures),
+           (STATUS_SIGNALED_SYSTEM_ERROR, 0, []), "the messages set Signaled System Error once between them")
+
+# A change while an earlier message may still hold the transmit path leaves the bit open
 env = status_env()
 model = env.model
-model.function[0].command = CMD_SERR
+model.function[0].devctl |= DEVCTL_NONFATAL_REPORTING | DEVCTL_FATAL_REPORTING
 model.event(0, EVT_CPL_UNEXP, stray.dws[:3])
-model.function[0].cfg_write(0x04, 0, 0x3)
-model.watch_messages(1)
+run_cycles(env, 1, 99)
+model.event(0, EVT_RX_MALFORMED, posted_miss.dws[:3])
+second = env.scoreboard.messages[0][1]
+run_cycles(env, 101, 199)
+model.function[0].cfg_write(0x04, CMD_SERR, 0x3)
+run_cycles(env, 200, 210)
 leave(env, 0, MSG_ERR_NONFATAL)
-expect((status(model, 0) & STATUS_SIGNALED_SYSTEM_ERROR, model.status_open_bits(0)), (0, STATUS_SIGNALED_SYSTEM_ERROR),
-       "SERR# Enable cleared while the message may be queued leaves Signaled System Error open")
+run_cycles(env, 211, 260)
+leave(env, 0, MSG_ERR_FATAL)
+expect((second.samples, status(model, 0) & STATUS_SIGNALED_SYSTEM_ERROR, model.status_open_bits(0), env.failures),
+       ({False, True}, 0, STATUS_SIGNALED_SYSTEM_ERROR, []),
+       "SERR# Enable set while the first message may still wait leaves the second one open")
+
+# A later message of higher priority goes ahead of one that waits in the error unit
+env = status_env()
+model = env.model
+model.function[0].devctl |= DEVCTL_NONFATAL_REPORTING | DEVCTL_FATAL_REPORTING
+env.cycle = 200
+fill(env, 0, 100)
+model.event(0, EVT_CPL_UNEXP, stray.dws[:3])
+run_cycles(env, 201, 299)
+model.event(0, EVT_CPL_UNEXP, stray.dws[:3])
+third = env.scoreboard.messages[0][1]
+run_cycles(env, 300, 349)
+model.event(0, EVT_RX_MALFORMED, posted_miss.dws[:3])
+expect(env.scoreboard.messages[0][2] in third.ahead, True, "ERR_FATAL is ahead of the waiting ERR_NONFATAL")
 
 # A message that leaves while the model holds its queue full is a failure, and a down side drops its messages
 env = status_env()

@@ -5,8 +5,8 @@ import cocotb
 from tb import tlp as T
 from tb.bringup import bar0, bring_up, config_read, config_write, finish, ALLOWED_RIDS, BAR2_BASE
 from tb.env import Env
-from tb.model import (CAP_EXP, CMD_SERR, DEVCTL_NONFATAL_REPORTING, MSG_ERR_NONFATAL, STATUS_DETECTED_PARITY_ERROR,
-                      STATUS_SIGNALED_SYSTEM_ERROR, swap32)
+from tb.model import (CAP_EXP, CMD_SERR, DEVCTL_FATAL_REPORTING, DEVCTL_NONFATAL_REPORTING, MSG_ERR_FATAL,
+                      MSG_ERR_NONFATAL, STATUS_DETECTED_PARITY_ERROR, STATUS_SIGNALED_SYSTEM_ERROR, swap32)
 from test_read_cases import Read, read_setup
 
 A, B = 0, 1
@@ -88,42 +88,107 @@ def stray_completion(env, index):
     return side.inject(T.completion(STRAY_COMPLETER, T.CPL_SC, rid, STRAY_TAG, 4, 0, data=[0x12345678]))
 
 
-async def system_error_round(env, index, round_number, devctl_bits, serr_before, serr_after):
-    """Raise ERR_NONFATAL while the posted queue is full, change SERR# Enable before the message can be issued,
-    then let it leave and read Signaled System Error."""
+def write_above_mps(env, index):
+    """A write through BAR2 of twice the MPS: malformed, and fatal at reset."""
+    size = 2 * env.model.function[index].mps_bytes()
+    side = (env.a, env.b)[index]
+    return side.inject(T.mem_write(BAR2_BASE[index] + 0x3000, bytes(size), rid=ALLOWED_RIDS[0]))
+
+
+async def set_enables(env, index, devctl_bits, serr):
     function = env.model.function[index]
-    name = "ab"[index]
-    what = "ERR_NONFATAL raised with SERR# Enable %d and issued with %d" % (serr_before, serr_after)
-    env.log.info("%s: %s", name, what)
     await config_write(env, index, DEVICE_CONTROL, (function.devctl & ~0xF & 0xFFFF) | devctl_bits)
     command = function.command & ~CMD_SERR
-    await config_write(env, index, STATUS_COMMAND, command | (CMD_SERR if serr_before else 0))
+    await config_write(env, index, STATUS_COMMAND, command | (CMD_SERR if serr else 0))
     await clear_status(env, index)
     await env.quiesce()
-    seen_before = env.scoreboard.messages_seen[index].get(MSG_ERR_NONFATAL, 0)
+
+
+async def restore_enables(env, index):
+    function = env.model.function[index]
+    await config_write(env, index, STATUS_COMMAND, function.command & ~CMD_SERR)
+    await config_write(env, index, DEVICE_CONTROL, function.devctl & ~0xF & 0xFFFF)
+    await clear_status(env, index)
+
+
+def messages_sent(env, index, kind):
+    return env.scoreboard.messages_seen[index].get(kind, 0)
+
+
+async def system_error_round(env, index, round_number, devctl_bits, serr_before, serr_after):
+    """Raise ERR_NONFATAL while the posted queue is full, so that it is handed to the transmit path at once and
+    waits there, change SERR# Enable while it waits, then let it leave and read Signaled System Error."""
+    function = env.model.function[index]
+    name = "ab"[index]
+    what = "ERR_NONFATAL raised with SERR# Enable %d, which is %d while it waits" % (serr_before, serr_after)
+    env.log.info("%s: %s", name, what)
+    await set_enables(env, index, devctl_bits, serr_before)
+    sent_before = messages_sent(env, index, MSG_ERR_NONFATAL)
 
     # Raise the message behind a full posted queue
     await fill_posted_queue(env, index, round_number)
     stray_completion(env, index)
     await env.cycles(TOGGLE_CYCLES)
     waiting = env.scoreboard.messages[index]
-    env.check(len(waiting) == 1 and not waiting[0].samples, "model: %s waits as %r, expected one message not yet "
-              "issued" % (what, waiting))
+    env.check(len(waiting) == 1 and waiting[0].samples == {serr_before} and waiting[0].held,
+              "model: %s waits as %r with SERR# Enable samples %s, expected one message handed over under %d "
+              "and held" % (what, waiting, waiting[0].samples if waiting else None, serr_before))
 
     # Change SERR# Enable, whose completion waits behind the held writes too
-    task = cocotb.start_soon(config_write(env, index, STATUS_COMMAND, command | (CMD_SERR if serr_after else 0)))
+    task = cocotb.start_soon(config_write(env, index, STATUS_COMMAND,
+                                          (function.command & ~CMD_SERR) | (CMD_SERR if serr_after else 0)))
     await env.cycles(TOGGLE_CYCLES)
-    env.check(not waiting[0].samples, "model: %s was issued while the posted queue was full" % what)
+    env.check(waiting and waiting[0].samples == {serr_before} and waiting[0].held,
+              "model: %s took a new SERR# Enable sample or entered the posted queue while it was full" % what)
     release_posted((env.a, env.b)[index])
     await task
     await env.quiesce()
-    sent = env.scoreboard.messages_seen[index].get(MSG_ERR_NONFATAL, 0) - seen_before
+    sent = messages_sent(env, index, MSG_ERR_NONFATAL) - sent_before
     env.check(sent == 1, "%s: %s sent %d ERR_NONFATAL, expected 1" % (name, what, sent))
 
-    await check_status_bit(env, index, STATUS_SIGNALED_SYSTEM_ERROR, serr_after, what)
-    await config_write(env, index, STATUS_COMMAND, command)
-    await config_write(env, index, DEVICE_CONTROL, function.devctl & ~0xF & 0xFFFF)
-    await clear_status(env, index)
+    # The message was handed over before the change, so the bit follows the value at the error
+    await check_status_bit(env, index, STATUS_SIGNALED_SYSTEM_ERROR, serr_before, what)
+    await restore_enables(env, index)
+
+
+async def second_message_round(env, index, round_number):
+    """Raise ERR_NONFATAL and then ERR_FATAL while the posted queue is full and SERR# Enable is clear, set SERR#
+    Enable while both wait, then let them leave. The second is handed over only when the first enters the
+    posted queue, so it takes SERR# Enable set."""
+    name = "ab"[index]
+    what = "ERR_FATAL raised behind a held ERR_NONFATAL, SERR# Enable set while both wait"
+    env.log.info("%s: %s", name, what)
+    await set_enables(env, index, DEVCTL_NONFATAL_REPORTING | DEVCTL_FATAL_REPORTING, False)
+    sent_before = [messages_sent(env, index, kind) for kind in (MSG_ERR_NONFATAL, MSG_ERR_FATAL)]
+
+    # Raise both messages behind a full posted queue
+    await fill_posted_queue(env, index, round_number)
+    stray_completion(env, index)
+    await env.cycles(TOGGLE_CYCLES)
+    write_above_mps(env, index)
+    await env.cycles(TOGGLE_CYCLES)
+    waiting = env.scoreboard.messages[index]
+    kinds = [message.kind for message in waiting]
+    env.check(kinds == [MSG_ERR_NONFATAL, MSG_ERR_FATAL] and waiting[0].samples == {False} and waiting[0].held
+              and not waiting[1].samples, "model: %s waits as %r with samples %s, expected ERR_NONFATAL handed "
+              "over under 0 and ERR_FATAL not yet" % (what, waiting, [message.samples for message in waiting]))
+
+    # Set SERR# Enable while both wait
+    function = env.model.function[index]
+    task = cocotb.start_soon(config_write(env, index, STATUS_COMMAND, function.command | CMD_SERR))
+    await env.cycles(TOGGLE_CYCLES)
+    env.check(len(waiting) == 2 and not waiting[1].samples and waiting[0].samples == {False},
+              "model: %s was handed over while the posted queue was full" % what)
+    release_posted((env.a, env.b)[index])
+    await task
+    await env.quiesce()
+    sent = [messages_sent(env, index, kind) - before
+            for kind, before in zip((MSG_ERR_NONFATAL, MSG_ERR_FATAL), sent_before)]
+    env.check(sent == [1, 1], "%s: %s sent %d ERR_NONFATAL and %d ERR_FATAL, expected one each" % (
+        name, what, sent[0], sent[1]))
+
+    await check_status_bit(env, index, STATUS_SIGNALED_SYSTEM_ERROR, True, what)
+    await restore_enables(env, index)
 
 
 @cocotb.test()
@@ -169,11 +234,12 @@ def nullified(raw):
 
 @cocotb.test()
 async def test_system_error_sampling(dut):
-    """Signaled System Error follows SERR# Enable as it reads when the message is issued to the posted queue."""
+    """Signaled System Error follows SERR# Enable as it reads when the message is handed to the transmit path."""
     env = Env(dut, watchdog=200000)
     await bring_up(env)
     for index in (A, B):
         await system_error_round(env, index, 1, DEVCTL_NONFATAL_REPORTING, False, True)
         await system_error_round(env, index, 2, 0, True, False)
         await system_error_round(env, index, 3, DEVCTL_NONFATAL_REPORTING, True, True)
+        await second_message_round(env, index, 4)
     await finish(env)

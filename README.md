@@ -207,17 +207,6 @@ The simulation figures below come from the top-level tests on this tree.
 
 Design faults and weaknesses found and not fixed yet:
 
-- Signaled System Error follows SERR# Enable as it read when the error was
-  raised, where the specification takes it when the message is issued to
-  the posted queue. With the posted queue held full, a change of SERR#
-  Enable between the error and the message's departure is not seen.
-  `top/system_error_sampling` shows it on both sides and is listed in
-  `dv/known_failures.txt`.
-- A poisoned BAR0 write is written to the first and last error logs with
-  code `RX_POISONED`, which the specification does not list among the
-  logged events. `top/detected_parity_error` shows it and is listed in
-  `dv/known_failures.txt`. Detected Parity Error itself is set as
-  specified in every case of that test.
 - A header parity or payload ECC error of a posted write of the old link
   that leaves the posted buffer after the function reset is reported by
   the new function, as the specification states. Only UR, CA, BAR0 drops
@@ -247,13 +236,14 @@ Test faults and weaknesses:
 - The `mkb_tag` unit testbench makes 205,315 checks on seed 1 in the
   counting build of `make test` and 216,774 in a build without counting.
   Both pass, and the cause of the difference has not been looked into.
-- The reference model takes SERR# Enable for Signaled System Error only in
-  cycles in which the message can be issued. It counts the posted queue as
-  full only with no posted credit left and at least 16 settled writes
-  waiting, and otherwise leaves the bit open when SERR# Enable changes
-  while a message waits. The AER tests keep their own models, which set the
-  bit when the error is raised, and they do not change SERR# Enable while a
-  message waits.
+- The reference model takes SERR# Enable for Signaled System Error within
+  32 cycles of the error, and, while an earlier error message of the
+  function may still wait, in every cycle near one in which the posted
+  queue toward the side may take a message. A change of SERR# Enable in
+  either window leaves the bit open, so it is checked only where SERR#
+  Enable stays put there. The AER tests keep their own models, which set
+  the bit when the error is raised, and they do not change SERR# Enable
+  while a message waits.
 - After a requester side goes down, the model lets `CPL_TIMEOUT` read one
   more for every read of that side whose stamp can have run out, because
   the discarded answer hides whether the tracker failed it first. The

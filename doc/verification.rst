@@ -1350,7 +1350,10 @@ apart from sampling at each message's own error, but not from sampling
 when each message enters the posted queue, which the first two rounds
 rule out. A change of SERR# Enable after ERR_NONFATAL has entered the
 posted queue and before ERR_FATAL does is not checked, because the model
-cannot tell when ERR_NONFATAL entered.
+cannot tell when ERR_NONFATAL entered. With this model the top-level suite
+without the tests of ``dv/regress_only.txt`` (``dv/run_top.py --skip-list
+dv/regress_only.txt --jobs 2``, without counting) passes all 126 tests in
+18 minutes of wall-clock time.
 
 Before the bridge kept poisoned BAR0 writes out of the error logs,
 ``test_detected_parity_error`` showed the bit as the model predicts it in

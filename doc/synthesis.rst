@@ -170,8 +170,8 @@ TNS are in picoseconds.
      - 0.0
      - ``make synth``
    * - mkb_tx
-     - 54,413
-     - 689.0
+     - 53,566
+     - 680.4
      - 0.0
      - ``make synth``
    * - mkb_cfg
@@ -220,7 +220,11 @@ written in every cycle, and the unpack decision is made for both outcomes of
 ``m_tx_ready`` and picked last, so the late handshake input only selects.
 On the tree with the dispatch queue and the read stages in
 ``mkb_tx_disp``, the worst path runs inside ``mkb_tx_pack``, from the
-frontier register (``resolved_reg``) to the address of a beat RAM bank.
+frontier register (``resolved_reg``) to the address of a beat RAM bank. The
+row above was measured after review finding R41 removed the closing beat of
+an open TLP. Before it the unit had 54,880 cells and +784.0 ps, and about
+535 ps of the new worst path is one unsized inverter that drives 16 RAM
+address pins, on a path whose logic the change did not touch.
 
 The tracker keeps only its per-tag state and flags in flops and the rest
 of each tag's context in 26 ``fakeregfile_128x64`` macros (RAM copies of 256
@@ -611,9 +615,63 @@ corner. A new ``make pnr UNIT=mkb_rx`` run with these budgets found no
 hold or setup violation after clock tree synthesis and inserted no hold
 buffer. It had not finished routing when this was written.
 
-The layout configuration of ``mkb_tag`` sets 64 tags. Its synthesis and
-floorplan stages were run (see the tracker results above), and the layout
-itself has not been run.
+``mkb_tag`` at the 64 tags of its layout configuration, ``mkb_tx`` and
+``mkb_pbuf`` were laid out once each, up to clock tree synthesis, as the
+flow's stages on one work area per unit with the configurations of
+``syn/pnr/``. The three ran side by side with two or three flow threads each
+on a shared machine, and none has been routed. The ``mkb_tx`` layout was
+made on the tree before review finding R41, whose change to ``mkb_tx_pack``
+removed 1,314 cells in ``make synth``.
+
+The first clock tree synthesis of ``mkb_pbuf`` and ``mkb_tx``, with the
+ports timed from the ``clk`` port, found 3,765 and 3,808 endpoints short of
+hold. Repair stopped ``mkb_pbuf`` at the flow's buffer limit after 12,589
+buffers, and ``mkb_tx`` was stopped. Their constraint files now time the
+ports from the write clock of a RAM macro of their own tree, as
+``mkb_order`` does: ``u_ring.u_ram.g_rf128.g_tile[0].u_macro/wclk`` in
+``mkb_pbuf`` and ``u_pack.g_bank[0].u_ram.g_rf64.g_tile[0].u_macro/wclk`` in
+``mkb_tx``. Clock tree synthesis was then run again on their placed designs
+with these budgets. The placement of both had been made with the budgets
+from the ``clk`` port, whose maximum delays are the same. ``mkb_tag`` keeps
+the shared constraints.
+
+.. list-table:: Unit layouts up to clock tree synthesis, slow corner
+   :header-rows: 1
+   :widths: 14 12 12 10 22 14 16
+
+   * - Unit
+     - Cells (synthesis)
+     - Instances placed
+     - Macros
+     - Hold repair in clock tree synthesis
+     - Utilization after it
+     - Setup slack after it
+   * - mkb_tag (64 tags)
+     - 45,808
+     - 47,089
+     - 13
+     - 1,265 endpoints, 5,354 buffers
+     - 43 %
+     - +120.1 ps
+   * - mkb_tx
+     - 54,880
+     - 57,000
+     - 32
+     - 1,068 endpoints, 2,262 buffers
+     - 42 %
+     - +277.9 ps
+   * - mkb_pbuf
+     - 57,606
+     - 59,066
+     - 22
+     - 1,779 endpoints, 8,251 buffers
+     - 43 %
+     - +74.6 ps
+
+Each of the three ends clock tree synthesis with no setup and no hold
+violation at the slow corner and TNS 0. The figures come from the flow's
+``4_cts_final`` report and log. The router needs about 18 GB for 60,000
+cells, so only one of them can be routed at a time on these machines.
 
 Completion buffer by parts
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -777,9 +835,11 @@ the netlist at the slow corner with every path across units. The timing report
 adds one line per top-level instance with its leaf cells.
 
 The last run was made on the tree in which every tracker entry has its own
-step logic, before the transmit change of review finding R40 (``mkb_tx``
-withholds the beat placed before it saw a down), which is the only RTL
-change since. It took 3,176 s of synthesis on a loaded machine. The design
+step logic, before the transmit changes of review findings R40 and R41
+(``mkb_tx`` withholds the beat placed before it saw a down, and abandons a
+TLP open on the wire at a down) and before ``mkb_split`` stopped logging
+poisoned BAR0 writes. These are the only RTL changes since, and the run has
+not been repeated. It took 3,176 s of synthesis on a loaded machine. The design
 has 1,032,428 cells and meets the 2.5 ns clock with +233.4 ps worst setup
 slack, TNS 0 and no failing endpoint. The worst path runs inside
 ``u_tag_b2a``, from ``state_reg`` through the emitter's pick and its decode

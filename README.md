@@ -186,7 +186,7 @@ The simulation figures below come from the top-level tests on this tree.
 | Timed-out read, 300 reads to a silent peer, from arrival to answer | between the timeout and the timeout plus 2 us | at 10 us: 169 cycles after the timeout at the earliest, 453 cycles before the end of the window at the latest; at 20 us: 127 and 499 cycles | `make test` (top/read_waits_for_tags) |
 | Cells per unit instance | 60,000 or fewer | within for every unit but `mkb_cplbuf` (76,465, laid out by its parts of 5,298 to 21,941 cells) and `mkb_tag` (138,418 at 256 tags; 46,532 at the 64 tags of its layout configuration), table in `doc/synthesis.rst` | `make synth` |
 | Worst setup slack per unit, slow corner, 2.5 ns, unplaced netlist | 0 ps or more | +254.3 ps (`mkb_cplbuf`) to +1,288.2 ps (`mkb_db`) for every unit; `mkb_tag` has +514.5 ps at 256 tags with one step logic per entry | `make synth` |
-| Worst setup slack of the whole design, slow corner, 2.5 ns, unplaced netlist | 0 ps or more | +233.4 ps, no failing endpoint, 1,032,428 cells; worst path inside a tracker instance; on the tree before the transmit fix of review finding R40 | `make synth-top` |
+| Worst setup slack of the whole design, slow corner, 2.5 ns, unplaced netlist | 0 ps or more | +233.4 ps, no failing endpoint, 1,032,428 cells; worst path inside a tracker instance; on the tree before the transmit changes of review findings R40 and R41 | `make synth-top` |
 | Layout of `mkb_err`, routed, both corners | no violation, no negative slack | 0 DRC violations; setup +858.5 ps (slow), +1,390.7 ps (fast); hold +8.9 ps (slow), +51.5 ps (fast); on the tree before the AER changes | `make pnr UNIT=mkb_err` |
 | Layout of `mkb_edit`, routed, both corners | no violation, no negative slack | 0 DRC violations; setup +1,156.4 ps (slow), +1,331.3 ps (fast); hold +33.7 ps (slow), +50.8 ps (fast) | `make pnr UNIT=mkb_edit` |
 | Layout of `mkb_split`, routed, both corners | no violation, no negative slack | 0 DRC violations; setup +612.4 ps (slow), +1,074.3 ps (fast); hold +31.7 ps (slow), +2.4 ps (fast); on the tree before its read queue gained SECDED | `make pnr UNIT=mkb_split` |
@@ -292,8 +292,10 @@ Budgets and flows not met or not run:
 - The whole design meets the clock in `make synth-top` (+233.4 ps), but has
   1,032,428 cells, above the architecture's estimate of about 900,000,
   mainly because each tracker instance has about 151,000 cells. That run
-  was made before the transmit fix of review finding R40, the only RTL
-  change since.
+  was made before the transmit changes of review findings R40 and R41 and
+  the change that keeps poisoned BAR0 writes out of the error logs, the
+  only RTL changes since. It has not been repeated on this tree, whose
+  `mkb_tx` meets the clock alone with +680.4 ps in `make synth`.
 - Layout (`make pnr`): `mkb_err` (on the tree before the AER changes),
   `mkb_edit`, `mkb_split` (before its read queue gained SECDED) and
   `mkb_xlat` (before its function reset was registered) are laid out with

@@ -3630,7 +3630,7 @@ waived rows.
 Mutant results
 ~~~~~~~~~~~~~~
 
-The table holds 104 rows. In the past a row left it whenever its line was
+The table holds 103 rows. In the past a row left it whenever its line was
 changed or removed, also while it survived or was waived. A row that left in
 either state comes back with its original id and fault, on the line that
 now does its job. The table below lists every row that ever left, with its
@@ -3678,6 +3678,11 @@ M05 to M44 come from those totals.
      - ``mkb_tx``
      - killed
      - Lines rewritten, M35 in the rebuild of the unit
+   * - M36
+     - ``mkb_tx``
+     - killed
+     - The closing beat of a TLP open at a down and its register are gone
+       with review finding R41, and no line does its job now
    * - M17
      - ``mkb_rx``
      - killed
@@ -3728,9 +3733,9 @@ to the queue RAM of its lane a cycle ahead, and that data gets its default in
 ``mkb_cplbuf_fill`` (``wr_data``). The row puts the same fault on that line.
 
 The verdicts below come from one pass of ``make mutants`` over the whole
-table on this tree, ``MKB_JOBS=3 taskset -c 0,1,4 make mutants``, which
-took 708 s on three cores shared with other runs. Every row of the 104 has a
-verdict from that pass. 93 are killed, 9 survive the testbench and are
+table on this tree, in the run of ``.ci/run`` in a fresh clone on eight
+cores shared with two layouts, where the stage took 855 s. Every row of the
+103 has a verdict from that pass. 92 are killed, 9 survive the testbench and are
 proved equivalent by a tool, 2 are waived with their reasons, and none
 survives unchecked or ends in an error, so ``make mutants`` passes. CI runs
 the same target on two cores (see Run time below).
@@ -3816,8 +3821,8 @@ the same target on two cores (see Run time below).
      - 0
      - 0
    * - ``mkb_tx``
-     - 8
-     - 8
+     - 7
+     - 7
      - 0
      - 0
      - 0
@@ -3830,8 +3835,8 @@ the same target on two cores (see Run time below).
      - 0
      - 0
    * - All
-     - 104
-     - 93
+     - 103
+     - 92
      - 9
      - 2
      - 0
@@ -4146,6 +4151,54 @@ unit builds took 1,124 s, the Yosys checks of the muxes 462 s (206 s for
 ``mkb_tag`` and 126 s for ``mkb_db``), the control runs 69 s and the 104
 rows 330 s. The runners print these times, one line per build, run, proof
 and row.
+
+The last run of ``.ci/run`` on this tree, in a fresh clone with an empty
+``HOME`` on the eight cores of the machine while two layouts used three of
+them, passed with 276 checks in 1,741 s. It has three more top-level tests
+than the run above (``test_tx_framing``, ``test_walk_timeout`` and the two
+tests of ``test_status_bits`` in place of none) and one mutant row fewer.
+
+.. list-table:: CI stages on eight shared cores, last run on this tree
+   :header-rows: 1
+   :widths: 20 20 20 40
+
+   * - Stage
+     - Wall time
+     - CPU time
+     - Result
+   * - lint
+     - 151 s
+     - 83 s
+     - pass
+   * - test
+     - 901 s
+     - 4,428 s
+     - pass, every unit run and top-level test
+   * - coverage
+     - 5 s
+     - 4 s
+     - pass, design 99.3 % of lines and 99.5 % of branches, 31 of 31 bins
+   * - elab
+     - 104 s
+     - 70 s
+     - pass
+   * - prove
+     - 631 s
+     - 773 s
+     - pass
+   * - mutants
+     - 855 s
+     - 1,644 s
+     - 103 rows: 92 killed, 9 proved equivalent, 2 waived, no survivor and
+       no error
+   * - whole run
+     - 1,741 s
+     - 7,002 s
+     - pass, 276 checks
+
+Half of its CPU time is 3,501 s, so on two idle cores that are kept busy
+the run should take about an hour. The run on two cores was not repeated
+on this tree.
 
 Netlist runs
 ------------

@@ -166,7 +166,9 @@ shared 8-core machine (`taskset -c 6,7`, fresh clone, empty `HOME`,
 `CI=true`) while layouts kept it at a load average of about 21, it passed
 (273 checks, among them the whole mutant table) in 4,334 s and 7,916 s of
 CPU time. On two idle cores that is about 3,700 to 4,000 s, which is over
-the 60 minutes allowed (see the known issues).
+the 60 minutes allowed (see the known issues). The last run on this tree,
+in a fresh clone with an empty `HOME` on eight cores shared with two
+layouts, passed with 276 checks in 1,741 s and 7,002 s of CPU time.
 
 ## Measured results
 
@@ -197,7 +199,7 @@ The simulation figures below come from the top-level tests on this tree.
 | Layout of the `mkb_cplbuf` output stage, routed, both corners | no violation, no negative slack | `mkb_cplbuf_out`, 7,713 cells: 0 DRC violations; setup +281.0 ps (slow), +1,161.9 ps (fast); hold +40.3 ps (slow), +3.6 ps (fast); the fill, column and emitter parts have no routed result | `make pnr UNIT=mkb_cplbuf_out` |
 | Tracker proofs at 8 tags | pass | 19 of 19 pass on the final tracker in about 13 minutes (two at a time): reuse by k-induction, exactly-once by k-induction in completer-abort mode (reads of up to 8 sub-requests) and in all-ones mode, the stale abort walk replay (depth 48, which fails on the tracker before its walker fix), race (depth 21), timeout liveness and flush (depth 48), two RAM model checks and nine cover points, each reached | `make prove`, `make prove-ci` |
 | Ordering proof of `mkb_order` | pass | a posted write at the head leaves within four cycles with credits, k-induction at depth 8 | `make prove-ci` |
-| Mutants | killed, at most two waived | 104 rows in one pass on this tree: 93 killed, 9 proved equivalent by a tool (eqy, a miter from reset, or induction on a miter), 2 waived with their reasons (M08, M106), 0 survived, 0 errors | `make mutants` (in CI) |
+| Mutants | killed, at most two waived | 103 rows in one pass on this tree: 92 killed, 9 proved equivalent by a tool (eqy, a miter from reset, or induction on a miter), 2 waived with their reasons (M08, M106), 0 survived, 0 errors | `make mutants` (in CI) |
 | Line and branch coverage per unit | 90 % or more each | lines 97.2 % (`mkb_rx`) to 100 %, branches 98.4 % (`mkb_cplbuf`) to 100 %, design 99.3 % of lines and 99.5 % of branches, from every unit testbench on seeds 1 to 3 and every top-level test of CI | `make coverage-report` (in CI) |
 | Functional bins | every bin hit | 31 of 31 hit by the top-level tests of CI | `make coverage-report` (in CI) |
 | Murphi completion model | passes in 5 minutes | 2.9 million states, about 1 minute | `make model` |
@@ -358,7 +360,9 @@ Budgets and flows not met or not run:
   minutes each on this tree, and run in `make regress` only. All six pass
   on the final tree.
 - CI on two cores misses the 60 minutes it may take there, by up to
-  7 minutes by estimate. Two idle cores were not available, so the figure
+  7 minutes by the estimate below. The last run on this tree took 7,002 s
+  of CPU time on eight shared cores, half of which is 3,501 s, so it is at
+  the limit, and the two-core run was not repeated on it. Two idle cores were not available, so the figure
   comes from the CPU time of a `.ci/run` pinned to two loaded cores
   (`taskset -c 6,7`), which passed in 4,334 s of wall-clock time. Its
   stages took 90 s of CPU time for lint, 4,889 s for test (1,537 s of unit

@@ -51,7 +51,8 @@ for corner in WC BC; do
   echo "pnr: $unit: $corner setup WNS ${value[$corner setup worst slack]} ps, TNS ${value[$corner setup tns]} ps;" \
     "hold WNS ${value[$corner hold worst slack]} ps, TNS ${value[$corner hold tns]} ps"
   for kind in setup hold; do
-    awk -v slack="${value[$corner $kind worst slack]}" 'BEGIN { exit !(slack < 0) }' && verdict="negative slack"
+    awk -v slack="${value[$corner $kind worst slack]}" -v total="${value[$corner $kind tns]}" \
+      'BEGIN { exit !(slack < 0 || total < 0) }' && verdict="negative slack"
   done
 done
 [[ $drc -eq 0 ]] || verdict="DRC violations"

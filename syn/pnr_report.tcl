@@ -24,8 +24,9 @@ puts "== results"
 puts "cells $cells"
 puts "physical cells $physical"
 report_design_area
-puts "setup worst slack [sta::format_time [sta::worst_slack_cmd max] 1]"
-puts "setup tns [sta::format_time [sta::total_negative_slack_cmd max] 1]"
-puts "hold worst slack [sta::format_time [sta::worst_slack_cmd min] 1]"
-puts "hold tns [sta::format_time [sta::total_negative_slack_cmd min] 1]"
+# Print three decimals, so that a slack just below zero is not rounded to -0.0 and passed
+puts "setup worst slack [sta::format_time [sta::worst_slack_cmd max] 3]"
+puts "setup tns [sta::format_time [sta::total_negative_slack_cmd max] 3]"
+puts "hold worst slack [sta::format_time [sta::worst_slack_cmd min] 3]"
+puts "hold tns [sta::format_time [sta::total_negative_slack_cmd min] 3]"
 puts "== end"

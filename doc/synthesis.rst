@@ -792,11 +792,27 @@ In detailed routing the router of the column grew to 6.8 GB at a fifth of
 its first iteration and that of the output stage to 4.9 GB, while the
 machine had less than 4 GB left. The column and fill layouts were stopped
 in detailed routing, so that the machine would not run out of memory as it
-did in the ``mkb_cfg`` attempt, and the output stage went on alone. The
-fill and the column then resume one at a time from their global routes and
-the emitter from its placement, each running the flow's remaining stages
-on the same work area followed by ``scripts/pnr_report.sh``, so their
-results will come from flow stages rather than one ``make pnr`` call.
+did in the ``mkb_cfg`` attempt, and the output stage went on alone.
+
+The second attempts of the fill, the column and the emitter ran the flow's
+stages from synthesis on new work areas, on a later tree with the same
+parts, the fill and the emitter with two flow threads and the column with
+one. Their results up to global routing repeat those of the first
+attempts. The kernel ended the router of the fill at 9.4 GB, in its second
+iteration, when the shared machine ran out of memory, and the fill's
+detailed routing was started a third time from its global route with four
+threads. The column was routed, and its report is in the table below. Its
+fast corner leaves one hold endpoint 0.033 ps short, at a data pin of a
+write queue macro (``u_queue_b.g_rf64.g_tile[5].u_macro/wdata_in[56]``),
+so the column misses the layout requirement by that much. Global routing of
+the emitter could not remove the overflow around its 36 macros at 42 %
+utilization in the extra iterations the flow allows, and stopped after
+116 minutes with 4,776 tracks of overflow, mostly on M5 and M6, so the
+emitter has no routed result after two attempts. A lower utilization or a
+macro placement that leaves channels between its record and staging
+macros is the next step. Its clock
+tree synthesis ended with no setup or hold violation and +610.1 ps of setup
+slack at the slow corner, which is its best figure.
 
 .. list-table:: Completion buffer part layouts, slack and TNS in picoseconds
    :header-rows: 1
@@ -818,13 +834,27 @@ results will come from flow stages rather than one ``make pnr`` call.
      - +40.3, 0.0
      - +1161.9, 0.0
      - +3.6, 0.0
+   * - mkb_cplbuf_column
+     - 10,480
+     - 41 %
+     - 0
+     - +486.8, 0.0
+     - +33.3, 0.0
+     - +1083.3, 0.0
+     - -0.033, -0.033
 
 The output stage layout was made with ``make pnr UNIT=mkb_cplbuf_out`` and
 took 7,770 s, of which detailed routing took 62 minutes. The first
 iteration of the router left 2,876 violations, which the later iterations
 cleared, and the router peaked at 6.7 GB. Its cells take 6,622 um2. The
-fill, column and emitter have no routed result yet, so ``mkb_cplbuf`` as a
-whole does not yet meet the layout requirement.
+column's detailed routing took 103 minutes with one thread, cleared the
+282 violations left after its second iteration by its fourth, and peaked at
+9.3 GB. Its figures were read with ``scripts/pnr_report.sh``, which now
+prints slack to three decimals and fails on any negative TNS, because with
+one decimal this hold slack read -0.0 and passed. ``mkb_cplbuf`` as a whole
+does not meet the layout requirement, because the column misses hold at
+the fast corner by 0.033 ps and the fill and the emitter have no routed
+result.
 
 Whole design
 ------------

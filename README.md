@@ -196,7 +196,9 @@ The simulation figures below come from the top-level tests on this tree.
 | Layout of `mkb_db`, routed, both corners | no violation, no negative slack | 0 DRC violations; setup +688.3 ps (slow), +1,311.0 ps (fast); hold +36.8 ps (slow), +50.9 ps (fast) | `make pnr UNIT=mkb_db` |
 | Layout of `mkb_order`, routed, both corners | no violation, no negative slack | 0 DRC violations; setup +276.0 ps (slow), +1,123.3 ps (fast); hold +43.6 ps (slow), +9.6 ps (fast); ports timed from the unit's own clock tree | stages of `make pnr UNIT=mkb_order`, run in two parts |
 | Layout of `mkb_cfg`, routed, both corners | no violation, no negative slack | 40,096 cells, 26 % utilization: 0 DRC violations; setup +805.0 ps (slow), +1,172.9 ps (fast); hold +27.3 ps (slow), +22.7 ps (fast); ports timed from the unit's own clock tree; on the tree before Signaled System Error and the named event sources | stages of `make pnr UNIT=mkb_cfg`, routing resumed from its global route |
-| Layout of the `mkb_cplbuf` output stage, routed, both corners | no violation, no negative slack | `mkb_cplbuf_out`, 7,713 cells: 0 DRC violations; setup +281.0 ps (slow), +1,161.9 ps (fast); hold +40.3 ps (slow), +3.6 ps (fast); the fill, column and emitter parts have no routed result | `make pnr UNIT=mkb_cplbuf_out` |
+| Layout of the `mkb_cplbuf` output stage, routed, both corners | no violation, no negative slack | `mkb_cplbuf_out`, 7,713 cells: 0 DRC violations; setup +281.0 ps (slow), +1,161.9 ps (fast); hold +40.3 ps (slow), +3.6 ps (fast); the column below, the fill and the emitter have no routed result | `make pnr UNIT=mkb_cplbuf_out` |
+| Layout of the `mkb_cplbuf` column, routed, both corners | no violation, no negative slack | `mkb_cplbuf_column`, 10,480 cells: 0 DRC violations; setup +486.8 ps (slow), +1,083.3 ps (fast); hold +33.3 ps (slow), -0.033 ps at one endpoint (fast), a miss | stages of `make pnr UNIT=mkb_cplbuf_column` |
+| Layouts of `mkb_tag` (64 tags), `mkb_tx` and `mkb_pbuf` | routed, no violation, no negative slack | not routed; after clock tree synthesis no setup or hold violation at the slow corner, setup +120.1 ps, +277.9 ps and +74.6 ps; `mkb_tag` after global routing +81.9 ps | stages of `make pnr UNIT=<unit>` |
 | Tracker proofs at 8 tags | pass | 19 of 19 pass on the final tracker in about 13 minutes (two at a time): reuse by k-induction, exactly-once by k-induction in completer-abort mode (reads of up to 8 sub-requests) and in all-ones mode, the stale abort walk replay (depth 48, which fails on the tracker before its walker fix), race (depth 21), timeout liveness and flush (depth 48), two RAM model checks and nine cover points, each reached | `make prove`, `make prove-ci` |
 | Ordering proof of `mkb_order` | pass | a posted write at the head leaves within four cycles with credits, k-induction at depth 8 | `make prove-ci` |
 | Mutants | killed, at most two waived | 103 rows in one pass on this tree: 92 killed, 9 proved equivalent by a tool (eqy, a miter from reset, or induction on a miter), 2 waived with their reasons (M08, M106), 0 survived, 0 errors | `make mutants` (in CI) |
@@ -302,20 +304,29 @@ Budgets and flows not met or not run:
   `mkb_edit`, `mkb_split` (before its read queue gained SECDED) and
   `mkb_xlat` (before its function reset was registered) are laid out with
   no router violation and no negative slack at both corners, and so are
-  `mkb_db` and `mkb_order`. `mkb_order`, `mkb_cfg`, `mkb_rx` and the parts
-  of `mkb_cplbuf` time their ports from a sink of their own clock tree (see
-  `doc/synthesis.rst`). `mkb_cfg` is laid out at its third attempt, with its ports timed from its
-  own clock tree, on the tree before Signaled System Error and the named
-  event sources. Its router was first ended when the shared machine ran
-  out of memory, and routing was resumed from the global route with two
-  threads (16 GB at its peak). A layout of `mkb_rx` with its new budgets
-  needed no hold buffer after clock tree synthesis (9,378 before) and has
-  not finished routing. `mkb_pbuf` and `mkb_tx` have not been laid out, nor
-  `mkb_tag` at 64 tags. `mkb_cplbuf` is laid out by its parts
-  (`make pnr UNIT=mkb_cplbuf_<part>`, one configuration and constraint file
-  per part, one layout of the column module for its four instances). Its
-  output stage passes, and its fill, column and emitter have no routed
-  result.
+  `mkb_db` and `mkb_order`. `mkb_order`, `mkb_cfg`, `mkb_rx`, `mkb_tx`,
+  `mkb_pbuf` and the parts of `mkb_cplbuf` time their ports from a sink of
+  their own clock tree (see `doc/synthesis.rst`). `mkb_cfg` is laid out at
+  its third attempt, on the tree before Signaled System Error and the named
+  event sources. A layout of `mkb_rx` with its new budgets needed no hold
+  buffer after clock tree synthesis (9,378 before) and has not finished
+  routing. `mkb_tag` at 64 tags, `mkb_tx` (on the tree before review
+  finding R41) and `mkb_pbuf` were laid out once up to clock tree synthesis,
+  which each ended with no setup or hold violation (+120.1 ps, +277.9 ps
+  and +74.6 ps of setup slack at the slow corner), and `mkb_tag` also
+  through global routing (+81.9 ps, no overflow). None of the three has
+  been routed, because the router needs most of the machine's memory for
+  one of them and the completion buffer parts came first.
+  `mkb_cplbuf` is laid out by its parts (`make pnr UNIT=mkb_cplbuf_<part>`,
+  one configuration and constraint file per part, one layout of the column
+  module for its four instances). Its output stage passes. The column is
+  routed with 0 DRC violations and misses by one hold endpoint 0.033 ps
+  short at the fast corner, its best figure after two attempts. The
+  emitter's global routing could not remove its overflow around 36 macros,
+  so after two attempts its best figure is clock tree synthesis with no
+  violation (+610.1 ps). The fill is globally routed with no overflow
+  (+20.8 ps), and its router was ended by the kernel for lack of memory in
+  its second attempt, and was started a third time.
 - Netlist checks: every unit netlist but that of `mkb_tag` leaves reset
   from X with every control output known (`make netlist-check`). The
   tracker netlist with its per-entry step logic (138,418 cells) has

@@ -225,6 +225,18 @@ Design faults and weaknesses found and not fixed yet:
   state loop (the emitter's follow tag and the completion lanes' state
   read). The tracker meets the clock with +514.5 ps at 256 tags, and either
   read is the first to move a cycle earlier should that margin be lost.
+- The tracker's sweep result `visit_expired` has no reset and is computed
+  from stamp RAM words that were never written, and the completion lanes
+  read RAM data that were never written. Started from X, the gate-level
+  netlist of `mkb_tag` lets that unknown reach one entry's state about 15
+  cycles after reset, and `busy_count` and `free_count` turn unknown (see
+  the netlist checks below). Qualifying those reads with reset state in
+  the RTL would close it, and was not done.
+- A transmit port that goes down with a cut-through posted write waiting
+  for its last line withdraws its read request to the posted buffer. The
+  buffer keeps no state for a request it did not take, so this is
+  harmless, and the bound checks allow it only at a down of the reading
+  side.
 
 Test faults and weaknesses:
 

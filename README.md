@@ -235,8 +235,9 @@ Design faults and weaknesses found and not fixed yet:
 - A transmit port that goes down with a cut-through posted write waiting
   for its last line withdraws its read request to the posted buffer. The
   buffer keeps no state for a request it did not take, so this is
-  harmless, and the bound checks allow it only at a down of the reading
-  side.
+  harmless. The bound check of `mkb_tx` allows the withdrawal only at its
+  down, and that of `mkb_pbuf`, which does not see the reader's down,
+  allows it in any cycle.
 
 Test faults and weaknesses:
 

@@ -799,9 +799,11 @@ stages from synthesis on new work areas, on a later tree with the same
 parts, the fill and the emitter with two flow threads and the column with
 one. Their results up to global routing repeat those of the first
 attempts. The kernel ended the router of the fill at 9.4 GB, in its second
-iteration, when the shared machine ran out of memory, and the fill's
-detailed routing was started a third time from its global route with four
-threads. The column was routed, and its report is in the table below. Its
+iteration, when the shared machine ran out of memory. The fill's detailed
+routing was then run a third time from its global route with four threads,
+followed by the final stage. It took 38 minutes, peaked at 10.4 GB and
+cleared the 10,795 violations of its first iteration by its sixth. The fill
+and the column were routed, and their reports are in the table below. Its
 fast corner leaves one hold endpoint 0.033 ps short, at a data pin of a
 write queue macro (``u_queue_b.g_rf64.g_tile[5].u_macro/wdata_in[56]``),
 so the column misses the layout requirement by that much. Global routing of
@@ -834,6 +836,14 @@ slack at the slow corner, which is its best figure.
      - +40.3, 0.0
      - +1161.9, 0.0
      - +3.6, 0.0
+   * - mkb_cplbuf_fill
+     - 20,711
+     - 42 %
+     - 0
+     - +40.6, 0.0
+     - +0.3, 0.0
+     - +733.3, 0.0
+     - +4.4, 0.0
    * - mkb_cplbuf_column
      - 10,480
      - 41 %
@@ -853,8 +863,8 @@ column's detailed routing took 103 minutes with one thread, cleared the
 prints slack to three decimals and fails on any negative TNS, because with
 one decimal this hold slack read -0.0 and passed. ``mkb_cplbuf`` as a whole
 does not meet the layout requirement, because the column misses hold at
-the fast corner by 0.033 ps and the fill and the emitter have no routed
-result.
+the fast corner by 0.033 ps and the emitter has no routed result. The
+output stage and the fill pass.
 
 Whole design
 ------------

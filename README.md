@@ -196,7 +196,8 @@ The simulation figures below come from the top-level tests on this tree.
 | Layout of `mkb_db`, routed, both corners | no violation, no negative slack | 0 DRC violations; setup +688.3 ps (slow), +1,311.0 ps (fast); hold +36.8 ps (slow), +50.9 ps (fast) | `make pnr UNIT=mkb_db` |
 | Layout of `mkb_order`, routed, both corners | no violation, no negative slack | 0 DRC violations; setup +276.0 ps (slow), +1,123.3 ps (fast); hold +43.6 ps (slow), +9.6 ps (fast); ports timed from the unit's own clock tree | stages of `make pnr UNIT=mkb_order`, run in two parts |
 | Layout of `mkb_cfg`, routed, both corners | no violation, no negative slack | 40,096 cells, 26 % utilization: 0 DRC violations; setup +805.0 ps (slow), +1,172.9 ps (fast); hold +27.3 ps (slow), +22.7 ps (fast); ports timed from the unit's own clock tree; on the tree before Signaled System Error and the named event sources | stages of `make pnr UNIT=mkb_cfg`, routing resumed from its global route |
-| Layout of the `mkb_cplbuf` output stage, routed, both corners | no violation, no negative slack | `mkb_cplbuf_out`, 7,713 cells: 0 DRC violations; setup +281.0 ps (slow), +1,161.9 ps (fast); hold +40.3 ps (slow), +3.6 ps (fast); the column below, the fill and the emitter have no routed result | `make pnr UNIT=mkb_cplbuf_out` |
+| Layout of the `mkb_cplbuf` output stage, routed, both corners | no violation, no negative slack | `mkb_cplbuf_out`, 7,713 cells: 0 DRC violations; setup +281.0 ps (slow), +1,161.9 ps (fast); hold +40.3 ps (slow), +3.6 ps (fast); the emitter has no routed result | `make pnr UNIT=mkb_cplbuf_out` |
+| Layout of the `mkb_cplbuf` fill path, routed, both corners | no violation, no negative slack | `mkb_cplbuf_fill`, 20,711 cells: 0 DRC violations; setup +40.6 ps (slow), +733.3 ps (fast); hold +0.3 ps (slow), +4.4 ps (fast) | stages of `make pnr UNIT=mkb_cplbuf_fill`, routing resumed from its global route |
 | Layout of the `mkb_cplbuf` column, routed, both corners | no violation, no negative slack | `mkb_cplbuf_column`, 10,480 cells: 0 DRC violations; setup +486.8 ps (slow), +1,083.3 ps (fast); hold +33.3 ps (slow), -0.033 ps at one endpoint (fast), a miss | stages of `make pnr UNIT=mkb_cplbuf_column` |
 | Layouts of `mkb_tag` (64 tags), `mkb_tx` and `mkb_pbuf` | routed, no violation, no negative slack | not routed; after clock tree synthesis no setup or hold violation at the slow corner, setup +120.1 ps, +277.9 ps and +74.6 ps; `mkb_tag` after global routing +81.9 ps | stages of `make pnr UNIT=<unit>` |
 | Tracker proofs at 8 tags | pass | 19 of 19 pass on the final tracker in about 13 minutes (two at a time): reuse by k-induction, exactly-once by k-induction in completer-abort mode (reads of up to 8 sub-requests) and in all-ones mode, the stale abort walk replay (depth 48, which fails on the tracker before its walker fix), race (depth 21), timeout liveness and flush (depth 48), two RAM model checks and nine cover points, each reached | `make prove`, `make prove-ci` |
@@ -337,9 +338,9 @@ Budgets and flows not met or not run:
   short at the fast corner, its best figure after two attempts. The
   emitter's global routing could not remove its overflow around 36 macros,
   so after two attempts its best figure is clock tree synthesis with no
-  violation (+610.1 ps). The fill is globally routed with no overflow
-  (+20.8 ps), and its router was ended by the kernel for lack of memory in
-  its second attempt, and was started a third time.
+  violation (+610.1 ps). The fill passes at its third attempt, after the
+  kernel had ended its router for lack of memory in the second, and its
+  detailed routing was resumed from the global route of that attempt.
 - Netlist checks: every unit netlist but that of `mkb_tag` leaves reset
   from X with every control output known (`make netlist-check`). The
   tracker netlist with its per-entry step logic (138,418 cells) has

@@ -152,11 +152,13 @@ request queue fills only when configuration or BAR0 accesses arrive faster
 than the register arbiter serves them. Note that completions share the
 stream, so in these cases they wait too.
 
-On the transmit stream, ``valid`` may drop inside a TLP only while the payload
-of a cut-through posted write has not arrived yet. The bridge sets
-``nullify`` with ``eop`` on a TLP whose payload failed after its header left
-(see `Errors`_). A receiver, and therefore a testbench, returns no credit for
-a nullified TLP.
+On the transmit stream, once ``valid`` is high, ``valid`` and every field
+stay stable until ``ready`` is high, except that a down of the side withdraws
+the beat (see `Containment sequence`_). ``valid`` may drop inside a TLP only
+while the payload of a cut-through posted write has not arrived yet. The
+bridge sets ``nullify`` with ``eop`` on a TLP whose payload failed after its
+header left (see `Errors`_). A receiver, and therefore a testbench, returns
+no credit for a nullified TLP.
 
 Flow control
 ------------
@@ -625,13 +627,14 @@ every multiple of min(requester's MPS, 256 bytes) and at every sub-request
 boundary, so every piece except the last ends on a 128-byte boundary and so
 meets either Read Completion Boundary. A piece carries the original requester
 ID and 10-bit tag, the ingress function as completer, the original TC, Relaxed
-Ordering and No Snoop, and ID-based Ordering when the ingress function's IDO
-Completion Enable is set. Byte Count and Lower Address follow the PCIe rules
-for the original request, including partial byte enables and zero-length
-reads (a read of Length 1 with both byte enables 0000 is answered with one DW,
-Byte Count 1). A piece is poisoned when it overlaps the data of a poisoned
-completion from the peer or a completion buffer line with an uncorrectable
-error. Completions are store-and-forward and are never nullified.
+Ordering and No Snoop, and the original ID-based Ordering when the ingress
+function's IDO Completion Enable is set. Byte Count and Lower Address follow
+the PCIe rules for the original request, including partial byte enables and
+zero-length reads (a read of Length 1 with both byte enables 0000 is answered
+with one DW, Byte Count 1). A piece is poisoned when it overlaps the data of
+a poisoned completion from the peer or a completion buffer line with an
+uncorrectable error. Completions are store-and-forward and are never
+nullified.
 
 Ordering
 --------
@@ -1258,7 +1261,7 @@ You see the tracker at the ports through these rules:
   freed without quarantine, because nothing went on the link.
 - A read answered without tags gets, in completer-abort mode, one Cpl with
   status CA and its full Byte Count, and in all-ones mode all-ones data cut
-  like ordinary data.
+  at every multiple of min(requester's MPS, 256 bytes).
 - Completions passed on from the peer with UR or CA, and reads answered
   without tags or after a failure, are not counted in ``UR`` or ``CA``, which
   count the requests that the bridge itself rejects.

@@ -1797,13 +1797,16 @@ and ``pprot`` is ignored. An access to an unmapped address completes with
      - [7:0] Revision ID, [31:8] Class Code
    * - 001Ch + 40h * side
      - ``BAR1_SIZE``
-     - log2 of the BAR1 size, 0 or 20 to 31
+     - [7:0] log2 of the BAR1 size, 0 or 20 to 31. Bits [31:8] are ignored
+       and read 0
    * - 0020h + 40h * side
      - ``BAR2_SIZE``
-     - log2 of the BAR2/3 size, 0 or 12 to 63
+     - [7:0] log2 of the BAR2/3 size, 0 or 12 to 63. Bits [31:8] are
+       ignored and read 0
    * - 0024h + 40h * side
      - ``BAR4_SIZE``
-     - log2 of the BAR4/5 size, 0 or 12 to 63
+     - [7:0] log2 of the BAR4/5 size, 0 or 12 to 63. Bits [31:8] are
+       ignored and read 0
    * - 0028h + 40h * side
      - ``LINK_STATUS``
      - [3:0] current link speed, [9:4] negotiated width
@@ -1844,6 +1847,11 @@ and ``pprot`` is ignored. An access to an unmapped address completes with
 Identifiers and BAR sizes must be set before the hosts enumerate the
 functions. Every other APB register may be written at any time. The APB
 registers are reset only by ``rst_n``.
+
+While function X is held in reset (see `Flush of the old link`_), an APB
+write through its BAR0 window to ``DB_PEER_SET`` or ``PEER_SPAD`` acts on the
+live registers of function Y, writes to the lookup table and allow lists take
+effect, and writes to its other BAR0 registers are ignored.
 
 Egress queues
 -------------

@@ -183,8 +183,10 @@
 #define MKB_APB_COUNTER(s, e)      (0x0280u + 0x100u * (s) + 4u * (e))
 #define MKB_APB_BAR0(s)            (0x4000u + 0x4000u * (s))
 
-/* BAR sizes are log2 bytes. A nonzero value below the range reads back
-   as the smallest size and one above it as the largest. */
+/* BAR sizes are log2 bytes in bits [7:0], and bits [31:8] are ignored and
+   read 0. A nonzero value below the range reads back as the smallest size
+   and one above it as the largest. */
+#define MKB_BAR_SIZE_MASK          0xFFu
 #define MKB_BAR1_SIZE_MIN          20u
 #define MKB_BAR1_SIZE_MAX          31u
 #define MKB_BAR2_SIZE_MIN          12u

@@ -178,7 +178,7 @@ The simulation figures below come from the top-level tests on this tree.
 |---|---|---|---|
 | 64-byte posted write, first ingress beat to first egress beat, empty queues | 16 cycles or fewer | 16 cycles | `make test` (top/latency) |
 | 256-byte posted writes in both directions at once, credits granted freely | 32 GB/s or more each | 34.2 GB/s A2B, 34.1 GB/s B2A | `make test` (top/throughput) |
-| 256-byte posted writes both ways at once with 64-byte reads from both sides alongside | 32 GB/s or more each | 32.8 GB/s each way | `make test` (top/write_throughput_with_reads) |
+| 256-byte posted writes both ways at once with one 64-byte read from each side per eight writes of that side alongside | 32 GB/s or more each | 32.8 GB/s each way | `make test` (top/write_throughput_with_reads) |
 | 64-byte read, first ingress beat to first beat of its sub-request | reported, no target | 16 cycles | `make test` (top/read_latency) |
 | Completion data for 512-byte reads, 128 outstanding, peer answers after 2 us | link rate, about 31.5 GB/s | 32.1 GB/s | `make test` (top/read_throughput) |
 | 64-byte reads back to back (review finding R13) | more than 12.8 GB/s | 25.6 GB/s | `make test` (top/completion_columns) |

@@ -393,17 +393,20 @@ the next link.
 
 Note that the error of a posted write that is dropped for UR or CA (a BAR0
 write of a wrong size included), or forwarded with EP set, is raised when
-the write leaves the posted buffer, in arrival order behind the writes ahead
-of it. The error belongs to the function of the link on which the write
-arrived. An old write can leave the buffer after function X has been reset,
-because the writes ahead of it wait for the peer's credits. If it leaves in
-the first cycle of the function reset or later, its error is counted in the
-APB counters and written to side X's APB error log as any other error, but
+``mkb_split`` takes the write from the posted buffer, in arrival order. A
+poisoned write that cuts through raises it when its ingress end arrives,
+before the next write is taken. The writes ahead of it may then still wait
+in the egress queues, with their payload in the buffer. The error belongs to
+the function of the link on which the write arrived. An old write can be
+taken after function X has been reset, because the writes ahead of it wait
+for the peer's credits. If it is taken in the first cycle of the function
+reset or later, its error is counted in the APB counters and written to side
+X's APB error log as any other error, but
 it sets no Status, Device Status or AER status bit, First Error Pointer or
 header log of function X. It raises no error message and no MSI-X error
 vector, and its log entry is never taken as the header of another error.
-This holds however many times side X goes down before the write leaves. An
-old write that leaves before the function reset follows the rules above.
+This holds however many times side X goes down before the write is taken.
+An old write that is taken before the function reset follows the rules above.
 A header parity error of a buffered write is an internal error of the bridge
 and is reported by function X as it is when found, whatever link the write
 came from, and so is an ECC error in its payload.

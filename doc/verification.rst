@@ -226,11 +226,11 @@ The model keeps a window of cycles for each logged error. The first log may
 hold any entry that no other entry was certainly logged before, and the last
 log any entry that no other entry was certainly logged after, so errors of
 one cycle are accepted in either order. A posted write dropped for UR or CA
-is logged when it leaves the posted buffer, behind the writes ahead of it.
-Its window therefore runs from its arrival until 64 cycles after the last
-write that was queued ahead of it has left on the other side. A log register
-read that matches one of the possible entries narrows the later reads of
-that log to the entries that match it.
+is logged when ``mkb_split`` takes it from the posted buffer, which can be
+before the writes ahead of it have left. Its window runs from its arrival
+until 64 cycles after the last write that was queued ahead of it has left on
+the other side. A log register read that matches one of the possible entries
+narrows the later reads of that log to the entries that match it.
 
 When a side goes down, the model resets that side's function (keeping the
 allow lists, the lookup table and the sticky AER status), discards the
@@ -243,11 +243,10 @@ write is counted that has started to leave on the side that goes down, or
 starts in the cycles before the transmit path sees the side down. At each
 link-down the model lets ``PEER_DROP`` of the other side read up to two less
 (at most the number of writes discarded) and ``TX_NULLIFIED`` up to two more
-than predicted, and adopts the value it reads within that range. The specification says that a read
-answered without tags in all-ones mode is cut like ordinary data, but such a
-read has no sub-requests, so the model cuts it only at every multiple of
-min(requester MPS, 256 bytes), as the bridge does. A read that is flushed
-before any of its sub-requests left may have had no tags yet, so the
+than predicted, and adopts the value it reads within that range. A read
+answered without tags in all-ones mode has no sub-requests, so the model cuts
+it only at every multiple of min(requester MPS, 256 bytes). A read that is
+flushed before any of its sub-requests left may have had no tags yet, so the
 scoreboard accepts its all-ones pieces either as predicted or joined into
 pieces that end on the predicted boundaries at the requester's MPS. The model keeps the AER
 Uncorrectable and Correctable Error Status bits of each event, but not the
@@ -1351,14 +1350,14 @@ Errors of old-link writes
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The error of a posted write that is dropped for UR or CA, or forwarded with
-EP set, is raised when the write leaves the posted buffer.
+EP set, is raised when ``mkb_split`` takes the write from the posted buffer.
 ``test_old_link_errors`` holds the write there while side A goes down. B
 withholds its posted header credits, and A sends sixteen 32-byte writes
 toward B, which fill the posted queue of B, then a 256-byte write, a
 poisoned 64-byte write, a 16-byte write from a requester off the allow list
 (CA), a 16-byte write that misses every BAR (UR) and a good 16-byte write.
-Note that a write leaves the posted buffer when it enters the posted queue of
-B, not when it leaves on the link. Without the writes ahead, the errors were
+Note that a write is taken as it moves on toward the posted queue of B, not
+when it leaves on the link. Without the writes ahead, the errors were
 raised about 20 cycles after the writes arrived, while B still withheld its
 credits. The old host has every reporting enable and SERR# Enable set, so an
 error raised before the down event would send a message. Each test runs two
@@ -2137,8 +2136,8 @@ was fixed:
   queued toward A, and a 2-DW read from requester 0300h, which is on no
   allow list (``00000002 030040ff c0117700``), arrives in cycle 5,181. The
   bridge logs the read's CA at translation and the write's UR when the
-  write leaves the posted buffer, as the specification requires for a
-  dropped posted write, so the CA is rightly the first entry. The model
+  write is taken from the posted buffer, as the specification requires
+  for a dropped posted write, so the CA is rightly the first entry. The model
   logged the UR on arrival. It now accepts either entry until the writes
   ahead have left, and a one-round run of seed 11 passes and logs the CA
   it took.

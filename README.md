@@ -83,9 +83,10 @@ The features below are built and run at the top level.
   old link is matched against reset BARs or mixes with the next link's
   requests. An error raised during that commit is logged under the old
   configuration, and no error message leaves toward the side until its
-  function reset has taken effect. A dropped or poisoned old write that leaves
-  the posted buffer after the function reset is counted and written to the
-  APB error log, and touches no status or message of the new function.
+  function reset has taken effect. A dropped or poisoned old write that is
+  taken from the posted buffer after the function reset is counted and
+  written to the APB error log, and touches no status or message of the new
+  function.
 - AER status, masks, severity, First Error Pointer and header log per
   function (sticky across a link-down), and ERR_COR, ERR_NONFATAL and
   ERR_FATAL messages under the reporting enables, Unsupported Request

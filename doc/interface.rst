@@ -970,13 +970,19 @@ ERR_NONFATAL needs Non-Fatal Error Reporting Enable or SERR# Enable, and
 ERR_FATAL needs Fatal Error Reporting Enable or SERR# Enable. A UR or CA
 follows the rules of the next section instead. The message is a Msg routed to
 the root complex (routing 000b) with the function's requester ID and TC 0,
-and it leaves in the posted queue of the function's own side. Each kind has
-one pending message, so errors of a kind that arrive while its message waits
-are merged into it. The reporting enables, masks and severities are sampled
-when the error occurs. When several kinds wait, ERR_FATAL leaves first, then
-ERR_NONFATAL, then ERR_COR. No message is sent while the side is down or its
-old link is flushed (see `Flush of the old link`_), and a waiting message is
-dropped when the side goes down.
+and it leaves in the posted queue of the function's own side. The transmit
+path of the side holds one message while it waits for room in that queue.
+The error unit offers the next message as soon as the path has taken the
+previous one, and behind the offered message it keeps one waiting message
+of each other kind. An error of a kind whose message waits in the error
+unit, offered or not, is merged into that message. The message in the
+transmit path and the offered one therefore leave in the order of their
+errors, and the messages behind them are offered by kind, ERR_FATAL first,
+then ERR_NONFATAL, then ERR_COR. Errors of several kinds raised in one cycle
+are also taken in that order. The reporting enables, masks and severities
+are sampled when the error occurs. No message is sent while the side is
+down or its old link is flushed (see `Flush of the old link`_), and a
+waiting message is dropped when the side goes down.
 
 Device Status records every error whatever the masks and enables: Correctable
 Error Detected for a correctable or advisory error, Non-Fatal or Fatal Error
@@ -1005,12 +1011,14 @@ except Capabilities List, which reads 1.
      - every ERR_FATAL or ERR_NONFATAL message that the function sends while
        SERR# Enable (Command bit 8) is set. SERR# Enable is taken as it
        reads when the error unit hands the message to the transmit path of
-       its side. That path holds one message, so this happens within a few
-       cycles of the error being recorded in the AER status, or, while an
-       earlier error message of the function still waits there for room in
-       the posted queue, when that earlier message enters the queue. A
-       change of SERR# Enable while the message itself waits for posted
-       credits is therefore not seen. The bit is set before the message's
+       its side. That path holds one message, and the error unit offers
+       the next one as soon as the path has taken the previous one, in the
+       order given under `AER`_. The hand-over therefore happens within a
+       few cycles of the error being recorded in the AER status, or, while
+       earlier error messages of the function still wait, when the message
+       handed over before it enters the posted queue. A change of SERR#
+       Enable while the message itself waits for posted credits is
+       therefore not seen. The bit is set before the message's
        first beat leaves on the link, so a Status read that arrives after
        the message has left returns it set. ERR_COR
        never sets it, and neither does an error that sends no message, such

@@ -245,13 +245,16 @@ the link partner never counted it, and its space is freed in order without a
 return. A TLP that ends without nullify but is dropped at the receive side
 (malformed, or beyond the advertised credits) returns its credits, because
 the link partner counted it: one header credit and ceil(Length / 4) data
-credits, where Length 0 counts as 1024 DW and a TLP without data returns no
-data credit. Memory writes and messages return posted credits, other requests
-non-posted credits, and completions nothing. A malformed TLP returns them at
-once. A posted TLP beyond the credits returns the type it overran only as
-the buffer frees the space that type stands for, and the other type at once,
-because returning the overrun type at once would give the partner a credit
-with no room behind it.
+credits, where Length 0 counts as 1024 DW. The class and the count are taken
+from the header that follows any TLP prefix DWs. Type 0_0000 with data
+(memory writes) and Type 1_0xxx (messages) return posted credits, Type
+0_101x (completions) returns nothing, and every other Type, defined or not,
+returns non-posted credits. Data credits are returned only when Fmt[1] of
+that header is set. A malformed TLP returns them at once. A posted TLP
+beyond the credits returns the type it overran only as the buffer frees the
+space that type stands for, and the other type at once, because returning
+the overrun type at once would give the partner a credit with no room behind
+it.
 
 The receive side keeps its own count of the credits the link partner holds,
 by the PCIe receiver rules: the advertisement plus every return, less the

@@ -186,19 +186,28 @@ it. A nullified egress write therefore never leaks transmit credits.
 Receive credits
 ~~~~~~~~~~~~~~~
 
-The bridge advertises its receive buffers while ``link_up_x`` is low on
-``m_rxfc_x_init_*`` and holds the values stable. The data link layer samples
-them during flow-control initialization, which happens while ``link_up_x`` is
-still low, and must not complete initialization while
-``m_rxfc_x_init_valid`` is low. Once the link is up, the bridge returns
-credits on ``m_rxfc_x_*_ret``, as counts per cycle. After ``rst_n`` rises,
-``m_rxfc_x_init_valid`` rises within 160 cycles, once the posted buffer has
-been cleared. The advertisement is recomputed while side X is down or the
-flush of its old link lasts (see `Flush of the old link`_), and in the cycle
-after, so it settles two cycles after both have ended. The data link layer
-must not sample it earlier. A write of the old link that takes
-buffer space in the last of those cycles already lowers the advertisement,
-because the next link's partner never counted it.
+The bridge advertises its receive buffers on ``m_rxfc_x_init_*``. While
+``link_up_x`` is low, the data link layer may complete flow-control
+initialization in any cycle in which ``m_rxfc_x_init_valid`` is high, and
+only then. From the cycle in which ``m_rxfc_x_init_valid`` rises while side
+X is down, it stays high and the advertisement stays fixed until
+``link_up_x`` rises or side X goes down again. Once the link is up, the
+bridge returns credits on ``m_rxfc_x_*_ret``, as counts per cycle, including
+the space freed after the advertisement was fixed. At quiescence the link
+partner holds 63 PH, 992 PD, 32 NPH and 64 NPD, whichever of those cycles it
+initialized in and however often side X went down.
+
+After ``rst_n`` rises, ``m_rxfc_x_init_valid`` rises within 160 cycles, once
+the posted buffer has been cleared. When side X goes down, it is still high
+in the first cycle of down, because it is registered. It is low from the
+second cycle of down and rises again only after the flush of the old link
+has ended (see `Flush of the old link`_). The advertisement is recomputed
+while it is low. A ``hot_reset_x`` pulse is one cycle of down. If
+``link_up_x`` stays high across the pulse, the bridge takes the
+advertisement as received by the link partner in the first cycle after the
+pulse in which ``m_rxfc_x_init_valid`` is high again. A data link layer that
+initializes flow control again after a hot reset must hold ``link_up_x`` low
+while it does so.
 
 .. list-table:: Receive credit advertisement
    :header-rows: 1
@@ -416,7 +425,8 @@ came from, and so is an ECC error in its payload.
 
 While the flush lasts, side X's receive port takes no beat, its doorbell and
 MSI-X state is held at reset values so that no MSI-X write leaves toward X,
-and ``m_rxfc_x_init_valid`` stays low.
+and ``m_rxfc_x_init_valid`` is low from its second cycle on (see `Receive
+credits`_).
 
 The flush ends within 512 cycles of the down event when every write of the
 old link finds posted buffer space. A write within the partner's credits that

@@ -307,11 +307,16 @@ length. Side X is *usable* while its link is up, its function's Bus Master
 Enable is set and its bus number has been captured from a configuration write.
 
 While peer Y is not usable, posted writes toward it are dropped and counted
-(counter ``PEER_DROP`` of side X), reads toward it are answered on side X in
-the direction's completion mode, queued writes toward it are discarded and
-counted, and queued reads toward it are cancelled. A peer that reboots and
-brings its link up therefore receives nothing until its host has enumerated
-the function and set Bus Master Enable.
+(counter ``PEER_DROP`` of side X), and queued writes toward it are discarded
+and counted. A read toward Y is answered on side X in the direction's
+completion mode if Y is not usable when the read leaves the read queue. A
+read that still waits in the read queue when Y becomes usable again is
+forwarded, so it can reach Y after its host has enumerated the function
+again. Read sub-requests that wait in the queues toward Y when it stops
+being usable never leave, and their reads are answered on side X in the
+completion mode. A peer that reboots and brings its link up therefore
+receives nothing until its host has enumerated the function and set Bus
+Master Enable.
 
 Containment sequence
 ~~~~~~~~~~~~~~~~~~~~

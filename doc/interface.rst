@@ -152,11 +152,13 @@ request queue fills only when configuration or BAR0 accesses arrive faster
 than the register arbiter serves them. Note that completions share the
 stream, so in these cases they wait too.
 
-On the transmit stream, ``valid`` may drop inside a TLP only while the payload
-of a cut-through posted write has not arrived yet. The bridge sets
-``nullify`` with ``eop`` on a TLP whose payload failed after its header left
-(see `Errors`_). A receiver, and therefore a testbench, returns no credit for
-a nullified TLP.
+On the transmit stream, once ``valid`` is high, ``valid`` and every field
+stay stable until ``ready`` is high, except that a down of the side withdraws
+the beat (see `Containment sequence`_). ``valid`` may drop inside a TLP only
+while the payload of a cut-through posted write has not arrived yet. The
+bridge sets ``nullify`` with ``eop`` on a TLP whose payload failed after its
+header left (see `Errors`_). A receiver, and therefore a testbench, returns
+no credit for a nullified TLP.
 
 Flow control
 ------------
@@ -184,19 +186,28 @@ it. A nullified egress write therefore never leaks transmit credits.
 Receive credits
 ~~~~~~~~~~~~~~~
 
-The bridge advertises its receive buffers while ``link_up_x`` is low on
-``m_rxfc_x_init_*`` and holds the values stable. The data link layer samples
-them during flow-control initialization, which happens while ``link_up_x`` is
-still low, and must not complete initialization while
-``m_rxfc_x_init_valid`` is low. Once the link is up, the bridge returns
-credits on ``m_rxfc_x_*_ret``, as counts per cycle. After ``rst_n`` rises,
-``m_rxfc_x_init_valid`` rises within 160 cycles, once the posted buffer has
-been cleared. The advertisement is recomputed while side X is down or the
-flush of its old link lasts (see `Flush of the old link`_), and in the cycle
-after, so it settles two cycles after both have ended. The data link layer
-must not sample it earlier. A write of the old link that takes
-buffer space in the last of those cycles already lowers the advertisement,
-because the next link's partner never counted it.
+The bridge advertises its receive buffers on ``m_rxfc_x_init_*``. While
+``link_up_x`` is low, the data link layer may complete flow-control
+initialization in any cycle in which ``m_rxfc_x_init_valid`` is high, and
+only then. From the cycle in which ``m_rxfc_x_init_valid`` rises while side
+X is down, it stays high and the advertisement stays fixed until
+``link_up_x`` rises or side X goes down again. Once the link is up, the
+bridge returns credits on ``m_rxfc_x_*_ret``, as counts per cycle, including
+the space freed after the advertisement was fixed. At quiescence the link
+partner holds 63 PH, 992 PD, 32 NPH and 64 NPD, whichever of those cycles it
+initialized in and however often side X went down.
+
+After ``rst_n`` rises, ``m_rxfc_x_init_valid`` rises within 160 cycles, once
+the posted buffer has been cleared. When side X goes down, it is still high
+in the first cycle of down, because it is registered. It is low from the
+second cycle of down and rises again only after the flush of the old link
+has ended (see `Flush of the old link`_). The advertisement is recomputed
+while it is low. A ``hot_reset_x`` pulse is one cycle of down. If
+``link_up_x`` stays high across the pulse, the bridge takes the
+advertisement as received by the link partner in the first cycle after the
+pulse in which ``m_rxfc_x_init_valid`` is high again. A data link layer that
+initializes flow control again after a hot reset must hold ``link_up_x`` low
+while it does so.
 
 .. list-table:: Receive credit advertisement
    :header-rows: 1
@@ -243,13 +254,16 @@ the link partner never counted it, and its space is freed in order without a
 return. A TLP that ends without nullify but is dropped at the receive side
 (malformed, or beyond the advertised credits) returns its credits, because
 the link partner counted it: one header credit and ceil(Length / 4) data
-credits, where Length 0 counts as 1024 DW and a TLP without data returns no
-data credit. Memory writes and messages return posted credits, other requests
-non-posted credits, and completions nothing. A malformed TLP returns them at
-once. A posted TLP beyond the credits returns the type it overran only as
-the buffer frees the space that type stands for, and the other type at once,
-because returning the overrun type at once would give the partner a credit
-with no room behind it.
+credits, where Length 0 counts as 1024 DW. The class and the count are taken
+from the header that follows any TLP prefix DWs. Type 0_0000 with data
+(memory writes) and Type 1_0xxx (messages) return posted credits, Type
+0_101x (completions) returns nothing, and every other Type, defined or not,
+returns non-posted credits. Data credits are returned only when Fmt[1] of
+that header is set. A malformed TLP returns them at once. A posted TLP
+beyond the credits returns the type it overran only as the buffer frees the
+space that type stands for, and the other type at once, because returning
+the overrun type at once would give the partner a credit with no room behind
+it.
 
 The receive side keeps its own count of the credits the link partner holds,
 by the PCIe receiver rules: the advertisement plus every return, less the
@@ -293,11 +307,16 @@ length. Side X is *usable* while its link is up, its function's Bus Master
 Enable is set and its bus number has been captured from a configuration write.
 
 While peer Y is not usable, posted writes toward it are dropped and counted
-(counter ``PEER_DROP`` of side X), reads toward it are answered on side X in
-the direction's completion mode, queued writes toward it are discarded and
-counted, and queued reads toward it are cancelled. A peer that reboots and
-brings its link up therefore receives nothing until its host has enumerated
-the function and set Bus Master Enable.
+(counter ``PEER_DROP`` of side X), and queued writes toward it are discarded
+and counted. A read toward Y is answered on side X in the direction's
+completion mode if Y is not usable when the read leaves the read queue. A
+read that still waits in the read queue when Y becomes usable again is
+forwarded, so it can reach Y after its host has enumerated the function
+again. Read sub-requests that wait in the queues toward Y when it stops
+being usable never leave, and their reads are answered on side X in the
+completion mode. A peer that reboots and brings its link up therefore
+receives nothing until its host has enumerated the function and set Bus
+Master Enable.
 
 Containment sequence
 ~~~~~~~~~~~~~~~~~~~~
@@ -391,24 +410,28 @@ the next link.
 
 Note that the error of a posted write that is dropped for UR or CA (a BAR0
 write of a wrong size included), or forwarded with EP set, is raised when
-the write leaves the posted buffer, in arrival order behind the writes ahead
-of it. The error belongs to the function of the link on which the write
-arrived. An old write can leave the buffer after function X has been reset,
-because the writes ahead of it wait for the peer's credits. If it leaves in
-the first cycle of the function reset or later, its error is counted in the
-APB counters and written to side X's APB error log as any other error, but
+``mkb_split`` takes the write from the posted buffer, in arrival order. A
+poisoned write that cuts through raises it when its ingress end arrives,
+before the next write is taken. The writes ahead of it may then still wait
+in the egress queues, with their payload in the buffer. The error belongs to
+the function of the link on which the write arrived. An old write can be
+taken after function X has been reset, because the writes ahead of it wait
+for the peer's credits. If it is taken in the first cycle of the function
+reset or later, its error is counted in the APB counters and written to side
+X's APB error log as any other error, but
 it sets no Status, Device Status or AER status bit, First Error Pointer or
 header log of function X. It raises no error message and no MSI-X error
 vector, and its log entry is never taken as the header of another error.
-This holds however many times side X goes down before the write leaves. An
-old write that leaves before the function reset follows the rules above.
+This holds however many times side X goes down before the write is taken.
+An old write that is taken before the function reset follows the rules above.
 A header parity error of a buffered write is an internal error of the bridge
 and is reported by function X as it is when found, whatever link the write
 came from, and so is an ECC error in its payload.
 
 While the flush lasts, side X's receive port takes no beat, its doorbell and
 MSI-X state is held at reset values so that no MSI-X write leaves toward X,
-and ``m_rxfc_x_init_valid`` stays low.
+and ``m_rxfc_x_init_valid`` is low from its second cycle on (see `Receive
+credits`_).
 
 The flush ends within 512 cycles of the down event when every write of the
 old link finds posted buffer space. A write within the partner's credits that
@@ -625,13 +648,14 @@ every multiple of min(requester's MPS, 256 bytes) and at every sub-request
 boundary, so every piece except the last ends on a 128-byte boundary and so
 meets either Read Completion Boundary. A piece carries the original requester
 ID and 10-bit tag, the ingress function as completer, the original TC, Relaxed
-Ordering and No Snoop, and ID-based Ordering when the ingress function's IDO
-Completion Enable is set. Byte Count and Lower Address follow the PCIe rules
-for the original request, including partial byte enables and zero-length
-reads (a read of Length 1 with both byte enables 0000 is answered with one DW,
-Byte Count 1). A piece is poisoned when it overlaps the data of a poisoned
-completion from the peer or a completion buffer line with an uncorrectable
-error. Completions are store-and-forward and are never nullified.
+Ordering and No Snoop, and the original ID-based Ordering when the ingress
+function's IDO Completion Enable is set. Byte Count and Lower Address follow
+the PCIe rules for the original request, including partial byte enables and
+zero-length reads (a read of Length 1 with both byte enables 0000 is answered
+with one DW, Byte Count 1). A piece is poisoned when it overlaps the data of
+a poisoned completion from the peer or a completion buffer line with an
+uncorrectable error. Completions are store-and-forward and are never
+nullified.
 
 Ordering
 --------
@@ -964,13 +988,19 @@ ERR_NONFATAL needs Non-Fatal Error Reporting Enable or SERR# Enable, and
 ERR_FATAL needs Fatal Error Reporting Enable or SERR# Enable. A UR or CA
 follows the rules of the next section instead. The message is a Msg routed to
 the root complex (routing 000b) with the function's requester ID and TC 0,
-and it leaves in the posted queue of the function's own side. Each kind has
-one pending message, so errors of a kind that arrive while its message waits
-are merged into it. The reporting enables, masks and severities are sampled
-when the error occurs. When several kinds wait, ERR_FATAL leaves first, then
-ERR_NONFATAL, then ERR_COR. No message is sent while the side is down or its
-old link is flushed (see `Flush of the old link`_), and a waiting message is
-dropped when the side goes down.
+and it leaves in the posted queue of the function's own side. The transmit
+path of the side holds one message while it waits for room in that queue.
+The error unit offers the next message as soon as the path has taken the
+previous one, and behind the offered message it keeps one waiting message
+of each other kind. An error of a kind whose message waits in the error
+unit, offered or not, is merged into that message. The message in the
+transmit path and the offered one therefore leave in the order of their
+errors, and the messages behind them are offered by kind, ERR_FATAL first,
+then ERR_NONFATAL, then ERR_COR. Errors of several kinds raised in one cycle
+are also taken in that order. The reporting enables, masks and severities
+are sampled when the error occurs. No message is sent while the side is
+down or its old link is flushed (see `Flush of the old link`_), and a
+waiting message is dropped when the side goes down.
 
 Device Status records every error whatever the masks and enables: Correctable
 Error Detected for a correctable or advisory error, Non-Fatal or Fatal Error
@@ -999,12 +1029,14 @@ except Capabilities List, which reads 1.
      - every ERR_FATAL or ERR_NONFATAL message that the function sends while
        SERR# Enable (Command bit 8) is set. SERR# Enable is taken as it
        reads when the error unit hands the message to the transmit path of
-       its side. That path holds one message, so this happens within a few
-       cycles of the error being recorded in the AER status, or, while an
-       earlier error message of the function still waits there for room in
-       the posted queue, when that earlier message enters the queue. A
-       change of SERR# Enable while the message itself waits for posted
-       credits is therefore not seen. The bit is set before the message's
+       its side. That path holds one message, and the error unit offers
+       the next one as soon as the path has taken the previous one, in the
+       order given under `AER`_. The hand-over therefore happens within a
+       few cycles of the error being recorded in the AER status, or, while
+       earlier error messages of the function still wait, when the message
+       handed over before it enters the posted queue. A change of SERR#
+       Enable while the message itself waits for posted credits is
+       therefore not seen. The bit is set before the message's
        first beat leaves on the link, so a Status read that arrives after
        the message has left returns it set. ERR_COR
        never sets it, and neither does an error that sends no message, such
@@ -1258,7 +1290,7 @@ You see the tracker at the ports through these rules:
   freed without quarantine, because nothing went on the link.
 - A read answered without tags gets, in completer-abort mode, one Cpl with
   status CA and its full Byte Count, and in all-ones mode all-ones data cut
-  like ordinary data.
+  at every multiple of min(requester's MPS, 256 bytes).
 - Completions passed on from the peer with UR or CA, and reads answered
   without tags or after a failure, are not counted in ``UR`` or ``CA``, which
   count the requests that the bridge itself rejects.
@@ -1794,13 +1826,16 @@ and ``pprot`` is ignored. An access to an unmapped address completes with
      - [7:0] Revision ID, [31:8] Class Code
    * - 001Ch + 40h * side
      - ``BAR1_SIZE``
-     - log2 of the BAR1 size, 0 or 20 to 31
+     - [7:0] log2 of the BAR1 size, 0 or 20 to 31. Bits [31:8] are ignored
+       and read 0
    * - 0020h + 40h * side
      - ``BAR2_SIZE``
-     - log2 of the BAR2/3 size, 0 or 12 to 63
+     - [7:0] log2 of the BAR2/3 size, 0 or 12 to 63. Bits [31:8] are
+       ignored and read 0
    * - 0024h + 40h * side
      - ``BAR4_SIZE``
-     - log2 of the BAR4/5 size, 0 or 12 to 63
+     - [7:0] log2 of the BAR4/5 size, 0 or 12 to 63. Bits [31:8] are
+       ignored and read 0
    * - 0028h + 40h * side
      - ``LINK_STATUS``
      - [3:0] current link speed, [9:4] negotiated width
@@ -1841,6 +1876,11 @@ and ``pprot`` is ignored. An access to an unmapped address completes with
 Identifiers and BAR sizes must be set before the hosts enumerate the
 functions. Every other APB register may be written at any time. The APB
 registers are reset only by ``rst_n``.
+
+While function X is held in reset (see `Flush of the old link`_), an APB
+write through its BAR0 window to ``DB_PEER_SET`` or ``PEER_SPAD`` acts on the
+live registers of function Y, writes to the lookup table and allow lists take
+effect, and writes to its other BAR0 registers are ignored.
 
 Egress queues
 -------------

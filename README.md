@@ -83,9 +83,10 @@ The features below are built and run at the top level.
   old link is matched against reset BARs or mixes with the next link's
   requests. An error raised during that commit is logged under the old
   configuration, and no error message leaves toward the side until its
-  function reset has taken effect. A dropped or poisoned old write that leaves
-  the posted buffer after the function reset is counted and written to the
-  APB error log, and touches no status or message of the new function.
+  function reset has taken effect. A dropped or poisoned old write that is
+  taken from the posted buffer after the function reset is counted and
+  written to the APB error log, and touches no status or message of the new
+  function.
 - AER status, masks, severity, First Error Pointer and header log per
   function (sticky across a link-down), and ERR_COR, ERR_NONFATAL and
   ERR_FATAL messages under the reporting enables, Unsupported Request
@@ -178,7 +179,7 @@ The simulation figures below come from the top-level tests on this tree.
 |---|---|---|---|
 | 64-byte posted write, first ingress beat to first egress beat, empty queues | 16 cycles or fewer | 16 cycles | `make test` (top/latency) |
 | 256-byte posted writes in both directions at once, credits granted freely | 32 GB/s or more each | 34.2 GB/s A2B, 34.1 GB/s B2A | `make test` (top/throughput) |
-| 256-byte posted writes both ways at once with 64-byte reads from both sides alongside | 32 GB/s or more each | 32.8 GB/s each way | `make test` (top/write_throughput_with_reads) |
+| 256-byte posted writes both ways at once with one 64-byte read from each side per eight writes of that side alongside | 32 GB/s or more each | 32.8 GB/s each way | `make test` (top/write_throughput_with_reads) |
 | 64-byte read, first ingress beat to first beat of its sub-request | reported, no target | 16 cycles | `make test` (top/read_latency) |
 | Completion data for 512-byte reads, 128 outstanding, peer answers after 2 us | link rate, about 31.5 GB/s | 32.1 GB/s | `make test` (top/read_throughput) |
 | 64-byte reads back to back (review finding R13) | more than 12.8 GB/s | 25.6 GB/s | `make test` (top/completion_columns) |

@@ -175,7 +175,7 @@ module mkb_rx (
   reg [2*`MKB_PB_UNITS_W-1:0] pa_units_reg;
 
   // Decode both half headers
-  wire [`MKB_HDR_W-1:0] a_hdr_raw, b_hdr_raw, a_hdr_rec, b_hdr_rec;
+  wire [`MKB_HDR_W-1:0] a_hdr_raw, b_hdr_raw;
   wire [`MKB_HPAR_W-1:0] a_hpar, b_hpar;
   wire [63:0] a_data, b_data;
   wire a_four, b_four, a_has_data, b_has_data;
@@ -183,16 +183,20 @@ module mkb_rx (
   wire [10:0] a_expect, b_expect, a_pay, b_pay;
   wire [`MKB_PB_UNITS_W-1:0] a_units, b_units;
   wire [`MKB_DROP_UNITS_W-1:0] a_credits, b_credits;
-  wire a_cpl_type, b_cpl_type;
+  wire a_charge_none, b_charge_none;
   wire a_hmalf, b_hmalf, a_posted, b_posted, a_cpl, b_cpl, a_np, b_np, a_ido, b_ido;
   wire [`MKB_CLS_W-1:0] a_cls, b_cls;
   wire [3:0] a_hash, b_hash;
 
+  // Count the DWs of each half up to its end, for the prefix search
+  wire [4:0] a_half_count = s1_eop_reg[0] ? {1'b0, s1_last_reg[3:0]} + 5'd1 : 5'd16;
+  wire [4:0] b_half_count = s1_eop_reg[1] ? {1'b0, s1_last_reg[7:4]} + 5'd1 : 5'd16;
+
   mkb_rx_dec u_dec_a (
-      .half_dw(s1_data_reg[191:0]),
+      .half_dw(s1_data_reg[`MKB_HALF_W-1:0]),
+      .half_count(a_half_count),
       .mps(fcfg[`MKB_FC_MPS]),
       .hdr_raw(a_hdr_raw),
-      .hdr_rec(a_hdr_rec),
       .hpar(a_hpar),
       .data(a_data),
       .four_dw(a_four),
@@ -206,17 +210,17 @@ module mkb_rx (
       .cls(a_cls),
       .posted(a_posted),
       .is_cpl(a_cpl),
-      .cpl_type(a_cpl_type),
+      .charge_none(a_charge_none),
       .is_np(a_np),
       .ido(a_ido),
       .hash(a_hash)
   );
 
   mkb_rx_dec u_dec_b (
-      .half_dw(s1_data_reg[`MKB_HALF_W+191:`MKB_HALF_W]),
+      .half_dw(s1_data_reg[`MKB_DATA_W-1:`MKB_HALF_W]),
+      .half_count(b_half_count),
       .mps(fcfg[`MKB_FC_MPS]),
       .hdr_raw(b_hdr_raw),
-      .hdr_rec(b_hdr_rec),
       .hpar(b_hpar),
       .data(b_data),
       .four_dw(b_four),
@@ -230,7 +234,7 @@ module mkb_rx (
       .cls(b_cls),
       .posted(b_posted),
       .is_cpl(b_cpl),
-      .cpl_type(b_cpl_type),
+      .charge_none(b_charge_none),
       .is_np(b_np),
       .ido(b_ido),
       .hash(b_hash)
@@ -424,7 +428,7 @@ module mkb_rx (
     a_fence,
     a_data,
     a_hpar,
-    a_hdr_rec
+    a_hdr_raw
   };
   wire [`MKB_REQ_W-1:0] b_record = {
     b_end,
@@ -436,7 +440,7 @@ module mkb_rx (
     b_fence,
     b_data,
     b_hpar,
-    b_hdr_rec
+    b_hdr_raw
   };
 
   wire req_pop = m_req_valid & m_req_ready;
@@ -479,12 +483,12 @@ module mkb_rx (
   // Return credits of TLPs dropped without a slot or a record
   // The sender counted a malformed or overflowing TLP, so its credits come back at its end.
   // Nullified TLPs and completions are left out, as the sender never charged them here.
-  wire a_drop_new = a_new & a_end & ~a_null & ~a_cpl_type & (a_malf_now | a_ovf);
+  wire a_drop_new = a_new & a_end & ~a_null & ~a_charge_none & (a_malf_now | a_ovf);
   wire a_drop_cont = a_cont & a_end & ~a_null & act_kind_reg == KIND_DROP & act_ret_reg;
   wire a_drop = a_drop_new | a_drop_cont;
   wire a_drop_posted = a_cont ? act_dposted_reg : a_posted;
   wire [`MKB_DROP_UNITS_W-1:0] a_drop_units = a_cont ? act_credits_reg : a_credits;
-  wire b_drop = b_new & b_end & ~b_null & ~b_cpl_type & (b_malf_now | b_ovf);
+  wire b_drop = b_new & b_end & ~b_null & ~b_charge_none & (b_malf_now | b_ovf);
 
   reg [1:0] drop_valid_reg;
   reg [1:0] drop_posted_reg;
@@ -671,7 +675,7 @@ module mkb_rx (
       act_malf_reg <= a_malf_now;
       act_ovf_reg <= a_ovf;
       act_expect_reg <= a_expect;
-      act_ret_reg <= ~a_cpl_type;
+      act_ret_reg <= ~a_charge_none;
       act_dposted_reg <= a_posted;
       act_credits_reg <= a_credits;
       act_count_reg <= 12'd32;
@@ -687,7 +691,7 @@ module mkb_rx (
       act_malf_reg <= b_malf_now;
       act_ovf_reg <= b_ovf;
       act_expect_reg <= b_expect;
-      act_ret_reg <= ~b_cpl_type;
+      act_ret_reg <= ~b_charge_none;
       act_dposted_reg <= b_posted;
       act_credits_reg <= b_credits;
       act_count_reg <= 12'd16;

@@ -3,10 +3,10 @@
 `include "mkb_defs.vh"
 
 module mkb_rx_dec (
-    input  wire [             6*32-1:0] half_dw,
+    input  wire [       `MKB_HALF_W-1:0] half_dw,
+    input  wire [                  4:0] half_count,
     input  wire [                  2:0] mps,
     output wire [       `MKB_HDR_W-1:0] hdr_raw,
-    output wire [       `MKB_HDR_W-1:0] hdr_rec,
     output wire [      `MKB_HPAR_W-1:0] hpar,
     output wire [                 63:0] data,
     output wire                         four_dw,
@@ -19,8 +19,8 @@ module mkb_rx_dec (
     output wire                         malformed,
     output reg  [       `MKB_CLS_W-1:0] cls,
     output wire                         posted,
+    output wire                         charge_none,
     output wire                         is_cpl,
-    output wire                         cpl_type,
     output wire                         is_np,
     output wire                         ido,
     output wire [                  3:0] hash
@@ -45,8 +45,7 @@ module mkb_rx_dec (
   assign four_dw = fmt[0];
   assign has_data = fmt[1];
   assign hdr_raw = {four_dw ? dw3 : 32'd0, dw2, dw1, dw0};
-  assign hdr_rec = {hdr_raw[127:16], 1'b0, hdr_raw[14:0]};
-  assign hpar = {^hdr_rec[127:96], ^hdr_rec[95:64], ^hdr_rec[63:32], ^hdr_rec[31:0]};
+  assign hpar = {^hdr_raw[127:96], ^hdr_raw[95:64], ^hdr_raw[63:32], ^hdr_raw[31:0]};
 
   // Size the TLP
   wire [10:0] len_dw = {length == 10'd0, length};
@@ -56,9 +55,51 @@ module mkb_rx_dec (
   wire [5:0] units_round = len_dw[7:2] + {5'd0, len_dw[1:0] != 2'd0};
   assign unit_count = has_data ? units_round : {`MKB_PB_UNITS_W{1'b0}};
 
+  // Find the header behind any TLP prefixes
+  // A TLP with prefixes is malformed, but the sender charged its credits by the header that
+  // follows them. Only the TLP's DWs in this half are searched. Without a header there, the TLP
+  // is charged as a non-posted request without data.
+  localparam HALF_DWS = `MKB_HALF_W / 32;
+  localparam CHARGE_W = 16;
+
+  wire [HALF_DWS-1:0] prefix_at;
+  wire [HALF_DWS-1:0] header_at;
+  wire [CHARGE_W*HALF_DWS-1:0] charge_column;
+  wire [CHARGE_W-1:0] charge_fields;
+
+  genvar word, bit_index;
+  generate
+    for (word = 0; word < HALF_DWS; word = word + 1) begin : g_scan
+      wire [31:0] value = half_dw[32*word+:32];
+      assign prefix_at[word] = value[`MKB_H_FMT] == 3'b100;
+      if (word == 0) begin : g_first
+        assign header_at[word] = !prefix_at[word];
+      end else begin : g_later
+        assign header_at[word] = !prefix_at[word] && (&prefix_at[word-1:0]) && (half_count > word);
+      end
+      for (bit_index = 0; bit_index < CHARGE_W; bit_index = bit_index + 1) begin : g_bit
+        assign charge_column[bit_index*HALF_DWS+word] = header_at[word] &
+            (bit_index < 10 ? value[bit_index] : (bit_index < 15 ? value[bit_index+14] : value[30]));
+      end
+    end
+    for (bit_index = 0; bit_index < CHARGE_W; bit_index = bit_index + 1) begin : g_pick
+      assign charge_fields[bit_index] = |charge_column[bit_index*HALF_DWS+:HALF_DWS];
+    end
+  endgenerate
+
+  wire charge_found = |header_at;
+  wire charge_data = charge_fields[15];
+  wire [4:0] charge_type = charge_fields[14:10];
+  wire [10:0] charge_len = {charge_fields[9:0] == 10'd0, charge_fields[9:0]};
+
+  // Class the charge: 0_0000 with data and 1_0xxx posted, 0_101x none, the rest non-posted
+  assign posted = charge_found &&
+      ((charge_type == `MKB_TYPE_MEM && charge_data) || charge_type[4:3] == 2'b10);
+  assign charge_none = charge_found && charge_type[4:1] == 4'b0101;
+
   // Count the data credits the sender charged, up to 256 for Length 0
-  wire [`MKB_DROP_UNITS_W-1:0] credits_round = len_dw[10:2] + {8'd0, len_dw[1:0] != 2'd0};
-  assign credit_units = has_data ? credits_round : {`MKB_DROP_UNITS_W{1'b0}};
+  wire [`MKB_DROP_UNITS_W-1:0] credits_round = charge_len[10:2] + {8'd0, charge_len[1:0] != 2'd0};
+  assign credit_units = (charge_found && charge_data) ? credits_round : {`MKB_DROP_UNITS_W{1'b0}};
 
   // Take the first two payload words
   wire [31:0] pay0 = four_dw ? dw4 : dw3;
@@ -122,9 +163,7 @@ module mkb_rx_dec (
 
   // Classify
   assign is_cpl = t_cpl && type_ok;
-  assign cpl_type = t_cpl;
-  assign posted = (t_mem && has_data) || t_msg;
-  assign is_np = !posted && !is_cpl;
+  assign is_np = !((t_mem && has_data) || t_msg) && !is_cpl;
   always @* begin
     if (t_mem) begin
       if (dw0[`MKB_H_AT] != 2'd0) cls = has_data ? `MKB_CLS_UNSUP_P : `MKB_CLS_UNSUP_NP;

@@ -204,10 +204,6 @@ module mkb_rx_sva (
   a_pbuf_hold :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) pbuf_hold |-> !s_rx_ready);
 
-  // Digest is stripped
-  a_req_no_td :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) m_req_valid |-> !m_req_rec[`MKB_H_TD]);
-
   // Unknown end only for posted classes
   function automatic logic posted_class(input logic [3:0] cls);
     return cls == `MKB_CLS_MWR || cls == `MKB_CLS_MSG || cls == `MKB_CLS_MSGD ||

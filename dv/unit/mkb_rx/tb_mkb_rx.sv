@@ -152,6 +152,7 @@ module tb_mkb_rx;
     int id;
     string kind;
     bit expect_malformed;
+    logic [31:0] pre[$];
     logic [31:0] hdr[4];
     int hlen;
     bit td;
@@ -172,9 +173,11 @@ module tb_mkb_rx;
     int cpl_lookup;
     int cpl_bucket;
     function int total();
-      return hlen + pay.size() + (td ? 1 : 0);
+      return pre.size() + hlen + pay.size() + (td ? 1 : 0);
     endfunction
     function logic [31:0] word(int i);
+      if (i < pre.size()) return pre[i];
+      i -= pre.size();
       if (i < hlen) return hdr[i];
       if (i < hlen + pay.size()) return pay[i-hlen];
       return 32'hd1e57000 ^ id;
@@ -215,6 +218,7 @@ module tb_mkb_rx;
   function automatic string tlp_name(Tlp t);
     logic [2:0] f = fmt_of(t);
     logic [4:0] y = type_of(t);
+    if (t.pre.size() > 0) return "";
     if (y == 5'b00000 && (f == 3'b000 || f == 3'b001)) return "MRd";
     if (y == 5'b00000 && (f == 3'b010 || f == 3'b011)) return "MWr";
     if (y == 5'b00001 && (f == 3'b000 || f == 3'b001)) return "MRdLk";
@@ -286,7 +290,8 @@ module tb_mkb_rx;
   endfunction
 
   function automatic logic [127:0] raw_header(Tlp t);
-    return {fmt_of(t) [0] ? t.word(3) : 32'd0, t.word(2), t.word(1), t.word(0)};
+    logic [31:0] first = t.word(0);
+    return {first[29] ? t.word(3) : 32'd0, t.word(2), t.word(1), t.word(0)};
   endfunction
   // Header words past the end of a short TLP are whatever the beat held there
   function automatic void push_log(Tlp t);
@@ -297,29 +302,48 @@ module tb_mkb_rx;
     log_exp_total++;
   endfunction
 
-  // A dropped TLP returns the credits the sender charged, classed by its Type alone
-  function automatic void push_drop(Tlp t);
-    logic [4:0] y = type_of(t);
-    bit posted = (y == 5'b00000 && fmt_of(t) [1]) || (y[4:3] == 2'b10 && y[2:0] < 3'd6);
-    int units = fmt_of(t) [1] ? (length_of(t) + 3) / 4 : 0;
-    if (y == 5'b01010 || y == 5'b01011) return;
-    exp_drop_posted.push_back(posted);
-    exp_drop_units.push_back(units);
+  // Find the header DW that names the credit class, the first one after any TLP prefixes among
+  // the TLP's DWs in the half where it starts. Without one the TLP is charged as a non-posted
+  // request without data.
+  function automatic bit charge_header(Tlp t, output logic [31:0] dw);
+    int n = (t.total() < 16) ? t.total() : 16;
+    dw = '0;
+    for (int i = 0; i < n; i++) begin
+      logic [31:0] w = t.word(i);
+      if (w[31:29] != 3'b100) begin
+        dw = w;
+        return 1;
+      end
+    end
+    return 0;
   endfunction
 
   // Credits the sender charged for a TLP, as the receive side counts them
+  function automatic bit charges_none(Tlp t);
+    logic [31:0] dw;
+    return charge_header(t, dw) && dw[28:25] == 4'b0101;
+  endfunction
   function automatic bit charges_posted(Tlp t);
-    logic [4:0] y = type_of(t);
-    return (y == 5'b00000 && fmt_of(t) [1]) || (y[4:3] == 2'b10 && y[2:0] < 3'd6);
+    logic [31:0] dw;
+    if (!charge_header(t, dw)) return 0;
+    return (dw[28:24] == 5'b00000 && dw[30]) || dw[28:27] == 2'b10;
   endfunction
   function automatic int data_credits(Tlp t);
-    return fmt_of(t) [1] ? (length_of(t) + 3) / 4 : 0;
+    logic [31:0] dw;
+    if (!charge_header(t, dw) || !dw[30]) return 0;
+    return (dw[9:0] == 0) ? 256 : (int'(dw[9:0]) + 3) / 4;
   endfunction
 
+  // A dropped TLP returns the credits the sender charged
+  function automatic void push_drop(Tlp t);
+    if (charges_none(t)) return;
+    exp_drop_posted.push_back(charges_posted(t));
+    exp_drop_units.push_back(data_credits(t));
+  endfunction
+
+  // Records carry the header as received, TD included
   function automatic logic [127:0] rec_header(Tlp t);
-    logic [127:0] h = raw_header(t);
-    h[15] = 1'b0;
-    return h;
+    return raw_header(t);
   endfunction
   function automatic logic [3:0] parity4(logic [127:0] h);
     return {^h[127:96], ^h[95:64], ^h[63:32], ^h[31:0]};
@@ -382,6 +406,10 @@ module tb_mkb_rx;
   int cov_drop_posted = 0;
   int cov_drop_np = 0;
   int cov_drop_big = 0;
+  // Record DW0 and drop returns as seen, {posted, units}, for the directed checks
+  logic [31:0] seen_req_dw0[$];
+  int seen_drop_posted[$];
+  int seen_drop_units[$];
   // Logs expected and seen since the last reset, counted at the clock edge
   int log_exp_total = 0;
   int log_seen_total = 0;
@@ -688,7 +716,7 @@ module tb_mkb_rx;
           2'b00,
           len
       );
-      t.hdr[1] = {rid_pool[rnd(8)], 8'(rnd(256)), lbe, fbe};
+      t.hdr[1] = {gen.rid_pool[rnd(8)], 8'(rnd(256)), lbe, fbe};
       if (four) begin
         t.hdr[2] = addr[63:32];
         t.hdr[3] = addr[31:0];
@@ -716,7 +744,7 @@ module tb_mkb_rx;
           2'b00,
           1
       );
-      t.hdr[1] = {rid_pool[rnd(8)], 8'(rnd(256)), 4'd0, 4'(rnd(16))};
+      t.hdr[1] = {gen.rid_pool[rnd(8)], 8'(rnd(256)), 4'd0, 4'(rnd(16))};
       t.hdr[2] = {8'(rnd(4)), 5'd0, 3'd0, 4'd0, 4'(rnd(16)), 6'(rnd(64)), 2'b00};
       if (write) add_payload(t, 1);
       return t;
@@ -745,7 +773,7 @@ module tb_mkb_rx;
           2'b00,
           len
       );
-      t.hdr[1] = {rid_pool[rnd(8)], 8'(rnd(256)), codes[rnd(5)]};
+      t.hdr[1] = {gen.rid_pool[rnd(8)], 8'(rnd(256)), codes[rnd(5)]};
       t.hdr[2] = rnd32();
       t.hdr[3] = rnd32();
       if (with_data) add_payload(t, len);
@@ -775,7 +803,7 @@ module tb_mkb_rx;
           2'b00,
           with_data ? len : 0
       );
-      t.hdr[1] = {rid_pool[rnd(8)], 3'(rnd(2)), 1'b0, 12'(len * 4)};
+      t.hdr[1] = {gen.rid_pool[rnd(8)], 3'(rnd(2)), 1'b0, 12'(len * 4)};
       t.hdr[2] = {16'h0100, 8'(rnd(256)), 1'b0, 7'(rnd(128))};
       if (with_data) add_payload(t, len);
       return t;
@@ -792,7 +820,7 @@ module tb_mkb_rx;
           t.hlen = 3;
           t.hdr[0] = make_dw0(chance(50) ? 3'b010 : 3'b000, 5'b00010, 3'd0, 1'b0, t.td, 1'b0, 1'b0,
                               1'b0, 2'b00, 1);
-          t.hdr[1] = {rid_pool[rnd(8)], 8'(rnd(256)), 4'd0, 4'hf};
+          t.hdr[1] = {gen.rid_pool[rnd(8)], 8'(rnd(256)), 4'd0, 4'hf};
           t.hdr[2] = rnd32() & 32'hffff_fffc;
           if (t.hdr[0][30]) add_payload(t, 1);
         end
@@ -809,7 +837,7 @@ module tb_mkb_rx;
           t.hlen = 3;
           t.hdr[0] =
               make_dw0(3'b010, 5'b01100 + 5'(rnd(3)), 3'd0, 1'b0, t.td, 1'b0, 1'b0, 1'b0, 2'b00, 2);
-          t.hdr[1] = {rid_pool[rnd(8)], 8'(rnd(256)), 8'd0};
+          t.hdr[1] = {gen.rid_pool[rnd(8)], 8'(rnd(256)), 8'd0};
           t.hdr[2] = rnd32() & 32'hffff_fff8;
           add_payload(t, 2);
         end
@@ -823,9 +851,14 @@ module tb_mkb_rx;
     endfunction
 
     // Malformed variants, one fault each
+    // Put TLP prefix DWs, Local or End-End, in front of a header
+    function void add_prefixes(Tlp t, int count);
+      repeat (count) t.pre.push_back({3'b100, chance(50) ? 1'b1 : 1'b0, 4'(rnd(16)), 24'(rnd32())});
+    endfunction
+
     function Tlp gen_malformed();
       Tlp t;
-      int r = rnd(12);
+      int r = rnd(13);
       logic [7:0] bad_types[8] = '{
           8'b000_11011,
           8'b010_00001,
@@ -886,13 +919,23 @@ module tb_mkb_rx;
           if (t.pay.size() > 1 && chance(50)) void'(t.pay.pop_back());
           else add_payload(t, 1 + rnd(20));
         end
+        12: begin
+          case (rnd(4))
+            0: t = gen_mem(1'b1, pick_len(mps_dw()), chance(50), 1'b1);
+            1: t = gen_mem(1'b0, pick_len(128), chance(50), 1'b1);
+            2: t = gen_msg(chance(50));
+            default: t = gen_cpl(chance(50), pick_len(mps_dw()));
+          endcase
+          add_prefixes(t, chance(80) ? 1 + rnd(4) : 12 + rnd(8));
+          t.kind = {"prefix-", t.kind};
+        end
         10: begin
           t = new_tlp();
           t.kind = "IOlong";
           t.td = 1'b0;
           t.hlen = 3;
           t.hdr[0] = make_dw0(3'b010, 5'b00010, 3'd0, 1'b0, 1'b0, 1'b0, 1'b0, 1'b0, 2'b00, 20);
-          t.hdr[1] = {rid_pool[rnd(8)], 8'(rnd(256)), 4'hf, 4'hf};
+          t.hdr[1] = {gen.rid_pool[rnd(8)], 8'(rnd(256)), 4'hf, 4'hf};
           t.hdr[2] = rnd32() & 32'hffff_f000;
           add_payload(t, 20);
         end
@@ -1163,6 +1206,7 @@ module tb_mkb_rx;
       return;
     end
     e = exp_req.pop_front();
+    seen_req_dw0.push_back(r[31:0]);
     check(
         r[`MKB_REQ_HDR] == e.hdr, $sformatf(
         "req hdr %h exp %h (tlp %0d %s)", r[`MKB_REQ_HDR], e.hdr, e.tlp_id, tlp_by_id[e.tlp_id].kind
@@ -1291,6 +1335,8 @@ module tb_mkb_rx;
               "drop class posted %0d exp %0d", m_drop_posted[l], exp_drop_posted[0]));
         check(units == exp_drop_units[0], $sformatf("drop units %0d exp %0d", units,
                                                     exp_drop_units[0]));
+        seen_drop_posted.push_back(int'(m_drop_posted[l]));
+        seen_drop_units.push_back(units);
         if (exp_drop_posted[0] != 0) cov_drop_posted++;
         else cov_drop_np++;
         if (units > 64) cov_drop_big++;
@@ -1949,6 +1995,123 @@ module tb_mkb_rx;
       $display("tb_mkb_rx: %0d down events found records queued, port held %0d cycles by the flush",
                flush_queued - queued_before, flush_cycles);
       check(flush_queued - queued_before == 12, "records queued at every down event of the bursts");
+    end
+
+    // Directed: a digest kept in the record header, and the credits of TLPs with prefixes
+    begin
+      Tlp tlps[$];
+      Tlp t;
+      int want_posted[$];
+      int want_units[$];
+      mps = 2;
+      gen.mps = mps;
+      fcfg[`MKB_FC_MPS] = 3'(mps);
+      valid_gap = 0;
+      ready_stall = 0;
+      reset_after = -1;
+      hold_pct = 0;
+      seen_req_dw0.delete();
+      seen_drop_posted.delete();
+      seen_drop_units.delete();
+
+      // Send MWr of one DW with a digest, in half 0
+      t = gen.new_tlp();
+      t.kind = "MWr-digest";
+      t.td = 1'b1;
+      t.hlen = 3;
+      t.hdr[0] = 32'h4000_8001;
+      t.hdr[1] = {gen.rid_pool[0], 8'h11, 4'h0, 4'hf};
+      t.hdr[2] = 32'h8765_4320;
+      t.pay.push_back(32'hcafe_0001);
+      tlps.push_back(t);
+
+      // Put two prefixes and an MWr of four DWs in half 1
+      t = gen.new_tlp();
+      t.kind = "prefix2-MWr";
+      t.pre.push_back(32'h9000_0001);
+      t.pre.push_back(32'h8100_0002);
+      t.hlen = 4;
+      t.hdr[0] = 32'h6000_0004;
+      t.hdr[1] = {gen.rid_pool[1], 8'h22, 4'hf, 4'hf};
+      t.hdr[2] = 32'h0000_0001;
+      t.hdr[3] = 32'h1234_5000;
+      repeat (4) t.pay.push_back(gen.rnd32());
+      tlps.push_back(t);
+      want_posted.push_back(1);
+      want_units.push_back(1);
+
+      // Put an End-End prefix and an MWr of ten DWs in half 0
+      t = gen.new_tlp();
+      t.kind = "prefix1-MWr";
+      t.pre.push_back(32'h9000_0000);
+      t.hlen = 3;
+      t.hdr[0] = 32'h4000_000a;
+      t.hdr[1] = {gen.rid_pool[2], 8'h33, 4'hf, 4'hf};
+      t.hdr[2] = 32'h2000_0100;
+      repeat (10) t.pay.push_back(gen.rnd32());
+      tlps.push_back(t);
+      want_posted.push_back(1);
+      want_units.push_back(3);
+
+      // Let sixteen prefixes fill half 1, so the header is in the next beat
+      t = gen.new_tlp();
+      t.kind = "prefix16-MWr";
+      repeat (16) t.pre.push_back(32'h9000_0000);
+      t.hlen = 3;
+      t.hdr[0] = 32'h4000_0002;
+      t.hdr[1] = {gen.rid_pool[4], 8'h55, 4'hf, 4'hf};
+      t.hdr[2] = 32'h4000_0000;
+      repeat (2) t.pay.push_back(gen.rnd32());
+      tlps.push_back(t);
+      want_posted.push_back(0);
+      want_units.push_back(0);
+
+      // Put a Local prefix and an MRd in half 1
+      t = gen.new_tlp();
+      t.kind = "prefix1-MRd";
+      t.pre.push_back(32'h8000_0000);
+      t.hlen = 3;
+      t.hdr[0] = 32'h0000_0010;
+      t.hdr[1] = {gen.rid_pool[3], 8'h44, 4'hf, 4'hf};
+      t.hdr[2] = 32'h3000_0000;
+      tlps.push_back(t);
+      want_posted.push_back(0);
+      want_units.push_back(0);
+
+      // Start fifteen prefixes in half 0, so the header crosses into half 1
+      t = gen.new_tlp();
+      t.kind = "prefix15-MWr";
+      repeat (15) t.pre.push_back(32'h8f00_0000);
+      t.hlen = 3;
+      t.hdr[0] = 32'h4000_0008;
+      t.hdr[1] = {gen.rid_pool[5], 8'h66, 4'hf, 4'hf};
+      t.hdr[2] = 32'h5000_0000;
+      repeat (8) t.pay.push_back(gen.rnd32());
+      tlps.push_back(t);
+      want_posted.push_back(1);
+      want_units.push_back(2);
+
+      foreach (tlps[i]) begin
+        tlps[i].nullify = 1'b0;
+        tlps[i].abort = 1'b0;
+        tlp_by_id[tlps[i].id] = tlps[i];
+      end
+      pack(tlps, 1'b0);
+      check(tlps[1].hdr_half == 1 && tlps[2].hdr_half == 0 && tlps[3].hdr_half == 1 &&
+                tlps[4].hdr_half == 1 && tlps[5].hdr_half == 0, "directed TLPs placed in the intended halves");
+      drain("directed");
+
+      $display("tb_mkb_rx: directed records %0d, drop returns %0d", seen_req_dw0.size(),
+               seen_drop_posted.size());
+      check(seen_req_dw0.size() == 1 && seen_req_dw0[0] == 32'h4000_8001,
+            "record of a TLP with a digest keeps TD set");
+      check(seen_drop_posted.size() == want_posted.size(), "one credit return per prefixed TLP");
+      foreach (want_posted[i]) begin
+        if (i < seen_drop_posted.size())
+          check(seen_drop_posted[i] == want_posted[i] && seen_drop_units[i] == want_units[i],
+                $sformatf("prefixed TLP %0d returns posted %0d with %0d data credits, exp %0d with %0d",
+                          i, seen_drop_posted[i], seen_drop_units[i], want_posted[i], want_units[i]));
+      end
     end
 
     $display("tb_mkb_rx: %0d beats with two starts, %0d ring writes", two_start_beats, pw_writes);

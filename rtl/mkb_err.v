@@ -136,10 +136,13 @@ module mkb_err #(
   // Keep the side silent from its down event until the reset function vector has arrived
   // Requests of the old link still raise errors under the old reporting enables while they are
   // committed. Their messages and error events are dropped here, two cycles past the function
-  // reset, because that is when the vector shows the reset enables.
+  // reset, because that is when the vector shows the reset enables. A function reset in the
+  // cycle a new down starts still belongs to the previous down, so it is not taken as this
+  // down's reset.
   reg  quiet_reg;
   reg  reset_seen_reg;
   wire silent = down_next || quiet_reg;
+  wire down_starts = down_next && !down_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -147,7 +150,7 @@ module mkb_err #(
       reset_seen_reg <= 1'b0;
     end else begin
       quiet_reg <= down_next || (quiet_reg && !reset_seen_reg);
-      reset_seen_reg <= func_reset;
+      reset_seen_reg <= func_reset && !down_starts;
     end
   end
 

@@ -262,7 +262,7 @@ package mkb_err_model_pkg;
       // has reached the function vector, two cycles after it is given
       silent = down_now || quiet;
       quiet = down_now || (quiet && !reset_seen);
-      reset_seen = in.func_reset;
+      reset_seen = in.func_reset && !(down_now && !down);
 
       // Side state
       usable_next = !down_now && !rearm && enabled && !in.flush_busy;

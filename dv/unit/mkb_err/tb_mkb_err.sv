@@ -956,6 +956,34 @@ module tb_mkb_err;
     set_enables(0, 0, 0, 0);
   endtask
 
+  // A hot reset in the first cycle after the link returns, while the function reset of the
+  // previous down still shows, starts a new commit that must stay silent
+  task automatic test_down_after_up();
+    $display("tb_mkb_err: hot reset in the first cycle after the link returns");
+    follow_function = 0;
+    program_aer(0, 32'h0046_2030, 0);
+    set_enables(1, 1, 1, 1, 1);
+    commit_length = 8;
+    link_up = 1'b0;
+    ticks(30);
+    clear_tallies();
+    link_up = 1'b1;
+    tick();
+    hot_reset = 1'b1;
+    tick();
+    hot_reset = 1'b0;
+
+    // Raise a posted UR in every cycle of the new commit
+    repeat (6) pulse(one_event(4));
+    ticks(8);
+    check(seen_codes.size() == 0, $sformatf(
+          "%0d messages from the commit of a hot reset right after link up", seen_codes.size()));
+    check(error_events == 0, $sformatf("%0d error events from that commit", error_events));
+    commit_length = 0;
+    aer_write_reg(1, 4'hf, '1);
+    set_enables(0, 0, 0, 0);
+  endtask
+
   // Down, usable and the peer-link event
   task automatic test_side_state();
     $display("tb_mkb_err: down, usable and peer events");
@@ -1152,6 +1180,7 @@ module tb_mkb_err;
     test_merge();
     test_down();
     test_down_commit();
+    test_down_after_up();
     test_side_state();
     test_random(60000);
     test_short_reset();

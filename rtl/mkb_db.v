@@ -53,11 +53,11 @@ module mkb_db #(
   // edit would then wait a whole wrap for it.
   localparam [`MKB_FENCE_W-1:0] FENCE_STALE = 16'h4000;
 
-  // Only the interrupt controls of the function are used here
+  // Only the interrupt controls and the power state of the function are used here
   /* verilator lint_off UNUSEDSIGNAL */
   wire unused_fcfg = ^{
     fcfg[`MKB_FCFG_W-1:`MKB_FC_MSIX_MASK+1],
-    fcfg[`MKB_FC_MSIX_EN-1:`MKB_FC_BME+1],
+    fcfg[`MKB_FC_D3HOT-1:`MKB_FC_BME+1],
     fcfg[`MKB_FC_BME-1:0]
   };
   /* verilator lint_on UNUSEDSIGNAL */
@@ -126,7 +126,8 @@ module mkb_db #(
   wire hit_pba = own_func && (pair == PAIR_PBA);
 
   // Gate vectors by the function's controls
-  wire function_open = fcfg[`MKB_FC_MSIX_EN] && !fcfg[`MKB_FC_MSIX_MASK] && fcfg[`MKB_FC_BME];
+  wire function_open = fcfg[`MKB_FC_MSIX_EN] && !fcfg[`MKB_FC_MSIX_MASK] && fcfg[`MKB_FC_BME] &&
+      !fcfg[`MKB_FC_D3HOT];
   wire [VECTORS-1:0] sendable = {VECTORS{function_open}} & ~table_mask_reg;
 
   // Apply doorbell writes

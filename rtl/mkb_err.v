@@ -101,8 +101,9 @@ module mkb_err #(
   end
 
   // Hold usable off after a down until the function vector shows the reset function, because
-  // the vector reaches this unit two cycles after the function itself was reset.
-  wire function_enabled = fcfg[`MKB_FC_BME] && fcfg[`MKB_FC_BUS_VALID];
+  // the vector reaches this unit two cycles after the function itself was reset. A function in
+  // D3hot issues no requests, so it counts as one with Bus Master Enable clear.
+  wire function_enabled = fcfg[`MKB_FC_BME] && fcfg[`MKB_FC_BUS_VALID] && !fcfg[`MKB_FC_D3HOT];
   reg  rearm_reg;
   reg  usable_reg;
   wire rearm_next = down_next || (rearm_reg && function_enabled);

@@ -81,7 +81,7 @@ module mkb_err_sva (
 
   assert_usable_enabled :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-      !(fcfg[`MKB_FC_BME] && fcfg[`MKB_FC_BUS_VALID]) |=> !usable);
+      !(fcfg[`MKB_FC_BME] && fcfg[`MKB_FC_BUS_VALID] && !fcfg[`MKB_FC_D3HOT]) |=> !usable);
 
   // Every change of down is reported to the peer
   assert_down_change_event :

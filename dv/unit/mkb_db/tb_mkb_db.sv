@@ -180,7 +180,8 @@ module tb_mkb_db;
 
   function automatic bit [VECTORS-1:0] sendable(input int side, input function_t state);
     bit open;
-    open = fcfg[side][`MKB_FC_MSIX_EN] && !fcfg[side][`MKB_FC_MSIX_MASK] && fcfg[side][`MKB_FC_BME];
+    open = fcfg[side][`MKB_FC_MSIX_EN] && !fcfg[side][`MKB_FC_MSIX_MASK] && fcfg[side][`MKB_FC_BME] &&
+        !fcfg[side][`MKB_FC_D3HOT];
     return open ? ~state.vector_mask : '0;
   endfunction
 
@@ -539,6 +540,7 @@ module tb_mkb_db;
   task automatic open_both();
     for (int side = 0; side < 2; side++) begin
       set_controls(side, 1'b1, 1'b0, 1'b1);
+      fcfg[side][`MKB_FC_D3HOT] = 1'b0;
       for (int vector = 0; vector < VECTORS; vector++)
       program_vector(side, vector, vector_address(side, vector), vector_data(side, vector), 1'b0);
       write_dw(side[0], DB_MASK, 32'd0);
@@ -755,6 +757,19 @@ module tb_mkb_db;
     set_controls(SIDE_A, 1'b1, 1'b0, 1'b1);
     expected = '{message(SIDE_A, 1, 1'b0)};
     expect_writes(SIDE_A, expected, "sent when BME is set");
+
+    // D3hot holds every vector as Bus Master Enable clear does
+    fcfg[SIDE_A][`MKB_FC_D3HOT] = 1'b1;
+    error_event[0] = 1'b1;
+    @(negedge clk);
+    error_event[0] = 1'b0;
+    idle(4);
+    expect_read(1'b0, MSIX_PBA, 32'h0000_0002, "D3hot pends the error vector");
+    expected = '{};
+    expect_writes(SIDE_A, expected, "nothing while the function is in D3hot");
+    fcfg[SIDE_A][`MKB_FC_D3HOT] = 1'b0;
+    expected = '{message(SIDE_A, 1, 1'b0)};
+    expect_writes(SIDE_A, expected, "sent when the function returns to D0");
 
     // MSI-X Enable clear drops raises and keeps pending bits
     write_dw(1'b0, MSIX_TABLE + 16 * 9 + 12, 32'd1);
@@ -976,6 +991,7 @@ module tb_mkb_db;
           fcfg[index][`MKB_FC_MSIX_EN] = ($urandom_range(7) != 0);
           fcfg[index][`MKB_FC_MSIX_MASK] = ($urandom_range(3) == 0);
           fcfg[index][`MKB_FC_BME] = ($urandom_range(5) != 0);
+          fcfg[index][`MKB_FC_D3HOT] = ($urandom_range(7) == 0);
         end
         if ($urandom_range(999) < control_pct) fcfg[index][14:0] <= 15'($urandom);
         posted_cnt[index] = posted_cnt[index] + fence_t'($urandom_range(2));
@@ -998,6 +1014,7 @@ module tb_mkb_db;
       fcfg[side][`MKB_FC_MSIX_EN] = 1'b0;
       fcfg[side][`MKB_FC_MSIX_MASK] = 1'b0;
       fcfg[side][`MKB_FC_BME] = 1'b0;
+      fcfg[side][`MKB_FC_D3HOT] = 1'b0;
       posted_cnt[side] = '0;
     end
     rst_n = 1'b0;

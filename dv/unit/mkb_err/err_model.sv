@@ -67,6 +67,7 @@ package mkb_err_model_pkg;
     bit hot_reset;
     bit bme;
     bit bus_valid;
+    bit d3hot;
     bit serr_en;
     bit cor_rep;
     bit nf_rep;
@@ -193,7 +194,7 @@ package mkb_err_model_pkg;
 
     function void step(stim_t in);
       bit down_now = !in.link_up || in.hot_reset;
-      bit enabled = in.bme && in.bus_valid;
+      bit enabled = in.bme && in.bus_valid && !in.d3hot;
       bit usable_next;
       bit [31:0] uncor;
       bit [31:0] plain;

@@ -150,6 +150,17 @@ module tb_mkb_err;
   bit [6:0] function_bits;
   bit [6:0] raw_bits;
 
+  // Power state, D3hot or D0, written by the host apart from the enables
+  bit host_power_write = 0;
+  bit host_d3hot = 0;
+  bit function_d3hot;
+  bit raw_d3hot = 0;
+
+  always @(posedge clk) begin
+    if (func_reset) function_d3hot <= 1'b0;
+    else if (host_power_write) function_d3hot <= host_d3hot;
+  end
+
   always @(posedge clk) begin
     if (func_reset) begin
       function_bits <= 7'd0;
@@ -171,6 +182,7 @@ module tb_mkb_err;
     fcfg[`MKB_FC_NF_REP] <= fields[4];
     fcfg[`MKB_FC_FATAL_REP] <= fields[5];
     fcfg[`MKB_FC_UR_REP] <= fields[6];
+    fcfg[`MKB_FC_D3HOT] <= follow_function ? function_d3hot : raw_d3hot;
   end
 
   // Sample the inputs of the cycle
@@ -181,6 +193,7 @@ module tb_mkb_err;
     in.hot_reset = hot_reset;
     in.bme = fcfg[`MKB_FC_BME];
     in.bus_valid = fcfg[`MKB_FC_BUS_VALID];
+    in.d3hot = fcfg[`MKB_FC_D3HOT];
     in.serr_en = fcfg[`MKB_FC_SERR_EN];
     in.cor_rep = fcfg[`MKB_FC_COR_REP];
     in.nf_rep = fcfg[`MKB_FC_NF_REP];
@@ -1042,6 +1055,33 @@ module tb_mkb_err;
     check(!usable, "Bus Master Enable cleared");
     raw_bits = 6'b000011;
     ticks(3);
+
+    // D3hot acts as Bus Master Enable clear, and the return to D0 raises the peer event
+    clear_tallies();
+    raw_d3hot = 1'b1;
+    ticks(3);
+    check(!usable && peer_events == 0, "D3hot makes the side not usable without a peer event");
+    raw_d3hot = 1'b0;
+    ticks(3);
+    check(usable && usable_rises == 1 && peer_events == 1, "usable with a peer event back in D0");
+
+    // Host puts the function in D3hot and back through its configuration space
+    follow_function = 1;
+    host_config(1, 0, 0, 0, 0);
+    ticks(3);
+    clear_tallies();
+    set_power(1'b1);
+    check(!usable && peer_events == 0, "host D3hot makes the side not usable");
+    set_power(1'b0);
+    check(usable && usable_rises == 1 && peer_events == 1, "host D0 makes the side usable again");
+  endtask
+
+  task automatic set_power(bit d3hot);
+    host_d3hot = d3hot;
+    host_power_write = 1'b1;
+    tick();
+    host_power_write = 1'b0;
+    ticks(3);
   endtask
 
   // Random traffic on every input, the model checks every cycle
@@ -1076,6 +1116,8 @@ module tb_mkb_err;
     if ($urandom_range(0, 200) == 0) flush_busy = !flush_busy;
     host_write = ($urandom_range(0, 60) == 0);
     if (host_write) host_enable = ($urandom_range(0, 3) != 0);
+    host_power_write = ($urandom_range(0, 90) == 0);
+    if (host_power_write) host_d3hot = ($urandom_range(0, 2) == 0);
     if ($urandom_range(0, 50) == 0) begin
       host_serr = $urandom_range(0, 1);
       host_cor = $urandom_range(0, 1);
@@ -1083,6 +1125,7 @@ module tb_mkb_err;
       host_fatal = $urandom_range(0, 1);
       host_ur = $urandom_range(0, 1);
       raw_bits = 7'($urandom);
+      raw_d3hot = ($urandom_range(0, 3) == 0);
     end
     if ($urandom_range(0, 300) == 0) follow_function = !follow_function;
     tick();
@@ -1103,6 +1146,7 @@ module tb_mkb_err;
       random_cycle();
     end
     quiet();
+    host_power_write = 1'b0;
     link_up = 1'b1;
     hot_reset = 1'b0;
     flush_busy = 1'b0;

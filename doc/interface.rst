@@ -243,11 +243,15 @@ the link partner never counted it, and its space is freed in order without a
 return. A TLP that ends without nullify but is dropped at the receive side
 (malformed, or beyond the advertised credits) returns its credits, because
 the link partner counted it: one header credit and ceil(Length / 4) data
-credits, where Length 0 counts as 1024 DW and a TLP without data returns no
-data credit. Memory writes and messages return posted credits, other requests
-non-posted credits, and completions nothing. A malformed TLP returns them at
-once. A posted TLP beyond the credits returns the type it overran only as
-the buffer frees the space that type stands for, and the other type at once,
+credits, where Length 0 counts as 1024 DW. The class and the data credits
+come from the first header DW after any TLP prefix DWs (Fmt 100b). Type 0_0000
+with Fmt[1] set and Type 1_0xxx return posted credits, Type 0_101x returns
+nothing, and any other Type returns non-posted credits. Data credits are
+returned only when Fmt[1] of that DW is set. The header DW is looked for among
+the TLP's DWs in the half where the TLP starts. If all of them are prefixes,
+the TLP returns one NPH credit and no data credit. A malformed TLP returns its
+credits at once. A posted TLP beyond the credits returns the type it overran
+only as the buffer frees the space that type stands for, and the other type at once,
 because returning the overrun type at once would give the partner a credit
 with no room behind it.
 
@@ -290,7 +294,10 @@ Side states
 Side X is *down* while ``link_up_x`` is low and in the cycle after a
 ``hot_reset_x`` pulse. A hot reset is handled exactly like a link-down of that
 length. Side X is *usable* while its link is up, its function's Bus Master
-Enable is set and its bus number has been captured from a configuration write.
+Enable is set, its bus number has been captured from a configuration write
+and its function is in D0. A function in D3hot is treated like one with Bus
+Master Enable clear, and its side becomes usable again when the host returns
+it to D0.
 
 While peer Y is not usable, posted writes toward it are dropped and counted
 (counter ``PEER_DROP`` of side X), reads toward it are answered on side X in
@@ -473,9 +480,10 @@ configuration write of Device Control changes that value when the bridge
 performs the write, before its completion leaves. A TLP received after the
 completion is checked against the new value, and one received while the
 write is in flight can be checked against either. A
-malformed TLP is logged with its header as received, with DW3 zero for a
-3-DW header. A TLP that ends nullified is counted in ``RX_NULLIFIED`` only,
-even if it is also malformed.
+malformed TLP is logged with its first four DWs as received, TD included, and
+with DW3 zero when the Fmt of DW0 gives a 3-DW header. For a TLP with
+prefixes, these DWs start with the first prefix. A TLP that ends nullified is
+counted in ``RX_NULLIFIED`` only, even if it is also malformed.
 
 Requests
 ~~~~~~~~
@@ -1157,7 +1165,8 @@ increment in the same cycle as the clear is kept.
 
 The first and last error logs of a side record malformed TLPs, unexpected
 completions and requests answered or dropped with UR, CA, ``PEER_DROP``,
-``BAR0_DROP`` or ``HDR_PARITY``, with the TLP's header as received. Dropped Vendor_Defined
+``BAR0_DROP`` or ``HDR_PARITY``, with the TLP's header as received, TD
+included. Dropped Vendor_Defined
 Type 1 messages, nullified TLPs and corrected errors are counted but not
 logged. Every malformed TLP gets its own entry, because the receive side logs
 two TLPs per cycle. When several TLPs are logged in one cycle, the first log
@@ -1548,7 +1557,9 @@ while its ``DB_MASK`` bit is clear, and for each bit whose ``DB_MASK`` bit is
 cleared while its ``DB_STATUS`` bit is set. The vector is the one that
 ``VECTOR_MAP`` selects for that bit. The peer-link vector (``VECTOR_MAP[32]``)
 is raised when the peer side goes down, when its link comes up and when it
-becomes usable, so a hot reset raises it twice (down, then up). The error vector (``VECTOR_MAP[33]``) is raised when an
+becomes usable, so a hot reset raises it twice (down, then up). Becoming
+usable includes a return of the peer function from D3hot to D0. The error
+vector (``VECTOR_MAP[33]``) is raised when an
 unmasked AER status bit of the function goes from 0 to 1. ``VECTOR_MAP``
 entry i resets to i mod 32, and ``DB_MASK`` resets to 0. A ``DB_PEER_SET`` bit
 that is already set in ``DB_STATUS`` raises its vector again. A QW write to
@@ -1556,9 +1567,9 @@ that is already set in ``DB_STATUS`` raises its vector again. A QW write to
 and unmasks raises nothing.
 
 A raised vector sends one MSI-X write to the function's own host when MSI-X
-Enable is set, Function Mask is clear, the vector's Mask bit is clear and Bus
-Master Enable is set. If MSI-X Enable is set but the vector cannot be sent for
-one of the other reasons, its pending bit is set instead, and the write is
+Enable is set, Function Mask is clear, the vector's Mask bit is clear, Bus
+Master Enable is set and the function is in D0. If MSI-X Enable is set but
+the vector cannot be sent for one of the other reasons, its pending bit is set instead, and the write is
 sent and the pending bit cleared once all of them allow it. While MSI-X Enable
 is clear, a raised vector is dropped and its pending bit is left unchanged.
 A vector raised again before its write has left the doorbell unit is sent
@@ -1646,7 +1657,8 @@ writes.
      - Power Management
      - Version 3, no D1, D2 or PME. PowerState read-write for D0 and D3hot,
        other values ignored. No_Soft_Reset set. In D3hot, memory requests get
-       UR and the function issues no requests
+       UR and the function issues no requests: its side is not usable (see
+       `Side states`_) and its MSI-X vectors are held pending
    * - 50h
      - MSI-X
      - Table Size 31 (32 vectors), Function Mask, MSI-X Enable. Table at BAR0

@@ -3630,7 +3630,7 @@ waived rows.
 Mutant results
 ~~~~~~~~~~~~~~
 
-The table holds 103 rows. In the past a row left it whenever its line was
+The table holds 102 rows. In the past a row left it whenever its line was
 changed or removed, also while it survived or was waived. A row that left in
 either state comes back with its original id and fault, on the line that
 now does its job. The table below lists every row that ever left, with its
@@ -3687,6 +3687,11 @@ M05 to M44 come from those totals.
      - ``mkb_rx``
      - killed
      - Line rewritten
+   * - M18
+     - ``mkb_rx``
+     - killed
+     - The receive record keeps TD as received, so no line clears it. Egress
+       headers have TD clear because ``mkb_edit`` builds DW0 from its fields
    * - M23, M60
      - ``mkb_xlat``
      - killed

@@ -3,7 +3,7 @@
 `include "mkb_defs.vh"
 
 module mkb_rx_dec (
-    input  wire [       `MKB_HALF_W-1:0] half_dw,
+    input  wire [      `MKB_HALF_W-1:0] half_dw,
     input  wire [                  4:0] half_count,
     input  wire [                  2:0] mps,
     output wire [       `MKB_HDR_W-1:0] hdr_raw,

@@ -183,7 +183,7 @@ package mkb_cfg_model_pkg;
     endfunction
 
     function bit usable(int f);
-      return link_up[f] && command[f][2] && bus_valid[f] && !flush_busy[f];
+      return link_up[f] && command[f][2] && bus_valid[f] && power_state[f] == 2'b00 && !flush_busy[f];
     endfunction
 
     // BAR address bits of a 64-bit window of 2^size bytes

@@ -1209,6 +1209,7 @@ module tb_mkb_cfg;
     $display("tb_mkb_cfg: link down and hot reset");
     for (int f = 0; f < 2; f++) begin
       cfg_write(f, 'h004, 4'h3, 32'h0000_0006);
+      cfg_write(f, 'h044, 4'h1, 32'h0000_0000);
       bar0_xlat(f, 1'b1, 1, 1'b0, 8'h0f, 64'h7);
       bar0_xlat(f, 1'b1, 4, 1'b1, 8'hff, {$urandom, $urandom});
     end

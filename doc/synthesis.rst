@@ -130,8 +130,8 @@ TNS are in picoseconds.
      - TNS
      - Measured by
    * - mkb_rx
-     - 47,412
-     - 842.4
+     - 47,871
+     - 734.5
      - 0.0
      - ``make synth``
    * - mkb_xlat

@@ -67,6 +67,7 @@ package mkb_err_model_pkg;
     bit hot_reset;
     bit bme;
     bit bus_valid;
+    bit d3hot;
     bit serr_en;
     bit cor_rep;
     bit nf_rep;
@@ -193,7 +194,7 @@ package mkb_err_model_pkg;
 
     function void step(stim_t in);
       bit down_now = !in.link_up || in.hot_reset;
-      bit enabled = in.bme && in.bus_valid;
+      bit enabled = in.bme && in.bus_valid && !in.d3hot;
       bit usable_next;
       bit [31:0] uncor;
       bit [31:0] plain;
@@ -262,7 +263,7 @@ package mkb_err_model_pkg;
       // has reached the function vector, two cycles after it is given
       silent = down_now || quiet;
       quiet = down_now || (quiet && !reset_seen);
-      reset_seen = in.func_reset;
+      reset_seen = in.func_reset && !(down_now && !down);
 
       // Side state
       usable_next = !down_now && !rearm && enabled && !in.flush_busy;

@@ -150,6 +150,17 @@ module tb_mkb_err;
   bit [6:0] function_bits;
   bit [6:0] raw_bits;
 
+  // Power state, D3hot or D0, written by the host apart from the enables
+  bit host_power_write = 0;
+  bit host_d3hot = 0;
+  bit function_d3hot;
+  bit raw_d3hot = 0;
+
+  always @(posedge clk) begin
+    if (func_reset) function_d3hot <= 1'b0;
+    else if (host_power_write) function_d3hot <= host_d3hot;
+  end
+
   always @(posedge clk) begin
     if (func_reset) begin
       function_bits <= 7'd0;
@@ -171,6 +182,7 @@ module tb_mkb_err;
     fcfg[`MKB_FC_NF_REP] <= fields[4];
     fcfg[`MKB_FC_FATAL_REP] <= fields[5];
     fcfg[`MKB_FC_UR_REP] <= fields[6];
+    fcfg[`MKB_FC_D3HOT] <= follow_function ? function_d3hot : raw_d3hot;
   end
 
   // Sample the inputs of the cycle
@@ -181,6 +193,7 @@ module tb_mkb_err;
     in.hot_reset = hot_reset;
     in.bme = fcfg[`MKB_FC_BME];
     in.bus_valid = fcfg[`MKB_FC_BUS_VALID];
+    in.d3hot = fcfg[`MKB_FC_D3HOT];
     in.serr_en = fcfg[`MKB_FC_SERR_EN];
     in.cor_rep = fcfg[`MKB_FC_COR_REP];
     in.nf_rep = fcfg[`MKB_FC_NF_REP];
@@ -956,6 +969,34 @@ module tb_mkb_err;
     set_enables(0, 0, 0, 0);
   endtask
 
+  // A hot reset in the first cycle after the link returns, while the function reset of the
+  // previous down still shows, starts a new commit that must stay silent
+  task automatic test_down_after_up();
+    $display("tb_mkb_err: hot reset in the first cycle after the link returns");
+    follow_function = 0;
+    program_aer(0, 32'h0046_2030, 0);
+    set_enables(1, 1, 1, 1, 1);
+    commit_length = 8;
+    link_up = 1'b0;
+    ticks(30);
+    clear_tallies();
+    link_up = 1'b1;
+    tick();
+    hot_reset = 1'b1;
+    tick();
+    hot_reset = 1'b0;
+
+    // Raise a posted UR in every cycle of the new commit
+    repeat (6) pulse(one_event(4));
+    ticks(8);
+    check(seen_codes.size() == 0, $sformatf(
+          "%0d messages from the commit of a hot reset right after link up", seen_codes.size()));
+    check(error_events == 0, $sformatf("%0d error events from that commit", error_events));
+    commit_length = 0;
+    aer_write_reg(1, 4'hf, '1);
+    set_enables(0, 0, 0, 0);
+  endtask
+
   // Down, usable and the peer-link event
   task automatic test_side_state();
     $display("tb_mkb_err: down, usable and peer events");
@@ -1014,6 +1055,33 @@ module tb_mkb_err;
     check(!usable, "Bus Master Enable cleared");
     raw_bits = 6'b000011;
     ticks(3);
+
+    // D3hot acts as Bus Master Enable clear, and the return to D0 raises the peer event
+    clear_tallies();
+    raw_d3hot = 1'b1;
+    ticks(3);
+    check(!usable && peer_events == 0, "D3hot makes the side not usable without a peer event");
+    raw_d3hot = 1'b0;
+    ticks(3);
+    check(usable && usable_rises == 1 && peer_events == 1, "usable with a peer event back in D0");
+
+    // Host puts the function in D3hot and back through its configuration space
+    follow_function = 1;
+    host_config(1, 0, 0, 0, 0);
+    ticks(3);
+    clear_tallies();
+    set_power(1'b1);
+    check(!usable && peer_events == 0, "host D3hot makes the side not usable");
+    set_power(1'b0);
+    check(usable && usable_rises == 1 && peer_events == 1, "host D0 makes the side usable again");
+  endtask
+
+  task automatic set_power(bit d3hot);
+    host_d3hot = d3hot;
+    host_power_write = 1'b1;
+    tick();
+    host_power_write = 1'b0;
+    ticks(3);
   endtask
 
   // Random traffic on every input, the model checks every cycle
@@ -1048,6 +1116,8 @@ module tb_mkb_err;
     if ($urandom_range(0, 200) == 0) flush_busy = !flush_busy;
     host_write = ($urandom_range(0, 60) == 0);
     if (host_write) host_enable = ($urandom_range(0, 3) != 0);
+    host_power_write = ($urandom_range(0, 90) == 0);
+    if (host_power_write) host_d3hot = ($urandom_range(0, 2) == 0);
     if ($urandom_range(0, 50) == 0) begin
       host_serr = $urandom_range(0, 1);
       host_cor = $urandom_range(0, 1);
@@ -1055,6 +1125,7 @@ module tb_mkb_err;
       host_fatal = $urandom_range(0, 1);
       host_ur = $urandom_range(0, 1);
       raw_bits = 7'($urandom);
+      raw_d3hot = ($urandom_range(0, 3) == 0);
     end
     if ($urandom_range(0, 300) == 0) follow_function = !follow_function;
     tick();
@@ -1075,6 +1146,7 @@ module tb_mkb_err;
       random_cycle();
     end
     quiet();
+    host_power_write = 1'b0;
     link_up = 1'b1;
     hot_reset = 1'b0;
     flush_busy = 1'b0;
@@ -1152,6 +1224,7 @@ module tb_mkb_err;
     test_merge();
     test_down();
     test_down_commit();
+    test_down_after_up();
     test_side_state();
     test_random(60000);
     test_short_reset();

@@ -184,19 +184,28 @@ it. A nullified egress write therefore never leaks transmit credits.
 Receive credits
 ~~~~~~~~~~~~~~~
 
-The bridge advertises its receive buffers while ``link_up_x`` is low on
-``m_rxfc_x_init_*`` and holds the values stable. The data link layer samples
-them during flow-control initialization, which happens while ``link_up_x`` is
-still low, and must not complete initialization while
-``m_rxfc_x_init_valid`` is low. Once the link is up, the bridge returns
-credits on ``m_rxfc_x_*_ret``, as counts per cycle. After ``rst_n`` rises,
+The bridge advertises its receive buffers on ``m_rxfc_x_init_*`` while
+``link_up_x`` is low. The data link layer may complete flow-control
+initialization in any cycle in which ``link_up_x`` is low and
+``m_rxfc_x_init_valid`` is high, and only then. From the cycle
+``m_rxfc_x_init_valid`` rises, the ``m_rxfc_x_init_*`` values stay fixed until
+``link_up_x`` rises or side X goes down again, so the partner holds the same
+credits whichever of those cycles it sampled in. While side X stays down,
+``m_rxfc_x_init_valid`` never falls once it has risen. In the cycle after
+``link_up_x`` falls or ``hot_reset_x`` pulses it is low, and the advertisement
+is recomputed from the free space before it rises again. Space freed after the
+advertisement was fixed is returned on ``m_rxfc_x_*_ret`` once the link is up,
+as counts per cycle, so at quiescence the partner holds 63 PH and 992 PD
+however many downs have happened. After ``rst_n`` rises,
 ``m_rxfc_x_init_valid`` rises within 160 cycles, once the posted buffer has
-been cleared. The advertisement is recomputed while side X is down or the
-flush of its old link lasts (see `Flush of the old link`_), and in the cycle
-after, so it settles two cycles after both have ended. The data link layer
-must not sample it earlier. A write of the old link that takes
-buffer space in the last of those cycles already lowers the advertisement,
-because the next link's partner never counted it.
+been cleared.
+
+A ``hot_reset_x`` pulse is one cycle of down. If ``link_up_x`` stays high
+across it, the bridge counts the advertisement as taken in the first cycle in
+which ``m_rxfc_x_init_valid`` is high again after the pulse. A data link
+layer that initializes flow control again must take ``link_up_x`` low to do
+so. A write of the old link that takes buffer space before the advertisement
+is fixed lowers it, because the next link's partner never counted that write.
 
 .. list-table:: Receive credit advertisement
    :header-rows: 1

@@ -7,6 +7,8 @@ module mkb_pbuf (
     input  wire                           rst_n,
     input  wire                           down,
     input  wire                           func_reset,
+    input  wire                           link_down,
+    input  wire                           port_init_valid,
     input  wire                           s_pw_valid,
     input  wire [      `MKB_PB_DWP_W-1:0] s_pw_ptr,
     input  wire [                    5:0] s_pw_count,
@@ -266,6 +268,18 @@ module mkb_pbuf (
       (drop_lane[1] ? {{(UNIT_W + 1 - `MKB_DROP_UNITS_W) {1'b0}},
       s_drop_units[2*`MKB_DROP_UNITS_W-1:`MKB_DROP_UNITS_W]} : {(UNIT_W + 1) {1'b0}});
 
+  // Reopen the advertisement at every new down of the side
+  reg  link_down_prev_reg;
+  wire reopen = link_down && !link_down_prev_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      link_down_prev_reg <= 1'b1;
+    end else begin
+      link_down_prev_reg <= link_down;
+    end
+  end
+
   // Posted header and data credits. Owed and allowed go to the bound checker.
   /* verilator lint_off UNUSEDSIGNAL */
   wire [13:0] owed_ph;
@@ -289,6 +303,8 @@ module mkb_pbuf (
       .clk      (clk),
       .rst_n    (rst_n),
       .down     (down),
+      .reopen   (reopen),
+      .taken    (port_init_valid),
       .free     (free_slots_reg),
       .consume  ({{(SLOT_W - 1) {1'b0}}, alloc_slots}),
       .give_back({{(SLOT_W - 1) {1'b0}}, null_slots}),
@@ -314,6 +330,8 @@ module mkb_pbuf (
       .clk      (clk),
       .rst_n    (rst_n),
       .down     (down),
+      .reopen   (reopen),
+      .taken    (port_init_valid),
       .free     (free_units_reg),
       .consume  (alloc_units),
       .give_back(null_units),

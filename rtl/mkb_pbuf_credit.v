@@ -11,6 +11,8 @@ module mkb_pbuf_credit #(
     input  wire              clk,
     input  wire              rst_n,
     input  wire              down,
+    input  wire              reopen,
+    input  wire              taken,
     input  wire [FREE_W-1:0] free,
     input  wire [FREE_W-1:0] consume,
     input  wire [FREE_W-1:0] give_back,
@@ -32,6 +34,7 @@ module mkb_pbuf_credit #(
   localparam signed [VALUE_W-1:0] PORT_MAX = (1 << RET_W) - 1;
 
   reg down_prev_reg;
+  reg open_reg;
   reg signed [VALUE_W-1:0] owed_reg;
   reg [ADV_W-1:0] adv_reg;
   reg [RET_W-1:0] ret_reg;
@@ -73,23 +76,36 @@ module mkb_pbuf_credit #(
   // Recompute the advertisement while down and in the cycle down falls
   assign init = down || down_prev_reg;
 
+  // Fix the advertisement once the partner can have taken it
+  // The data link layer may take the values in any cycle in which init_valid is high, so they
+  // stay as they are from the first such cycle until the side goes down again. Space freed after
+  // that is returned once the flush has ended, and not while the advertisement is still open.
+  wire open_next = reopen || (open_reg && !taken);
+  wire refresh = init && open_next;
+  wire signed [VALUE_W-1:0] give_now = open_reg ? {VALUE_W{1'b0}} : give;
+
   always @(posedge clk) begin
     if (!rst_n) begin
       down_prev_reg <= 1'b1;
+      open_reg      <= 1'b1;
       owed_reg      <= {VALUE_W{1'b0}};
       debt_reg      <= {VALUE_W{1'b0}};
       adv_reg       <= MIN[ADV_W-1:0];
       ret_reg       <= {RET_W{1'b0}};
     end else begin
       down_prev_reg <= down;
-      if (init) begin
+      open_reg      <= open_next;
+      if (refresh) begin
         owed_reg <= clamped;
         adv_reg  <= clamped[ADV_W-1:0];
         ret_reg  <= {RET_W{1'b0}};
         debt_reg <= {VALUE_W{1'b0}};
+      end else if (init) begin
+        ret_reg  <= {RET_W{1'b0}};
+        debt_reg <= {VALUE_W{1'b0}};
       end else begin
-        owed_reg <= owed_reg + give - consume_ext + give_back_ext - charge;
-        ret_reg  <= give[RET_W-1:0];
+        owed_reg <= owed_reg + give_now - consume_ext + give_back_ext - charge;
+        ret_reg  <= give_now[RET_W-1:0];
         debt_reg <= debt_total - charge;
       end
     end
@@ -103,7 +119,7 @@ module mkb_pbuf_credit #(
   // Returns leave a cycle late and never while down
   assign ret = down ? {RET_W{1'b0}} : ret_reg;
   assign adv = adv_reg;
-  assign start = clamped[ADV_W-1:0];
+  assign start = refresh ? clamped[ADV_W-1:0] : owed_reg[ADV_W-1:0];
   assign owed = owed_reg;
   assign allowed = capped;
 

@@ -6,6 +6,7 @@ module mkb_xlat (
     input  wire                           clk,
     input  wire                           rst_n,
     input  wire                           down,
+    input  wire                           down_next,
     input  wire                           rx_busy,
     output wire                           m_flush,
     output wire                           m_func_reset,
@@ -695,11 +696,19 @@ module mkb_xlat (
   // Flow-control initialization runs while the side is still down, so the
   // advertisement turns valid during down as soon as every request of the old
   // link has left the pipeline and order has discarded its completions.
+  // Drop valid in the cycle after link_up falls or hot_reset pulses (down_next)
+  // and in the first cycle of down, so that no partner takes the values of the
+  // last link and pbuf recomputes them before valid rises again.
+  reg  down_prev_reg;
+  wire down_rise = (down_next & ~down) | (down & ~down_prev_reg);
+
   always @(posedge clk) begin
     if (!rst_n) begin
+      down_prev_reg  <= 1'b1;
       init_valid_reg <= 1'b0;
     end else begin
-      init_valid_reg <= pfc_init_valid & (np_clean | ~(down | drain_reg));
+      down_prev_reg  <= down;
+      init_valid_reg <= pfc_init_valid & (np_clean | ~(down | drain_reg)) & ~down_rise;
     end
   end
 

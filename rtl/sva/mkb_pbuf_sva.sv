@@ -54,6 +54,10 @@ module mkb_pbuf_sva (
     input logic [                 13:0] allowed_ph,
     input logic [                 13:0] allowed_pd,
     input logic                         credit_init,
+    input logic                         reopen,
+    input logic                         port_init_valid,
+    input logic [    `MKB_FC_HDR_W-1:0] m_fc_init_ph,
+    input logic [   `MKB_FC_DATA_W-1:0] m_fc_init_pd,
     input logic [     `MKB_PB_SLOT_W:0] pending_slots_reg,
     input logic [     `MKB_PB_UNIT_W:0] pending_units_reg
 );
@@ -222,6 +226,12 @@ module mkb_pbuf_sva (
       $past(allowed_pd)
   ))
   else $error("PD return above the formula");
+
+  // The advertisement stays as the partner may have taken it until the side goes down again
+  a_adv_fixed :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      port_init_valid && !reopen |=> $stable(m_fc_init_ph) && $stable(m_fc_init_pd))
+  else $error("advertisement changed after init_valid was seen");
 
   // The stream is held exactly while a nullified slot is held and owed reaches into the reserve
   a_hold :

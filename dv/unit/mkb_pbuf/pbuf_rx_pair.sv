@@ -26,6 +26,9 @@ module pbuf_rx_pair (
   logic [1:0] s_rx_nullify = '0;
   logic [`MKB_FCFG_W-1:0] fcfg = '0;
 
+  // Advertisement as the data link layer sees it, a cycle after pbuf offers it
+  logic port_init_valid = 1'b0;
+
   // Between rx and pbuf
   wire [`MKB_FENCE_W-1:0] posted_cnt;
   wire m_req_valid;
@@ -130,6 +133,8 @@ module pbuf_rx_pair (
       .rst_n          (rst_n),
       .down           (down),
       .func_reset     (1'b0),
+      .link_down      (down),
+      .port_init_valid(port_init_valid),
       .s_pw_valid     (pw_valid),
       .s_pw_ptr       (pw_ptr),
       .s_pw_count     (pw_count),
@@ -315,6 +320,8 @@ module pbuf_rx_pair (
     s_rx_nullify = nul;
   endtask
 
+  always @(posedge clk) port_init_valid <= rst_n && init_valid;
+
   // Returns reach the partner at once
   always @(posedge clk) begin
     if (rst_n && !down) begin
@@ -468,7 +475,7 @@ module pbuf_rx_pair (
     fcfg[`MKB_FC_MPS] = 3'd2;
     repeat (5) @(negedge clk);
     rst_n = 1'b1;
-    wait (init_valid);
+    wait (port_init_valid);
     @(negedge clk);
     partner_ph = int'(init_ph);
     partner_pd = int'(init_pd);

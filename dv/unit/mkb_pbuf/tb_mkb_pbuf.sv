@@ -79,11 +79,23 @@ module tb_mkb_pbuf;
   logic                           m_hold;
   logic [         `MKB_EVT_N-1:0] m_evt;
 
+  // Advertisement as the data link layer sees it
+  // xlat registers init_valid and drops it for a cycle whenever the side goes down.
+  logic                           down_q = 1'b1;
+  logic                           port_init_valid = 1'b0;
+
+  always @(posedge clk) begin
+    down_q <= down;
+    port_init_valid <= rst_n && m_fc_init_valid && !(down && !down_q);
+  end
+
   mkb_pbuf dut (
       .clk            (clk),
       .rst_n          (rst_n),
       .down           (down),
       .func_reset     (func_reset),
+      .link_down      (down),
+      .port_init_valid(port_init_valid),
       .s_pw_valid     (s_pw_valid),
       .s_pw_ptr       (s_pw_ptr),
       .s_pw_count     (s_pw_count),
@@ -1087,6 +1099,52 @@ module tb_mkb_pbuf;
     end
   endtask
 
+  // Partner side of flow-control initialization
+  // The partner may take the advertisement in any cycle in which init_valid is high while the
+  // link is down. It takes it in a random one of them, and all of them must show the same values.
+  bit fc_down_last = 1'b1;
+  bit fc_seen = 0;
+  bit fc_taken = 0;
+  int fc_first_ph = 0;
+  int fc_first_pd = 0;
+  int fc_take_ph = 0;
+  int fc_take_pd = 0;
+  int fc_take_pct = 20;
+  int fc_free_slots_prev = SLOTS;
+  int fc_free_units_prev = UNITS;
+  int fc_checks = 0;
+
+  task automatic do_fc_watch();
+    if (down && !fc_down_last) begin
+      fc_seen  = 0;
+      fc_taken = 0;
+    end
+    fc_down_last = down;
+    if (down && port_init_valid) begin
+      if (!fc_seen) begin
+        fc_seen = 1;
+        fc_first_ph = int'(m_fc_init_ph);
+        fc_first_pd = int'(m_fc_init_pd);
+        check(fc_first_ph == clamp(fc_free_slots_prev - PH_RES, PH_MIN, PH_MAX) &&
+              fc_first_pd == clamp(fc_free_units_prev - PD_RES, PD_MIN, PD_MAX), $sformatf(
+              "advertisement %0d/%0d when init_valid rose, free %0d/%0d a cycle before",
+              fc_first_ph, fc_first_pd, fc_free_slots_prev, fc_free_units_prev));
+      end else begin
+        check(int'(m_fc_init_ph) == fc_first_ph && int'(m_fc_init_pd) == fc_first_pd, $sformatf(
+              "advertisement moved to %0d/%0d after %0d/%0d was offered", m_fc_init_ph,
+              m_fc_init_pd, fc_first_ph, fc_first_pd));
+        fc_checks++;
+      end
+      if (!fc_taken && chance(fc_take_pct)) begin
+        fc_taken   = 1;
+        fc_take_ph = int'(m_fc_init_ph);
+        fc_take_pd = int'(m_fc_init_pd);
+      end
+    end
+    fc_free_slots_prev = int'(free_slots);
+    fc_free_units_prev = int'(free_units);
+  endtask
+
   // Stall the consumer now and then so that slots stay in the RAM
   bit burst_mode = 0;
 
@@ -1111,6 +1169,7 @@ module tb_mkb_pbuf;
     check_response();
     do_credit_watch();
     do_hold_watch();
+    do_fc_watch();
     drive_idle();
     do_func_reset();
     do_burst();
@@ -1135,13 +1194,16 @@ module tb_mkb_pbuf;
   task automatic link_cycle(input int down_cycles, input bit expect_valid);
     int adv_ph;
     int adv_pd;
+    int take_ph;
+    int take_pd;
     down = 1'b1;
     for (int k = 0; k < down_cycles; k++) begin
       if (k == down_cycles - 2) func_reset_left = 2;
       step();
     end
-    adv_ph = clamp(SLOTS - live_slots - PH_RES, PH_MIN, PH_MAX);
-    adv_pd = clamp(UNITS - live_units - PD_RES, PD_MIN, PD_MAX);
+    // An advertisement that no partner could have taken yet follows the free space
+    adv_ph = fc_seen ? fc_first_ph : clamp(SLOTS - live_slots - PH_RES, PH_MIN, PH_MAX);
+    adv_pd = fc_seen ? fc_first_pd : clamp(UNITS - live_units - PD_RES, PD_MIN, PD_MAX);
     check(m_fc_init_ph == 8'(adv_ph), $sformatf(
           "PH advertisement %0d expected %0d", m_fc_init_ph, adv_ph));
     check(m_fc_init_pd == 12'(adv_pd), $sformatf(
@@ -1149,10 +1211,20 @@ module tb_mkb_pbuf;
     check(m_fc_init_valid == expect_valid, $sformatf(
           "init valid %0d expected %0d", m_fc_init_valid, expect_valid));
     if (!expect_valid) return;
+    check(port_init_valid, "init valid seen by the partner before link up");
+    take_ph = fc_taken ? fc_take_ph : int'(m_fc_init_ph);
+    take_pd = fc_taken ? fc_take_pd : int'(m_fc_init_pd);
+    held_ph = take_ph;
+    held_pd = take_pd;
     down = 1'b0;
-    step();
-    held_ph = m_fc_init_ph;
-    held_pd = m_fc_init_pd;
+
+    // The values stay as taken until the flush and the cycle after it have passed
+    for (int k = 0; k < 4; k++) begin
+      check(int'(m_fc_init_ph) == take_ph && int'(m_fc_init_pd) == take_pd, $sformatf(
+            "advertisement %0d/%0d in cycle %0d after link up, partner took %0d/%0d",
+            m_fc_init_ph, m_fc_init_pd, k, take_ph, take_pd));
+      step();
+    end
     $display("tb_mkb_pbuf: link up at cycle %0d with PH %0d PD %0d", cycle, held_ph, held_pd);
   endtask
 
@@ -1196,6 +1268,39 @@ module tb_mkb_pbuf;
     check(live_slots == 0, "old writes of the pulse drained");
     check(held_ph == PH_MAX && held_pd == PD_MAX, $sformatf(
           "credits after the old writes of a pulse drained, PH %0d PD %0d", held_ph, held_pd));
+  endtask
+
+  // Old writes drain while the link is down after the partner has taken the advertisement
+  // The partner takes it in the first cycle init_valid is high, and the space freed after that
+  // must come back as returns once the link is up.
+  task automatic drain_after_advertisement(input int up_delay);
+    consume_on = 0;
+    truncate_pct = 0;
+    null_pct = 0;
+    zero_pct = 0;
+    traffic_on = 1;
+    repeat (1500) step();
+    traffic_on = 0;
+    repeat (50) step();
+    $display("tb_mkb_pbuf: %0d slots and %0d units held before the link-down", live_slots,
+             live_units);
+    down = 1'b1;
+    fc_take_pct = 100;
+    step();
+    while (!fc_taken) step();
+    fc_take_pct = 20;
+    $display("tb_mkb_pbuf: partner took %0d/%0d at cycle %0d, old writes now drain", fc_take_ph,
+             fc_take_pd, cycle);
+    consume_on = 1;
+    repeat (up_delay) step();
+    check(fc_checks > 0, "advertisement watched while the old writes drained");
+    link_cycle(1, 1);
+    drain(20000);
+    repeat (200) step();
+    check(live_slots == 0, "old writes drained");
+    check(held_ph == PH_MAX && held_pd == PD_MAX, $sformatf(
+          "credits after old writes drained behind a taken advertisement, PH %0d PD %0d", held_ph,
+          held_pd));
   endtask
 
   // Wait until every slot is freed and returns stop
@@ -1408,17 +1513,30 @@ module tb_mkb_pbuf;
 `endif
   endtask
 
-  // Credits rx loads while the link is down: free space less the reserve, clamped
+  // Credits rx loads while the link is down
+  // Until the partner can have taken the advertisement they are the free space less the reserve,
+  // clamped, and from then on the advertisement itself.
   int load_checks = 0;
+  bit load_fixed = 0;
+  bit load_down_last = 1'b1;
 
   always @(negedge clk) begin
     if (rst_n) begin
       int want_ph;
       int want_pd;
+      bit rise;
+      rise = down && !load_down_last;
+      if (rise) load_fixed = 0;
       want_ph = int'(free_slots) - PH_RES;
       want_pd = int'(free_units) - PD_RES;
       want_ph = (want_ph > PH_MAX) ? PH_MAX : ((want_ph < PH_MIN) ? PH_MIN : want_ph);
       want_pd = (want_pd > PD_MAX) ? PD_MAX : ((want_pd < PD_MIN) ? PD_MIN : want_pd);
+      if (!rise && (load_fixed || port_init_valid)) begin
+        want_ph = int'(m_fc_init_ph);
+        want_pd = int'(m_fc_init_pd);
+      end
+      if (down && port_init_valid && !rise) load_fixed = 1;
+      load_down_last = down;
       if (down) begin
         check(int'(m_fc_load_ph) == want_ph && int'(m_fc_load_pd) == want_pd, $sformatf(
               "credit load %0d/%0d exp %0d/%0d", m_fc_load_ph, m_fc_load_pd, want_ph, want_pd));
@@ -1590,6 +1708,10 @@ module tb_mkb_pbuf;
     old_write_at_pulse(128, 16, 1'b0);
     old_write_at_pulse(0, 1, 1'b0);
     old_write_at_pulse(32, 8, 1'b1);
+
+    $display("tb_mkb_pbuf: old writes drain after the partner took the advertisement");
+    drain_after_advertisement(400);
+    drain_after_advertisement(3);
 
     $display("tb_mkb_pbuf: fill the ring and take the link down");
     consume_on = 0;

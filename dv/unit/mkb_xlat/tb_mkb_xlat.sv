@@ -89,10 +89,12 @@ module tb_mkb_xlat;
   logic [`MKB_LOG_CODE_W-1:0] m_log_code;
   logic [`MKB_HDR_W-1:0] m_log_hdr;
 
+  // The bench raises down directly, so down_next gives no warning a cycle ahead
   mkb_xlat dut (
       .clk              (clk),
       .rst_n            (rst_n),
       .down             (down),
+      .down_next        (down),
       .rx_busy          (rx_busy),
       .m_flush          (m_flush),
       .m_func_reset     (m_func_reset),
@@ -994,6 +996,9 @@ module tb_mkb_xlat;
   bit pfc_hold;
   int old_owed_prev;
   logic pfc_valid_prev;
+  bit down_level_prev = 1'b0;
+  bit down_rose_prev = 1'b0;
+  int n_down_rises = 0;
 
   // Keep what pbuf offered at the last edge
   always @(posedge clk) pfc_valid_prev <= pfc_init_valid;
@@ -1562,6 +1567,11 @@ module tb_mkb_xlat;
           "initial non-posted and completion credits");
       // The advertisement is registered, so it follows pbuf one cycle later
       check(!m_rxfc_init_valid || pfc_valid_prev, "init_valid only with pbuf ready");
+      // It is withdrawn in the cycle after the side goes down
+      check(!m_rxfc_init_valid || !down_rose_prev, "init_valid in the cycle after the side went down");
+      if (down_rose_prev) n_down_rises++;
+      down_rose_prev = down && !down_level_prev;
+      down_level_prev = down;
       // Compare with what was owed at the edge the advertisement was registered
       begin
         int owed;
@@ -2106,6 +2116,8 @@ module tb_mkb_xlat;
     check(desc_fwd > 500 && desc_local > 200 && desc_discard > 200, "descriptor mix");
     check(desc_fwd_poisoned > 5, "poisoned forwards marked in the descriptor");
     check(lr_seen > 1000 && reg_seen > 500 && trd_seen > 200, "local traffic mix");
+    $display("tb_mkb_xlat: advertisement withdrawal checked at %0d downs", n_down_rises);
+    check(n_down_rises > 5, "advertisement watched as the side went down");
     $display("tb_mkb_xlat: %0d passed, %0d failed", passed, failed);
     if (failed > 0) $fatal(1, "tb_mkb_xlat: failures");
     $finish;

@@ -14,6 +14,7 @@ module mkb_pbuf_sva (
     input logic                         m_slot_valid,
     input logic [   `MKB_PB_SLOT_W-1:0] m_slot_idx,
     input logic [        `MKB_PD_W-1:0] m_slot_desc,
+    input logic [       `MKB_END_W-1:0] m_slot_end,
     input logic                         m_slot_pop,
     input logic                         m_popped_old,
     input logic [     `MKB_PB_SLOT_W:0] old_left_reg,
@@ -272,10 +273,12 @@ module mkb_pbuf_sva (
   ))
   else $error("read request changed while waiting");
 
+  // The splitter leaves a poisoned write that cuts through unpopped until its end is known,
+  // while the transmitter already reads it, so the offered slot counts as live too
   a_rd_slot_live :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) s_rd_valid |-> in_taken(
       s_rd_slot
-  ))
+  ) || (m_slot_valid && s_rd_slot == m_slot_idx && (m_slot_end == `MKB_END_PENDING || m_slot_pop)))
   else $error("read of a slot that is not live");
 
   a_rd_latency :

@@ -682,6 +682,13 @@ module tb_mkb_pbuf;
   endtask
 
   // Take offered slots and choose their fate
+  // A slot taken late is read while it is still offered and popped in the cycle its end shows,
+  // as the splitter does with a poisoned write that cuts through.
+  int late_pop_pct = 0;
+  int late_slot = -1;
+  int n_late_pops = 0;
+  int n_early_reads = 0;
+
   task automatic do_take();
     int s;
     int want;
@@ -699,7 +706,34 @@ module tb_mkb_pbuf;
       check(m_slot_end == `MKB_END_PENDING || m_slot_end == 2'(slot_model[s].status),
             "offered end status early");
     end
+
+    // Pop a slot taken late once its end shows
+    if (late_slot >= 0) begin
+      check(s == late_slot, $sformatf("slot %0d offered while slot %0d waits for its pop", s,
+                                      late_slot));
+      if (m_slot_end == `MKB_END_PENDING) return;
+      m_slot_pop = 1'b1;
+      popped_old_due = slot_model[s].old;
+      if (slot_model[s].old) n_old_pops++;
+      slot_model[s].popped = 1;
+      take_seq++;
+      late_slot = -1;
+      n_late_pops++;
+      return;
+    end
+
     if (!consume_on || !(prompt || chance(70))) return;
+
+    // Take a slot whose end is pending without popping it
+    if (late_pop_pct > 0 && m_slot_end == `MKB_END_PENDING && slot_model[s].unit_count > 0 &&
+        forced_fate.size() == 0 && s != stalled_slot && chance(late_pop_pct)) begin
+      late_slot = s;
+      slot_model[s].fate = 0;
+      slot_model[s].hold = 1;
+      slot_model[s].pop_cycle = cycle;
+      read_queue.push_back(s);
+      return;
+    end
     m_slot_pop = 1'b1;
     popped_old_due = slot_model[s].old;
     if (slot_model[s].old) n_old_pops++;
@@ -781,6 +815,7 @@ module tb_mkb_pbuf;
     s = s_rd_slot;
     start_dw = slot_model[s].start * 4;
     line_abs = start_dw / 32 + ((int'(s_rd_line) - (start_dw / 32) % 128 + 128) % 128);
+    if (!slot_model[s].popped) n_early_reads++;
     entry.slot = s;
     entry.line = line_abs;
     entry.first_dw = (line_abs == start_dw / 32) ? start_dw % 32 : 0;
@@ -1784,6 +1819,24 @@ module tb_mkb_pbuf;
     check(held_ph == PH_MAX && held_pd == PD_MAX, $sformatf(
           "credits at the end PH %0d PD %0d", held_ph, held_pd));
     check(free_slots == 7'(SLOTS) && free_units == 11'(UNITS), "free space at the end");
+
+    $display("tb_mkb_pbuf: writes read before their pop, as for a poisoned write cut through");
+    truncate_pct = 5;
+    null_pct = 10;
+    zero_pct = 0;
+    late_pop_pct = 40;
+    traffic_on = 1;
+    repeat (8000) step();
+    traffic_on = 0;
+    consume_on = 1;
+    drain(20000);
+    late_pop_pct = 0;
+    $display("tb_mkb_pbuf: %0d slots popped late, %0d line reads before the pop", n_late_pops,
+             n_early_reads);
+    check(n_late_pops > 20 && n_early_reads > 20, "reads of slots not yet popped exercised");
+    check(live_slots == 0, "ring drained after late pops");
+    check(held_ph == PH_MAX && held_pd == PD_MAX, $sformatf(
+          "credits after late pops PH %0d PD %0d", held_ph, held_pd));
 
     $display("tb_mkb_pbuf: slots of an earlier link across function resets");
     inject_on = 0;

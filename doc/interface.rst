@@ -288,7 +288,8 @@ flow-control initialization rather than being given credits that the buffer
 cannot hold.
 
 NPH and NPD are advertised at 32 and 64. ``m_rxfc_x_init_valid`` also waits
-until every non-posted request of the previous link has been discarded.
+until every non-posted request of the previous link has been discarded,
+including the reads that wait in the read queue.
 
 Link events, containment and resets
 -----------------------------------
@@ -617,8 +618,10 @@ A forwarded read waits in the read queue of its direction, which is as deep
 as the NPH credits of its side, so reads never hold up other requests. It is
 cut into sub-requests at the addresses base + k * step, where base is its
 start address rounded down to 128 bytes and step is the smaller of 256 bytes
-and the egress Max Read Request Size. Every sub-request except the first
-therefore starts on a 128-byte boundary, and each fits a 256-byte completion
+and the egress Max Read Request Size in force when the read's tags are
+reserved. A change of Max Read Request Size while the read waits in the queue
+therefore applies to it, and a later one does not. Every sub-request except
+the first starts on a 128-byte boundary, and each fits a 256-byte completion
 slot. Each sub-request takes one tag. The read leaves the queue, and returns
 its NPH credit, once all its tags are reserved, and its sub-requests then
 leave in address order.

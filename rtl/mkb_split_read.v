@@ -66,14 +66,13 @@ module mkb_split_read (
   reg setup_uncor_reg;
   reg setup_expired_reg;
   reg setup_zero_reg;
-  reg setup_wide_reg;
-  reg [5:0] setup_last_k_reg;
-  reg [8:0] setup_tags_reg;
-  reg [6:0] setup_len0_reg;
-  reg [3:0] setup_lbe0_reg;
-  reg [12:0] setup_bytes0_reg;
-  reg [6:0] setup_len_last_reg;
-  reg [8:0] setup_bytes_last_reg;
+  reg [11:0] setup_last_k_reg;
+  reg [17:0] setup_tags_reg;
+  reg [13:0] setup_len0_reg;
+  reg [7:0] setup_lbe0_reg;
+  reg [25:0] setup_bytes0_reg;
+  reg [13:0] setup_len_last_reg;
+  reg [17:0] setup_bytes_last_reg;
   reg [12:0] setup_total_reg;
   reg [11:0] setup_faddr_reg;
 
@@ -113,7 +112,6 @@ module mkb_split_read (
 
   reg npret_reg;
   reg ecc_cor_reg;
-  reg [5:0] read_count_reg;
 
   // Move reads along the pipeline
   wire start;
@@ -252,35 +250,39 @@ module mkb_split_read (
     endcase
   end
 
-  // Count sub-requests from the address bits. Steps are 256 bytes unless MRRS is 128 bytes,
-  // and they are counted from the start rounded down to 128 bytes.
-  wire step256 = mrrs != 3'd0;
+  // Count sub-requests from the address bits, counted from the start rounded down to 128 bytes
+  // The cut is worked out here for both steps, 128 bytes (narrow) and 256 bytes (wide), and
+  // chosen at launch, because the egress MRRS can change while a read waits in setup.
   wire [4:0] offset = addr[4:0];
   wire [10:0] len_dw = {len_field == 10'd0, len_field};
   wire [5:0] offset_m1 = {1'b0, offset} - 6'd1;
   wire [10:0] end_offset = {{5{offset_m1[5]}}, offset_m1} + len_dw;
-  wire [5:0] last_k = step256 ? {1'b0, end_offset[10:6]} : end_offset[10:5];
-  wire single = last_k == 6'd0;
-  wire [6:0] first_reach = step256 ? 7'd64 - {2'b00, offset} : 7'd32 - {2'b00, offset};
-  wire [6:0] len0 = single ? len_dw[6:0] : first_reach;
-  wire [5:0] len_last_m1 = step256 ? end_offset[5:0] : {1'b0, end_offset[4:0]};
+  wire [5:0] last_k_narrow = end_offset[10:5];
+  wire [5:0] last_k_wide = {1'b0, end_offset[10:6]};
+  wire single_narrow = last_k_narrow == 6'd0;
+  wire single_wide = last_k_wide == 6'd0;
+  wire [6:0] reach_narrow = 7'd32 - {2'b00, offset};
+  wire [6:0] reach_wide = 7'd64 - {2'b00, offset};
+  wire [6:0] len0_narrow = single_narrow ? len_dw[6:0] : reach_narrow;
+  wire [6:0] len0_wide = single_wide ? len_dw[6:0] : reach_wide;
+  wire [5:0] len_last_m1_narrow = {1'b0, end_offset[4:0]};
+  wire [5:0] len_last_m1_wide = end_offset[5:0];
 
   // Byte counts, a zero-length read counts one byte
   wire [3:0] edge_adjust = {2'b00, last_high} - {2'b00, fbe_low} - 4'd3;
   wire [12:0] total = {len_dw, 2'b00} + {{9{edge_adjust[3]}}, edge_adjust};
-  wire [8:0] reach_bytes = {first_reach, 2'b00} - {7'd0, fbe_low};
-  wire [12:0] bytes0 = single ? total : {4'd0, reach_bytes};
-  wire [8:0] bytes_last = {1'b0, len_last_m1, last_high} + 9'd1;
+  wire [8:0] reach_bytes_narrow = {reach_narrow, 2'b00} - {7'd0, fbe_low};
+  wire [8:0] reach_bytes_wide = {reach_wide, 2'b00} - {7'd0, fbe_low};
+  wire [12:0] bytes0_narrow = single_narrow ? total : {4'd0, reach_bytes_narrow};
+  wire [12:0] bytes0_wide = single_wide ? total : {4'd0, reach_bytes_wide};
+  wire [8:0] bytes_last_narrow = {1'b0, len_last_m1_narrow, last_high} + 9'd1;
+  wire [8:0] bytes_last_wide = {1'b0, len_last_m1_wide, last_high} + 9'd1;
 
   // Byte enables of the first sub-request
-  wire len0_one = single ? one_dw : first_reach == 7'd1;
-  reg [3:0] lbe0;
-
-  always @(*) begin
-    if (len0_one) lbe0 = 4'h0;
-    else if (single) lbe0 = lbe;
-    else lbe0 = 4'hF;
-  end
+  wire len0_one_narrow = single_narrow ? one_dw : reach_narrow == 7'd1;
+  wire len0_one_wide = single_wide ? one_dw : reach_wide == 7'd1;
+  wire [3:0] lbe0_narrow = len0_one_narrow ? 4'h0 : (single_narrow ? lbe : 4'hF);
+  wire [3:0] lbe0_wide = len0_one_wide ? 4'h0 : (single_wide ? lbe : 4'hF);
 
   // Setup register
   always @(posedge clk) begin
@@ -316,26 +318,36 @@ module mkb_split_read (
       setup_bad_reg        <= head_bad;
       setup_uncor_reg      <= head_uncor;
       setup_zero_reg       <= one_dw && fbe == 4'h0;
-      setup_wide_reg       <= step256;
-      setup_last_k_reg     <= last_k;
-      setup_tags_reg       <= {3'd0, last_k} + 9'd1;
-      setup_len0_reg       <= len0;
-      setup_lbe0_reg       <= lbe0;
-      setup_bytes0_reg     <= bytes0;
-      setup_len_last_reg   <= {1'b0, len_last_m1} + 7'd1;
-      setup_bytes_last_reg <= bytes_last;
+      setup_last_k_reg     <= {last_k_wide, last_k_narrow};
+      setup_tags_reg       <= {{3'd0, last_k_wide} + 9'd1, {3'd0, last_k_narrow} + 9'd1};
+      setup_len0_reg       <= {len0_wide, len0_narrow};
+      setup_lbe0_reg       <= {lbe0_wide, lbe0_narrow};
+      setup_bytes0_reg     <= {bytes0_wide, bytes0_narrow};
+      setup_len_last_reg   <= {{1'b0, len_last_m1_wide} + 7'd1, {1'b0, len_last_m1_narrow} + 7'd1};
+      setup_bytes_last_reg <= {bytes_last_wide, bytes_last_narrow};
       setup_total_reg      <= total;
       setup_faddr_reg      <= {addr[9:0], fbe_low};
     end
   end
 
-  // Decide at dequeue
+  // Pick the cut of the step in force now
+  // Steps are 256 bytes unless MRRS is 128 bytes.
+  wire step256 = mrrs != 3'd0;
+  wire [5:0] setup_last_k = step256 ? setup_last_k_reg[11:6] : setup_last_k_reg[5:0];
+  wire [8:0] setup_tags = step256 ? setup_tags_reg[17:9] : setup_tags_reg[8:0];
+  wire [6:0] setup_len0 = step256 ? setup_len0_reg[13:7] : setup_len0_reg[6:0];
+  wire [3:0] setup_lbe0 = step256 ? setup_lbe0_reg[7:4] : setup_lbe0_reg[3:0];
+  wire [12:0] setup_bytes0 = step256 ? setup_bytes0_reg[25:13] : setup_bytes0_reg[12:0];
+  wire [6:0] setup_len_last = step256 ? setup_len_last_reg[13:7] : setup_len_last_reg[6:0];
+  wire [8:0] setup_bytes_last = step256 ? setup_bytes_last_reg[17:9] : setup_bytes_last_reg[8:0];
+
+  // Decide at launch
   // A read of N sub-requests needs N free tags. The free count is taken to lag the handshakes
   // by one cycle, so a tag handed out in this cycle is subtracted here.
   wire alloc_fire = m_alloc_valid && m_alloc_ready;
   wire cut_done = alloc_fire && cut_last_reg;
   wire cut_free = !cut_valid_reg || cut_done;
-  wire tags_ok = alloc_fire ? tag_free_count > setup_tags_reg : tag_free_count >= setup_tags_reg;
+  wire tags_ok = alloc_fire ? tag_free_count > setup_tags : tag_free_count >= setup_tags;
   wire discard = setup_valid_reg && setup_bad_reg && !cut_valid_reg && !report_busy &&
       !ingress_down;
   wire launch_notag = !peer_usable || setup_expired_reg;
@@ -397,20 +409,20 @@ module mkb_split_read (
       cut_fdone_reg      <= setup_body_reg[B_FDONE];
       cut_stamp_reg      <= setup_body_reg[B_STAMP+:`MKB_STAMP_W];
       cut_zero_reg       <= setup_zero_reg;
-      cut_wide_reg       <= setup_wide_reg;
-      cut_last_k_reg     <= setup_last_k_reg;
-      cut_len_last_reg   <= setup_len_last_reg;
-      cut_bytes_last_reg <= setup_bytes_last_reg;
+      cut_wide_reg       <= step256;
+      cut_last_k_reg     <= setup_last_k;
+      cut_len_last_reg   <= setup_len_last;
+      cut_bytes_last_reg <= setup_bytes_last;
       cut_k_reg          <= 6'd0;
       cut_addr_reg       <= setup_addr[9:0];
-      cut_len_reg        <= setup_len0_reg;
+      cut_len_reg        <= setup_len0;
       cut_fbe_reg        <= setup_hdr_reg[`MKB_H_FBE];
-      cut_lbe_reg        <= setup_lbe0_reg;
-      cut_bytes_reg      <= launch_notag ? setup_total_reg : setup_bytes0_reg;
+      cut_lbe_reg        <= setup_lbe0;
+      cut_bytes_reg      <= launch_notag ? setup_total_reg : setup_bytes0;
       cut_bcrem_reg      <= setup_total_reg[11:0];
       cut_faddr_reg      <= setup_faddr_reg;
       cut_first_reg      <= 1'b1;
-      cut_last_reg       <= launch_notag || setup_last_k_reg == 6'd0;
+      cut_last_reg       <= launch_notag || setup_last_k == 6'd0;
       cut_prev_reg       <= {`MKB_TAG_W{1'b0}};
     end else if (alloc_fire) begin
       cut_k_reg     <= next_k;
@@ -511,21 +523,16 @@ module mkb_split_read (
     end
   end
 
-  // Count the reads that wait for tags, one cycle late
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      read_count_reg <= 6'd0;
-    end else begin
-      read_count_reg <= queue_level_reg + {5'd0, setup_valid_reg};
-    end
-  end
+  // Count the reads that wait for tags in the current cycle
+  // xlat advertises credits once this count is zero, so a count that lags by a cycle would miss
+  // a read that has just entered the queue and show one that a down has just removed.
+  assign read_count = queue_level_reg + {5'd0, setup_valid_reg};
 
   assign m_alloc_valid = cut_valid_reg && (cut_notag_reg || ri_count_reg != RI_DEPTH[1:0]);
   assign m_alloc_rec = alloc_rec;
   assign m_ri_valid = ri_count_reg != 2'd0;
   assign m_ri_rec = ri_rec_reg[ri_rd_reg];
   assign m_npret_valid = npret_reg;
-  assign read_count = read_count_reg;
   assign m_parity_valid = discard;
   assign m_parity_uncor = setup_uncor_reg;
   assign m_parity_hdr = setup_hdr_reg;

@@ -6,6 +6,7 @@ module mkb_split_read_sva (
     input logic                 clk,
     input logic                 rst_n,
     input logic                 launch_notag,
+    input logic [          2:0] mrrs,
     input logic                 ingress_down,
     input logic [          5:0] read_count,
     input logic                 s_rr_valid,
@@ -27,7 +28,7 @@ module mkb_split_read_sva (
     input logic                 setup_expired_reg,
     input logic                 cut_free,
     input logic                 cut_valid_reg,
-    input logic [          5:0] setup_last_k_reg,
+    input logic [          5:0] setup_last_k,
     input logic                 alloc_fire,
     input logic                 cut_notag_reg,
     input logic                 cut_last_reg,
@@ -67,8 +68,14 @@ module mkb_split_read_sva (
   // A read starts only with enough free tags, one tag per sub-request
   a_tags_free :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-      launch && !launch_notag |-> {1'b0, tag_free_count} > {4'd0, setup_last_k_reg})
+      launch && !launch_notag |-> {1'b0, tag_free_count} > {4'd0, setup_last_k})
   else $error("read started without its tags");
+
+  // A forwarded read takes the step of the MRRS in force at its launch
+  a_cut_step :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      launch && !launch_notag |=> cut_len_reg <= (($past(mrrs) == 3'd0) ? 7'd32 : 7'd64))
+  else $error("first sub-request of %0d DW longer than the MRRS at launch", cut_len_reg);
 
   a_discard_bad :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) discard |-> setup_bad_reg && !launch)
@@ -120,7 +127,7 @@ module mkb_split_read_sva (
   else $error("read count %0d above 32", read_count);
 
   a_down_empty :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) ingress_down |=> ##1 read_count == 6'd0)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) ingress_down |=> read_count == 6'd0)
   else $error("read queue not empty after link down");
 
   a_down_no_start :

@@ -454,8 +454,9 @@ module tb_mkb_split;
   int read_parity_pct = 0;
   int free_pct = 30;
   int read_mrrs = 2;
-  int read_shape = 0;  // 0 random, 1 to the end of the 4 KiB page, 2 one 1 KiB read
+  int read_shape = 0;  // 0 random, 1 to the end of the 4 KiB page, 2 one 1 KiB read, 3 read_len DW
   int read_offset = 0;
+  int read_len = 1;
   int stamp_pct = 40;
   bit hold_usable = 0;
 
@@ -575,6 +576,9 @@ module tb_mkb_split;
     end else if (read_shape == 2) begin
       addr[11:2] = 10'd0;
       len = 256;
+    end else if (read_shape == 3) begin
+      addr[11:2] = 10'(read_offset);
+      len = read_len;
     end else begin
       case (rnd(0, 5))
         0: len = 1;
@@ -808,18 +812,20 @@ module tb_mkb_split;
         end
       end
 
-      // Reads waiting for tags, one cycle late
+      // Reads waiting for tags in the cycle before this edge
+      // The model keeps a read until its first allocation, and the splitter stops counting it
+      // when it starts, so the model may count one more.
       if (read_count > max_read_count) max_read_count = read_count;
       check(read_count <= 6'd32, $sformatf("read count %0d above 32", read_count));
-      if (down_rise >= 0 && cycle == down_rise + 2) begin
-        check(read_count == 6'd0, $sformatf("read count %0d two cycles after link down",
+      if (down_rise >= 0 && cycle == down_rise + 1) begin
+        check(read_count == 6'd0, $sformatf("read count %0d in the cycle after link down",
                                             read_count));
       end
-      if (read_parity_pct == 0 && read_parity_hdr.size() == 0 && !flips_on && cycle >= 2) begin
+      if (read_parity_pct == 0 && read_parity_hdr.size() == 0 && !flips_on && cycle >= 1) begin
         int was;
-        was = wait_hist[(cycle-2)%HIST];
+        was = wait_hist[(cycle-1)%HIST];
         check(int'(read_count) <= was && int'(read_count) + 1 >= was, $sformatf(
-              "read count %0d with %0d reads waiting two cycles before", read_count, was));
+              "read count %0d with %0d reads waiting a cycle before", read_count, was));
         n_count_checks++;
       end
 
@@ -1205,6 +1211,85 @@ module tb_mkb_split;
     alloc_ready_pct = 80;
   endtask
 
+  // A read enters the queue in the cycle before a one-cycle down, as at a hot reset pulse
+  // The count must show the read in the cycle after it entered and nothing in the cycle after
+  // the down, because credits are advertised on it.
+  task automatic count_at_pulse_phase(input int rounds);
+    $display("tb_mkb_split: read count around a one-cycle down, %0d times", rounds);
+    run_reads_until_idle(50000);
+    hold_usable = 1;
+    rr_pct = 100;
+    free_pct = 0;
+    tags_held = tags_held + tags_free;
+    tags_free = 0;
+    for (int k = 0; k < rounds; k++) begin
+      want_reads = 1;
+      step();
+      while (!s_rr_valid) step();
+      step();
+      check(read_count == 6'd1, $sformatf("read count %0d in the cycle after a read entered",
+                                          read_count));
+      ingress_down = 1'b1;
+      step();
+      ingress_down = 1'b0;
+      check(read_count == 6'd0, $sformatf("read count %0d in the cycle after a one-cycle down",
+                                          read_count));
+      repeat (rnd(1, 5)) step();
+    end
+    free_pct = 30;
+    run_reads_until_idle(50000);
+    hold_usable = 0;
+  endtask
+
+  // The egress MRRS changes while a read waits to launch behind an answer without tags
+  // The waiting read must be cut with the MRRS in force when its tags are reserved.
+  task automatic mrrs_at_launch_phase(input int from_mrrs, input int to_mrrs);
+    $display("tb_mkb_split: MRRS field %0d to %0d while a read waits to launch", from_mrrs,
+             to_mrrs);
+    run_reads_until_idle(50000);
+    if (tags_free < 64) begin
+      tags_free = tags_free + tags_held;
+      tags_held = 0;
+    end
+    read_mrrs = from_mrrs;
+    egress_fcfg[`MKB_FC_MRRS] = 3'(from_mrrs);
+    usable_pct = 0;
+    peer_usable = 1'b0;
+    alloc_ready_pct = 0;
+    rr_pct = 100;
+
+    // A 1 KiB read answered without tags, then 300 bytes at 6Ch behind it
+    read_shape = 2;
+    want_reads = 1;
+    while (want_reads > 0 || read_pending.size() > 0) step();
+    read_shape = 3;
+    read_offset = 27;
+    read_len = 75;
+    want_reads = 1;
+    while (want_reads > 0 || read_pending.size() > 0) step();
+    read_shape = 0;
+    repeat (10) step();
+    check(m_alloc_valid && m_alloc_rec[`MKB_TA_NOTAG], "answer without tags waits at the port");
+
+    // Bring the peer back with the new MRRS before the waiting read launches
+    read_mrrs = to_mrrs;
+    egress_fcfg[`MKB_FC_MRRS] = 3'(to_mrrs);
+    for (int i = 1; i < read_model.size(); i++) begin
+      read_t r;
+      r = read_model[i];
+      r.mrrs = to_mrrs;
+      model_cut(r);
+      read_model[i] = r;
+    end
+    check(read_model.size() == 2, $sformatf("%0d reads waiting, expected 2", read_model.size()));
+    hold_usable = 1;
+    alloc_ready_pct = 100;
+    run_reads_until_idle(50000);
+    hold_usable = 0;
+    usable_pct = 97;
+    alloc_ready_pct = 80;
+  endtask
+
   // One clock of the whole environment
   int want_records = 0;
 
@@ -1481,6 +1566,9 @@ module tb_mkb_split;
     random_expiry_phase();
     link_down_phase(40);
     down_mid_chain_phase(16);
+    count_at_pulse_phase(8);
+    mrrs_at_launch_phase(2, 0);
+    mrrs_at_launch_phase(0, 1);
     $display("tb_mkb_split: read count checked in %0d cycles, highest %0d", n_count_checks,
              max_read_count);
     check(max_read_count >= 16, "read queue filled past half");

@@ -73,7 +73,7 @@ module mkb_pbuf_credit #(
   wire signed [VALUE_W-1:0] owed_floor = (owed_reg < 0) ? {VALUE_W{1'b0}} : owed_reg;
   wire signed [VALUE_W-1:0] charge = (debt_reg > owed_floor) ? owed_floor : debt_reg;
 
-  // Recompute the advertisement while down and in the cycle down falls
+  // Hold returns while down and in the cycle down falls
   assign init = down || down_prev_reg;
 
   // Fix the advertisement once the partner can have taken it

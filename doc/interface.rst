@@ -186,28 +186,32 @@ it. A nullified egress write therefore never leaks transmit credits.
 Receive credits
 ~~~~~~~~~~~~~~~
 
-The bridge advertises its receive buffers on ``m_rxfc_x_init_*``. While
-``link_up_x`` is low, the data link layer may complete flow-control
-initialization in any cycle in which ``m_rxfc_x_init_valid`` is high, and
-only then. From the cycle in which ``m_rxfc_x_init_valid`` rises while side
-X is down, it stays high and the advertisement stays fixed until
-``link_up_x`` rises or side X goes down again. Once the link is up, the
-bridge returns credits on ``m_rxfc_x_*_ret``, as counts per cycle, including
-the space freed after the advertisement was fixed. At quiescence the link
-partner holds 63 PH, 992 PD, 32 NPH and 64 NPD, whichever of those cycles it
-initialized in and however often side X went down.
+The bridge advertises its receive buffers on ``m_rxfc_x_init_*`` while
+``link_up_x`` is low. The data link layer may complete flow-control
+initialization in any cycle in which ``link_up_x`` is low and
+``m_rxfc_x_init_valid`` is high, and only then. From the cycle
+``m_rxfc_x_init_valid`` rises, the ``m_rxfc_x_init_*`` values stay fixed until
+``link_up_x`` rises or side X goes down again, so the partner holds the same
+credits whichever of those cycles it sampled in. While side X stays down,
+``m_rxfc_x_init_valid`` never falls once it has risen. Space freed after the
+advertisement was fixed is returned on ``m_rxfc_x_*_ret`` once the link is up,
+as counts per cycle, so at quiescence the partner holds 63 PH, 992 PD, 32 NPH
+and 64 NPD however many downs have happened.
 
 After ``rst_n`` rises, ``m_rxfc_x_init_valid`` rises within 160 cycles, once
 the posted buffer has been cleared. When side X goes down, it is still high
 in the first cycle of down, because it is registered. It is low from the
 second cycle of down and rises again only after the flush of the old link
 has ended (see `Flush of the old link`_). The advertisement is recomputed
-while it is low. A ``hot_reset_x`` pulse is one cycle of down. If
-``link_up_x`` stays high across the pulse, the bridge takes the
-advertisement as received by the link partner in the first cycle after the
-pulse in which ``m_rxfc_x_init_valid`` is high again. A data link layer that
-initializes flow control again after a hot reset must hold ``link_up_x`` low
-while it does so.
+from the free space while it is low. A write of the old link that takes
+buffer space before the advertisement is fixed lowers it, because the next
+link's partner never counted that write.
+
+A ``hot_reset_x`` pulse is one cycle of down. If ``link_up_x`` stays high
+across it, the bridge counts the advertisement as taken in the first cycle in
+which ``m_rxfc_x_init_valid`` is high again after the pulse. A data link
+layer that initializes flow control again must take ``link_up_x`` low to do
+so.
 
 .. list-table:: Receive credit advertisement
    :header-rows: 1
@@ -294,7 +298,8 @@ flow-control initialization rather than being given credits that the buffer
 cannot hold.
 
 NPH and NPD are advertised at 32 and 64. ``m_rxfc_x_init_valid`` also waits
-until every non-posted request of the previous link has been discarded.
+until every non-posted request of the previous link has been discarded,
+including the reads that wait in the read queue.
 
 Link events, containment and resets
 -----------------------------------
@@ -636,8 +641,10 @@ A forwarded read waits in the read queue of its direction, which is as deep
 as the NPH credits of its side, so reads never hold up other requests. It is
 cut into sub-requests at the addresses base + k * step, where base is its
 start address rounded down to 128 bytes and step is the smaller of 256 bytes
-and the egress Max Read Request Size. Every sub-request except the first
-therefore starts on a 128-byte boundary, and each fits a 256-byte completion
+and the egress Max Read Request Size in force when the read's tags are
+reserved. A change of Max Read Request Size while the read waits in the queue
+therefore applies to it, and a later one does not. Every sub-request except
+the first starts on a 128-byte boundary, and each fits a 256-byte completion
 slot. Each sub-request takes one tag. The read leaves the queue, and returns
 its NPH credit, once all its tags are reserved, and its sub-requests then
 leave in address order.

@@ -14,6 +14,7 @@ module mkb_pbuf_sva (
     input logic                         m_slot_valid,
     input logic [   `MKB_PB_SLOT_W-1:0] m_slot_idx,
     input logic [        `MKB_PD_W-1:0] m_slot_desc,
+    input logic [       `MKB_END_W-1:0] m_slot_end,
     input logic                         m_slot_pop,
     input logic                         m_popped_old,
     input logic [     `MKB_PB_SLOT_W:0] old_left_reg,
@@ -54,6 +55,10 @@ module mkb_pbuf_sva (
     input logic [                 13:0] allowed_ph,
     input logic [                 13:0] allowed_pd,
     input logic                         credit_init,
+    input logic                         reopen,
+    input logic                         port_init_valid,
+    input logic [    `MKB_FC_HDR_W-1:0] m_fc_init_ph,
+    input logic [   `MKB_FC_DATA_W-1:0] m_fc_init_pd,
     input logic [     `MKB_PB_SLOT_W:0] pending_slots_reg,
     input logic [     `MKB_PB_UNIT_W:0] pending_units_reg
 );
@@ -223,6 +228,12 @@ module mkb_pbuf_sva (
   ))
   else $error("PD return above the formula");
 
+  // The advertisement stays as the partner may have taken it until the side goes down again
+  a_adv_fixed :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      port_init_valid && !reopen |=> $stable(m_fc_init_ph) && $stable(m_fc_init_pd))
+  else $error("advertisement changed after init_valid was seen");
+
   // The stream is held exactly while a nullified slot is held and owed reaches into the reserve
   a_hold :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) $past(
@@ -262,10 +273,12 @@ module mkb_pbuf_sva (
   ))
   else $error("read request changed while waiting");
 
+  // The splitter leaves a poisoned write that cuts through unpopped until its end is known,
+  // while the transmitter already reads it, so the offered slot counts as live too
   a_rd_slot_live :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) s_rd_valid |-> in_taken(
       s_rd_slot
-  ))
+  ) || (m_slot_valid && s_rd_slot == m_slot_idx && (m_slot_end == `MKB_END_PENDING || m_slot_pop)))
   else $error("read of a slot that is not live");
 
   a_rd_latency :

@@ -4358,8 +4358,9 @@ Not tested yet
 - Tracker cases 2, 3 and 4 of the protocol models at the top level. They need
   cycle control and run in the mkb_tag unit testbench.
 - The 64 ms timeout setting at the top level. The mkb_tag testbench checks
-  the expiry compare at that setting with a read whose stamp is 199,990 ticks
-  old, so the tick counter itself never runs for the full 200,000 ticks.
+  the expiry compare at that setting with a read whose stamp is ten ticks
+  short of the timeout, so the tick counter itself never runs for the full
+  1,600,000 ticks.
 - Seeds other than those that CI runs, except ``test_contain_random``, which
   was run on seeds 1 to 12 (results below), and five tests run once on seed
   10. Every bound checker now stays off until it has seen reset, so

@@ -206,20 +206,17 @@ module mkb_cfg_glob (
   assign bar4_size_b = bar4_size_reg[1];
   assign link_status_b = link_status_reg[1];
 
-  // Timeout in ticks of 128 cycles, ceil(us * 400 / 128) = ceil(us * 25 / 8)
-  localparam [`MKB_STAMP_W-1:0] TIMEOUT_TICKS_RESET = 18'd156250;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // The low three bits fall away in the divide by 8
-  wire [20:0] timeout_scaled = {1'b0, cpl_timeout_reg, 4'd0} + {2'b00, cpl_timeout_reg, 3'd0} +
-      {5'd0, cpl_timeout_reg} + 21'd7;
-  /* verilator lint_on UNUSEDSIGNAL */
+  // Timeout in ticks of 16 cycles, 25 ticks per microsecond
+  localparam [`MKB_STAMP_W-1:0] TIMEOUT_TICKS_RESET = 21'd1250000;
+  wire [`MKB_STAMP_W-1:0] timeout_scaled = {1'b0, cpl_timeout_reg, 4'd0} +
+      {2'b00, cpl_timeout_reg, 3'd0} + {5'd0, cpl_timeout_reg};
   reg [`MKB_STAMP_W-1:0] timeout_ticks_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       timeout_ticks_reg <= TIMEOUT_TICKS_RESET;
     end else begin
-      timeout_ticks_reg <= timeout_scaled[20:3];
+      timeout_ticks_reg <= timeout_scaled;
     end
   end
 

@@ -249,8 +249,8 @@
 `define MKB_OTAG_W        10
 `define MKB_BCNT_W        12
 `define MKB_SBYTES_W      13
-`define MKB_STAMP_W       18
-`define MKB_TICK_CYCLES   128
+`define MKB_STAMP_W       21
+`define MKB_TICK_CYCLES   16
 `define MKB_TAG_VLAT      3
 `define MKB_MSIX_N        32
 `define MKB_SLOT_DW_W     6
@@ -289,10 +289,10 @@
 `define MKB_TA_LAST       70
 `define MKB_TA_ZERO       71
 `define MKB_TA_PREV       79:72
-`define MKB_TA_STAMP      97:80
-`define MKB_TA_NOTAG      98
-`define MKB_TA_EXPIRED    99
-`define MKB_TA_W          100
+`define MKB_TA_STAMP      100:80
+`define MKB_TA_NOTAG      101
+`define MKB_TA_EXPIRED    102
+`define MKB_TA_W          103
 
 // Emitter work, mkb_tag to mkb_cplbuf
 `define MKB_EMK_W         2

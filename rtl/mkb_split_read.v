@@ -293,7 +293,7 @@ module mkb_split_read (
 
   // Age the head against the timeout
   // The flag is registered and sticky, so a launch uses the stamp age of the cycle before and a
-  // read that waits past the 2^18-tick wrap stays expired.
+  // read that waits past the stamp wrap stays expired.
   wire [`MKB_STAMP_W-1:0] head_stamp = head_body[B_STAMP+:`MKB_STAMP_W];
   wire [`MKB_STAMP_W-1:0] setup_stamp = setup_body_reg[B_STAMP+:`MKB_STAMP_W];
   wire [`MKB_STAMP_W-1:0] head_age = now_stamp - head_stamp;

@@ -664,7 +664,8 @@ module tb_mkb_cfg;
       check(usable[f] == model.usable(f), $sformatf("%s: usable f%0d", when, f));
       check(down[f] == !model.link_up[f], $sformatf("%s: down f%0d", when, f));
     end
-    check(timeout_ticks == 18'((model.cpl_timeout * 25 + 7) / 8), $sformatf(
+    check(timeout_ticks == `MKB_STAMP_W'((model.cpl_timeout * 400 + `MKB_TICK_CYCLES - 1) /
+                                          `MKB_TICK_CYCLES), $sformatf(
           "%s: timeout ticks %0d for %0d us", when, timeout_ticks, model.cpl_timeout));
   endtask
 

@@ -697,13 +697,13 @@ module tb_mkb_split;
     if (rec[`MKB_TA_EXPIRED]) begin
       check(maybe && rec[`MKB_TA_NOTAG], $sformatf(
             "read stamped %0h flagged expired, age %0d at the latest launch, timeout %0d",
-            read_now.stamp, 18'(stamp_hist[(first_seen-2)%HIST] - read_now.stamp),
+            read_now.stamp, `MKB_STAMP_W'(stamp_hist[(first_seen-2)%HIST] - read_now.stamp),
             timeout_ticks));
       n_expired++;
     end else begin
       check(!surely, $sformatf(
             "read stamped %0h not flagged expired, age %0d at the earliest launch, timeout %0d",
-            read_now.stamp, 18'(stamp_hist[(earliest-1)%HIST] - read_now.stamp), timeout_ticks));
+            read_now.stamp, `MKB_STAMP_W'(stamp_hist[(earliest-1)%HIST] - read_now.stamp), timeout_ticks));
     end
   endtask
 
@@ -959,8 +959,8 @@ module tb_mkb_split;
     free_pct = 0;
     read_mrrs = 2;
     egress_fcfg[`MKB_FC_MRRS] = 3'd2;
-    timeout_ticks = 18'(rnd(2, 40));
-    if (wrap) now_stamp = 18'((1 << `MKB_STAMP_W) - 2 - rnd(0, int'(timeout_ticks)));
+    timeout_ticks = `MKB_STAMP_W'(rnd(2, 40));
+    if (wrap) now_stamp = `MKB_STAMP_W'((1 << `MKB_STAMP_W) - 2 - rnd(0, int'(timeout_ticks)));
     // Three tags are free and the first read needs four
     tags_held = tags_held + tags_free - 3;
     tags_free = 3;
@@ -968,7 +968,7 @@ module tb_mkb_split;
     send_one_read(first_stamp);
     read_shape = 0;
     repeat (3) step();
-    now_stamp = now_stamp + 18'd2;
+    now_stamp = now_stamp + `MKB_STAMP_W'd2;
     read_shape = 2;
     send_one_read(second_stamp);
     read_shape = 0;
@@ -977,12 +977,12 @@ module tb_mkb_split;
     // Exactly at the threshold nothing expires
     now_stamp = first_stamp + timeout_ticks;
     wait_quiet(40, "a read whose age equals the timeout still waits");
-    now_stamp = first_stamp + timeout_ticks + 18'd1;
+    now_stamp = first_stamp + timeout_ticks + `MKB_STAMP_W'd1;
     wait_expired(base + 1, 6, "head read answered within six cycles of its expiry");
     wait_quiet(40, "the second read waits until its own expiry");
     now_stamp = second_stamp + timeout_ticks;
     wait_quiet(40, "the second read still waits at the threshold");
-    now_stamp = second_stamp + timeout_ticks + 18'd1;
+    now_stamp = second_stamp + timeout_ticks + `MKB_STAMP_W'd1;
     wait_expired(base + 2, 6, "second read answered within six cycles of its expiry");
     repeat (5) step();
     check(read_credits == 0, "NPH credits of expired reads returned");
@@ -1003,7 +1003,7 @@ module tb_mkb_split;
     int base;
     $display("tb_mkb_split: random reads with scarce tags and a short timeout");
     base = n_expired;
-    timeout_ticks = 18'(rnd(10, 60));
+    timeout_ticks = `MKB_STAMP_W'(rnd(10, 60));
     tags_held = tags_held + tags_free - 6;
     tags_free = 6;
     free_pct = 5;
@@ -1096,7 +1096,7 @@ module tb_mkb_split;
     alloc_ready_pct = 60;
     ri_ready_pct = 60;
     free_pct = 10;
-    timeout_ticks = 18'(rnd(20, 80));
+    timeout_ticks = `MKB_STAMP_W'(rnd(20, 80));
     for (int k = 0; k < downs; k++) begin
       if (tags_free > 40) begin
         tags_held = tags_held + tags_free - 10;
@@ -1294,7 +1294,7 @@ module tb_mkb_split;
     m_pi_ready = 1'b0;
     s_rr_valid = 1'b0;
     s_rr_rec = '0;
-    now_stamp = 18'($urandom);
+    now_stamp = `MKB_STAMP_W'($urandom);
     tag_free_count = 9'd256;
     m_alloc_ready = 1'b0;
     m_alloc_tag = '0;

@@ -399,4 +399,4 @@ Budgets and flows not met or not run:
   top-level tests are the largest share, and all but one take 7 s of CPU
   time or more, because each starts a simulation and enumerates both sides.
 - The 64 ms timeout setting is checked only in the `mkb_tag` unit testbench,
-  with a read whose stamp is 199,990 ticks old.
+  with a read whose stamp is ten ticks short of the timeout.

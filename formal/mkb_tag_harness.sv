@@ -939,9 +939,9 @@ module mkb_tag_harness #(
   wire [`MKB_TAG_W-1:0] visit_tag = u_tag.visit_tag;
   inv_sweep_order :
   assert property (@(posedge clk)
-      !rst_n || (visit_settled || sweep_index == IDX_W'(settle_reg)) &&
-      (!read_settled || sweep_tag < TAGS && sweep_tag[IDX_W-1:0] == sweep_index - 1'b1) &&
-      (!visit_settled || visit_tag < TAGS && visit_tag[IDX_W-1:0] == sweep_index - 2'd2));
+      !rst_n || (visit_settled || sweep_index == IDX_W'(0) - IDX_W'(settle_reg)) &&
+      (!read_settled || sweep_tag < TAGS && sweep_tag[IDX_W-1:0] == sweep_index + 1'b1) &&
+      (!visit_settled || visit_tag < TAGS && visit_tag[IDX_W-1:0] == sweep_index + 2'd2));
   inv_sweep_read :
   assert property (@(posedge clk)
       !rst_n || !read_settled || !u_tag.u_sweep.read_quar_reg || sweep_tag < TAGS &&

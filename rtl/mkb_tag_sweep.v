@@ -89,13 +89,13 @@ module mkb_tag_sweep #(
 
   assign gen_now = gen_reg;
 
-  // Step through the entries
+  // Step down through the entries. The free search hands out tags upward, so a
+  // burst of reads that time out together is met within half a round.
   reg [7:0] index_reg;
 
   always @(posedge clk) begin
     if (!rst_n) index_reg <= 8'd0;
-    else if (index_reg == INDEX_LAST) index_reg <= 8'd0;
-    else index_reg <= index_reg + 8'd1;
+    else index_reg <= index_reg == 8'd0 ? INDEX_LAST : index_reg - 8'd1;
   end
 
   // Read the stamp copy at the index

@@ -299,6 +299,13 @@ counted, and queued reads toward it are cancelled. A peer that reboots and
 brings its link up therefore receives nothing until its host has enumerated
 the function and set Bus Master Enable.
 
+No request of the bridge (forwarded write, read sub-request or MSI-X write)
+is selected for ``m_tx_y`` while Y is not usable. A read sub-request that
+reaches the head of its queue in that time is discarded, its read is answered
+on side X in the completion mode and its tag is freed without quarantine.
+An MSI-X write of function Y that has not been queued yet waits until Y is
+usable again, and one already queued is discarded.
+
 Containment sequence
 ~~~~~~~~~~~~~~~~~~~~
 
@@ -1253,7 +1260,8 @@ You see the tracker at the ports through these rules:
 - When a read is aborted, its later reserved tags are cancelled, pending ones
   become orphans, and complete ones are freed with their data discarded.
 - A sub-request that the egress queue drops before it left, because its
-  header failed parity, fails its tag even when the tag was not cancelled.
+  header failed parity or the egress side is not usable, fails its tag even
+  when the tag was not cancelled.
   The read is answered as for a flush in the selected mode, and the tag is
   freed without quarantine, because nothing went on the link.
 - A read answered without tags gets, in completer-abort mode, one Cpl with

@@ -6,6 +6,7 @@ module mkb_edit_irq (
     input wire clk,
     input wire rst_n,
     input wire down,
+    input wire usable,
     input wire [15:0] own_id,
     input wire [`MKB_FENCE_W-1:0] retired_cnt,
     input wire s_msi_valid,
@@ -44,9 +45,11 @@ module mkb_edit_irq (
   wire msi_fire = s_msi_valid && s_msi_ready;
 
   // Alternate messages with writes whose fence is reached
+  // An MSI-X write waits here while its side is not usable, so it is sent
+  // once the side is usable again. Error messages are not held.
   reg  msi_turn_reg;
 
-  wire msi_go = msi_valid_reg && msi_reached_reg;
+  wire msi_go = msi_valid_reg && msi_reached_reg && usable;
   wire pick_msg = msg_valid_reg && !(msi_go && msi_turn_reg);
   wire take_msg = m_take && pick_msg;
   wire take_msi = m_take && !pick_msg;

@@ -277,9 +277,11 @@ module mkb_order (
       .consumed_data(consumed_pd)
   );
 
-  // Discard forwarded pieces toward an unusable peer, and everything while
-  // flushing
-  wire posted_force = posted_head_valid & (flush ? ~out_valid_reg : (~usable & posted_head_pbuf));
+  // Discard forwarded pieces and MSI-X writes toward an unusable side, and
+  // everything while flushing
+  wire posted_head_msix = posted_head_rec[`MKB_Q_SRC] == `MKB_SRC_INLINE;
+  wire posted_request = posted_head_pbuf | (posted_head_msix & ~posted_par_bad);
+  wire posted_force = posted_head_valid & (flush ? ~out_valid_reg : (~usable & posted_request));
 
   // Local completion queue
   mkb_order_ramq #(
@@ -415,10 +417,10 @@ module mkb_order (
   wire                  np_tag_known = np_dw1_ok | np_copy_ok;
   wire [`MKB_TAG_W-1:0] np_head_tag = np_dw1_ok ? np_head_hdr[`MKB_H_TAG] : np_head_etag;
 
-  // Drop a cancelled head
+  // Drop a cancelled head and any head toward an unusable side
   // A head with a bad header is dropped only when it wins selection, so that
   // its parity event never meets another one.
-  wire                  np_cancel = ~np_par_bad & cancel_vec[np_head_hdr[`MKB_H_TAG]];
+  wire                  np_cancel = ~np_par_bad & (cancel_vec[np_head_hdr[`MKB_H_TAG]] | ~usable);
   wire                  np_force = np_head_valid & (flush ? ~out_valid_reg : np_cancel);
 
   mkb_order_ledger #(

@@ -8,6 +8,7 @@ module mkb_order_sva (
     input logic                      clk,
     input logic                      rst_n,
     input logic                      flush,
+    input logic                      usable,
     input logic                      s_pq_valid,
     input logic                      s_pq_ready,
     input logic [      `MKB_Q_W-1:0] s_pq_rec,
@@ -286,12 +287,17 @@ module mkb_order_sva (
   ));
   a_drop_only_cancelled :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-      np_force && !flush |-> cancel_vec[np_head_rec[47:40]]);
+      np_force && !flush |-> cancel_vec[np_head_rec[47:40]] || !usable);
   a_npdrop_reported :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       np_force && !flush |=> m_npdrop_valid && m_npdrop_tag == $past(
       np_head_rec[47:40]
   ));
+  a_no_request_unusable :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      np_charged || posted_send && posted_head_rec[`MKB_Q_SRC] inside {`MKB_SRC_PBUF, `MKB_SRC_INLINE}
+      |-> usable)
+  else $error("request selected toward a side that is not usable");
   a_forwarded_completion_flushed_only :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) cpl_force |-> flush);
   a_skip_for_lines :
@@ -356,6 +362,8 @@ module mkb_order_sva (
   cover property (@(posedge clk) posted_passes_reg == 3'd3 && arb_grant[POSTED]);
   c_np_cancel :
   cover property (@(posedge clk) np_force && !flush);
+  c_np_unusable :
+  cover property (@(posedge clk) np_force && !flush && !usable && !cancel_vec[np_head_rec[47:40]]);
   c_np_bad_copy :
   cover property (@(posedge clk) np_take && !dw1_ok(np_head_rec) && copy_ok(np_head_rec));
   c_np_bad_both :

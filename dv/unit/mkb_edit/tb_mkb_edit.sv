@@ -35,6 +35,7 @@ module tb_mkb_edit;
   logic m_cq_ready = 1'b0;
   logic [`MKB_Q_W-1:0] m_cq_rec;
   logic [`MKB_FENCE_W-1:0] retired_cnt = 16'hff00;
+  logic usable = 1'b1;
   logic s_msi_valid = 1'b0;
   logic s_msi_ready;
   logic [63:0] s_msi_addr = '0;
@@ -55,6 +56,7 @@ module tb_mkb_edit;
       .clk(clk),
       .rst_n(rst_n),
       .down(down),
+      .usable(usable),
       .fcfg(fcfg),
       .s_pi_valid(s_pi_valid),
       .s_pi_ready(s_pi_ready),
@@ -930,6 +932,26 @@ module tb_mkb_edit;
                trial, flow_cycles, pending_at_msi);
       check(flow_cycles <= 104, "posted items flow at full rate past a waiting MSI-X write");
       check(pending_at_msi == 0, "fenced MSI-X write leaves after every item ahead of its fence");
+    end
+
+    // An MSI-X write waits while its side is up but not usable
+    $display("tb_mkb_edit: MSI-X write held while the side is not usable");
+    begin
+      int sent_before;
+      msi_stim_t m;
+      usable <= 1'b0;
+      m = make_msi();
+      m.fenced = 1'b0;
+      sent_before = msi_narrow_out + msi_wide_out;
+      msi_q.push_back(m);
+      repeat (60) @(posedge clk);
+      check(msi_q.size() == 0 && msi_narrow_out + msi_wide_out == sent_before,
+            "no MSI-X write leaves while the side is not usable");
+      usable <= 1'b1;
+      repeat (20) @(posedge clk);
+      check(msi_narrow_out + msi_wide_out == sent_before + 1,
+            "the held MSI-X write leaves once the side is usable again");
+      run_round(0, 0);
     end
 
     bad_pct = 5;

@@ -495,6 +495,11 @@ module tb_mkb_order;
     return !item.retire && (item.drop_ok || item.reported) && !(item.pbuf && item.last);
   endfunction
 
+  // Forwarded pieces and MSI-X writes are discarded toward an unusable side
+  function automatic bit needs_usable(posted_item_t item);
+    return item.pbuf || (item.rec[`MKB_Q_SRC] == `MKB_SRC_INLINE && !item.bad_par);
+  endfunction
+
   function automatic void free_retires();
     while (posted_model.size() > 0 && posted_model[0].retire) begin
       model_retired += posted_model[0].rcnt;
@@ -682,7 +687,7 @@ module tb_mkb_order;
 
     // Entries the DUT may drop this cycle, and must drop once down was seen
     foreach (posted_model[index]) begin
-      if (down || (!usable && posted_model[index].pbuf)) posted_model[index].drop_ok = 1;
+      if (down || (!usable && needs_usable(posted_model[index]))) posted_model[index].drop_ok = 1;
       if (down) posted_model[index].seen_down = 1;
     end
     foreach (local_model[index]) begin
@@ -690,7 +695,7 @@ module tb_mkb_order;
       if (down) local_model[index].seen_down = 1;
     end
     foreach (np_model[index]) begin
-      if (down) np_model[index].drop_ok = 1;
+      if (down || (!usable && !np_model[index].bad_par)) np_model[index].drop_ok = 1;
       if (down) np_model[index].seen_down = 1;
     end
     foreach (cpl_model[index]) begin
@@ -1097,7 +1102,7 @@ module tb_mkb_order;
   // Record transfers taken this cycle and mark entries that may be dropped
   task automatic take_inputs();
     if (s_pq_valid && s_pq_ready) begin
-      posted_pending.drop_ok = down || (!usable && posted_pending.pbuf);
+      posted_pending.drop_ok = down || (!usable && needs_usable(posted_pending));
       posted_pending.seen_down = down;
       posted_pending.taken_cycle = cycle;
       taken_total += posted_pending.rcnt;
@@ -1109,7 +1114,7 @@ module tb_mkb_order;
       local_model.push_back(local_pending);
     end
     if (s_nq_valid && s_nq_ready) begin
-      np_pending.drop_ok   = down;
+      np_pending.drop_ok   = down || (!usable && !np_pending.bad_par);
       np_pending.seen_down = down;
       np_model.push_back(np_pending);
     end
@@ -1118,10 +1123,12 @@ module tb_mkb_order;
       cpl_pending.seen_down = down;
       cpl_model.push_back(cpl_pending);
     end
-    foreach (np_model[index]) if (down) np_model[index].drop_ok = 1;
+    foreach (np_model[index]) begin
+      if (down || (!usable && !np_model[index].bad_par)) np_model[index].drop_ok = 1;
+    end
     foreach (cpl_model[index]) if (down) cpl_model[index].drop_ok = 1;
     foreach (posted_model[index]) begin
-      if (down || (!usable && posted_model[index].pbuf)) posted_model[index].drop_ok = 1;
+      if (down || (!usable && needs_usable(posted_model[index]))) posted_model[index].drop_ok = 1;
     end
     foreach (local_model[index]) begin
       if (down) local_model[index].drop_ok = 1;
@@ -1751,6 +1758,62 @@ module tb_mkb_order;
       check(np_offers == sends_before + 3, "the other three reads are sent");
     end
 `endif
+    parity_mode = 1;
+
+    // Reads and MSI-X writes queued toward a side that is up but not usable
+    settle(200);
+    $display("tb_mkb_order: phase requests toward an unusable side");
+    relink(32, 1024, 32, 1024, 0, 0, 0, 0);
+    parity_mode = 0;
+    begin
+      fenced_item_t item;
+      posted_item_t msix;
+      int tags[4];
+      int drops_seen[$];
+      int reads_before;
+      int posted_before;
+      int saved_local_pct;
+
+      // Build an MSI-X write
+      saved_local_pct = local_posted_pct;
+      local_posted_pct = 100;
+      do msix = make_posted(); while (msix.rec[`MKB_Q_SRC] != `MKB_SRC_INLINE);
+      local_posted_pct = saved_local_pct;
+
+      // Queue four reads and the write while usable is low
+      usable_hold = 0;
+      usable <= 1'b0;
+      @(posedge clk);
+      reads_before = np_offers;
+      posted_before = posted_offers;
+      for (int index = 0; index < 4; index++) begin
+        item = make_fenced(1, dut_retired_abs);
+        tags[index] = item.tag;
+        np_directed.push_back(item);
+      end
+      posted_directed.push_back(msix);
+      for (int step = 0; step < 80; step++) begin
+        @(posedge clk);
+        if (m_npdrop_valid) drops_seen.push_back(int'(m_npdrop_tag));
+      end
+      check(np_offers == reads_before, "no read leaves toward an unusable side");
+      check(posted_offers == posted_before, "no MSI-X write leaves toward an unusable side");
+      check(drops_seen.size() == 4 && drops_seen[0] == tags[0] && drops_seen[3] == tags[3],
+            $sformatf("every read toward an unusable side is dropped and reported, %0d reports",
+                      drops_seen.size()));
+
+      // The side is usable again, so new requests leave
+      usable_hold = 1;
+      repeat (4) @(posedge clk);
+      local_posted_pct = 100;
+      do msix = make_posted(); while (msix.rec[`MKB_Q_SRC] != `MKB_SRC_INLINE);
+      local_posted_pct = saved_local_pct;
+      np_directed.push_back(make_fenced(1, dut_retired_abs));
+      posted_directed.push_back(msix);
+      repeat (40) @(posedge clk);
+      check(np_offers == reads_before + 1, "a read leaves once the side is usable again");
+      check(posted_offers == posted_before + 1, "an MSI-X write leaves once the side is usable again");
+    end
     parity_mode = 1;
 
     // Drain and final accounting

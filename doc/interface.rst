@@ -321,7 +321,9 @@ and B exchanged.
 #. Every pending read of direction A2B is failed. The requests are answered on
    side A in the selected mode, and each tag is freed without quarantine as
    soon as its answer is queued and its queued sub-request, if any, has been
-   discarded, because no completion can follow a link reset.
+   discarded, because no completion can follow a link reset. A sub-request
+   whose departure reaches the tracker before B is usable again left on the
+   old link and is freed in the same way.
 #. The transmit side B discards its queues. Discarded posted writes are
    counted, and their buffer space and side A credits return. A TLP left
    open on the wire is abandoned without a closing beat, because B's data
@@ -1224,12 +1226,10 @@ You see the tracker at the ports through these rules:
   it is freed, whatever failed it. Only the link-down flush frees such tags at
   once, and it also frees orphans and quarantined tags of that direction at
   once. A ``QUARANTINE`` of 0 is treated as 1 us.
-- The flush frees at once only the tags sent on the link that went down. A
-  sub-request that leaves after the egress side is up again, while the flush
-  pass is still running, may be answered on the new link. The pass still
-  fails its read, but its tag is quarantined as after a timeout. A departure
-  counts as sent on the new link unless the egress side was down both in the
-  cycle of the departure report and in the next.
+- The flush frees at once the tags of sub-requests sent on the link that went
+  down. Because the egress side becomes usable only after the flush, and no
+  sub-request leaves before that, every departure reported before the egress
+  side is usable again is taken as one of the old link.
 - A read that fails by timeout counts one ``CPL_TIMEOUT``, however many of its
   sub-requests time out.
 - A completion for an orphan is checked and counted normally, its data is

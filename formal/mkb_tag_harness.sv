@@ -24,6 +24,7 @@ module mkb_tag_harness #(
     // Link events
     input wire in_ingress_down,
     input wire in_egress_down,
+    input wire in_egress_usable,
 
     // Splitter
     input wire                    in_alloc_valid,
@@ -121,6 +122,7 @@ module mkb_tag_harness #(
       .cpl_mode(in_cpl_mode),
       .ingress_down(in_ingress_down),
       .egress_down(in_egress_down),
+      .egress_usable(in_egress_usable),
       .timeout_ticks(in_timeout_ticks),
       .quarantine_us(in_quarantine_us),
       .flush_busy(flush_busy),
@@ -417,10 +419,12 @@ module mkb_tag_harness #(
       end
     end
 
-    // No completion crosses a down link, and the link drops between TLPs
+    // No completion crosses a down link, the link drops between TLPs, and a
+    // side is never usable while its link is down
     if (in_egress_down) begin
       assume (in_cs_valid == 2'b00 && in_ce_valid == 2'b00);
       assume (in_dep_valid == 2'b00);
+      assume (!in_egress_usable);
     end
     if (in_egress_down && !egress_down_reg) assume (!in_tlp_reg);
 
@@ -611,7 +615,7 @@ module mkb_tag_harness #(
         queued_reg[in_dep_tag[IDX_W-1:0]]  <= 1'b0;
         sent_reg[in_dep_tag[IDX_W-1:0]]    <= 1'b1;
         touched_reg[in_dep_tag[IDX_W-1:0]] <= 1'b0;
-        flushed_reg[in_dep_tag[IDX_W-1:0]] <= 1'b0;
+        flushed_reg[in_dep_tag[IDX_W-1:0]] <= !in_egress_usable;
         partial_reg[in_dep_tag[IDX_W-1:0]] <= 1'b0;
         qage_reg[in_dep_tag[IDX_W-1:0]]    <= '0;
       end
@@ -619,7 +623,7 @@ module mkb_tag_harness #(
         queued_reg[in_dep_tag[8+:IDX_W]]  <= 1'b0;
         sent_reg[in_dep_tag[8+:IDX_W]]    <= 1'b1;
         touched_reg[in_dep_tag[8+:IDX_W]] <= 1'b0;
-        flushed_reg[in_dep_tag[8+:IDX_W]] <= 1'b0;
+        flushed_reg[in_dep_tag[8+:IDX_W]] <= !in_egress_usable;
         partial_reg[in_dep_tag[8+:IDX_W]] <= 1'b0;
         qage_reg[in_dep_tag[8+:IDX_W]]    <= '0;
       end
@@ -1020,6 +1024,8 @@ module mkb_tag_harness #(
                                           st == 4'd10 || st == 4'd13));
       inv_sent_live :
       assert property (@(posedge clk) !rst_n || !(is_post(st) && live) || u_tag.live_reg[tag]);
+      inv_dep_usable :
+      assert property (@(posedge clk) !rst_n || !dep_pending || flushed_reg[tag] == !u_tag.dep_usable_reg);
       inv_visit :
       assert property (@(posedge clk)
           !rst_n || !visit_settled || !(u_tag.visit_valid && u_tag.visit_over && u_tag.visit_tag == tag) ||

@@ -16,6 +16,7 @@ module mkb_tag #(
     input  wire                        cpl_mode,
     input  wire                        ingress_down,
     input  wire                        egress_down,
+    input  wire                        egress_usable,
     input  wire [    `MKB_STAMP_W-1:0] timeout_ticks,
     input  wire [                31:0] quarantine_us,
     output wire                        flush_busy,
@@ -122,6 +123,7 @@ module mkb_tag #(
   // Register the second-port requests
   reg [1:0] dep_valid_reg;
   reg [15:0] dep_tag_reg;
+  reg dep_usable_reg;
   reg npdrop_valid_reg;
   reg [7:0] npdrop_tag_reg;
   reg free_valid_reg;
@@ -130,10 +132,12 @@ module mkb_tag #(
   always @(posedge clk) begin
     if (!rst_n) begin
       dep_valid_reg <= 2'b00;
+      dep_usable_reg <= 1'b0;
       npdrop_valid_reg <= 1'b0;
       free_valid_reg <= 1'b0;
     end else begin
       dep_valid_reg <= s_dep_valid;
+      dep_usable_reg <= egress_usable;
       npdrop_valid_reg <= s_npdrop_valid;
       free_valid_reg <= s_free_valid;
     end
@@ -483,9 +487,11 @@ module mkb_tag #(
       .hit  (free_pick_hit)
   );
 
-  // Next state of every entry. A departure counts as sent on a live link
-  // unless the egress side was down both in its cycle and the next.
-  wire dep_live = !(egress_down_reg && egress_down);
+  // Next state of every entry. A departure counts as sent on a live link only
+  // when the egress side was usable in the cycle of its report. One reported
+  // earlier belongs to the link that went down, even after egress_down has
+  // fallen, so the flush frees its tag without a quarantine.
+  wire dep_live = dep_usable_reg;
   wire pass_start;
   wire [N-1:0] live_next;
   wire [4*N-1:0] state_next;

@@ -80,7 +80,7 @@ module mkb_tag_entry (
       else if (st == ST_PENDING) st = ST_ORPHAN;
     end
 
-    // Apply departures and drops. A departure while the egress link is up
+    // Apply departures and drops. A departure while the egress side is usable
     // may be answered, so the entry keeps its quarantine even when a flush
     // pass is still running.
     if (dep_hit && dep_live) flush_clear = 1'b1;
@@ -94,8 +94,9 @@ module mkb_tag_entry (
         default: st = st;
       endcase
     end
-    // A reserved entry is dropped only by the egress flush at a link-down,
-    // which can reach the queue head before the sweep reaches the entry
+    // A reserved entry is dropped by the egress flush at a link-down or at the
+    // queue head of an egress side that is not usable, both of which can come
+    // before the sweep reaches the entry
     if (npdrop_hit) begin
       case (st)
         ST_RESERVED: begin
@@ -120,7 +121,7 @@ module mkb_tag_entry (
     end
 
     // Flush or time out the swept entry. The pass still fails an entry sent
-    // after the link came back, but quarantines it like a timeout.
+    // while the egress side was usable, but quarantines it like a timeout.
     if (visit_hit && visit_flush && sent_live) begin
       if (st == ST_PENDING) begin
         st = ST_FAILED_QUAR;

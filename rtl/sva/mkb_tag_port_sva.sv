@@ -16,6 +16,7 @@ module mkb_tag_port_sva #(
     input logic                    cpl_mode,
     input logic                    ingress_down,
     input logic                    egress_down,
+    input logic                    egress_usable,
     input logic [`MKB_STAMP_W-1:0] timeout_ticks,
     input logic [            31:0] quarantine_us,
     input logic [`MKB_STAMP_W-1:0] now_stamp,
@@ -268,7 +269,7 @@ module mkb_tag_port_sva #(
           queued[s_dep_tag[8*lane+:8]] <= 1'b0;
           sent[s_dep_tag[8*lane+:8]] <= 1'b1;
           touched[s_dep_tag[8*lane+:8]] <= 1'b0;
-          flushed[s_dep_tag[8*lane+:8]] <= 1'b0;
+          flushed[s_dep_tag[8*lane+:8]] <= !egress_usable;
           partial[s_dep_tag[8*lane+:8]] <= 1'b0;
           link_age[s_dep_tag[8*lane+:8]] <= '0;
         end

@@ -108,6 +108,8 @@ module tb_mkb_tag;
   logic                        cpl_mode = 1'b0;
   logic                        ingress_down = 1'b0;
   logic                        egress_down = 1'b0;
+  logic                        usable_held = 1'b0;
+  wire                         egress_usable = !egress_down && !usable_held;
   logic [    `MKB_STAMP_W-1:0] timeout_ticks = '1;
   logic [                31:0] quarantine_us = 32'd2;
   wire                         flush_busy;
@@ -154,6 +156,7 @@ module tb_mkb_tag;
       .cpl_mode(cpl_mode),
       .ingress_down(ingress_down),
       .egress_down(egress_down),
+      .egress_usable(egress_usable),
       .timeout_ticks(timeout_ticks),
       .quarantine_us(quarantine_us),
       .flush_busy(flush_busy),

@@ -1,4 +1,4 @@
-// Tracker quarantine replay
+// Tracker replays at eight tags
 
 `include "mkb_defs.vh"
 
@@ -27,6 +27,8 @@ module tb_mkb_tag_replay;
   logic                        cpl_mode = 1'b1;
   logic                        ingress_down = 1'b0;
   logic                        egress_down = 1'b0;
+  logic                        usable_held = 1'b0;
+  wire                         egress_usable = !egress_down && !usable_held;
   logic [    `MKB_STAMP_W-1:0] timeout_ticks = `MKB_STAMP_W'd2;
   logic [                31:0] quarantine_us = 32'd0;
   wire                         flush_busy;
@@ -77,6 +79,7 @@ module tb_mkb_tag_replay;
       .cpl_mode(cpl_mode),
       .ingress_down(ingress_down),
       .egress_down(egress_down),
+      .egress_usable(egress_usable),
       .timeout_ticks(timeout_ticks),
       .quarantine_us(quarantine_us),
       .flush_busy(flush_busy),
@@ -159,11 +162,12 @@ module tb_mkb_tag_replay;
     return at == 6 || (at >= 8 && at <= 11);
   endfunction
 
-  initial begin
-    egress_fcfg[`MKB_FC_BUS] = 8'h5a;
-    egress_fcfg[`MKB_FC_DEV] = 5'h0c;
-    egress_fcfg[`MKB_FC_BUS_VALID] = 1'b1;
+  // Replay of the quarantine counterexample
+  task automatic replay_quarantine();
     $display("tb_mkb_tag_replay: all-ones mode, QUARANTINE 0, timeout 2 ticks, %0d tags", TAGS);
+    cpl_mode = 1'b1;
+    timeout_ticks = `MKB_STAMP_W'd2;
+    quarantine_us = 32'd0;
 
     // Hold reset for the first cycle only
     @(negedge clk);
@@ -255,6 +259,172 @@ module tb_mkb_tag_replay;
     // The quarantine must end
     check(back_cycle > 0, $sformatf(
           "tag %0d not handed out again within %0d cycles", read_tag, LIMIT));
+  endtask
+
+  // Records of the directed cases
+  bit collect = 1'b0;
+  logic [`MKB_EM_W-1:0] records[$];
+
+  always @(posedge clk) begin
+    if (rst_n && collect && m_em_valid && m_em_ready) records.push_back(m_em_rec);
+  end
+
+  task automatic tick(int n = 1);
+    repeat (n) begin
+      @(negedge clk);
+      cycle++;
+    end
+  endtask
+
+  // Reset the tracker and start a case with every input idle
+  task automatic restart(string name);
+    $display("tb_mkb_tag_replay: %s", name);
+    s_alloc_valid = 1'b0;
+    s_dep_valid = 2'b00;
+    s_npdrop_valid = 1'b0;
+    s_free_valid = 1'b0;
+    s_cs_valid = 2'b00;
+    s_ce_valid = 2'b00;
+    ingress_down = 1'b0;
+    egress_down = 1'b0;
+    usable_held = 1'b0;
+    m_em_ready = 1'b1;
+    rst_n = 1'b0;
+    tick(2);
+    rst_n = 1'b1;
+    cycle = 0;
+    records.delete();
+    collect = 1'b1;
+    tick(2);
+  endtask
+
+  task automatic give_alloc(logic [`MKB_TA_W-1:0] rec, output int tag);
+    int waited = 0;
+    s_alloc_rec   = rec;
+    s_alloc_valid = 1'b1;
+    #1;
+    while (!s_alloc_ready && waited < 100) begin
+      tick();
+      #1;
+      waited++;
+    end
+    check(s_alloc_ready, "no tag offered within 100 cycles");
+    tag = int'(s_alloc_tag);
+    tick();
+    s_alloc_valid = 1'b0;
+  endtask
+
+  task automatic pulse_dep(int tag);
+    s_dep_valid = 2'b01;
+    s_dep_tag   = 16'(tag);
+    tick();
+    s_dep_valid = 2'b00;
+  endtask
+
+  task automatic pulse_free(int tag);
+    s_free_valid = 1'b1;
+    s_free_slot  = 8'(tag);
+    tick();
+    s_free_valid = 1'b0;
+  endtask
+
+  // One completion in half 0, with data for the whole 64-byte step or with an
+  // error status and none
+  task automatic send_cpl(int tag, logic [2:0] status);
+    logic [`MKB_HDR_W-1:0] h = '0;
+    h[`MKB_H_FMT] = status == `MKB_CPL_SC ? `MKB_FMT_3DW_D : `MKB_FMT_3DW;
+    h[`MKB_H_TYPE] = `MKB_TYPE_CPL;
+    h[`MKB_H_LEN] = status == `MKB_CPL_SC ? 10'd16 : 10'd0;
+    h[`MKB_H_CID] = 16'h0b00;
+    h[`MKB_H_CSTATUS] = status;
+    h[`MKB_H_BCNT] = 12'd64;
+    h[`MKB_H_CRID] = {egress_fcfg[`MKB_FC_BUS], egress_fcfg[`MKB_FC_DEV], 3'b000};
+    h[`MKB_H_CTAG] = 8'(tag);
+    s_cs_valid = 2'b01;
+    s_cs_hdr = {`MKB_HDR_W'(0), h};
+    s_ce_valid = 2'b01;
+    s_ce_ok = 2'b01;
+    tick();
+    s_cs_valid = 2'b00;
+    s_ce_valid = 2'b00;
+    s_ce_ok = 2'b00;
+  endtask
+
+  // Take the record of a tag out of the collected ones and check its kind
+  task automatic expect_record(string what, int tag, logic [1:0] kind);
+    int found = -1;
+    int waited = 0;
+    while (found < 0 && waited < 200) begin
+      foreach (records[k]) if (found < 0 && int'(records[k][`MKB_EM_SLOT]) == tag) found = k;
+      if (found < 0) begin
+        tick();
+        waited++;
+      end
+    end
+    check(found >= 0, $sformatf("%s: no record for tag %0d", what, tag));
+    if (found < 0) return;
+    check(records[found][`MKB_EM_KIND] == kind, $sformatf(
+          "%s: record of tag %0d has kind %0d, expected %0d", what, tag,
+          records[found][`MKB_EM_KIND], kind));
+    records.delete(found);
+  endtask
+
+  // A sub-request whose departure report reaches the tracker in the first
+  // cycle after a short egress link-down, while the side is not usable yet,
+  // left on the old link. The flush must free its tag at once, in either
+  // order of the pass and the abort walk, without an orphan or a quarantine.
+  task automatic case_departure_before_usable(bit mode, int phase);
+    int tag_0;
+    int tag_1;
+    int waited;
+    string mode_name = mode ? "all-ones" : "completer-abort";
+    restart($sformatf("departure before the side is usable, %s mode, phase %0d", mode_name,
+                      phase));
+    cpl_mode = mode;
+    timeout_ticks = '1;
+    quarantine_us = 32'd20;
+    tick(phase);
+    give_alloc(read_step(1, 0, 2, 0), tag_0);
+    give_alloc(read_step(1, 1, 2, tag_0), tag_1);
+    pulse_dep(tag_0);
+
+    // Take the link down for three cycles, then report the second step
+    egress_down = 1'b1;
+    usable_held = 1'b1;
+    tick(3);
+    egress_down = 1'b0;
+    pulse_dep(tag_1);
+
+    // Answer the read in the completion mode and free its slots
+    expect_record("first step", tag_0, mode ? `MKB_EMK_ONES : `MKB_EMK_FAIL);
+    pulse_free(tag_0);
+    if (mode) begin
+      expect_record("second step", tag_1, `MKB_EMK_ONES);
+      pulse_free(tag_1);
+    end
+
+    // The side becomes usable once the flush is over
+    waited = 0;
+    while (flush_busy && waited < 400) begin
+      tick();
+      waited++;
+    end
+    check(!flush_busy, "flush still busy 400 cycles after the answers");
+    usable_held = 1'b0;
+    tick(20);
+    check(busy_count == 9'd0 && quarantine_count == 9'd0, $sformatf(
+          "tags of the old link left busy %0d, quarantined %0d (tags %0d and %0d)", busy_count,
+          quarantine_count, tag_0, tag_1));
+    check(records.size() == 0, $sformatf("%0d records left over", records.size()));
+  endtask
+  initial begin
+    egress_fcfg[`MKB_FC_BUS] = 8'h5a;
+    egress_fcfg[`MKB_FC_DEV] = 5'h0c;
+    egress_fcfg[`MKB_FC_BUS_VALID] = 1'b1;
+    replay_quarantine();
+    for (int mode = 0; mode < 2; mode++) begin
+      for (int phase = 0; phase < TAGS; phase++) case_departure_before_usable(mode[0], phase);
+    end
     $display("tb_mkb_tag_replay: %0d passed, %0d failed", passed, failed);
     $finish;
   end

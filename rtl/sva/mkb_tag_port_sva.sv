@@ -95,7 +95,6 @@ module mkb_tag_port_sva #(
   logic [TAGS-1:0] partial;
   logic [TAGS-1:0] won_data;
   logic [TAGS-1:0] won_fail;
-  logic [TAGS-1:0] last_sub;
   logic [TAGS-1:0] has_next;
   logic [TAGS-1:0] zero;
   logic [TAGS-1:0] clear;
@@ -111,8 +110,9 @@ module mkb_tag_port_sva #(
   logic [7:0] link_epoch;
   logic [7:0] read_epoch[TAGS];
   logic [TAGS-1:0] read_old;
-  logic aborted_tail_valid;
-  logic [`MKB_TAG_W-1:0] aborted_tail;
+  logic [31:0] chain[TAGS];
+  logic [31:0] chain_count;
+  logic [TAGS-1:0] chain_aborted;
   int notag_open;
   logic notag_lossy;
 
@@ -123,6 +123,14 @@ module mkb_tag_port_sva #(
   // record, however long after the down event they are allocated.
   wire [7:0] alloc_epoch = prev_in ? read_epoch[prev_tag] : link_epoch;
   wire alloc_old_link = ingress_window || alloc_epoch != link_epoch || (prev_in && read_old[prev_tag]);
+
+  // Every read gets its own chain number at its first allocation, and each
+  // later tag takes the number of its predecessor. Tags handed to another
+  // read keep apart from an aborted chain even before its record is offered.
+  wire abort_offer = m_em_valid && !em_noslot && em_in && !cpl_mode && em_kind == `MKB_EMK_FAIL;
+  wire [31:0] alloc_chain = prev_in ? chain[prev_tag] : chain_count;
+  wire alloc_aborted = prev_in &&
+      (chain_aborted[prev_tag] || (abort_offer && chain[prev_tag] == chain[em_slot]));
 
   // Stream position of the completion in progress
   logic in_tlp;
@@ -205,13 +213,14 @@ module mkb_tag_port_sva #(
       partial <= '0;
       won_data <= '0;
       won_fail <= '0;
-      last_sub <= '0;
       has_next <= '0;
       zero <= '0;
       clear <= '0;
       data_given <= '0;
       ingress_recent <= '0;
-      aborted_tail_valid <= 1'b0;
+      chain_count <= 32'd1;
+      chain_aborted <= '0;
+      for (int t = 0; t < TAGS; t++) chain[t] <= '0;
       notag_open <= 0;
       notag_lossy <= 1'b0;
       in_tlp <= 1'b0;
@@ -234,14 +243,15 @@ module mkb_tag_port_sva #(
         owed[s_alloc_tag] <= 1'b1;
         read_epoch[s_alloc_tag] <= alloc_epoch;
         read_old[s_alloc_tag] <= alloc_old_link;
-        exempt[s_alloc_tag] <= alloc_old_link || (aborted_tail_valid &&
-            !s_alloc_rec[`MKB_TA_FIRST] && s_alloc_rec[`MKB_TA_PREV] == aborted_tail);
+        exempt[s_alloc_tag] <= alloc_old_link || alloc_aborted;
+        chain[s_alloc_tag] <= alloc_chain;
+        chain_aborted[s_alloc_tag] <= alloc_aborted;
+        if (!prev_in) chain_count <= chain_count + 1;
         touched[s_alloc_tag] <= 1'b0;
         flushed[s_alloc_tag] <= egress_down;
         partial[s_alloc_tag] <= 1'b0;
         won_data[s_alloc_tag] <= 1'b0;
         won_fail[s_alloc_tag] <= 1'b0;
-        last_sub[s_alloc_tag] <= s_alloc_rec[`MKB_TA_LAST];
         has_next[s_alloc_tag] <= 1'b0;
         zero[s_alloc_tag] <= s_alloc_rec[`MKB_TA_ZERO];
         clear[s_alloc_tag] <= s_alloc_rec[`MKB_TA_FIRST] || (prev_in && clear[prev_tag] &&
@@ -255,11 +265,6 @@ module mkb_tag_port_sva #(
         if (!s_alloc_rec[`MKB_TA_FIRST] && 32'(s_alloc_rec[`MKB_TA_PREV]) < TAGS) begin
           has_next[s_alloc_rec[`MKB_TA_PREV]] <= 1'b1;
           next_tag[s_alloc_rec[`MKB_TA_PREV]] <= s_alloc_tag;
-        end
-        if (aborted_tail_valid && !s_alloc_rec[`MKB_TA_FIRST] &&
-            s_alloc_rec[`MKB_TA_PREV] == aborted_tail) begin
-          aborted_tail <= s_alloc_tag;
-          aborted_tail_valid <= !s_alloc_rec[`MKB_TA_LAST];
         end
       end
 
@@ -303,29 +308,23 @@ module mkb_tag_port_sva #(
         owed[em_slot] <= 1'b0;
         slot_busy[em_slot] <= 1'b1;
         data_given[em_slot] <= em_kind == `MKB_EMK_DATA;
-        if (em_kind == `MKB_EMK_DATA && clear[em_slot] && has_next[em_slot]) begin
+        if (em_kind == `MKB_EMK_DATA && clear[em_slot] && has_next[em_slot] &&
+            chain[next_tag[em_slot]] == chain[em_slot]) begin
           clear[next_tag[em_slot]] <= 1'b1;
         end
       end
       if (s_free_valid && 32'(s_free_slot) < TAGS) slot_busy[s_free_slot] <= 1'b0;
 
       // Exempt the rest of a chain ended by a failure in completer-abort mode
-      // as soon as the record is offered, because the tracker may orphan it
-      // before the emitter takes the record
-      if (m_em_valid && !em_noslot && em_in && !cpl_mode && em_kind == `MKB_EMK_FAIL) begin
-        logic [`MKB_TAG_W-1:0] walk;
-        logic more;
-        walk = em_slot;
-        more = !last_sub[em_slot];
-        for (int n = 0; n < TAGS && more; n++) begin
-          if (has_next[walk]) begin
-            walk = next_tag[walk];
-            if (owed[walk]) exempt[walk] <= 1'b1;
-            more = !last_sub[walk];
-          end else begin
-            aborted_tail <= walk;
-            aborted_tail_valid <= 1'b1;
-            more = 1'b0;
+      // as soon as the record is offered, because the tracker may orphan or
+      // free it before the emitter takes the record. The chain number leaves
+      // out a tag that was freed by the abort and handed to a new read while
+      // the record waited, and tags of the chain still to be allocated.
+      if (abort_offer) begin
+        for (int t = 0; t < TAGS; t++) begin
+          if (chain[t] == chain[em_slot] && !(tag_fire && alloc_in && 32'(s_alloc_tag) == t)) begin
+            if (t != 32'(em_slot) && owed[t]) exempt[t] <= 1'b1;
+            chain_aborted[t] <= 1'b1;
           end
         end
       end

@@ -417,6 +417,66 @@ module tb_mkb_tag_replay;
           quarantine_count, tag_0, tag_1));
     check(records.size() == 0, $sformatf("%0d records left over", records.size()));
   endtask
+
+  // A read aborted by a completer abort in completer-abort mode while the
+  // record queue is stalled. The abort frees a completed later step, whose
+  // tag goes to a new read before the abort record is offered. The step after
+  // it is an orphan that times out, and it owes no record.
+  task automatic case_abort_reuse();
+    int fillers[4];
+    int steps[4];
+    int fresh;
+    restart("abort record stalled while a freed step goes to a new read");
+    cpl_mode = 1'b0;
+    timeout_ticks = `MKB_STAMP_W'd30;
+    quarantine_us = 32'd0;
+
+    // Hold four tags with answered reads whose slots stay busy
+    for (int k = 0; k < 4; k++) begin
+      give_alloc(read_step(10 + k, 0, 1, 0), fillers[k]);
+      pulse_dep(fillers[k]);
+      send_cpl(fillers[k], `MKB_CPL_SC);
+      expect_record("filler", fillers[k], `MKB_EMK_DATA);
+    end
+
+    // Send a read of four steps over the last four tags
+    for (int k = 0; k < 4; k++) begin
+      give_alloc(read_step(20, k, 4, k == 0 ? 0 : steps[k-1]), steps[k]);
+    end
+    for (int k = 0; k < 4; k++) pulse_dep(steps[k]);
+
+    // Complete steps 2 and 0, abort step 1, with the records stalled
+    m_em_ready = 1'b0;
+    send_cpl(steps[2], `MKB_CPL_SC);
+    send_cpl(steps[0], `MKB_CPL_SC);
+    send_cpl(steps[1], `MKB_CPL_CA);
+    tick(12);
+    check(m_em_valid && int'(m_em_rec[`MKB_EM_SLOT]) == steps[0],
+          "record of the first step offered while the queue is stalled");
+
+    // The freed third step is the only idle tag
+    give_alloc(read_step(30, 0, 1, 0), fresh);
+    check(fresh == steps[2], $sformatf("new read got tag %0d, not the freed step %0d", fresh,
+                                       steps[2]));
+    tick(4);
+    m_em_ready = 1'b1;
+    expect_record("first step", steps[0], `MKB_EMK_DATA);
+    expect_record("aborted step", steps[1], `MKB_EMK_FAIL);
+    pulse_dep(fresh);
+    send_cpl(fresh, `MKB_CPL_SC);
+    expect_record("new read", fresh, `MKB_EMK_DATA);
+    pulse_free(fresh);
+
+    // Let the orphaned last step time out and leave its quarantine
+    tick(300);
+    check(records.size() == 0, $sformatf("%0d records left over", records.size()));
+    pulse_free(steps[0]);
+    pulse_free(steps[1]);
+    for (int k = 0; k < 4; k++) pulse_free(fillers[k]);
+    tick(20);
+    check(busy_count == 9'd0 && quarantine_count == 9'd0, $sformatf(
+          "busy %0d, quarantined %0d at the end", busy_count, quarantine_count));
+  endtask
   initial begin
     egress_fcfg[`MKB_FC_BUS] = 8'h5a;
     egress_fcfg[`MKB_FC_DEV] = 5'h0c;
@@ -425,6 +485,7 @@ module tb_mkb_tag_replay;
     for (int mode = 0; mode < 2; mode++) begin
       for (int phase = 0; phase < TAGS; phase++) case_departure_before_usable(mode[0], phase);
     end
+    case_abort_reuse();
     $display("tb_mkb_tag_replay: %0d passed, %0d failed", passed, failed);
     $finish;
   end

@@ -352,13 +352,17 @@ or run that covers it. A finding whose test does not exist yet says so.
        200 cycles later, and a late completion of the old read on the new
        link would be taken as data of the new one.
      - high
-     - The tracker marks a tag whose sub-request leaves while the egress
-       link is up. The flush pass still fails its read but quarantines the
-       tag as after a timeout, and a departure after the pass failed a
-       reserved tag keeps the quarantine too.
+     - No sub-request leaves toward the peer before it is usable again,
+       which is after the flush pass, and a departure reported before then
+       frees its tag at once as one of the old link. The tracker marks a tag
+       whose sub-request leaves while the egress side is usable, and a pass
+       that still meets it fails its read but quarantines the tag as after
+       a timeout.
      - Unit test of mkb_tag (``tag_departure_after_rearm``, departures from
        40 cycles before to 40 cycles after the visit, and the port checker
-       ``a_alloc_link`` in the random storm).
+       ``a_alloc_link`` in the random storm), the mkb_tag replay testbench
+       (departures reported before the side is usable) and the mkb_order
+       testbench (reads toward a side that is not usable).
    * - R27
      - One bit flips in the tracker's RAM context of a pending read, in the
        byte count or the requester ID. The next completion is checked

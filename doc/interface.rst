@@ -299,12 +299,14 @@ counted, and queued reads toward it are cancelled. A peer that reboots and
 brings its link up therefore receives nothing until its host has enumerated
 the function and set Bus Master Enable.
 
-No request of the bridge (forwarded write, read sub-request or MSI-X write)
-is selected for ``m_tx_y`` while Y is not usable. A read sub-request that
-reaches the head of its queue in that time is discarded, its read is answered
-on side X in the completion mode and its tag is freed without quarantine.
-An MSI-X write of function Y that has not been queued yet waits until Y is
-usable again, and one already queued is discarded.
+While Y is not usable, the egress queues of side Y select no request of the
+bridge (forwarded write, read sub-request or MSI-X write). A read sub-request
+that reaches the head of its queue in that time is discarded, its read is
+answered on side X in the completion mode and its tag is freed without
+quarantine. An MSI-X write of function Y that has not been queued yet waits
+until Y is usable again, and one already queued is discarded. Note that a
+request selected just before Y stops being usable without going down (its
+host clears Bus Master Enable, for example) can still leave on ``m_tx_y``.
 
 Containment sequence
 ~~~~~~~~~~~~~~~~~~~~

@@ -1020,8 +1020,8 @@ module mkb_tag_harness #(
       assert property (@(posedge clk) !rst_n || !(tracker_flushed && is_post(st)) || !live);
       inv_flushed_state :
       assert property (@(posedge clk)
-          !rst_n || !tracker_flushed || !(st == 4'd2 || st == 4'd5 || st == 4'd7 || st == 4'd9 ||
-                                          st == 4'd10 || st == 4'd13));
+          !rst_n || !tracker_flushed || !(st == 4'd1 || st == 4'd2 || st == 4'd5 || st == 4'd7 ||
+                                          st == 4'd9 || st == 4'd10 || st == 4'd13));
       inv_sent_live :
       assert property (@(posedge clk) !rst_n || !(is_post(st) && live) || u_tag.live_reg[tag]);
       inv_dep_usable :

@@ -327,6 +327,15 @@ completion mode. A peer that reboots and brings its link up therefore
 receives nothing until its host has enumerated the function and set Bus
 Master Enable.
 
+While Y is not usable, the egress queues of side Y select no request of the
+bridge (forwarded write, read sub-request or MSI-X write). A read sub-request
+that reaches the head of its queue in that time is discarded, its read is
+answered on side X in the completion mode and its tag is freed without
+quarantine. An MSI-X write of function Y that has not been queued yet waits
+until Y is usable again, and one already queued is discarded. Note that a
+request selected just before Y stops being usable without going down (its
+host clears Bus Master Enable, for example) can still leave on ``m_tx_y``.
+
 Containment sequence
 ~~~~~~~~~~~~~~~~~~~~
 
@@ -342,7 +351,9 @@ and B exchanged.
 #. Every pending read of direction A2B is failed. The requests are answered on
    side A in the selected mode, and each tag is freed without quarantine as
    soon as its answer is queued and its queued sub-request, if any, has been
-   discarded, because no completion can follow a link reset.
+   discarded, because no completion can follow a link reset. A sub-request
+   whose departure reaches the tracker before B is usable again left on the
+   old link and is freed in the same way.
 #. The transmit side B discards its queues. Discarded posted writes are
    counted, and their buffer space and side A credits return. A TLP left
    open on the wire is abandoned without a closing beat, because B's data
@@ -1262,12 +1273,10 @@ You see the tracker at the ports through these rules:
   it is freed, whatever failed it. Only the link-down flush frees such tags at
   once, and it also frees orphans and quarantined tags of that direction at
   once. A ``QUARANTINE`` of 0 is treated as 1 us.
-- The flush frees at once only the tags sent on the link that went down. A
-  sub-request that leaves after the egress side is up again, while the flush
-  pass is still running, may be answered on the new link. The pass still
-  fails its read, but its tag is quarantined as after a timeout. A departure
-  counts as sent on the new link unless the egress side was down both in the
-  cycle of the departure report and in the next.
+- The flush frees at once the tags of sub-requests sent on the link that went
+  down. Because the egress side becomes usable only after the flush, and no
+  sub-request leaves before that, every departure reported before the egress
+  side is usable again is taken as one of the old link.
 - A read that fails by timeout counts one ``CPL_TIMEOUT``, however many of its
   sub-requests time out.
 - A completion for an orphan is checked and counted normally, its data is
@@ -1298,7 +1307,8 @@ You see the tracker at the ports through these rules:
 - When a read is aborted, its later reserved tags are cancelled, pending ones
   become orphans, and complete ones are freed with their data discarded.
 - A sub-request that the egress queue drops before it left, because its
-  header failed parity, fails its tag even when the tag was not cancelled.
+  header failed parity or the egress side is not usable, fails its tag even
+  when the tag was not cancelled.
   The read is answered as for a flush in the selected mode, and the tag is
   freed without quarantine, because nothing went on the link.
 - A read answered without tags gets, in completer-abort mode, one Cpl with

@@ -30,6 +30,13 @@ flow() {
     WORK_HOME="$out/$1" FLOW_VARIANT=base NUM_CORES="$cores" "${@:2}"
 }
 
+# Print the first group of the one report line that matches a pattern
+number='-?[0-9]+\.[0-9]{3}'
+read_value() {
+  [[ $(grep -c -E "^$2" "$1") -eq 1 ]] || return 1
+  grep -E "^$2" "$1" | sed -n -E "s/^$2$/\1/p"
+}
+
 status=0
 results=()
 for unit in "${units[@]}"; do
@@ -66,9 +73,11 @@ for unit in "${units[@]}"; do
     results+=("$unit: FAILED (timing)"); status=1; continue
   fi
 
-  # Check every report section and read the results
+  # Check every report section
+  sections=("constraint check" "cells" "setup paths" "port paths" "setup summary")
+  [[ $unit == mkb_top ]] && sections+=("boundary paths")
   missing=""
-  for section in "constraint check" "cells" "setup paths" "setup summary"; do
+  for section in "${sections[@]}"; do
     grep -q "^== $section\$" "$dir/timing.rpt" || missing+=" '$section'"
   done
   if grep -q -E "^(Error|\[ERROR)" "$dir/timing.rpt"; then
@@ -82,21 +91,40 @@ for unit in "${units[@]}"; do
     sed -n '/^== constraint check$/,/^== cells$/p' "$dir/timing.rpt" | head -20
     missing+=" (constraint gaps)"
   fi
-  cells=$(sed -n 's/^cells \([0-9]\+\)$/\1/p' "$dir/timing.rpt")
-  wns=$(sed -n 's/^worst slack max \(-\?[0-9.]\+\)$/\1/p' "$dir/timing.rpt")
-  tns=$(sed -n 's/^tns max \(-\?[0-9.]\+\)$/\1/p' "$dir/timing.rpt")
-  violations=$(sed -n 's/^violating endpoints \([0-9]\+\)$/\1/p' "$dir/timing.rpt")
+
+  # Read the results, each from exactly one line of the expected form
+  cells=$(read_value "$dir/timing.rpt" 'cells ([0-9]+)')
+  wns=$(read_value "$dir/timing.rpt" "worst slack max ($number)")
+  tns=$(read_value "$dir/timing.rpt" "tns max ($number)")
+  violations=$(read_value "$dir/timing.rpt" 'violating endpoints ([0-9]+)')
   [[ -n $cells && -n $wns && -n $tns && -n $violations ]] || missing+=" (summary values)"
+  ports=""
+  for kind in input output through; do
+    used=$(read_value "$dir/timing.rpt" "$kind used ($number) slack $number from .*")
+    if [[ -z $used ]]; then
+      grep -q -x "$kind none" "$dir/timing.rpt" || { missing+=" ($kind port path)"; continue; }
+      used=none
+    fi
+    ports+=", $kind $used"
+  done
+  boundary=""
+  if [[ $unit == mkb_top ]]; then
+    boundary=$(read_value "$dir/timing.rpt" "boundary worst slack ($number)")
+    [[ -n $boundary ]] || missing+=" (boundary slack)"
+  fi
   if [[ -n $missing ]]; then
     echo "synth: $unit: report incomplete:$missing"
     results+=("$unit: FAILED (report incomplete)"); status=1; continue
   fi
 
+  # Fail on any sign of a violation, so that a slack just below zero is not passed as -0.000
   line="$unit: $cells cells, worst setup slack $wns ps, TNS $tns ps, $violations failing endpoints"
-  if awk -v slack="$wns" 'BEGIN { exit !(slack < 0) }'; then
+  [[ -n $boundary ]] && line+=", boundary worst slack $boundary ps"
+  if [[ $wns == -* || $tns == -* || $violations -ne 0 || $boundary == -* ]]; then
     line+=" (NEGATIVE SLACK)"; status=1
   fi
   echo "synth: $line"
+  echo "synth: $unit: port paths (ps of budget used)${ports#,}"
   results+=("$line")
 done
 

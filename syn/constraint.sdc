@@ -5,21 +5,81 @@ set clk_period 2500
 create_clock -name clk -period $clk_period [get_ports clk]
 
 # Port budgets
-# Neighbouring units launch and capture on this clock, so a port may spend a fifth of
-# the cycle outside the unit. Minimum values bound hold at the same edge.
-# The minimum input delay counts the launching register's own clock tree insertion
-# delay (about 110 ps in a unit layout) and its clock-to-output delay, because after
-# clock tree synthesis every register of this unit captures that much after the edge.
-set input_delay_max  500
+# Every unit and part is timed with the same shares of the period, so that a path from a
+# register of one unit to a register of the next fits the clock. A connection may pass
+# combinationally through one other unit on its way, so the period is shared as
+#   output budget + wire + through budget + wire + input budget = 2500 ps
+# for a forward port (data, valid and status, launched from a register) and for a
+# handshake port (ready and pop, which most units compute from their own state).
+set wire_budget           100
+set through_budget        250
+set forward_output_budget 400
+set forward_input_budget  [expr {$clk_period - $forward_output_budget - 2 * $wire_budget - $through_budget}]
+set handshake_output_budget 1000
+set handshake_input_budget  [expr {$clk_period - $handshake_output_budget - 2 * $wire_budget - $through_budget}]
+
+# Minimum delays bound hold at the same edge. The minimum input delay counts the launching
+# register's own clock tree insertion delay (about 110 ps in a unit layout) and its clock-to-
+# output delay, because after clock tree synthesis every register of this unit captures that
+# much after the edge.
 set input_delay_min  150
-set output_delay_max 500
 set output_delay_min 0
 
-set data_inputs [all_inputs -no_clocks]
-set_input_delay -max $input_delay_max -clock clk $data_inputs
-set_input_delay -min $input_delay_min -clock clk $data_inputs
-set_output_delay -max $output_delay_max -clock clk [all_outputs]
-set_output_delay -min $output_delay_min -clock clk [all_outputs]
+set data_inputs       [all_inputs -no_clocks]
+set handshake_inputs  [get_ports -quiet {*_ready *_pop} -filter "direction == input"]
+set forward_inputs    {}
+foreach port $data_inputs {
+  if {[lsearch -exact $handshake_inputs $port] < 0} {
+    lappend forward_inputs $port
+  }
+}
+set handshake_outputs [get_ports -quiet {*_ready *_pop} -filter "direction == output"]
+set forward_outputs   {}
+foreach port [all_outputs] {
+  if {[lsearch -exact $handshake_outputs $port] < 0} {
+    lappend forward_outputs $port
+  }
+}
+
+# Apply the budgets as port delays
+# The layout constraint files call this again with a clock tree sink of their own unit as
+# the reference and a smaller minimum input delay.
+proc set_port_budgets {input_min {reference_pin {}}} {
+  global clk_period input_delay_min output_delay_min through_budget
+  global forward_inputs handshake_inputs forward_outputs handshake_outputs
+  global forward_input_budget handshake_input_budget forward_output_budget handshake_output_budget
+  set reference {}
+  if {$reference_pin ne {}} {
+    set reference [list -reference_pin $reference_pin]
+  }
+  foreach {ports budget} [list $forward_inputs $forward_input_budget $handshake_inputs $handshake_input_budget] {
+    if {[llength $ports] == 0} {
+      continue
+    }
+    set_input_delay -max [expr {$clk_period - $budget}] -clock clk {*}$reference $ports
+    set_input_delay -min $input_min -clock clk {*}$reference $ports
+  }
+  foreach {ports budget} [list $forward_outputs $forward_output_budget $handshake_outputs $handshake_output_budget] {
+    if {[llength $ports] == 0} {
+      continue
+    }
+    set_output_delay -max [expr {$clk_period - $budget}] -clock clk {*}$reference $ports
+    set_output_delay -min $output_delay_min -clock clk {*}$reference $ports
+  }
+
+  # Hold every path from an input straight to an output to the through budget. The port
+  # delays of both ends count in a path delay constraint, so they are added to it.
+  foreach {inputs input_budget} [list $forward_inputs $forward_input_budget $handshake_inputs $handshake_input_budget] {
+    foreach {outputs output_budget} [list $forward_outputs $forward_output_budget $handshake_outputs $handshake_output_budget] {
+      if {[llength $inputs] == 0 || [llength $outputs] == 0} {
+        continue
+      }
+      set limit [expr {2 * $clk_period - $input_budget - $output_budget + $through_budget}]
+      set_max_delay $limit -from $inputs -to $outputs
+    }
+  }
+}
+set_port_budgets $input_delay_min
 
 # Port drive and load
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs

@@ -11,7 +11,4 @@ source [file join $::env(MKB_SYN_DIR) constraint.sdc]
 set reference_pin [get_pins {u_records.g_rf64.g_tile[0].u_macro/wclk}]
 set input_delay_min_tree 40
 
-set_input_delay -max $input_delay_max -clock clk -reference_pin $reference_pin $data_inputs
-set_input_delay -min $input_delay_min_tree -clock clk -reference_pin $reference_pin $data_inputs
-set_output_delay -max $output_delay_max -clock clk -reference_pin $reference_pin [all_outputs]
-set_output_delay -min $output_delay_min -clock clk -reference_pin $reference_pin [all_outputs]
+set_port_budgets $input_delay_min_tree $reference_pin

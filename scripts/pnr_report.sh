@@ -32,6 +32,11 @@ for corner in WC BC; do
     [[ -n $number ]] || { fail "no '$key' at $corner"; continue; }
     value["$corner $key"]=$number
   done
+  for kind in setup hold; do
+    count=$(sed -n "s/^$kind violating endpoints \([0-9]\+\)$/\1/p" "$report")
+    [[ -n $count ]] || { fail "no '$kind violating endpoints' at $corner"; continue; }
+    value["$corner $kind violations"]=$count
+  done
   if [[ $corner == WC ]]; then
     value[cells]=$(sed -n 's/^cells \([0-9]\+\)$/\1/p' "$report")
     value[area]=$(sed -n 's/^Design area \([0-9.]\+\) um^2 .*/\1/p' "$report")
@@ -48,11 +53,16 @@ drc=$(grep -E "DRT-0199" "$logs/5_2_route.log" | tail -1 | sed -n 's/.*Number of
 echo "pnr: $unit: ${value[cells]} cells, ${value[area]} um^2, ${value[utilization]} % utilization, $drc DRC violations"
 verdict=ok
 for corner in WC BC; do
-  echo "pnr: $unit: $corner setup WNS ${value[$corner setup worst slack]} ps, TNS ${value[$corner setup tns]} ps;" \
-    "hold WNS ${value[$corner hold worst slack]} ps, TNS ${value[$corner hold tns]} ps"
+  echo "pnr: $unit: $corner setup WNS ${value[$corner setup worst slack]} ps, TNS ${value[$corner setup tns]} ps," \
+    "${value[$corner setup violations]} failing endpoints; hold WNS ${value[$corner hold worst slack]} ps," \
+    "TNS ${value[$corner hold tns]} ps, ${value[$corner hold violations]} failing endpoints"
+
+  # Judge the sign as printed, so that a slack that rounds to -0.000 still fails
   for kind in setup hold; do
-    awk -v slack="${value[$corner $kind worst slack]}" -v total="${value[$corner $kind tns]}" \
-      'BEGIN { exit !(slack < 0 || total < 0) }' && verdict="negative slack"
+    if [[ ${value[$corner $kind worst slack]} == -* || ${value[$corner $kind tns]} == -* ||
+          ${value[$corner $kind violations]} -ne 0 ]]; then
+      verdict="negative slack"
+    fi
   done
 done
 [[ $drc -eq 0 ]] || verdict="DRC violations"

@@ -79,9 +79,9 @@ report_port_path input -from [all_inputs -no_clocks] -to $capture_pins
 report_port_path output -from $launch_cells -to [all_outputs]
 report_port_path through -from [all_inputs -no_clocks] -to [all_outputs]
 
-# Time the paths that cross a unit boundary
-# A path through a pin of a top-level instance leaves or enters that unit, so only a
-# netlist that keeps its units apart has any.
+# Time the paths from a register of one unit to a register of another
+# Such a path passes a pin of a top-level instance, so only a netlist that keeps its
+# units apart has any. Paths from and to the ports of the design are left to the summary.
 set boundary_pins {}
 foreach cell [get_cells -quiet *] {
   if {[get_property $cell is_hierarchical]} {
@@ -90,9 +90,10 @@ foreach cell [get_cells -quiet *] {
 }
 if {[llength $boundary_pins] > 0} {
   puts "== boundary paths"
-  report_checks -path_delay max -through $boundary_pins -group_path_count 10 \
-    -endpoint_path_count 1 -fields {fanout cap slew} -digits 3
-  set ends [find_timing_paths -path_delay max -through $boundary_pins -group_path_count 1]
+  set crossing [list -from $launch_cells -through $boundary_pins -to $capture_pins]
+  report_checks -path_delay max {*}$crossing -group_path_count 10 -endpoint_path_count 1 \
+    -fields {fanout cap slew} -digits 3
+  set ends [find_timing_paths -path_delay max {*}$crossing -group_path_count 1]
   if {[llength $ends] > 0} {
     puts [format "boundary worst slack %.3f" [get_property [lindex $ends 0] slack]]
   } else {

@@ -5,6 +5,7 @@ import random
 
 import cocotb
 from cocotb.queue import Queue
+from cocotb.triggers import Event
 from cocotbext.pcie.core import RootComplex
 from cocotbext.pcie.core.port import SimPort
 from cocotbext.pcie.core.tlp import Tlp, TlpType
@@ -71,6 +72,7 @@ class Side:
         self.on_link_up = None
         self.down_egress = []
         self.init_values = None
+        self.init_cycle = None
         self.init_valid = False
         self.returned = [0] * 4
         self.ret_trace = []
@@ -239,7 +241,50 @@ class Side:
             await env.next_cycle()
         else:
             env.fail("%s: m_rxfc_init_valid stayed low for %d cycles" % (self.name, max_cycles))
-        self.init_values = list(self.last_init)
+        self.complete_init(self.last_init)
+        await env.next_cycle()
+
+    async def link_up_after(self, sample_after, hold, max_cycles=2000):
+        """Take the advertisement sample_after cycles after init_valid rises, and raise link_up hold cycles later.
+
+        Both counts are taken at the ports, so hold 0 samples in the last cycle before link_up_x is high. The first
+        cycle with link_up_x low is skipped, because init_valid may fall only in the cycle after a down.
+        """
+        env = self.env
+        plan = {"down": 0, "rise": None, "done": Event()}
+
+        def step(cycle):
+            if self.link_driven:
+                plan["down"] = 0
+                return
+            plan["down"] += 1
+            valid = int(self.init_valid_sig.value)
+            if plan["rise"] is None:
+                if valid and plan["down"] > 1:
+                    plan["rise"] = cycle
+                else:
+                    return
+            if cycle == plan["rise"] + sample_after:
+                if not valid:
+                    env.fail("%s: m_rxfc_init_valid low in cycle %d, %d cycles after it rose, when the partner "
+                             "samples" % (self.name, cycle, sample_after))
+                plan["values"] = self.sample_init()
+                self.init_cycle = cycle
+            if cycle == plan["rise"] + sample_after + hold:
+                env.hooks.remove(step)
+                self.complete_init(plan["values"])
+                plan["done"].set()
+        env.hooks.append(step)
+        for _ in range(max_cycles + sample_after + hold):
+            if plan["done"].is_set():
+                break
+            await env.next_cycle()
+        else:
+            env.fail("%s: no flow-control initialization within %d cycles" % (self.name, max_cycles))
+        await env.next_cycle()
+
+    def complete_init(self, values):
+        self.init_values = list(values)
         self.rx.reset_credits(self.init_values)
         self.tx.link_up(self.tx_fc_init, self.tx_fc_inf)
         self.returned = [0] * 4
@@ -257,7 +302,37 @@ class Side:
             self._make_rc()
         if self.on_link_up is not None:
             self.on_link_up()
-        await env.next_cycle()
+
+    def watch_advertisement(self):
+        """Record every change of m_rxfc_init_* and every fall of init_valid while link_up_x is low, from the first
+        cycle init_valid is high after the first cycle of the down; return the list of (cycle, text) faults.
+
+        A hot_reset_x pulse starts a new down.
+        """
+        faults = []
+        state = {"down": 0, "values": None}
+
+        def watch(cycle):
+            if self.link_driven or int(self.hot_reset_sig.value):
+                state["down"] = 0
+                state["values"] = None
+                return
+            state["down"] += 1
+            valid = int(self.init_valid_sig.value)
+            values = self.sample_init()
+            held = state["values"]
+            if held is None:
+                if valid and state["down"] > 1:
+                    state["values"] = values
+                return
+            if not valid:
+                faults.append((cycle, "init_valid fell with the advertisement at %s" % held[:4]))
+                state["values"] = None
+            elif values != held:
+                faults.append((cycle, "advertisement moved from %s to %s" % (held[:4], values[:4])))
+                state["values"] = values
+        self.env.hooks.append(watch)
+        return faults
 
     def link_down(self):
         """Drop link_up from the next cycle; the TLP in mid-reception and the queued stimulus are lost with it.

@@ -1115,6 +1115,9 @@ class BridgeModel:
         reason = self.malformed(index, raw)
         if reason:
             self.event(index, EVT_RX_MALFORMED, header)
+            if reason == "prefix":
+                # Which DWs of a prefixed TLP the logs hold is not specified
+                self.log_open[index] = True
             if reason == "size":
                 # A wrong size shows only at the end, so the write may already have cut through.
                 return ("nullified", self.peek_cut_through(index, raw, check_size=False))

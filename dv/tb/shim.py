@@ -514,6 +514,20 @@ class Side:
         return out
 
 
+class PrefixedTlp(RawTlp):
+    """A TLP led by TLP prefix DWs. Its credit class and data credits are those of the header after the prefixes."""
+
+    def __init__(self, prefixes, header):
+        super().__init__(list(prefixes) + header.dws, origin=header.origin, note=header.note)
+        self.header = header
+
+    def fc_class(self):
+        return self.header.fc_class()
+
+    def data_credits(self):
+        return self.header.data_credits()
+
+
 def cut_completion(raw, rcb):
     """Cut a successful completion with data at every RCB boundary, as a completer may."""
     fields = parse(raw.dws)

@@ -169,7 +169,7 @@ async def pulse_trial(env, offset, tag):
     env.log.info("read's beat in cycle %d, hot_reset_b in cycle %d, init_valid from the next cycle: %s",
                  read.done_cycle, pulse, "".join(str(bit) for bit in trace[1:16]))
 
-    # From the second cycle after the pulse init_valid may rise once and must not fall
+    # Check that init_valid rises at most once from the second cycle after the pulse
     after = trace[2:]
     env.check(1 in after, "m_rxfc_b_init_valid stayed low for %d cycles after the hot reset" % len(after))
     first_high = after.index(1)

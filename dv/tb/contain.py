@@ -202,3 +202,77 @@ async def take_down(env, index, hot):
         env.log.info("link-down of side %s at cycle %d", side.name, down)
     side.link_down()
     return down
+
+
+class UsableMonitor:
+    """Fails the test on a request TLP that leaves on a side the model holds not usable.
+
+    The transmit ports are read directly, because the shim ignores the beats of a side that it counts as down.
+    """
+
+    # A Command or PowerState write takes effect some cycles after its last beat, and a request already past the
+    # gate by then still leaves, so a request is judged only from this many cycles after such a write.
+    CONFIG_GRACE_CYCLES = 64
+
+    def __init__(self, env):
+        self.env = env
+        self.usable = [False, False]
+        self.judged_from = [0, 0]
+        self.hot_reset_seen = [False, False]
+        self.requests = [[], []]
+        env.hooks.append(self.tick)
+
+    def stop(self):
+        if self.tick in self.env.hooks:
+            self.env.hooks.remove(self.tick)
+
+    def tick(self, cycle):
+        env = self.env
+        if env.in_reset:
+            return
+        for index, side in enumerate((env.a, env.b)):
+            self.follow(index, side, cycle)
+            for dws in self.starts(side):
+                typ = (dws[0] >> 24) & 0x1F
+                if typ in (T.TYPE_CPL, T.TYPE_CPL + 1) or typ & 0x18 == 0x10:
+                    continue
+                self.requests[index].append((cycle, dws))
+                if not self.usable[index] and cycle >= self.judged_from[index]:
+                    env.fail("%s: request %s left in cycle %d while side %s is not usable (judged from cycle %d)"
+                             % (side.name, " ".join("%08x" % dw for dw in dws), cycle, side.name,
+                                self.judged_from[index]))
+            self.hot_reset_seen[index] = bool(int(side.hot_reset_sig.value))
+
+    def follow(self, index, side, cycle):
+        """Track the model's usable state and the first cycle in which a request toward the side is an error."""
+        usable = self.env.model.usable(index)
+        if usable:
+            self.usable[index] = True
+            return
+
+        # Judge from the next cycle after a down event, and after the grace after a configuration change
+        if side.down_noted:
+            start = cycle if self.hot_reset_seen[index] else cycle + 1
+        else:
+            start = cycle + self.CONFIG_GRACE_CYCLES
+        if self.usable[index]:
+            self.judged_from[index] = start
+        else:
+            self.judged_from[index] = min(self.judged_from[index], start)
+        self.usable[index] = False
+
+    @staticmethod
+    def starts(side):
+        """First three DWs of every TLP that starts in this cycle's accepted transmit beat."""
+        signals = side.tx_sig
+        if not int(signals["valid"].value) or not int(signals["ready"].value):
+            return []
+        sop = signals["sop"].value.to_unsigned()
+        if not sop:
+            return []
+        data = signals["data"].value.to_unsigned()
+        found = []
+        for half in range(2):
+            if sop >> half & 1:
+                found.append([(data >> (512 * half + 32 * k)) & 0xFFFFFFFF for k in range(3)])
+        return found

@@ -322,6 +322,7 @@ class Function:
             state = merged & 3
             if state in (0, 3):
                 self.power_state = state
+                self.service_pending()
         elif offset == CAP_MSIX:
             self.msix_control = (merged >> 16) & 0xC000
             self.service_pending()
@@ -445,7 +446,7 @@ class Function:
 
     def may_send(self, vector):
         return (self.msix_enabled() and not self.msix_control & 0x4000 and not self.msix_table[vector][3] & 1
-                and bool(self.command & 4))
+                and bool(self.command & 4) and self.power_state == 0)
 
     def raise_vector(self, vector, cause, fence=None, certain=True):
         """Send the vector's write, set its pending bit, or drop it while MSI-X is disabled."""
@@ -588,7 +589,7 @@ class BridgeModel:
 
     def usable(self, index):
         function = self.function[index]
-        return self.link_up(index) and bool(function.command & 4) and function.bus_valid
+        return self.link_up(index) and bool(function.command & 4) and function.bus_valid and function.power_state == 0
 
     def watch_sides(self, cycle):
         """Raise the peer-link vector when a side's link comes up and when it becomes usable."""

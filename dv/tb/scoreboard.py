@@ -30,6 +30,8 @@ class Scoreboard:
         # Sub-requests predicted toward each side, and the tags outstanding there
         self.requests = [[], []]
         self.tags = [{}, {}]
+        # Reads toward each side answered without tags on arrival, which the peer may still take at the queue head
+        self.unlaunched = [[], []]
         self.read_latency = []
         self.cpl_bytes = [0, 0]
         self.cpl_first = [None, None]
@@ -68,6 +70,10 @@ class Scoreboard:
                 self.posted[1 - index].append(piece)
         elif kind == "read":
             self.requests[1 - index].extend(outcome[1].subs)
+        elif kind == "read_no_tags":
+            read = outcome[1]
+            read.answer = [item for item in self.local[index] if getattr(item, "source", None) is raw]
+            self.unlaunched[1 - index].append(read)
         elif kind in ("local", "pme_to_ack"):
             item = outcome[1]
             item.source = raw
@@ -414,6 +420,8 @@ class Scoreboard:
                 queue.remove(sub)
             if stale:
                 env.cover["cancelled sub-request passed at the head"] += 1
+        if match is None and self.launch_late(index, raw):
+            match = next((sub for sub in queue if sub.dws == seen), None)
         if match is None:
             fields = T.parse(raw.dws)
             near = [sub for sub in queue if sub.addr == fields["address"]]
@@ -448,6 +456,43 @@ class Scoreboard:
         env.cover["sub-requests outstanding on %s: %s" % (name, "over 128" if len(self.tags[index]) > 128
                                                           else "up to 128")] += 1
         env.model.reads.departed(match, tag, raw)
+
+    def launch_late(self, index, raw):
+        """Forward a read that was answered without tags on arrival, because the peer took it after all.
+
+        The bridge decides at the head of the read queue, so a read that arrived while its peer was not usable is
+        forwarded if the peer is usable by then. Its sub-requests are cut with the egress function as it is now,
+        and its answer without tags is withdrawn. A read whose answer has started to leave stays answered, and so
+        does every read that arrived before the one forwarded, because the queue is served in order.
+        """
+        model = self.env.model
+        if not model.usable(index):
+            return False
+        address = T.parse(raw.dws)["address"]
+        waiting = self.unlaunched[index]
+        for position, read in enumerate(waiting):
+            ingress = model.function[read.index]
+            hit = ingress.decode(read.fields["address"])
+            if hit is None or hit[0] == "bar0" or hit[2] is None:
+                continue
+            low = hit[2] & ~3
+            if not low <= address < low + 4 * (read.fields["length"] or 1024):
+                continue
+            local = self.local[read.index]
+            if any(item not in local for item in read.answer):
+                continue
+            del waiting[:position + 1]
+            for item in read.answer:
+                local.remove(item)
+            outcome = model.reads.forward(read.index, read.raw, read.fields, hit[2])
+            forwarded = outcome[1]
+            forwarded.cycle = read.cycle
+            self.requests[index].extend(forwarded.subs)
+            self.env.log.info("%r arrived while side %s was not usable and is forwarded at the queue head", read.raw,
+                              "ab"[index])
+            self.env.cover["read forwarded after its peer became usable"] += 1
+            return True
+        return False
 
     def release_tag(self, index, tag):
         self.tags[index].pop(tag, None)

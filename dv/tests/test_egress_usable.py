@@ -99,7 +99,7 @@ async def test_hot_reset_queued_reads(dut):
     pulse = env.cycle
     await wait_answers(env, answers, reads, FLUSH_BOUND_CYCLES, "the flush answers on a")
     await env.cycles(WATCH_CYCLES)
-    env.log.info("no request left on b in the %d cycles after the pulse", env.cycle - pulse)
+    env.log.info("b watched for %d cycles after the pulse", env.cycle - pulse)
 
     # Bring b back and read through it again
     env.b.link_down()

@@ -39,7 +39,9 @@ module mkb_tag_search #(
 
   // Mask the blocks whose picks are still in flight. Their summary can be
   // two picks stale, so a block with one candidate left would otherwise be
-  // chosen again and come up empty.
+  // chosen again and come up empty. A block chosen without a pick stays open,
+  // because picks enabled every third cycle would otherwise always land on
+  // the same block of the rotation and starve the two below it.
   reg        stage_valid_reg;
   reg [ 4:0] stage_block_reg;
   reg        prior_valid_reg;
@@ -48,7 +50,7 @@ module mkb_tag_search #(
 
   always @(*) begin
     open_blocks = block_any_reg;
-    if (stage_valid_reg) open_blocks[stage_block_reg] = 1'b0;
+    if (pick_valid) open_blocks[stage_block_reg] = 1'b0;
     if (prior_valid_reg) open_blocks[prior_block_reg] = 1'b0;
   end
 
@@ -101,7 +103,7 @@ module mkb_tag_search #(
       block_any_reg   <= block_any;
       stage_valid_reg <= region_found;
       stage_block_reg <= {region, block};
-      prior_valid_reg <= stage_valid_reg;
+      prior_valid_reg <= pick_valid;
       prior_block_reg <= stage_block_reg;
     end
   end

@@ -1369,6 +1369,11 @@ module tb_mkb_tag;
     em_log_cycle.delete();
   endtask
 
+  // Ticks of a duration in cycles, rounded up
+  function automatic logic [`MKB_STAMP_W-1:0] ticks_of(longint cycles);
+    return `MKB_STAMP_W'((cycles + `MKB_TICK_CYCLES - 1) / `MKB_TICK_CYCLES);
+  endfunction
+
   // First cycle at which a read stamped s is past the timeout
   function automatic longint expiry_cycle(int stamp);
     int due = (stamp + int'(timeout_ticks) + 1) % (1 << `MKB_STAMP_W);
@@ -1387,7 +1392,7 @@ module tb_mkb_tag;
     longint due, seen_at, free_p, free_0, enter_max, enter_min;
     directed_start("tag_queued_timeout and tag_orphan_timeout, with a pending tag");
     cpl_mode = 1'b0;
-    timeout_ticks = 18'd8;
+    timeout_ticks = ticks_of(1024);
     quarantine_us = 32'd3;
     events0 = timeout_events;
     unexp0 = unexp_events;
@@ -1499,7 +1504,7 @@ module tb_mkb_tag;
     int stamp;
     directed_start("timeout of a three-step read in all-ones mode");
     cpl_mode = 1'b1;
-    timeout_ticks = 18'd4;
+    timeout_ticks = ticks_of(512);
     quarantine_us = 32'd1;
     events0 = timeout_events;
     stamp = int'(now_stamp);
@@ -1537,7 +1542,7 @@ module tb_mkb_tag;
     bit answered = 1'b0;
     directed_start("timeout while the sweep meets other allocations");
     cpl_mode = 1'b0;
-    timeout_ticks = 18'd2;
+    timeout_ticks = ticks_of(256);
     quarantine_us = 32'd1;
 
     // Send the read out and never answer it
@@ -1575,6 +1580,134 @@ module tb_mkb_tag;
     tick(8);
     while (quarantine_count != 0 && cycle < 4000000) tick();
     directed_end("timeout under allocations");
+  endtask
+`endif
+
+  // Bursts of timeouts. The surrounding path is modelled by three figures:
+  // cycles from a read's first ingress beat to its tag allocation, cycles
+  // from a record taken by the completion buffer to the first beat of its
+  // answer, and the records the buffer queues.
+  localparam int BURST_TIMEOUT_US = 10;
+  localparam int BURST_LEAD = 12;
+  localparam int BURST_LAG = 24;
+  localparam int BURST_ROOM = 8;
+
+  // 256 reads of 256 bytes, one a cycle, toward a completer that never
+  // answers, in all-ones mode. Records are taken at the rate at which the
+  // requester's link sends the answers, two TLP starts per beat, and every
+  // first beat must leave between the timeout and 2 us after it.
+`ifndef MKB_NETLIST
+  task automatic directed_timeout_burst(int piece_bytes, int phase);
+    int tags[256];
+    int read_of[256];
+    longint arrival[256];
+    int stamps[256];
+    longint starts[$];
+    int slots[$];
+    int halves;
+    int taken = 0;
+    int early = 1 << 30;
+    int late = -(1 << 30);
+    int worst_read = -1;
+    longint link_half = 0;
+    longint limit;
+    directed_start($sformatf("burst of 256 timeouts, %0d-byte pieces, sweep phase %0d", piece_bytes,
+                             phase));
+    cpl_mode = 1'b1;
+    quarantine_us = 32'd1;
+    timeout_ticks = ticks_of(BURST_TIMEOUT_US * 400);
+    foreach (read_of[k]) read_of[k] = -1;
+
+    // Count the halves of one answer, a 3-DW header on every piece
+    halves = (256 / piece_bytes) * ((piece_bytes + 12 + 63) / 64);
+
+    // Start at the chosen distance from the sweep index
+    #1;
+    while (int'(u_dut.u_sweep.index_reg) != (int'(s_alloc_tag) + phase) % 256) begin
+      tick();
+      #1;
+    end
+
+    // Allocate one tag a cycle and send each sub-request out a cycle later
+    check(free_count == 9'd256, "burst: tags busy before the burst");
+    for (int k = 0; k < 256 && free_count != 9'd0; k++) begin
+      stamps[k] = int'(now_stamp);
+      s_alloc_rec = sub_record(512 + k, 0, 256, 256, 1'b1, 1'b1, 0, stamps[k]);
+      s_alloc_valid = 1'b1;
+      #1;
+      while (!s_alloc_ready) begin
+        tick();
+        s_dep_valid = 2'b00;
+        #1;
+      end
+      tags[k] = int'(s_alloc_tag);
+      read_of[tags[k]] = k;
+      arrival[k] = cycle - BURST_LEAD;
+      tick();
+      s_dep_valid = 2'b01;
+      s_dep_tag   = 16'(tags[k]);
+    end
+    s_alloc_valid = 1'b0;
+    tick();
+    s_dep_valid = 2'b00;
+
+    // Take the records at the link rate and free each slot after its answer
+    limit = cycle + BURST_TIMEOUT_US * 400 + 4000;
+    while (taken < 256 && cycle < limit) begin
+      while (starts.size() != 0 && starts[0] <= cycle) void'(starts.pop_front());
+      m_em_ready = starts.size() < BURST_ROOM;
+      s_free_valid = slots.size() != 0;
+      if (slots.size() != 0) s_free_slot = 8'(slots.pop_front());
+      tick();
+      while (em_log.size() != 0) begin
+        logic [`MKB_EM_W-1:0] rec = em_log.pop_front();
+        longint at = em_log_cycle.pop_front();
+        int slot = int'(rec[`MKB_EM_SLOT]);
+        int k = read_of[slot];
+        longint start_half = 2 * (at + BURST_LAG);
+        longint beat;
+        longint due;
+        if (start_half < link_half) start_half = link_half;
+        link_half = start_half + halves;
+        beat = start_half / 2;
+        starts.push_back(beat);
+        slots.push_back(slot);
+        taken++;
+        check(k >= 0 && int'(rec[`MKB_EM_KIND]) == int'(`MKB_EMK_ONES) &&
+                  int'(rec[`MKB_EM_RID]) == 512 + k, $sformatf(
+              "burst: record of tag %0d has kind %0d rid %0d", slot, rec[`MKB_EM_KIND],
+              rec[`MKB_EM_RID]));
+        if (k < 0) continue;
+        due = arrival[k] + BURST_TIMEOUT_US * 400;
+        if (int'(beat - due) < early) early = int'(beat - due);
+        if (int'(beat - due) > late) begin
+          late = int'(beat - due);
+          worst_read = k;
+        end
+        check(at >= expiry_cycle(stamps[k]), $sformatf(
+              "burst: read %0d (tag %0d) failed at cycle %0d, before its expiry", k, slot, at));
+        check(beat >= due && beat <= due + 800, $sformatf(
+              "burst: read %0d (tag %0d) answered %0d cycles after its timeout, window 0 to 800",
+              k, slot, beat - due));
+      end
+    end
+    m_em_ready = 1'b1;
+    while (slots.size() != 0) begin
+      s_free_valid = 1'b1;
+      s_free_slot  = 8'(slots.pop_front());
+      tick();
+    end
+    s_free_valid = 1'b0;
+    check(taken == 256, $sformatf("burst: %0d of 256 records taken", taken));
+    $display("tb_mkb_tag: %0d-byte pieces, phase %0d: answers %0d to %0d cycles after the timeout",
+             piece_bytes, phase, early, late);
+    $display("tb_mkb_tag:   latest answer for read %0d", worst_read);
+
+    // Wait out the quarantine of every tag
+    timeout_ticks = '1;
+    tick(8);
+    while (quarantine_count != 0 && cycle < limit + 4000) tick();
+    directed_end("burst of timeouts");
   endtask
 `endif
 
@@ -1656,7 +1789,7 @@ module tb_mkb_tag;
     int tag_p, tag_r;
     directed_start("flush of timed-out tags");
     cpl_mode = 1'b0;
-    timeout_ticks = 18'd2;
+    timeout_ticks = ticks_of(256);
     quarantine_us = 32'd50;
     read_one(130, 64, tag_p);
     pulse_dep(tag_p);
@@ -1749,7 +1882,7 @@ module tb_mkb_tag;
     end
 
     // Without its completion the orphan times out into quarantine
-    timeout_ticks = 18'd3;
+    timeout_ticks = ticks_of(384);
     quarantine_us = 32'd5;
     read_one(20, 64, tag_n);
     pulse_dep(tag_n);
@@ -2225,7 +2358,7 @@ module tb_mkb_tag;
 
       // Take the link down briefly, 60 cycles before the visit of the tag
       #1;
-      while (int'(u_dut.u_sweep.index_reg) != (tag + 256 - 60) % 256) begin
+      while (int'(u_dut.u_sweep.index_reg) != (tag + 60) % 256) begin
         tick();
         #1;
       end
@@ -2235,7 +2368,7 @@ module tb_mkb_tag;
 
       // Send the sub-request on the new link around the visit
       #1;
-      while (int'(u_dut.u_sweep.index_reg) != (tag + 256 + gaps[k]) % 256) begin
+      while (int'(u_dut.u_sweep.index_reg) != (tag + 256 - gaps[k]) % 256) begin
         tick();
         #1;
       end
@@ -2277,10 +2410,10 @@ module tb_mkb_tag;
     directed_start("tag_idle_reuse");
     cpl_mode = 1'b0;
     for (int offset = -1; offset <= 3; offset++) begin
-      timeout_ticks = 18'd1;
+      timeout_ticks = ticks_of(128);
       tick(300);
       #1;
-      target = (int'(s_alloc_tag) + offset + 256) % 256;
+      target = (int'(s_alloc_tag) - offset + 256) % 256;
       while (int'(u_dut.u_sweep.index_reg) != target) begin
         tick();
         #1;
@@ -2325,15 +2458,15 @@ module tb_mkb_tag;
     for (int lead = -3; lead <= 0; lead++) begin
       events0 = timeout_events;
       unexp0 = unexp_events;
-      timeout_ticks = 18'd2;
+      timeout_ticks = ticks_of(256);
       #1;
-      while (int'(u_dut.u_sweep.index_reg) != (int'(s_alloc_tag) + 8) % 256) begin
+      while (int'(u_dut.u_sweep.index_reg) != (int'(s_alloc_tag) + 248) % 256) begin
         tick();
         #1;
       end
       give_alloc(sub_record(71, 0, 64, 64, 1'b1, 1'b1, 0, int'(now_stamp) - 100), tag);
       pulse_dep(tag);
-      while (int'(u_dut.u_sweep.index_reg) != (tag + lead + 257) % 256) tick();
+      while (int'(u_dut.u_sweep.index_reg) != (tag - lead + 255) % 256) tick();
       visit_at  = -1;
       commit_at = -1;
       fork
@@ -2370,7 +2503,7 @@ module tb_mkb_tag;
 
     // The sweep visits a timed-out reserved tag again and changes nothing
     events0 = timeout_events;
-    timeout_ticks = 18'd2;
+    timeout_ticks = ticks_of(256);
     give_alloc(sub_record(72, 0, 64, 64, 1'b1, 1'b1, 0, int'(now_stamp) - 100), tag);
     expect_record("reserved tag", tag, int'(`MKB_EMK_FAIL), int'(`MKB_CPL_CA), 72, at);
     tick(600);
@@ -2635,7 +2768,7 @@ module tb_mkb_tag;
     ecc_uncor_events = 0;
 
     // Correct a stamp and keep the read. Uncorrected, the flip would expire it.
-    timeout_ticks = 18'd8;
+    timeout_ticks = ticks_of(1024);
     read_one(100, 64, tag);
     pulse_dep(tag);
     ram_flip("stamp", tag, 17, -1);
@@ -2840,7 +2973,7 @@ module tb_mkb_tag;
     // An expired read allocated while the sweep reads its entry is still
     // timed out within the next round
     for (int offset = -1; offset <= 1; offset++) begin
-      timeout_ticks = 18'd4;
+      timeout_ticks = ticks_of(512);
       tick(20);
       #1;
       while (int'(u_dut.u_sweep.index_reg) != (int'(s_alloc_tag) + offset + 256) % 256) begin
@@ -2864,27 +2997,29 @@ module tb_mkb_tag;
   endtask
 `endif
 
-  // The 64 ms setting (200000 ticks). The read enters with a stamp from
-  // 199990 ticks ago, so only its last ticks are simulated and the age wraps
-  // around the 18-bit stamp.
+  // The 64 ms setting. The read enters with a stamp from ten ticks short of
+  // the timeout, so only its last ticks are simulated and the age wraps
+  // around the stamp.
   task automatic directed_longest_timeout();
     longint at;
     int tag;
     int stamp;
     int events0;
     longint due;
+    int longest;
     directed_start("64 ms timeout");
     cpl_mode = 1'b0;
-    timeout_ticks = 18'd200000;
+    timeout_ticks = ticks_of(64000 * 400);
+    longest = int'(timeout_ticks);
     events0 = timeout_events;
-    stamp = (int'(now_stamp) - 199990 + (1 << `MKB_STAMP_W)) % (1 << `MKB_STAMP_W);
+    stamp = (int'(now_stamp) - (longest - 10) + (1 << `MKB_STAMP_W)) % (1 << `MKB_STAMP_W);
     give_alloc(sub_record(90, 0, 64, 64, 1'b1, 1'b1, 0, stamp), tag);
     pulse_dep(tag);
     due = -1;
     while (em_log.size() == 0 && cycle < 4000000) begin
       tick();
       if (due < 0 && ((int'(now_stamp) - stamp + (1 << `MKB_STAMP_W)) % (1 << `MKB_STAMP_W)) >
-          200000) begin
+          longest) begin
         due = cycle;
       end
       check(due >= 0 || em_log.size() == 0, "64 ms read answered before its timeout");
@@ -2953,7 +3088,7 @@ module tb_mkb_tag;
     longint limit;
     directed_start($sformatf("random storm, %s mode", mode ? "all-ones" : "completer-abort"));
     cpl_mode = mode;
-    timeout_ticks = 18'd12;
+    timeout_ticks = ticks_of(1536);
     quarantine_us = 32'd2;
     timeout_cycles = longint'(timeout_ticks) * `MKB_TICK_CYCLES;
     storm_subs.delete();
@@ -3305,6 +3440,12 @@ module tb_mkb_tag;
     directed_ram_errors();
 `endif
     directed_longest_timeout();
+`ifndef MKB_NETLIST
+    for (int phase = 0; phase < 256; phase += 64) begin
+      directed_timeout_burst(256, phase);
+      directed_timeout_burst(128, phase);
+    end
+`endif
     storm_phase(1'b0, 1500);
     storm_phase(1'b1, 1500);
 

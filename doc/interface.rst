@@ -1195,12 +1195,14 @@ one sees the entry as the one before it left it.
 You see the tracker at the ports through these rules:
 
 - A read is stamped with its arrival time when it enters the read queue, and
-  its tags carry that stamp. Time is counted in ticks of 128 cycles, and a
-  read fails when more than ceil(``CPL_TIMEOUT`` * 25 / 8) ticks have passed
-  since its stamp. A read is completed between its programmed
-  completion timeout and that timeout plus 2 us, whether it waited for tags or
-  not. A read whose timeout expires while it still waits for tags is answered
-  without tags, as for an unusable peer.
+  its tags carry that stamp. Time is counted in ticks of 16 cycles, and a
+  read fails when more than ``CPL_TIMEOUT`` * 25 ticks have passed since its
+  stamp, which is 1 to 16 cycles after its timeout. A read is completed
+  between its programmed completion timeout and that timeout plus 2 us,
+  whether it waited for tags or not, as long as the answers fit on the
+  requester's link as described in `Answers to timed-out reads`_. A read
+  whose timeout expires while it still waits for tags is answered without
+  tags, as for an unusable peer.
 - In completer-abort mode, a failed sub-request ends the read with one Cpl of
   status CA carrying the remaining byte count and the Lower Address of the
   failed sub-request's first byte. The remaining sub-requests
@@ -1270,6 +1272,45 @@ You see the tracker at the ports through these rules:
 - A quarantined tag is freed between one and two ``QUARANTINE`` periods after
   it entered quarantine, plus up to one sweep round of 256 cycles. The
   generation of the quarantine is taken one cycle after the tag enters it.
+
+Answers to timed-out reads
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The tracker compares the stamps with a sweep that visits one tag per cycle
+and steps down through the tags, against the upward order in which idle tags
+are handed out. A tag is handed to the completion buffer at most 261 cycles
+after its read fails (one round of 256 cycles and 5 cycles of pipeline), and
+the first beat of its answer leaves about 21 cycles later when the
+requester's link is free. A read that times out alone is therefore answered
+at most 16 + 261 + 21 = 298 cycles after its timeout, which leaves 502 cycles
+of the 2 us window for waiting behind other answers.
+
+Answers that come due together queue for the requester's link. Each piece
+takes one half-beat per 64 bytes of header and data, rounded up, and two
+pieces can start in one beat. In all-ones mode a 256-byte sub-request is
+answered in 5 halves (2.5 cycles) at a requester Max Payload Size of 256
+bytes or more, and in two pieces of 3 halves (3 cycles) at 128 bytes. A
+completer-abort answer takes one half.
+
+The window is met for every read when the answers of the reads that time out
+within any 2 us need no more than 502 cycles of the requester's link,
+counting the other TLPs that the link sends in that time. That is, for
+example, 200 all-ones answers of 256 bytes at a Max Payload Size of 256 bytes.
+A busy period of the link then ends within 502 cycles, whatever the order in
+which the failed tags are answered.
+
+A larger burst also meets the window when its reads arrive back to back.
+They get ascending tags, so the sweep and the expiring tags move toward each
+other, and the sweep meets the burst within about half a round. The bridge
+takes at most one read per cycle, so 256 reads of 256 bytes (every tag)
+arrive over 255 cycles. Their answers take 640 cycles at a Max Payload Size
+of 256 bytes and 768 cycles at 128 bytes, so the last read waits for 382 or
+510 cycles of answers beyond its own arrival. At 128 bytes its answer leaves
+about 16 + 133 + 21 + 510 = 680 cycles after its timeout. The window is
+missed by a burst whose answers exceed its arrival time by more than about
+630 cycles. Sixteen reads of 4 KiB at a Max Payload Size of 128 bytes are
+such a burst, because the last one arrives within 15 cycles of the first and
+waits for 720 cycles of answers.
 
 Tracker context errors
 ~~~~~~~~~~~~~~~~~~~~~~

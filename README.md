@@ -60,8 +60,9 @@ The features below are built and run at the top level.
   bypass, Byte Count, Lower Address, length, requester and completer checks,
   Unexpected Completion drop, count and log, UR, CA and CRS handling in
   completer-abort and all-ones mode, cancels and orphans. A timeout sweep
-  visits one entry per cycle, so every read ends between its programmed
-  timeout and that timeout plus 2 us, also when it still waits for tags.
+  steps down through the entries, one per cycle, so a read ends between its
+  programmed timeout and that timeout plus 2 us while the answers fit on the
+  requester's link, also when it still waits for tags.
   Sent tags without all their bytes are quarantined before reuse. Only the
   per-tag state and the flags needed for all tags at once are in flops, and
   the rest of each tag's context is in RAM copies, one per read port, with a
@@ -185,7 +186,7 @@ The simulation figures below come from the top-level tests on this tree.
 | Peer Bus Master Enable set to first forwarded write | 256 cycles | 34 cycles | `make test` (top/link_down) |
 | Peer link-down with 256 reads outstanding, all completed on the survivor | 2,048 cycles | 294 cycles (completer abort), 294 cycles (all ones) | `make test` (top/read_link_down, top/read_link_down_all_ones) |
 | Peer Bus Master Enable set to first forwarded TLP after a link-down flush | 256 cycles | 33 cycles (write), 35 cycles (read sub-request) | `make test` (top/rearm) |
-| Timed-out read, 300 reads to a silent peer, from arrival to answer | between the timeout and the timeout plus 2 us | at 10 us: 169 cycles after the timeout at the earliest, 453 cycles before the end of the window at the latest; at 20 us: 127 and 499 cycles | `make test` (top/read_waits_for_tags) |
+| Timed-out read, 300 reads to a silent peer, from arrival to answer | between the timeout and the timeout plus 2 us | at 10 us: 33 cycles after the timeout at the earliest, 501 cycles before the end of the window at the latest; at 20 us: 37 and 496 cycles | `make test` (top/read_waits_for_tags) |
 | Cells per unit instance | 60,000 or fewer | within for every unit but `mkb_cplbuf` (76,465, laid out by its parts of 5,298 to 21,941 cells) and `mkb_tag` (138,418 at 256 tags; 46,532 at the 64 tags of its layout configuration), table in `doc/synthesis.rst` | `make synth` |
 | Worst setup slack per unit, slow corner, 2.5 ns, unplaced netlist | 0 ps or more | +254.3 ps (`mkb_cplbuf`) to +1,288.2 ps (`mkb_db`) for every unit; `mkb_tag` has +514.5 ps at 256 tags with one step logic per entry | `make synth` |
 | Worst setup slack of the whole design, slow corner, 2.5 ns, unplaced netlist | 0 ps or more | +233.4 ps, no failing endpoint, 1,032,428 cells; worst path inside a tracker instance; on the tree before the transmit changes of review findings R40 and R41 | `make synth-top` |

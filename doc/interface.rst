@@ -897,11 +897,11 @@ Read queue records
 ~~~~~~~~~~~~~~~~~~
 
 A read that waits for tags is stored in the read queue RAM of its direction
-as one record of 231 bits: the header and its four parity bits, the
+as one record of 234 bits: the header and its four parity bits, the
 translated address and its two parity bits, the fence and the arrival stamp.
 The record is protected by SECDED (72,64) as four code words. The last code
-word carries 39 record bits and 25 zero bits that are not stored, so a queue
-word is 263 bits wide. The record is checked and corrected as the read leaves
+word carries 42 record bits and 22 zero bits that are not stored, so a queue
+word is 266 bits wide. The record is checked and corrected as the read leaves
 the queue for the cutter, and its header and address parity are checked after
 the correction.
 
@@ -947,24 +947,24 @@ follows.
 
    * - Bits
      - Field
-   * - [17:0]
+   * - [20:0]
      - arrival stamp
-   * - [18]
+   * - [21]
      - fence reached at arrival
-   * - [34:19]
+   * - [37:22]
      - fence
-   * - [36:35]
-     - address parity, bit 36 even parity with address bits [63:32] and bit
-       35 with bits [31:2]
-   * - [98:37]
+   * - [39:38]
+     - address parity, bit 39 even parity with address bits [63:32] and bit
+       38 with bits [31:2]
+   * - [101:40]
      - translated address bits [63:2]
-   * - [102:99]
-     - header parity, bit 99+i even parity with DW i
-   * - [230:103]
-     - header, DW i in bits [32i+134:32i+103]
-   * - [262:231]
-     - check bits, bits [231+8w+7:231+8w] for code word w, which holds
-       record bits [64w+63:64w] (word 3 holds [230:192])
+   * - [105:102]
+     - header parity, bit 102+i even parity with DW i
+   * - [233:106]
+     - header, DW i in bits [32i+137:32i+106]
+   * - [265:234]
+     - check bits, bits [234+8w+7:234+8w] for code word w, which holds
+       record bits [64w+63:64w] (word 3 holds [233:192])
 
 AER
 ~~~

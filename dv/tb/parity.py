@@ -6,10 +6,10 @@ from .model import EVT_HDR_PARITY
 
 
 # Read queue word of mkb_split
-RQ_ADDRESS_LSB = 37
-RQ_HEADER_LSB = 103
-RQ_CHECK_LSB = 231
-RQ_WIDTH = 263
+RQ_ADDRESS_LSB = 40
+RQ_HEADER_LSB = 106
+RQ_CHECK_LSB = 234
+RQ_WIDTH = 266
 
 
 def rq_header_bit(dw, bit):

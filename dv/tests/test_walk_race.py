@@ -256,8 +256,10 @@ async def relink_after(bench, number, kind, down, down_cycles):
     await env.a.link_up()
     low = [cycle for cycle in bench.link_low if cycle >= down - 1]
     env.log.info("trial %d: link_up_a low in cycles %d to %d", number, low[0], low[-1])
-    env.check(low[0] == link_low and low[-1] == link_low + down_cycles - 1,
-              "trial %d: link_up_a low in cycles %d to %d, planned %d to %d" % (
+    # Allow a longer down, because the partner waits for init_valid, which is low from the second cycle of down
+    # until the old link's flush has ended
+    env.check(low[0] == link_low and low[-1] >= link_low + down_cycles - 1,
+              "trial %d: link_up_a low in cycles %d to %d, planned %d to at least %d" % (
                   number, low[0], low[-1], link_low, link_low + down_cycles - 1))
     if kind == "hot":
         env.check(bench.pulses[-1] + 1 == down, "trial %d: hot reset pulse in cycle %d, planned %d" % (

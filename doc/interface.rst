@@ -189,7 +189,8 @@ Receive credits
 The bridge advertises its receive buffers on ``m_rxfc_x_init_*`` while
 ``link_up_x`` is low. The data link layer may complete flow-control
 initialization in any cycle in which ``link_up_x`` is low and
-``m_rxfc_x_init_valid`` is high, and only then. From the cycle
+``m_rxfc_x_init_valid`` is high, except the first cycle of a down, and only
+then. From the cycle
 ``m_rxfc_x_init_valid`` rises, the ``m_rxfc_x_init_*`` values stay fixed until
 ``link_up_x`` rises or side X goes down again, so the partner holds the same
 credits whichever of those cycles it sampled in. While side X stays down,

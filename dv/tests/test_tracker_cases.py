@@ -9,7 +9,7 @@ from tb.contain import (check_idle_occupancy, check_completion_set, contain_setu
 from tb.env import Env
 from tb.ecc import request, stored_word
 from tb.model import EVT_CPL_UNEXP, EVT_ECC_COR, EVT_ECC_UNCOR, EVT_HDR_PARITY
-from tb.parity import find_read_queue, open_read
+from tb.parity import find_read_queue, open_read, RQ_CHECK_LSB, RQ_HEADER_LSB
 from tb.peer import HeldPeer
 from tb.readmodel import failed_read_answer, failure_cycles, ANSWER_SLACK_CYCLES, CYCLES_PER_US
 
@@ -21,14 +21,14 @@ EARLY_MARGIN = 60
 PAIR_READS = 16
 WINDOW_OFFSET_MASK = 0xFFFFFF
 
-# Read queue word: header DW i at bit 103 + 32i, check bits of code word w from bit 231 + 8w
-QUEUE_HEADER_LSB = 103
-QUEUE_CHECK_LSB = 231
+# Read queue word: header DW i at bit 106 + 32i, check bits of code word w from bit 234 + 8w
+QUEUE_HEADER_LSB = RQ_HEADER_LSB
+QUEUE_CHECK_LSB = RQ_CHECK_LSB
 QUEUE_SINGLE_FLIPS = (
     ("arrival stamp", (5,)),
     ("fence", (25,)),
     ("translated address", (60,)),
-    ("header parity", (100,)),
+    ("header parity", (103,)),
     ("Length in DW0", (QUEUE_HEADER_LSB + 3,)),
     ("tag in DW1", (QUEUE_HEADER_LSB + 32 + 9,)),
     ("requester ID in DW1", (QUEUE_HEADER_LSB + 32 + 18,)),

@@ -189,9 +189,11 @@ async def trial(env, cutter, stimulus, index, kind, down, beats, held):
         env.check(cutter.pulses[index][-1] == first_down - 1 and first_down not in cutter.low[index],
                   "%s: hot_reset pulse in cycle %d, planned %d" % (label, cutter.pulses[index][-1], first_down - 1))
     else:
+        # The partner may take the link up later, once init_valid has risen again
         low = [cycle for cycle in cutter.low[index] if cycle >= first_down - 1]
-        env.check(low == list(range(first_down, first_down + down)), "%s: link_up low in cycles %s, planned %d "
-                  "to %d" % (label, low, first_down, first_down + down - 1))
+        env.check(low[:down] == list(range(first_down, first_down + down)) and low == list(range(low[0], low[-1] + 1)),
+                  "%s: link_up low in cycles %s, planned %d to at least %d" % (label, low, first_down,
+                                                                             first_down + down - 1))
 
     # Check that the down cut the TLP where planned
     cut = ([item for item in side.framing.cut if item["down"] == first_down] + [None])[0]

@@ -885,8 +885,11 @@ async def containment(env, down, hot):
     await dside.link_up()
     env.log.info("side %s link up at cycle %d, %d cycles after it went down, advertising %s", dname,
                  dside.link_up_cycle, dside.link_up_cycle - down_cycle, dside.init_values)
-    env.check(dside.init_values == expect, "%s: advertisement %s after the link-down, expected %s" % (
-        dname, dside.init_values, expect))
+    # The advertisement is fixed when init_valid rises, so old writes that leave later are returned after link up
+    floor = [PH_MIN, PD_MIN, NPH_INIT, NPD_INIT, 0, 0]
+    env.check(all(low <= got <= high for low, got, high in zip(floor, dside.init_values, expect)),
+              "%s: advertisement %s after the link-down, expected from %s to %s" % (
+                  dname, dside.init_values, floor, expect))
     for number, offset in enumerate((0x04, 0x18, CAP_AER + 0x04)):
         dside.inject(config_read_raw(0, offset, RAW_TAG + number))
     await dside.apb.read(apb_base + 0x004)
@@ -897,6 +900,9 @@ async def containment(env, down, hot):
                      len(env.scoreboard.posted[up]), dname)
         release_posted(uside)
     await env.quiesce()
+    holds = ((dside.rx.limit[0] - dside.rx.consumed[0]) % 256, (dside.rx.limit[1] - dside.rx.consumed[1]) % 4096)
+    env.check(holds == (PH_MAX, PD_MAX), "partner of side %s holds %d PH %d PD at quiescence, expected %d PH %d PD" % (
+        (dname,) + holds + (PH_MAX, PD_MAX)))
     env.log.info("side %s: %d egress beats while down", dname, len(dside.down_egress))
     if hot:
         env.check(env.scoreboard.nullified[up] == 1, "side %s saw %d nullified writes, expected the partial one" % (

@@ -64,6 +64,7 @@ class Side:
         self.link_driven = False
         self.link_up_cycle = None
         self.link_down_cycle = None
+        self.low_run = 0
         self.hot_reset_pending = False
         self.hot_going = False
         self.down_noted = False
@@ -454,12 +455,15 @@ class Side:
                          tx["eop"].value.to_unsigned(), tx["last_dw"].value.to_unsigned(),
                          tx["nullify"].value.to_unsigned(), cycle)
         if self.link:
+            self.low_run = 0
             for index, sig in enumerate(self.ret_sig):
                 amount = sig.value.to_unsigned()
                 if amount:
                     self.credit_return(index, amount, cycle)
         else:
-            self.init_valid = bool(int(self.init_valid_sig.value))
+            # Skip the first cycle of a down, in which init_valid still shows the last link
+            self.low_run = self.low_run + 1 if not self.link_driven else 0
+            self.init_valid = bool(int(self.init_valid_sig.value)) and self.low_run > 1
             self.last_init = self.sample_init()
         self.apb.sample(cycle)
         if self.down_at is not None and cycle >= self.down_at:

@@ -110,9 +110,12 @@ def piece_payload(piece, data_at):
 
 # Timeouts, quarantine and failed reads
 
-TICK_CYCLES = 128
+TICK_CYCLES = 16
+TICKS_PER_US = 25
 CYCLES_PER_US = 400
 ANSWER_SLACK_CYCLES = 2 * CYCLES_PER_US
+# One sweep round of 256 cycles and 5 cycles of pipeline
+HANDOVER_CYCLES = 261
 CPL_TIMEOUT_RANGE = (10, 64000)
 STATUS_SC = 0
 STATUS_CA = 4
@@ -126,15 +129,15 @@ def clamp_timeout(microseconds):
 
 
 def timeout_ticks(microseconds):
-    """Ticks of 128 cycles that must pass, more than which fail a read: ceil(CPL_TIMEOUT * 25 / 8)."""
-    return (clamp_timeout(microseconds) * 25 + 7) // 8
+    """Ticks of 16 cycles that must pass, more than which fail a read: CPL_TIMEOUT * 25."""
+    return clamp_timeout(microseconds) * TICKS_PER_US
 
 
 def failure_cycles(microseconds):
     """Earliest and latest cycle, after the read's stamp cycle, at which its tick count runs out.
 
     The tick phase is unknown, so a read stamped in the last cycle of a tick runs out one cycle after
-    ticks * 128, and one stamped in the first cycle runs out at (ticks + 1) * 128.
+    the timeout, and one stamped in the first cycle runs out a whole tick after it.
     """
     ticks = timeout_ticks(microseconds)
     return ticks * TICK_CYCLES + 1, (ticks + 1) * TICK_CYCLES

@@ -15,7 +15,8 @@ from tb.model import (BridgeModel, EVT_CA, EVT_UR, EVT_RX_MALFORMED, EVT_RX_POIS
                       plain_error_message)
 from tb.scoreboard import Scoreboard  # noqa: E402
 from tb.reads import ReadTracker, EVT_CPL_UNEXP, EVT_CPL_TIMEOUT  # noqa: E402
-from tb.readmodel import byte_range, failure_cycles, sub_requests, pieces, read_pieces, SubRequest, Piece  # noqa: E402
+from tb.readmodel import (answer_window, byte_range, failure_cycles, sub_requests, pieces, read_pieces,  # noqa: E402
+                          timeout_ticks, SubRequest, Piece)
 
 checks = 0
 
@@ -87,6 +88,14 @@ expect(sum(p.length_dw for p in cut), 1024, "4 KiB read pieces add up")
 # Pieces of a partial read that ends inside a DW
 subs, cut = read_pieces(0x20F8, 3, 0xE, 0x3, 128, 128)
 expect(cut, [Piece(0x20F9, 9, 0x79, 2), Piece(0x2100, 2, 0x00, 1)], "partial read across a sub-request boundary")
+
+# Timeout ticks of 16 cycles
+expect(timeout_ticks(10), 250, "10 us is 250 ticks")
+expect(timeout_ticks(3), 250, "a setting below 10 us counts as 10 us")
+expect(timeout_ticks(64000), 1600000, "64 ms is 1,600,000 ticks")
+expect(failure_cycles(10), (4001, 4016), "a 10 us read fails 1 to 16 cycles after its timeout")
+expect(failure_cycles(17), (6801, 6816), "a 17 us read fails 1 to 16 cycles after its timeout")
+expect(answer_window(100, 10), (4100, 4900), "the answer leaves from the timeout to 2 us after it")
 
 # Tracker model stand-ins
 class Quiet:
@@ -169,9 +178,9 @@ _, read = tracker.forward(0, read_tlp, T.parse(read_tlp.dws), 0x20000)
 expect(len(read.subs), 3, "768-byte read in three sub-requests")
 for number, sub in enumerate(read.subs):
     tracker.departed(sub, 10 + number, None)
-env.cycle = 10 * 400 - 26
+env.cycle = tracker.earliest_expiry(read) - 1
 outcome = complete(tracker, env, read.subs[2], 12)
-expect(outcome, ("cpl_contested",), "last completion of sub-request 2 26 cycles before the timeout is contested")
+expect(outcome, ("cpl_contested",), "last completion of sub-request 2 a cycle before the earliest expiry is contested")
 env.cycle = 4200
 tracker.time_out(read)
 expect(read.subs[2].state, "freed", "the abort frees the complete sub-request")
@@ -189,7 +198,7 @@ tracker = ReadTracker(model)
 _, read = tracker.forward(0, read_tlp, T.parse(read_tlp.dws), 0x20000)
 for number, sub in enumerate(read.subs):
     tracker.departed(sub, 10 + number, None)
-env.cycle = 32 * 128 + 1
+env.cycle = failure_cycles(10)[0]
 expect(complete(tracker, env, read.subs[2], 12), ("cpl_contested",), "completion at the earliest failure is contested")
 env.cycle = 4300
 tracker.time_out(read)
@@ -230,7 +239,7 @@ env.cycle = 300
 failure = T.completion(0x0300, T.CPL_CA, 0x0200, 10, read.subs[0].spec.byte_count, read.subs[0].spec.first_byte & 0x7F)
 expect(tracker.completion(1, failure, T.parse(failure.dws)), ("cpl_failed",), "a CA from the peer fails sub-request 0")
 expect([sub.state for sub in read.subs[1:]], ["orphan", "orphan"], "the abort leaves sub-requests 1 and 2 as orphans")
-expect(tracker.earliest_expiry(read), 32 * 128 + 1 - 64, "the stamp can run out 32 ticks and a cycle after arrival")
+expect(tracker.earliest_expiry(read), 4001 - 64, "the stamp can run out 250 ticks and a cycle after arrival")
 for number, tag, offset, when in ((1, 11, -1, "one cycle before"), (2, 12, 0, "at")):
     sub = read.subs[number]
     env.cycle = tracker.earliest_expiry(read) + offset

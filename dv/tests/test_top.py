@@ -981,10 +981,11 @@ async def test_second_link_down(dut):
     # Watch every advertisement while side a is down
     samples = {"valid": 0, "low": 0}
     violations = []
+    faults = side.watch_advertisement()
 
     def watch(cycle):
-        # The advertisement follows link_up two edges after it falls, so the first two cycles are skipped.
-        if side.link or not watching or cycle < side.link_down_cycle + 3:
+        # Skip the first cycle of down, in which init_valid is still high from the old link
+        if side.link or not watching or cycle < side.link_down_cycle + 2:
             return
         low, high = bounds()
         if not side.init_valid:
@@ -1001,19 +1002,26 @@ async def test_second_link_down(dut):
     watching = False
     env.hooks.append(watch)
 
-    def expect_steady(what):
-        """At a quiet point the advertisement follows clamp(free - reserve, minimum, maximum) exactly."""
+    def expect_advertisement(what, fixed=None):
+        """At a quiet point init_valid is high once the free space reaches the minimum. The advertisement is
+        clamp(free - reserve, minimum, maximum) when it rises and then stays as it was."""
         low, high = bounds()
         env.check(low == high, "%s: a granted write has not left yet" % what)
-        room_ph, room_pd = low[0] - PH_RES, low[1] - PD_RES
-        valid = low[0] >= PH_MIN and low[1] >= PD_MIN
         env.log.info("%s: %d slots and %d units free, init_valid %d, advertising %s", what, low[0], low[1],
                      side.init_valid, side.last_init[:4])
+        if fixed is not None:
+            env.check(side.init_valid and side.last_init == fixed, "%s: init_valid %d with %s, expected it high "
+                      "with %s fixed" % (what, side.init_valid, side.last_init, fixed))
+            return fixed
+        valid = low[0] >= PH_MIN and low[1] >= PD_MIN
         env.check(side.init_valid == valid, "%s: init_valid %d with %d slots and %d units free" % (
             what, side.init_valid, low[0], low[1]))
-        if valid:
-            expect = [clamp(room_ph, PH_MIN, PH_MAX), clamp(room_pd, PD_MIN, PD_MAX), NPH_INIT, NPD_INIT, 0, 0]
-            env.check(side.last_init == expect, "%s: advertisement %s, expected %s" % (what, side.last_init, expect))
+        if not valid:
+            return None
+        expect = [clamp(low[0] - PH_RES, PH_MIN, PH_MAX), clamp(low[1] - PD_RES, PD_MIN, PD_MAX), NPH_INIT, NPD_INIT,
+                  0, 0]
+        env.check(side.last_init == expect, "%s: advertisement %s, expected %s" % (what, side.last_init, expect))
+        return list(side.last_init)
 
     # Fill the ring toward b, leaving 4 slots and 33 units free
     # The first write is one unit, so the second down needs two drained writes before init_valid may rise.
@@ -1030,7 +1038,7 @@ async def test_second_link_down(dut):
     side.link_down()
     watching = True
     await env.cycles(200)
-    expect_steady("after the first link-down")
+    expect_advertisement("after the first link-down")
     await side.link_up()
     watching = False
     env.log.info("side a up again, advertising %s", side.init_values)
@@ -1070,26 +1078,42 @@ async def test_second_link_down(dut):
     low, high = bounds()
     env.check(low[1] < PD_MIN, "the second link-down left %d slots and %d units free, so the buffer was not below "
               "the minimum" % low)
-    expect_steady("after the second link-down")
+    fixed = expect_advertisement("after the second link-down")
 
     # Drain the old writes one at a time
+    drained_after_rise = 0
     for step in range(5):
         before = board.matched[1]
         env.b.tx.limit[0] = (env.b.tx.limit[0] + 1) % 256
         await env.wait_for(lambda: board.matched[1] > before, 400, "a drained write on side b")
         await env.cycles(60)
-        expect_steady("after %d drained writes" % (step + 1))
+        if fixed is not None:
+            drained_after_rise += 1
+        fixed = expect_advertisement("after %d drained writes" % (step + 1), fixed)
     env.log.info("side a down for %d cycles, init_valid low in %d and high in %d", env.cycle - side.link_down_cycle,
                  samples["low"], samples["valid"])
     env.check(samples["low"] > 0 and samples["valid"] > 0, "init_valid did not go from low to high while down")
+    env.check(drained_after_rise > 0, "no write drained after init_valid rose")
     env.check(not violations, "%d advertisement violations while side a was down, first %s" % (
         len(violations), "; ".join(violations[:3])))
+    env.check(not faults, "%d advertisement faults while side a was down, first in cycle %d: %s" % (
+        (len(faults),) + (faults[0] if faults else (0, ""))))
 
-    # Bring side a up and deliver the rest
+    # Bring side a up and expect the space freed since the rise to come back
     await side.link_up()
     watching = False
     env.hooks.remove(watch)
     env.log.info("side a up again, advertising %s", side.init_values)
+    await env.cycles(RETURN_CYCLES)
+    low, high = bounds()
+    expect = (min(low[0] - PH_RES, PH_MAX), min(low[1] - PD_RES, PD_MAX))
+    holds = ((side.rx.limit[0] - side.rx.consumed[0]) % 256, (side.rx.limit[1] - side.rx.consumed[1]) % 4096)
+    env.log.info("partner of side a holds %d PH %d PD %d cycles after link up, %d slots and %d units free",
+                 *(holds + (RETURN_CYCLES,) + low))
+    env.check(holds == expect, "partner of side a holds %d PH %d PD after link up, expected %d PH %d PD" % (
+        holds + expect))
+
+    # Deliver the rest and expect the whole buffer back
     release_posted(env.b)
     await finish(env)
 

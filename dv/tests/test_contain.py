@@ -12,8 +12,9 @@ from tb.contain import (Answers, check_completion_set, check_idle_occupancy, com
 from tb.env import Env
 from tb.model import EVT_CPL_TIMEOUT, EVT_CPL_UNEXP, EVT_PEER_DROP, EVT_TX_NULLIFIED, CAP_AER, swap32
 from tb.peer import HeldPeer
-from tb.readmodel import (answer_window, failed_read_answer, failure_cycles, timeout_ticks, CYCLES_PER_US,
-                          ANSWER_SLACK_CYCLES)
+from tb.reads import MEET_MARGIN_CYCLES
+from tb.readmodel import (answer_window, failed_read_answer, failure_cycles, timeout_ticks, ANSWER_SLACK_CYCLES,
+                          CYCLES_PER_US, HANDOVER_CYCLES)
 
 REQUESTERS = ALLOWED_RIDS[:3]
 FIRST_TAG = 0x40
@@ -237,11 +238,11 @@ def timeout_margins(env, answers, reads, timeout_us):
     early = late = None
     for raw in reads:
         first = min(cpl.first_beat_cycle for cpl in answers.of(raw))
-        start, stop = answer_window(raw.done_cycle, timeout_us)
+        start, stop = answer_window(raw.first_beat_cycle, timeout_us)
         early = first - start if early is None else min(early, first - start)
         late = stop - first if late is None else min(late, stop - first)
-        env.check(start <= first <= stop, "%r answered %d cycles after its arrival, outside %d to %d" % (
-            raw, first - raw.done_cycle, start - raw.done_cycle, stop - raw.done_cycle))
+        env.check(start <= first <= stop, "%r answered %d cycles after its first beat, outside %d to %d" % (
+            raw, first - raw.first_beat_cycle, start - raw.first_beat_cycle, stop - raw.first_beat_cycle))
     return early, late
 
 
@@ -324,10 +325,11 @@ async def test_completion_meets_timeout(dut):
     ids = RequestIds()
     earliest, latest = failure_cycles(timeout_us)
     slack = answer_window(0, timeout_us)[1]
-    offsets = list(range(slack - 1000, slack - 100, 12))
-    env.log.info("tick arithmetic: %d ticks, the entry runs out %d to %d cycles after its stamp; completions sent "
-                 "%d to %d cycles after each read", timeout_ticks(timeout_us), earliest, latest, offsets[0],
-                 offsets[-1])
+    last_win = latest + HANDOVER_CYCLES + MEET_MARGIN_CYCLES
+    offsets = list(range(earliest - 2 * MEET_MARGIN_CYCLES, last_win + MEET_MARGIN_CYCLES, 12))
+    env.log.info("tick arithmetic: %d ticks, the entry runs out %d to %d cycles after its stamp and is answered "
+                 "%d cycles later at most; completions sent %d to %d cycles after each read", timeout_ticks(timeout_us),
+                 earliest, latest, HANDOVER_CYCLES, offsets[0], offsets[-1])
 
     # Space the reads so that only one answer is in doubt at a time
     outcomes = []
@@ -359,6 +361,9 @@ async def test_completion_meets_timeout(dut):
                  "(entry runs out %d to %d cycles after its stamp)", max(wins) if wins else None,
                  min(losses) if losses else None, earliest, latest)
     env.check(wins and losses, "the completions never met the timeout (wins %s, losses %s)" % (wins, losses))
+    late_wins = [offset for offset in wins if offset > last_win]
+    env.check(not late_wins, "completions sent %s cycles after their read won, later than the answer of a timed-out "
+              "entry (%d)" % (late_wins, last_win))
     peer.stop()
     await env.cycles(2 * 20 * CYCLES_PER_US)
     await finish(env)

@@ -22,9 +22,8 @@ WRITE_BYTES = 64
 RELEASE_CYCLES = 50
 ANSWER_CYCLES = 100
 SETTLE_CYCLES = 400
-# Wait before the link comes up again, because the advertisement settles only two cycles after the link-down
-# and init_valid stays high meanwhile
-SAMPLE_CYCLES = 6
+# Cycles from the link-down call to the fall of init_valid, which is low from the second cycle of down
+FALL_CYCLES = 8
 # A hot reset followed by a link-down stays down as long as in the soak
 HOT_DOWN_CYCLES = 2048
 KIND_NAMES = {"pulse": "hot reset pulse", "hot": "hot reset pulse and link-down", "link-down": "shortest link-down"}
@@ -191,7 +190,10 @@ async def trial(bench, kind, phase, delay, answer=True):
         new_link = down + 1
         await env.cycles(ANSWER_CYCLES + SETTLE_CYCLES)
     else:
-        await env.cycles(HOT_DOWN_CYCLES if kind == "hot" else SAMPLE_CYCLES - 1)
+        if kind == "hot":
+            await env.cycles(HOT_DOWN_CYCLES)
+        elif answer:
+            await wait_init_fall(env)
         await relink(env, 0, mps=MPS)
         new_link = env.a.link_up_cycle
         await env.cycles(SETTLE_CYCLES)
@@ -224,8 +226,21 @@ async def trial(bench, kind, phase, delay, answer=True):
                       "past any timeout and quarantine" % (number, kind, delay, phase, seen.tags_busy, seen))
     if kind == "pulse":
         env.a.link_down()
-        await env.cycles(SAMPLE_CYCLES)
+        await wait_init_fall(env)
         await relink(env, 0, mps=MPS)
+
+
+async def wait_init_fall(env):
+    """Skip the first cycle of down, in which init_valid still shows the advertisement of the old link."""
+    fell = []
+
+    # Watch the ports, because init_valid can be low for only two cycles
+    def watch(cycle):
+        if not int(env.a.link_sig.value) and not int(env.a.init_valid_sig.value):
+            fell.append(cycle)
+    env.hooks.append(watch)
+    await env.wait_for(lambda: fell, FALL_CYCLES, "m_rxfc_a_init_valid to fall")
+    env.hooks.remove(watch)
 
 
 async def sweep(dut, kind, phase):

@@ -24,8 +24,9 @@ The runner collects the cocotb tests of every ``dv/tests/test_*.py`` module
 ``test_tracker_cases``, ``test_soak``, ``test_soak_cases``,
 ``test_hot_reset_reads``, ``test_down_commit``, ``test_old_link_errors``,
 ``test_walk_race``, ``test_status_bits``, ``test_tx_framing``,
-``test_coverage_bins`` and
-``test_regress``)
+``test_credit_init``, ``test_rx_fields``, ``test_egress_usable``,
+``test_d3hot``, ``test_timeout_window``, ``test_abort_backpressure``,
+``test_coverage_bins`` and ``test_regress``)
 into one suite, and ``make test-top`` first runs the plain Python checks of
 the read cutting functions (``dv/tests/test_readmodel_unit.py``). It builds
 ``mkb_top`` from ``rtl/mkb.f`` and ``rtl/sva.f`` with
@@ -125,14 +126,25 @@ Each side has a shim between its root complex model and the DUT ports
   seen), starved (returns held until released) or infinite. A TLP sent beyond
   its limit fails the test. A nullified TLP consumes and returns nothing.
 - While a side's link is down the shim samples ``m_rxfc_x_init_*`` and raises
-  ``link_up_x`` only once ``m_rxfc_x_init_valid`` is high. It then advertises
-  the sampled values to the root complex and forwards every
-  ``m_rxfc_x_*_ret`` return. A return that would let the partner hold more
-  than the type's maximum (63 PH, 992 PD, 32 NPH, 64 NPD) fails the test, and
-  so does a TLP from the root complex that exceeds what the DUT has
-  advertised and returned. The maximum is used rather than the advertisement,
+  ``link_up_x`` only once ``m_rxfc_x_init_valid`` is high. ``Side.link_up()``
+  takes the first cycle in which it sees ``init_valid`` high. Right after a
+  link-down it still holds the old link's values, because ``init_valid`` is
+  high in the first cycle of down, so a test that raises the link again at
+  once must first wait for ``init_valid`` to fall.
+  ``Side.link_up_after()`` skips that cycle, samples a given number of cycles
+  after ``init_valid`` rises and raises ``link_up_x`` a given number of
+  cycles later. The shim then advertises the sampled values to the root
+  complex and forwards every ``m_rxfc_x_*_ret`` return. A return that would
+  let the partner hold more than the type's maximum (63 PH, 992 PD, 32 NPH,
+  64 NPD) fails the test, and so does a TLP from the root complex that
+  exceeds what the DUT has advertised and returned. The maximum is used rather than the advertisement,
   because after a link-down the advertisement can be smaller and the held
   credits are returned later.
+- ``Side.watch_advertisement()`` records a fault whenever
+  ``m_rxfc_x_init_*`` changes or ``m_rxfc_x_init_valid`` falls while
+  ``link_up_x`` is low, from the first cycle in which ``init_valid`` is
+  high after the first cycle of down. A ``hot_reset_x`` pulse starts a new
+  down. The test checks at its end that no fault was recorded.
 - A link-down drops ``link_up_x`` and abandons the TLP in mid-reception, the
   unsent stimulus and the root complex model. A hot reset drives a one-cycle
   ``hot_reset_x`` pulse and drops ``link_up_x`` in the next cycle, as the data
@@ -252,6 +264,15 @@ pieces that end on the predicted boundaries at the requester's MPS. The model ke
 Uncorrectable and Correctable Error Status bits of each event, but not the
 header log, the First Error Pointer or the error bits of Device Status, which
 the scoreboard masks in configuration reads of Device Control.
+
+``UsableMonitor`` (``dv/tb/contain.py``) fails the test on a request that
+starts on a transmit port while the model holds that side not usable. It
+covers forwarded reads and writes, MSI-X writes and every other TLP except
+completions and messages. It reads the ports directly, because the shim
+ignores the beats of a side that it counts as down. A side is judged from
+its first cycle of down, and from 64 cycles after a Command or PowerState
+write that makes it not usable, because a request that passed the gate
+before the write took effect may still leave.
 
 A read of a side that goes down may already have failed by timeout, its
 answer then being discarded with the side, and the bridge counts it in
@@ -431,11 +452,14 @@ Tests
        credits on BAR0 writes, which wait behind the held writes. A then
        goes down again with 30 units free, and B drains one write at a
        time. ``m_rxfc_a_init_valid`` must stay low until both the free
-       slots and units reach the minimum (after the second drained write)
-       and the values must then follow clamp(free - reserve, minimum,
-       maximum). In every cycle while A is down from the third after
-       ``link_up_a`` falls, a valid advertisement must lie between the
-       minimum and the free space
+       slots and units reach the minimum (after the second drained write).
+       It must then rise with clamp(free - reserve, minimum, maximum) of
+       that moment (2 PH, 32 PD) and keep these values through three more
+       drained writes. From the second cycle of down on, a valid
+       advertisement must lie between the minimum and the free space, and
+       the advertisement watcher must record nothing. 64 cycles after
+       ``link_up_a`` rises the partner must hold min(free - reserve,
+       maximum) (5 PH, 63 PD), and 63 PH and 992 PD at quiescence
    * - ``test_first_cycle_after_down``
      - Link-down and hot reset of each side in turn. In the cycle
        ``link_up_x`` rises, four configuration reads enter on that side, a
@@ -587,6 +611,56 @@ the corrupted line is read from the RAM three cycles before the header beat
 leaves, and the outcome is checked through the unpoisoned header and the
 nullify, not through the read order.
 
+Receive credit and field tests
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+In ``test_credit_init`` side B holds its transmit ready low while A sends
+writes of 512 bytes toward it until the partner's credits stop them. A then
+goes down, and B takes beats again 2 cycles later (500 cycles after a second
+down), so that old writes drain while the partner initializes. The partner
+raises ``link_up_a`` 400 cycles after ``init_valid`` rises. In every case the
+advertisement watcher must record nothing and the partner must hold 63 PH
+and 992 PD at quiescence.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 68
+
+   * - Test
+     - What it checks
+   * - ``test_credit_init_first_cycle``, ``test_credit_init_later_cycle``,
+       ``test_credit_init_last_cycle``
+     - One down of A. The partner samples in the first cycle ``init_valid``
+       is high, 3 to 40 cycles after it rises, or in the last cycle before
+       ``link_up_a``
+   * - ``test_credit_init_second_down_first_cycle``,
+       ``test_credit_init_second_down_later_cycle``
+     - A first goes down and up with its buffer still full, and its host
+       spends the partner's credits on scratchpad writes that wait behind
+       the held writes. The second down finds the free space below the
+       minimum. The partner samples in the first cycle ``init_valid`` is
+       high or 3 to 40 cycles after it rises
+   * - ``test_hot_reset_init_valid``
+     - ``hot_reset_b`` is pulsed 2 to 8 cycles after the beat of a 64-byte
+       read from B, around the cycle in which the read enters the read
+       queue. From the second cycle after the pulse ``m_rxfc_b_init_valid``
+       must rise once and not fall again within 300 cycles of the pulse
+   * - ``test_poisoned_cut_through``
+     - 64 poisoned writes of 1 to 512 bytes each way at MPS 512, with a gap
+       of 1 to 8 cycles after every payload beat and the last beat of some
+       held up to 40 cycles. The scoreboard matches each as the model
+       predicts
+   * - ``test_logged_digest``
+     - A write and a read that miss every BAR and a write from a requester
+       that is not allowed, each with TD set and a digest. Both error logs,
+       and the AER header log for the writes, must hold DW0 with TD set. A
+       forwarded write with a digest must leave on B with TD clear and
+       without the digest
+   * - ``test_prefix_credits``
+     - A 40-byte write and a 64-byte read led by an End-End prefix, a Local
+       prefix or both are malformed. Within 64 cycles A must return 1 PH
+       and 3 PD for the write and 1 NPH for the read
+
 Containment and timeout tests
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -624,12 +698,26 @@ specification.
    * - ``test_read_waits_for_tags`` (R16)
      - B answers nothing and A issues 300 reads of 256 bytes, more than there
        are tags, at 10 us and at 20 us. Every read is answered between its
-       timeout and its timeout plus 2 us, counted from its arrival, and
-       ``CPL_TIMEOUT`` and AER Completion Timeout are set on B
+       timeout and its timeout plus 2 us, counted from its first ingress
+       beat, and ``CPL_TIMEOUT`` and AER Completion Timeout are set on B
+   * - ``test_timeout_window_all_ones``, ``test_timeout_window_abort``
+     - With infinite credits and the requester at its reset MPS of 128
+       bytes, A sends 300 reads of 256 bytes back to back to a silent B
+       (``QUARANTINE`` 1 us). The first answer beat of every read must
+       leave between its timeout and its timeout plus 2 us after its first
+       ingress beat, ``CPL_TIMEOUT`` of B must count 300 and every tag must
+       be free after the quarantine
    * - ``test_completion_meets_timeout``
-     - 75 completions aimed from 3,800 to 4,688 cycles after their reads, so
+     - 45 completions aimed from 3,873 to 4,401 cycles after their reads, so
        some meet the timeout sweep. Each read ends in exactly one completion
-       set
+       set. A completion sent more than 4,341 cycles after its read (the
+       latest expiry, 261 cycles until the answer is handed over, and the
+       model's 64-cycle margin) must lose
+   * - ``test_abort_under_backpressure``
+     - 160 reads in bursts of 20, eight long ones first, toward a responder
+       on B that answers 6% of sub-requests with CA, UR or CRS, while A
+       holds its transmit ready low for up to 300 cycles at a time. Every
+       read ends in one completion set, and every tag and credit comes back
    * - ``test_hot_reset_split_read``
      - A hot reset of B with 8 of the 16 completions of a 4 KiB read back, in
        both modes
@@ -663,11 +751,45 @@ checker numbers each read at allocation and asserts that an abort walk
 reaches only entries of the read that queued it (``a_walk_chain``) and never
 an idle entry (``a_walk_held``).
 The mkb_split testbench checks the read-queue timeout at its
-threshold and across the wrap of the 18-bit stamp. It also takes the
+threshold and across the wrap of the 21-bit stamp. It also takes the
 ingress side down for 1 to 2,048 cycles while a 1 KiB read is in mid-chain,
 and expects no allocation after the down cycle, no NPH credit for that
 read, and the first allocation of the next read within four cycles of its
 arrival.
+
+Requests toward a side that is not usable
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These tests run the usable monitor throughout.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 68
+
+   * - Test
+     - What it checks
+   * - ``test_hot_reset_queued_reads``
+     - Eight 4 KiB reads toward B, and ``hot_reset_b`` is pulsed once 12
+       sub-requests have left. Every read is answered on A within 2,048
+       cycles, and the bench watches B for 1,500 more cycles. After B is
+       enumerated again, new reads leave on B and are answered
+   * - ``test_departure_after_down``
+     - B goes down in the cycle after a sub-request's last beat and comes
+       up again at once. Every read is answered, and ``OCC_TAGS`` of A2B
+       shows no tag in use or in quarantine 2,048 cycles after the down
+   * - ``test_cut_after_peer_returns``
+     - While B is down and A's transmit port is held, four 4 KiB reads and
+       eight 300-byte reads at offset 6Ch wait. B comes back with an MRRS
+       of 128 bytes set before Bus Master Enable. Every sub-request on B
+       asks for 128 bytes or less, and the first one of a short read ends at
+       the 128-byte boundary
+   * - ``test_d3hot_peer``
+     - Function A is put in D3hot. ``BRIDGE_STATUS`` of B shows A's link up
+       and A not usable, four writes from B count in ``PEER_DROP``, a
+       doorbell toward A stays pending in A's PBA, and reads toward A are
+       answered on B with CA or all-ones data by ``CPL_MODE``. When A is
+       back in D0, the pending vector goes to A, the peer-link vector to B,
+       and writes flow again
 
 Reset and tracker edge tests
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -796,13 +918,15 @@ before it.
 Three kinds of down event are placed at every offset. The hot reset pulse
 keeps ``link_up_a`` high, so A is down in exactly one cycle and the next
 cycle belongs to the new link. The shortest link-down holds ``link_up_a`` low
-only until the advertisement has settled, about eight cycles. The hot reset
+until ``m_rxfc_a_init_valid`` has fallen and risen again, about five cycles.
+The hot reset
 with a link-down is a pulse followed by 2,048 cycles of link-down, as in the
 soak. Every down event is followed by a link-down, a new enumeration and new
 windows of A before the next trial, because a pulse alone does not
-initialize the link partner's credits again. Note that the advertisement
-settles two cycles after ``link_up_a`` falls while ``m_rxfc_a_init_valid``
-stays high, so the bench waits for it before it raises the link again.
+initialize the link partner's credits again. Note that
+``m_rxfc_a_init_valid`` is still high in the first cycle of down with the old
+link's advertisement, so the bench waits for it to fall before it raises the
+link again.
 
 .. list-table::
    :header-rows: 1
@@ -4354,11 +4478,9 @@ Not tested yet
   read sub-requests whose DW1, tag copy or both fail parity. No header parity
   error is injected in the AER tests, so Uncorrectable Internal Error is
   reached through ECC errors only.
-- The advertisement in the first two cycles after ``link_up_x`` falls.
-  The bridge still shows the values of the previous link there with
-  ``init_valid`` high, so ``test_second_link_down`` starts its per-cycle
-  check in the third cycle.
-- D3hot.
+- The advertisement in the first cycle of down. ``init_valid`` is still
+  high there with the previous link's values, because it is registered, so
+  the advertisement checks start in the second cycle of down.
 - Tracker cases 2, 3 and 4 of the protocol models at the top level. They need
   cycle control and run in the mkb_tag unit testbench.
 - The 64 ms timeout setting at the top level. The mkb_tag testbench checks

@@ -433,6 +433,9 @@ async def test_orphan_quarantine(dut):
     env.log.info("old read used tags %s, new read tag %s", old_tags, new_tag)
     env.check(new_tag and new_tag[0] not in old_tags, "the new read took quarantined tag %s" % new_tag)
     check_completion_set(env, new, answers.of(new), "new read")
+
+    # Answer once the sweep has visited every old tag, because an orphan it has not reached yet takes its completion
+    await env.cycles(HANDOVER_CYCLES)
     before = env.model.counters[1][EVT_CPL_UNEXP]
     peer.answer(peer.held[1])
     await env.quiesce()

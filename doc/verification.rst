@@ -733,7 +733,8 @@ specification.
        answered, and the sub-request never leaves
    * - ``test_orphan_quarantine`` (R7, tracker case 7)
      - A two-step read times out, a new read gets another tag, and the late
-       answer to the old read is an Unexpected Completion
+       answer to the old read, sent 261 cycles after the new read's answer so
+       that the sweep has visited both old tags, is an Unexpected Completion
 
 The mkb_tag unit testbench runs the directed tracker cases of the protocol
 models with cycle control (``tag_originator_down``, ``tag_blocked_answer``,
@@ -918,15 +919,14 @@ before it.
 Three kinds of down event are placed at every offset. The hot reset pulse
 keeps ``link_up_a`` high, so A is down in exactly one cycle and the next
 cycle belongs to the new link. The shortest link-down holds ``link_up_a`` low
-until ``m_rxfc_a_init_valid`` has fallen and risen again, about five cycles.
-The hot reset
-with a link-down is a pulse followed by 2,048 cycles of link-down, as in the
-soak. Every down event is followed by a link-down, a new enumeration and new
-windows of A before the next trial, because a pulse alone does not
-initialize the link partner's credits again. Note that
-``m_rxfc_a_init_valid`` is still high in the first cycle of down with the old
-link's advertisement, so the bench waits for it to fall before it raises the
-link again.
+until ``m_rxfc_a_init_valid`` has fallen and risen again after the flush of
+the old link. The hot reset with a link-down is a pulse followed by 2,048
+cycles of link-down, as in the soak. Every down event is followed by a
+link-down, a new enumeration and new windows of A before the next trial,
+because a pulse alone does not initialize the link partner's credits again.
+Note that ``m_rxfc_a_init_valid`` is still high in the first cycle of down
+with the old link's advertisement, so the bench waits for it to fall before
+it raises the link again.
 
 .. list-table::
    :header-rows: 1
@@ -965,7 +965,8 @@ the model throughout, and the test ends with the usual counter, credit and
 log checks.
 
 All six sweeps pass on this tree. The table gives the wall-clock time of
-each on seed 1, on the shared 8-core machine under a load average near 30.
+each on seed 1, three at a time on the shared 8-core machine under a load
+average near 10.
 
 .. list-table::
    :header-rows: 1
@@ -976,22 +977,22 @@ each on seed 1, on the shared 8-core machine under a load average near 30.
      - Time (s)
    * - ``test_pulse_across_sub_requests``
      - passed
-     - 939
+     - 124
    * - ``test_pulse_across_answer``
      - passed
-     - 886
+     - 169
    * - ``test_link_down_across_sub_requests``
      - passed
-     - 688
+     - 125
    * - ``test_link_down_across_answer``
      - passed
-     - 1,014
+     - 201
    * - ``test_hot_reset_across_sub_requests``
      - passed
-     - 1,175
+     - 214
    * - ``test_hot_reset_across_answer``
      - passed
-     - 1,637
+     - 253
 
 None of them reaches the two windows that reading the tracker had
 suggested, a later sub-request allocated in the cycle after the pulse that

@@ -426,10 +426,6 @@ async def test_orphan_quarantine(dut):
     check_answer(env, answers, old, failed_read_answer(T.parse(old.dws)["address"], 128, 0xF, 0xF, 512, 256, {0, 1},
                                                        False), "timed out")
 
-    # Let the sweep reach the rest of the aborted chain
-    # Until the sweep visits it, the second tag is an orphan, whose late answer is dropped without an error.
-    await env.cycles(2 * CYCLES_PER_US)
-
     # A new read must not get a quarantined tag, and the late answer is unexpected
     new = env.a.inject(window_read(0, 0x7000, 256, ids))
     await env.wait_for(lambda: answers.complete(new), 2000, "the new read's answer")

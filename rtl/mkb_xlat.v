@@ -696,18 +696,15 @@ module mkb_xlat (
   // Flow-control initialization runs while the side is still down, so the
   // advertisement turns valid during down as soon as every request of the old
   // link has left the pipeline and order has discarded its completions.
-  // Drop valid in the cycle after link_up falls or hot_reset pulses (down_next)
-  // and in the first cycle of down, so that no partner takes the values of the
-  // last link and pbuf recomputes them before valid rises again.
-  reg  down_prev_reg;
-  wire down_rise = (down_next & ~down) | (down & ~down_prev_reg);
+  // Drop valid in the cycle after link_up falls or hot_reset pulses, which
+  // down_next shows a cycle before down, so that no partner takes the values of
+  // the last link. pbuf recomputes them in the first cycle of down.
+  wire down_rise = down_next & ~down;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      down_prev_reg  <= 1'b1;
       init_valid_reg <= 1'b0;
     end else begin
-      down_prev_reg  <= down;
       init_valid_reg <= pfc_init_valid & (np_clean | ~(down | drain_reg)) & ~down_rise;
     end
   end

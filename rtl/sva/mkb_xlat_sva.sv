@@ -70,7 +70,6 @@ module mkb_xlat_sva (
     input logic                       lr_take,
     input logic [                2:0] lr_side_reg      [0:1],
     input logic                       drain_reg,
-    input logic                       down_prev_reg,
     input logic                       down_next,
     input logic                       flush_reg,
     input logic                       rx_busy,
@@ -315,9 +314,9 @@ module mkb_xlat_sva (
   assign old_link_gone = npc_empty && reads_idle && !s1_valid_reg && !s2_valid_reg && !s3_valid_reg &&
       lr_count_reg == 2'd0;
 
-  // The side starts to go down, or is in its first cycle of down
+  // The side goes down in the next cycle
   logic going_down;
-  assign going_down = (down_next && !down) || (down && !down_prev_reg);
+  assign going_down = down_next && !down;
 
   a_init_valid :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) m_rxfc_init_valid |-> $past(pfc_init_valid));
@@ -332,7 +331,7 @@ module mkb_xlat_sva (
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) going_down |=> !m_rxfc_init_valid);
   a_init_steady :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-      down && down_next && down_prev_reg && pfc_init_valid && m_rxfc_init_valid |=> m_rxfc_init_valid);
+      down && $past(down) && down_next && pfc_init_valid && m_rxfc_init_valid |=> m_rxfc_init_valid);
   a_ret_quiet :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) $past(
       down || drain_reg

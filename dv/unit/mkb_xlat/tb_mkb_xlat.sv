@@ -25,6 +25,7 @@ module tb_mkb_xlat;
   // Device under test
 
   logic down;
+  logic down_soon = 1'b0;
   wire rx_busy;
   wire m_flush;
   wire m_func_reset;
@@ -89,12 +90,12 @@ module tb_mkb_xlat;
   logic [`MKB_LOG_CODE_W-1:0] m_log_code;
   logic [`MKB_HDR_W-1:0] m_log_hdr;
 
-  // The bench raises down directly, so down_next gives no warning a cycle ahead
+  // down_soon warns a cycle ahead of down where the bench knows the down in advance
   mkb_xlat dut (
       .clk              (clk),
       .rst_n            (rst_n),
       .down             (down),
-      .down_next        (down),
+      .down_next        (down | down_soon),
       .rx_busy          (rx_busy),
       .m_flush          (m_flush),
       .m_func_reset     (m_func_reset),
@@ -996,9 +997,8 @@ module tb_mkb_xlat;
   bit pfc_hold;
   int old_owed_prev;
   logic pfc_valid_prev;
-  bit down_level_prev = 1'b0;
-  bit down_rose_prev = 1'b0;
-  int n_down_rises = 0;
+  bit down_warned_prev = 1'b0;
+  int n_down_warnings = 0;
 
   // Keep what pbuf offered at the last edge
   always @(posedge clk) pfc_valid_prev <= pfc_init_valid;
@@ -1567,11 +1567,10 @@ module tb_mkb_xlat;
           "initial non-posted and completion credits");
       // The advertisement is registered, so it follows pbuf one cycle later
       check(!m_rxfc_init_valid || pfc_valid_prev, "init_valid only with pbuf ready");
-      // It is withdrawn in the cycle after the side goes down
-      check(!m_rxfc_init_valid || !down_rose_prev, "init_valid in the cycle after the side went down");
-      if (down_rose_prev) n_down_rises++;
-      down_rose_prev = down && !down_level_prev;
-      down_level_prev = down;
+      // It is withdrawn in the cycle after a warning of down
+      check(!m_rxfc_init_valid || !down_warned_prev, "init_valid in the cycle after the down warning");
+      if (down_warned_prev) n_down_warnings++;
+      down_warned_prev = down_soon && !down;
       // Compare with what was owed at the edge the advertisement was registered
       begin
         int owed;
@@ -1986,7 +1985,10 @@ module tb_mkb_xlat;
       gen_on   = 1;
       repeat (rnd(50, 400)) @(negedge clk);
       $display("tb_mkb_xlat: cycle %0d link down", cyc);
+      down_soon = 1'b1;
+      @(negedge clk);
       take_down();
+      down_soon = 1'b0;
       if (n % 2 == 0) begin
         @(negedge clk);
       end else begin
@@ -2116,8 +2118,8 @@ module tb_mkb_xlat;
     check(desc_fwd > 500 && desc_local > 200 && desc_discard > 200, "descriptor mix");
     check(desc_fwd_poisoned > 5, "poisoned forwards marked in the descriptor");
     check(lr_seen > 1000 && reg_seen > 500 && trd_seen > 200, "local traffic mix");
-    $display("tb_mkb_xlat: advertisement withdrawal checked at %0d downs", n_down_rises);
-    check(n_down_rises > 5, "advertisement watched as the side went down");
+    $display("tb_mkb_xlat: advertisement withdrawal checked at %0d downs", n_down_warnings);
+    check(n_down_warnings > 5, "advertisement watched as the side went down");
     $display("tb_mkb_xlat: %0d passed, %0d failed", passed, failed);
     if (failed > 0) $fatal(1, "tb_mkb_xlat: failures");
     $finish;

@@ -191,14 +191,14 @@ initialization in any cycle in which ``link_up_x`` is low and
 ``m_rxfc_x_init_valid`` rises, the ``m_rxfc_x_init_*`` values stay fixed until
 ``link_up_x`` rises or side X goes down again, so the partner holds the same
 credits whichever of those cycles it sampled in. While side X stays down,
-``m_rxfc_x_init_valid`` never falls once it has risen. In the cycle after
-``link_up_x`` falls or ``hot_reset_x`` pulses it is low, and the advertisement
-is recomputed from the free space before it rises again. Space freed after the
-advertisement was fixed is returned on ``m_rxfc_x_*_ret`` once the link is up,
-as counts per cycle, so at quiescence the partner holds 63 PH and 992 PD
-however many downs have happened. After ``rst_n`` rises,
-``m_rxfc_x_init_valid`` rises within 160 cycles, once the posted buffer has
-been cleared.
+``m_rxfc_x_init_valid`` never falls once it has risen. When ``link_up_x``
+falls, or ``hot_reset_x`` pulses while the link is up, it is low in the next
+cycle, and the advertisement is recomputed from the free space before it
+rises again. Space freed after the advertisement was fixed is returned on
+``m_rxfc_x_*_ret`` once the link is up, as counts per cycle, so at quiescence
+the partner holds 63 PH and 992 PD however many downs have happened. After
+``rst_n`` rises, ``m_rxfc_x_init_valid`` rises within 160 cycles, once the
+posted buffer has been cleared.
 
 A ``hot_reset_x`` pulse is one cycle of down. If ``link_up_x`` stays high
 across it, the bridge counts the advertisement as taken in the first cycle in

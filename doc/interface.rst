@@ -200,13 +200,14 @@ as counts per cycle, so at quiescence the partner holds 63 PH, 992 PD, 32 NPH
 and 64 NPD however many downs have happened.
 
 After ``rst_n`` rises, ``m_rxfc_x_init_valid`` rises within 160 cycles, once
-the posted buffer has been cleared. When side X goes down, it is still high
-in the first cycle of down, because it is registered. It is low from the
-second cycle of down and rises again only after the flush of the old link
-has ended (see `Flush of the old link`_). The advertisement is recomputed
-from the free space while it is low. A write of the old link that takes
-buffer space before the advertisement is fixed lowers it, because the next
-link's partner never counted that write.
+the posted buffer has been cleared. It is registered, so in the cycle in which
+``link_up_x`` falls it is still high, and it is low from the next cycle. After
+a ``hot_reset_x`` pulse while the link is up, it is low from the first cycle
+of down. It rises again only after the flush of the old link has ended (see
+`Flush of the old link`_). The advertisement is recomputed from the free space
+while it is low. A write of the old link that takes buffer space before the
+advertisement is fixed lowers it, because the next link's partner never
+counted that write.
 
 A ``hot_reset_x`` pulse is one cycle of down. If ``link_up_x`` stays high
 across it, the bridge counts the advertisement as taken in the first cycle in

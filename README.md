@@ -241,8 +241,35 @@ Design faults and weaknesses found and not fixed yet:
   harmless. The bound check of `mkb_tx` allows the withdrawal only at its
   down, and that of `mkb_pbuf`, which does not see the reader's down,
   allows it in any cycle.
+- When a side stops being usable without going down (its host clears Bus
+  Master Enable or puts the function in D3hot), a request that `mkb_order`
+  has already selected, or that `mkb_tx` holds, still leaves, a few cycles'
+  worth. An MSI-X write that was already in the posted queue then is
+  discarded without its pending bit being set again, so that vector is
+  lost. Error messages toward a function in D3hot are not held.
+- The completion timeout answers stay within 2 us only while the answers
+  that come due in one 2 us window fit on the requester's link, as the
+  specification states. The completion buffer sends all-ones answers
+  somewhat slower than the link allows (about 3.4 cycles per 256-byte
+  answer at MPS 128, against 3), which eats into that margin.
+- A `hot_reset_x` pulse with `link_up_x` kept high is taken as a new
+  flow-control initialization in the first cycle `m_rxfc_x_init_valid` is
+  high again. A data link layer that keeps its old credit count across
+  such a pulse disagrees with the receive side's count.
 
 Test faults and weaknesses:
+
+- The read model (`dv/tb/reads.py`) fails the later sub-requests of a read
+  that times out in completer-abort mode at once, where the specification
+  makes them orphans until the sweep reaches them, so it predicts an
+  Unexpected Completion for a late answer that the bridge may still accept.
+  `test_orphan_quarantine` waits for the sweep before it answers late.
+- The top-level test of the aborted-chain checker case
+  (`test_abort_under_backpressure`) did not reach the fault on the tree
+  before its fix. The fault is shown by the `mkb_tag_replay` case.
+- The request monitor of `dv/tb/contain.py` ignores requests for 64 cycles
+  after a Command or PowerState write, to let the write take effect. That
+  margin is the testbench's assumption, not a figure of the specification.
 
 - The top-level walker tests (`dv/tests/test_walk_race.py`) do not reach
   the abort walker fault of review finding R37 on the tree before its fix,

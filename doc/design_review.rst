@@ -20,7 +20,10 @@ R37 by reading the abort walker of the tracker against a short down of the
 requester side.
 R38 and R39 were found by reading the tree, R40 by the top-level
 walker test, and R41 by reading the transmit side against a down of one or
-two cycles.
+two cycles. R42 to R55 were found by running concrete cases against the
+tree at commit 256061c and by reading its RTL, except R47, which a new case
+of the tracker replay testbench found, and R51, which the random stimulus
+added to the error unit's testbench found.
 Each finding below has its failing
 case, its severity, the fix that is now in the specification, and the test
 or run that covers it. A finding whose test does not exist yet says so.
@@ -610,3 +613,192 @@ or run that covers it. A finding whose test does not exist yet says so.
        ``contain_random`` and ``contain_random_seed_10``, each of which
        abandons a posted write at a link-down, and the other link-down,
        hot reset and re-arm tests.
+   * - R42
+     - Side A goes down while writes toward a stalled B drain from the
+       posted buffer. The advertisement moved while ``init_valid`` was high
+       and owed took the newest value, so a partner that sampled in an
+       early cycle lost the difference for the life of the link. It held
+       28 PH and 32 PD at quiescence instead of 63 PH and 992 PD.
+     - high
+     - ``mkb_pbuf_credit`` fixes the advertisement and owed from the first
+       cycle in which ``init_valid`` is high after a down, until the side
+       goes down again. Space freed later is returned once the link is up.
+       ``mkb_xlat`` withdraws ``init_valid`` in the cycle after
+       ``link_up_x`` falls or ``hot_reset_x`` pulses.
+     - Unit tests of mkb_pbuf (the partner samples in a random valid cycle,
+       and old writes drain after it sampled in the first, which fails
+       without the fix) and mkb_xlat (withdrawal at every down); bound
+       checks ``a_adv_fixed``, ``a_init_fall`` and ``a_init_steady``;
+       top-level ``credit_init_first_cycle``, ``credit_init_later_cycle``,
+       ``credit_init_last_cycle``, ``credit_init_second_down_first_cycle``
+       and ``credit_init_second_down_later_cycle``, and ``second_link_down``
+       and ``hot_reset``, which now expect the advertisement fixed from the
+       rise of ``init_valid``.
+   * - R43
+     - Side B gets a one-cycle hot reset while split reads from A are queued
+       toward it. The splitter kept issuing sub-requests on tags reserved
+       before the down, and once the short flush was over one left on
+       ``m_tx_b`` from the reset function, with requester ID 0000h and Bus
+       Master Enable clear. ``mkb_order`` discarded a non-posted head only
+       during its own flush or when its tag was cancelled.
+     - high
+     - ``mkb_order`` discards every non-posted head and every queued MSI-X
+       write toward a side that is not usable, and reports the dropped
+       head to the tracker, which fails the tag and answers the read in the
+       completion mode. ``mkb_edit`` holds an MSI-X write that is not yet
+       queued until its side is usable.
+     - Unit tests of mkb_order (reads and an MSI-X write toward a side that
+       is up but not usable) and mkb_edit (an MSI-X write held while the
+       side is not usable), both of which fail without the fix; bound check
+       ``a_no_request_unusable``; top-level ``hot_reset_queued_reads``,
+       run with the ``UsableMonitor`` of ``dv/tb/contain.py``.
+   * - R44
+     - Side B goes down in the cycle after a sub-request's last beat and
+       comes up at once. The departure report reached the tracker in the
+       cycle after the egress down fell and was taken as one of a live
+       link, so the flush pass made the tag an orphan instead of freeing
+       it. ``OCC_TAGS`` of A2B stayed at 1 until the 50 ms completion
+       timeout.
+     - medium
+     - A departure counts as sent on a live link only when the egress side
+       was usable in the cycle of its report. ``mkb_tag`` takes the side's
+       usable flag on its ``egress_usable`` input for this.
+     - The mkb_tag replay testbench (a second departure reported in the
+       first cycle after a three-cycle down, in both completion modes and
+       eight phases, which fails without the fix); tracker proof invariant
+       ``inv_dep_usable``; top-level ``departure_after_down``.
+   * - R45
+     - Side B gets a hot reset pulse a few cycles after the beat of a read
+       from B, in the cycle in which the read enters the read queue.
+       ``m_rxfc_b_init_valid`` rose, fell and rose again, and
+       ``a_init_drain`` fired, because the read count of
+       ``mkb_split_read`` lagged the queue by a cycle.
+     - medium
+     - The read count is the queue level and the setup register of the
+       current cycle.
+     - Unit test of mkb_split (the count around a one-cycle down after a
+       read entered, which fails without the fix); top-level
+       ``hot_reset_init_valid`` (pulses 2 to 8 cycles after the read's
+       beat).
+   * - R46
+     - 256 reads of 256 bytes to a silent peer time out together in
+       all-ones mode. The last of them were answered 4,804 cycles after
+       arrival with a 10 us timeout, where the window ends at 4,800. Three
+       delays added up. Ticks of 128 cycles let a read fail up to 224
+       cycles late, the upward sweep trailed the ascending tags of the burst
+       by up to a round, and ``mkb_tag_search`` masked the chosen block
+       after every choice. With one record taken every third cycle, every
+       pick landed on the same block, and the two blocks below it waited
+       until every higher block had drained.
+     - medium
+     - Stamps count ticks of 16 cycles in 21 bits, and the timeout is
+       exactly ``CPL_TIMEOUT`` * 25 ticks. The sweep steps down through the
+       tags. The search masks a block only after a pick from it. The
+       specification states the load of answers under which the window
+       holds.
+     - Unit test of mkb_tag (``directed_timeout_burst``, 256- and 128-byte
+       pieces from four sweep positions, which fails without the fix);
+       top-level ``timeout_window_all_ones`` and ``timeout_window_abort``.
+   * - R47
+     - In completer-abort mode with the record queue stalled, the second
+       step of a four-step read gets a CA completion. The tracker frees the
+       completed third step, whose tag goes to a new read before the CA
+       record is offered. The port checker walked the chain from the failed
+       tag, stopped at the reused tag and left the fourth step owed, so
+       ``a_record_due`` fired although every read was answered correctly.
+     - low
+     - The checker gives every read a chain number at its first allocation,
+       which its later tags inherit, and the CA record exempts every owed
+       tag of its chain.
+     - The mkb_tag replay testbench (an abort record stalled while a freed
+       step goes to a new read, which fails without the fix); top-level
+       ``abort_under_backpressure``, which did not reach the fault on the
+       old tree.
+   * - R48
+     - ``a_rd_slot_live`` fired on every poisoned write that cut through.
+       ``mkb_split`` leaves the slot of such a write unpopped until its
+       ingress end is known, while ``mkb_tx`` already reads its lines, and
+       the checker counted only popped slots as live. Data and counters
+       were right.
+     - low
+     - The checker counts the offered slot as live while its end is pending
+       and in the cycle in which it is popped.
+     - Unit test of mkb_pbuf (slot reads before the pop, which fails
+       without the fix); top-level ``poisoned_cut_through``.
+   * - R49
+     - A one-DW write with TD set and a digest misses every BAR. Its header
+       was logged in ``ERR_LAST_HDR`` and the AER header log with DW0
+       40000001h instead of 40008001h, because ``mkb_rx_dec`` cleared TD in
+       the record header.
+     - low
+     - The receive record keeps the header as received. Forwarded TLPs still
+       leave with TD clear, because ``mkb_edit`` builds every egress DW0
+       from its fields.
+     - Unit test of mkb_rx (a directed write with a digest and TD in every
+       record); top-level ``logged_digest``.
+   * - R50
+     - The host of side A puts its function in D3hot. Forwarded writes from
+       B and MSI-X writes still left on ``m_tx_a``, and ``BRIDGE_STATUS`` of
+       B showed A usable.
+     - medium
+     - Usable and the MSI-X send condition also require the function in
+       D0. Writes toward a function in D3hot are dropped and counted in
+       ``PEER_DROP``, reads are answered on the requester side, and its
+       vectors stay pending until it is back in D0.
+     - Unit tests of mkb_err and mkb_db (the power state driven at random,
+       and directed cases into D3hot and back); top-level ``d3hot_peer``.
+   * - R51
+     - ``hot_reset_x`` arrives in the first cycle after ``link_up_x`` rises.
+       The function reset of the previous down was still high in the cycle
+       in which the new down started, so ``mkb_err`` took it as the new
+       down's reset and ended its silence two cycles later. An error
+       message could then leave while the old link's requests were still
+       committed.
+     - medium
+     - ``mkb_err`` does not count a function reset in the cycle in which a
+       down starts as the reset of that down.
+     - Unit test of mkb_err (``test_down_after_up``); bound check
+       ``assert_no_msg_in_commit``.
+   * - R52
+     - Reads from A wait while B is down, and B comes back with an MRRS of
+       128 bytes. A 300-byte read at offset 6Ch was forwarded with a first
+       sub-request of 37 DW, cut with the 256-byte step of the reset
+       function's MRRS. The cut was made when the read left the queue,
+       while the choice to forward it is made at launch.
+     - medium
+     - The cuts of both steps are prepared when the read leaves the queue,
+       and the one of the MRRS in force is taken at launch.
+     - Unit test of mkb_split (the MRRS changed while a read waits to
+       launch, which fails without the fix); bound check ``a_cut_step``;
+       top-level ``cut_after_peer_returns``.
+   * - R53
+     - A malformed MWr of Length 10 led by a TLP prefix returned 1 PH and no
+       PD, because the prefix DW was decoded as the header. The partner
+       lost the write's data credits for the life of the link.
+     - medium
+     - ``mkb_rx_dec`` takes the credit class and count from the first DW
+       after the prefixes in the half where the TLP starts. A TLP whose
+       prefixes fill that half is charged as a non-posted request without
+       data.
+     - Unit test of mkb_rx (prefixed TLPs of every class at random, and
+       directed ones in both halves, across the half boundary and past the
+       first half); top-level ``prefix_credits``.
+   * - R54
+     - Every unit port had 500 ps of input and output delay, so a path from
+       a register of one unit to a register of the next could spend
+       2,000 ps in each unit against the 2,500 ps clock.
+     - medium
+     - Ports fall into a forward and a handshake class whose budgets add
+       up to the clock period across a connection (see
+       ``doc/synthesis.rst``). ``make synth-top`` reports the worst path
+       between registers of different units.
+     - ``make synth`` and ``make synth-top``, whose results are in
+       ``doc/synthesis.rst``.
+   * - R55
+     - ``make synth`` passed a unit whose worst slack printed as -0.0, with
+       one violating endpoint.
+     - low
+     - Slack is printed to three decimals, and the gate fails on a
+       negative worst slack or TNS, on any violating endpoint and on a
+       report line it cannot read.
+     - ``make synth``.

@@ -631,7 +631,8 @@ or run that covers it. A finding whose test does not exist yet says so.
        checks ``a_adv_fixed``, ``a_init_fall`` and ``a_init_steady``;
        top-level ``credit_init_first_cycle``, ``credit_init_later_cycle``,
        ``credit_init_last_cycle``, ``credit_init_second_down_first_cycle``
-       and ``credit_init_second_down_later_cycle``, and ``second_link_down``
+       and ``credit_init_second_down_later_cycle``, each of which fails
+       without the fix, and ``second_link_down``
        and ``hot_reset``, which now expect the advertisement fixed from the
        rise of ``init_valid``.
    * - R43
@@ -650,7 +651,7 @@ or run that covers it. A finding whose test does not exist yet says so.
      - Unit tests of mkb_order (reads and an MSI-X write toward a side that
        is up but not usable) and mkb_edit (an MSI-X write held while the
        side is not usable), both of which fail without the fix; bound check
-       ``a_no_request_unusable``; top-level ``hot_reset_queued_reads``,
+       ``a_no_request_unusable``; top-level ``hot_reset_queued_reads`` (fails without the fix),
        run with the ``UsableMonitor`` of ``dv/tb/contain.py``.
    * - R44
      - Side B goes down in the cycle after a sub-request's last beat and
@@ -666,7 +667,7 @@ or run that covers it. A finding whose test does not exist yet says so.
      - The mkb_tag replay testbench (a second departure reported in the
        first cycle after a three-cycle down, in both completion modes and
        eight phases, which fails without the fix); tracker proof invariant
-       ``inv_dep_usable``; top-level ``departure_after_down``.
+       ``inv_dep_usable``; top-level ``departure_after_down`` (fails without the fix).
    * - R45
      - Side B gets a hot reset pulse a few cycles after the beat of a read
        from B, in the cycle in which the read enters the read queue.
@@ -678,7 +679,7 @@ or run that covers it. A finding whose test does not exist yet says so.
        current cycle.
      - Unit test of mkb_split (the count around a one-cycle down after a
        read entered, which fails without the fix); top-level
-       ``hot_reset_init_valid`` (pulses 2 to 8 cycles after the read's
+       ``hot_reset_init_valid`` (fails without the fix, pulses 2 to 8 cycles after the read's
        beat).
    * - R46
      - 256 reads of 256 bytes to a silent peer time out together in
@@ -698,7 +699,9 @@ or run that covers it. A finding whose test does not exist yet says so.
        holds.
      - Unit test of mkb_tag (``directed_timeout_burst``, 256- and 128-byte
        pieces from four sweep positions, which fails without the fix);
-       top-level ``timeout_window_all_ones`` and ``timeout_window_abort``.
+       top-level ``timeout_window_all_ones`` (fails without the fix) and
+       ``timeout_window_abort``, which cannot show the fault, because its
+       answers are one short completion each.
    * - R47
      - In completer-abort mode with the record queue stalled, the second
        step of a four-step read gets a CA completion. The tracker frees the
@@ -724,7 +727,7 @@ or run that covers it. A finding whose test does not exist yet says so.
      - The checker counts the offered slot as live while its end is pending
        and in the cycle in which it is popped.
      - Unit test of mkb_pbuf (slot reads before the pop, which fails
-       without the fix); top-level ``poisoned_cut_through``.
+       without the fix); top-level ``poisoned_cut_through`` (fails without the fix).
    * - R49
      - A one-DW write with TD set and a digest misses every BAR. Its header
        was logged in ``ERR_LAST_HDR`` and the AER header log with DW0
@@ -735,7 +738,7 @@ or run that covers it. A finding whose test does not exist yet says so.
        leave with TD clear, because ``mkb_edit`` builds every egress DW0
        from its fields.
      - Unit test of mkb_rx (a directed write with a digest and TD in every
-       record); top-level ``logged_digest``.
+       record); top-level ``logged_digest`` (fails without the fix).
    * - R50
      - The host of side A puts its function in D3hot. Forwarded writes from
        B and MSI-X writes still left on ``m_tx_a``, and ``BRIDGE_STATUS`` of
@@ -746,7 +749,7 @@ or run that covers it. A finding whose test does not exist yet says so.
        ``PEER_DROP``, reads are answered on the requester side, and its
        vectors stay pending until it is back in D0.
      - Unit tests of mkb_err and mkb_db (the power state driven at random,
-       and directed cases into D3hot and back); top-level ``d3hot_peer``.
+       and directed cases into D3hot and back); top-level ``d3hot_peer`` (fails without the fix).
    * - R51
      - ``hot_reset_x`` arrives in the first cycle after ``link_up_x`` rises.
        The function reset of the previous down was still high in the cycle
@@ -770,7 +773,7 @@ or run that covers it. A finding whose test does not exist yet says so.
        and the one of the MRRS in force is taken at launch.
      - Unit test of mkb_split (the MRRS changed while a read waits to
        launch, which fails without the fix); bound check ``a_cut_step``;
-       top-level ``cut_after_peer_returns``.
+       top-level ``cut_after_peer_returns`` (fails without the fix).
    * - R53
      - A malformed MWr of Length 10 led by a TLP prefix returned 1 PH and no
        PD, because the prefix DW was decoded as the header. The partner
@@ -782,7 +785,7 @@ or run that covers it. A finding whose test does not exist yet says so.
        data.
      - Unit test of mkb_rx (prefixed TLPs of every class at random, and
        directed ones in both halves, across the half boundary and past the
-       first half); top-level ``prefix_credits``.
+       first half); top-level ``prefix_credits`` (fails without the fix).
    * - R54
      - Every unit port had 500 ps of input and output delay, so a path from
        a register of one unit to a register of the next could spend

@@ -29,10 +29,15 @@ buffer takes about half an hour on a loaded machine, and the tracker more
 than an hour.
 
 The script prints its progress and one result line per unit with the cell
-count, the worst setup slack and the total negative slack, then repeats the
-lines as a summary. It exits non-zero when a flow step fails, a report section
-is missing, the constraint check finds an unclocked or unconstrained pin, or a
-unit has negative slack. Each unit leaves these files in its own folder:
+count, the worst setup slack, the total negative slack (TNS) and the number
+of failing endpoints, each slack to three decimals. A second line gives the
+time that the worst input, output and through path of the unit take of their
+budgets (see Constraints). The result lines are repeated as a summary at the
+end. The script exits non-zero when a flow step fails, a report section is
+missing, a result line is missing or cannot be read, the constraint check
+finds an unclocked or unconstrained pin, the worst slack or the TNS is
+negative (a value printed as -0.000 counts), or any endpoint fails. Each
+unit leaves these files in its own folder:
 
 .. list-table::
    :header-rows: 1
@@ -45,8 +50,8 @@ unit has negative slack. Each unit leaves these files in its own folder:
    * - ``build/synth/<unit>/results/asap7/<unit>/base/1_2_yosys.v``
      - Flattened gate-level netlist
    * - ``build/synth/<unit>/timing.rpt``
-     - Constraint check, cell count, the 20 worst setup paths and the slack
-       summary
+     - Constraint check, cell count, the 20 worst setup paths, the worst
+       port paths and the slack summary
 
 Flow settings
 -------------
@@ -75,7 +80,68 @@ Flow settings
 Constraints
 -----------
 
-.. list-table::
+Every unit and every completion buffer part is timed with the same shares
+of the 2,500 ps period. A port belongs to one of two classes. Handshake
+ports are those named ``*_ready`` or ``*_pop``, which most units compute
+from their own state in the same cycle. Every other port is a forward port
+(data, valid, status and events), which is launched from a register or
+close behind one. A path that leaves a register of one unit and ends in a
+register of another must fit the period, and it may pass straight through
+one further unit on its way. The period is therefore shared as follows,
+for either class:
+
+   output budget + wire + through budget + wire + input budget = 2,500 ps
+
+.. list-table:: Port budgets, slow corner
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - Share
+     - Forward
+     - Handshake
+     - Both
+   * - Output budget, launching clock edge to the output port
+     - 400 ps
+     - 1,000 ps
+     -
+   * - Wire allowance, per boundary
+     -
+     -
+     - 100 ps
+   * - Through budget, input port to output port of one unit
+     -
+     -
+     - 250 ps
+   * - Input budget, input port to the capturing register, with setup
+     - 1,650 ps
+     - 1,050 ps
+     -
+
+``syn/constraint.sdc`` turns the budgets into port delays. The maximum
+input delay is the period less the input budget (850 ps for a forward input
+and 1,450 ps for a handshake input), and the maximum output delay is the
+period less the output budget (2,100 ps and 1,500 ps). A path from an input
+straight to an output would then be left with less than nothing, so every
+such path carries a path delay limit instead (``set_max_delay``), which is
+the through budget plus the delays of both ports, because the port delays
+count in a path delay constraint. A connection that passes through no other
+unit has 350 ps to spare. A chain that passes combinationally through two
+units or more is not covered by the budgets and is timed only by
+``make synth-top``.
+
+The split comes from the port paths of every unit in ``make synth`` on
+``256061c`` (see Results). Most forward outputs leave a register through
+at most a buffer and take 100 to 300 ps, while the deepest inputs take 1.2
+to 1.7 ns to their register, hence the uneven forward split. Handshake
+outputs take up to about 950 ps outside ``mkb_pbuf``, and handshake inputs
+up to about 950 ps outside ``mkb_tx``. The through budget covers the paths by which a
+link-down or flush gates a valid or a ready (100 to 240 ps). Every output
+of ``mkb_db`` leaves a register (at most 111 ps), and so do the forward
+outputs of ``mkb_rx``, ``mkb_xlat``, ``mkb_split``, ``mkb_edit``,
+``mkb_order`` and ``mkb_err`` (at most 300 ps), so the 400 ps forward
+output budget holds for them with margin.
+
+.. list-table:: Other constraints
    :header-rows: 1
    :widths: 40 30 30
 
@@ -86,10 +152,10 @@ Constraints
      - 2500 ps
      -
    * - Input delay, every input except ``clk``
-     - 500 ps
+     - 850 ps or 1,450 ps
      - 150 ps
    * - Output delay, every output
-     - 500 ps
+     - 2,100 ps or 1,500 ps
      - 0 ps
    * - Input drive
      - ``BUFx2_ASAP7_75t_R``
@@ -98,7 +164,8 @@ Constraints
      - 3.898 fF
      -
 
-The minimum input delay stands for a register of a neighbouring unit on the
+The minimum delays bound hold and are the same for both classes. The
+minimum input delay stands for a register of a neighbouring unit on the
 same clock tree. After clock tree synthesis every register of the unit
 captures about 110 ps after the clock edge at the slow corner (three buffer
 levels in the ``mkb_err`` layout), and the launching register of the
@@ -115,94 +182,218 @@ so there ``rst_n`` is timed like any other input.
 Results
 -------
 
-Every number below was measured by ``make synth`` (``scripts/synth.sh`` with
-the unit named) on the unit sources as they stand in this tree, with the
-constraints above, at the slow corner and on the unplaced netlist. Slack and
-TNS are in picoseconds.
+The netlists below were synthesized by ``make synth`` on ``256061c`` and
+timed by the timing step of ``scripts/synth.sh`` with the budgets of
+``6527d4f``, at the slow corner and before placement. Slack and TNS are in
+picoseconds. The ``mkb_tag`` row is the tracker module ``u_tag_a2b`` of the
+``make synth-top`` netlist on ``b760594``, timed alone with the same
+budgets, because the flat run of the unit had not finished.
 
-.. list-table::
+.. list-table:: Units against their port budgets
    :header-rows: 1
-   :widths: 16 12 22 14 36
+   :widths: 20 16 22 22 20
 
    * - Unit
      - Cells
      - Worst setup slack
      - TNS
-     - Measured by
+     - Failing endpoints
    * - mkb_rx
-     - 47,412
-     - 842.4
-     - 0.0
-     - ``make synth``
+     - 47,404
+     - +72.562
+     - 0.000
+     - 0
    * - mkb_xlat
      - 24,638
-     - 781.2
-     - 0.0
-     - ``make synth``
+     - -468.760
+     - -816.020
+     - 2
    * - mkb_pbuf
      - 57,606
-     - 279.2
-     - 0.0
-     - ``make synth``
+     - -970.819
+     - -9,620.279
+     - 30
    * - mkb_split
-     - 11,486
-     - 580.7
-     - 0.0
-     - ``make synth``
+     - 11,576
+     - -567.844
+     - -567.844
+     - 1
    * - mkb_tag
-     - 138,418
-     - 514.5
-     - 0.0
-     - ``make synth``
+     - 148,622
+     - -561.801
+     - -4,484.013
+     - 97
    * - mkb_cplbuf
      - 76,465
-     - 254.3
-     - 0.0
-     - ``make synth``
+     - -664.329
+     - -54,451.730
+     - 90
    * - mkb_edit
-     - 5,999
-     - 1246.0
-     - 0.0
-     - ``make synth``
+     - 6,034
+     - +10.680
+     - 0.000
+     - 0
    * - mkb_order
      - 30,042
-     - 645.5
-     - 0.0
-     - ``make synth``
+     - +124.679
+     - 0.000
+     - 0
    * - mkb_tx
      - 53,566
-     - 680.4
-     - 0.0
-     - ``make synth``
+     - -431.312
+     - -9,034.544
+     - 158
    * - mkb_cfg
-     - 36,842
-     - 1160.9
-     - 0.0
-     - ``make synth``
+     - 36,747
+     - -215.704
+     - -691.311
+     - 9
    * - mkb_err
-     - 2,095
-     - 1279.9
-     - 0.0
-     - ``make synth``
+     - 2,081
+     - +66.964
+     - 0.000
+     - 0
    * - mkb_db
      - 27,607
-     - 1288.2
-     - 0.0
-     - ``make synth``
+     - +289.386
+     - 0.000
+     - 0
 
-Every unit meets the 2.5 ns clock at the slow corner before placement.
-The ``mkb_pbuf``, ``mkb_split``, ``mkb_tx``, ``mkb_cfg``, ``mkb_err`` and
-``mkb_tag`` rows come from runs on the final tree. The
-``mkb_xlat`` row comes from a run after the function reset left it from a
-flop, and the other rows from earlier trees on which those units were as
-they are now.
+Seven units miss their budgets, each on paths that start or end at a port.
+No path from register to register inside a unit fails. The time that the
+path of each kind with the least slack takes is given below, with the
+budget of its class in parentheses (F for forward, H for handshake).
+``mkb_db`` has no path from an input to an output.
 
-The read admission path of the posted buffer, from ``s_rd_slot`` through
-the admission compare to the RAM read enable, had 83.0 ps of margin in an
-earlier run and has 279.2 ps on the final tree. That input comes from the
-dispatch queue register of ``mkb_tx``, so in the whole design it arrives
-about 400 ps earlier than the 500 ps input delay assumes, and the whole
-design run gives it +127.3 ps.
+.. list-table:: Worst port paths, time taken in picoseconds
+   :header-rows: 1
+   :widths: 16 28 28 28
+
+   * - Unit
+     - Input to register
+     - Register to output
+     - Input to output
+   * - mkb_rx
+     - 1,198.3 (F 1,650)
+     - 300.7 (F 400)
+     - 177.4 (250)
+   * - mkb_xlat
+     - 991.4 (F 1,650)
+     - 297.0 (F 400)
+     - 718.8 (250)
+   * - mkb_pbuf
+     - 1,547.1 (F 1,650)
+     - 840.6 (F 400)
+     - 1,220.8 (250)
+   * - mkb_split
+     - 736.4 (H 1,050)
+     - 948.4 (H 1,000)
+     - 817.8 (250)
+   * - mkb_tag
+     - 1,295.2 (F 1,650)
+     - 961.8 (F 400)
+     - 131.0 (250)
+   * - mkb_cplbuf
+     - 1,695.7 (F 1,650)
+     - 1,064.3 (F 400)
+     - 149.0 (250)
+   * - mkb_edit
+     - 361.0 (H 1,050)
+     - 197.9 (F 400)
+     - 239.3 (250)
+   * - mkb_order
+     - 845.4 (H 1,050)
+     - 210.8 (F 400)
+     - 125.3 (250)
+   * - mkb_tx
+     - 1,217.1 (H 1,050)
+     - 689.6 (F 400)
+     - 681.3 (250)
+   * - mkb_cfg
+     - 323.7 (H 1,050)
+     - 489.3 (F 400)
+     - 465.7 (250)
+   * - mkb_err
+     - 209.9 (H 1,050)
+     - 252.1 (F 400)
+     - 183.0 (250)
+   * - mkb_db
+     - 646.4 (H 1,050)
+     - 110.6 (F 400)
+     - none
+
+The misses need RTL changes, which have not been made. The table gives the
+worst failing path of each kind and the change that would bring it within
+its budget.
+
+.. list-table:: Paths that miss their budgets
+   :header-rows: 1
+   :widths: 12 40 12 36
+
+   * - Unit
+     - Path
+     - Slack
+     - Change needed
+   * - mkb_xlat
+     - ``fcfg[361]`` to ``s_req_ready``, through
+     - -468.760
+     - Take the configuration term of the first stage's move from a
+       register, because ``fcfg`` changes only between TLPs
+   * - mkb_pbuf
+     - ``s_rd_slot[1]`` to ``s_rd_ready``, through
+     - -970.819
+     - Admit a read from the slot registered in the cycle before, so that
+       ``s_rd_ready`` depends on registers only
+   * - mkb_pbuf
+     - ``free_units_reg`` to ``m_fc_load_pd[6]``, output
+     - -440.576
+     - Register ``m_fc_load_ph`` and ``m_fc_load_pd``
+   * - mkb_split
+     - ``s_slot_desc[0]`` to ``s_slot_pop``, through
+     - -567.844
+     - Decide the pop from a registered copy of the slot descriptor
+   * - mkb_tag
+     - ``ready_head_reg[1]`` to ``s_alloc_tag[5]``, output
+     - -561.801
+     - Keep the next free tag in an output register ahead of the head of
+       the ready-tag queue
+   * - mkb_cplbuf
+     - ``u_out.skid_head_reg`` to ``m_cp_rec[11]``, output
+     - -664.329
+     - Drive ``m_cp_valid`` and ``m_cp_rec`` from an output register in
+       ``mkb_cplbuf_out``
+   * - mkb_cplbuf
+     - ``ingress_down`` to ``u_emit.out_dead_reg``, input
+     - -45.653
+     - Register ``ingress_down`` where it enters the emitter
+   * - mkb_tx
+     - ``s_tx_rec[41]`` to ``s_tx_ready``, through
+     - -431.312
+     - Compute ``s_tx_ready`` and ``s_pl_ready`` from registered occupancy,
+       without the record on offer
+   * - mkb_tx
+     - ``u_pack.head_index_reg[0]`` to ``m_dep_tag[15]``, output
+     - -289.625
+     - Register ``m_dep_tag`` and the transmit outputs (``m_tx_*``)
+   * - mkb_tx
+     - ``m_tx_ready`` to ``u_pack.out_valid_reg``, input
+     - -167.134
+     - Register ``m_tx_ready`` before the packer, or leave it one select
+       before the register
+   * - mkb_cfg
+     - ``s_apb_a_psel`` to ``s_reg_a_ready``, through
+     - -215.704
+     - Register the access grant before it drives ``s_reg_a_ready`` and
+       ``s_reg_b_ready``
+   * - mkb_cfg
+     - ``exec_addr_reg[1]`` to ``m_aer_a_valid``, output
+     - -89.309
+     - Register ``m_aer_a_valid``, ``m_aer_b_valid`` and the lookup table
+       addresses ``m_tbl_a_addr`` and ``m_tbl_b_addr``
+
+The figures in the rest of this section were measured with the earlier
+constraints, which gave every port a 500 ps input and output delay, and
+describe paths inside the units.
 
 The posted buffer meets the 60,000-cell budget since its payload lines are
 written through to the RAM. It keeps one line in a tail register and one in
@@ -341,8 +532,8 @@ column write is queued and fetched a cycle ahead, reads of other slots no
 longer wait for an empty queue, and the emitter rotates a whole slot into
 line order in three four-way steps instead of placing granules in flip-flop
 staging entries. Its ``make synth`` run took 32 minutes with two flow
-threads and gives 76,465 cells and +254.3 ps, so the unit meets the clock
-but is still about 16,500 cells over the budget. A run on the tree just
+threads and gave 76,465 cells and +254.3 ps, so the logic inside the unit
+meets the clock, but the unit is still about 16,500 cells over the budget. A run on the tree just
 before the fill wrote its merged granules straight into the queue banks
 (2,048 flip-flops more) gave 78,928 cells and +187.7 ps. The worst path runs
 from the staging head pointer of the emitter (``u_emit.stg_head_reg``)
@@ -391,8 +582,10 @@ ports from the clock at one sink of the unit's own tree instead of the
 clock of the first non-posted queue macro
 (``u_np.u_ram.g_rf64.g_tile[0].u_macro/wclk``). In ``mkb_cfg`` it is the
 register ``select_target_reg[1]`` and in ``mkb_rx`` the register
-``s1_last_reg[0]``, each near the early end of its tree. The maximum
-delays stay at 500 ps. The minimum input delay is 40 ps, which is the
+``s1_last_reg[0]``, each near the early end of its tree. These files call
+``set_port_budgets`` of ``syn/constraint.sdc`` with the reference sink, so
+the maximum delays follow the shared budgets. The minimum input delay is
+40 ps, which is the
 clock-to-output delay of the neighbour's register without the 110 ps of
 clock tree that the shared value contains. These budgets assume that the
 clock tree of the whole design clocks the launching register of a
@@ -435,8 +628,10 @@ before repair when the ports are timed with the shared constraints.
 (without fill, tap and decap cells), the area and utilization, the router's
 violation count after its last iteration, and the worst slack and total
 negative slack for setup and hold at the slow (``WC``) and fast (``BC``)
-corners. It fails when a result file, a report line or a value is missing,
-when a slack is negative, or when the router leaves a violation.
+corners, each slack to three decimals with the number of failing
+endpoints. It fails when a result file, a report line or a value is
+missing, when a worst slack or TNS is negative (a value printed as -0.000
+counts), when any endpoint fails, or when the router leaves a violation.
 
 .. list-table:: Unit layouts, slack and TNS in picoseconds
    :header-rows: 1
@@ -741,8 +936,51 @@ The constraint files time the ports from the write clock of a queue macro
 of the part, as the ``mkb_order`` layout does. Every port of a part is a
 port of ``mkb_cplbuf`` or a net between two parts, and both ends of such a
 net are on the same balanced clock tree. A net between two parts gets the
-500 ps port budget at each end, which is stricter than inside the unit,
-where ``make synth`` times the whole path.
+same budgets as a net between two units, which add up to the period, so a
+part that meets its own budgets also meets them against its neighbours.
+Inside the unit, ``make synth`` times such a path whole and needs only the
+sum to fit.
+
+No part meets these budgets. The parts were timed as modules of the
+``make synth-top`` netlist on ``b760594`` (for example ``link_design
+mkb_cplbuf_fill$mkb_top.u_cplbuf_a2b.u_fill`` with ``syn/timing.tcl``),
+because ``make synth`` of the parts was not run with the new budgets. Their
+nets were drawn as cuts through one unit and are not registered at the cut,
+so RAM read data and lane decodes cross them combinationally.
+
+.. list-table:: Parts against the port budgets, slack in picoseconds
+   :header-rows: 1
+   :widths: 18 10 40 16 16
+
+   * - Part
+     - Cells
+     - Worst path
+     - Slack
+     - Failing endpoints
+   * - mkb_cplbuf_fill
+     - 19,622
+     - ``s_cv_valid[0]`` to ``m_wr_ahead_data[1774]``, through
+     - -585.922
+     - 2,060
+   * - mkb_cplbuf_column
+     - 8,694
+     - RAM read data to ``m_rd_cor``, output
+     - -633.069
+     - 519
+   * - mkb_cplbuf_emit
+     - 21,961
+     - record RAM read data (``u_info``) to ``push_line[186]``, output
+     - -502.128
+     - 1,031
+   * - mkb_cplbuf_out
+     - 5,171
+     - ``skid_head_reg`` to ``m_cp_rec[10]``, output
+     - -771.003
+     - 86
+
+A layout of the parts that meets its budgets therefore needs a register at
+each cut, or budgets of their own for the nets between parts, drawn from
+the whole unit as ``make synth`` times it.
 
 The fill, column and output stage layouts were started with ``make pnr
 UNIT=<part>`` and two flow threads each, on this tree and at the same
@@ -784,8 +1022,9 @@ on its own work area, with the same configuration.
 Global routing left no overflow in any part, although each needed extra
 iterations around the macros. The worst setup path of the fill runs from
 the input ``s_cv_valid`` through the lane decode to the output
-``m_wr_ahead_data``, so it spends both port budgets and has only the rest
-of the cycle for its logic. Inside the unit the same path goes on into a
+``m_wr_ahead_data``. These layouts were timed with the earlier budgets of
+500 ps at every port, which left such a path 1,500 ps. It is now a through
+path and is held to 250 ps. Inside the unit the same path goes on into a
 column, and ``make synth`` times it whole.
 
 In detailed routing the router of the column grew to 6.8 GB at a fifth of
@@ -871,24 +1110,65 @@ Whole design
 
 ``make synth-top`` synthesizes ``mkb_top`` with the flow's hierarchical
 synthesis, so the units stay apart and their cells can be counted, and times
-the netlist at the slow corner with every path across units. The timing report
-adds one line per top-level instance with its leaf cells.
+the netlist at the slow corner. The ports of ``mkb_top`` get the budgets of
+the Constraints section, like the ports of a unit. The timing report adds one
+line per top-level instance with its leaf cells, and a section
+(``== boundary paths``) with the worst paths that leave a register of one
+unit and end in a register of another. ``scripts/synth.sh`` prints the worst
+slack of that section as the boundary worst slack and fails when it is
+negative.
 
-The last run was made on the tree in which every tracker entry has its own
-step logic, before the transmit changes of review findings R40 and R41
-(``mkb_tx`` withholds the beat placed before it saw a down, and abandons a
-TLP open on the wire at a down) and before ``mkb_split`` stopped logging
-poisoned BAR0 writes. These are the only RTL changes since, and the run has
-not been repeated. It took 3,176 s of synthesis on a loaded machine. The design
-has 1,032,428 cells and meets the 2.5 ns clock with +233.4 ps worst setup
-slack, TNS 0 and no failing endpoint. The worst path runs inside
-``u_tag_b2a``, from ``state_reg`` through the emitter's pick and its decode
-into the entry steps and ``freed_reg``, as in the tracker's own run. The
-hierarchical flow keeps the tracker's submodules apart and costs that path
-about 280 ps against the flat unit run. The cell count is above the
-architecture's estimate of about 900,000 cells for the whole bridge, mainly
-because each tracker instance grew to about 151,000 cells with its per-entry
-step logic.
+The last run was made by ``make synth-top`` on ``b760594``, whose RTL is
+that of ``256061c``. Its synthesis took 2,680 s with three flow threads.
+
+.. list-table:: Whole design, slow corner, before placement
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Result
+     - Value
+   * - Cells
+     - 1,031,251
+   * - Worst setup slack
+     - -723.624 ps
+   * - TNS
+     - -50,319.844 ps
+   * - Failing endpoints
+     - 240
+   * - Worst slack from a register of one unit to a register of another
+     - +290.458 ps
+
+Every path from a register of one unit to a register of another meets the
+clock. The worst of them runs from the dispatch queue of ``u_tx_b``
+(``u_disp``) through the read admission of ``u_pbuf_a2b`` into
+``u_ring.r1_valid_reg``. About 615 ps of it is one unsized ``AO221`` gate
+that drives 19 RAM read enables, which placement will buffer.
+
+All 240 failing endpoints are at ports of ``mkb_top``:
+
+* 194 paths from ``m_tx_a_ready`` and ``m_tx_b_ready`` into the transmit
+  packers of ``u_tx_a`` and ``u_tx_b``. The worst takes 1,773.6 ps to
+  ``u_tx_a/u_pack/out_valid_reg`` against the 1,050 ps of a handshake input
+  (-723.624 ps).
+* 28 paths from the packers to the transmit outputs (``m_tx_*_data``,
+  ``_sop``, ``_eop``, ``_last_dw`` and ``_nullify``). The worst takes
+  582.7 ps to ``m_tx_a_data[526]`` against the 400 ps of a forward output
+  (-182.684 ps).
+* 18 paths from the down register of ``u_err_a`` and ``u_err_b`` to the
+  receive credit returns (``m_rxfc_*_pd_ret`` and ``_ph_ret``), worst
+  -45.625 ps. They pass combinationally through ``mkb_xlat`` (as the
+  flush), ``mkb_pbuf`` and ``mkb_xlat`` again, which the budgets do not
+  cover.
+
+The first two groups are the misses of ``mkb_tx`` in the unit table and
+need the same RTL change. The third needs a register on the path, best on
+the credit returns in ``mkb_pbuf`` (``m_fc_ph_ret`` and ``m_fc_pd_ret``).
+
+The cell count is above the architecture's estimate of about 900,000 cells
+for the whole bridge, mainly because each tracker instance grew to about
+150,000 cells with its per-entry step logic. The flow flattens the top
+module of ``mkb_pbuf`` into ``mkb_top``, so that logic is counted as
+top-level glue.
 
 .. list-table:: Cells per instance
    :header-rows: 1
@@ -901,35 +1181,30 @@ step logic.
    * - u_xlat_a, u_xlat_b
      - 24,550, 24,509
    * - u_pbuf_a2b, u_pbuf_b2a
-     - 59,296, 59,931
+     - 59,296, 60,085
    * - u_split_a2b, u_split_b2a
-     - 12,149, 12,208
+     - 12,109, 12,154
    * - u_tag_a2b, u_tag_b2a
-     - 150,823, 150,851
+     - 148,622, 150,687
    * - u_cplbuf_a2b, u_cplbuf_b2a
-     - 81,497, 81,784
+     - 81,545, 81,807
    * - u_edit_a, u_edit_b
      - 5,954, 5,961
    * - u_order_a, u_order_b
      - 30,518, 30,764
    * - u_tx_a, u_tx_b
-     - 55,697, 54,614
+     - 54,841, 56,363
    * - u_err_a, u_err_b
      - 2,359, 2,359
    * - u_db_a, u_db_b
-     - 26,512, 26,909
+     - 26,512, 27,073
    * - u_cfg
      - 39,290
    * - top-level glue
      - 1,680
 
-The run before it, on the tree before the per-entry step logic, gave
-978,826 cells and -294.6 ps at 3,595 endpoints, every one inside the two
-trackers, on paths from the completion lanes into the freed, state and
-flushed flags. No path between units failed then either. Earlier runs, on
-trees before the error, doorbell and containment units were complete,
-failed only on the read admission path of the posted buffer (-289.0 ps,
-then -18.2 ps). That path was cut in ``mkb_tx`` since.
+The run before, with every port given a 500 ps input and output delay, met
+the clock with +233.4 ps on a path inside ``u_tag_b2a``.
 
 Netlist simulation
 ------------------
@@ -1406,9 +1681,14 @@ What was not run
 
 The following has not been run, so its results are not known:
 
+* place and route of any unit or part with the port budgets of
+  Constraints. Every layout result above was timed with a 500 ps input and
+  output delay at every port, so it bounds no path that crosses a unit or
+  part boundary
+* ``make synth`` of the completion buffer parts with these budgets, so
+  their port paths are not known
 * place and route (``make pnr``) of ``mkb_rx`` (started, not finished),
-  ``mkb_cfg`` (three attempts, the third stopped in detailed routing when
-  memory ran out), ``mkb_pbuf``, ``mkb_tx`` and ``mkb_tag`` at 64 tags, so
+  ``mkb_pbuf``, ``mkb_tx`` and ``mkb_tag`` at 64 tags, so
   no wire parasitics, clock tree or reset buffering enters their numbers
   above, and no hold or fast-corner check was made on them
 * place and route of the completion buffer parts that have no result in

@@ -185,9 +185,9 @@ Results
 The netlists below were synthesized by ``make synth`` on ``256061c`` and
 timed by the timing step of ``scripts/synth.sh`` with the budgets of
 ``6527d4f``, at the slow corner and before placement. Slack and TNS are in
-picoseconds. The ``mkb_tag`` row is the tracker module ``u_tag_a2b`` of the
-``make synth-top`` netlist on ``b760594``, timed alone with the same
-budgets, because the flat run of the unit had not finished.
+picoseconds. The ``mkb_tag`` row was measured afterwards by the same
+script on ``b760594`` (``scripts/synth.sh build/synth mkb_tag``, synthesis
+1,830 s), whose RTL and budgets are those of the other rows.
 
 .. list-table:: Units against their port budgets
    :header-rows: 1
@@ -219,10 +219,10 @@ budgets, because the flat run of the unit had not finished.
      - -567.844
      - 1
    * - mkb_tag
-     - 148,622
-     - -561.801
-     - -4,484.013
-     - 97
+     - 138,418
+     - -691.450
+     - -49,666.664
+     - 179
    * - mkb_cplbuf
      - 76,465
      - -664.329
@@ -290,9 +290,9 @@ budget of its class in parentheses (F for forward, H for handshake).
      - 948.4 (H 1,000)
      - 817.8 (250)
    * - mkb_tag
-     - 1,295.2 (F 1,650)
-     - 961.8 (F 400)
-     - 131.0 (250)
+     - 1,128.4 (F 1,650)
+     - 1,091.5 (F 400)
+     - 161.8 (250)
    * - mkb_cplbuf
      - 1,695.7 (F 1,650)
      - 1,064.3 (F 400)
@@ -353,10 +353,14 @@ its budget.
      - -567.844
      - Decide the pop from a registered copy of the slot descriptor
    * - mkb_tag
-     - ``ready_head_reg[1]`` to ``s_alloc_tag[5]``, output
-     - -561.801
+     - ``ready_head_reg[1]`` to ``s_alloc_tag[3]``, output
+     - -691.450
      - Keep the next free tag in an output register ahead of the head of
        the ready-tag queue
+   * - mkb_tag
+     - ``state_reg[1009]`` to ``cancel_vec[102]``, output
+     - -672.826
+     - Register ``cancel_vec``, which ``mkb_order`` also spends 1.2 ns on
    * - mkb_cplbuf
      - ``u_out.skid_head_reg`` to ``m_cp_rec[11]``, output
      - -664.329

@@ -38,7 +38,9 @@ The features below are built and run at the top level.
 
 - Receive parsing with two TLP starts per beat, header parity, digest strip,
   malformed checks (length, Max Payload Size, 4 KiB crossing, byte enables,
-  configuration fields) and nullify. The receive side counts the partner's
+  configuration fields, TLP prefixes) and nullify. A malformed TLP returns
+  the credits that the header behind any prefixes names, and the error logs
+  keep every header as received. The receive side counts the partner's
   posted credits and drops a write with `RX_OVERFLOW` only beyond them. A
   write within the credits that finds no room waits, so nullified writes
   can never cost a good one.
@@ -46,7 +48,8 @@ The features below are built and run at the top level.
   lookup-table window (BAR1, 256 segments), with 32-entry requester-ID allow
   lists per window, translation by bit replacement, 3-DW or 4-DW egress
   format, and the peer-usable gate (link up, Bus Master Enable, bus number
-  captured).
+  captured, function in D0). No request leaves toward a side that is not
+  usable, and its MSI-X vectors wait as pending.
 - Posted payload ring of 16 KiB with SECDED, cut-through for writes that leave
   as one TLP, splitting at the egress Max Payload Size, poison or nullify on
   payload errors, discard on header parity errors.
@@ -110,7 +113,8 @@ The features below are built and run at the top level.
   two SECDED copies, so a record error is corrected, poisons the piece or
   discards it, and never sends good data.
 - Receive credit advertisement of 63 PH and 992 PD with a 1 PH / 32 PD reserve,
-  and transmit credit gating of every class with the charge taken back for
+  fixed from the first cycle in which the data link layer may take it, with
+  space freed later returned once the link is up, and transmit credit gating of every class with the charge taken back for
   nullified TLPs.
 - Ordering fences with a reached flag, retire counting of dropped writes in
   place, round-robin selection among posted, local completion, non-posted and
@@ -189,19 +193,20 @@ The simulation figures below come from the top-level tests on this tree.
 | Peer Bus Master Enable set to first forwarded TLP after a link-down flush | 256 cycles | 33 cycles (write), 35 cycles (read sub-request) | `make test` (top/rearm) |
 | Timed-out read, 300 reads to a silent peer, from arrival to answer | between the timeout and the timeout plus 2 us | at 10 us: 33 cycles after the timeout at the earliest, 501 cycles before the end of the window at the latest; at 20 us: 37 and 496 cycles | `make test` (top/read_waits_for_tags) |
 | Cells per unit instance | 60,000 or fewer | within for every unit but `mkb_cplbuf` (76,465, laid out by its parts of 5,298 to 21,941 cells) and `mkb_tag` (138,418 at 256 tags; 46,532 at the 64 tags of its layout configuration), table in `doc/synthesis.rst` | `make synth` |
-| Worst setup slack per unit, slow corner, 2.5 ns, unplaced netlist | 0 ps or more | +254.3 ps (`mkb_cplbuf`) to +1,288.2 ps (`mkb_db`) for every unit; `mkb_tag` has +514.5 ps at 256 tags with one step logic per entry | `make synth` |
-| Worst setup slack of the whole design, slow corner, 2.5 ns, unplaced netlist | 0 ps or more | +233.4 ps, no failing endpoint, 1,032,428 cells; worst path inside a tracker instance; on the tree before the transmit changes of review findings R40 and R41 | `make synth-top` |
-| Layout of `mkb_err`, routed, both corners | no violation, no negative slack | 0 DRC violations; setup +858.5 ps (slow), +1,390.7 ps (fast); hold +8.9 ps (slow), +51.5 ps (fast); on the tree before the AER changes | `make pnr UNIT=mkb_err` |
-| Layout of `mkb_edit`, routed, both corners | no violation, no negative slack | 0 DRC violations; setup +1,156.4 ps (slow), +1,331.3 ps (fast); hold +33.7 ps (slow), +50.8 ps (fast) | `make pnr UNIT=mkb_edit` |
-| Layout of `mkb_split`, routed, both corners | no violation, no negative slack | 0 DRC violations; setup +612.4 ps (slow), +1,074.3 ps (fast); hold +31.7 ps (slow), +2.4 ps (fast); on the tree before its read queue gained SECDED | `make pnr UNIT=mkb_split` |
-| Layout of `mkb_xlat`, routed, both corners | no violation, no negative slack | 0 DRC violations; setup +554.5 ps (slow), +1,063.6 ps (fast); hold +11.7 ps (slow), +33.9 ps (fast); on the tree before its function reset was registered | `make pnr UNIT=mkb_xlat` |
-| Layout of `mkb_db`, routed, both corners | no violation, no negative slack | 0 DRC violations; setup +688.3 ps (slow), +1,311.0 ps (fast); hold +36.8 ps (slow), +50.9 ps (fast) | `make pnr UNIT=mkb_db` |
-| Layout of `mkb_order`, routed, both corners | no violation, no negative slack | 0 DRC violations; setup +276.0 ps (slow), +1,123.3 ps (fast); hold +43.6 ps (slow), +9.6 ps (fast); ports timed from the unit's own clock tree | stages of `make pnr UNIT=mkb_order`, run in two parts |
-| Layout of `mkb_cfg`, routed, both corners | no violation, no negative slack | 40,096 cells, 26 % utilization: 0 DRC violations; setup +805.0 ps (slow), +1,172.9 ps (fast); hold +27.3 ps (slow), +22.7 ps (fast); ports timed from the unit's own clock tree; on the tree before Signaled System Error and the named event sources | stages of `make pnr UNIT=mkb_cfg`, routing resumed from its global route |
-| Layout of the `mkb_cplbuf` output stage, routed, both corners | no violation, no negative slack | `mkb_cplbuf_out`, 7,713 cells: 0 DRC violations; setup +281.0 ps (slow), +1,161.9 ps (fast); hold +40.3 ps (slow), +3.6 ps (fast); the emitter has no routed result | `make pnr UNIT=mkb_cplbuf_out` |
-| Layout of the `mkb_cplbuf` fill path, routed, both corners | no violation, no negative slack | `mkb_cplbuf_fill`, 20,711 cells: 0 DRC violations; setup +40.6 ps (slow), +733.3 ps (fast); hold +0.3 ps (slow), +4.4 ps (fast) | stages of `make pnr UNIT=mkb_cplbuf_fill`, routing resumed from its global route |
-| Layout of the `mkb_cplbuf` column, routed, both corners | no violation, no negative slack | `mkb_cplbuf_column`, 10,480 cells: 0 DRC violations; setup +486.8 ps (slow), +1,083.3 ps (fast); hold +33.3 ps (slow), -0.033 ps at one endpoint (fast), a miss | stages of `make pnr UNIT=mkb_cplbuf_column` |
-| Layouts of `mkb_tag` (64 tags), `mkb_tx` and `mkb_pbuf` | routed, no violation, no negative slack | not routed; after clock tree synthesis no setup or hold violation at the slow corner, setup +120.1 ps, +277.9 ps and +74.6 ps; `mkb_tag` after global routing +81.9 ps | stages of `make pnr UNIT=<unit>` |
+| Worst setup slack per unit, slow corner, 2.5 ns, unplaced netlist, port budgets that add up to the period | 0 ps or more | +10.7 ps (`mkb_edit`) to +289.4 ps (`mkb_db`) for `mkb_rx`, `mkb_edit`, `mkb_order`, `mkb_err` and `mkb_db`; misses: `mkb_xlat` -468.8 ps, `mkb_pbuf` -970.8 ps, `mkb_split` -567.8 ps, `mkb_tag` -691.5 ps, `mkb_cplbuf` -664.3 ps, `mkb_tx` -431.3 ps, `mkb_cfg` -215.7 ps, each at a port; on the RTL before review findings R42 to R53 | `make synth` |
+| Worst setup slack of the whole design, slow corner, 2.5 ns, unplaced netlist | 0 ps or more | -723.6 ps at 240 endpoints, every one at a port of `mkb_top` (a miss); +290.5 ps for the worst path from a register of one unit to a register of another; 1,031,251 cells; on the RTL before review findings R42 to R53 | `make synth-top` |
+| Layout of `mkb_err`, routed, both corners | no violation, no negative slack | 0 DRC violations; setup +858.5 ps (slow), +1,390.7 ps (fast); hold +8.9 ps (slow), +51.5 ps (fast); on the tree before the AER changes; earlier port budgets of 500 ps per port, RTL before review findings R42 to R53 | `make pnr UNIT=mkb_err` |
+| Layout of `mkb_edit`, routed, both corners | no violation, no negative slack | 0 DRC violations; setup +1,156.4 ps (slow), +1,331.3 ps (fast); hold +33.7 ps (slow), +50.8 ps (fast); earlier port budgets of 500 ps per port, RTL before review findings R42 to R53 | `make pnr UNIT=mkb_edit` |
+| Layout of `mkb_split`, routed, both corners | no violation, no negative slack | 0 DRC violations; setup +612.4 ps (slow), +1,074.3 ps (fast); hold +31.7 ps (slow), +2.4 ps (fast); on the tree before its read queue gained SECDED; earlier port budgets of 500 ps per port, RTL before review findings R42 to R53 | `make pnr UNIT=mkb_split` |
+| Layout of `mkb_xlat`, routed, both corners | no violation, no negative slack | 0 DRC violations; setup +554.5 ps (slow), +1,063.6 ps (fast); hold +11.7 ps (slow), +33.9 ps (fast); on the tree before its function reset was registered; earlier port budgets of 500 ps per port, RTL before review findings R42 to R53 | `make pnr UNIT=mkb_xlat` |
+| Layout of `mkb_db`, routed, both corners | no violation, no negative slack | 0 DRC violations; setup +688.3 ps (slow), +1,311.0 ps (fast); hold +36.8 ps (slow), +50.9 ps (fast); earlier port budgets of 500 ps per port, RTL before review findings R42 to R53 | `make pnr UNIT=mkb_db` |
+| Layout of `mkb_order`, routed, both corners | no violation, no negative slack | 0 DRC violations; setup +276.0 ps (slow), +1,123.3 ps (fast); hold +43.6 ps (slow), +9.6 ps (fast); ports timed from the unit's own clock tree; earlier port budgets of 500 ps per port, RTL before review findings R42 to R53 | stages of `make pnr UNIT=mkb_order`, run in two parts |
+| Layout of `mkb_cfg`, routed, both corners | no violation, no negative slack | 40,096 cells, 26 % utilization: 0 DRC violations; setup +805.0 ps (slow), +1,172.9 ps (fast); hold +27.3 ps (slow), +22.7 ps (fast); ports timed from the unit's own clock tree; on the tree before Signaled System Error and the named event sources; earlier port budgets of 500 ps per port, RTL before review findings R42 to R53 | stages of `make pnr UNIT=mkb_cfg`, routing resumed from its global route |
+| Layout of the `mkb_cplbuf` output stage, routed, both corners | no violation, no negative slack | `mkb_cplbuf_out`, 7,713 cells: 0 DRC violations; setup +281.0 ps (slow), +1,161.9 ps (fast); hold +40.3 ps (slow), +3.6 ps (fast); the emitter has no routed result; earlier port budgets of 500 ps per port | `make pnr UNIT=mkb_cplbuf_out` |
+| Layout of the `mkb_cplbuf` fill path, routed, both corners | no violation, no negative slack | `mkb_cplbuf_fill`, 20,711 cells: 0 DRC violations; setup +40.6 ps (slow), +733.3 ps (fast); hold +0.3 ps (slow), +4.4 ps (fast); earlier port budgets of 500 ps per port | stages of `make pnr UNIT=mkb_cplbuf_fill`, routing resumed from its global route |
+| Layout of the `mkb_cplbuf` column, routed, both corners | no violation, no negative slack | `mkb_cplbuf_column`, 10,480 cells: 0 DRC violations; setup +486.8 ps (slow), +1,083.3 ps (fast); hold +33.3 ps (slow), -0.033 ps at one endpoint (fast), a miss; earlier port budgets of 500 ps per port | stages of `make pnr UNIT=mkb_cplbuf_column` |
+| Layouts of `mkb_tag` (64 tags) and `mkb_pbuf` | routed, no violation, no negative slack | not routed; after clock tree synthesis no setup or hold violation at the slow corner, setup +120.1 ps and +74.6 ps; `mkb_tag` after global routing +81.9 ps; earlier port budgets, RTL before review findings R42 to R53 | stages of `make pnr UNIT=<unit>` |
+MKB_TX_ROW
 | Tracker proofs at 8 tags | pass | 19 of 19 pass on the final tracker in about 13 minutes (two at a time): reuse by k-induction, exactly-once by k-induction in completer-abort mode (reads of up to 8 sub-requests) and in all-ones mode, the stale abort walk replay (depth 48, which fails on the tracker before its walker fix), race (depth 21), timeout liveness and flush (depth 48), two RAM model checks and nine cover points, each reached | `make prove`, `make prove-ci` |
 | Ordering proof of `mkb_order` | pass | a posted write at the head leaves within four cycles with credits, k-induction at depth 8 | `make prove-ci` |
 | Mutants | killed, at most two waived | 103 rows in one pass on this tree: 92 killed, 9 proved equivalent by a tool (eqy, a miter from reset, or induction on a miter), 2 waived with their reasons (M08, M106), 0 survived, 0 errors | `make mutants` (in CI) |
@@ -333,33 +338,44 @@ Budgets and flows not met or not run:
 
 - Cells per unit (`make synth`): `mkb_cplbuf` has 76,465 cells, above the
   60,000 budget, after its second rework, and is laid out by its parts (see
-  below). It meets the clock with +254.3 ps. `mkb_tag` has 138,418 cells
-  at 256 tags, 20,747 more than before its entries got their own step
-  logic, and 46,532 at the 64 tags of its layout configuration.
-- The whole design meets the clock in `make synth-top` (+233.4 ps), but has
-  1,032,428 cells, above the architecture's estimate of about 900,000,
-  mainly because each tracker instance has about 151,000 cells. That run
-  was made before the transmit changes of review findings R40 and R41 and
-  the change that keeps poisoned BAR0 writes out of the error logs, the
-  only RTL changes since. It has not been repeated on this tree, whose
-  `mkb_tx` meets the clock alone with +680.4 ps in `make synth`.
-- Layout (`make pnr`): `mkb_err` (on the tree before the AER changes),
-  `mkb_edit`, `mkb_split` (before its read queue gained SECDED) and
-  `mkb_xlat` (before its function reset was registered) are laid out with
-  no router violation and no negative slack at both corners, and so are
-  `mkb_db` and `mkb_order`. `mkb_order`, `mkb_cfg`, `mkb_rx`, `mkb_tx`,
-  `mkb_pbuf` and the parts of `mkb_cplbuf` time their ports from a sink of
-  their own clock tree (see `doc/synthesis.rst`). `mkb_cfg` is laid out at
-  its third attempt, on the tree before Signaled System Error and the named
-  event sources. A layout of `mkb_rx` with its new budgets needed no hold
-  buffer after clock tree synthesis (9,378 before) and has not finished
-  routing. `mkb_tag` at 64 tags, `mkb_tx` (on the tree before review
-  finding R41) and `mkb_pbuf` were laid out once up to clock tree synthesis,
-  which each ended with no setup or hold violation (+120.1 ps, +277.9 ps
-  and +74.6 ps of setup slack at the slow corner), and `mkb_tag` also
-  through global routing (+81.9 ps, no overflow). None of the three has
-  been routed, because the router needs most of the machine's memory for
-  one of them and the completion buffer parts came first.
+  below). `mkb_tag` has 138,418 cells at 256 tags and 46,532 at the 64 tags
+  of its layout configuration.
+- Port budgets (`make synth`): every unit port now has a budget, and the
+  output budget of a unit, the wire allowances, a through budget and the
+  input budget of the next unit add up to the 2,500 ps period
+  (`doc/synthesis.rst`). Under these budgets `mkb_xlat`, `mkb_pbuf`,
+  `mkb_split`, `mkb_tag`, `mkb_cplbuf`, `mkb_tx` and `mkb_cfg` miss the
+  clock, by -215.7 ps (`mkb_cfg`) to -970.8 ps (`mkb_pbuf`), measured on
+  the RTL before review findings R42 to R53. Every failing endpoint starts
+  or ends at a port: ready and pop outputs computed from inputs of the same
+  cycle, outputs that leave through logic, and the transmit ready input of
+  `mkb_tx`. Each needs an output register or a registered ready, listed
+  path by path in `doc/synthesis.rst`. None was made, so `make synth`
+  fails.
+- The whole design (`make synth-top`, 1,031,251 cells, above the
+  architecture's estimate of about 900,000) misses the clock by 723.6 ps
+  (TNS -50,319.8 ps, 240 endpoints), every failing endpoint at a port of
+  `mkb_top`: 194 paths from `m_tx_a_ready` and `m_tx_b_ready` into
+  `mkb_tx`, 28 to the `m_tx_*` outputs, and 18 from the down register of
+  `mkb_err` through `mkb_xlat` and `mkb_pbuf` to `m_rxfc_*_ret`. The top
+  ports are timed with the unit budgets. Every path from a register of one
+  unit to a register of another meets the clock, with +290.5 ps at worst.
+  That run was made on the RTL before review findings R42 to R53 and has
+  not been repeated on this tree.
+- Layout (`make pnr`): every layout result in this file was made with the
+  earlier port budgets of 500 ps in and out on every port, which do not add
+  up to the period, so none of them bounds a path that crosses a unit
+  boundary, and none has been repeated with the new budgets. The RTL of
+  `mkb_rx`, `mkb_xlat`, `mkb_pbuf`, `mkb_split`, `mkb_tag`, `mkb_edit`,
+  `mkb_order`, `mkb_err`, `mkb_db` and `mkb_cfg` changed after its last
+  layout (review findings R42 to R53), so those layouts are of older RTL
+  and each unit needs a new layout. `mkb_tx` and `mkb_cplbuf` did not
+  change. On the earlier trees and budgets, `mkb_err`, `mkb_edit`,
+  `mkb_split`, `mkb_xlat`, `mkb_db`, `mkb_order` and `mkb_cfg` were laid
+  out with no router violation and no negative slack at both corners.
+  `mkb_tag` at 64 tags and `mkb_pbuf` were laid out once up to clock tree
+  synthesis with no violation (+120.1 ps and +74.6 ps), and `mkb_tag` also
+  through global routing (+81.9 ps). MKB_TX_LAYOUT_RESULT
   `mkb_cplbuf` is laid out by its parts (`make pnr UNIT=mkb_cplbuf_<part>`,
   one configuration and constraint file per part, one layout of the column
   module for its four instances). Its output stage passes. The column is
@@ -367,9 +383,7 @@ Budgets and flows not met or not run:
   short at the fast corner, its best figure after two attempts. The
   emitter's global routing could not remove its overflow around 36 macros,
   so after two attempts its best figure is clock tree synthesis with no
-  violation (+610.1 ps). The fill passes at its third attempt, after the
-  kernel had ended its router for lack of memory in the second, and its
-  detailed routing was resumed from the global route of that attempt.
+  violation (+610.1 ps). The fill passes at its third attempt.
 - Netlist checks: every unit netlist but that of `mkb_tag` leaves reset
   from X with every control output known (`make netlist-check`). The
   tracker netlist with its per-entry step logic (138,418 cells) has

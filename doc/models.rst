@@ -213,8 +213,8 @@ Decisions for the specification
 11. The timeout sweep fails reserved and pending tags, quarantines orphans and
     expires quarantined tags. It leaves complete and failed tags alone.
 12. A read answered without tags gets, in completer-abort mode, one Cpl with
-    status CA and its full Byte Count, and in all-ones mode all-ones data cut like
-    ordinary data.
+    status CA and its full Byte Count, and in all-ones mode all-ones data cut at
+    every multiple of min(requester's MPS, 256 bytes).
 13. The tracker pipeline is lookup, check and commit. The value written by commit
     is bypassed into lookup and into check. Within one cycle, completion lane 0,
     completion lane 1 and the second port are chained in that order in the check

@@ -429,8 +429,6 @@ Budgets and flows not met or not run:
   on the final tree.
 - CI on two cores was not run on this tree. The estimate from the CPU time
   of its run on eight shared cores is 3,211 s, within the 60 minutes
-  allowed, with 4,378 s of the 6,422 s in the test stage. The top-level
-  tests are the largest share, and all but one take 5 s of CPU time or
-  more, because each starts a simulation and enumerates both sides.
+  allowed, with 4,378 s of the 6,422 s in the test stage.
 - The 64 ms timeout setting is checked only in the `mkb_tag` unit testbench,
   with a read whose stamp is ten ticks short of the timeout.

@@ -259,8 +259,76 @@ script on ``b760594`` (``scripts/synth.sh build/synth mkb_tag``, synthesis
      - 0.000
      - 0
 
-Seven units miss their budgets, each on paths that start or end at a port.
-No path from register to register inside a unit fails. The time that the
+The units whose RTL changed with review findings R42 to R53 were
+synthesized again on ``6142405`` by ``scripts/synth.sh build/synth mkb_rx
+mkb_xlat mkb_pbuf mkb_split mkb_edit mkb_order mkb_err mkb_db mkb_cfg``
+with the same budgets. ``mkb_tag`` was not run again on that tree, and
+``mkb_tx`` and ``mkb_cplbuf`` did not change.
+
+.. list-table:: Changed units against their port budgets, tree ``6142405``
+   :header-rows: 1
+   :widths: 20 16 22 22 20
+
+   * - Unit
+     - Cells
+     - Worst setup slack
+     - TNS
+     - Failing endpoints
+   * - mkb_rx
+     - 47,871
+     - +118.841
+     - 0.000
+     - 0
+   * - mkb_xlat
+     - 25,182
+     - -482.544
+     - -865.796
+     - 2
+   * - mkb_pbuf
+     - 57,541
+     - -1,054.262
+     - -10,478.484
+     - 34
+   * - mkb_split
+     - 11,754
+     - -653.076
+     - -653.076
+     - 1
+   * - mkb_edit
+     - 5,924
+     - -57.726
+     - -57.726
+     - 1
+   * - mkb_order
+     - 29,890
+     - +119.971
+     - 0.000
+     - 0
+   * - mkb_err
+     - 2,459
+     - +60.728
+     - 0.000
+     - 0
+   * - mkb_db
+     - 27,169
+     - +291.408
+     - 0.000
+     - 0
+   * - mkb_cfg
+     - 36,391
+     - -73.220
+     - -325.118
+     - 6
+
+On that tree ``mkb_edit`` also misses, on the path from its ``usable``
+input through the MSI-X hold to ``s_pi_ready``, which passes through the
+unit. Registering ``usable`` in ``mkb_edit_irq`` would remove it, because
+``mkb_order`` discards a queued MSI-X write toward a side that is not
+usable in any case.
+
+Seven units miss their budgets on ``256061c``, and eight on ``6142405``,
+each on paths that start or end at a port. No path from register to
+register inside a unit fails. The time that the
 path of each kind with the least slack takes is given below, with the
 budget of its class in parentheses (F for forward, H for handshake).
 ``mkb_db`` has no path from an input to an output.

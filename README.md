@@ -347,7 +347,11 @@ Budgets and flows not met or not run:
   cycle, outputs that leave through logic, and the transmit ready input of
   `mkb_tx`. Each needs an output register or a registered ready, listed
   path by path in `doc/synthesis.rst`. None was made, so `make synth`
-  fails.
+  fails. On this tree the changed units were synthesized again: `mkb_xlat`
+  (-482.5 ps), `mkb_pbuf` (-1,054.3 ps), `mkb_split` (-653.1 ps), `mkb_cfg`
+  (-73.2 ps) and now `mkb_edit` (-57.7 ps, from its new `usable` input to
+  `s_pi_ready`) miss, and `mkb_rx`, `mkb_order`, `mkb_err` and `mkb_db`
+  meet their budgets. `mkb_tag` was not synthesized again.
 - The whole design (`make synth-top`, 1,031,251 cells, above the
   architecture's estimate of about 900,000) misses the clock by 723.6 ps
   (TNS -50,319.8 ps, 240 endpoints), every failing endpoint at a port of

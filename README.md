@@ -189,7 +189,7 @@ The simulation figures below come from the top-level tests on this tree.
 | Peer Bus Master Enable set to first forwarded TLP after a link-down flush | 256 cycles | 33 cycles (write), 35 cycles (read sub-request) | `make test` (top/rearm) |
 | Timed-out read, 300 reads to a silent peer, from arrival to answer | between the timeout and the timeout plus 2 us | at 10 us: 33 cycles after the timeout at the earliest, 501 cycles before the end of the window at the latest; at 20 us: 37 and 496 cycles | `make test` (top/read_waits_for_tags) |
 | Cells per unit instance | 60,000 or fewer | within for every unit but `mkb_cplbuf` (76,465, laid out by its parts of 5,298 to 21,941 cells) and `mkb_tag` (138,418 at 256 tags; 46,532 at the 64 tags of its layout configuration), table in `doc/synthesis.rst` | `make synth` |
-| Worst setup slack per unit, slow corner, 2.5 ns, unplaced netlist, port budgets that add up to the period | 0 ps or more | +10.7 ps (`mkb_edit`) to +289.4 ps (`mkb_db`) for `mkb_rx`, `mkb_edit`, `mkb_order`, `mkb_err` and `mkb_db`; misses: `mkb_xlat` -468.8 ps, `mkb_pbuf` -970.8 ps, `mkb_split` -567.8 ps, `mkb_tag` -691.5 ps, `mkb_cplbuf` -664.3 ps, `mkb_tx` -431.3 ps, `mkb_cfg` -215.7 ps, each at a port; on the RTL before review findings R42 to R53 | `make synth` |
+| Worst setup slack per unit, slow corner, 2.5 ns, unplaced netlist, port budgets that add up to the period | 0 ps or more | this tree: +60.7 ps (`mkb_err`) to +291.4 ps (`mkb_db`) for `mkb_rx`, `mkb_order`, `mkb_err` and `mkb_db`; misses at ports: `mkb_xlat` -482.5 ps, `mkb_pbuf` -1,054.3 ps, `mkb_split` -653.1 ps, `mkb_edit` -57.7 ps, `mkb_cfg` -73.2 ps. RTL before review findings R42 to R53: misses at ports `mkb_tag` -691.5 ps, `mkb_cplbuf` -664.3 ps, `mkb_tx` -431.3 ps (the last two unchanged since) | `make synth` |
 | Worst setup slack of the whole design, slow corner, 2.5 ns, unplaced netlist | 0 ps or more | -723.6 ps at 240 endpoints, every one at a port of `mkb_top` (a miss); +290.5 ps for the worst path from a register of one unit to a register of another; 1,031,251 cells; on the RTL before review findings R42 to R53 | `make synth-top` |
 | Layout of `mkb_err`, routed, both corners | no violation, no negative slack | 0 DRC violations; setup +858.5 ps (slow), +1,390.7 ps (fast); hold +8.9 ps (slow), +51.5 ps (fast); on the tree before the AER changes; earlier port budgets of 500 ps per port, RTL before review findings R42 to R53 | `make pnr UNIT=mkb_err` |
 | Layout of `mkb_edit`, routed, both corners | no violation, no negative slack | 0 DRC violations; setup +1,156.4 ps (slow), +1,331.3 ps (fast); hold +33.7 ps (slow), +50.8 ps (fast); earlier port budgets of 500 ps per port, RTL before review findings R42 to R53 | `make pnr UNIT=mkb_edit` |

@@ -663,7 +663,21 @@ clock tree that the shared value contains. These budgets assume that the
 clock tree of the whole design clocks the launching register of a
 neighbour no earlier than the reference sink. Before clock tree synthesis
 the sink is on the ideal clock, so only the minimum input delay differs
-from the shared constraints.
+from the shared constraints. Note that the path delay limit of a through
+path (``set_max_delay``) does not move with the reference sink, so in these
+files a path from an input straight to an output is left the through budget
+less the sink's clock latency.
+
+``mkb_err`` was laid out twice with the budgets that add up, on the tree of
+``6142405`` (``make pnr UNIT=mkb_err``). Both runs have 0 DRC violations and
+no hold violation. Timed from the ``clk`` port, its first run misses setup
+at the slow corner by 45.106 ps at 3 endpoints, from a register to
+``m_status_fatal``, because the unit's own clock tree of about 150 ps is
+charged to the 400 ps output budget. Fast corner setup is +139.140 ps, and
+hold is +9.204 ps (slow) and +43.131 ps (fast). A second run timed from a
+register clock pin misses by 131.170 ps on the through path from
+``s_reject`` to ``m_status_fatal``, for the reason given above. The
+constraint file is that of the first run.
 
 These units have deeper clock trees than ``mkb_err``, so an input timed
 from the ``clk`` port arrives well before the registers capture. The table

@@ -167,10 +167,10 @@ the releases named for this project, and they run together on Verilator
 The test command is `bash .ci/run`. It runs `make test` and then
 `make coverage-report`, and beside them `make lint`, `make elab`,
 `make prove-ci` and `make mutants`, so that two cores are kept busy, and it
-prints the wall-clock and CPU time of each stage. The last run on this
-tree, in a fresh clone with an empty `HOME` on eight cores shared with a
-layout and synthesis runs, passed with 291 checks in 1,504 s and 6,422 s of
-CPU time, half of which is 3,211 s on two cores kept busy.
+prints the wall-clock and CPU time of each stage. On this tree, in a
+fresh clone with an empty `HOME` and `CI=true`, pinned to two cores
+(`taskset -c 6,7`) while layouts and synthesis ran on the other six, it
+passed with 291 checks in 3,327 s and 6,626 s of CPU time.
 
 ## Measured results
 
@@ -446,8 +446,9 @@ Budgets and flows not met or not run:
   across its answer (`dv/tests/test_hot_reset_reads.py`) take 2 to 4
   minutes each on this tree, and run in `make regress` only. All six pass
   on the final tree.
-- CI on two cores was not run on this tree. The estimate from the CPU time
-  of its run on eight shared cores is 3,211 s, within the 60 minutes
-  allowed, with 4,378 s of the 6,422 s in the test stage.
+- The two-core CI run above took 3,327 s, within the 60 minutes allowed
+  but with under five minutes to spare, and its test stage alone took
+  3,323 s. The machine's other six cores were busy and shared its memory,
+  so the figure is not that of an idle machine.
 - The 64 ms timeout setting is checked only in the `mkb_tag` unit testbench,
   with a read whose stamp is ten ticks short of the timeout.

@@ -4217,19 +4217,13 @@ that fails does not stop the stages after it, but fails the run.
 
 The requirements allow CI 60 minutes on two cores and aim at 30.
 
-The table below gives one run of ``taskset -c 6,7 bash .ci/run`` in a fresh
-clone with an empty ``HOME`` and ``CI=true``, so on two cores, while layouts
-kept the shared 8-core machine at a one-minute load average of about 21.
-Those jobs also ran on the two cores of the run, so its wall-clock times are
-longer than on two idle cores, and the stages overlap. The CPU time of each
-stage is user and system time, and the whole run took 7,916 s of it. Two
-idle cores, each kept busy, would take half of that, 3,958 s. Lint and elab
-are single jobs whose CPU time here was about 8 % above their wall-clock time
-on two idle cores in an earlier run, so the CPU time of a loaded machine is
-somewhat inflated and the run should take 3,700 to 4,000 s on two idle
-cores. That is over the 60 minutes allowed and the 30 aimed at.
+The table below gives one run of ``taskset -c 6,7 bash .ci/run`` on this
+tree in a fresh clone with an empty ``HOME`` and ``CI=true``, so on two
+cores, while layouts and synthesis ran on the machine's other six cores. The
+CPU time of each stage is user and system time. The run meets the 60 minutes
+with under five minutes to spare, and misses the 30 aimed at.
 
-.. list-table:: CI stages on two loaded cores
+.. list-table:: CI stages on two cores, this tree
    :header-rows: 1
    :widths: 16 14 14 56
 
@@ -4238,96 +4232,39 @@ cores. That is over the 60 minutes allowed and the 30 aimed at.
      - CPU time
      - Result
    * - lint
-     - 349 s
-     - 90 s
+     - 202 s
+     - 67 s
      - pass
    * - test
-     - 4,330 s
-     - 4,889 s
-     - 39 of 39 unit runs and 123 of 123 top-level tests pass, 61 model
-       checks pass
+     - 3,323 s
+     - 4,366 s
+     - pass, every unit run and top-level test, 107 model checks
    * - coverage
      - 4 s
      - 3 s
      - pass, 31 of 31 functional bins hit
    * - elab
-     - 231 s
-     - 66 s
-     - pass
-   * - prove
-     - 1,363 s
-     - 826 s
-     - 9 of 9 proofs pass
-   * - mutants
-     - 2,376 s
-     - 2,037 s
-     - 104 rows: 93 killed, 9 proved equivalent, 2 waived, no survivor
-       and no error
-   * - whole run
-     - 4,334 s
-     - 7,916 s
-     - pass, 273 checks
-
-Within the test stage, the 13 unit testbench builds took 1,252 s of CPU
-time and their 39 runs 285 s, the ``mkb_top`` build 356 s and the 123
-top-level tests 2,957 s. The longest top-level tests were
-``test_completion_meets_timeout`` (177 s), ``test_read_waits_for_tags``
-(129 s), ``test_walk_link_down`` (124 s) and ``test_soak`` (99 s), and all
-but one took 7 s or more, because each starts a simulation and enumerates
-both sides. The long tests that ``dv/run_top.py`` knows of start first, so
-that no core is left with a long test at the end. In the mutant stage the
-unit builds took 1,124 s, the Yosys checks of the muxes 462 s (206 s for
-``mkb_tag`` and 126 s for ``mkb_db``), the control runs 69 s and the 104
-rows 330 s. The runners print these times, one line per build, run, proof
-and row.
-
-The last run of ``.ci/run`` on this tree, in a fresh clone with an empty
-``HOME`` on the eight cores of the machine while two layouts used three of
-them, passed with 276 checks in 1,741 s. It has three more top-level tests
-than the run above (``test_tx_framing``, ``test_walk_timeout`` and the two
-tests of ``test_status_bits`` in place of none) and one mutant row fewer.
-
-.. list-table:: CI stages on eight shared cores, last run on this tree
-   :header-rows: 1
-   :widths: 20 20 20 40
-
-   * - Stage
-     - Wall time
-     - CPU time
-     - Result
-   * - lint
      - 151 s
-     - 83 s
-     - pass
-   * - test
-     - 901 s
-     - 4,428 s
-     - pass, every unit run and top-level test
-   * - coverage
-     - 5 s
-     - 4 s
-     - pass, design 99.3 % of lines and 99.5 % of branches, 31 of 31 bins
-   * - elab
-     - 104 s
-     - 70 s
+     - 58 s
      - pass
    * - prove
-     - 631 s
-     - 773 s
+     - 859 s
+     - 586 s
      - pass
    * - mutants
-     - 855 s
-     - 1,644 s
-     - 103 rows: 92 killed, 9 proved equivalent, 2 waived, no survivor and
+     - 1,905 s
+     - 1,546 s
+     - 102 rows: 91 killed, 9 proved equivalent, 2 waived, no survivor and
        no error
    * - whole run
-     - 1,741 s
-     - 7,002 s
-     - pass, 276 checks
+     - 3,327 s
+     - 6,626 s
+     - pass, 291 checks
 
-Half of its CPU time is 3,501 s, so on two idle cores that are kept busy
-the run should take about an hour. The run on two cores was not repeated
-on this tree.
+The test stage runs beside the four check stages, so its wall time is close
+to that of the whole run. Within it the ``mkb_top`` build took 326 s of CPU
+time. The long tests that ``dv/run_top.py`` knows of start first, so that no
+core is left with a long test at the end.
 
 Netlist runs
 ------------

@@ -173,7 +173,7 @@ or run that covers it. A finding whose test does not exist yet says so.
      - low
      - Granule g of slot s is placed in column (g + s) mod 4.
      - Unit test of mkb_cplbuf (column mapping); top-level
-       ``completion_columns`` (64-byte reads at 25.6 GB/s).
+       ``completion_columns`` (64-byte reads at 20.4 GB/s).
    * - R14
      - A write cuts through and is charged 1 PH and 16 PD, its ingress end
        arrives nullified and the egress copy is nullified. The receiver

@@ -183,11 +183,12 @@ The simulation figures below come from the top-level tests on this tree.
 | 256-byte posted writes both ways at once with one 64-byte read from each side per eight writes of that side alongside | 32 GB/s or more each | 32.8 GB/s each way | `make test` (top/write_throughput_with_reads) |
 | 64-byte read, first ingress beat to first beat of its sub-request | reported, no target | 16 cycles | `make test` (top/read_latency) |
 | Completion data for 512-byte reads, 128 outstanding, peer answers after 2 us | link rate, about 31.5 GB/s | 32.1 GB/s | `make test` (top/read_throughput) |
-| 64-byte reads back to back (review finding R13) | more than 12.8 GB/s | 25.6 GB/s | `make test` (top/completion_columns) |
+| 64-byte reads back to back (review finding R13) | more than 12.8 GB/s | 20.4 GB/s | `make test` (top/completion_columns) |
 | Peer Bus Master Enable set to first forwarded write | 256 cycles | 34 cycles | `make test` (top/link_down) |
 | Peer link-down with 256 reads outstanding, all completed on the survivor | 2,048 cycles | 294 cycles (completer abort), 294 cycles (all ones) | `make test` (top/read_link_down, top/read_link_down_all_ones) |
 | Peer Bus Master Enable set to first forwarded TLP after a link-down flush | 256 cycles | 33 cycles (write), 35 cycles (read sub-request) | `make test` (top/rearm) |
-| Timed-out read, 300 reads to a silent peer, from arrival to answer | between the timeout and the timeout plus 2 us | at 10 us: 33 cycles after the timeout at the earliest, 501 cycles before the end of the window at the latest; at 20 us: 37 and 496 cycles | `make test` (top/read_waits_for_tags) |
+| Timed-out read, 300 reads to a silent peer, from arrival to answer, completer-abort mode | between the timeout and the timeout plus 2 us | at 10 us: 33 cycles after the timeout at the earliest, 500 cycles before the end of the window at the latest; at 20 us: 38 and 495 cycles | `make test` (top/read_waits_for_tags) |
+| Timed-out reads of 256 bytes, 300 to a silent peer, all-ones mode, from arrival to answer | between the timeout and the timeout plus 2 us | at 10 us: 43 cycles after the timeout at the earliest, 107 cycles before the end of the window at the latest | `make test` (top/timeout_window_all_ones) |
 | Cells per unit instance | 60,000 or fewer | within for every unit but `mkb_cplbuf` (76,465, laid out by its parts of 5,298 to 21,941 cells) and `mkb_tag` (138,418 at 256 tags; 46,532 at the 64 tags of its layout configuration), table in `doc/synthesis.rst` | `make synth` |
 | Worst setup slack per unit, slow corner, 2.5 ns, unplaced netlist, port budgets that add up to the period | 0 ps or more | this tree: +60.7 ps (`mkb_err`) to +291.4 ps (`mkb_db`) for `mkb_rx`, `mkb_order`, `mkb_err` and `mkb_db`; misses at ports: `mkb_xlat` -482.5 ps, `mkb_pbuf` -1,054.3 ps, `mkb_split` -653.1 ps, `mkb_edit` -57.7 ps, `mkb_cfg` -73.2 ps. RTL before review findings R42 to R53: misses at ports `mkb_tag` -691.5 ps, `mkb_cplbuf` -664.3 ps, `mkb_tx` -431.3 ps (the last two unchanged since) | `make synth` |
 | Worst setup slack of the whole design, slow corner, 2.5 ns, unplaced netlist | 0 ps or more | -723.6 ps at 240 endpoints, every one at a port of `mkb_top` (a miss); +290.5 ps for the worst path from a register of one unit to a register of another; 1,031,251 cells; on the RTL before review findings R42 to R53 | `make synth-top` |
@@ -254,6 +255,9 @@ Design faults and weaknesses found and not fixed yet:
   specification states. The completion buffer sends all-ones answers
   somewhat slower than the link allows (about 3.4 cycles per 256-byte
   answer at MPS 128, against 3), which eats into that margin.
+- Back-to-back 64-byte reads return 20.4 GB/s of completion data on this
+  tree, against 25.6 GB/s before review findings R42 to R53. That is still
+  above the 12.8 GB/s of review finding R13. The cause was not looked for.
 - A `hot_reset_x` pulse with `link_up_x` kept high is taken as a new
   flow-control initialization in the first cycle `m_rxfc_x_init_valid` is
   high again. A data link layer that keeps its old credit count across

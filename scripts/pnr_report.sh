@@ -23,7 +23,7 @@ for corner in WC BC; do
     "print-${corner}_LIB_FILES" | sed -n "s/^${corner}_LIB_FILES: //p")
   [[ -n $libs ]] || { fail "no Liberty files for corner $corner"; continue; }
   report=$work/report_$corner.txt
-  if ! MKB_RESULTS="$results" MKB_LIBS="$libs" openroad -no_splash -exit syn/pnr_report.tcl >"$report" 2>&1; then
+  if ! MKB_RESULTS="$results" MKB_LIBS="$libs" MKB_SYN_DIR="$root/syn" MKB_SDC="$root/syn/pnr/$unit/constraint.sdc" openroad -no_splash -exit syn/pnr_report.tcl >"$report" 2>&1; then
     fail "timing at $corner FAILED (see $report)"; continue
   fi
   grep -q "^== end$" "$report" || { fail "report at $corner is incomplete (see $report)"; continue; }

@@ -43,8 +43,12 @@ foreach port [all_outputs] {
 
 # Apply the budgets as port delays
 # The layout constraint files call this again with a clock tree sink of their own unit as
-# the reference and a smaller minimum input delay.
-proc set_port_budgets {input_min {reference_pin {}}} {
+# the reference, a smaller minimum input delay and the clock latency expected at that sink.
+# With a reference pin an input's delay starts at the clock arrival of that pin, while the
+# required time of a path delay limit does not move with it, so the latency is added to the
+# limit of every path from an input straight to an output. The layout report measures the
+# latency of the routed clock tree and applies the budgets again with it.
+proc set_port_budgets {input_min {reference_pin {}} {reference_latency 0}} {
   global clk_period input_delay_min output_delay_min through_budget
   global forward_inputs handshake_inputs forward_outputs handshake_outputs
   global forward_input_budget handshake_input_budget forward_output_budget handshake_output_budget
@@ -74,7 +78,7 @@ proc set_port_budgets {input_min {reference_pin {}}} {
       if {[llength $inputs] == 0 || [llength $outputs] == 0} {
         continue
       }
-      set limit [expr {2 * $clk_period - $input_budget - $output_budget + $through_budget}]
+      set limit [expr {2 * $clk_period - $input_budget - $output_budget + $through_budget + $reference_latency}]
       set_max_delay $limit -from $inputs -to $outputs
     }
   }

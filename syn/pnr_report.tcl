@@ -5,9 +5,20 @@ foreach lib $::env(MKB_LIBS) {
   read_liberty $lib
 }
 read_db [file join $results 6_final.odb]
-read_sdc [file join $results 6_final.sdc]
+# Read the unit's own constraint file rather than the flow's copy of it, so that its port
+# budgets can be applied again below
+read_sdc $::env(MKB_SDC)
 read_spef [file join $results 6_final.spef]
 set_propagated_clock [all_clocks]
+
+# A unit timed from a clock tree sink of its own gets the clock latency measured at that sink
+# in the limit of its paths from an input straight to an output (see syn/constraint.sdc)
+if {[info exists reference_pin] && [llength $reference_pin] > 0} {
+  sta::worst_slack_cmd max
+  set measured_latency [get_property $reference_pin arrival_max_rise]
+  puts "reference pin [get_full_name $reference_pin] clock latency [format %.3f $measured_latency]"
+  set_port_budgets $input_delay_min_tree $reference_pin $measured_latency
+}
 
 # Count the logic cells apart from fill, tap and decap cells
 set cells 0

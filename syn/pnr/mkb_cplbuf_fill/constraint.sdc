@@ -11,4 +11,9 @@ source [file join $::env(MKB_SYN_DIR) constraint.sdc]
 set reference_pin [get_pins {u_delay.g_rf64.g_tile[0].u_macro/wclk}]
 set input_delay_min_tree 40
 
-set_port_budgets $input_delay_min_tree $reference_pin
+# Clock latency expected at the reference pin, added to the through path limit during the
+# layout (see syn/constraint.sdc). The layout report applies the budgets again with the
+# latency it measures.
+set reference_latency 100
+
+set_port_budgets $input_delay_min_tree $reference_pin $reference_latency

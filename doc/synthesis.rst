@@ -648,36 +648,36 @@ shared settings of ``syn/config.mk`` and the constraints of
 ``syn/constraint.sdc`` and set the floorplan (40 % core utilization, 0.60
 placement density). The results go to ``build/pnr/<unit>/``.
 
-The constraint files of ``mkb_order``, ``mkb_cfg`` and ``mkb_rx`` time the
-ports from the clock at one sink of the unit's own tree instead of the
-``clk`` port (``-reference_pin``). In ``mkb_order`` the sink is the write
-clock of the first non-posted queue macro
-(``u_np.u_ram.g_rf64.g_tile[0].u_macro/wclk``). In ``mkb_cfg`` it is the
-register ``select_target_reg[1]`` and in ``mkb_rx`` the register
-``s1_last_reg[0]``, each near the early end of its tree. These files call
-``set_port_budgets`` of ``syn/constraint.sdc`` with the reference sink, so
-the maximum delays follow the shared budgets. The minimum input delay is
-40 ps, which is the
-clock-to-output delay of the neighbour's register without the 110 ps of
-clock tree that the shared value contains. These budgets assume that the
-clock tree of the whole design clocks the launching register of a
-neighbour no earlier than the reference sink. Before clock tree synthesis
-the sink is on the ideal clock, so only the minimum input delay differs
-from the shared constraints. Note that the path delay limit of a through
-path (``set_max_delay``) does not move with the reference sink, so in these
-files a path from an input straight to an output is left the through budget
-less the sink's clock latency.
+Every layout constraint file times the ports from the clock at one sink of
+the unit's own tree instead of the ``clk`` port (``-reference_pin``),
+because a neighbouring register on the same balanced tree launches and
+captures as late as that sink. In ``mkb_order`` the sink is the write clock
+of the first non-posted queue macro
+(``u_np.u_ram.g_rf64.g_tile[0].u_macro/wclk``), and ``mkb_pbuf``, ``mkb_tx``
+and the completion buffer parts use a RAM macro write clock too. In
+``mkb_cfg`` it is the register ``select_target_reg[1]`` and in ``mkb_rx``
+the register ``s1_last_reg[0]``, each near the early end of its tree. The
+other units take the first register clock pin that OpenSTA lists. These
+files call ``set_port_budgets`` of ``syn/constraint.sdc`` with the reference
+sink, so the maximum delays follow the shared budgets. The minimum input
+delay is 40 ps, which is the clock-to-output delay of the neighbour's
+register without the 110 ps of clock tree that the shared value contains.
+These budgets assume that the clock tree of the whole design clocks the
+launching register of a neighbour no earlier than the reference sink.
+Before clock tree synthesis the sink is on the ideal clock, so only the
+minimum input delay differs from the shared constraints.
 
-``mkb_err`` was laid out twice with the budgets that add up, on the tree of
-``6142405`` (``make pnr UNIT=mkb_err``). Both runs have 0 DRC violations and
-no hold violation. Timed from the ``clk`` port, its first run misses setup
-at the slow corner by 45.106 ps at 3 endpoints, from a register to
-``m_status_fatal``, because the unit's own clock tree of about 150 ps is
-charged to the 400 ps output budget. Fast corner setup is +139.140 ps, and
-hold is +9.204 ps (slow) and +43.131 ps (fast). A second run timed from a
-register clock pin misses by 131.170 ps on the through path from
-``s_reject`` to ``m_status_fatal``, for the reason given above. The
-constraint file is that of the first run.
+An input delay set from a reference sink starts at that sink's clock
+arrival, but the required time of a path delay limit does not move with
+it. The limit of a path from an input straight to an output therefore gets
+the sink's clock latency added. Each layout constraint file names the
+latency it expects (``reference_latency``: 350 ps in ``mkb_rx``, 300 ps in
+``mkb_order`` and 100 ps elsewhere), which the flow uses during the layout.
+``scripts/pnr_report.sh`` then reads the unit's own constraint file, measures
+the latency at the reference sink of the routed tree, prints it and applies
+the budgets again with it, so the reported through paths get exactly their
+250 ps. A unit whose real latency is above its estimate was laid out
+against a tighter limit than it is signed off with.
 
 These units have deeper clock trees than ``mkb_err``, so an input timed
 from the ``clk`` port arrives well before the registers capture. The table
@@ -719,7 +719,42 @@ endpoints. It fails when a result file, a report line or a value is
 missing, when a worst slack or TNS is negative (a value printed as -0.000
 counts), when any endpoint fails, or when the router leaves a violation.
 
-.. list-table:: Unit layouts, slack and TNS in picoseconds
+.. list-table:: Unit layouts with the port budgets that add up, slack and TNS in picoseconds
+   :header-rows: 1
+   :widths: 12 10 10 8 15 15 15 15
+
+   * - Unit
+     - Cells
+     - Utilization
+     - DRC
+     - Setup WC (WNS, TNS)
+     - Hold WC (WNS, TNS)
+     - Setup BC (WNS, TNS)
+     - Hold BC (WNS, TNS)
+   * - mkb_err
+     - 2,578
+     - 43 %
+     - 0
+     - +14.598, 0.000
+     - +27.898, 0.000
+     - +140.445, 0.000
+     - +34.707, 0.000
+
+The ``mkb_err`` layout was made by ``make pnr UNIT=mkb_err`` on ``6142405``,
+whose ``mkb_err`` RTL is that of this tree, with its ports timed from the
+first register clock pin and no latency in the through path limit, and read
+by ``scripts/pnr_report.sh`` of this tree, which measured 145.768 ps of
+clock latency at that pin at the slow corner. Its worst setup path at the
+slow corner runs from ``s_reject`` straight to ``m_status_fatal``. An
+earlier run timed from the ``clk`` port missed setup by 45.106 ps at the
+slow corner, from a register to ``m_status_fatal``, because the unit's own
+clock tree was charged to the 400 ps output budget.
+
+The layouts below were made with the earlier port budgets of 500 ps at
+every input and output, which do not add up to the period, so none of them
+bounds a path that crosses a unit boundary.
+
+.. list-table:: Unit layouts with the earlier budgets, slack and TNS in picoseconds
    :header-rows: 1
    :widths: 12 10 10 8 15 15 15 15
 

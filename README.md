@@ -204,7 +204,7 @@ The simulation figures below come from the top-level tests on this tree.
 | Layout of the `mkb_cplbuf` column, routed, both corners | no violation, no negative slack | `mkb_cplbuf_column`, 10,480 cells: 0 DRC violations; setup +486.8 ps (slow), +1,083.3 ps (fast); hold +33.3 ps (slow), -0.033 ps at one endpoint (fast), a miss; earlier port budgets of 500 ps per port | stages of `make pnr UNIT=mkb_cplbuf_column` |
 | Layouts of `mkb_tag` (64 tags) and `mkb_pbuf` | routed, no violation, no negative slack | not routed; after clock tree synthesis no setup or hold violation at the slow corner, setup +120.1 ps and +74.6 ps; `mkb_tag` after global routing +81.9 ps; earlier port budgets, RTL before review findings R42 to R53 | stages of `make pnr UNIT=<unit>` |
 | Layout of `mkb_tx`, routed, both corners | no violation, no negative slack | not routed; on this tree, with the earlier port budgets, clock tree synthesis with no violation, global routing ended with an overflow of 9, and the detailed routing that took the overflow was ended by the kernel for lack of memory | stages of `make pnr UNIT=mkb_tx` |
-| Layout of `mkb_err` with the port budgets that add up, routed, both corners | no violation, no negative slack | 2,619 cells, 0 DRC violations; setup -45.1 ps at 3 endpoints (slow, a miss at `m_status_fatal`), +139.1 ps (fast); hold +9.2 ps (slow), +43.1 ps (fast); best of two runs | `make pnr UNIT=mkb_err` |
+| Layout of `mkb_err` with the port budgets that add up, routed, both corners | no violation, no negative slack | 2,578 cells, 0 DRC violations; setup +14.6 ps (slow), +140.4 ps (fast); hold +27.9 ps (slow), +34.7 ps (fast); ports timed from a register clock pin | `make pnr UNIT=mkb_err` |
 | Tracker proofs at 8 tags | pass | 19 of 19 pass on the final tracker in about 13 minutes (two at a time): reuse by k-induction, exactly-once by k-induction in completer-abort mode (reads of up to 8 sub-requests) and in all-ones mode, the stale abort walk replay (depth 48, which fails on the tracker before its walker fix), race (depth 21), timeout liveness and flush (depth 48), two RAM model checks and nine cover points, each reached | `make prove`, `make prove-ci` |
 | Ordering proof of `mkb_order` | pass | a posted write at the head leaves within four cycles with credits, k-induction at depth 8 | `make prove-ci` |
 | Mutants | killed, at most two waived | 102 rows in one pass on this tree: 91 killed, 9 proved equivalent by a tool (eqy, a miter from reset, or induction on a miter), 2 waived with their reasons (M08, M106), 0 survived, 0 errors | `make mutants` (in CI) |
@@ -387,18 +387,12 @@ Budgets and flows not met or not run:
   and the kernel ended it for lack of memory at 40 % of its first pass
   (3,677 violations open, 22.7 GB), while CI ran beside it. Its best figure
   is clock tree synthesis with no violation.
-  `mkb_err` was laid out on this tree with the new budgets, twice. Both
-  runs have 0 DRC violations and no hold violation at either corner. The
-  first misses setup at the slow corner by 45.1 ps at 3 endpoints, from a
-  register through the status logic to `m_status_fatal`, because its ports
-  are timed from the `clk` port and its clock tree (about 150 ps) is
-  charged to the 400 ps output budget. The second timed the ports from a
-  register clock pin, as the larger units do, and misses by 131.2 ps on the
-  path from `s_reject` straight to `m_status_fatal`, because the path delay
-  limit of a through path does not move with the reference pin. So every
-  layout constraint file that sets a reference pin under-budgets its
-  through paths by that pin's clock latency. The first run is the best
-  figure, and the constraint file is left as it was for it.
+  `mkb_err` was laid out with the new budgets, its ports timed from a
+  register clock pin, and passes at both corners with 0 DRC violations
+  (setup +14.6 ps at the slow corner). Every layout constraint file now
+  times its ports from a clock tree sink of its own unit, and the layout
+  report adds the clock latency measured at that sink to the limit of the
+  through paths, which a path delay limit needs (`doc/synthesis.rst`).
   `mkb_cplbuf` is laid out by its parts (`make pnr UNIT=mkb_cplbuf_<part>`,
   one configuration and constraint file per part, one layout of the column
   module for its four instances). Its output stage passes. The column is

@@ -69,19 +69,29 @@ module mkb_split (
   wire [11:0] first_reach = {1'b0, first_offset} + {1'b0, len_dw};
   wire multi = first_reach > {1'b0, mps_dw};
 
-  // Take decision
+  // Record decision
   wire end_known = s_slot_end != `MKB_END_PENDING;
   wire end_ok = s_slot_end == `MKB_END_OK;
   wire forward = dec == `MKB_DEC_FORWARD && peer_usable && !parity_err;
   wire needs_end = !forward || multi;
   wire send = forward && !(end_known && !end_ok);
-
-  // Count a poisoned write only once its end is known to be good. A cut-through
-  // piece leaves before that, so its slot is held and popped when the end arrives.
   wire poisoned = dec == `MKB_DEC_FORWARD && reason == `MKB_EVT_RX_POISONED && !parity_err;
-  wire hold_end = send && !end_known && poisoned;
-  reg hold_reg;
-  wire hold_done = hold_reg && end_known;
+
+  // Head slot taken before its end
+  // The pop must not wait for the descriptor checks, so a record whose end is still pending is
+  // taken into the piece stage and its slot popped from registered flags. A single-piece write
+  // leaves as cut-through and is popped in the next cycle, unless it is poisoned, in which case
+  // the slot is held until its end so that the poisoned write is counted only then. Any other
+  // record waits in the stage for its end and is decided again when the end arrives.
+  reg head_reg;
+  reg head_go_reg;
+  reg head_hold_reg;
+  reg head_wait_reg;
+  wire head_end = head_reg && end_known;
+  wire commit = head_end && head_wait_reg;
+  wire hold_done = head_end && head_hold_reg;
+  wire head_pop = head_end || (head_reg && head_go_reg);
+  wire head_block = head_reg && head_wait_reg;
 
   // Piece state
   reg st_valid_reg;
@@ -98,10 +108,14 @@ module mkb_split (
   reg [11:0] st_rdw_reg;
   reg [10:0] st_mps_dw_reg;
 
-  // Output register
+  // Output register and skid
+  // The stage sends a piece only while the skid is empty, so the take and the pop never wait
+  // for m_pi_ready. A piece sent while the output register stalls waits in the skid.
   reg pi_valid_reg;
   reg [`MKB_PI_W-1:0] pi_rec_reg;
-  wire out_free = !pi_valid_reg || m_pi_ready;
+  reg skid_valid_reg;
+  reg [`MKB_PI_W-1:0] skid_rec_reg;
+  wire out_move = !pi_valid_reg || m_pi_ready;
 
   // Current piece
   wire [10:0] st_offset = {1'b0, st_addr_reg[9:0]} & (st_mps_dw_reg - 11'd1);
@@ -121,10 +135,12 @@ module mkb_split (
     end
   end
 
-  wire emit = st_valid_reg && out_free;
+  wire emit = st_valid_reg && !skid_valid_reg && !head_block;
   wire st_done = st_retire_reg || st_last;
   wire st_free = !st_valid_reg || (emit && st_done);
-  wire take = rst_n && s_slot_valid && !hold_reg && st_free && (!needs_end || end_known);
+  wire take = rst_n && s_slot_valid && !head_reg && st_free;
+  wire load = take || commit;
+  wire decide = (take && end_known) || commit;
 
   // Build the item
   reg [`MKB_PI_W-1:0] piece;
@@ -157,7 +173,7 @@ module mkb_split (
   always @(posedge clk) begin
     if (!rst_n) begin
       st_valid_reg <= 1'b0;
-    end else if (take) begin
+    end else if (load) begin
       st_valid_reg <= 1'b1;
     end else if (emit && st_done) begin
       st_valid_reg <= 1'b0;
@@ -165,7 +181,7 @@ module mkb_split (
   end
 
   always @(posedge clk) begin
-    if (take) begin
+    if (load) begin
       st_retire_reg <= !send;
       st_hdr_reg    <= hdr;
       st_hpar_reg   <= hpar;
@@ -186,29 +202,46 @@ module mkb_split (
     end
   end
 
-  // Output register
+  // Output register and skid update
   always @(posedge clk) begin
     if (!rst_n) begin
-      pi_valid_reg <= 1'b0;
-    end else if (out_free) begin
-      pi_valid_reg <= st_valid_reg;
+      pi_valid_reg   <= 1'b0;
+      skid_valid_reg <= 1'b0;
+    end else if (out_move) begin
+      pi_valid_reg   <= skid_valid_reg || emit;
+      skid_valid_reg <= 1'b0;
+    end else if (emit) begin
+      skid_valid_reg <= 1'b1;
     end
   end
 
   always @(posedge clk) begin
-    if (emit) begin
+    if (out_move && skid_valid_reg) begin
+      pi_rec_reg <= skid_rec_reg;
+    end else if (out_move && emit) begin
       pi_rec_reg <= piece;
     end
+    if (!out_move && emit) begin
+      skid_rec_reg <= piece;
+    end
   end
 
-  // Hold a poisoned cut-through slot until its end
+  // Track the head slot until it is popped
   always @(posedge clk) begin
     if (!rst_n) begin
-      hold_reg <= 1'b0;
-    end else if (take && hold_end) begin
-      hold_reg <= 1'b1;
-    end else if (hold_done) begin
-      hold_reg <= 1'b0;
+      head_reg <= 1'b0;
+    end else if (take && !end_known) begin
+      head_reg <= 1'b1;
+    end else if (head_pop) begin
+      head_reg <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (take) begin
+      head_go_reg   <= !needs_end && !poisoned;
+      head_hold_reg <= !needs_end && poisoned;
+      head_wait_reg <= needs_end;
     end
   end
 
@@ -237,7 +270,7 @@ module mkb_split (
 
   // Posted reports go first. A read with a header parity error waits in the read path while
   // a posted record reports, so two reports never share a cycle.
-  wire posted_report = (take && !send && drop_counted) || (take && poisoned && end_ok) ||
+  wire posted_report = (decide && !send && drop_counted) || (decide && poisoned && end_ok) ||
       (hold_done && end_ok);
   wire read_report;
   wire read_report_uncor;
@@ -250,14 +283,14 @@ module mkb_split (
       evt_reg        <= {`MKB_EVT_N{1'b0}};
       log_valid_reg  <= 1'b0;
     end else begin
-      disc_valid_reg <= take && !send;
+      disc_valid_reg <= decide && !send;
       evt_reg        <= {`MKB_EVT_N{1'b0}};
       log_valid_reg  <= 1'b0;
-      if (take && !send && drop_counted) begin
+      if (decide && !send && drop_counted) begin
         evt_reg[drop_code] <= 1'b1;
         log_valid_reg      <= drop_code != `MKB_EVT_MSG_DROPPED && drop_code != `MKB_EVT_RX_POISONED;
       end
-      if ((take && poisoned && end_ok) || (hold_done && end_ok)) begin
+      if ((decide && poisoned && end_ok) || (hold_done && end_ok)) begin
         evt_reg[`MKB_EVT_RX_POISONED] <= 1'b1;
       end
       // Log a read discarded for header parity, but not one whose stored record was uncorrectable
@@ -272,13 +305,13 @@ module mkb_split (
   end
 
   always @(posedge clk) begin
-    if (take) begin
+    if (decide) begin
       disc_slot_reg <= s_slot_idx;
     end
     if (read_report) begin
       log_code_reg <= `MKB_EVT_HDR_PARITY;
       log_hdr_reg  <= read_report_hdr;
-    end else if (take) begin
+    end else if (decide) begin
       log_code_reg <= drop_code;
       log_hdr_reg  <= hdr;
     end
@@ -312,7 +345,7 @@ module mkb_split (
       .m_ecc_cor     (read_ecc_cor)
   );
 
-  assign s_slot_pop = (take && !hold_end) || hold_done;
+  assign s_slot_pop = (take && end_known) || (rst_n && head_pop);
   assign m_disc_valid = disc_valid_reg;
   assign m_disc_slot = disc_slot_reg;
   assign m_pi_valid = pi_valid_reg;

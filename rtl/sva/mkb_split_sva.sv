@@ -12,6 +12,7 @@ module mkb_split_sva (
     input logic                      m_pi_ready,
     input logic [     `MKB_PI_W-1:0] m_pi_rec,
     input logic                      take,
+    input logic                      load,
     input logic                      send,
     input logic                      emit,
     input logic [              61:0] addr,
@@ -21,8 +22,10 @@ module mkb_split_sva (
     input logic [              10:0] plen,
     input logic                      st_last,
     input logic                      st_retire_reg,
-    input logic                      hold_reg,
-    input logic                      hold_end,
+    input logic                      head_reg,
+    input logic                      head_go_reg,
+    input logic                      head_hold_reg,
+    input logic                      head_wait_reg,
     input logic                      end_known,
     // Only the poisoned-write event is checked here
     /* verilator lint_off UNUSEDSIGNAL */
@@ -53,11 +56,11 @@ module mkb_split_sva (
         exp_rem       <= exp_rem - {1'b0, plen};
         if (st_last) cutting <= 1'b0;
       end
-      if (take && send) begin
+      if (load) begin
         exp_addr <= addr;
         exp_rem  <= {1'b0, len_dw};
         exp_mps  <= mps_dw;
-        cutting  <= 1'b1;
+        cutting  <= send;
       end
     end
   end
@@ -96,18 +99,28 @@ module mkb_split_sva (
   ))
   else $error("posted item changed while stalled");
 
-  // A held slot stays offered and is popped exactly when its end arrives
-  a_hold_offered :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) hold_reg |-> s_slot_valid && !take)
-  else $error("held slot no longer offered");
+  // A head slot taken before its end stays offered until its pop
+  a_head_offered :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) head_reg |-> s_slot_valid && !take)
+  else $error("head slot no longer offered");
 
-  a_hold_pop :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) hold_reg |-> s_slot_pop == end_known)
-  else $error("held slot popped before its end or kept after it");
+  a_head_kind :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      head_reg |-> $onehot({head_go_reg, head_hold_reg, head_wait_reg}))
+  else $error("head slot taken for more than one reason");
 
-  a_hold_take :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) take && hold_end |-> !s_slot_pop)
-  else $error("poisoned cut-through slot popped at take");
+  a_head_pop :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      head_reg |-> s_slot_pop == (end_known || head_go_reg))
+  else $error("head slot popped before its end or kept after it");
+
+  a_head_take :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) take && !end_known |-> !s_slot_pop)
+  else $error("slot popped in the cycle it was taken without its end");
+
+  a_head_wait :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) head_reg && head_wait_reg |-> !emit)
+  else $error("piece sent before the end that its record waits for");
 
   a_poison_alone :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) m_evt[`MKB_EVT_RX_POISONED] |-> $past(

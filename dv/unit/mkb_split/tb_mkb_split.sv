@@ -122,7 +122,13 @@ module tb_mkb_split;
     int reveal;  // cycle the end becomes visible
     int offered;  // first cycle offered
     bit taken;  // taken before its end, slot still held
+    int kind;  // what a record taken before its end waits for
   } rec_t;
+
+  // Kinds of record taken before its end
+  localparam int KIND_GO = 0;  // single-piece write, popped in the next cycle
+  localparam int KIND_HOLD = 1;  // poisoned single-piece write, popped at its end
+  localparam int KIND_WAIT = 2;  // anything else, decided and popped at its end
 
   rec_t records[$];
   int next_slot = 0;
@@ -143,6 +149,10 @@ module tb_mkb_split;
   int fixed_mps = -1;
   int poison_pct = 0;
   bit poison_late = 0;
+  bit early_ends = 0;
+  int saved_ready_pct;
+  int saved_poison_pct;
+  logic [2:0] saved_mps;
 
   // Counts for the report
   int n_records = 0;
@@ -155,6 +165,8 @@ module tb_mkb_split;
   int n_poisoned = 0;
   int n_poisoned_seen = 0;
   int n_held = 0;
+  int n_go = 0;
+  int n_wait = 0;
   int worst_latency = 0;
 
   // Build a random posted record
@@ -233,11 +245,34 @@ module tb_mkb_split;
     // Poisoned cut-through writes are checked in their own phase
     if (hdr[`MKB_H_EP] && !poison_late) r.reveal = 0;
     if (poison_late) r.reveal = cycle + rnd(3, 25);
+    if (early_ends) r.reveal = cycle + rnd(1, 12);
     r.offered = -1;
     r.taken   = 0;
+    r.kind    = KIND_WAIT;
     records.push_back(r);
     n_records++;
   endtask
+
+  // Sort a record taken before its end
+  // Only a forwarded write that leaves as one piece may go before its end, and a poisoned one
+  // is counted only once its end is known good.
+  function automatic int early_kind(input rec_t r, input bit usable, input int mps);
+    logic [127:0] hdr;
+    logic [61:0] addr;
+    bit par_err;
+    int len;
+    int mps_dw;
+    hdr = r.desc[`MKB_PD_HDR];
+    addr = r.desc[`MKB_PD_ADDR];
+    len = (hdr[`MKB_H_LEN] == 0) ? 1024 : int'(hdr[`MKB_H_LEN]);
+    mps_dw = 32 << mps;
+    par_err = (^hdr[31:0] != r.desc[`MKB_PD_HPAR][0]) || (^hdr[63:32] != r.desc[`MKB_PD_HPAR][1]) ||
+        (^addr[61:30] != r.desc[`MKB_PD_APAR][1]) || (^addr[29:0] != r.desc[`MKB_PD_APAR][0]);
+    if (r.desc[`MKB_PD_DEC] != `MKB_DEC_FORWARD || par_err || !usable) return KIND_WAIT;
+    if (int'(addr[9:0]) % mps_dw + len > mps_dw) return KIND_WAIT;
+    if (r.desc[`MKB_PD_REASON] == `MKB_EVT_RX_POISONED) return KIND_HOLD;
+    return KIND_GO;
+  endfunction
 
   // Cut a taken record with the rules of the specification
   task automatic model_take(input rec_t r, input int end_now, input bit usable, input int mps);
@@ -1073,6 +1108,9 @@ module tb_mkb_split;
       free_pct = 30;
       run_reads_until_idle(100000);
     end
+
+    // Let the count history pass the purge of the last uncorrectable reads before checking again
+    step();
     flips_on = 0;
     hold_usable = 0;
     $display("tb_mkb_split: %0d single, %0d double and %0d split flips", n_flip_kind[0],
@@ -1293,8 +1331,15 @@ module tb_mkb_split;
   // One clock of the whole environment
   int want_records = 0;
 
+  int stage_left = 0;
+  int out_count = 0;
+
   task automatic step();
     rec_t r;
+    bit stage_emit;
+    bit stage_free;
+    int items_before;
+    int mps_now;
     @(negedge clk);
     cycle++;
     if (cycle > WATCHDOG) begin
@@ -1317,38 +1362,60 @@ module tb_mkb_split;
     drive_offer();
     #1;
 
-    // An idle splitter sends a single-piece write at once, even before its end
-    if (poison_late && records.size() > 0 && !records[0].taken &&
-        records[0].offered == cycle && s_slot_end == `MKB_END_PENDING &&
-        records[0].desc[`MKB_PD_REASON] == `MKB_EVT_RX_POISONED) begin
-      records[0].taken = 1;
-      model_take(records[0], `MKB_END_PENDING, peer_usable,
-                 (egress_fcfg[`MKB_FC_MPS] > 5) ? 5 : int'(egress_fcfg[`MKB_FC_MPS]));
-    end
-
-    // Hold a poisoned cut-through slot exactly until its end arrives
-    if (records.size() > 0 && records[0].taken) begin
-      check(s_slot_pop == (s_slot_end != `MKB_END_PENDING),
-            "poisoned cut-through slot popped when its end arrives");
-    end
-
-    if (s_slot_pop) begin
-      r = records.pop_front();
-      if (r.taken) begin
-        n_held++;
-        if (s_slot_end == `MKB_END_OK) begin
-          logic [`MKB_EVT_N-1:0] mask;
-          mask = '0;
-          mask[`MKB_EVT_RX_POISONED] = 1'b1;
-          exp_evt_mask.push_back(mask);
-          exp_evt_code.push_back(-1);
-          n_poisoned++;
-        end
+    // Take the head when the piece stage is free
+    // The stage sends a piece whenever the output register and its skid have room for two,
+    // and it frees in the cycle it sends its last piece.
+    check(m_pi_valid == (out_count != 0), $sformatf("output valid with %0d pieces in the output",
+                                                     out_count));
+    stage_emit = stage_left > 0 && out_count < 2;
+    stage_free = stage_left == 0 || (stage_emit && stage_left == 1);
+    items_before = exp_items.size();
+    mps_now = (egress_fcfg[`MKB_FC_MPS] > 5) ? 5 : int'(egress_fcfg[`MKB_FC_MPS]);
+    if (records.size() > 0 && !records[0].taken && stage_free) begin
+      if (s_slot_end != `MKB_END_PENDING) begin
+        check(s_slot_pop, "record with its end known popped when taken");
+        r = records.pop_front();
+        model_take(r, s_slot_end, peer_usable, mps_now);
       end else begin
-        model_take(r, s_slot_end, peer_usable,
-                   (egress_fcfg[`MKB_FC_MPS] > 5) ? 5 : int'(egress_fcfg[`MKB_FC_MPS]));
+        check(!s_slot_pop, "record taken before its end kept in the cycle it was taken");
+        records[0].taken = 1;
+        records[0].kind  = early_kind(records[0], peer_usable, mps_now);
+        if (records[0].kind == KIND_GO) n_go++;
+        if (records[0].kind == KIND_WAIT) n_wait++;
+        if (records[0].kind != KIND_WAIT) begin
+          model_take(records[0], `MKB_END_PENDING, peer_usable, mps_now);
+        end
       end
+    end else if (records.size() > 0 && records[0].taken) begin
+      if (records[0].kind == KIND_GO) begin
+        check(s_slot_pop, "cut-through slot popped in the cycle after it was taken");
+      end else begin
+        check(s_slot_pop == (s_slot_end != `MKB_END_PENDING),
+              "slot taken before its end popped when its end arrives");
+      end
+      if (s_slot_pop) begin
+        r = records.pop_front();
+        if (r.kind == KIND_WAIT) begin
+          model_take(r, s_slot_end, peer_usable, mps_now);
+        end else if (r.kind == KIND_HOLD) begin
+          n_held++;
+          if (s_slot_end == `MKB_END_OK) begin
+            logic [`MKB_EVT_N-1:0] mask;
+            mask = '0;
+            mask[`MKB_EVT_RX_POISONED] = 1'b1;
+            exp_evt_mask.push_back(mask);
+            exp_evt_code.push_back(-1);
+            n_poisoned++;
+          end
+        end
+      end
+    end else begin
+      check(!s_slot_pop, "slot popped while the piece stage is busy");
     end
+
+    // Advance the stage and output model
+    out_count = out_count + int'(stage_emit) - int'(out_count != 0 && m_pi_ready);
+    stage_left = stage_left + exp_items.size() - items_before - int'(stage_emit);
   endtask
 
   task automatic run_until_idle(input int limit);
@@ -1463,6 +1530,77 @@ module tb_mkb_split;
       check(last_cycle - first_cycle == 7, "pieces leave one per cycle");
       run_until_idle(100);
     end
+    // Single-piece records back to back, popped one per cycle with their ends known and at
+    // least every other cycle while their ends are pending
+    $display("tb_mkb_split: back-to-back single-piece records");
+    saved_ready_pct = ready_pct;
+    saved_poison_pct = poison_pct;
+    saved_mps = egress_fcfg[`MKB_FC_MPS];
+    single_only = 1;
+    hold_usable = 1;
+    poison_pct = 0;
+    egress_fcfg[`MKB_FC_MPS] = 3'd2;
+    for (int pending = 0; pending < 2; pending++) begin
+      int first_pop;
+      int last_pop;
+      int pops;
+      run_until_idle(200);
+      for (int k = 0; k < 8; k++) begin
+        make_record();
+        records[k].status = `MKB_END_OK;
+        records[k].reveal = pending ? cycle + 60 : 0;
+      end
+      first_pop = -1;
+      last_pop  = -1;
+      pops      = 0;
+      for (int k = 0; k < 40 && records.size() > 0; k++) begin
+        step();
+        if (s_slot_pop) begin
+          if (first_pop < 0) first_pop = cycle;
+          last_pop = cycle;
+          pops++;
+        end
+      end
+      check(pops == 8, $sformatf("%0d of 8 back-to-back records popped", pops));
+      if (pending) begin
+        check(last_pop - first_pop <= 14, $sformatf(
+              "8 records with pending ends popped over %0d cycles", last_pop - first_pop + 1));
+      end else begin
+        check(last_pop - first_pop == 7, $sformatf(
+              "8 records with known ends popped over %0d cycles", last_pop - first_pop + 1));
+      end
+      run_until_idle(200);
+    end
+    hold_usable = 0;
+
+    // Records whose ends arrive while they wait at the head, with the output stalled
+    $display("tb_mkb_split: records taken before their ends under backpressure");
+    begin
+      int go_before;
+      int wait_before;
+      int held_before;
+      go_before = n_go;
+      wait_before = n_wait;
+      held_before = n_held;
+      single_only = 0;
+      early_ends = 1;
+      ready_pct = 30;
+      poison_pct = 40;
+      fixed_mps = -1;
+      want_records = 600;
+      run_until_idle(60000);
+      early_ends = 0;
+      $display("tb_mkb_split: %0d cut through, %0d held to their end, %0d waited for their end",
+               n_go - go_before, n_held - held_before, n_wait - wait_before);
+      check(n_go - go_before > 20 && n_held - held_before > 10 && n_wait - wait_before > 20,
+            "every kind of record taken before its end seen");
+    end
+    fixed_mps = 2;
+    single_only = 0;
+    ready_pct = saved_ready_pct;
+    poison_pct = saved_poison_pct;
+    egress_fcfg[`MKB_FC_MPS] = saved_mps;
+
     run_reads_until_idle(50000);
     $display("tb_mkb_split: %0d reads alongside posted traffic, %0d sub-requests", n_reads, n_subs);
 

@@ -93,6 +93,18 @@ module mkb_xlat (
   // ---------------------------------------------------------------------------
   // Stage 1, BAR match and classification
 
+  // Register the configuration for the BAR match
+  // The lookup-table hit gates the stage 1 move and so s_req_ready and s_tbl_ready. Matching
+  // against a copy one cycle old keeps fcfg off those paths. fcfg changes only between TLPs.
+  // A request held behind its own register write moves a cycle after the write's answer, and
+  // the first request of the next link reaches stage 1 three cycles after the function reset,
+  // because m_flush keeps rx closed in the reset cycle. The copy holds the new value by then.
+  reg [`MKB_FCFG_W-1:0] fcfg_reg;
+
+  always @(posedge clk) begin
+    fcfg_reg <= fcfg;
+  end
+
   reg s1_valid_reg;
   reg s1_old_reg;
   reg [`MKB_REQ_W-1:0] s1_rec_reg;
@@ -121,7 +133,7 @@ module mkb_xlat (
 
   mkb_xlat_class u_class (
       .rec      (s1_rec_reg),
-      .fcfg     (fcfg),
+      .fcfg     (fcfg_reg),
       .addr     (s1_addr),
       .posted   (s1_posted),
       .par_err  (s1_par_err),
@@ -292,9 +304,15 @@ module mkb_xlat (
   wire s3_old_now = s3_old_reg | down;
   wire s3_dead = s3_old_now & ~s3_posted_reg;
   wire s3_acc_idle = (acc_state_reg == ACC_NONE) | (acc_state_reg == ACC_DONE);
-  wire s3_lr_need = ~s3_old_now & ((~s3_posted_reg & ~s3_drop_reg & ~s3_rr_reg) | s3_pme_reg);
+  wire s3_lr_kind = (~s3_posted_reg & ~s3_drop_reg & ~s3_rr_reg) | s3_pme_reg;
+  wire s3_lr_need = ~s3_old_now & s3_lr_kind;
   wire lr_space = (lr_count_reg != 2'd2);
-  wire s3_retire = s3_valid_reg & s3_acc_idle & (~s3_lr_need | lr_space);
+
+  // Retire without looking at down in this cycle
+  // The move of every stage, and so s_req_ready and s_tbl_ready, follows from the retire. A
+  // request that becomes old in the cycle of a down with the local queue full retires a cycle
+  // later, and one that retires in that cycle pushes nothing, because the down empties the queue.
+  wire s3_retire = s3_valid_reg & s3_acc_idle & (~(~s3_old_reg & s3_lr_kind) | lr_space);
   wire s3_free = ~s3_valid_reg | s3_retire;
   wire s2_move = s2_valid_reg & s3_free;
   wire s2_free = ~s2_valid_reg | s2_move;
@@ -308,7 +326,9 @@ module mkb_xlat (
 
   // Take the old link's requests while the function reset waits, then hold new ones until
   // the old link's reads and local completions are gone
-  assign s_req_ready = rst_n & (flush_pending | ~drain_reg) & (~s1_valid_reg | s1_move);
+  wire s1_free = ~s1_valid_reg | s1_move;
+
+  assign s_req_ready = rst_n & (flush_pending | ~drain_reg) & s1_free;
   wire req_fire = s_req_valid & s_req_ready;
 
   // Stage 1 register
@@ -327,8 +347,10 @@ module mkb_xlat (
     end
   end
 
+  // Load the record whenever stage 1 is free, so that down and the drain gate only s1_valid_reg
+  // and s_req_ready does not drive the wide load enable
   always @(posedge clk) begin
-    if (req_fire) begin
+    if (s1_free) begin
       s1_rec_reg <= s_req_rec;
     end
   end

@@ -239,6 +239,12 @@ module mkb_xlat_sva (
   a_taken_in_flush_old :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       s_req_valid && s_req_ready && m_flush |=> s1_old_reg);
+  // The registered configuration copy shows the function reset only two cycles after it, so
+  // rx must not offer a request of the next link in the cycle after the reset
+  a_no_request_after_reset :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      m_func_reset && !down |=> !(s_req_valid && s_req_ready && !m_flush))
+  else $error("mkb_xlat_sva: request taken in the cycle after the function reset");
   a_old_no_local :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) lr_push |-> !s3_old_reg && !down);
   m_req_hold :

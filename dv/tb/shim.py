@@ -1,6 +1,7 @@
 # Root complex shim for one side
 
 import logging
+import os
 import random
 
 import cocotb
@@ -11,7 +12,7 @@ from cocotbext.pcie.core.port import SimPort
 from cocotbext.pcie.core.tlp import Tlp, TlpType
 
 from .apb import ApbDriver
-from .stream import RxDriver, TxCollector, TxFraming, need, HDR_MOD, DATA_MOD
+from .stream import RxDriver, TxCollector, TxFraming, TxHandshake, need, HDR_MOD, DATA_MOD
 from .tlp import RawTlp, bytes_to_dws, dws_to_bytes, parse, TYPE_CPL, TYPE_MEM, CPL_SC
 
 # Largest credit count a partner may hold per type (PH, PD, NPH, NPD)
@@ -19,6 +20,9 @@ HELD_MAX = (63, 992, 32, 64)
 
 # Tags below this value belong to the root complex model; raw stimulus uses the rest.
 RC_TAG_LIMIT = 64
+
+# Cycles after the last ingress end or link-down of the other side in which a cut-through write may still gap
+CUT_THROUGH_GRACE = 64
 
 
 class DutPort(SimPort):
@@ -99,7 +103,25 @@ class Side:
         self.delay_sequence = 0
         self.tag_release = {}
         self.zero_length_reads = set()
+        self.handshake = None
+        self.credit_watch = None
+        self.down_ready = 1
+        if os.environ.get("MKB_PORT_MONITOR") == "1":
+            self.watch_ports()
         cocotb.start_soon(self._deliver())
+
+    def watch_ports(self):
+        """Check the transmit handshake and the receive credit returns of this side in every cycle."""
+        self.log.info("side %s: transmit handshake and receive credit checks on", self.name)
+        self.handshake = TxHandshake("tx_" + self.name, lambda message: self.env.fail(message), self.gap_allowed)
+        self.credit_watch = CreditWatch(self)
+
+    def gap_allowed(self, cycle):
+        other = self.env.sides["b" if self.name == "a" else "a"]
+        if other.rx.mid_tlp():
+            return True
+        recent = [value for value in (other.rx.end_cycle, other.link_down_cycle) if value is not None]
+        return bool(recent) and cycle - max(recent) <= CUT_THROUGH_GRACE
 
     # Signal idle values
     def reset_inputs(self):
@@ -299,6 +321,8 @@ class Side:
         self.link = True
         self.down_noted = False
         self.down_at = None
+        if self.credit_watch is not None:
+            self.credit_watch.link_up(self.init_values)
         if self.rc_mps is not None:
             self._make_rc()
         if self.on_link_up is not None:
@@ -413,7 +437,7 @@ class Side:
             rx["nullify"].value = nullify
             rx["valid"].value = 1
             self.rx_idle_value = False
-        self.tx_sig["ready"].value = self.tx.ready() if self.link else 1
+        self.tx_sig["ready"].value = self.tx.ready() if self.link else self.down_ready
         if self.link:
             for sig, value in zip(self.fc_sig, self.tx.limit):
                 sig.value = value
@@ -431,11 +455,15 @@ class Side:
         rx = self.rx_sig
         if self.rx.beat is not None and not self.rx_idle_value and int(rx["ready"].value):
             self.env.fcov.rx_beat("ab".index(self.name), self.rx.beat)
+            if self.credit_watch is not None:
+                self.credit_watch.accept(self.rx.beat)
             self.rx.accepted_beat(cycle)
         tx = self.tx_sig
         framed = True
         if self.env.in_reset:
             self.framing.reset()
+            if self.handshake is not None:
+                self.handshake.reset()
         else:
             valid = int(tx["valid"].value)
             sop = tx["sop"].value.to_unsigned() if valid else 0
@@ -444,6 +472,12 @@ class Side:
                                          int(tx["ready"].value), sop, eop,
                                          tx["nullify"].value.to_unsigned() if eop else 0,
                                          tx["data"].value.to_unsigned() if sop else 0)
+            if self.handshake is not None:
+                self.handshake.sample(cycle, int(self.link_sig.value), int(self.hot_reset_sig.value), valid,
+                                      int(tx["ready"].value), sop, eop,
+                                      tx["last_dw"].value.to_unsigned() if valid else 0,
+                                      tx["nullify"].value.to_unsigned() if valid else 0,
+                                      tx["data"].value.to_unsigned() if valid else 0)
         # Judge a transmit beat by the link_up level driven in its cycle, because a relink may already have set
         # the link flag for the next cycle while this cycle still had link_up low
         if not self.env.in_reset and (self.down_noted or not self.link or not self.link_driven) and \
@@ -461,6 +495,8 @@ class Side:
                 if amount:
                     self.credit_return(index, amount, cycle)
         else:
+            if self.credit_watch is not None and not self.env.in_reset:
+                self.credit_watch.while_down([sig.value.to_unsigned() for sig in self.ret_sig])
             # Skip the first cycle of a down, in which init_valid still shows the last link
             self.low_run = self.low_run + 1 if not self.link_driven else 0
             self.init_valid = bool(int(self.init_valid_sig.value)) and self.low_run > 1
@@ -470,6 +506,8 @@ class Side:
             self._take_down()
 
     def credit_return(self, index, amount, cycle):
+        if self.credit_watch is not None:
+            self.credit_watch.returned(index, amount, cycle)
         self.returned[index] += amount
         self.rx.add_return(index, amount)
         modulus = HDR_MOD if index % 2 == 0 else DATA_MOD
@@ -516,6 +554,63 @@ class Side:
             held = (self.rx.limit[index] - self.rx.consumed[index]) % modulus
             out.append(HELD_MAX[index] - held)
         return out
+
+
+class CreditWatch:
+    """Receive credit returns of one side against what its partner spent on the current link.
+
+    A TLP is charged when its header beat is accepted, not when the shim offers it, and a nullified TLP is given back
+    at its end. Over a link the returns of a type may never exceed the charge plus the room between the
+    advertisement and the type's maximum, because old-link credits come back only up to that room.
+    """
+
+    def __init__(self, side):
+        self.side = side
+        self.init = None
+        self.spent = [0] * 4
+        self.back = [0] * 4
+        self.checked = 0
+        self.down_returns = 0
+
+    def link_up(self, values):
+        self.init = list(values[:4])
+        self.spent = [0] * 4
+        self.back = [0] * 4
+
+    def charge(self, raw, sign):
+        hidx, didx, units = need(raw)
+        if hidx >= 4:
+            return
+        infinite = self.side.rx.infinite
+        if not infinite[hidx]:
+            self.spent[hidx] += sign
+        if units and not infinite[didx]:
+            self.spent[didx] += sign * units
+
+    def accept(self, beat):
+        placed, current = beat[5], beat[6]
+        for raw in list(placed) + [current]:
+            if raw is not None and not getattr(raw, "header_accepted", False):
+                self.charge(raw, 1)
+        for raw in placed:
+            if raw.nullify:
+                self.charge(raw, -1)
+
+    def returned(self, index, amount, cycle):
+        self.back[index] += amount
+        self.checked += 1
+        if self.init is None:
+            return
+        room = self.spent[index] + HELD_MAX[index] - self.init[index]
+        if self.back[index] > room:
+            self.side.env.fail("%s: %s returns reach %d in cycle %d, but the partner spent %d on this link after an "
+                               "advertisement of %d (maximum %d)" % (
+                                   self.side.name, ("PH", "PD", "NPH", "NPD")[index], self.back[index], cycle,
+                                   self.spent[index], self.init[index], HELD_MAX[index]))
+
+    def while_down(self, amounts):
+        if any(amounts):
+            self.down_returns += 1
 
 
 class PrefixedTlp(RawTlp):

@@ -1,5 +1,6 @@
 # Stream beat packing and credit metering
 
+import collections
 import random
 
 from .tlp import RawTlp, NP
@@ -46,6 +47,7 @@ class RxDriver:
         self.on_accept = None
         self.cover = None
         self.beats_sent = 0
+        self.end_cycle = None
 
     def reset_credits(self, init):
         self.limit = list(init)
@@ -87,6 +89,9 @@ class RxDriver:
 
     def idle(self):
         return not self.queue and self.current is None and self.beat is None
+
+    def mid_tlp(self):
+        return self.current is not None or self.beat is not None
 
     def abandon(self):
         """Forget everything in flight; return the TLP whose header went in but whose end did not."""
@@ -159,6 +164,8 @@ class RxDriver:
             current.header_accepted = True
             if self.beat_gap:
                 self.hold_cycles = self.beat_gap
+        if placed:
+            self.end_cycle = cycle
         for raw in placed:
             raw.header_accepted = True
             raw.done_cycle = cycle
@@ -188,6 +195,7 @@ class TxCollector:
         self.on_tlp = None
         self.cover = None
         self.tlps = 0
+        self.pattern = None
 
     def link_up(self, init, infinite=(False,) * 6):
         self.limit = list(init)
@@ -205,6 +213,8 @@ class TxCollector:
         if self.stall_cycles:
             self.stall_cycles -= 1
             return 0
+        if self.pattern is not None:
+            return self.pattern()
         return 1 if self.ready_prob >= 1.0 or random.random() < self.ready_prob else 0
 
     def release(self, index=None):
@@ -347,6 +357,153 @@ class TxFraming:
             current["beats"] += 1
         self.open = current
         return True
+
+    def error(self, message):
+        self.on_error(message)
+        return False
+
+
+class ReadyPattern:
+    """Ready of a transmit port cycle by cycle, in one of a few shapes that stress a skid register.
+
+    alternate is high every other cycle, one_in_three one cycle in three, pulse one cycle after each long stall,
+    burst 2 to 9 cycles between short stalls, and random with the given probability.
+    """
+
+    KINDS = ("alternate", "one_in_three", "pulse", "burst", "random")
+
+    def __init__(self, kind, stall=(20, 120), burst=(2, 9), gap=(1, 4), probability=0.5):
+        if kind not in self.KINDS:
+            raise ValueError("no ready pattern %r" % kind)
+        self.kind = kind
+        self.stall = stall
+        self.burst = burst
+        self.gap = gap
+        self.probability = probability
+        self.upcoming = []
+        self.cycles = 0
+        self.high = 0
+
+    def __call__(self):
+        if not self.upcoming:
+            self.upcoming = self.refill()
+        value = self.upcoming.pop(0)
+        self.cycles += 1
+        self.high += value
+        return value
+
+    def refill(self):
+        if self.kind == "alternate":
+            return [1, 0]
+        if self.kind == "one_in_three":
+            return [1, 0, 0]
+        if self.kind == "pulse":
+            return [0] * random.randint(*self.stall) + [1]
+        if self.kind == "burst":
+            return [1] * random.randint(*self.burst) + [0] * random.randint(*self.gap)
+        return [int(random.random() < self.probability)]
+
+
+class TxHandshake:
+    """Valid and beat stability of one transmit stream while ready is low, and valid gaps inside a TLP.
+
+    A cycle with link_up low, or the cycle after a hot_reset pulse, is down and may withdraw the beat. The cycle
+    after one with link_up low or hot_reset high must offer no beat. gap_allowed(cycle) tells whether a posted
+    write may still be waiting for its payload; without it every gap inside a write is accepted.
+    """
+
+    def __init__(self, name, on_error, gap_allowed=None):
+        self.name = name
+        self.on_error = on_error
+        self.gap_allowed = gap_allowed
+        self.counts = collections.Counter()
+        self.reset()
+
+    def reset(self):
+        self.held = None
+        self.open = None
+        self.after_down = True
+        self.pulse = False
+
+    def sample(self, cycle, link_up, hot_reset, valid, ready, sop, eop, last, nullify, data):
+        """Judge one cycle of the port; return False on a fault."""
+        quiet = self.after_down
+        self.after_down = not link_up or bool(hot_reset)
+        down = not link_up or self.pulse
+        self.pulse = bool(hot_reset)
+
+        # Check the cycle after a down cycle
+        if quiet and valid:
+            return self.error("%s: beat offered in cycle %d, which follows a cycle with link_up low or hot_reset "
+                              "high" % (self.name, cycle))
+        if down:
+            if self.held is not None:
+                self.counts["beats withdrawn at a down"] += 1
+            self.held = None
+            self.open = None
+            return True
+
+        # Check a beat that waits for ready
+        fields = self.content(sop, eop, last, nullify, data) if valid else None
+        ok = True
+        if self.held is not None:
+            since, held, whole = self.held
+            self.counts["stalled cycles checked"] += 1
+            if not valid:
+                ok = self.error("%s: valid withdrawn in cycle %d from the beat offered without ready since cycle %d"
+                                % (self.name, cycle, since))
+            elif fields != held:
+                names = [name for name, seen, want in zip(("sop", "eop", "last_dw", "nullify", "data"), fields, held)
+                         if seen != want]
+                ok = self.error("%s: %s of the beat offered since cycle %d changed in cycle %d before ready" % (
+                    self.name, " and ".join(names), since, cycle))
+            elif (sop, eop, last, nullify, data) != whole:
+                self.counts["bits outside the TLPs changed while stalled"] += 1
+        if valid and not ready:
+            if self.held is None or not ok:
+                self.held = (cycle, fields, (sop, eop, last, nullify, data))
+        else:
+            self.held = None
+
+        # Check a gap inside an open TLP
+        if not valid and self.open is not None:
+            self.counts["gap cycles inside a TLP"] += 1
+            dw0 = self.open["dw0"]
+            write = (dw0 >> 30) & 1 and (dw0 >> 24) & 0x1F == 0
+            if not write:
+                ok = self.error("%s: valid dropped in cycle %d inside TLP %08x started in cycle %d, which is not a "
+                                "posted write" % (self.name, cycle, dw0, self.open["start"]))
+            elif self.gap_allowed is not None and not self.gap_allowed(cycle):
+                ok = self.error("%s: valid dropped in cycle %d inside write %08x started in cycle %d, whose payload "
+                                "has arrived" % (self.name, cycle, dw0, self.open["start"]))
+
+        # Follow the TLP open on the wire
+        if valid and ready:
+            self.counts["beats taken"] += 1
+            for half in range(2):
+                if (sop >> half) & 1:
+                    self.open = {"start": cycle, "dw0": (data >> (512 * half)) & 0xFFFFFFFF}
+                if (eop >> half) & 1:
+                    self.open = None
+        return ok
+
+    def content(self, sop, eop, last, nullify, data):
+        """Starts, ends, and per half the last-DW index, nullify and DWs that belong to a TLP."""
+        used_last = used_nullify = used_data = 0
+        inside = self.open is not None
+        for half in range(2):
+            if (sop >> half) & 1:
+                inside = True
+            if not inside:
+                continue
+            count = HALF_DW
+            if (eop >> half) & 1:
+                count = ((last >> (4 * half)) & 0xF) + 1
+                used_last |= ((last >> (4 * half)) & 0xF) << (4 * half)
+                used_nullify |= nullify & (1 << half)
+                inside = False
+            used_data |= (data >> (512 * half) & ((1 << (32 * count)) - 1)) << (512 * half)
+        return sop, eop, used_last, used_nullify, used_data
 
     def error(self, message):
         self.on_error(message)

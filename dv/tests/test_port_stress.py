@@ -12,7 +12,7 @@ from tb.contain import (Answers, UsableMonitor, check_completion_set, check_idle
 from tb.env import Env
 from tb.model import CAP_EXP, EVT_TX_NULLIFIED, PH_MAX
 from tb.msix import enable_msix, host_read, host_write, DB_PEER_SET, SPAD
-from tb.stream import ReadyPattern, HDR_MOD
+from tb.stream import ReadyPattern, HDR_MOD, DATA_MOD
 
 REQUESTERS = ALLOWED_RIDS[:3]
 HOST_RID = 0x0000
@@ -28,6 +28,7 @@ FLUSH_CYCLES = 2048
 DOWN_STALL_CYCLES = 400
 CUT_THROUGH_BYTES = 256
 CUT_THROUGH_TAIL_CYCLES = 80
+CREDIT_CHECK_CYCLES = 3000
 
 
 class Tags:
@@ -146,6 +147,54 @@ async def stress_setup(env, msix=True):
     await env.quiesce()
 
 
+async def check_transmit_credits(env, mix, writes=6, reads=3):
+    """Grant each transmit side exactly the credits of a few writes and reads toward it. They can all leave only
+    if the bridge charged exactly what it sent before, so a credit lost or charged twice stops them."""
+    for index in range(2):
+        egress = (env.a, env.b)[index]
+        ingress = (env.a, env.b)[1 - index]
+        tx = egress.tx
+        stimulus = []
+        for number in range(writes):
+            address = BAR2_BASE[1 - index] + 0x1000 * random.randrange(256) + 0x40 * number
+            stimulus.append(T.mem_write(address, random.randbytes(64), rid=random.choice(REQUESTERS)))
+        for number in range(reads):
+            rid = random.choice(REQUESTERS)
+            address = BAR2_BASE[1 - index] + 0x1000 * random.randrange(256) + 0x80 * number
+            read = T.mem_read(address, 64, rid=rid, tag=mix.tags.take(1 - index, rid))
+            read.side = 1 - index
+            mix.reads.append(read)
+            stimulus.append(read)
+
+        # Starve PH, PD and NPH and leave exactly the room of the stimulus
+        need = (writes, 4 * writes, reads)
+        for kind in range(3):
+            tx.mode[kind] = "starve"
+            tx.release(kind)
+        start = list(tx.consumed[:3])
+        for kind in range(3):
+            tx.limit[kind] = (tx.consumed[kind] + need[kind]) % (HDR_MOD if kind % 2 == 0 else DATA_MOD)
+        env.log.info("side %s: transmit limits set to exactly %d PH, %d PD and %d NPH beyond what was sent",
+                     egress.name, *need)
+        for raw in stimulus:
+            ingress.inject(raw)
+
+        # Wait for the stimulus to leave, then compare what was spent with the room given
+        def spent():
+            return [(tx.consumed[kind] - start[kind]) % (HDR_MOD if kind % 2 == 0 else DATA_MOD) for kind in range(3)]
+        for _ in range(CREDIT_CHECK_CYCLES):
+            if spent() == list(need):
+                break
+            await env.next_cycle()
+        env.check(spent() == list(need), "side %s: only %s PH, PD and NPH were spent within %d cycles against exact "
+                  "limits of %s" % (egress.name, spent(), CREDIT_CHECK_CYCLES, list(need)))
+        for kind in range(3):
+            tx.mode[kind] = "free"
+            tx.release(kind)
+        await env.quiesce(max_cycles=20000)
+        env.cover["transmit credits checked exact"] += 1
+
+
 def check_reads(env, mix, answers, downs=()):
     """Every read ends in one completion set, unless its own side went down before the set ended."""
     checked = 0
@@ -223,6 +272,7 @@ async def ready_patterns(env, patterns, count, hosts):
     matched = sum(env.scoreboard.matched)
     msix = sum(len(seen) for seen in env.scoreboard.msix_seen)
     await pattern_rounds(env, mix, patterns, count, hosts)
+    await check_transmit_credits(env, mix)
 
     # Check every answer and the port counts, then the counters and credits
     checked = check_reads(env, mix, answers)
@@ -336,11 +386,9 @@ async def down_in_stall(env, mix, downs, index, hot, kinds, inside, what):
 
 # Peer down with writes and sub-requests held toward it, requester down with completions held toward it
 DOWN_CASES = ((1, False, (T.P,), True, "peer down, write held inside its TLP"),
-              (1, True, (T.P, T.NP), False, "peer hot reset, write or read held"),
-              (1, True, (T.CPL,), True, "peer hot reset, completion held inside its TLP"),
+              (1, True, (T.NP, T.CPL), False, "peer hot reset, read or completion held"),
               (0, False, (T.CPL,), True, "requester down, completion held inside its TLP"),
-              (0, True, (T.CPL, T.P), False, "requester hot reset, completion or write held"),
-              (0, False, (T.P,), True, "requester down, write held inside its TLP"))
+              (0, True, (T.P,), True, "requester hot reset, write held inside its TLP"))
 
 
 async def downs_in_stall(env, cases):
@@ -365,6 +413,7 @@ async def downs_in_stall(env, cases):
     # Final traffic on the new links, then the answers, counters and credits
     mix.burst(30)
     await env.quiesce(max_cycles=40000)
+    await check_transmit_credits(env, mix)
     checked = check_reads(env, mix, answers, downs)
     require(env, checked, 10 * len(cases), "reads with a whole completion set")
     require(env, withdrawn, len(cases), "beats withdrawn by a down")

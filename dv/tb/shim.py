@@ -496,7 +496,7 @@ class Side:
                     self.credit_return(index, amount, cycle)
         else:
             if self.credit_watch is not None and not self.env.in_reset:
-                self.credit_watch.while_down([sig.value.to_unsigned() for sig in self.ret_sig])
+                self.credit_watch.while_down([sig.value.to_unsigned() for sig in self.ret_sig], cycle)
             # Skip the first cycle of a down, in which init_valid still shows the last link
             self.low_run = self.low_run + 1 if not self.link_driven else 0
             self.init_valid = bool(int(self.init_valid_sig.value)) and self.low_run > 1
@@ -571,6 +571,7 @@ class CreditWatch:
         self.back = [0] * 4
         self.checked = 0
         self.down_returns = 0
+        self.down_trace = []
 
     def link_up(self, values):
         self.init = list(values[:4])
@@ -608,9 +609,12 @@ class CreditWatch:
                                    self.side.name, ("PH", "PD", "NPH", "NPD")[index], self.back[index], cycle,
                                    self.spent[index], self.init[index], HELD_MAX[index]))
 
-    def while_down(self, amounts):
+    def while_down(self, amounts, cycle):
+        """Count the cycles with a return while link_up is low; the shim forwards none of them."""
         if any(amounts):
             self.down_returns += 1
+            since = None if self.side.link_down_cycle is None else cycle - self.side.link_down_cycle
+            self.down_trace.append((cycle, since, list(amounts)))
 
 
 class PrefixedTlp(RawTlp):

@@ -53,9 +53,7 @@ class Mix:
         self.tags = Tags()
         self.cut_through_share = cut_through_share
         self.reads = []
-        self.writes = []
         self.local = []
-        self.rings = 0
 
     def write(self, index):
         mps = self.env.model.function[index].host_mps_bytes()
@@ -63,7 +61,6 @@ class Mix:
             (random.randint(1, 16), random.randint(1, mps), mps, 64)))
         if random.random() < self.cut_through_share:
             raw.tail_delay = random.randint(4, 80)
-        self.writes.append(raw)
         return raw
 
     def read(self, index):
@@ -96,7 +93,6 @@ class Mix:
                     side.inject(self.bar0(index))
                 else:
                     side.inject(host_write(env, index, DB_PEER_SET, 1 << random.choice(MSIX_VECTORS)))
-                    self.rings += 1
 
 
 def cut_through_write(index):
@@ -225,7 +221,8 @@ def port_counts(env):
         if moved:
             text += ", %d stalled cycles with bits outside the TLPs moved" % moved
         if side.credit_watch.down_returns:
-            text += ", %d cycles with a credit return while the link is down" % side.credit_watch.down_returns
+            text += ", %d cycles with a credit return while the link is down (cycle, cycles after the down " \
+                "request, PH PD NPH NPD) %s" % (side.credit_watch.down_returns, side.credit_watch.down_trace[:4])
         parts.append(text)
     return "; ".join(parts)
 

@@ -1525,11 +1525,11 @@ after that. The depths follow from the loops below.
      - 12
      - One RAM of 1024 bits. Last and discard flags in flops.
      - A piece reserves its lines when its reads start and frees them when
-       ``mkb_tx`` takes them, about eleven cycles later: four to read, stage
-       and send the lines, three to write the record and read it back, and
-       four in ``mkb_edit``, ``mkb_order`` and ``mkb_tx``. At link rate a
-       256-byte piece leaves every 3.25 cycles, so about seven lines are
-       reserved at a time. Eight lines held the read throughput at 31.2 GB/s
+       ``mkb_tx`` takes them, about twelve cycles later: four to read, stage
+       and send the lines, four to write the record, read it back and
+       register it, and four in ``mkb_edit``, ``mkb_order`` and ``mkb_tx``.
+       At link rate a 256-byte piece leaves every 3.25 cycles, so about seven
+       lines are reserved at a time. Eight lines held the read throughput at 31.2 GB/s
        in ``top/read_throughput``, so twelve are kept, which also covers the
        cycles in which a column holds a read back.
    * - Emitter records from the tracker
@@ -1542,7 +1542,9 @@ after that. The depths follow from the loops below.
      - 2
      - Flops
      - A record read from the RAM arrives one cycle later, so one record in
-       flight and one waiting for ``mkb_edit`` keep one record per cycle.
+       flight and one waiting to be checked keep one record per cycle. The
+       checked record moves into an output register that drives ``m_cp_rec``
+       and is refilled in the cycle in which ``mkb_edit`` takes it.
 
 The record store itself is a RAM, described below, and holds at most 8
 records, the number of pieces that may be reserved at once.
@@ -1628,7 +1630,7 @@ corrected.
 In every case the slot and the tag of the sub-request are freed exactly as
 without the error, and no transmit credit is charged for a discarded piece,
 so nothing leaks. Records still waiting when the ingress side goes down are
-discarded without being checked.
+discarded, and no error found in them is counted.
 
 Doorbells, scratchpads and MSI-X
 --------------------------------

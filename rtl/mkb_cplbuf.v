@@ -137,10 +137,10 @@ module mkb_cplbuf (
   // Emitter
   // A piece keeps its lines reserved from admission until tx has taken them:
   // three or four cycles of reads, staging and the output stage, one to write
-  // the record, two to read it back, three in edit and order and two in which
-  // tx takes its lines. At link rate tx sends a 256-byte piece every 3.25
-  // cycles, so about seven lines are reserved, and twelve leave room for the
-  // cycles in which a column holds a read back.
+  // the record, two to read it back, one in the output register, three in
+  // edit and order and two in which tx takes its lines. At link rate tx sends
+  // a 256-byte piece every 3.25 cycles, so about seven lines are reserved,
+  // and twelve leave room for the cycles in which a column holds a read back.
   localparam PL_DEPTH = 12;
   localparam CP_DEPTH = 8;
 

@@ -48,12 +48,16 @@ module mkb_cplbuf_out #(
   reg     [     PL_W-1:0] pl_tail_reg;
   reg     [          4:0] pl_count_reg;
   reg     [          4:0] pl_unsent_reg;
+  reg     [          4:0] pl_released_reg;
   reg                     pl_fetched_reg;
+  reg                     pl_head_last_reg;
 
   wire                    line_push = s_line_valid && !ingress_down;
   wire                    head_skip = pl_skip_reg[pl_head_reg];
   // Offer only lines whose record has left, so that a discard never withdraws one
-  wire                    pl_any = pl_count_reg > pl_unsent_reg;
+  // The released lines are counted in a register of their own, equal to
+  // pl_count_reg - pl_unsent_reg, to keep the subtraction off m_pl_valid.
+  wire                    pl_any = pl_released_reg != 5'd0;
   wire                    pl_pop = pl_any && (head_skip || (pl_fetched_reg && m_pl_ready));
   wire    [          4:0] pl_kept = pl_count_reg - {4'd0, pl_pop};
   wire    [          4:0] pl_cut = pl_unsent_reg > pl_kept ? pl_kept : pl_unsent_reg;
@@ -84,6 +88,7 @@ module mkb_cplbuf_out #(
   reg  [           6:0] wr_n_reg;
   reg  [           6:0] issue_n_reg;
   reg  [           6:0] pop_n_reg;
+  reg  [           6:0] left_n_reg;
   reg                   inflight_reg;
   reg                   inflight_bank_reg;
   reg  [  2*WORD_W-1:0] skid_word_reg;
@@ -140,19 +145,60 @@ module mkb_cplbuf_out #(
   wire both_bad = copy_double[0] && copy_double[1];
   wire [CW-1:0] head_rec = use_second ? {high_fixed[HIGH_W+:HIGH_W], low_fixed[LOW_W+:LOW_W]} :
       {high_fixed[0+:HIGH_W], low_fixed[0+:LOW_W]};
-  reg [CW-1:0] out_rec;
+  reg [CW-1:0] checked_rec;
 
   always @(*) begin
-    out_rec = head_rec;
+    checked_rec = head_rec;
     if (copy_double != 2'b00 && head_rec[`MKB_CP_DATA]) begin
-      out_rec[`MKB_CP_POISON] = 1'b1;
+      checked_rec[`MKB_CP_POISON] = 1'b1;
     end
   end
 
+  // Output register
+  // A record with both copies bad passes through it to be discarded, so its
+  // lines are skipped in order and its error is counted when it leaves.
+  reg          out_valid_reg;
+  reg          out_dead_reg;
+  reg [CW-1:0] out_rec_reg;
+  reg [   1:0] out_lines_reg;
+  reg          out_cor_reg;
+  reg          out_uncor_reg;
+  reg          rec_cor_reg;
+  reg          rec_uncor_reg;
+
   wire live = !ingress_down && rst_n;
-  wire cp_take = head_valid && live && !both_bad && m_cp_ready;
-  wire cp_drop = head_valid && live && both_bad;
-  wire cp_pop = cp_take || cp_drop;
+  wire cp_pop = out_valid_reg && live && (out_dead_reg || m_cp_ready);
+  wire cp_drop = cp_pop && out_dead_reg;
+  wire head_move = head_valid && live && (!out_valid_reg || cp_pop);
+
+  always @(posedge clk) begin
+    if (!rst_n || ingress_down) begin
+      out_valid_reg <= 1'b0;
+    end else if (!out_valid_reg || cp_pop) begin
+      out_valid_reg <= head_move;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (head_move) begin
+      out_dead_reg  <= both_bad;
+      out_rec_reg   <= checked_rec;
+      out_lines_reg <= head_lines;
+      out_cor_reg   <= copy_double == 2'b00 && copy_single != 2'b00;
+      out_uncor_reg <= copy_double != 2'b00;
+    end
+  end
+
+  // Report record errors a cycle after the record leaves
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rec_cor_reg   <= 1'b0;
+      rec_uncor_reg <= 1'b0;
+    end else begin
+      rec_cor_reg   <= cp_pop && out_cor_reg;
+      rec_uncor_reg <= cp_pop && out_uncor_reg;
+    end
+  end
 
   // Encode a pushed record twice
   wire [7:0] push_low_check;
@@ -177,7 +223,7 @@ module mkb_cplbuf_out #(
   wire rec_push = s_push_valid && live;
   wire write_bank = wr_n_reg[0];
   wire read_bank = issue_n_reg[0];
-  wire [1:0] skid_room = 2'd2 - skid_count_reg + {1'b0, cp_pop};
+  wire [1:0] skid_room = 2'd2 - skid_count_reg + {1'b0, head_move};
   wire issue = live && issue_n_reg != wr_n_reg && skid_room > {1'b0, inflight_reg} &&
       !(rec_push && write_bank == read_bank);
 
@@ -225,8 +271,8 @@ module mkb_cplbuf_out #(
       skid_head_reg  <= 1'b0;
     end else begin
       inflight_reg   <= issue;
-      skid_count_reg <= skid_count_reg + {1'b0, capture} - {1'b0, cp_pop};
-      skid_head_reg  <= skid_head_reg ^ cp_pop;
+      skid_count_reg <= skid_count_reg + {1'b0, capture} - {1'b0, head_move};
+      skid_head_reg  <= skid_head_reg ^ head_move;
     end
     inflight_bank_reg <= read_bank;
   end
@@ -243,14 +289,17 @@ module mkb_cplbuf_out #(
       wr_n_reg    <= 7'd0;
       issue_n_reg <= 7'd0;
       pop_n_reg   <= 7'd0;
+      left_n_reg  <= 7'd0;
     end else begin
       wr_n_reg <= wr_n_reg + {6'd0, rec_push};
       if (ingress_down) begin
         issue_n_reg <= wr_n_reg;
         pop_n_reg   <= wr_n_reg;
+        left_n_reg  <= wr_n_reg;
       end else begin
         issue_n_reg <= issue_n_reg + {6'd0, issue};
-        pop_n_reg   <= pop_n_reg + {6'd0, cp_pop};
+        pop_n_reg   <= pop_n_reg + {6'd0, head_move};
+        left_n_reg  <= left_n_reg + {6'd0, cp_pop};
       end
     end
   end
@@ -284,6 +333,13 @@ module mkb_cplbuf_out #(
     end
   end
 
+  // Fetch the last flag with the line
+  always @(posedge clk) begin
+    if (pl_fetch) begin
+      pl_head_last_reg <= pl_last_reg[pl_fetch_at];
+    end
+  end
+
   mkb_ram_1r1w #(
       .DEPTH(PL_DEPTH),
       .WIDTH(DW)
@@ -297,23 +353,29 @@ module mkb_cplbuf_out #(
       .rdata(pl_head_data)
   );
 
+  // Release the lines of a record that leaves
+  wire [4:0] pl_leaving = cp_pop ? {3'd0, out_lines_reg} : 5'd0;
+
   always @(posedge clk) begin
     if (!rst_n) begin
-      pl_head_reg   <= {PL_W{1'b0}};
-      pl_tail_reg   <= {PL_W{1'b0}};
-      pl_count_reg  <= 5'd0;
-      pl_unsent_reg <= 5'd0;
+      pl_head_reg     <= {PL_W{1'b0}};
+      pl_tail_reg     <= {PL_W{1'b0}};
+      pl_count_reg    <= 5'd0;
+      pl_unsent_reg   <= 5'd0;
+      pl_released_reg <= 5'd0;
     end else if (ingress_down) begin
       // Drop the lines of unreleased pieces from the tail
-      pl_head_reg   <= pl_pop ? step(pl_head_reg) : pl_head_reg;
-      pl_tail_reg   <= back(pl_tail_reg, pl_cut);
-      pl_count_reg  <= pl_kept - pl_cut;
-      pl_unsent_reg <= 5'd0;
+      pl_head_reg     <= pl_pop ? step(pl_head_reg) : pl_head_reg;
+      pl_tail_reg     <= back(pl_tail_reg, pl_cut);
+      pl_count_reg    <= pl_kept - pl_cut;
+      pl_unsent_reg   <= 5'd0;
+      pl_released_reg <= pl_released_reg - {4'd0, pl_pop};
     end else begin
-      pl_head_reg   <= pl_pop ? step(pl_head_reg) : pl_head_reg;
-      pl_tail_reg   <= line_push ? step(pl_tail_reg) : pl_tail_reg;
-      pl_count_reg  <= pl_kept + {4'd0, line_push};
-      pl_unsent_reg <= pl_unsent_reg + {4'd0, line_push} - (cp_pop ? {3'd0, head_lines} : 5'd0);
+      pl_head_reg     <= pl_pop ? step(pl_head_reg) : pl_head_reg;
+      pl_tail_reg     <= line_push ? step(pl_tail_reg) : pl_tail_reg;
+      pl_count_reg    <= pl_kept + {4'd0, line_push};
+      pl_unsent_reg   <= pl_unsent_reg + {4'd0, line_push} - pl_leaving;
+      pl_released_reg <= pl_released_reg - {4'd0, pl_pop} + pl_leaving;
     end
   end
 
@@ -322,21 +384,21 @@ module mkb_cplbuf_out #(
       if (line_push && pl_tail_reg == i[PL_W-1:0]) begin
         pl_last_reg[i] <= s_line_last;
         pl_skip_reg[i] <= 1'b0;
-      end else if (cp_drop && head_lines != 2'd0 && (skip_at == i[PL_W-1:0] ||
-                   (head_lines == 2'd2 && skip_next == i[PL_W-1:0]))) begin
+      end else if (cp_drop && out_lines_reg != 2'd0 && (skip_at == i[PL_W-1:0] ||
+                   (out_lines_reg == 2'd2 && skip_next == i[PL_W-1:0]))) begin
         pl_skip_reg[i] <= 1'b1;
       end
     end
   end
 
   assign pl_count = pl_count_reg;
-  assign cp_count = wr_n_reg[4:0] - pop_n_reg[4:0];
-  assign m_cp_valid = head_valid && live && !both_bad;
-  assign m_cp_rec = out_rec;
+  assign cp_count = wr_n_reg[4:0] - left_n_reg[4:0];
+  assign m_cp_valid = out_valid_reg && !out_dead_reg && live;
+  assign m_cp_rec = out_rec_reg;
   assign m_pl_valid = pl_any && pl_fetched_reg && !head_skip && rst_n;
   assign m_pl_data = pl_head_data;
-  assign m_pl_last = pl_last_reg[pl_head_reg];
-  assign rec_cor = cp_pop && copy_double == 2'b00 && copy_single != 2'b00;
-  assign rec_uncor = cp_pop && copy_double != 2'b00;
+  assign m_pl_last = pl_head_last_reg;
+  assign rec_cor = rec_cor_reg;
+  assign rec_uncor = rec_uncor_reg;
 
 endmodule

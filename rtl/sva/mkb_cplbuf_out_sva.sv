@@ -10,14 +10,18 @@ module mkb_cplbuf_out_sva #(
     input logic       rst_n,
     input logic       ingress_down,
     input logic       s_push_valid,
+    input logic       s_line_valid,
     input logic [1:0] s_push_lines,
     input logic [4:0] pl_count_reg,
     input logic [4:0] pl_unsent_reg,
+    input logic [4:0] pl_released_reg,
     input logic [4:0] cp_count,
     input logic [1:0] skid_count_reg,
     input logic       inflight_reg,
     input logic [6:0] issue_n_reg,
     input logic [6:0] pop_n_reg,
+    input logic [6:0] left_n_reg,
+    input logic       out_valid_reg,
     input logic       m_cp_valid
 );
 
@@ -34,6 +38,11 @@ module mkb_cplbuf_out_sva #(
       int'(pl_count_reg) <= PL_DEPTH)
   else $error("payload line queue past its depth");
 
+  a_lines_released :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      pl_released_reg == 5'(pl_count_reg - pl_unsent_reg) && pl_unsent_reg <= pl_count_reg)
+  else $error("released line count out of step with the queue");
+
   a_records_fit :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) int'(cp_count) <= CP_DEPTH)
   else $error("record store past its depth");
@@ -42,7 +51,8 @@ module mkb_cplbuf_out_sva #(
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       7'(issue_n_reg - pop_n_reg) <= 7'(cp_count) &&
       int'(skid_count_reg) + int'(inflight_reg) <= 2 &&
-      7'(issue_n_reg - pop_n_reg) == 7'(skid_count_reg) + 7'(inflight_reg))
+      7'(issue_n_reg - pop_n_reg) == 7'(skid_count_reg) + 7'(inflight_reg) &&
+      7'(pop_n_reg - left_n_reg) == 7'(out_valid_reg))
   else $error("record read out of order");
 
   a_push_lines :
@@ -55,8 +65,10 @@ module mkb_cplbuf_out_sva #(
       ingress_down |=> cp_count == 5'd0 && pl_unsent_reg == 5'd0 && !m_cp_valid)
   else $error("pieces of a link that went down kept");
 
+  // The emitter may still push in the first cycle of down, and that push is dropped
   a_down_quiet :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) ingress_down |-> !s_push_valid)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      ingress_down |=> !s_push_valid && !s_line_valid)
   else $error("piece pushed while the ingress side is down");
 
 endmodule

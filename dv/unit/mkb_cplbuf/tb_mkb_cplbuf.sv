@@ -1510,6 +1510,47 @@ module tb_mkb_cplbuf;
     tx_like = 0;
   endtask
 
+  // Stall edit until the record store is full, then take every record at once
+  // At MPS 128 every piece has at most one line, so the line queue cannot fill first, and the
+  // store fills to its 8 records. Edit then takes one record per cycle. A record written while
+  // they drain takes its RAM bank first, which can delay one read by a cycle, so the 8 records
+  // must all leave within 9 cycles.
+  localparam int STORED_RECORDS = 8;
+
+  task automatic record_stall_phase(input int stalls);
+    int checked;
+    int taken;
+    knobs(60, 128, 100);
+    inj_pct = 0;
+    mps_code = 0;
+    ingress_fcfg[`MKB_FC_MPS] = 3'd0;
+    records_left = 1000000;
+    checked = 0;
+    $display("tb_mkb_cplbuf: edit stalled %0d times until the record store is full", stalls);
+    start_measure();
+    for (int k = 0; k < stalls; k++) begin
+      cp_ready_pct = 100;
+      repeat (rnd(20, 120)) step();
+      cp_ready_pct = 0;
+      repeat (64) step();
+      if (exp_cp.size() < STORED_RECORDS + 4) continue;
+      cp_ready_pct = 100;
+      taken = 0;
+      for (int i = 0; i <= STORED_RECORDS; i++) begin
+        step();
+        if (m_cp_valid) taken++;
+      end
+      check(taken >= STORED_RECORDS, $sformatf(
+            "stall %0d: %0d of %0d stored records taken in %0d cycles", k, taken, STORED_RECORDS,
+            STORED_RECORDS + 1));
+      checked++;
+    end
+    records_left = 0;
+    drain("record stalls");
+    $display("tb_mkb_cplbuf: %0d of %0d stalls filled the record store", checked, stalls);
+    check(checked >= stalls / 2, "too few stalls filled the record store");
+  endtask
+
   // Reset the traffic knobs between phases
   task automatic knobs(input int small_share, input int live_max, input int ready);
     small_pct = small_share;
@@ -1589,6 +1630,7 @@ module tb_mkb_cplbuf;
     hot_column_phase(200, 0, 20);
     hot_column_phase(200, 1, 0);
     drop_burst_phase(24, 16);
+    record_stall_phase(20);
 `ifndef MKB_NETLIST
     record_error_phase(600, rnd(0, 2));
 `endif

@@ -406,8 +406,7 @@ module mkb_cplbuf_emit #(
 
   wire [1:0] out_lines = out_info[I_LINES+:2];
   wire out_drop = out_info[I_DROP];
-  wire out_dead = out_dead_reg || ingress_down;
-  wire out_done = out_valid_reg && (out_lines != 2'd2 || line_second_reg || out_dead);
+  wire out_done = out_valid_reg && (out_lines != 2'd2 || line_second_reg || out_dead_reg);
   wire stg_load = stg_ready && (!out_valid_reg || out_done);
 
   always @(posedge clk) begin
@@ -490,6 +489,10 @@ module mkb_cplbuf_emit #(
   );
 
   // Output stage
+  // A down reaches the output stage only through out_dead_reg, so a piece or
+  // line can still be sent in the first cycle of down. mkb_cplbuf_out drops
+  // everything sent in that cycle, and ingress_down stays off the long path
+  // through stg_load.
   always @(posedge clk) begin
     if (!rst_n) begin
       out_valid_reg   <= 1'b0;
@@ -501,7 +504,7 @@ module mkb_cplbuf_emit #(
       line_second_reg <= 1'b0;
     end else begin
       out_valid_reg   <= out_valid_reg && !out_done;
-      out_dead_reg    <= out_dead;
+      out_dead_reg    <= out_dead_reg || ingress_down;
       line_second_reg <= out_valid_reg && !out_done;
     end
   end
@@ -539,8 +542,8 @@ module mkb_cplbuf_emit #(
       ({DW{sel_c[3]}} & rot_b[3*DWORD+:DW]) | {DW{out_ones}};
 
   // Build the piece
-  wire out_live = out_done && !out_drop && !out_dead;
-  wire out_line_valid = out_valid_reg && out_lines != 2'd0 && !out_drop && !out_dead;
+  wire out_live = out_done && !out_drop && !out_dead_reg;
+  wire out_line_valid = out_valid_reg && out_lines != 2'd0 && !out_drop && !out_dead_reg;
   wire [DW-1:0] out_line = rot_c;
   wire out_last = out_lines == 2'd1 || line_second_reg;
   reg [CW-1:0] out_rec;
@@ -574,7 +577,7 @@ module mkb_cplbuf_emit #(
     end else begin
       flight_lines_reg <= flight_lines_reg + (admit ? {3'd0, ip_lines} : 5'd0) -
           (out_line_valid ? 5'd1 : 5'd0) -
-          (out_done && out_dead ? {3'd0, out_lines} - {4'd0, line_second_reg} : 5'd0);
+          (out_done && out_dead_reg ? {3'd0, out_lines} - {4'd0, line_second_reg} : 5'd0);
       flight_pieces_reg <= flight_pieces_reg + {3'd0, admit && !ip_drop} -
           {3'd0, out_done && !out_drop};
     end

@@ -22,7 +22,8 @@ module mkb_cplbuf_emit_sva #(
     input logic [4:0] cp_count,
     input logic [4:0] flight_lines_reg,
     input logic [3:0] flight_pieces_reg,
-    input logic       push_valid
+    input logic       push_valid,
+    input logic       push_line_valid
 );
 
   // Watch only once reset has been seen, because the state before it is random
@@ -49,8 +50,10 @@ module mkb_cplbuf_emit_sva #(
       (!ip_valid_reg || ip_dead_reg) && (stg_valid_reg & ~stg_dead_reg) == 4'd0)
   else $error("record left unmarked by a link down");
 
+  // The output stage stops a cycle after the down, and the output queues drop what it sends before
   a_down_silent :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) ingress_down |-> !push_valid)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      ingress_down |=> !push_valid && !push_line_valid)
   else $error("piece queued while the ingress side is down");
 
   // Queue space held never passes the queue depth

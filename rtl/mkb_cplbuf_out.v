@@ -333,11 +333,15 @@ module mkb_cplbuf_out #(
     end
   end
 
-  // Fetch the last flag with the line
+  // Follow the last flag of the head line
+  // The flag is taken in every cycle, not with the fetch, because the fetch
+  // enable drives the RAM and is slow. A flag written in the cycle before is
+  // caught a cycle before its line can be offered.
+  wire pl_this_last = pl_last_reg[pl_head_reg];
+  wire pl_next_last = pl_last_reg[step(pl_head_reg)];
+
   always @(posedge clk) begin
-    if (pl_fetch) begin
-      pl_head_last_reg <= pl_last_reg[pl_fetch_at];
-    end
+    pl_head_last_reg <= pl_pop ? pl_next_last : pl_this_last;
   end
 
   mkb_ram_1r1w #(

@@ -39,9 +39,14 @@ module mkb_cplbuf (
   wire            unused_fcfg = ^ingress_fcfg;
 
   // Granule writes from the lanes
-  wire [     3:0] wr_valid;
   wire [4*TW-1:0] wr_slot;
+  wire [     7:0] wr_hit;
+  wire [     7:0] wr_count;
+  // The columns take their writes from wr_hit, and the checker decodes these
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [     3:0] wr_valid;
   wire [     7:0] wr_granule;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire [     3:0] ahead_valid;
   wire [     7:0] ahead_column;
   wire [4*HW-1:0] ahead_data;
@@ -63,6 +68,8 @@ module mkb_cplbuf (
       .m_wr_valid  (wr_valid),
       .m_wr_slot   (wr_slot),
       .m_wr_granule(wr_granule),
+      .m_wr_hit    (wr_hit),
+      .m_wr_count  (wr_count),
       .m_wr_ahead_valid (ahead_valid),
       .m_wr_ahead_column(ahead_column),
       .m_wr_ahead_data  (ahead_data),
@@ -110,9 +117,9 @@ module mkb_cplbuf (
       ) u_col (
           .clk           (clk),
           .rst_n         (rst_n),
-          .s_wr_valid    ({wr_valid[2+c%2], wr_valid[c%2]}),
+          .s_wr_hit      ({wr_hit[2*(2+c%2)+c/2], wr_hit[2*(c%2)+c/2]}),
+          .s_wr_count    (wr_count[2*c+:2]),
           .s_wr_slot     ({wr_slot[TW*(2+c%2)+:TW], wr_slot[TW*(c%2)+:TW]}),
-          .s_wr_granule  ({wr_granule[2*(2+c%2)+:2], wr_granule[2*(c%2)+:2]}),
           .s_ahead_valid ({ahead_valid[2+c%2], ahead_valid[c%2]}),
           .s_ahead_column({ahead_column[2*(2+c%2)+:2], ahead_column[2*(c%2)+:2]}),
           .s_ahead_data  ({ahead_data[HW*(2+c%2)+:HW], ahead_data[HW*(c%2)+:HW]}),

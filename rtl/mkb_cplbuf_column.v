@@ -9,9 +9,9 @@ module mkb_cplbuf_column #(
 ) (
     input  wire                        clk,
     input  wire                        rst_n,
-    input  wire [                 1:0] s_wr_valid,
+    input  wire [                 1:0] s_wr_hit,
+    input  wire [                 1:0] s_wr_count,
     input  wire [    2*`MKB_TAG_W-1:0] s_wr_slot,
-    input  wire [                 3:0] s_wr_granule,
     input  wire [                 1:0] s_ahead_valid,
     input  wire [                 3:0] s_ahead_column,
     input  wire [   2*`MKB_HALF_W-1:0] s_ahead_data,
@@ -42,8 +42,8 @@ module mkb_cplbuf_column #(
   localparam A = 0;
   localparam B = 1;
 
-  wire          a_valid = s_wr_valid[A] && s_wr_granule[2*A+:2] + s_wr_slot[TW*A+:2] == COLUMN[1:0];
-  wire          b_valid = s_wr_valid[B] && s_wr_granule[2*B+:2] + s_wr_slot[TW*B+:2] == COLUMN[1:0];
+  wire          a_valid = s_wr_hit[A];
+  wire          b_valid = s_wr_hit[B];
   wire [TW-1:0] a_row = s_wr_slot[TW*A+:TW];
   wire [TW-1:0] b_row = s_wr_slot[TW*B+:TW];
   wire          ahead_a = s_ahead_valid[A] && s_ahead_column[2*A+:2] == COLUMN[1:0];
@@ -72,6 +72,7 @@ module mkb_cplbuf_column #(
   wire [         1:0] q_pushes = {1'b0, a_valid} + {1'b0, b_valid};
   wire [   CNT_W-1:0] q_total = q_count_reg - {{(CNT_W - 1) {1'b0}}, q_pop} +
       {{(CNT_W - 2) {1'b0}}, q_pushes};
+  wire [   CNT_W-1:0] q_next = q_total > DEPTH ? DEPTH[CNT_W-1:0] : q_total;
   integer             e;
 
   function automatic [PTR_W-1:0] step;
@@ -130,7 +131,7 @@ module mkb_cplbuf_column #(
       q_tail_reg <= q_pushes == 2'd2 ? step(
           tail_second
       ) : q_pushes == 2'd1 ? tail_second : q_tail_reg;
-      q_count_reg <= q_total > DEPTH ? DEPTH[CNT_W-1:0] : q_total;
+      q_count_reg <= q_next;
       q_fetched_reg <= fetch;
       for (e = 0; e < DEPTH; e = e + 1) begin
         if ((a_valid && q_tail_reg == e[PTR_W-1:0]) || (b_valid && pos_b == e[PTR_W-1:0])) begin
@@ -281,6 +282,32 @@ module mkb_cplbuf_column #(
     end
   endgenerate
 
+  // Hold flags
+  // The next count is compared with the levels around HOLD_AT before it is
+  // registered, so near_full is a few gates from flops. Bit k of level_reg
+  // is set when the queue holds HOLD_AT - 2 + k entries or more.
+  reg [3:0] level_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      level_reg <= 4'd0;
+    end else begin
+      level_reg <= {
+        q_next >= HOLD_AT + 1, q_next >= HOLD_AT, q_next >= HOLD_AT - 1, q_next >= HOLD_AT - 2
+      };
+    end
+  end
+
+  // Compare the level after this cycle's pushes and write with HOLD_AT
+  // Every term needs a queue that is not empty, so the write is taken from
+  // the fetch flag alone. The pushes come from their own count, because the
+  // lane hits drive the whole queue and reach here late.
+  wire both_push = s_wr_count == 2'd2;
+  wire any_push = s_wr_count != 2'd0;
+  wire grow_two = both_push && !q_fetched_reg;
+  wire grow_one = (any_push && !q_fetched_reg) || both_push;
+  wire grow_any = any_push || !q_fetched_reg;
+
   reg [3:0] marked_count;
 
   always @(*) begin
@@ -298,7 +325,8 @@ module mkb_cplbuf_column #(
   assign m_rd_uncor = |double_err && !poisoned;
   assign m_rd_poison = poisoned;
   assign push_count = q_pushes;
-  assign near_full = q_total >= HOLD_AT;
+  assign near_full = level_reg[3] || (level_reg[2] && grow_any) || (level_reg[1] && grow_one) ||
+      (level_reg[0] && grow_two);
   assign queue_overflow = q_total > DEPTH;
 
   assign queue_valid = q_valid_reg;

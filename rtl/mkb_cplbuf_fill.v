@@ -18,6 +18,8 @@ module mkb_cplbuf_fill (
     output wire [                 3:0] m_wr_valid,
     output wire [    4*`MKB_TAG_W-1:0] m_wr_slot,
     output wire [                 7:0] m_wr_granule,
+    output wire [                 7:0] m_wr_hit,
+    output wire [                 7:0] m_wr_count,
     output wire [                 3:0] m_wr_ahead_valid,
     output wire [                 7:0] m_wr_ahead_column,
     output wire [   4*`MKB_HALF_W-1:0] m_wr_ahead_data,
@@ -274,6 +276,9 @@ module mkb_cplbuf_fill (
   reg [4*TW-1:0] w_slot_reg;
   reg [     7:0] w_granule_reg;
   reg [     3:0] w_poison_reg;
+  reg [     7:0] w_hit_reg;
+  reg [     7:0] w_count_reg;
+  reg [     7:0] hit_next;
   reg [     7:0] ahead_column;
 
   always @(*) begin
@@ -282,11 +287,30 @@ module mkb_cplbuf_fill (
     end
   end
 
+  // Decode the column of each write before its register
+  // A column takes its writes straight from flops. Bit 2l + k of the hits is
+  // set for a write of lane l into column 2k + l mod 2, and the writes into
+  // column c are also counted in bits 2c and 2c + 1 of a copy with little
+  // load, from which the column raises its hold.
+  always @(*) begin
+    for (h = 0; h < 4; h = h + 1) begin
+      for (j = 0; j < 2; j = j + 1) begin
+        hit_next[2*h+j] = wr_valid[h] && ahead_column[2*h+:2] == {j[0], h[0]};
+      end
+    end
+  end
+
   always @(posedge clk) begin
     if (!rst_n) begin
       w_valid_reg <= 4'b0000;
+      w_hit_reg   <= 8'd0;
+      w_count_reg <= 8'd0;
     end else begin
       w_valid_reg <= wr_valid;
+      w_hit_reg   <= hit_next;
+      for (j = 0; j < 4; j = j + 1) begin
+        w_count_reg[2*j+:2] <= {1'b0, hit_next[2*(j%2)+j/2]} + {1'b0, hit_next[2*(2+j%2)+j/2]};
+      end
     end
   end
 
@@ -304,6 +328,8 @@ module mkb_cplbuf_fill (
   assign m_wr_valid   = w_valid_reg;
   assign m_wr_slot    = w_slot_reg;
   assign m_wr_granule = w_granule_reg;
+  assign m_wr_hit     = w_hit_reg;
+  assign m_wr_count   = w_count_reg;
   assign m_wr_ahead_valid = wr_valid;
   assign m_wr_ahead_column = ahead_column;
   assign m_wr_ahead_data = wr_data;

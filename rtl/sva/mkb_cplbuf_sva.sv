@@ -23,6 +23,8 @@ module mkb_cplbuf_sva #(
     input logic [                         3:0] wr_valid,
     input logic [            4*`MKB_TAG_W-1:0] wr_slot,
     input logic [                         7:0] wr_granule,
+    input logic [                         7:0] wr_hit,
+    input logic [                         7:0] wr_count,
     input logic [                         3:0] col_busy,
     input logic [                         3:0] rd_valid,
     input logic [              `MKB_TAG_W-1:0] rd_row,
@@ -112,6 +114,19 @@ module mkb_cplbuf_sva #(
       a_queue_overflow :
       assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) !col_overflow[col])
       else $error("write queue of column %0d overflowed", col);
+
+      a_write_hits :
+      assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+          {wr_hit[2*(2+col%2)+col/2], wr_hit[2*(col%2)+col/2]} == {
+        wr_valid[2+col%2] && column_of(2 + col % 2) == 2'(col),
+        wr_valid[col%2] && column_of(col % 2) == 2'(col)
+      })
+      else $error("write hits of column %0d differ from the decoded writes", col);
+
+      a_write_count :
+      assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+          wr_count[2*col+:2] == 2'(writes_to(2'(col))))
+      else $error("write count of column %0d differs from the decoded writes", col);
 
       a_two_writes :
       assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) writes_to(

@@ -1510,6 +1510,62 @@ module tb_mkb_cplbuf;
     tx_like = 0;
   endtask
 
+  // Stall edit until the record store is full, then take every record at once
+  // At MPS 128 every piece has at most one line, so the line queue cannot fill first, and the
+  // store fills to its 8 records. Edit then takes one record per cycle. A record written while
+  // they drain takes its RAM bank first and can delay one read by a cycle, so the 8 records
+  // must leave within 8 cycles and one more per record written meanwhile.
+  localparam int STORED_RECORDS = 8;
+
+  // Count a record written into the store, or assume one per cycle on a netlist
+  function automatic int record_written();
+`ifdef MKB_NETLIST
+    return 1;
+`else
+    return int'(dut.push_valid && !ingress_down);
+`endif
+  endfunction
+
+  task automatic record_stall_phase(input int stalls);
+    int checked;
+    int taken;
+    int cycles;
+    int writes;
+    knobs(60, 128, 100);
+    inj_pct = 0;
+    mps_code = 0;
+    ingress_fcfg[`MKB_FC_MPS] = 3'd0;
+    records_left = 1000000;
+    checked = 0;
+    $display("tb_mkb_cplbuf: edit stalled %0d times until the record store is full", stalls);
+    start_measure();
+    for (int k = 0; k < stalls; k++) begin
+      cp_ready_pct = 100;
+      repeat (rnd(20, 120)) step();
+      cp_ready_pct = 0;
+      repeat (64) step();
+      if (exp_cp.size() < STORED_RECORDS + 4) continue;
+      cp_ready_pct = 100;
+      taken  = 0;
+      cycles = 0;
+      writes = 0;
+      while (taken < STORED_RECORDS && cycles < 4 * STORED_RECORDS) begin
+        step();
+        cycles++;
+        if (m_cp_valid) taken++;
+        writes += record_written();
+      end
+      check(taken == STORED_RECORDS && cycles <= STORED_RECORDS + writes, $sformatf(
+            "stall %0d: %0d stored records took %0d cycles with %0d records written", k, taken,
+            cycles, writes));
+      checked++;
+    end
+    records_left = 0;
+    drain("record stalls");
+    $display("tb_mkb_cplbuf: %0d of %0d stalls filled the record store", checked, stalls);
+    check(checked >= stalls / 2, "too few stalls filled the record store");
+  endtask
+
   // Reset the traffic knobs between phases
   task automatic knobs(input int small_share, input int live_max, input int ready);
     small_pct = small_share;
@@ -1589,6 +1645,7 @@ module tb_mkb_cplbuf;
     hot_column_phase(200, 0, 20);
     hot_column_phase(200, 1, 0);
     drop_burst_phase(24, 16);
+    record_stall_phase(20);
 `ifndef MKB_NETLIST
     record_error_phase(600, rnd(0, 2));
 `endif

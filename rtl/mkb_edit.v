@@ -318,10 +318,13 @@ module mkb_edit (
 
   // Arbitrate the posted output
   // Records made on this side take turns with forwarded items, so a waiting
-  // MSI-X write never holds up the writes that its fence waits for.
+  // MSI-X write never holds up the writes that its fence waits for. The down
+  // input is kept out of s_pi_ready for timing. A down that catches a local
+  // record in its turn therefore stalls the forwarded items for one cycle.
   wire pq_free = !pq_valid_reg || m_pq_ready;
-  wire local_any = !down && (msg_valid_reg || irq_valid);
-  wire local_first = local_any && local_wait_reg;
+  wire local_pending = msg_valid_reg || irq_valid;
+  wire local_any = !down && local_pending;
+  wire local_first = local_pending && local_wait_reg;
   wire pi_open = !pi_report_reg;
   wire take_pi = pq_free && s_pi_valid && !local_first && pi_open;
   wire take_local = pq_free && local_any && (local_first || !(s_pi_valid && pi_open));

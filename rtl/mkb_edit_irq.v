@@ -44,12 +44,25 @@ module mkb_edit_irq (
   wire msg_fire = s_msg_valid && s_msg_ready;
   wire msi_fire = s_msi_valid && s_msi_ready;
 
+  // Register usable where it enters
+  // It reaches the posted ready of mkb_edit otherwise. A write taken in the
+  // cycle in which the side stops being usable is discarded by mkb_order.
+  reg  usable_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      usable_reg <= 1'b0;
+    end else begin
+      usable_reg <= usable;
+    end
+  end
+
   // Alternate messages with writes whose fence is reached
   // An MSI-X write waits here while its side is not usable, so it is sent
   // once the side is usable again. Error messages are not held.
   reg  msi_turn_reg;
 
-  wire msi_go = msi_valid_reg && msi_reached_reg && usable;
+  wire msi_go = msi_valid_reg && msi_reached_reg && usable_reg;
   wire pick_msg = msg_valid_reg && !(msi_go && msi_turn_reg);
   wire take_msg = m_take && pick_msg;
   wire take_msi = m_take && !pick_msg;
@@ -62,7 +75,8 @@ module mkb_edit_irq (
     end
   end
 
-  assign m_valid = !down && (msg_valid_reg || msi_go);
+  // Leave the down gate to the caller, so that no ready above waits on it
+  assign m_valid = msg_valid_reg || msi_go;
 
   // A down drops whatever is held or offered
   always @(posedge clk) begin

@@ -169,6 +169,11 @@ module tb_mkb_edit;
   int caught_out = 0;
   int pending_at_msi = -1;
   bit random_downs = 1'b0;
+  bit random_usable = 1'b0;
+  bit usable_q1 = 1'b1;
+  bit usable_q2 = 1'b1;
+  bit pq_held_q = 1'b0;
+  int msi_at_usable_fall = 0;
   int err_past_msi = 0;
 
   task automatic check(input bit ok, input string what);
@@ -628,6 +633,7 @@ module tb_mkb_edit;
 
       // Short downs under traffic
       if (random_downs) down <= down ? ($urandom_range(2) == 0) : ($urandom_range(199) == 0);
+      if (random_usable) usable <= usable ? ($urandom_range(5) != 0) : ($urandom_range(2) == 0);
 
       m_nq_ready <= ($urandom_range(99) < nq_pct);
       m_cq_ready <= ($urandom_range(99) < cq_pct);
@@ -642,6 +648,16 @@ module tb_mkb_edit;
       if (check_latency && pi_fire_cycle == cycle - 1)
         check(m_pq_valid, "split item not out next cycle");
       if (down) check(s_msi_ready && s_msg_ready, "interrupts and messages accepted while down");
+
+      // An MSI-X write is queued while its side is usable, or in the first cycle after that
+      if (m_pq_valid && !pq_held_q && m_pq_rec[`MKB_Q_KIND] == `MKB_KIND_TLP &&
+          m_pq_rec[`MKB_Q_SRC] == `MKB_SRC_INLINE) begin
+        check(usable_q1 || usable_q2, "MSI-X write queued while the side is not usable");
+        if (!usable_q1 && usable_q2) msi_at_usable_fall++;
+      end
+      pq_held_q <= m_pq_valid && !m_pq_ready;
+      usable_q1 <= usable;
+      usable_q2 <= usable_q1;
       if (m_pq_valid && m_pq_ready) begin
         bit is_local;
         bit is_msi;
@@ -952,6 +968,34 @@ module tb_mkb_edit;
       check(msi_narrow_out + msi_wide_out == sent_before + 1,
             "the held MSI-X write leaves once the side is usable again");
       run_round(0, 0);
+    end
+
+    // MSI-X writes while usable comes and goes
+    $display("tb_mkb_edit: MSI-X writes while usable changes at random");
+    begin
+      int sent_before;
+      int pq_pct_before;
+      sent_before = msi_narrow_out + msi_wide_out;
+      pq_pct_before = pq_pct;
+      pq_pct = 80;
+      random_usable = 1'b1;
+      for (int k = 0; k < 200; k++) begin
+        msi_stim_t m;
+        m = make_msi();
+        m.fenced = 1'b0;
+        msi_q.push_back(m);
+      end
+      for (int k = 0; k < 200; k++) pi_q.push_back(make_item());
+      while (msi_q.size() > 0 || s_msi_valid) @(posedge clk);
+      random_usable = 1'b0;
+      usable <= 1'b1;
+      run_round(0, 0);
+      $display("tb_mkb_edit: %0d MSI-X writes queued in the first cycle without usable",
+               msi_at_usable_fall);
+      check(msi_narrow_out + msi_wide_out == sent_before + 200,
+            "every MSI-X write leaves once the side is usable");
+      check(msi_at_usable_fall > 0, "an MSI-X write queued as usable fell");
+      pq_pct = pq_pct_before;
     end
 
     bad_pct = 5;

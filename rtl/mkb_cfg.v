@@ -254,25 +254,83 @@ module mkb_cfg (
       .s_rsp_data(rsp_data_reg[31:0])
   );
 
-  // Keep one access in flight per xlat port
+  // Take one access per xlat port into a holding register
+  // The port ready comes from a register and waits on no input. The access
+  // waits in the holding register for the arbiter, and the port opens again
+  // with the response.
   reg  [1:0] outstanding_reg;
-  wire       xlat_a_request = s_reg_a_valid && !outstanding_reg[0];
-  wire       xlat_b_request = s_reg_b_valid && !outstanding_reg[1];
+  reg  [1:0] outstanding_next;
+  reg  [1:0] open_reg;
+  reg        xlat_a_held_reg;
+  reg        xlat_b_held_reg;
+  wire       xlat_a_take = s_reg_a_valid && open_reg[0];
+  wire       xlat_b_take = s_reg_b_valid && open_reg[1];
+
+  always @(*) begin
+    outstanding_next = outstanding_reg;
+    if (xlat_a_take) begin
+      outstanding_next[0] = 1'b1;
+    end else if (rsp_valid_reg[SOURCE_XLAT_A]) begin
+      outstanding_next[0] = 1'b0;
+    end
+    if (xlat_b_take) begin
+      outstanding_next[1] = 1'b1;
+    end else if (rsp_valid_reg[SOURCE_XLAT_B]) begin
+      outstanding_next[1] = 1'b0;
+    end
+  end
 
   always @(posedge clk) begin
     if (!rst_n) begin
       outstanding_reg <= 2'b00;
+      open_reg <= 2'b00;
+      xlat_a_held_reg <= 1'b0;
+      xlat_b_held_reg <= 1'b0;
     end else begin
-      if (grant[SOURCE_XLAT_A]) begin
-        outstanding_reg[0] <= 1'b1;
-      end else if (rsp_valid_reg[SOURCE_XLAT_A]) begin
-        outstanding_reg[0] <= 1'b0;
-      end
-      if (grant[SOURCE_XLAT_B]) begin
-        outstanding_reg[1] <= 1'b1;
-      end else if (rsp_valid_reg[SOURCE_XLAT_B]) begin
-        outstanding_reg[1] <= 1'b0;
-      end
+      outstanding_reg <= outstanding_next;
+      open_reg <= ~outstanding_next;
+      xlat_a_held_reg <= xlat_a_take || (xlat_a_held_reg && !grant[SOURCE_XLAT_A]);
+      xlat_b_held_reg <= xlat_b_take || (xlat_b_held_reg && !grant[SOURCE_XLAT_B]);
+    end
+  end
+
+  assign s_reg_a_ready = open_reg[0];
+  assign s_reg_b_ready = open_reg[1];
+
+  // Capture the held accesses
+  reg                       held_a_write_reg;
+  reg                       held_a_space_reg;
+  reg [`MKB_REG_ADDR_W-1:0] held_a_addr_reg;
+  reg [                7:0] held_a_be_reg;
+  reg                       held_a_qw_reg;
+  reg [               63:0] held_a_wdata_reg;
+  reg [               12:0] held_a_cfg_id_reg;
+  reg                       held_b_write_reg;
+  reg                       held_b_space_reg;
+  reg [`MKB_REG_ADDR_W-1:0] held_b_addr_reg;
+  reg [                7:0] held_b_be_reg;
+  reg                       held_b_qw_reg;
+  reg [               63:0] held_b_wdata_reg;
+  reg [               12:0] held_b_cfg_id_reg;
+
+  always @(posedge clk) begin
+    if (xlat_a_take) begin
+      held_a_write_reg <= s_reg_a_write;
+      held_a_space_reg <= s_reg_a_space;
+      held_a_addr_reg <= s_reg_a_addr;
+      held_a_be_reg <= s_reg_a_be;
+      held_a_qw_reg <= s_reg_a_qw;
+      held_a_wdata_reg <= s_reg_a_wdata;
+      held_a_cfg_id_reg <= s_reg_a_cfg_id;
+    end
+    if (xlat_b_take) begin
+      held_b_write_reg <= s_reg_b_write;
+      held_b_space_reg <= s_reg_b_space;
+      held_b_addr_reg <= s_reg_b_addr;
+      held_b_be_reg <= s_reg_b_be;
+      held_b_qw_reg <= s_reg_b_qw;
+      held_b_wdata_reg <= s_reg_b_wdata;
+      held_b_cfg_id_reg <= s_reg_b_cfg_id;
     end
   end
 
@@ -293,97 +351,132 @@ module mkb_cfg (
   mkb_cfg_arb u_arb (
       .clk(clk),
       .rst_n(rst_n),
-      .s_request({xlat_b_request, xlat_a_request, apb_b_req_valid, apb_a_req_valid}),
+      .s_request({xlat_b_held_reg, xlat_a_held_reg, apb_b_req_valid, apb_a_req_valid}),
       .hold(arbiter_hold),
       .m_grant(grant)
   );
 
-  assign s_reg_a_ready = grant[SOURCE_XLAT_A];
-  assign s_reg_b_ready = grant[SOURCE_XLAT_B];
-
   // Normalize the granted access
   wire [15:0] apb_a_decoded = apb_decode(apb_a_req_addr);
   wire [15:0] apb_b_decoded = apb_decode(apb_b_req_addr);
-  reg  [ 1:0] exec_source_reg;
-  reg         exec_write_reg;
-  reg  [11:0] exec_addr_reg;
-  reg  [ 7:0] exec_be_reg;
-  reg         exec_qw_reg;
-  reg  [63:0] exec_wdata_reg;
-  reg  [12:0] exec_cfg_id_reg;
+  reg  [ 1:0] granted_source;
+  reg         granted_write;
+  reg  [ 2:0] granted_target;
+  reg         granted_func;
+  reg  [11:0] granted_addr;
+  reg  [ 7:0] granted_be;
+  reg         granted_qw;
+  reg  [63:0] granted_wdata;
+  reg  [12:0] granted_cfg_id;
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      exec_valid_reg <= 1'b0;
-    end else begin
-      exec_valid_reg <= |grant;
-    end
-    exec_qw_reg <= 1'b0;
-    exec_cfg_id_reg <= 13'd0;
+  always @(*) begin
+    granted_qw = 1'b0;
+    granted_cfg_id = 13'd0;
     case (1'b1)
       grant[SOURCE_APB_B]: begin
-        exec_source_reg <= SOURCE_APB_B;
-        exec_write_reg <= apb_b_req_write;
-        exec_target_reg <= apb_b_decoded[15:13];
-        exec_func_reg <= apb_b_decoded[12];
-        exec_addr_reg <= apb_b_decoded[11:0];
-        exec_be_reg <= {4'd0, apb_b_req_be};
-        exec_wdata_reg <= {32'd0, apb_b_req_wdata};
+        granted_source = SOURCE_APB_B;
+        granted_write = apb_b_req_write;
+        granted_target = apb_b_decoded[15:13];
+        granted_func = apb_b_decoded[12];
+        granted_addr = apb_b_decoded[11:0];
+        granted_be = {4'd0, apb_b_req_be};
+        granted_wdata = {32'd0, apb_b_req_wdata};
       end
       grant[SOURCE_XLAT_A]: begin
-        exec_source_reg <= SOURCE_XLAT_A;
-        exec_write_reg <= s_reg_a_write;
-        exec_target_reg <= s_reg_a_space ? TARGET_CFG : TARGET_BAR0;
-        exec_func_reg <= 1'b0;
-        exec_addr_reg <= s_reg_a_addr;
-        exec_be_reg <= s_reg_a_be;
-        exec_qw_reg <= s_reg_a_qw;
-        exec_wdata_reg <= s_reg_a_wdata;
-        exec_cfg_id_reg <= s_reg_a_cfg_id;
+        granted_source = SOURCE_XLAT_A;
+        granted_write = held_a_write_reg;
+        granted_target = held_a_space_reg ? TARGET_CFG : TARGET_BAR0;
+        granted_func = 1'b0;
+        granted_addr = held_a_addr_reg;
+        granted_be = held_a_be_reg;
+        granted_qw = held_a_qw_reg;
+        granted_wdata = held_a_wdata_reg;
+        granted_cfg_id = held_a_cfg_id_reg;
       end
       grant[SOURCE_XLAT_B]: begin
-        exec_source_reg <= SOURCE_XLAT_B;
-        exec_write_reg <= s_reg_b_write;
-        exec_target_reg <= s_reg_b_space ? TARGET_CFG : TARGET_BAR0;
-        exec_func_reg <= 1'b1;
-        exec_addr_reg <= s_reg_b_addr;
-        exec_be_reg <= s_reg_b_be;
-        exec_qw_reg <= s_reg_b_qw;
-        exec_wdata_reg <= s_reg_b_wdata;
-        exec_cfg_id_reg <= s_reg_b_cfg_id;
+        granted_source = SOURCE_XLAT_B;
+        granted_write = held_b_write_reg;
+        granted_target = held_b_space_reg ? TARGET_CFG : TARGET_BAR0;
+        granted_func = 1'b1;
+        granted_addr = held_b_addr_reg;
+        granted_be = held_b_be_reg;
+        granted_qw = held_b_qw_reg;
+        granted_wdata = held_b_wdata_reg;
+        granted_cfg_id = held_b_cfg_id_reg;
       end
       default: begin
-        exec_source_reg <= SOURCE_APB_A;
-        exec_write_reg <= apb_a_req_write;
-        exec_target_reg <= apb_a_decoded[15:13];
-        exec_func_reg <= apb_a_decoded[12];
-        exec_addr_reg <= apb_a_decoded[11:0];
-        exec_be_reg <= {4'd0, apb_a_req_be};
-        exec_wdata_reg <= {32'd0, apb_a_req_wdata};
+        granted_source = SOURCE_APB_A;
+        granted_write = apb_a_req_write;
+        granted_target = apb_a_decoded[15:13];
+        granted_func = apb_a_decoded[12];
+        granted_addr = apb_a_decoded[11:0];
+        granted_be = {4'd0, apb_a_req_be};
+        granted_wdata = {32'd0, apb_a_req_wdata};
       end
     endcase
   end
 
   // AER capability at DW 040h to 04Ah, doorbell registers at DW 100h to 1BFh and 800h up
-  wire exec_aer_range = (exec_addr_reg[11:4] == 8'h04) && (exec_addr_reg[3:0] <= 4'ha);
-  wire exec_db_range = exec_addr_reg[11] ||
-      (exec_addr_reg[11:8] == 4'h1 && exec_addr_reg[7:6] != 2'b11);
+  wire granted_aer_range = (granted_addr[11:4] == 8'h04) && (granted_addr[3:0] <= 4'ha);
+  wire granted_db_range = granted_addr[11] ||
+      (granted_addr[11:8] == 4'h1 && granted_addr[7:6] != 2'b11);
+
+  // Execution stage
+  // The ranges and the forwarded valids are decoded here, so that the AER and
+  // db ports are driven straight from registers.
+  reg [1:0] exec_source_reg;
+  reg exec_write_reg;
+  reg [11:0] exec_addr_reg;
+  reg [7:0] exec_be_reg;
+  reg exec_qw_reg;
+  reg [63:0] exec_wdata_reg;
+  reg [12:0] exec_cfg_id_reg;
+  reg exec_aer_range_reg;
+  reg exec_db_range_reg;
+  reg aer_a_valid_reg;
+  reg aer_b_valid_reg;
+  reg db_valid_reg;
+  wire granted_cfg = |grant && (granted_target == TARGET_CFG);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      exec_valid_reg <= 1'b0;
+      aer_a_valid_reg <= 1'b0;
+      aer_b_valid_reg <= 1'b0;
+      db_valid_reg <= 1'b0;
+    end else begin
+      exec_valid_reg <= |grant;
+      aer_a_valid_reg <= granted_cfg && !granted_func && granted_aer_range;
+      aer_b_valid_reg <= granted_cfg && granted_func && granted_aer_range;
+      db_valid_reg <= |grant && (granted_target == TARGET_BAR0) && granted_db_range;
+    end
+    exec_source_reg <= granted_source;
+    exec_write_reg <= granted_write;
+    exec_target_reg <= granted_target;
+    exec_func_reg <= granted_func;
+    exec_addr_reg <= granted_addr;
+    exec_be_reg <= granted_be;
+    exec_qw_reg <= granted_qw;
+    exec_wdata_reg <= granted_wdata;
+    exec_cfg_id_reg <= granted_cfg_id;
+    exec_aer_range_reg <= granted_aer_range;
+    exec_db_range_reg <= granted_db_range;
+  end
 
   wire exec_cfg = exec_valid_reg && (exec_target_reg == TARGET_CFG);
   wire exec_bar0 = exec_valid_reg && (exec_target_reg == TARGET_BAR0);
   wire exec_cfg_a = exec_cfg && !exec_func_reg;
   wire exec_cfg_b = exec_cfg && exec_func_reg;
-  wire exec_db = exec_bar0 && exec_db_range;
-  wire exec_bar0_a = exec_bar0 && !exec_db_range && !exec_func_reg;
-  wire exec_bar0_b = exec_bar0 && !exec_db_range && exec_func_reg;
+  wire exec_bar0_a = exec_bar0 && !exec_db_range_reg && !exec_func_reg;
+  wire exec_bar0_b = exec_bar0 && !exec_db_range_reg && exec_func_reg;
   wire exec_glob = exec_valid_reg && (exec_target_reg == TARGET_GLOB);
   wire exec_count_a = exec_valid_reg && (exec_target_reg == TARGET_COUNT_A);
   wire exec_count_b = exec_valid_reg && (exec_target_reg == TARGET_COUNT_B);
   wire exec_occ = exec_valid_reg && (exec_target_reg == TARGET_OCC);
 
   // Forward AER accesses to the error unit of the function's side
-  assign m_aer_a_valid = exec_cfg_a && exec_aer_range;
-  assign m_aer_b_valid = exec_cfg_b && exec_aer_range;
+  assign m_aer_a_valid = aer_a_valid_reg;
+  assign m_aer_b_valid = aer_b_valid_reg;
   assign m_aer_a_write = exec_write_reg;
   assign m_aer_b_write = exec_write_reg;
   assign m_aer_a_addr = exec_addr_reg[3:0];
@@ -394,7 +487,7 @@ module mkb_cfg (
   assign m_aer_b_wdata = exec_wdata_reg[31:0];
 
   // Forward doorbell and MSI-X accesses to the shared db bus
-  assign m_db_valid = exec_db;
+  assign m_db_valid = db_valid_reg;
   assign m_db_write = exec_write_reg;
   assign m_db_func = exec_func_reg;
   assign m_db_addr = exec_addr_reg;
@@ -731,8 +824,8 @@ module mkb_cfg (
       select_source_reg <= exec_source_reg;
       select_target_reg <= exec_target_reg;
       select_func_reg   <= exec_func_reg;
-      select_aer_reg    <= exec_aer_range;
-      select_db_reg     <= exec_db_range;
+      select_aer_reg    <= exec_aer_range_reg;
+      select_db_reg     <= exec_db_range_reg;
     end
   end
 

@@ -28,14 +28,23 @@ module mkb_cfg_apb (
     input  wire [31:0] s_rsp_data
 );
 
+  reg request_reg;
+  reg request_next;
   reg issued_reg;
   reg issued_next;
 
-  // Track the transfer in flight
+  // Register the request of a new transfer, then track it until PREADY
+  // The xlat ports also reach the arbiter one cycle after an access is offered,
+  // so accesses offered in one cycle still meet there. The transfer fields are
+  // not registered, because the master holds them until PREADY.
   always @(*) begin
-    issued_next = issued_reg;
-    if (m_req_valid && m_req_ready) begin
-      issued_next = 1'b1;
+    request_next = request_reg;
+    issued_next  = issued_reg;
+    if (request_reg && m_req_ready) begin
+      request_next = 1'b0;
+      issued_next  = 1'b1;
+    end else if (s_apb_psel && !request_reg && !issued_reg) begin
+      request_next = 1'b1;
     end
     if (s_apb_psel && s_apb_penable && s_apb_pready) begin
       issued_next = 1'b0;
@@ -44,14 +53,15 @@ module mkb_cfg_apb (
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      issued_reg <= 1'b0;
+      request_reg <= 1'b0;
+      issued_reg  <= 1'b0;
     end else begin
-      issued_reg <= issued_next;
+      request_reg <= request_next;
+      issued_reg  <= issued_next;
     end
   end
 
-  // Request from the setup phase on
-  assign m_req_valid = rst_n && s_apb_psel && !issued_reg;
+  assign m_req_valid = request_reg;
   assign m_req_write = s_apb_pwrite;
   assign m_req_addr = s_apb_paddr[15:2];
   assign m_req_be = s_apb_pwrite ? s_apb_pstrb : 4'hf;

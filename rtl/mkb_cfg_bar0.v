@@ -199,11 +199,11 @@ module mkb_cfg_bar0 #(
   reg job_two_lanes_reg;
   reg [7:0] job_be_reg;
   reg [63:0] job_data_reg;
-  reg [8:0] job_entry_reg;
+  reg [8:0] table_addr_reg;
   reg job_qw_reg;
   reg job_odd_reg;
   reg lane_reg;
-  reg [31:0] write_value_reg;
+  reg [63:0] table_wdata_reg;
   reg [63:0] result_reg;
   reg done_reg;
   reg [63:0] rd_data_reg;
@@ -213,6 +213,10 @@ module mkb_cfg_bar0 #(
   wire [31:0] allow_read = m_tbl_rdata[31:0] & ALLOW_MASK;
   wire [63:0] lut_read = m_tbl_rdata & LUT_MASK;
   wire start = m_deferred && (state_reg == STATE_IDLE);
+  wire [63:0] lut_merged = {
+    merge(m_tbl_rdata[63:32], job_data_reg[63:32], job_be_reg[7:4]),
+    merge(m_tbl_rdata[31:0], job_data_reg[31:0], job_be_reg[3:0])
+  };
 
   // A table write with every byte known skips the read of the old entry
   wire lut_whole = ({lane1_be, commit_low_be} == 8'hff);
@@ -285,20 +289,19 @@ module mkb_cfg_bar0 #(
       job_qw_reg <= s_acc_qw;
       job_odd_reg <= s_acc_addr[0];
       result_reg <= 64'd0;
-      write_value_reg <= first_data;
+      table_wdata_reg <= in_lut ? ({lane1_data, commit_low_data} & LUT_MASK) :
+          {32'd0, first_data & ALLOW_MASK};
       if (in_lut) begin
-        job_entry_reg <= {1'b0, s_acc_addr[8:1]};
-        job_data_reg  <= {lane1_data, commit_low_data};
+        table_addr_reg <= {1'b0, s_acc_addr[8:1]};
+        job_data_reg   <= {lane1_data, commit_low_data};
       end else begin
-        job_entry_reg <= {s_acc_addr[8:1], 1'b0} + ALLOW_TO_TABLE;
-        job_data_reg  <= {lane1_data, lane0_data};
+        table_addr_reg <= ({s_acc_addr[8:1], 1'b0} + ALLOW_TO_TABLE) | {8'd0, first_lane};
+        job_data_reg   <= {lane1_data, lane0_data};
       end
     end else if (state_reg == STATE_WAIT && m_tbl_rvalid) begin
       if (job_lut_reg && job_write_reg) begin
-        job_data_reg <= {
-          merge(m_tbl_rdata[63:32], job_data_reg[63:32], job_be_reg[7:4]),
-          merge(m_tbl_rdata[31:0], job_data_reg[31:0], job_be_reg[3:0])
-        };
+        job_data_reg <= lut_merged;
+        table_wdata_reg <= lut_merged & LUT_MASK;
       end else if (job_lut_reg) begin
         if (job_qw_reg) begin
           result_reg <= lut_read;
@@ -306,7 +309,7 @@ module mkb_cfg_bar0 #(
           result_reg <= {32'd0, job_odd_reg ? lut_read[63:32] : lut_read[31:0]};
         end
       end else if (job_write_reg) begin
-        write_value_reg <= merge(m_tbl_rdata[31:0], current_data, current_be);
+        table_wdata_reg <= {32'd0, merge(m_tbl_rdata[31:0], current_data, current_be) & ALLOW_MASK};
       end else if (job_qw_reg && lane_reg) begin
         result_reg[63:32] <= allow_read;
       end else begin
@@ -315,7 +318,8 @@ module mkb_cfg_bar0 #(
     end
     if (more_lanes && ((state_reg == STATE_WRITE && handshake) ||
         (state_reg == STATE_WAIT && m_tbl_rvalid && !job_write_reg))) begin
-      write_value_reg <= job_data_reg[63:32];
+      table_wdata_reg   <= {32'd0, job_data_reg[63:32] & ALLOW_MASK};
+      table_addr_reg[0] <= 1'b1;
     end
   end
 
@@ -337,12 +341,13 @@ module mkb_cfg_bar0 #(
   assign m_rd_data = rd_data_reg;
 
   // Table requests
-  wire [8:0] allow_entry = job_entry_reg + {8'd0, lane_reg};
-
+  // Address and write data are kept in registers of their own, which the
+  // second lane of an allow-list pair updates. The pair starts on an even
+  // entry, so that lane only sets bit 0 of the address.
   assign m_tbl_valid = (state_reg == STATE_READ) || (state_reg == STATE_WRITE);
   assign m_tbl_write = (state_reg == STATE_WRITE);
-  assign m_tbl_addr = job_lut_reg ? job_entry_reg : allow_entry;
-  assign m_tbl_wdata = job_lut_reg ? (job_data_reg & LUT_MASK) : {32'd0, write_value_reg & ALLOW_MASK};
+  assign m_tbl_addr = table_addr_reg;
+  assign m_tbl_wdata = table_wdata_reg;
 
   // Window part of the function vector
   assign m_fcfg[`MKB_FC_WIN1_EN] = window_ctrl_reg[0];

@@ -7,8 +7,8 @@ module mkb_cfg_sva (
     input logic                       rst_n,
     input logic [                3:0] grant,
     input logic                       arbiter_hold,
-    input logic                       xlat_a_request,
-    input logic                       xlat_b_request,
+    input logic                       xlat_a_held_reg,
+    input logic                       xlat_b_held_reg,
     input logic                       apb_a_req_valid,
     input logic                       apb_b_req_valid,
     input logic [                1:0] outstanding_reg,
@@ -58,7 +58,7 @@ module mkb_cfg_sva (
     if (!rst_n) reset_seen <= 1'b1;
   end
 
-  wire [3:0] request = {xlat_b_request, xlat_a_request, apb_b_req_valid, apb_a_req_valid};
+  wire [3:0] request = {xlat_b_held_reg, xlat_a_held_reg, apb_b_req_valid, apb_a_req_valid};
 
   // Grants only to a requester, never while held
   assert_grant_requested :

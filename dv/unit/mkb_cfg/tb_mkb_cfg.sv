@@ -505,8 +505,37 @@ module tb_mkb_cfg;
     end
   endtask
 
+  // Watch each xlat port: closed while its access is owed, open again after the response
+  bit reg_owed[2] = '{1'b0, 1'b0};
+  bit reg_reopen[2] = '{1'b0, 1'b0};
+  longint reg_taken_cycle[2] = '{0, 0};
+  longint reg_answer_cycle[2] = '{0, 0};
+
+  always @(negedge clk) begin
+    for (int s = 0; s < 2; s++) begin
+      if (!rst_n) begin
+        reg_owed[s]   = 1'b0;
+        reg_reopen[s] = 1'b0;
+      end else begin
+        if (reg_reopen[s]) check(reg_ready[s], $sformatf("xlat port %0d open after its response", s));
+        if (reg_owed[s]) check(!reg_ready[s], $sformatf("xlat port %0d closed while owed", s));
+        reg_reopen[s] = 1'b0;
+        if (rsp_valid[s]) begin
+          reg_owed[s] = 1'b0;
+          reg_reopen[s] = 1'b1;
+          reg_answer_cycle[s] = cycle;
+        end
+        if (reg_valid[s] && reg_ready[s]) begin
+          reg_owed[s] = 1'b1;
+          reg_taken_cycle[s] = cycle;
+        end
+      end
+    end
+  end
+
   // Table storage behind each xlat
   bit [63:0] table_mem[2][512];
+  bit table_stall[2] = '{1'b0, 1'b0};
   bit read_owed[2];
   int read_delay[2];
   bit [8:0] read_address[2];
@@ -530,7 +559,7 @@ module tb_mkb_cfg;
       tbl_rdata[s]  = '0;
       forever begin
         tick();
-        tbl_ready[s]  = ($urandom_range(0, 3) != 0);
+        tbl_ready[s]  = !table_stall[s] && ($urandom_range(0, 3) != 0);
         tbl_rvalid[s] = 1'b0;
         tbl_rdata[s]  = {$urandom, $urandom};
         if (read_owed[s]) begin
@@ -586,7 +615,10 @@ module tb_mkb_cfg;
     end
   end
 
-  // Model each cycle of events, with counter and log clears from an APB setup phase
+  // Model each cycle of events, with counter and log clears from the first cycle of an APB
+  // access phase
+  bit setup_write[2] = '{1'b0, 1'b0};
+
   always @(negedge clk) begin
     if (rst_n) begin
       for (int s = 0; s < 2; s++) begin
@@ -598,7 +630,7 @@ module tb_mkb_cfg;
         clear_index = 0;
         clear_log = 0;
         for (int p = 0; p < 2; p++) begin
-          if (psel[p] && !penable[p] && pwrite[p]) begin
+          if (setup_write[p] && psel[p] && penable[p]) begin
             offset = int'(paddr[p]) - 'h200 - 'h100 * s;
             if (offset >= 'h80 && offset < 'hc0) begin
               clear_counter = 1;
@@ -611,6 +643,7 @@ module tb_mkb_cfg;
                           clear_counter, clear_index, clear_log);
       end
     end
+    for (int p = 0; p < 2; p++) setup_write[p] = rst_n && psel[p] && !penable[p] && pwrite[p];
   end
 
   // Expected function vector
@@ -1020,6 +1053,63 @@ module tb_mkb_cfg;
     end
     table_compare("after random BAR0");
     check_outputs("after random BAR0");
+  endtask
+
+  // Fill both xlat holding registers behind a stalled table read, then drain and refill them
+  longint hold_released;
+
+  task automatic xlat_hold_port(int port);
+    longint first_answer;
+    bar0_xlat(port, 1'b0, 4, 1'b1, 8'hff, 64'd0);
+    first_answer = reg_answer_cycle[port];
+    check(first_answer > hold_released, $sformatf(
+          "xlat port %0d answered at %0d, before the table read ended at %0d",
+          port,
+          first_answer,
+          hold_released
+          ));
+    cfg_check(port, 'h000);
+    check(reg_taken_cycle[port] == first_answer + 1, $sformatf(
+          "xlat port %0d refilled at %0d, answered at %0d", port, reg_taken_cycle[port], first_answer
+          ));
+  endtask
+
+  task automatic test_xlat_hold(int rounds);
+    $display("tb_mkb_cfg: %0d rounds of xlat accesses held behind a stalled table read", rounds);
+    repeat (rounds) begin
+      int f = $urandom_range(0, 1);
+      int stall = $urandom_range(4, 24);
+      int entry = $urandom_range(0, 511);
+      bit apb_other = $urandom_range(0, 1);
+      longint offered;
+
+      // Stall the table of function f and read one of its entries over APB A
+      table_stall[f] = 1'b1;
+      hold_released = cycle + 1000000;
+      fork
+        apb_check_read(0, 16'(16'h4000 * (f + 1) + 4 * ('h200 + entry)));
+        begin
+          while (!tbl_valid[f]) tick();
+          offered = cycle;
+          fork
+            if (apb_other) apb_check_read(1, 16'h0000);
+            xlat_hold_port(0);
+            xlat_hold_port(1);
+            begin
+              ticks(2);
+              check(reg_taken_cycle[0] == offered && reg_taken_cycle[1] == offered,
+                    "both xlat accesses taken while the arbiter is held");
+              ticks(stall);
+              check(reg_owed[0] && reg_owed[1], "both xlat accesses held during the stall");
+              hold_released = cycle;
+              table_stall[f] = 1'b0;
+            end
+          join
+        end
+      join
+      ticks($urandom_range(0, 3));
+    end
+    check_outputs("after held xlat accesses");
   endtask
 
   // Several ports on one register in one cycle, served in round-robin order
@@ -2023,6 +2113,7 @@ module tb_mkb_cfg;
     test_config_random(400);
     test_bar0_random(600);
     test_same_cycle(40);
+    test_xlat_hold(20);
     test_occupancy_timeout(10);
     test_flush_busy();
     test_events();

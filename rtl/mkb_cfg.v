@@ -436,7 +436,9 @@ module mkb_cfg (
   reg aer_a_valid_reg;
   reg aer_b_valid_reg;
   reg db_valid_reg;
+  reg db_func_reg;
   wire granted_cfg = |grant && (granted_target == TARGET_CFG);
+  wire granted_db = |grant && (granted_target == TARGET_BAR0) && granted_db_range;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -448,7 +450,10 @@ module mkb_cfg (
       exec_valid_reg <= |grant;
       aer_a_valid_reg <= granted_cfg && !granted_func && granted_aer_range;
       aer_b_valid_reg <= granted_cfg && granted_func && granted_aer_range;
-      db_valid_reg <= |grant && (granted_target == TARGET_BAR0) && granted_db_range;
+      db_valid_reg <= granted_db;
+    end
+    if (granted_db) begin
+      db_func_reg <= granted_func;
     end
     exec_source_reg <= granted_source;
     exec_write_reg <= granted_write;
@@ -489,7 +494,7 @@ module mkb_cfg (
   // Forward doorbell and MSI-X accesses to the shared db bus
   assign m_db_valid = db_valid_reg;
   assign m_db_write = exec_write_reg;
-  assign m_db_func = exec_func_reg;
+  assign m_db_func = db_func_reg;
   assign m_db_addr = exec_addr_reg;
   assign m_db_be = exec_be_reg;
   assign m_db_qw = exec_qw_reg;

@@ -128,29 +128,24 @@ module mkb_tx_pack #(
     s2_data_reg <= rotate1_data;
   end
 
-  // Beat control ring, flattened so that no beat array is inferred as a memory
-  wire [2*QUEUE_BEATS-1:0] queue_sop;
-  wire [2*QUEUE_BEATS-1:0] queue_read;
-  wire [2*QUEUE_BEATS-1:0] queue_write;
-  wire [2*QUEUE_BEATS-1:0] queue_eop;
-  wire [8*QUEUE_BEATS-1:0] queue_last_dw;
-  wire [2*QUEUE_BEATS-1:0] queue_nullify;
-  wire [2*QUEUE_BEATS-1:0] queue_poison;
+  // Frontier and wire state
   reg [6:0] emitted_reg;
   reg [6:0] emitted_next;
   reg [11:0] resolved_reg;
   reg [11:0] resolved_next;
   reg out_valid_reg;
   reg out_valid_next;
-  // Only the sign of the gap is read.
-  /* verilator lint_off UNUSEDSIGNAL */
-  reg [11:0] valid_gap;
-  /* verilator lint_on UNUSEDSIGNAL */
   reg wire_open_reg;
   reg [7:0] tlp_hdr_pos_reg;
   reg [7:0] offset_reg;
   reg at_end_reg;
   reg tlp_nullify_reg;
+  reg [1:0] out_sop_reg;
+  reg [1:0] out_read_reg;
+  reg [1:0] out_write_reg;
+  reg [1:0] out_eop_reg;
+  reg [7:0] out_last_dw_reg;
+  reg [1:0] out_nullify_reg;
   reg refund_valid_reg;
   reg [1:0] refund_class_reg;
   reg refund_hdr_reg;
@@ -182,21 +177,26 @@ module mkb_tx_pack #(
   wire [11:0] fill_gap = s2_resolve_pos_reg + {offset_reg, 4'd0} - tail_end;
   /* verilator lint_on UNUSEDSIGNAL */
   wire fills = active && s2_resolve_reg && !fill_gap[11];
-  // Decide for both outcomes of the wire handshake and pick late, because m_tx_ready arrives
-  // late and the decision steers every data lane.
+  // Lay the lanes out as if either outcome of the wire handshake needs the unpack, so that
+  // m_tx_ready stays out of the lanes. An idle tail right behind a beat that stays on the wire is
+  // left open, because no lane moves then. The extra unpack therefore costs half a beat only when
+  // a slot that cannot fill a tail two beats behind the wire arrives while the wire is held off.
   wire [6:0] tail_dist = resolved_reg[11:5] - emitted_reg;
   wire tail_half = at_end_reg && (resolved_reg[4:0] == 5'd16);
   wire tail_next = active && s2_resolve_reg;
   wire unpack_hold = (tail_dist == 7'd0) || ((tail_dist == 7'd1) && tail_next);
   wire unpack_emit = (tail_dist == 7'd1) || ((tail_dist == 7'd2) && tail_next);
-  wire unpack_near = tail_half && !fills && (emit ? unpack_emit : unpack_hold);
+  wire unpack_near = tail_half && !fills && (unpack_hold || unpack_emit);
+  wire idle_tail = tail_half && (tail_dist == 7'd1) && !tail_next;
 
   // A cut-through TLP may wait for its next line, so it shares the tail beat only if its first
   // line fills it.
   wire unpack_cut = tail_half && !fills && active && s2_first_reg && s2_cut_reg;
   wire unpack = unpack_near || unpack_cut;
+  wire unpack_held = unpack && !idle_tail;
   wire [7:0] offset_effective = offset_reg + {7'd0, unpack};
   wire [11:0] resolved_pre = unpack ? tail_end : resolved_reg;
+  wire [11:0] resolved_pre_held = unpack_held ? tail_end : resolved_reg;
   wire [11:0] shift = {offset_reg, 4'd0};
   wire [11:0] shift_half = {7'd0, unpack, 4'd0};
 
@@ -215,16 +215,18 @@ module mkb_tx_pack #(
   wire [6:0] low_half_beat = low_base[11:5] + {6'd0, low_base[4]};
   wire [6:0] high_half_beat = high_base[11:5] + {6'd0, high_base[4]};
   wire line_cross = unpack ? (high_half_beat != low_half_beat) : (high_base[11:5] != low_base[11:5]);
-  wire [6:0] hdr_slot = hdr_pos[7:1] - base_beat;
-  wire [6:0] eop_slot = end_pos[11:5] - base_beat;
+  wire [6:0] hdr_slot = hdr_pos[7:1] - emitted_reg;
+  wire [6:0] eop_slot = end_pos[11:5] - emitted_reg;
   wire [`MKB_DATA_W-1:0] line_data = (s2_rotate_reg ^ offset_effective[0]) ?
       {s2_data_reg[511:0], s2_data_reg[1023:512]} : s2_data_reg;
 
   // Leave alone a tail that this slot just completed at a half boundary
-  wire [11:0] resolved_after = (active && s2_resolve_reg) ? resolve_pos : resolved_pre;
-  wire at_end_after = (active && s2_resolve_reg) ? s2_last_reg : at_end_reg;
-  wire unpack_late = at_end_after && (resolved_after[4:0] == 5'd16) &&
-                     (resolved_after[11:5] == base_beat);
+  wire [11:0] after_hold = tail_next ? resolve_pos : resolved_pre_held;
+  wire [11:0] after_emit = tail_next ? resolve_pos : resolved_pre;
+  wire at_end_after = tail_next ? s2_last_reg : at_end_reg;
+  wire late_hold = at_end_after && (after_hold[4:0] == 5'd16) && (after_hold[11:5] == emitted_reg);
+  wire late_emit = at_end_after && (after_emit[4:0] == 5'd16) &&
+                   (after_emit[11:5] == emitted_reg + 7'd1);
 
   reg [31:0] lane_mask_low;
   always @(*) begin
@@ -236,9 +238,9 @@ module mkb_tx_pack #(
   // Decide poison or nullify
   wire [6:0] own_hdr_beat = s2_first_reg ? hdr_pos[7:1] : tlp_hdr_pos_reg[7:1];
   wire own_hdr_half = s2_first_reg ? hdr_pos[0] : tlp_hdr_pos_reg[0];
-  wire [6:0] own_hdr_slot = own_hdr_beat - base_beat;
-  // A beat on the bus is frozen, so a header already presented counts as sent
-  wire hdr_frozen = (own_hdr_slot == 7'd0) && out_valid_reg && !emit;
+  wire [6:0] own_hdr_slot = own_hdr_beat - emitted_reg;
+  // A beat on offer is frozen, so a header already presented counts as sent
+  wire hdr_frozen = (own_hdr_slot == 7'd0) && out_valid_reg;
   wire hdr_queued = s2_first_reg || (!own_hdr_slot[6] && !hdr_frozen);
   wire poison = active && s2_error_reg && hdr_queued;
   wire nullify_now = active && (s2_bad_reg || (s2_error_reg && !hdr_queued));
@@ -260,86 +262,77 @@ module mkb_tx_pack #(
 
   // Find each entry's place behind the head
   // The queue is a ring of QUEUE_BEATS entries. The head entry holds the beat on the wire, and
-  // slot k counts from the beat that is at the head after this cycle's emit.
-  wire [3:0] base_index = emit ? step_index(head_index_reg) : head_index_reg;
+  // slot k counts from it before this cycle's emit. An emit only clears the head entry, which
+  // no mark can reach then, so the handshake stays out of the marks.
+  wire [3:0] second_index = step_index(head_index_reg);
+  wire [3:0] base_index = emit ? second_index : head_index_reg;
 
   // Write each beat's control
+  // The marked control of the ring is flattened so that no beat array is inferred as a memory.
+  wire [2*QUEUE_BEATS-1:0] marked_sop;
+  wire [2*QUEUE_BEATS-1:0] marked_read;
+  wire [2*QUEUE_BEATS-1:0] marked_write;
+  wire [2*QUEUE_BEATS-1:0] marked_eop;
+  wire [8*QUEUE_BEATS-1:0] marked_last_dw;
+  wire [2*QUEUE_BEATS-1:0] marked_nullify;
+  wire [2*QUEUE_BEATS-1:0] marked_poison;
+
   generate
     for (g = 0; g < QUEUE_BEATS; g = g + 1) begin : g_beat
       localparam [3:0] INDEX = g;
 
       reg [1:0] sop_reg;
-      reg [1:0] sop_next;
+      reg [1:0] sop_mark;
       reg [1:0] read_reg;
-      reg [1:0] read_next;
+      reg [1:0] read_mark;
       reg [1:0] write_reg;
-      reg [1:0] write_next;
+      reg [1:0] write_mark;
       reg [1:0] eop_reg;
-      reg [1:0] eop_next;
+      reg [1:0] eop_mark;
       reg [7:0] last_dw_reg;
-      reg [7:0] last_dw_next;
+      reg [7:0] last_dw_mark;
       reg [1:0] nullify_reg;
-      reg [1:0] nullify_next;
+      reg [1:0] nullify_mark;
       reg [1:0] poison_reg;
-      reg [1:0] poison_next;
+      reg [1:0] poison_mark;
 
-      wire [3:0] rank = (INDEX >= base_index) ? INDEX - base_index :
-                                                INDEX + QUEUE_BEATS[3:0] - base_index;
+      wire [3:0] rank = (INDEX >= head_index_reg) ? INDEX - head_index_reg :
+                                                    INDEX + QUEUE_BEATS[3:0] - head_index_reg;
       wire [6:0] slot = {3'd0, rank};
       wire freed = emit && (head_index_reg == INDEX);
 
       always @(*) begin
-        if (freed) begin
-          sop_next = 2'b00;
-          read_next = 2'b00;
-          write_next = 2'b00;
-          eop_next = 2'b00;
-          last_dw_next = 8'd0;
-          nullify_next = 2'b00;
-          poison_next = 2'b00;
-        end else begin
-          sop_next = sop_reg;
-          read_next = read_reg;
-          write_next = write_reg;
-          eop_next = eop_reg;
-          last_dw_next = last_dw_reg;
-          nullify_next = nullify_reg;
-          poison_next = poison_reg;
-        end
+        sop_mark = sop_reg;
+        read_mark = read_reg;
+        write_mark = write_reg;
+        eop_mark = eop_reg;
+        last_dw_mark = last_dw_reg;
+        nullify_mark = nullify_reg;
+        poison_mark = poison_reg;
 
         // Mark starts and ends
         if (active && s2_first_reg && (hdr_slot == slot)) begin
-          sop_next[hdr_pos[0]]  = 1'b1;
-          read_next[hdr_pos[0]] = s2_read_reg;
-          write_next[hdr_pos[0]] = s2_write_reg;
+          sop_mark[hdr_pos[0]] = 1'b1;
+          read_mark[hdr_pos[0]] = s2_read_reg;
+          write_mark[hdr_pos[0]] = s2_write_reg;
         end
         if (tlp_end && (eop_slot == slot)) begin
-          eop_next[end_pos[4]] = 1'b1;
-          nullify_next[end_pos[4]] = nullify_total;
-          if (end_pos[4]) last_dw_next[7:4] = end_pos[3:0];
-          else last_dw_next[3:0] = end_pos[3:0];
+          eop_mark[end_pos[4]] = 1'b1;
+          nullify_mark[end_pos[4]] = nullify_total;
+          if (end_pos[4]) last_dw_mark[7:4] = end_pos[3:0];
+          else last_dw_mark[3:0] = end_pos[3:0];
         end
 
         // Poison a header already queued
-        // The beat may already sit in the RAM, so EP is set on its way out.
+        // The beat may already sit in the RAM, so EP is set as it enters the wire register.
         if (poison && !s2_first_reg && (own_hdr_slot == slot)) begin
-          poison_next[own_hdr_half] = 1'b1;
-        end
-
-        // Flush on link down
-        if (down) begin
-          sop_next = 2'b00;
-          read_next = 2'b00;
-          write_next = 2'b00;
-          eop_next = 2'b00;
-          last_dw_next = 8'd0;
-          nullify_next = 2'b00;
-          poison_next = 2'b00;
+          poison_mark[own_hdr_half] = 1'b1;
         end
       end
 
+      // Free on emit and flush on link down
       always @(posedge clk) begin
-        if (!rst_n) begin
+        if (!rst_n || freed || down) begin
           sop_reg <= 2'b00;
           read_reg <= 2'b00;
           write_reg <= 2'b00;
@@ -348,23 +341,23 @@ module mkb_tx_pack #(
           nullify_reg <= 2'b00;
           poison_reg <= 2'b00;
         end else begin
-          sop_reg <= sop_next;
-          read_reg <= read_next;
-          write_reg <= write_next;
-          eop_reg <= eop_next;
-          last_dw_reg <= last_dw_next;
-          nullify_reg <= nullify_next;
-          poison_reg <= poison_next;
+          sop_reg <= sop_mark;
+          read_reg <= read_mark;
+          write_reg <= write_mark;
+          eop_reg <= eop_mark;
+          last_dw_reg <= last_dw_mark;
+          nullify_reg <= nullify_mark;
+          poison_reg <= poison_mark;
         end
       end
 
-      assign queue_sop[2*g+:2] = sop_reg;
-      assign queue_read[2*g+:2] = read_reg;
-      assign queue_write[2*g+:2] = write_reg;
-      assign queue_eop[2*g+:2] = eop_reg;
-      assign queue_last_dw[8*g+:8] = last_dw_reg;
-      assign queue_nullify[2*g+:2] = nullify_reg;
-      assign queue_poison[2*g+:2] = poison_reg;
+      assign marked_sop[2*g+:2] = sop_mark;
+      assign marked_read[2*g+:2] = read_mark;
+      assign marked_write[2*g+:2] = write_mark;
+      assign marked_eop[2*g+:2] = eop_mark;
+      assign marked_last_dw[8*g+:8] = last_dw_mark;
+      assign marked_nullify[2*g+:2] = nullify_mark;
+      assign marked_poison[2*g+:2] = poison_mark;
     end
   endgenerate
 
@@ -374,16 +367,12 @@ module mkb_tx_pack #(
   // finish two beats in one cycle. The wire is driven from its own register, loaded from the
   // finished beat, from the next-beat register or from the RAM.
   wire [6:0] open_beat = resolved_reg[11:5];
-  wire [6:0] finished = resolved_next[11:5] - open_beat;
-  wire finish_open = !down && (finished != 7'd0);
-  wire finish_write = !down && (finished == 7'd2);
   wire [5:0] second_row = open_beat[6:1] + {5'd0, open_beat[0]};
 
   reg [`MKB_DATA_W-1:0] open_data_reg;
   reg [`MKB_DATA_W-1:0] out_data_reg;
   reg [`MKB_DATA_W-1:0] next_data_reg;
   reg next_fresh_reg;
-  reg [`MKB_DATA_W-1:0] tx_data;
 
   // Merge this slot's line and header into the write beat
   reg [`MKB_DATA_W-1:0] merged;
@@ -445,20 +434,65 @@ module mkb_tx_pack #(
     end
   endgenerate
 
+  // Advance the frontier for both outcomes of the handshake
+  // Every value that the handshake moves is made twice and picked last, because m_tx_ready
+  // arrives late.
+  wire [11:0] resolved_hold = late_hold ? {after_hold[11:5] + 7'd1, 5'd0} : after_hold;
+  wire [11:0] resolved_emit = late_emit ? {after_emit[11:5] + 7'd1, 5'd0} : after_emit;
+  wire [7:0] offset_hold = offset_reg + {7'd0, unpack_held} + {7'd0, late_hold};
+  wire [7:0] offset_emit = offset_effective + {7'd0, late_emit};
+  // Only the sign of each gap is read.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [11:0] gap_hold = resolved_hold - {emitted_reg + 7'd1, 5'd0};
+  wire [11:0] gap_emit = resolved_emit - {emitted_reg + 7'd2, 5'd0};
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [6:0] finished_hold = resolved_hold[11:5] - open_beat;
+  wire [6:0] finished_emit = resolved_emit[11:5] - open_beat;
+
+  always @(*) begin
+    if (down) begin
+      resolved_next = 12'd32;
+      emitted_next = 7'd1;
+      out_valid_next = 1'b0;
+    end else begin
+      resolved_next = emit ? resolved_emit : resolved_hold;
+      emitted_next = base_beat;
+      out_valid_next = emit ? !gap_emit[11] : !gap_hold[11];
+    end
+  end
+
   // Load the wire register
   // A beat finished in the last cycle was read from the RAM before it was written, so it comes
   // from the next-beat register instead.
   // Both registers load without waiting for the beat to finish. A beat taken too early is not
   // shown, because valid follows the frontier, and it is taken again when it finishes.
-  wire open_at_head = emit ? (beat_after == open_beat) : (emitted_reg == open_beat);
-  wire open_after_head = emit ? (beat_second == open_beat) : (beat_after == open_beat);
-  wire next_take_open = finish_open && open_after_head;
-  wire next_take_write = finish_write && open_at_head;
+  wire open_is_head = emitted_reg == open_beat;
+  wire open_is_after = beat_after == open_beat;
+  wire open_is_second = beat_second == open_beat;
+  wire open_at_head = emit ? open_is_after : open_is_head;
+  wire fresh_hold = ((finished_hold != 7'd0) && open_is_after) ||
+                    ((finished_hold == 7'd2) && open_is_head);
+  wire fresh_emit = ((finished_emit != 7'd0) && open_is_second) ||
+                    ((finished_emit == 7'd2) && open_is_after);
   wire [`MKB_DATA_W-1:0] read_data = emitted_reg[0] ? bank_rdata[0] : bank_rdata[1];
 
+  // Set EP of a poisoned header as its beat enters the wire register
+  wire [1:0] poison_hold = marked_poison[2*head_index_reg+:2];
+  wire [1:0] poison_emit = marked_poison[2*second_index+:2];
+  reg [`MKB_DATA_W-1:0] data_hold;
+  reg [`MKB_DATA_W-1:0] data_emit;
+
+  always @(*) begin
+    data_hold = open_is_head ? finished_open : out_data_reg;
+    data_hold[`MKB_H_EP] = data_hold[`MKB_H_EP] | poison_hold[0];
+    data_hold[512+`MKB_H_EP] = data_hold[512+`MKB_H_EP] | poison_hold[1];
+    data_emit = open_is_after ? finished_open : (next_fresh_reg ? next_data_reg : read_data);
+    data_emit[`MKB_H_EP] = data_emit[`MKB_H_EP] | poison_emit[0];
+    data_emit[512+`MKB_H_EP] = data_emit[512+`MKB_H_EP] | poison_emit[1];
+  end
+
   always @(posedge clk) begin
-    if (open_at_head) out_data_reg <= finished_open;
-    else if (emit) out_data_reg <= next_fresh_reg ? next_data_reg : read_data;
+    out_data_reg <= emit ? data_emit : data_hold;
   end
 
   always @(posedge clk) begin
@@ -466,8 +500,8 @@ module mkb_tx_pack #(
   end
 
   always @(posedge clk) begin
-    if (!rst_n) next_fresh_reg <= 1'b0;
-    else next_fresh_reg <= next_take_open || next_take_write;
+    if (!rst_n || down) next_fresh_reg <= 1'b0;
+    else next_fresh_reg <= emit ? fresh_emit : fresh_hold;
   end
 
   always @(posedge clk) begin
@@ -475,21 +509,30 @@ module mkb_tx_pack #(
     else head_index_reg <= base_index;
   end
 
-
-  always @(*) begin
-    // Advance the frontier
-    emitted_next  = base_beat;
-    resolved_next = resolved_after;
-    if (unpack_late) resolved_next = {resolved_after[11:5] + 7'd1, 5'd0};
-
-    // Restart after link down
-    if (down) begin
-      resolved_next = 12'd32;
-      emitted_next  = 7'd1;
+  // Load the control of the wire beat
+  always @(posedge clk) begin
+    if (!rst_n || down) begin
+      out_sop_reg <= 2'b00;
+      out_read_reg <= 2'b00;
+      out_write_reg <= 2'b00;
+      out_eop_reg <= 2'b00;
+      out_last_dw_reg <= 8'd0;
+      out_nullify_reg <= 2'b00;
+    end else if (emit) begin
+      out_sop_reg <= marked_sop[2*second_index+:2];
+      out_read_reg <= marked_read[2*second_index+:2];
+      out_write_reg <= marked_write[2*second_index+:2];
+      out_eop_reg <= marked_eop[2*second_index+:2];
+      out_last_dw_reg <= marked_last_dw[8*second_index+:8];
+      out_nullify_reg <= marked_nullify[2*second_index+:2];
+    end else begin
+      out_sop_reg <= marked_sop[2*head_index_reg+:2];
+      out_read_reg <= marked_read[2*head_index_reg+:2];
+      out_write_reg <= marked_write[2*head_index_reg+:2];
+      out_eop_reg <= marked_eop[2*head_index_reg+:2];
+      out_last_dw_reg <= marked_last_dw[8*head_index_reg+:8];
+      out_nullify_reg <= marked_nullify[2*head_index_reg+:2];
     end
-
-    valid_gap = resolved_next - {emitted_next + 7'd1, 5'd0};
-    out_valid_next = !valid_gap[11];
   end
 
   always @(posedge clk) begin
@@ -516,7 +559,7 @@ module mkb_tx_pack #(
         offset_reg <= 8'd0;
         at_end_reg <= 1'b0;
       end else begin
-        offset_reg <= offset_effective + {7'd0, unpack_late};
+        offset_reg <= emit ? offset_emit : offset_hold;
         at_end_reg <= at_end_after;
       end
 
@@ -545,24 +588,16 @@ module mkb_tx_pack #(
   // Outputs
   // Report progress in issue positions, rounding the half offset up
   assign emitted_beat = emitted_reg - offset_reg[7:1] - {6'd0, offset_reg[0]};
-  wire [1:0] head_poison = queue_poison[2*head_index_reg+:2];
-
-  always @(*) begin
-    tx_data = out_data_reg;
-    tx_data[`MKB_H_EP] = out_data_reg[`MKB_H_EP] | head_poison[0];
-    tx_data[512+`MKB_H_EP] = out_data_reg[512+`MKB_H_EP] | head_poison[1];
-  end
-
-  assign m_tx_data = tx_data;
+  assign m_tx_data = out_data_reg;
   assign m_tx_valid = out_valid_reg && !down;
-  assign m_tx_sop = queue_sop[2*head_index_reg+:2];
+  assign m_tx_sop = out_sop_reg;
+  assign m_tx_eop = out_eop_reg;
+  assign m_tx_last_dw = out_last_dw_reg;
+  assign m_tx_nullify = out_nullify_reg;
 
-  // Report read requests as their header beat is taken
-  assign m_dep_valid = emit ? queue_read[2*head_index_reg+:2] : 2'b00;
-  assign m_write_valid = emit ? queue_write[2*head_index_reg+:2] : 2'b00;
-  assign m_tx_eop = queue_eop[2*head_index_reg+:2];
-  assign m_tx_last_dw = queue_last_dw[8*head_index_reg+:8];
-  assign m_tx_nullify = queue_nullify[2*head_index_reg+:2];
+  // Report read requests and writes as their header beat is taken
+  assign m_dep_valid = emit ? out_read_reg : 2'b00;
+  assign m_write_valid = emit ? out_write_reg : 2'b00;
   assign m_refund_valid = refund_valid_reg;
   assign m_refund_class = refund_class_reg;
   assign m_refund_hdr = {{(`MKB_FC_HDR_W - 1) {1'b0}}, refund_hdr_reg};

@@ -176,6 +176,7 @@ module mkb_tx #(
 
   // Room in the dispatch queue
   wire disp_space;
+  wire disp_room;
 
 
   // Skip and read tracking state
@@ -189,26 +190,26 @@ module mkb_tx #(
   reg [READ_PTR_W:0] gone_count_reg;
   wire skip_busy = skip_count_reg != 4'd0;
 
-  // Choose this cycle's work
+  // Take a record only when every kind of record could issue
+  // The ready is made from registered state alone, because the record and down arrive late. A
+  // record that could go without room, or past pending skips, gone reads or a held parity
+  // report, waits with the others. Those waits follow a link down or a parity error only.
+  // mkb_order offers no record while down, and one taken then is dropped.
   wire fresh = !held_busy_reg;
-  wire rec_skip = rec_hpar_bad || rec_retire;
-  wire new_blocked = rec_stream && skip_busy;
-  wire discard_blocked = rec_read && dep_hold_valid_reg;
-  wire read_blocked = rec_read && (gone_count_reg != {(READ_PTR_W + 1) {1'b0}});
-  wire held_fire = held_busy_reg && !down && room && disp_space;
-  wire new_fire = fresh && !down && current_valid && !rec_skip && rec_fetch && !new_blocked &&
-                  room && disp_space;
-  wire pseudo_fire = fresh && !down && current_valid && !rec_skip && !rec_fetch && room &&
-                     !read_blocked && disp_space;
-  wire discard_fire = fresh && !down && current_valid && rec_hpar_bad && !rec_retire &&
-                      !discard_blocked && disp_space;
-  wire drop_held = down && held_busy_reg && disp_space;
-  wire drop_new = down && fresh && current_valid && disp_space;
-  wire any_fire = held_fire || new_fire || pseudo_fire || discard_fire || drop_held || drop_new;
+  wire reads_gone = gone_count_reg != {(READ_PTR_W + 1) {1'b0}};
+  assign s_tx_ready = fresh && disp_room && room && !skip_busy && !reads_gone &&
+      !dep_hold_valid_reg;
 
-  assign s_tx_ready = fresh && disp_space &&
-      (down || rec_retire ||
-       (rec_hpar_bad ? !discard_blocked : (room && !new_blocked && !read_blocked)));
+  // Choose this cycle's work
+  wire take = current_valid && s_tx_ready;
+  wire rec_skip = rec_hpar_bad || rec_retire;
+  wire held_fire = held_busy_reg && !down && room && disp_space;
+  wire new_fire = take && !down && !rec_skip && rec_fetch;
+  wire pseudo_fire = take && !down && !rec_skip && !rec_fetch;
+  wire discard_fire = take && !down && rec_hpar_bad && !rec_retire;
+  wire drop_held = down && held_busy_reg && disp_space;
+  wire drop_new = take && down;
+  wire any_fire = held_fire || new_fire || pseudo_fire || discard_fire || drop_held || drop_new;
 
   // Read request of the issued slot
   wire [`MKB_PB_LINE_W-1:0] issue_line = held_busy_reg ? held_line_reg : rec_ring_dw[11:5];
@@ -216,7 +217,9 @@ module mkb_tx #(
   wire [`MKB_PB_SLOT_W-1:0] issue_slot = held_busy_reg ? held_slot_reg : rec_slot;
   wire issue_hold = held_busy_reg ? (held_cut_reg && held_final) : (rec_cut && rec_single);
   wire issue_pbuf = (held_fire && !held_stream_reg) || (new_fire && rec_pbuf);
-  wire issue_stream = (held_fire && held_stream_reg) || (new_fire && rec_stream);
+  wire issue_held_stream = held_fire && held_stream_reg;
+  wire held_line = held_busy_reg && held_stream_reg && room;
+  wire issue_stream = issue_held_stream || (new_fire && rec_stream);
 
   // Skip lines of dropped completion pieces
   // A piece dropped here or in mkb_order still has its lines queued in the completion buffer.
@@ -386,6 +389,8 @@ module mkb_tx #(
       .issue_valid(any_fire),
       .issue_pbuf(issue_pbuf),
       .issue_stream(issue_stream),
+      .issue_held_stream(issue_held_stream),
+      .held_line(held_line),
       .issue_read(issue_read),
       .issue_release(issue_release),
       .issue_slot(issue_slot),
@@ -412,6 +417,7 @@ module mkb_tx #(
       .issue_line(issue_line),
       .issue_last_dw(issue_last_dw),
       .disp_space(disp_space),
+      .disp_room(disp_room),
       .disp_live_stream(disp_live_stream),
       .disp_skip_lanes(disp_skip_lanes),
       .s_pl_valid(s_pl_valid),
@@ -518,7 +524,7 @@ module mkb_tx #(
   // throws away every read in the pipeline and the beat queue. Their tags are then reported as
   // gone, two per cycle, so that the tracker can free them, and new reads wait until that ends.
   wire read_push = (pseudo_fire && rec_read) || (drop_new && rec_read && rec_tag_ok && !rec_retire);
-  wire drain0 = gone_count_reg != {(READ_PTR_W + 1) {1'b0}};
+  wire drain0 = reads_gone;
   wire drain1 = gone_count_reg > {{READ_PTR_W{1'b0}}, 1'b1};
   wire [1:0] read_pops = {1'b0, link_dep_valid[0] || drain0} + {1'b0, link_dep_valid[1] || drain1};
   wire [READ_PTR_W:0] read_level_next = read_level_reg + {{READ_PTR_W{1'b0}}, read_push} -
@@ -573,11 +579,24 @@ module mkb_tx #(
   wire [`MKB_TAG_W-1:0] lane1_read_tag = lane0_taken ? read_tag_reg[read_second] :
                                                        read_tag_reg[read_head_reg];
 
-  assign m_dep_valid = link_dep_valid | {drain1, drain0} | {hold_lane1, hold_lane0};
-  assign m_dep_tag = {
-    hold_lane1 ? dep_hold_tag_reg : lane1_read_tag,
-    hold_lane0 ? dep_hold_tag_reg : read_tag_reg[read_head_reg]
-  };
+  // Send the reports from a register
+  reg [1:0] dep_valid_reg;
+  reg [2*`MKB_TAG_W-1:0] dep_tag_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) dep_valid_reg <= 2'b00;
+    else dep_valid_reg <= link_dep_valid | {drain1, drain0} | {hold_lane1, hold_lane0};
+  end
+
+  always @(posedge clk) begin
+    dep_tag_reg <= {
+      hold_lane1 ? dep_hold_tag_reg : lane1_read_tag,
+      hold_lane0 ? dep_hold_tag_reg : read_tag_reg[read_head_reg]
+    };
+  end
+
+  assign m_dep_valid = dep_valid_reg;
+  assign m_dep_tag = dep_tag_reg;
 
   // Count forwarded writes thrown away by a link down
   // The last piece of a write from the posted buffer is counted as PEER_DROP on the side it came

@@ -9,6 +9,8 @@ module mkb_tx_disp (
     input wire issue_valid,
     input wire issue_pbuf,
     input wire issue_stream,
+    input wire issue_held_stream,
+    input wire held_line,
     input wire issue_read,
     input wire issue_release,
     input wire [`MKB_PB_SLOT_W-1:0] issue_slot,
@@ -35,6 +37,7 @@ module mkb_tx_disp (
     input wire [`MKB_PB_LINE_W-1:0] issue_line,
     input wire [4:0] issue_last_dw,
     output wire disp_space,
+    output wire disp_room,
     output wire [1:0] disp_live_stream,
     output wire [1:0] disp_skip_lanes,
     input wire s_pl_valid,
@@ -87,7 +90,8 @@ module mkb_tx_disp (
   // count. A link down drains it one entry a cycle without reads, so a drop always finds room.
   reg [1:0] disp_count_reg;
 
-  assign disp_space = (disp_count_reg < 2'd2) || (down && disp_count_reg != 2'd0);
+  assign disp_room = disp_count_reg < 2'd2;
+  assign disp_space = disp_room || (down && disp_count_reg != 2'd0);
 
   // The checker compares the last flag of every line taken with this.
   /* verilator lint_off UNUSEDSIGNAL */
@@ -136,6 +140,7 @@ module mkb_tx_disp (
 
   // Read the head
   wire head_valid = disp_valid_reg[disp_head_reg];
+  wire head_kept = head_valid && !disp_dropped_reg[disp_head_reg];
   wire head_dropped = disp_dropped_reg[disp_head_reg] || down;
   wire [ENTRY_W-1:0] head_entry = disp_entry_reg[disp_head_reg];
 
@@ -202,12 +207,13 @@ module mkb_tx_disp (
   } = head_entry;
 
   // Skip the queue when it is empty
-  // A slot without a posted buffer read goes straight to stage M0 when nothing waits ahead of it,
-  // and a completion line on offer is taken in the issue cycle. The slot then reaches the beat
-  // queue a cycle earlier than through the queue.
+  // A slot without a posted buffer read or line goes straight to stage M0 when nothing waits
+  // ahead of it, and so does a later line of a held completion piece when it is on offer. The
+  // slot then reaches the beat queue a cycle earlier than through the queue. The first line of a
+  // piece always waits in the queue, so that the line ready never depends on the record on offer.
   wire disp_empty = disp_count_reg == 2'd0;
-  wire bypass_line = disp_empty && issue_stream;
-  wire bypass = disp_empty && issue_valid && !issue_pbuf && (!issue_stream || s_pl_valid);
+  wire bypass = disp_empty && issue_valid && !issue_pbuf &&
+      (!issue_stream || (issue_held_stream && s_pl_valid));
   wire disp_push = issue_valid && !bypass;
   wire [ENTRY_W-1:0] pick_entry = bypass ? issue_entry : head_entry;
 
@@ -279,13 +285,31 @@ module mkb_tx_disp (
   wire dispatch = head_valid &&
       (!head_live || (head_pbuf ? m_rd_ready : (!head_stream || s_pl_valid)));
 
-  assign m_rd_valid = head_live && head_pbuf;
-  assign m_rd_line = head_line;
-  assign m_rd_last_dw = head_last_dw;
-  assign m_rd_slot = head_slot;
-  assign m_rd_hold = head_hold;
-  assign m_rd_rotate = head_rotate[3:2];
-  assign line_ready = (head_live && head_stream) || bypass_line;
+  // Keep the read request of the head in its own register
+  // The head select fans out to every field of the entry, so the request would not leave the
+  // unit in time through it.
+  localparam integer READ_W = `MKB_PB_LINE_W + 5 + `MKB_PB_SLOT_W + 1 + 2;
+  wire [READ_W-1:0] issue_read_fields = {
+    issue_line, issue_last_dw, issue_slot, issue_hold, issue_rotate[3:2]
+  };
+  reg [READ_W-1:0] disp_read_reg[0:1];
+  reg [READ_W-1:0] read_fields_reg;
+  wire head_after = dispatch ? !disp_head_reg : disp_head_reg;
+
+  always @(posedge clk) begin
+    if (disp_push) disp_read_reg[disp_tail_reg] <= issue_read_fields;
+  end
+
+  always @(posedge clk) begin
+    if (disp_push && (disp_tail_reg == head_after)) read_fields_reg <= issue_read_fields;
+    else if (dispatch) read_fields_reg <= disp_read_reg[!disp_head_reg];
+  end
+
+  // Apply down last, because it arrives late
+  assign m_rd_valid = !down && head_kept && head_pbuf;
+  assign {m_rd_line, m_rd_last_dw, m_rd_slot, m_rd_hold, m_rd_rotate} = read_fields_reg;
+  wire line_wanted = (head_kept && head_stream) || (disp_empty && held_line);
+  assign line_ready = !down && line_wanted;
   assign line_last_expected = (head_live && head_stream) ? head_last : issue_last;
 
   // Count the stream lines of each entry that a link down drops

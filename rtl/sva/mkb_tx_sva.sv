@@ -201,7 +201,7 @@ module mkb_tx_sva #(
   // Completion lines: the last flag ends exactly the lines the header asks for
   a_line_last :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-      s_pl_valid && ((u_disp.head_live && u_disp.head_stream) || u_disp.bypass_line) |->
+      s_pl_valid && u_disp.line_ready |->
       s_pl_last == u_disp.line_last_expected);
 
   // A piece's later lines are on offer once its first line was taken
@@ -213,12 +213,13 @@ module mkb_tx_sva #(
   a_skip_not_owned :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       skip_take |-> !(held_busy_reg && held_stream_reg) &&
-      !(u_disp.head_live && u_disp.head_stream) && !u_disp.bypass_line);
+      !u_disp.line_ready);
   a_skip_bounded :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) skip_count_reg < 4'd14);
   a_stream_ready_owned :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-      s_pl_ready |-> (u_disp.head_live && u_disp.head_stream) || u_disp.bypass_line || skip_take);
+      s_pl_ready |-> (u_disp.head_live && u_disp.head_stream) ||
+      (u_disp.disp_empty && u_disp.held_line && !down) || skip_take);
 
   // Read departures leave with their header beat
   for (genvar h = 0; h < 2; h++) begin : g_dep
@@ -229,7 +230,9 @@ module mkb_tx_sva #(
     assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
         m_tx_valid && m_tx_ready && m_tx_sop[h] && !m_tx_data[512*h+30] &&
         (m_tx_data[512*h+24+:5] == 5'd0)
-        |-> link_dep_valid[h] && m_dep_valid[h] && (m_dep_tag[8*h+:8] == m_tx_data[512*h+40+:8]));
+        |-> link_dep_valid[h] ##1 m_dep_valid[h] && (m_dep_tag[8*h+:8] == $past(
+        m_tx_data[512*h+40+:8]
+    )));
   end
   // Reads thrown away at a link down are reported before new reads leave
   a_read_level :
@@ -242,7 +245,7 @@ module mkb_tx_sva #(
 
   a_dep_lanes_in_order :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-      m_dep_valid[1] && !link_dep_valid[1] |-> m_dep_valid[0]);
+      m_dep_valid[1] && !$past(link_dep_valid[1]) |-> m_dep_valid[0]);
 
   // Releases
   a_release_owed :
@@ -260,12 +263,26 @@ module mkb_tx_sva #(
       u_pack.active && u_pack.s2_first_reg |-> u_pack.hdr_pos[7:1] == u_pack.resolved_pre[11:5]);
   a_two_beats_finish :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-      !down |-> u_pack.finished <= 7'd2);
+      !down |-> u_pack.finished_hold <= 7'd2 && u_pack.finished_emit <= 7'd2);
 
   // The wire takes a beat from the register that holds it
   a_next_used :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       u_pack.next_fresh_reg && u_pack.emit |-> !u_pack.open_at_head);
+
+  // No mark reaches the head entry while its beat is on offer, because an emit frees it
+  a_head_not_marked :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      u_pack.out_valid_reg && !down |-> !(u_pack.active && u_pack.s2_first_reg &&
+      u_pack.hdr_slot == 7'd0) && !(u_pack.tlp_end && u_pack.eop_slot == 7'd0) &&
+      !(u_pack.poison && !u_pack.s2_first_reg && u_pack.own_hdr_slot == 7'd0));
+
+  // Every mark lands in the ring
+  a_mark_in_ring :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      !down |-> !(u_pack.active && u_pack.s2_first_reg && u_pack.hdr_slot >= 7'(QUEUE_BEATS)) &&
+      !(u_pack.tlp_end && u_pack.eop_slot >= 7'(QUEUE_BEATS)) &&
+      !(u_pack.poison && !u_pack.s2_first_reg && u_pack.own_hdr_slot >= 7'(QUEUE_BEATS)));
   a_beats_held :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       7'(u_pack.open_beat - u_pack.emitted_reg) <= 7'(QUEUE_BEATS));

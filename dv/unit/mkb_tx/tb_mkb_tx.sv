@@ -642,6 +642,9 @@ module tb_mkb_tx;
   // A beat counts as sent from the first cycle it is presented, because it may not change after
   longint shown_since = 0;
   bit shown_reg = 1'b0;
+  bit valid_seen_reg = 1'b0;
+  bit [1:0] read_left_reg = 2'b00;
+  bit [15:0] read_left_tag_reg = 16'd0;
   always @(posedge clk) begin
     if (m_tx_valid && !shown_reg) shown_since = cycle;
     shown_reg = m_tx_valid && !m_tx_ready;
@@ -660,6 +663,7 @@ module tb_mkb_tx;
             ));
     end
     // Read departures on the link, and parity discards of reads in free lanes
+    // A read is reported in the lane of its header half in the cycle after its beat is taken.
     if (rst_n) begin
       for (int h = 0; h < 2; h++) begin
         bit [511:0] half;
@@ -667,17 +671,19 @@ module tb_mkb_tx;
         half = m_tx_data[512*h+:512];
         link_read = m_tx_valid && m_tx_ready && m_tx_sop[h] && !half[30] && half[28:24] == 5'd0;
         if (link_read) begin
-          check(m_dep_valid[h] && m_dep_tag[8*h+:8] == half[47:40], $sformatf(
+          check(reads_owed.exists(int'(half[47:40])) && reads_owed[int'(half[47:40])] > 0,
+                "a read leaves once");
+          if (reads_owed.exists(int'(half[47:40]))) reads_owed[int'(half[47:40])]--;
+        end
+        if (read_left_reg[h]) begin
+          check(m_dep_valid[h] && m_dep_tag[8*h+:8] == read_left_tag_reg[8*h+:8], $sformatf(
                 "read departure in lane %0d, valid %0d tag %h expected %h",
                 h,
                 m_dep_valid[h],
                 m_dep_tag[8*h+:8],
-                half[47:40]
+                read_left_tag_reg[8*h+:8]
                 ));
           deps_seen++;
-          check(reads_owed.exists(int'(half[47:40])) && reads_owed[int'(half[47:40])] > 0,
-                "a read leaves once");
-          if (reads_owed.exists(int'(half[47:40]))) reads_owed[int'(half[47:40])]--;
         end else if (m_dep_valid[h]) begin
           if (dep_hold_q.size() > 0 && m_dep_tag[8*h+:8] == 8'(dep_hold_q[0])) begin
             void'(dep_hold_q.pop_front());
@@ -692,15 +698,22 @@ module tb_mkb_tx;
             check(0, $sformatf("report in lane %0d of tag %h with no read", h, m_dep_tag[8*h+:8]));
           end
         end
+        read_left_reg[h] = link_read;
+        read_left_tag_reg[8*h+:8] = half[47:40];
       end
+    end else begin
+      read_left_reg = 2'b00;
     end
 
     // The down input rises a cycle after the link drops, so its cycle may already belong to the
     // next link after a one-cycle link-down. No beat may be offered in it.
     if (rst_n && down) begin
       check(!m_tx_valid, "beat offered in a cycle of link down");
-      if (dut.u_pack.out_valid_reg && m_tx_sop != 2'b00) offered_at_down++;
+      if (valid_seen_reg && m_tx_sop != 2'b00) offered_at_down++;
     end
+
+    // Count a start at the head as on offer when the stream was flowing in the cycle before
+    valid_seen_reg = rst_n && m_tx_valid;
 
     if (rst_n && m_tx_valid && m_tx_ready) begin
       if (first_beat_cycle < 0) first_beat_cycle = cycle;
@@ -1123,6 +1136,52 @@ module tb_mkb_tx;
       wait_drain(200);
     end
     check_takebacks("cut behind tail", 1'b1);
+
+    // Records of every kind behind a full beat queue
+    // A record is taken only while a slot could be issued, so one that issues nothing waits too.
+    $display("tb_mkb_tx: records of every kind behind a held-off link");
+    grant_pct = 100;
+    ready_pct = 0;
+    repeat (4) @(posedge clk);
+    begin
+      int filled;
+      int refused;
+      filled = 0;
+      for (int k = 0; k < 40 && s_tx_ready; k++) begin
+        rec_t r;
+        r = make_rec(`MKB_SRC_NONE, 0, 0, 1'b0);
+        add_rec(r);
+        for (int t = 0; t < 200 && send_q.size() > 0; t++) @(posedge clk);
+        repeat (3) @(posedge clk);
+        filled++;
+      end
+      check(!s_tx_ready, "the beat queue fills while the link is held off");
+      $display("tb_mkb_tx: %0d completions without data fill the beat queue", filled);
+      for (int k = 0; k < 2; k++) begin
+        rec_t r;
+        r = make_rec(`MKB_SRC_NONE, 0, 0, 1'b0);
+        r.retire = 1'b1;
+        add_rec(r);
+        r = make_rec(`MKB_SRC_PBUF, $urandom_range(12, 1), ring_ptr % 4096, 1'b0);
+        r.cut = 1'b0;
+        ring_ptr = ring_ptr + r.len;
+        corrupt(r);
+        add_rec(r);
+        r = make_rec(`MKB_SRC_CPLBUF, $urandom_range(64, 1), 0, 1'b0);
+        add_rec(r);
+      end
+      refused = 0;
+      for (int k = 0; k < 200; k++) begin
+        @(posedge clk);
+        check(!(s_tx_valid && s_tx_ready), "a record is taken while the beat queue is full");
+        if (s_tx_valid) refused++;
+      end
+      check(refused > 0, "a record waits behind the full beat queue");
+      $display("tb_mkb_tx: a retire record waited %0d cycles", refused);
+    end
+    ready_pct = 100;
+    wait_drain(5000);
+    check_takebacks("records behind a full queue", 1'b1);
     quiet_errors = 1'b0;
 
     // Link down while a piece waits between its lines, then pieces behind it
@@ -1200,7 +1259,10 @@ module tb_mkb_tx;
         ring_ptr = ring_ptr + r.len;
         add_rec(r);
       end
-      repeat (60) @(posedge clk);
+
+      // Wait for the writes to queue up, because the driver offers records slowly while the
+      // link is held off
+      for (int k = 0; k < 240 && (k < 60 || drops_owed < 6); k++) @(posedge clk);
       ready_pct = (round % 2) ? 100 : 0;
       repeat (round) @(posedge clk);
       owed = drops_owed;

@@ -1964,9 +1964,11 @@ to the RAM once it is finished. The wire register takes a beat in the cycle
 it is finished when the wire is waiting for it, so an idle unit adds no
 cycle. A beat finished one cycle before it is needed comes from the
 next-beat register, because the RAM read for it was made before the write.
-Every other beat is read from the RAM one cycle ahead. An uncorrectable error
-that poisons a header still in the queue sets a flag of that beat, and EP is
-set as the beat leaves.
+Every other beat is read from the RAM one cycle ahead. The wire register also
+holds the starts, ends, last-DW indexes and nullify flags of its beat, so
+every transmit output leaves a flop. An uncorrectable error that poisons a
+header still in the queue sets a flag of that beat, and EP is set as the beat
+enters the wire register.
 
 .. list-table::
    :header-rows: 1
@@ -1992,8 +1994,11 @@ set as the beat leaves.
        the read request leaves from this register. The issue logic looks at
        the registered count only, so one entry takes the slot issued in the
        cycle in which the other one leaves, and one slot a cycle moves
-       through while every read is admitted. A slot without a posted buffer
-       read skips the queue while it is empty.
+       through while every read is admitted. While the queue is empty, a slot
+       without a posted buffer read or completion line skips it, and so does
+       a later line of a completion piece. The first line of a piece always
+       waits here, so that the line ready never depends on the record on
+       offer.
    * - Spill register of ``mkb_pbuf``
      - 1 line
      - A payload write goes to the RAM in its own cycle unless a line leaves

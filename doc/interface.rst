@@ -1984,10 +1984,12 @@ enters the wire register.
        after the issue, and the issue logic sees a beat leave one cycle
        later, so eight beats are in flight at full rate. The ninth covers the
        half beat by which a cut-through TLP can be moved after its issue.
-       Only the starts, ends, last-DW indexes, nullify and poison flags of
-       the nine beats are in flops. The beat data is in two RAM banks of 64
-       x 1024 bits, one for even and one for odd beats, because two beats
-       can be finished in one cycle.
+       A record of any kind, also one that issues no slot, is taken only
+       while a slot could be issued, so that the record ready is made from
+       registered state. Only the starts, ends, last-DW indexes, nullify and
+       poison flags of the nine beats are in flops. The beat data is in two
+       RAM banks of 64 x 1024 bits, one for even and one for odd beats,
+       because two beats can be finished in one cycle.
    * - Dispatch queue of ``mkb_tx``
      - 2 slots
      - A slot waits here for its posted buffer read or completion line, and

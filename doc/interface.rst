@@ -197,7 +197,10 @@ credits whichever of those cycles it sampled in. While side X stays down,
 ``m_rxfc_x_init_valid`` never falls once it has risen. Space freed after the
 advertisement was fixed is returned on ``m_rxfc_x_*_ret`` once the link is up,
 as counts per cycle, so at quiescence the partner holds 63 PH, 992 PD, 32 NPH
-and 64 NPD however many downs have happened.
+and 64 NPD however many downs have happened. A posted return computed just
+before a down can still show in the first two cycles of the down. The data
+link layer ignores returns while the link is down, and the next advertisement
+is computed from the free space, so no credit is lost.
 
 After ``rst_n`` rises, ``m_rxfc_x_init_valid`` rises within 160 cycles, once
 the posted buffer has been cleared. It is registered, so in the cycle in which

@@ -328,10 +328,24 @@ module mkb_pbuf (
   // applied a cycle ahead. A bad end admits a line that rx never wrote, whose data the reader drops.
   wire wait_ok = (!s_rd_hold || known) && (({1'b0, s_rd_last_dw} < slot_room) || bad);
 
+  // Mark the written units of a line
+  // Bit k is set when unit k is written, so the request's unit selects its bit instead of going
+  // through a compare on the path to s_rd_ready.
+  function [7:0] unit_mask;
+    input [3:0] units;
+    integer k;
+    begin
+      unit_mask = 8'd0;
+      for (k = 0; k < 8; k = k + 1) begin
+        unit_mask[k] = k < units;
+      end
+    end
+  endfunction
+
   reg [LINE_W-1:0] look_next_line_reg;
   reg [SLOT_W-1:0] look_next_slot_reg;
-  reg [       3:0] room_reg;
-  reg [       3:0] next_room_reg;
+  reg [       7:0] room_mask_reg;
+  reg [       7:0] next_room_mask_reg;
   reg              known_reg;
   reg              next_known_reg;
   reg              bad_reg;
@@ -344,8 +358,8 @@ module mkb_pbuf (
       look_next_line_reg <= {{(LINE_W - 1) {1'b0}}, 1'b1};
       look_slot_reg      <= {SLOT_W{1'b0}};
       look_next_slot_reg <= {{(SLOT_W - 1) {1'b0}}, 1'b1};
-      room_reg           <= 4'd0;
-      next_room_reg      <= 4'd0;
+      room_mask_reg      <= 8'd0;
+      next_room_mask_reg <= 8'd0;
       known_reg          <= 1'b0;
       next_known_reg     <= 1'b0;
       bad_reg            <= 1'b0;
@@ -356,8 +370,8 @@ module mkb_pbuf (
       look_next_line_reg <= look_next_line;
       look_slot_reg      <= look_slot;
       look_next_slot_reg <= look_next_slot;
-      room_reg           <= room[5:2];
-      next_room_reg      <= next_room[5:2];
+      room_mask_reg      <= unit_mask(room[5:2]);
+      next_room_mask_reg <= unit_mask(next_room[5:2]);
       known_reg          <= known;
       next_known_reg     <= next_known;
       bad_reg            <= bad;
@@ -375,8 +389,8 @@ module mkb_pbuf (
   wire next_line_hit = s_rd_line == look_next_line_reg;
   wire rd_held_ok = !s_rd_hold || (s_rd_slot == look_slot_reg && known_reg) ||
       (s_rd_slot == look_next_slot_reg && next_known_reg);
-  wire rd_written = (line_hit && {1'b0, s_rd_last_dw[4:2]} < room_reg) ||
-      (next_line_hit && {1'b0, s_rd_last_dw[4:2]} < next_room_reg);
+  wire rd_written = (line_hit && room_mask_reg[s_rd_last_dw[4:2]]) ||
+      (next_line_hit && next_room_mask_reg[s_rd_last_dw[4:2]]);
 
   assign s_rd_ready = rst_n && s_rd_valid && (wait_ok_reg || (rd_written && rd_held_ok));
   assign rd_accept = s_rd_ready;

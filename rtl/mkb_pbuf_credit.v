@@ -118,8 +118,12 @@ module mkb_pbuf_credit #(
   // its space stays held while its credits go back to the partner.
   assign exposed = !init && owed_reg > spare;
 
-  // Returns leave a cycle late and never while down
-  assign ret = down ? {RET_W{1'b0}} : ret_reg;
+  // Drive returns straight from the register
+  // The register is cleared from the first cycle of down, so a return computed in the cycle
+  // before can still show in that cycle. The data link layer ignores it while the link is down,
+  // and the next advertisement is computed from the free space, so no credit is lost. Gating it
+  // with down would put the flush on the path to the chip's credit return port.
+  assign ret = ret_reg;
   assign adv = adv_reg;
   assign start = owed_reg[ADV_W-1:0];
   assign owed = owed_reg;

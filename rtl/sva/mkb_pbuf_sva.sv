@@ -209,7 +209,7 @@ module mkb_pbuf_sva (
   else $error("PD owed negative");
 
   a_ret_ph :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) m_fc_ph_ret != 0 |-> !down && !$past(
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) m_fc_ph_ret != 0 |-> !(down && $past(down)) && !$past(
       credit_init
   ) && ($signed(
       $past(owed_ph)
@@ -221,7 +221,7 @@ module mkb_pbuf_sva (
   else $error("PH return above the formula");
 
   a_ret_pd :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) m_fc_pd_ret != 0 |-> !down && !$past(
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) m_fc_pd_ret != 0 |-> !(down && $past(down)) && !$past(
       credit_init
   ) && ($signed(
       $past(owed_pd)

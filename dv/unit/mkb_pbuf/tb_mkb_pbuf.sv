@@ -256,6 +256,7 @@ module tb_mkb_pbuf;
 
   // Partner credits
   int held_ph = 0;
+  bit down_was = 1'b0;
   int held_pd = 0;
   int adv_ph_seen = 0;
   int adv_pd_seen = 0;
@@ -1052,11 +1053,16 @@ module tb_mkb_pbuf;
 
   // Credit returns seen by the partner
   task automatic do_credit_watch();
-    if (down) begin
-      check(m_fc_ph_ret == 0 && m_fc_pd_ret == 0, "credit return while down");
+    // A return computed before a down may still show in its first cycle, and the partner's
+    // data link layer ignores it
+    if (down && down_was) begin
+      check(m_fc_ph_ret == 0 && m_fc_pd_ret == 0, "credit return after the first cycle of down");
     end
-    held_ph += m_fc_ph_ret;
-    held_pd += m_fc_pd_ret;
+    if (!down) begin
+      held_ph += m_fc_ph_ret;
+      held_pd += m_fc_pd_ret;
+    end
+    down_was = down;
     // The partner never counts a nullified TLP, so it may hold credits for
     // space that stays occupied until that slot is freed. Beyond that,
     // credits must never exceed the free space.

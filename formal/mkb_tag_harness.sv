@@ -831,6 +831,19 @@ module mkb_tag_harness #(
 
   inv_ready_count :
   assert property (@(posedge clk) !rst_n || ready_count <= 3'd4 && {1'b0, ready_count} == ready_bit_count);
+  inv_port_tag :
+  assert property (@(posedge clk)
+      !rst_n || ready_count == 3'd0 || u_tag.port_tag_reg == u_tag.ready_tag_reg[8*ready_head+:8]);
+
+  // The output record of the emitter feed is the head it was loaded from
+  reg [`MKB_EM_W-1:0] em_head_rec;
+  always @* begin
+    em_head_rec = u_tag.u_emit.em_fifo_reg[em_head];
+    if (u_tag.u_emit.em_drop_reg[em_head]) em_head_rec[`MKB_EM_KIND] = `MKB_EMK_DROP;
+    if (u_tag.u_emit.show_notag) em_head_rec = u_tag.u_emit.notag_rec_reg;
+  end
+  inv_em_out :
+  assert property (@(posedge clk) !rst_n || !u_tag.m_em_valid || u_tag.m_em_rec == em_head_rec);
   // Rebuild the framing from the stages of the completion lanes
   function automatic frame_open(input open, input [1:0] starts, input [1:0] ends);
     reg half0;
@@ -891,7 +904,7 @@ module mkb_tag_harness #(
   generate
     for (slot = 0; slot < 4; slot = slot + 1) begin : g_fifo_inv
       wire [1:0] ready_pos = ready_head + slot;
-      wire [`MKB_TAG_W-1:0] ready_tag = u_tag.ready_tag_reg[ready_pos];
+      wire [`MKB_TAG_W-1:0] ready_tag = u_tag.ready_tag_reg[8*ready_pos+:8];
       wire [1:0] em_pos = em_head + slot;
       wire [`MKB_TAG_W-1:0] record_slot = u_tag.u_emit.em_fifo_reg[em_pos][`MKB_EM_SLOT];
 
@@ -908,10 +921,10 @@ module mkb_tag_harness #(
   endgenerate
 
   // The ready FIFO holds each tag at most once
-  wire [`MKB_TAG_W-1:0] ready_tag0 = u_tag.ready_tag_reg[ready_head];
-  wire [`MKB_TAG_W-1:0] ready_tag1 = u_tag.ready_tag_reg[ready_head+2'd1];
-  wire [`MKB_TAG_W-1:0] ready_tag2 = u_tag.ready_tag_reg[ready_head+2'd2];
-  wire [`MKB_TAG_W-1:0] ready_tag3 = u_tag.ready_tag_reg[ready_head+2'd3];
+  wire [`MKB_TAG_W-1:0] ready_tag0 = u_tag.ready_tag_reg[8*ready_head+:8];
+  wire [`MKB_TAG_W-1:0] ready_tag1 = u_tag.ready_tag_reg[{ready_head + 2'd1, 3'b000}+:8];
+  wire [`MKB_TAG_W-1:0] ready_tag2 = u_tag.ready_tag_reg[{ready_head + 2'd2, 3'b000}+:8];
+  wire [`MKB_TAG_W-1:0] ready_tag3 = u_tag.ready_tag_reg[{ready_head + 2'd3, 3'b000}+:8];
   inv_ready_once :
   assert property (@(posedge clk)
       !rst_n || (ready_count < 3'd2 || ready_tag0 != ready_tag1) &&
@@ -1001,6 +1014,9 @@ module mkb_tag_harness #(
 
       inv_state :
       assert property (@(posedge clk) !rst_n || st <= 4'd13);
+      inv_cancel :
+      assert property (@(posedge clk)
+          !rst_n || u_tag.cancel_reg[tag] == (st == 4'd6 || st == 4'd11 || st == 4'd12 || st == 4'd13));
       inv_idle :
       assert property (@(posedge clk)
           !rst_n || st != ST_IDLE || !queued_reg[tag] && !slot_busy_reg[tag] && !live);

@@ -59,6 +59,6 @@
     assert (ready_count <= 3'd4);
     for (k = 0; k < 4; k = k + 1) begin
       if (k < abort_count) assert (owned(u_gold.\u_emit.abort_fifo_reg [abort_head+k[1:0]], allocated));
-      if (k < ready_count) assert (u_gold.ready_tag_reg[ready_head+k[1:0]] < INV_TAGS);
+      if (k < ready_count) assert (u_gold.ready_tag_reg[{ready_head + k[1:0], 3'b000}+:8] < INV_TAGS);
     end
   end

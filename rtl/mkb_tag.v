@@ -157,17 +157,21 @@ module mkb_tag #(
   /* verilator lint_on UNUSEDSIGNAL */
   wire [8:0] alloc_lack = s_alloc_rec[`MKB_TA_ZERO] ? 9'd1 : alloc_sbytes[8:0];
 
-  // Ready-tag FIFO
-  reg [7:0] ready_tag_reg[0:READY_DEPTH-1];
+  // Ready-tag FIFO. It is kept in one vector rather than an array, because
+  // synthesis maps an array as a memory and then moves the port register
+  // ahead of the read multiplexer.
+  reg [8*READY_DEPTH-1:0] ready_tag_reg;
   reg [1:0] ready_head_reg;
   reg [2:0] ready_count_reg;
+  reg [7:0] port_tag_reg;
+  wire [1:0] ready_tail = ready_head_reg + ready_count_reg[1:0];
   wire notag_busy;
 
   assign s_alloc_ready = rst_n && (notag ? !notag_busy : ready_count_reg != 3'd0);
-  assign s_alloc_tag   = ready_tag_reg[ready_head_reg];
+  assign s_alloc_tag   = port_tag_reg;
   wire                  alloc_fire = s_alloc_valid && s_alloc_ready && !notag;
   wire                  notag_fire = s_alloc_valid && s_alloc_ready && notag;
-  wire [           7:0] alloc_tag = ready_tag_reg[ready_head_reg];
+  wire [           7:0] alloc_tag = ready_tag_reg[8*ready_head_reg+:8];
   wire                  link_fire = alloc_fire && !first;
 
   // Completion port
@@ -266,6 +270,8 @@ module mkb_tag #(
   wire [N-1:0] ready_vec;
   wire [N-1:0] quarantine_vec;
   wire [N-1:0] flush_left_vec;
+  wire [N-1:0] cancel_next;
+  wire [4*N-1:0] state_next;
   genvar g;
   generate
     for (g = 0; g < N; g = g + 1) begin : g_vec
@@ -273,9 +279,9 @@ module mkb_tag #(
       assign ready_vec[g] = (head_reg[g] || drop_reg[g]) &&
           (state_reg[4*g+:4] == ST_COMPLETE || state_reg[4*g+:4] == ST_FAILED ||
            state_reg[4*g+:4] == ST_FAILED_QUAR || state_reg[4*g+:4] == ST_FAIL_CANCEL);
-      assign cancel_vec[g] = state_reg[4*g+:4] == ST_CANCELLED ||
-          state_reg[4*g+:4] == ST_FAIL_CANCEL || state_reg[4*g+:4] == ST_ANSWER_CANCEL ||
-          state_reg[4*g+:4] == ST_CANCEL_QUAR;
+      assign cancel_next[g] = state_next[4*g+:4] == ST_CANCELLED ||
+          state_next[4*g+:4] == ST_FAIL_CANCEL || state_next[4*g+:4] == ST_ANSWER_CANCEL ||
+          state_next[4*g+:4] == ST_CANCEL_QUAR;
       assign quarantine_vec[g] = state_reg[4*g+:4] == ST_QUARANTINED;
       assign gen_valid_vec[g] = quarantine_vec[g] && quar_seen_reg[g];
       assign stamped_vec[g] = state_reg[4*g+:4] == ST_RESERVED ||
@@ -308,7 +314,18 @@ module mkb_tag #(
       ready_head_reg  <= ready_head_reg + {1'b0, alloc_fire};
       ready_count_reg <= ready_count_reg + {2'd0, free_pick_valid} - {2'd0, alloc_fire};
     end
-    if (free_pick_valid) ready_tag_reg[ready_head_reg+ready_count_reg[1:0]] <= free_pick_tag;
+    if (free_pick_valid) ready_tag_reg[8*ready_tail+:8] <= free_pick_tag;
+  end
+
+  // Keep a copy of the head tag for the port alone, because the FIFO head
+  // also drives the allocation decodes and RAM ports of every entry. The copy
+  // loads the next head, or the pick when it lands in an empty FIFO.
+  wire [1:0] ready_head_next = ready_head_reg + {1'b0, alloc_fire};
+  wire ready_empty_next = ready_count_reg == {2'd0, alloc_fire};
+
+  always @(posedge clk) begin
+    if (free_pick_valid && ready_empty_next) port_tag_reg <= free_pick_tag;
+    else port_tag_reg <= ready_tag_reg[8*ready_head_next+:8];
   end
 
   // Emitter feed and abort walker
@@ -494,7 +511,6 @@ module mkb_tag #(
   wire dep_live = dep_usable_reg;
   wire pass_start;
   wire [N-1:0] live_next;
-  wire [4*N-1:0] state_next;
   wire [N-1:0] flushed_next;
   wire [N-1:0] forced_vec;
   wire [N-1:0] timed_vec;
@@ -607,6 +623,17 @@ module mkb_tag #(
     end
   end
 
+  // Decode the cancel flags from the next state, so that the registered port
+  // still turns in the same cycle as the entry state
+  reg [N-1:0] cancel_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) cancel_reg <= {N{1'b0}};
+    else cancel_reg <= cancel_next;
+  end
+
+  assign cancel_vec = cancel_reg;
+
   // Count the idle tags. Frees reach the count three cycles late, which only
   // makes it smaller than the number of idle tags for that time.
   reg [N-1:0] freed_reg;
@@ -666,12 +693,19 @@ module mkb_tag #(
   // Track the flush pass. The visits are counted from the rise of
   // egress_down, and the pass always runs to the end.
   reg egress_prev_reg;
-  reg [2:0] pass_done_reg;
+  reg [1:0] pass_done_reg;
+  reg flush_busy_reg;
 
   assign pass_start = egress_down_reg && !egress_prev_reg;
   reg [BLOCKS-1:0] flush_block_reg;
-  reg flush_left_reg;
   reg [BLOCKS-1:0] flush_block;
+  reg [8:0] flush_visits_next;
+
+  always @(*) begin
+    flush_visits_next = flush_visits_reg;
+    if (pass_start) flush_visits_next = 9'd0;
+    else if (visit_flush && flush_visits_reg != TAG_COUNT) flush_visits_next = flush_visits_reg + 9'd1;
+  end
 
   always @(*) begin
     for (i = 0; i < BLOCKS; i = i + 1) begin
@@ -683,24 +717,24 @@ module mkb_tag #(
     if (!rst_n) begin
       egress_prev_reg <= 1'b0;
       flush_visits_reg <= TAG_COUNT;
-      pass_done_reg <= 3'b111;
+      pass_done_reg <= 2'b11;
       flush_block_reg <= {BLOCKS{1'b0}};
-      flush_left_reg <= 1'b0;
+      flush_busy_reg <= 1'b0;
     end else begin
       egress_prev_reg <= egress_down_reg;
-      if (pass_start) begin
-        flush_visits_reg <= 9'd0;
-      end else if (visit_flush && flush_visits_reg != TAG_COUNT) begin
-        flush_visits_reg <= flush_visits_reg + 9'd1;
-      end
-      pass_done_reg   <= {pass_done_reg[1:0], flush_visits_reg == TAG_COUNT};
+      flush_visits_reg <= flush_visits_next;
+      pass_done_reg <= {pass_done_reg[0], flush_visits_reg == TAG_COUNT};
       flush_block_reg <= flush_block;
-      flush_left_reg  <= |flush_block_reg;
+
+      // Raise the flag from the first cycle of the pass, in which allocations
+      // are already flushed, and hold it for three cycles after the pass and
+      // while a flushed entry is left. It is built from the next values of
+      // egress_down_reg and the visit count to turn with flush_mode.
+      flush_busy_reg <= egress_down || flush_visits_next != TAG_COUNT || pass_done_reg != 2'b11 ||
+          flush_visits_reg != TAG_COUNT || |flush_block_reg;
     end
   end
 
-  // Cover the first cycle of the pass too, in which pass_done_reg still shows
-  // the end of the previous pass although allocations are already flushed
-  assign flush_busy = flush_mode || pass_done_reg != 3'b111 || flush_left_reg;
+  assign flush_busy = flush_busy_reg;
 
 endmodule

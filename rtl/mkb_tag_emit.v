@@ -295,18 +295,13 @@ module mkb_tag_emit #(
   // Records toward the emitter. A stalled record stays until it is taken,
   // except that an originator link-down turns it into a drop.
   reg em_hold_reg;
+  reg [`MKB_EM_W-1:0] em_out_reg;
   wire show_notag = notag_valid_reg && !em_hold_reg;
   wire em_pop = m_em_valid && m_em_ready && !show_notag;
   wire notag_pop = m_em_valid && m_em_ready && show_notag;
-  reg [`MKB_EM_W-1:0] em_head_rec;
-
-  always @(*) begin
-    em_head_rec = em_fifo_reg[em_head_reg];
-    if (em_drop_reg[em_head_reg]) em_head_rec[`MKB_EM_KIND] = `MKB_EMK_DROP;
-  end
 
   assign m_em_valid = rst_n && (show_notag || em_count_reg != 3'd0);
-  assign m_em_rec   = show_notag ? notag_rec_reg : em_head_rec;
+  assign m_em_rec   = em_out_reg;
   assign notag_busy = notag_valid_reg;
 
   reg [`MKB_EM_W-1:0] notag_rec;
@@ -333,6 +328,26 @@ module mkb_tag_emit #(
   wire notag_expired = notag_keep && alloc_rec[`MKB_TA_EXPIRED];
   wire [1:0] em_tail = em_head_reg + em_count_reg[1:0];
 
+  // Load the output record with what the port shows in the next cycle. The
+  // record read into an empty FIFO, a new answer without tags and the drop
+  // marking of a link-down are taken before they reach their registers, so
+  // the record stays in step with m_em_valid.
+  wire em_hold_next = m_em_valid && !m_em_ready && !show_notag;
+  wire notag_valid_next = notag_keep || (!originator_down && notag_valid_reg && !notag_pop);
+  wire [1:0] em_head_next = em_head_reg + {1'b0, em_pop};
+  wire em_land = read_valid_reg && em_count_reg == {2'd0, em_pop};
+  reg [`MKB_EM_W-1:0] em_out_next;
+
+  always @(*) begin
+    em_out_next = em_land ? read_rec : em_fifo_reg[em_head_next];
+    if (originator_down || (!em_land && em_drop_reg[em_head_next])) begin
+      em_out_next[`MKB_EM_KIND] = `MKB_EMK_DROP;
+    end
+    if (notag_valid_next && !em_hold_next) begin
+      em_out_next = notag_keep ? notag_rec : notag_rec_reg;
+    end
+  end
+
   always @(posedge clk) begin
     if (!rst_n) begin
       em_head_reg <= 2'd0;
@@ -343,12 +358,12 @@ module mkb_tag_emit #(
       notag_valid_reg <= 1'b0;
       em_hold_reg <= 1'b0;
     end else begin
-      em_hold_reg <= m_em_valid && !m_em_ready && !show_notag;
+      em_hold_reg <= em_hold_next;
       em_head_reg <= em_head_reg + {1'b0, em_pop};
       em_count_reg <= em_count_reg + {2'd0, read_valid_reg} - {2'd0, em_pop};
       read_valid_reg <= pick_fire;
       follow_valid_reg <= advance_fire;
-      notag_valid_reg <= notag_keep || (!originator_down && notag_valid_reg && !notag_pop);
+      notag_valid_reg <= notag_valid_next;
 
       // Mark the queued records from the down cycle on, so none is taken
       // live after it. The record written in the cycle after was read before
@@ -363,6 +378,7 @@ module mkb_tag_emit #(
     if (advance_fire) follow_tag_reg <= read_next;
     if (read_valid_reg) em_fifo_reg[em_tail] <= read_rec;
     if (notag_keep) notag_rec_reg <= notag_rec;
+    em_out_reg <= em_out_next;
   end
 
   // Report context errors of the reads that are used

@@ -18,5 +18,6 @@ rtl/sva/mkb_split_read_sva.sv
 rtl/sva/mkb_split_sva.sv
 rtl/sva/mkb_tag_port_sva.sv
 rtl/sva/mkb_tag_sva.sv
+rtl/sva/mkb_tag_emit_sva.sv
 rtl/sva/mkb_tx_sva.sv
 rtl/sva/mkb_xlat_sva.sv

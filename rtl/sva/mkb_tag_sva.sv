@@ -20,6 +20,7 @@ module mkb_tag_sva #(
     input logic                   s_alloc_valid,
     input logic                   s_alloc_ready,
     input logic [  `MKB_TA_W-1:0] s_alloc_rec,
+    input logic [ `MKB_TAG_W-1:0] s_alloc_tag,
     input logic [4*TAGS-1:0] state_reg,
     input logic [  TAGS-1:0] head_reg,
     input logic [  TAGS-1:0] queued_reg,
@@ -29,7 +30,7 @@ module mkb_tag_sva #(
     input logic                   ingress_down_reg,
     input logic                   egress_down,
     input logic                   flush_busy,
-    input logic [            7:0] ready_tag_reg   [0:3],
+    input logic [           31:0] ready_tag_reg,
     input logic [            1:0] ready_head_reg,
     input logic [            2:0] ready_count_reg,
     input logic                   alloc_fire,
@@ -99,6 +100,10 @@ module mkb_tag_sva #(
     return st == ST_COMPLETE || st == ST_FAILED || st == ST_FAILED_QUAR || st == ST_FAIL_CANCEL;
   endfunction
 
+  function automatic logic [7:0] fifo_tag(input logic [1:0] position);
+    return ready_tag_reg[8*position+:8];
+  endfunction
+
   function automatic logic answered(input logic [3:0] st);
     return st == ST_ANSWERED || st == ST_ANSWERED_QUAR || st == ST_ANSWER_CANCEL;
   endfunction
@@ -128,9 +133,9 @@ module mkb_tag_sva #(
     fifo_ok = queued_total == 9'(ready_count_reg) && ready_count_reg <= 3'd4;
     for (int k = 0; k < 4; k++) begin
       if (k < int'(ready_count_reg)) begin
-        if (!queued_reg[ready_tag_reg[2'(ready_head_reg+k)]]) fifo_ok = 1'b0;
+        if (!queued_reg[fifo_tag(2'(ready_head_reg+k))]) fifo_ok = 1'b0;
         for (int j = 0; j < k; j++) begin
-          if (ready_tag_reg[2'(ready_head_reg+j)] == ready_tag_reg[2'(ready_head_reg+k)])
+          if (fifo_tag(2'(ready_head_reg+j)) == fifo_tag(2'(ready_head_reg+k)))
             fifo_ok = 1'b0;
         end
       end
@@ -158,6 +163,11 @@ module mkb_tag_sva #(
   a_cancel_vec :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) cancel_ok)
   else $error("cancel vector differs from the cancelled entries");
+
+  a_port_tag :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      ready_count_reg == 3'd0 || s_alloc_tag == fifo_tag(ready_head_reg))
+  else $error("port tag %0d differs from the FIFO head %0d", s_alloc_tag, fifo_tag(ready_head_reg));
 
   // No tag handed out unless idle
   a_alloc_idle :

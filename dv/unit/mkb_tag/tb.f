@@ -10,5 +10,6 @@ rtl/mkb_tag_cpl.v
 rtl/mkb_tag_emit.v
 rtl/mkb_tag.v
 rtl/sva/mkb_tag_sva.sv
+rtl/sva/mkb_tag_emit_sva.sv
 rtl/sva/mkb_tag_port_sva.sv
 dv/unit/mkb_tag/tb_mkb_tag.sv

@@ -2435,6 +2435,133 @@ module tb_mkb_tag;
   endtask
 `endif
 
+  // Drop a reserved tag, take its failure record and free its slot
+  task automatic release_tag(string what, int tag, int key);
+    longint at;
+    pulse_drop(tag);
+    expect_record(what, tag, fail_kind(), fail_status(), key, at);
+    pulse_free(tag);
+  endtask
+
+  // Count the picks that land as the last queued tag is taken
+  int refill_meets = 0;
+`ifndef MKB_NETLIST
+  always @(posedge clk) begin
+    if (rst_n && u_dut.free_pick_valid && u_dut.alloc_fire && u_dut.ready_count_reg == 3'd1) begin
+      refill_meets++;
+    end
+  end
+`endif
+
+  // Refill of the ready-tag FIFO once every tag is taken. The port copy of
+  // the head tag must follow a pick that lands in an empty FIFO, also in the
+  // cycle in which the last queued tag is taken.
+  task automatic directed_ready_refill();
+    int owner_key[256];
+    int taken[$];
+    int first_at;
+    int last_at;
+    int freed_a;
+    int freed_b;
+    int waited;
+    bit seen[256];
+    longint at;
+    int meets;
+    directed_start("ready_refill");
+    cpl_mode = 1'b0;
+
+    // Take every tag, offering one request per cycle
+    $display("tb_mkb_tag: taking all 256 tags");
+    s_alloc_valid = 1'b1;
+    first_at = -1;
+    for (int n = 0; n < 256; n++) begin
+      s_alloc_rec = sub_record(n, 0, 64, 64, 1'b1, 1'b1, 0, int'(now_stamp));
+      #1;
+      while (!s_alloc_ready) begin
+        tick();
+        #1;
+      end
+      if (first_at < 0) first_at = int'(cycle);
+      last_at = int'(cycle);
+      check(!seen[s_alloc_tag], $sformatf("tag %0d handed out twice", s_alloc_tag));
+      seen[s_alloc_tag] = 1'b1;
+      owner_key[s_alloc_tag] = n;
+      tick();
+    end
+    s_alloc_valid = 1'b0;
+    $display("tb_mkb_tag: 256 tags handed out in %0d cycles", last_at - first_at + 1);
+    tick(8);
+    #1;
+    check(free_count == 9'd0 && !s_alloc_ready, $sformatf(
+          "free count %0d and ready %0d with every tag taken", free_count, s_alloc_ready));
+
+    // Free one tag into the empty FIFO and take it back
+    freed_a = 37;
+    release_tag("single release", freed_a, owner_key[freed_a]);
+    s_alloc_rec = sub_record(300, 0, 64, 64, 1'b1, 1'b1, 0, int'(now_stamp));
+    s_alloc_valid = 1'b1;
+    waited = 0;
+    #1;
+    while (!s_alloc_ready && waited < 50) begin
+      tick();
+      waited++;
+      #1;
+    end
+    check(s_alloc_ready && int'(s_alloc_tag) == freed_a, $sformatf(
+          "ready %0d with tag %0d after tag %0d alone was freed", s_alloc_ready, s_alloc_tag,
+          freed_a));
+    owner_key[freed_a] = 300;
+    tick();
+    s_alloc_valid = 1'b0;
+
+    // Free two tags of different blocks in consecutive cycles with a request
+    // waiting, so that the second pick meets the allocation of the first
+    $display("tb_mkb_tag: releasing two tags back to back");
+    freed_a = 64;
+    freed_b = 72;
+    meets = refill_meets;
+    pulse_drop(freed_a);
+    pulse_drop(freed_b);
+    expect_record("first of two", freed_a, fail_kind(), fail_status(), owner_key[freed_a], at);
+    expect_record("second of two", freed_b, fail_kind(), fail_status(), owner_key[freed_b], at);
+    s_alloc_valid = 1'b1;
+    s_alloc_rec = sub_record(301, 0, 64, 64, 1'b1, 1'b1, 0, int'(now_stamp));
+    s_free_valid = 1'b1;
+    s_free_slot = 8'(freed_a);
+    tick();
+    s_free_slot = 8'(freed_b);
+    tick();
+    s_free_valid = 1'b0;
+    waited = 0;
+    while (taken.size() < 2 && waited < 50) begin
+      s_alloc_rec = sub_record(301 + taken.size(), 0, 64, 64, 1'b1, 1'b1, 0, int'(now_stamp));
+      #1;
+      if (s_alloc_ready) begin
+        owner_key[s_alloc_tag] = 301 + taken.size();
+        taken.push_back(int'(s_alloc_tag));
+      end
+      tick();
+      waited++;
+      if (taken.size() == 2) s_alloc_valid = 1'b0;
+    end
+    s_alloc_valid = 1'b0;
+    check(taken.size() == 2 && taken[0] != taken[1] &&
+          (taken[0] == freed_a || taken[0] == freed_b) &&
+          (taken[1] == freed_a || taken[1] == freed_b), $sformatf(
+          "tags %p handed out after tags %0d and %0d were freed", taken, freed_a, freed_b));
+    tick(8);
+    #1;
+    check(!s_alloc_ready && free_count == 9'd0, "tag offered with every tag taken again");
+`ifndef MKB_NETLIST
+    check(refill_meets > meets, "no pick landed as the last queued tag was taken");
+`endif
+
+    // Release every tag
+    $display("tb_mkb_tag: releasing all 256 tags");
+    for (int tag = 0; tag < 256; tag++) release_tag("final release", tag, owner_key[tag]);
+    directed_end("ready_refill");
+  endtask
+
   // Case 3: operations on one tag in consecutive cycles
 `ifndef MKB_NETLIST
   task automatic directed_back_to_back();
@@ -3433,6 +3560,7 @@ module tb_mkb_tag;
     directed_blocked_answer(1'b1);
     directed_fast_rearm();
     directed_short_down_busy();
+    directed_ready_refill();
 `ifndef MKB_NETLIST
     directed_departure_after_rearm();
     directed_back_to_back();

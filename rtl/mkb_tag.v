@@ -167,11 +167,25 @@ module mkb_tag #(
   wire [1:0] ready_tail = ready_head_reg + ready_count_reg[1:0];
   wire notag_busy;
 
+  // Read one FIFO entry. The entries are selected by constant indices,
+  // because a part-select at a signal offset leaves undefined bits out of
+  // range that the bit-level proofs reject.
+  function [7:0] ready_at;
+    input [1:0] position;
+    integer k;
+    begin
+      ready_at = 8'd0;
+      for (k = 0; k < READY_DEPTH; k = k + 1) begin
+        if (position == k[1:0]) ready_at = ready_tag_reg[8*k+:8];
+      end
+    end
+  endfunction
+
   assign s_alloc_ready = rst_n && (notag ? !notag_busy : ready_count_reg != 3'd0);
   assign s_alloc_tag   = port_tag_reg;
   wire                  alloc_fire = s_alloc_valid && s_alloc_ready && !notag;
   wire                  notag_fire = s_alloc_valid && s_alloc_ready && notag;
-  wire [           7:0] alloc_tag = ready_tag_reg[8*ready_head_reg+:8];
+  wire [           7:0] alloc_tag = ready_at(ready_head_reg);
   wire                  link_fire = alloc_fire && !first;
 
   // Completion port
@@ -314,7 +328,9 @@ module mkb_tag #(
       ready_head_reg  <= ready_head_reg + {1'b0, alloc_fire};
       ready_count_reg <= ready_count_reg + {2'd0, free_pick_valid} - {2'd0, alloc_fire};
     end
-    if (free_pick_valid) ready_tag_reg[8*ready_tail+:8] <= free_pick_tag;
+    for (i = 0; i < READY_DEPTH; i = i + 1) begin
+      if (free_pick_valid && ready_tail == i[1:0]) ready_tag_reg[8*i+:8] <= free_pick_tag;
+    end
   end
 
   // Keep a copy of the head tag for the port alone, because the FIFO head
@@ -325,7 +341,7 @@ module mkb_tag #(
 
   always @(posedge clk) begin
     if (free_pick_valid && ready_empty_next) port_tag_reg <= free_pick_tag;
-    else port_tag_reg <= ready_tag_reg[8*ready_head_next+:8];
+    else port_tag_reg <= ready_at(ready_head_next);
   end
 
   // Emitter feed and abort walker

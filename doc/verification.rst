@@ -26,7 +26,7 @@ The runner collects the cocotb tests of every ``dv/tests/test_*.py`` module
 ``test_walk_race``, ``test_status_bits``, ``test_tx_framing``,
 ``test_credit_init``, ``test_rx_fields``, ``test_egress_usable``,
 ``test_d3hot``, ``test_timeout_window``, ``test_abort_backpressure``,
-``test_coverage_bins`` and ``test_regress``)
+``test_port_stress``, ``test_coverage_bins`` and ``test_regress``)
 into one suite, and ``make test-top`` first runs the plain Python checks of
 the read cutting functions (``dv/tests/test_readmodel_unit.py``). It builds
 ``mkb_top`` from ``rtl/mkb.f`` and ``rtl/sva.f`` with
@@ -174,6 +174,21 @@ Each side has a shim between its root complex model and the DUT ports
   complex model answers with 11.
 - The receive driver lets posted TLPs and completions pass requests that
   wait for non-posted credits, as a PCIe transmitter may.
+- ``TxCollector.pattern`` takes a ``ReadyPattern`` (``dv/tb/stream.py``)
+  that drives transmit ready every other cycle, one cycle in three, as a
+  single-cycle pulse after a stall of 20 to 120 cycles, in bursts of 2 to 9
+  or at random.
+- ``Side.watch_ports()``, or ``MKB_PORT_MONITOR=1`` in the environment for
+  every test, turns on two checkers. ``TxHandshake`` fails a test when a
+  transmit beat offered without ready changes its valid or any bit of a TLP
+  before it is taken, when a beat is offered in the cycle after one with
+  ``link_up_x`` low or ``hot_reset_x`` high, or when valid drops inside a
+  TLP other than a posted write whose payload is still arriving (64 cycles
+  of grace after the ingress end or a link-down, a testbench choice).
+  ``CreditWatch`` fails a test when the receive credit returns of a type
+  over one link exceed what the partner spent on it plus the room between
+  the advertisement and the type's maximum. Returns while ``link_up_x`` is
+  low are counted and not forwarded.
 
 One cycle loop drives all inputs at the falling edge and samples all outputs in
 the read-only phase before the rising edge. Every test has a cycle watchdog
@@ -660,6 +675,42 @@ and 992 PD at quiescence.
      - A 40-byte write and a 64-byte read led by an End-End prefix, a Local
        prefix or both are malformed. Within 64 cycles A must return 1 PH
        and 3 PD for the write and 1 NPH for the read
+
+Port stress tests
+~~~~~~~~~~~~~~~~~
+
+``test_port_stress`` runs with both port checkers on. The traffic mixes
+posted writes of 1 to 512 bytes (some cut through, with their last beat
+held back), reads through the direct windows, configuration and BAR0 reads
+of both hosts, and doorbell MSI-X writes. The model and scoreboard check
+every TLP, counter and log, every read must end in one completion set, and
+every test ends at quiescence with all receive credits back. Each test also
+requires a minimum count of what it checked (TLPs, completion sets, stalled
+cycles, cut-through gaps), so that it cannot pass with nothing seen.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 68
+
+   * - Test
+     - What it checks
+   * - ``test_port_ready_patterns``
+     - Every ready pattern on both transmit ports in turn. Each side is then
+       granted exactly the transmit credits of six writes and three reads,
+       which can all leave only if no earlier credit was lost or charged
+       twice
+   * - ``test_port_down_in_stall``
+     - Four downs (link-down and hot reset of the peer and of the
+       requester) while the transmit port holds a beat of a chosen kind,
+       mid-TLP where asked. The held beat must be withdrawn, and
+       ``TX_NULLIFIED`` and ``PEER_DROP`` must match the model
+   * - ``test_port_receive_hold``
+     - BAR0 read floods, two starts to a beat, and nullified writes toward a
+       side whose posted credits are withheld make the bridge hold
+       ``s_rx_a_ready``. No beat may be lost or reordered
+   * - ``test_port_ready_patterns_long``, ``test_port_down_in_stall_long``
+     - Four times the traffic per pattern in random order, and sixteen
+       downs of a random side and kind (``make regress`` only)
 
 Containment and timeout tests
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -3837,8 +3888,16 @@ M05 to M44 come from those totals.
      - killed
      - Line rewritten by the fix of review finding R33
 
-No fault was ever rewritten. The old and new text, file, unit and kind of
-every row are those it was drawn with, and only line numbers have changed.
+The registered ports that meet the port budgets rewrote the lines of nine
+rows. Each keeps its id, unit and kind of fault and now applies the same
+fault to the line that does the job of its old one: M28, M29 and M65 in
+``mkb_split`` (the slot decision and the head slot flag), M95 in
+``mkb_cfg`` (the outstanding flag of the held access port), M105 in
+``mkb_pbuf`` (the line lookup), M34 and M97 in ``mkb_tx`` (the gap hold
+count and ``s_tx_ready``), M107 in ``mkb_tag`` (``em_hold_next``) and M114
+in ``mkb_cplbuf`` (``head_move``). Apart from these, the old and new text,
+file, unit and kind of every row are those it was drawn with, and only line
+numbers have changed.
 No id was reused. M124 was drawn in ``mkb_err`` in place of M89, so that the
 unit keeps eight rows. After the fixes of R33 and R34, ``--refresh`` moved M01, M02, M04,
 M22, M24, M45, M46, M87, M88, M90, M91, M92, M95 and M96 to their new lines.
@@ -4149,15 +4208,12 @@ The rows that are not killed are these:
   The mutant answered it 905 cycles after its expiry, once the step had
   stopped allocating, and the check failed. Its run then stopped in the
   storm at the bound assertion ``a_record_due``.
-- M105 (``mkb_pbuf``) is killed by the testbench step that reads short
-  posted writes while their line is still pending in the tail register. A
-  longer write that ends with a span three DWs short of its last unit is
-  discarded, and the short write behind it jumps away from the pending tail
-  and stays pending itself while its read already waits. The payload must
-  arrive intact. In the unit run the mutant returned wrong read data 16
-  times in that step, with SECDED events on the stale words, and it had
-  already failed two read data checks and one ECC event check in the earlier
-  step with cut-short payloads and writes that jump across lines.
+- M105 (``mkb_pbuf``) now sits on the line lookup of the read admission,
+  which marks a looked-up line as still pending in the tail register
+  (``look_queued0`` in ``mkb_pbuf_ring``). The mutant inverts the line
+  compare, so a read is admitted from a line that rx has not written yet.
+  The ``mkb_pbuf`` unit testbench kills it (``scripts/mutants.sh`` with its
+  id), and which of its steps fails first was not recorded.
 
 Run time
 ~~~~~~~~

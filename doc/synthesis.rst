@@ -108,7 +108,8 @@ for either class:
      -
      -
      - 100 ps
-   * - Through budget, input port to output port of one unit
+   * - Through budget, input port to output port of one unit, both ports
+       of one class
      -
      -
      - 250 ps
@@ -128,6 +129,30 @@ count in a path delay constraint. A connection that passes through no other
 unit has 350 ps to spare. A chain that passes combinationally through two
 units or more is not covered by the budgets and is timed only by
 ``make synth-top``.
+
+A path through a unit may spend what the unit that drives its input and the
+unit that takes its output leave of the period, so its budget depends on
+the classes of its two ports. Between two ports of one class it is the
+250 ps of the table. From a forward input to a handshake output it is
+850 ps, because the driving unit spends at most 400 ps and the taking unit
+1,050 ps (a ready that depends on the request on offer, such as
+``s_rd_ready`` of ``mkb_pbuf``). From a handshake input to a forward output
+it is less than nothing, so such a path must not exist, and the constraint
+gives it a limit that every such path fails.
+
+.. list-table:: Through budgets by port class
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Input port
+     - Forward output
+     - Handshake output
+   * - Forward input
+     - 250 ps
+     - 850 ps
+   * - Handshake input
+     - none, -350 ps
+     - 250 ps
 
 The split comes from the port paths of every unit in ``make synth`` on
 ``256061c`` (see Results). Most forward outputs leave a register through

@@ -18,6 +18,18 @@ set forward_input_budget  [expr {$clk_period - $forward_output_budget - 2 * $wir
 set handshake_output_budget 1000
 set handshake_input_budget  [expr {$clk_period - $handshake_output_budget - 2 * $wire_budget - $through_budget}]
 
+# Through budgets by the classes of the two ports
+# A path through a unit spends what the unit that drives its input and the unit that takes its
+# output leave of the period. From a forward input to a handshake output that is 850 ps. From a
+# handshake input to a forward output it is less than nothing, so such a path must not exist.
+proc through_budget_of {input_class output_class} {
+  global clk_period wire_budget forward_output_budget handshake_output_budget
+  global forward_input_budget handshake_input_budget
+  set upstream [expr {$input_class eq "forward" ? $forward_output_budget : $handshake_output_budget}]
+  set downstream [expr {$output_class eq "forward" ? $forward_input_budget : $handshake_input_budget}]
+  return [expr {$clk_period - $upstream - $downstream - 2 * $wire_budget}]
+}
+
 # Minimum delays bound hold at the same edge. The minimum input delay counts the launching
 # register's own clock tree insertion delay (about 110 ps in a unit layout) and its clock-to-
 # output delay, because after clock tree synthesis every register of this unit captures that
@@ -49,7 +61,7 @@ foreach port [all_outputs] {
 # limit of every path from an input straight to an output. The layout report measures the
 # latency of the routed clock tree and applies the budgets again with it.
 proc set_port_budgets {input_min {reference_pin {}} {reference_latency 0}} {
-  global clk_period input_delay_min output_delay_min through_budget
+  global clk_period input_delay_min output_delay_min
   global forward_inputs handshake_inputs forward_outputs handshake_outputs
   global forward_input_budget handshake_input_budget forward_output_budget handshake_output_budget
   set reference {}
@@ -71,14 +83,17 @@ proc set_port_budgets {input_min {reference_pin {}} {reference_latency 0}} {
     set_output_delay -min $output_delay_min -clock clk {*}$reference $ports
   }
 
-  # Hold every path from an input straight to an output to the through budget. The port
-  # delays of both ends count in a path delay constraint, so they are added to it.
-  foreach {inputs input_budget} [list $forward_inputs $forward_input_budget $handshake_inputs $handshake_input_budget] {
-    foreach {outputs output_budget} [list $forward_outputs $forward_output_budget $handshake_outputs $handshake_output_budget] {
+  # Hold every path from an input straight to an output to the through budget of its classes.
+  # The port delays of both ends count in a path delay constraint, so they are added to it.
+  foreach {inputs input_budget input_class} [list $forward_inputs $forward_input_budget forward \
+                                                  $handshake_inputs $handshake_input_budget handshake] {
+    foreach {outputs output_budget output_class} [list $forward_outputs $forward_output_budget forward \
+                                                       $handshake_outputs $handshake_output_budget handshake] {
       if {[llength $inputs] == 0 || [llength $outputs] == 0} {
         continue
       }
-      set limit [expr {2 * $clk_period - $input_budget - $output_budget + $through_budget + $reference_latency}]
+      set through [through_budget_of $input_class $output_class]
+      set limit [expr {2 * $clk_period - $input_budget - $output_budget + $through + $reference_latency}]
       set_max_delay $limit -from $inputs -to $outputs
     }
   }

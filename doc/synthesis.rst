@@ -154,8 +154,8 @@ gives it a limit that every such path fails.
      - none, -350 ps
      - 250 ps
 
-The split comes from the port paths of every unit in ``make synth`` on
-``256061c`` (see Results). Most forward outputs leave a register through
+The split was chosen from the port paths of every unit in ``make synth``
+on ``256061c``, before the changes listed under Results. Most forward outputs leave a register through
 at most a buffer and take 100 to 300 ps, while the deepest inputs take 1.2
 to 1.7 ns to their register, hence the uneven forward split. Handshake
 outputs take up to about 950 ps outside ``mkb_pbuf``, and handshake inputs
@@ -207,286 +207,204 @@ so there ``rst_n`` is timed like any other input.
 Results
 -------
 
-The netlists below were synthesized by ``make synth`` on ``256061c`` and
-timed by the timing step of ``scripts/synth.sh`` with the budgets of
-``6527d4f``, at the slow corner and before placement. Slack and TNS are in
-picoseconds. The ``mkb_tag`` row was measured afterwards by the same
-script on ``b760594`` (``scripts/synth.sh build/synth mkb_tag``, synthesis
-1,830 s), whose RTL and budgets are those of the other rows.
+Every unit meets its port budgets. The table gives each unit netlist of
+``scripts/synth.sh`` timed by the timing step of that script with the
+constraints of this tree, at the slow corner and before placement. Slack
+and TNS are in picoseconds, and the last three columns give the time in
+picoseconds that the worst path of each kind takes (input to register,
+register to output, input to output). The netlists of ``mkb_rx``,
+``mkb_order``, ``mkb_err`` and ``mkb_db`` were synthesized on ``6142405``,
+whose RTL of those units is that of this tree, and the other netlists on
+the RTL of each unit as it is in this tree, except that of ``mkb_tag``,
+which was synthesized one change earlier (its ready-tag queue entries were
+then selected by a variable index, since recoded with constant indices).
+Every netlist was then timed again with ``syn/constraint.sdc`` of this
+tree. A full ``make synth`` of this tree has not been run.
 
 .. list-table:: Units against their port budgets
    :header-rows: 1
-   :widths: 20 16 22 22 20
+   :widths: 14 10 12 10 10 14 12 18
 
    * - Unit
      - Cells
      - Worst setup slack
      - TNS
      - Failing endpoints
-   * - mkb_rx
-     - 47,404
-     - +72.562
-     - 0.000
-     - 0
-   * - mkb_xlat
-     - 24,638
-     - -468.760
-     - -816.020
-     - 2
-   * - mkb_pbuf
-     - 57,606
-     - -970.819
-     - -9,620.279
-     - 30
-   * - mkb_split
-     - 11,576
-     - -567.844
-     - -567.844
-     - 1
-   * - mkb_tag
-     - 138,418
-     - -691.450
-     - -49,666.664
-     - 179
-   * - mkb_cplbuf
-     - 76,465
-     - -664.329
-     - -54,451.730
-     - 90
-   * - mkb_edit
-     - 6,034
-     - +10.680
-     - 0.000
-     - 0
-   * - mkb_order
-     - 30,042
-     - +124.679
-     - 0.000
-     - 0
-   * - mkb_tx
-     - 53,566
-     - -431.312
-     - -9,034.544
-     - 158
-   * - mkb_cfg
-     - 36,747
-     - -215.704
-     - -691.311
-     - 9
-   * - mkb_err
-     - 2,081
-     - +66.964
-     - 0.000
-     - 0
-   * - mkb_db
-     - 27,607
-     - +289.386
-     - 0.000
-     - 0
-
-The units whose RTL changed with review findings R42 to R53 were
-synthesized again on ``6142405`` by ``scripts/synth.sh build/synth mkb_rx
-mkb_xlat mkb_pbuf mkb_split mkb_edit mkb_order mkb_err mkb_db mkb_cfg``
-with the same budgets. ``mkb_tag`` was not run again on that tree, and
-``mkb_tx`` and ``mkb_cplbuf`` did not change.
-
-.. list-table:: Changed units against their port budgets, tree ``6142405``
-   :header-rows: 1
-   :widths: 20 16 22 22 20
-
-   * - Unit
-     - Cells
-     - Worst setup slack
-     - TNS
-     - Failing endpoints
+     - Input to register
+     - Register to output
+     - Input to output
    * - mkb_rx
      - 47,871
-     - +118.841
+     - +133.881
      - 0.000
      - 0
+     - 1,265.5
+     - 266.1
+     - 131.2
    * - mkb_xlat
-     - 25,182
-     - -482.544
-     - -865.796
-     - 2
+     - 25,076
+     - +103.049
+     - 0.000
+     - 0
+     - 444.0
+     - 297.0
+     - 116.9
    * - mkb_pbuf
-     - 57,541
-     - -1,054.262
-     - -10,478.484
-     - 34
+     - 58,496
+     - +126.302
+     - 0.000
+     - 0
+     - 706.8
+     - 273.7
+     - 337.3
    * - mkb_split
-     - 11,754
-     - -653.076
-     - -653.076
-     - 1
+     - 12,931
+     - +50.212
+     - 0.000
+     - 0
+     - 999.8
+     - 327.9
+     - 148.3
+   * - mkb_tag
+     - 140,219
+     - +153.683
+     - 0.000
+     - 0
+     - 1,256.0
+     - 246.3
+     - 161.8
+   * - mkb_cplbuf
+     - 77,863
+     - +15.568
+     - 0.000
+     - 0
+     - 939.7
+     - 384.4
+     - 178.7
    * - mkb_edit
-     - 5,924
-     - -57.726
-     - -57.726
-     - 1
+     - 5,903
+     - +27.578
+     - 0.000
+     - 0
+     - 390.5
+     - 197.9
+     - 222.4
    * - mkb_order
      - 29,890
-     - +119.971
+     - +122.183
      - 0.000
      - 0
+     - 844.0
+     - 209.9
+     - 127.8
+   * - mkb_tx
+     - 56,453
+     - +83.945
+     - 0.000
+     - 0
+     - 876.7
+     - 257.1
+     - 166.1
+   * - mkb_cfg
+     - 37,729
+     - +196.007
+     - 0.000
+     - 0
+     - 263.6
+     - 204.0
+     - none
    * - mkb_err
      - 2,459
      - +60.728
      - 0.000
      - 0
+     - 238.0
+     - 303.7
+     - 189.3
    * - mkb_db
      - 27,169
      - +291.408
      - 0.000
      - 0
-   * - mkb_cfg
-     - 36,391
-     - -73.220
-     - -325.118
-     - 6
-
-On that tree ``mkb_edit`` also misses, on the path from its ``usable``
-input through the MSI-X hold to ``s_pi_ready``, which passes through the
-unit. Registering ``usable`` in ``mkb_edit_irq`` would remove it, because
-``mkb_order`` discards a queued MSI-X write toward a side that is not
-usable in any case.
-
-Seven units miss their budgets on ``256061c``, and eight on ``6142405``,
-each on paths that start or end at a port. No path from register to
-register inside a unit fails. The time that the
-path of each kind with the least slack takes is given below, with the
-budget of its class in parentheses (F for forward, H for handshake).
-``mkb_db`` has no path from an input to an output.
-
-.. list-table:: Worst port paths, time taken in picoseconds
-   :header-rows: 1
-   :widths: 16 28 28 28
-
-   * - Unit
-     - Input to register
-     - Register to output
-     - Input to output
-   * - mkb_rx
-     - 1,198.3 (F 1,650)
-     - 300.7 (F 400)
-     - 177.4 (250)
-   * - mkb_xlat
-     - 991.4 (F 1,650)
-     - 297.0 (F 400)
-     - 718.8 (250)
-   * - mkb_pbuf
-     - 1,547.1 (F 1,650)
-     - 840.6 (F 400)
-     - 1,220.8 (250)
-   * - mkb_split
-     - 736.4 (H 1,050)
-     - 948.4 (H 1,000)
-     - 817.8 (250)
-   * - mkb_tag
-     - 1,128.4 (F 1,650)
-     - 1,091.5 (F 400)
-     - 161.8 (250)
-   * - mkb_cplbuf
-     - 1,695.7 (F 1,650)
-     - 1,064.3 (F 400)
-     - 149.0 (250)
-   * - mkb_edit
-     - 361.0 (H 1,050)
-     - 197.9 (F 400)
-     - 239.3 (250)
-   * - mkb_order
-     - 845.4 (H 1,050)
-     - 210.8 (F 400)
-     - 125.3 (250)
-   * - mkb_tx
-     - 1,217.1 (H 1,050)
-     - 689.6 (F 400)
-     - 681.3 (250)
-   * - mkb_cfg
-     - 323.7 (H 1,050)
-     - 489.3 (F 400)
-     - 465.7 (250)
-   * - mkb_err
-     - 209.9 (H 1,050)
-     - 252.1 (F 400)
-     - 183.0 (250)
-   * - mkb_db
-     - 646.4 (H 1,050)
-     - 110.6 (F 400)
+     - 575.1
+     - 108.6
      - none
 
-The misses need RTL changes, which have not been made. The table gives the
-worst failing path of each kind and the change that would bring it within
-its budget.
+The worst through path of ``mkb_pbuf`` runs from the last DW of a read
+request (``s_rd_last_dw``) to ``s_rd_ready``, a forward input to a
+handshake output, and takes 337.3 ps of its 850 ps. Every other through
+path in the table is between ports of one class and within 250 ps. No unit
+has a path from a handshake input to a forward output.
 
-.. list-table:: Paths that miss their budgets
+To meet the budgets, the ports below were moved behind registers or
+computed from registered state, each without a cycle more on the posted
+write path (top/latency still measures 16 cycles).
+
+.. list-table:: Port paths taken off the budgets
    :header-rows: 1
-   :widths: 12 40 12 36
+   :widths: 14 40 46
 
    * - Unit
-     - Path
-     - Slack
-     - Change needed
+     - Path before
+     - Change
    * - mkb_xlat
-     - ``fcfg[361]`` to ``s_req_ready``, through
-     - -468.760
-     - Take the configuration term of the first stage's move from a
-       register, because ``fcfg`` changes only between TLPs
+     - ``fcfg`` and ``down`` to ``s_req_ready`` and ``s_tbl_ready``
+     - The BAR match uses a copy of ``fcfg`` registered at the input, and
+       the last stage retires from its registered old flag
    * - mkb_pbuf
-     - ``s_rd_slot[1]`` to ``s_rd_ready``, through
-     - -970.819
-     - Admit a read from the slot registered in the cycle before, so that
-       ``s_rd_ready`` depends on registers only
+     - ``s_rd_slot`` to ``s_rd_ready``, ``free_units_reg`` to
+       ``m_fc_load_*``, the slot offer ``m_slot_*``
+     - The lines and slots that the next read can hit are looked up a cycle
+       ahead, ``m_fc_load_*`` is ``owed_reg``, and the slot offer is built
+       from next-state values
    * - mkb_pbuf
-     - ``free_units_reg`` to ``m_fc_load_pd[6]``, output
-     - -440.576
-     - Register ``m_fc_load_ph`` and ``m_fc_load_pd``
+     - The flush from ``mkb_err`` through ``mkb_xlat`` and ``mkb_pbuf`` to
+       ``m_rxfc_*_ret`` (``make synth-top``)
+     - Posted credit returns leave straight from their register
    * - mkb_split
-     - ``s_slot_desc[0]`` to ``s_slot_pop``, through
-     - -567.844
-     - Decide the pop from a registered copy of the slot descriptor
+     - ``s_slot_desc`` to ``s_slot_pop``
+     - A head slot whose end is pending is taken into the piece stage and
+       popped from flags registered at the take, with a skid register
+       behind the output register
    * - mkb_tag
-     - ``ready_head_reg[1]`` to ``s_alloc_tag[3]``, output
-     - -691.450
-     - Keep the next free tag in an output register ahead of the head of
-       the ready-tag queue
-   * - mkb_tag
-     - ``state_reg[1009]`` to ``cancel_vec[102]``, output
-     - -672.826
-     - Register ``cancel_vec``, which ``mkb_order`` also spends 1.2 ns on
+     - ``ready_head_reg`` to ``s_alloc_tag``, ``state_reg`` to
+       ``cancel_vec``, ``flush_busy``, ``m_em_rec``
+     - Each is a register loaded from the next-state values, so it changes
+       in the same cycle as before
    * - mkb_cplbuf
-     - ``u_out.skid_head_reg`` to ``m_cp_rec[11]``, output
-     - -664.329
-     - Drive ``m_cp_valid`` and ``m_cp_rec`` from an output register in
-       ``mkb_cplbuf_out``
-   * - mkb_cplbuf
-     - ``ingress_down`` to ``u_emit.out_dead_reg``, input
-     - -45.653
-     - Register ``ingress_down`` where it enters the emitter
-   * - mkb_tx
-     - ``s_tx_rec[41]`` to ``s_tx_ready``, through
-     - -431.312
-     - Compute ``s_tx_ready`` and ``s_pl_ready`` from registered occupancy,
-       without the record on offer
-   * - mkb_tx
-     - ``u_pack.head_index_reg[0]`` to ``m_dep_tag[15]``, output
-     - -289.625
-     - Register ``m_dep_tag`` and the transmit outputs (``m_tx_*``)
-   * - mkb_tx
-     - ``m_tx_ready`` to ``u_pack.out_valid_reg``, input
-     - -167.134
-     - Register ``m_tx_ready`` before the packer, or leave it one select
-       before the register
+     - ``u_out.skid_head_reg`` to ``m_cp_rec``, ``ingress_down`` to the
+       emitter's output stage, ``m_hold``, ``m_pl_valid``, ``m_pl_last``
+     - Records leave from an output register that refills in the cycle
+       they are taken, the emitter's output stage learns of a down from
+       ``out_dead_reg``, and the hold, line count and last flag are
+       registered
+   * - mkb_edit
+     - ``usable`` and ``down`` to ``s_pi_ready``
+     - ``usable`` is registered where it enters, and ``down`` no longer
+       gates the posted ready
    * - mkb_cfg
-     - ``s_apb_a_psel`` to ``s_reg_a_ready``, through
-     - -215.704
-     - Register the access grant before it drives ``s_reg_a_ready`` and
-       ``s_reg_b_ready``
-   * - mkb_cfg
-     - ``exec_addr_reg[1]`` to ``m_aer_a_valid``, output
-     - -89.309
-     - Register ``m_aer_a_valid``, ``m_aer_b_valid`` and the lookup table
-       addresses ``m_tbl_a_addr`` and ``m_tbl_b_addr``
+     - ``psel`` to ``s_reg_*_ready``, ``exec_addr_reg`` to
+       ``m_aer_*_valid``, ``m_tbl_*_addr``
+     - Each register port takes its access into a holding register, APB
+       requests are registered, and the outputs have registers of their own
+   * - mkb_tx
+     - ``s_tx_rec`` to ``s_tx_ready``, ``head_index_reg`` to ``m_dep_tag``
+       and ``m_tx_*``, ``m_tx_ready`` into the packer
+     - The readies come from registered occupancy, every ``m_tx_*`` output
+       and departure report leaves a register, and ``m_tx_ready`` drives
+       only the last select in front of the packer registers
+
+``mkb_split`` gained about 1,200 cells for its skid register and ``mkb_tx``
+about 2,900, both within the 60,000-cell budget. ``mkb_cplbuf`` (77,863)
+and ``mkb_tag`` (140,219 at 256 tags, 46,915 at the 64 tags of its layout
+configuration) stay above it, as before.
+
+The completion buffer parts were not synthesized on their own with these
+budgets. By the figures of Completion buffer by parts, ``mkb_cplbuf_fill``,
+``mkb_cplbuf_column`` and ``mkb_cplbuf_emit`` miss at ports that are
+internal to ``mkb_cplbuf`` (early granule data, column read data through the
+SECDED decode, and the line rotation into ``push_line``). Each needs a
+register at that cut before the parts can be laid out with these budgets.
 
 The figures in the rest of this section were measured with the earlier
 constraints, which gave every port a 500 ps input and output delay, and

@@ -189,8 +189,8 @@ The simulation figures below come from the top-level tests on this tree.
 | Peer Bus Master Enable set to first forwarded TLP after a link-down flush | 256 cycles | 33 cycles (write), 35 cycles (read sub-request) | `make test` (top/rearm) |
 | Timed-out read, 300 reads to a silent peer, from arrival to answer, completer-abort mode | between the timeout and the timeout plus 2 us | at 10 us: 33 cycles after the timeout at the earliest, 500 cycles before the end of the window at the latest; at 20 us: 38 and 495 cycles | `make test` (top/read_waits_for_tags) |
 | Timed-out reads of 256 bytes, 300 to a silent peer, all-ones mode, from arrival to answer | between the timeout and the timeout plus 2 us | at 10 us: 43 cycles after the timeout at the earliest, 107 cycles before the end of the window at the latest | `make test` (top/timeout_window_all_ones) |
-| Cells per unit instance | 60,000 or fewer | within for every unit but `mkb_cplbuf` (76,465, laid out by its parts of 5,298 to 21,941 cells) and `mkb_tag` (138,418 at 256 tags; 46,532 at the 64 tags of its layout configuration), table in `doc/synthesis.rst` | `make synth` |
-| Worst setup slack per unit, slow corner, 2.5 ns, unplaced netlist, port budgets that add up to the period | 0 ps or more | this tree: +60.7 ps (`mkb_err`) to +291.4 ps (`mkb_db`) for `mkb_rx`, `mkb_order`, `mkb_err` and `mkb_db`; misses at ports: `mkb_xlat` -482.5 ps, `mkb_pbuf` -1,054.3 ps, `mkb_split` -653.1 ps, `mkb_edit` -57.7 ps, `mkb_cfg` -73.2 ps. RTL before review findings R42 to R53: misses at ports `mkb_tag` -691.5 ps, `mkb_cplbuf` -664.3 ps, `mkb_tx` -431.3 ps (the last two unchanged since) | `make synth` |
+| Cells per unit instance | 60,000 or fewer | within for every unit but `mkb_cplbuf` (77,863, laid out by its parts) and `mkb_tag` (140,219 at 256 tags; 46,915 at the 64 tags of its layout configuration), table in `doc/synthesis.rst` | `make synth` |
+| Worst setup slack per unit, slow corner, 2.5 ns, unplaced netlist, port budgets that add up to the period | 0 ps or more | +15.6 ps (`mkb_cplbuf`) to +291.4 ps (`mkb_db`), no failing endpoint in any unit; unit netlists of `scripts/synth.sh` timed with this tree's constraints, that of `mkb_tag` from the RTL one recoding earlier | `make synth` (timing step) |
 | Worst setup slack of the whole design, slow corner, 2.5 ns, unplaced netlist | 0 ps or more | -723.6 ps at 240 endpoints, every one at a port of `mkb_top` (a miss); +290.5 ps for the worst path from a register of one unit to a register of another; 1,031,251 cells; on the RTL before review findings R42 to R53 | `make synth-top` |
 | Layout of `mkb_err`, routed, both corners | no violation, no negative slack | 0 DRC violations; setup +858.5 ps (slow), +1,390.7 ps (fast); hold +8.9 ps (slow), +51.5 ps (fast); on the tree before the AER changes; earlier port budgets of 500 ps per port, RTL before review findings R42 to R53 | `make pnr UNIT=mkb_err` |
 | Layout of `mkb_edit`, routed, both corners | no violation, no negative slack | 0 DRC violations; setup +1,156.4 ps (slow), +1,331.3 ps (fast); hold +33.7 ps (slow), +50.8 ps (fast); earlier port budgets of 500 ps per port, RTL before review findings R42 to R53 | `make pnr UNIT=mkb_edit` |
@@ -247,7 +247,8 @@ Design faults and weaknesses found and not fixed yet:
 - When a side stops being usable without going down (its host clears Bus
   Master Enable or puts the function in D3hot), a request that `mkb_order`
   has already selected, or that `mkb_tx` holds, still leaves, a few cycles'
-  worth. An MSI-X write that was already in the posted queue then is
+  worth. An MSI-X write that was already in the posted queue then, or that
+  `mkb_edit` takes in the first cycle in which the side is not usable, is
   discarded without its pending bit being set again, so that vector is
   lost. Error messages toward a function in D3hot are not held.
 - The completion timeout answers stay within 2 us only while the answers
@@ -258,6 +259,25 @@ Design faults and weaknesses found and not fixed yet:
 - Back-to-back 64-byte reads return 20.4 GB/s of completion data on this
   tree, against 25.6 GB/s before review findings R42 to R53. That is still
   above the 12.8 GB/s of review finding R13. The cause was not looked for.
+- Registering the unit ports cost some cycles that no measured figure
+  shows. A head slot of `mkb_split` whose end is still pending pops at
+  most every other cycle. Under transmit backpressure `mkb_tx` can close a
+  beat at its half when the next slot cannot fill it, and a record waits
+  after a full queue, a link-down or a parity error even where it could
+  have gone. A read of `mkb_pbuf` outside the two lines it looked up ahead
+  waits a cycle. An APB access takes at least three wait states, and a
+  local register access from `mkb_xlat` one cycle more. A completion piece
+  whose first line finds the dispatch queue of `mkb_tx` empty takes a
+  cycle more.
+- `mkb_xlat` matches BARs against a copy of the function configuration one
+  cycle old, while its window stage uses the current one. That is safe
+  because no request reaches it in the cycle after a function reset, which
+  the checker `a_no_request_after_reset` asserts, but no unit test reaches
+  that cycle.
+- Some port paths pass with little slack in `make synth`: `mkb_cplbuf`
+  +15.6 ps (`m_pl_valid`), `mkb_edit` +27.6 ps (`m_nq_ready` to
+  `s_ri_ready`) and `mkb_split` +50.2 ps. Synthesis runs of the same RTL
+  were seen to move slack by about 60 ps.
 - A `hot_reset_x` pulse with `link_up_x` kept high is taken as a new
   flow-control initialization in the first cycle `m_rxfc_x_init_valid` is
   high again. A data link layer that keeps its old credit count across
@@ -273,6 +293,14 @@ Test faults and weaknesses:
 - The top-level test of the aborted-chain checker case
   (`test_abort_under_backpressure`) did not reach the fault on the tree
   before its fix. The fault is shown by the `mkb_tag_replay` case.
+- The port checkers of `dv/tb/stream.py` and `dv/tb/shim.py` were tried
+  only on hand-made beat sequences, not against faults put into the
+  design. The handshake checker allows a posted write's valid to drop
+  inside the TLP for 64 cycles after its ingress end or a link-down, a
+  testbench choice, and it can miss a gap of the wrong kind while the
+  other side's receive stream is held inside a TLP.
+- The `mkb_split` unit testbench models the piece stage and its skid
+  register cycle by cycle, so it follows the microarchitecture.
 - The request monitor of `dv/tb/contain.py` ignores requests for 64 cycles
   after a Command or PowerState write, to let the write take effect. That
   margin is the testbench's assumption, not a figure of the specification.
@@ -341,22 +369,18 @@ Budgets and flows not met or not run:
   60,000 budget, after its second rework, and is laid out by its parts (see
   below). `mkb_tag` has 138,418 cells at 256 tags and 46,532 at the 64 tags
   of its layout configuration.
-- Port budgets (`make synth`): every unit port now has a budget, and the
-  output budget of a unit, the wire allowances, a through budget and the
-  input budget of the next unit add up to the 2,500 ps period
-  (`doc/synthesis.rst`). Under these budgets `mkb_xlat`, `mkb_pbuf`,
-  `mkb_split`, `mkb_tag`, `mkb_cplbuf`, `mkb_tx` and `mkb_cfg` miss the
-  clock, by -215.7 ps (`mkb_cfg`) to -970.8 ps (`mkb_pbuf`), measured on
-  the RTL before review findings R42 to R53. Every failing endpoint starts
-  or ends at a port: ready and pop outputs computed from inputs of the same
-  cycle, outputs that leave through logic, and the transmit ready input of
-  `mkb_tx`. Each needs an output register or a registered ready, listed
-  path by path in `doc/synthesis.rst`. None was made, so `make synth`
-  fails. On this tree the changed units were synthesized again: `mkb_xlat`
-  (-482.5 ps), `mkb_pbuf` (-1,054.3 ps), `mkb_split` (-653.1 ps), `mkb_cfg`
-  (-73.2 ps) and now `mkb_edit` (-57.7 ps, from its new `usable` input to
-  `s_pi_ready`) miss, and `mkb_rx`, `mkb_order`, `mkb_err` and `mkb_db`
-  meet their budgets. `mkb_tag` was not synthesized again.
+- Port budgets (`make synth`): every unit port has a budget, and the
+  output budget of a unit, the wire allowances, the through budget of the
+  port classes and the input budget of the next unit add up to the
+  2,500 ps period (`doc/synthesis.rst`). Every unit meets them with no
+  failing endpoint. The figures come from unit netlists timed again with
+  this tree's constraints: those of `mkb_rx`, `mkb_order`, `mkb_err` and
+  `mkb_db` from `6142405`, that of `mkb_tag` from its RTL one recoding
+  before this tree, and the others from this tree's RTL. A full
+  `make synth` of this tree has not been run. The completion buffer parts
+  were not synthesized alone with these budgets, and by their earlier
+  figures `mkb_cplbuf_fill`, `mkb_cplbuf_column` and `mkb_cplbuf_emit`
+  miss at ports inside `mkb_cplbuf`, each needing a register at that cut.
 - The whole design (`make synth-top`, 1,031,251 cells, above the
   architecture's estimate of about 900,000) misses the clock by 723.6 ps
   (TNS -50,319.8 ps, 240 endpoints), every failing endpoint at a port of

@@ -208,8 +208,7 @@ the posted buffer has been cleared. It is registered, so in the cycle in which
 a ``hot_reset_x`` pulse while the link is up, it is low from the first cycle
 of down. It rises again only after the flush of the old link has ended (see
 `Flush of the old link`_). The advertisement is recomputed from the free space
-in every cycle of the flush until ``m_rxfc_x_init_valid`` has been high, and
-it keeps its last value after the flush. A write of the old link that takes buffer space before the
+while it is low. A write of the old link that takes buffer space before the
 advertisement is fixed lowers it, because the next link's partner never
 counted that write.
 
@@ -2026,14 +2025,6 @@ cycle in a stream of writes, because the next write or a free cycle moves the
 line into the RAM. An uncorrectable error in the RAM copy of the last line of
 a waiting write is therefore found as that line is read, which for a write of
 more than one line is after its header left, so the write is nullified.
-
-The posted buffer decides a read request from registers set in the cycle
-before. It looks up the line of the last request and the line after it, and
-for a read that waits for its end, the slot of the last request and the slot
-after it. A new request within those lookups is taken in the cycle it is
-presented if its last 16-byte unit is in the RAM, so reads of consecutive
-writes flow one a cycle. Any other request waits one cycle and is then taken
-as soon as its data is in the RAM or its end is known to be bad.
 
 Performance
 -----------

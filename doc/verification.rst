@@ -3888,12 +3888,12 @@ M05 to M44 come from those totals.
      - killed
      - Line rewritten by the fix of review finding R33
 
-The registered ports that meet the port budgets rewrote the lines of nine
+The registered ports that meet the port budgets rewrote the lines of eight
 rows. Each keeps its id, unit and kind of fault and now applies the same
 fault to the line that does the job of its old one: M28, M29 and M65 in
 ``mkb_split`` (the slot decision and the head slot flag), M95 in
-``mkb_cfg`` (the outstanding flag of the held access port), M105 in
-``mkb_pbuf`` (the line lookup), M34 and M97 in ``mkb_tx`` (the gap hold
+``mkb_cfg`` (the outstanding flag of the held access port), M34 and M97
+in ``mkb_tx`` (the gap hold
 count and ``s_tx_ready``), M107 in ``mkb_tag`` (``em_hold_next``) and M114
 in ``mkb_cplbuf`` (``head_move``). Apart from these, the old and new text,
 file, unit and kind of every row are those it was drawn with, and only line
@@ -4208,12 +4208,15 @@ The rows that are not killed are these:
   The mutant answered it 905 cycles after its expiry, once the step had
   stopped allocating, and the check failed. Its run then stopped in the
   storm at the bound assertion ``a_record_due``.
-- M105 (``mkb_pbuf``) now sits on the line lookup of the read admission,
-  which marks a looked-up line as still pending in the tail register
-  (``look_queued0`` in ``mkb_pbuf_ring``). The mutant inverts the line
-  compare, so a read is admitted from a line that rx has not written yet.
-  The ``mkb_pbuf`` unit testbench kills it (``scripts/mutants.sh`` with its
-  id), and which of its steps fails first was not recorded.
+- M105 (``mkb_pbuf``) is killed by the testbench step that reads short
+  posted writes while their line is still pending in the tail register. A
+  longer write that ends with a span three DWs short of its last unit is
+  discarded, and the short write behind it jumps away from the pending tail
+  and stays pending itself while its read already waits. The payload must
+  arrive intact. In the unit run the mutant returned wrong read data 16
+  times in that step, with SECDED events on the stale words, and it had
+  already failed two read data checks and one ECC event check in the earlier
+  step with cut-short payloads and writes that jump across lines.
 
 Run time
 ~~~~~~~~

@@ -69,7 +69,6 @@ module mkb_pbuf (
   localparam SLOT_W = `MKB_PB_SLOT_W;
   localparam UNIT_W = `MKB_PB_UNIT_W;
   localparam PTR_W = `MKB_PB_DWP_W;
-  localparam LINE_W = `MKB_PB_LINE_W;
 
   // Delay end status to match the write pipeline, so an end is never seen
   // before the payload written with it has reached the tail register.
@@ -96,20 +95,6 @@ module mkb_pbuf (
     pe_status_d1_reg <= s_pe_status;
     pe_status_d2_reg <= pe_status_d1_reg;
   end
-
-  // Read lookups, one cycle ahead
-  // A waiting request is looked up again for the next cycle, and so are the line and slot that
-  // follow it, because the next read is nearly always of the same or the next line, in the same
-  // or the next slot. After a taken read or an idle cycle the last request stands in.
-  reg  [LINE_W-1:0] look_line_reg;
-  reg  [SLOT_W-1:0] look_slot_reg;
-  wire [LINE_W-1:0] look_line = s_rd_valid ? s_rd_line : look_line_reg;
-  wire [LINE_W-1:0] look_next_line = look_line + 1'b1;
-  wire [SLOT_W-1:0] look_slot = s_rd_valid ? s_rd_slot : look_slot_reg;
-  wire [SLOT_W-1:0] look_next_slot = look_slot + 1'b1;
-  wire [UNIT_W-2:0] look_start_line;
-  wire [`MKB_END_W-1:0] look_end;
-  wire [`MKB_END_W-1:0] look_next_end;
 
   // Slot records
   /* verilator lint_off UNUSEDSIGNAL */
@@ -158,11 +143,6 @@ module mkb_pbuf (
       .rd_slot         (s_rd_slot),
       .rd_start        (rd_start),
       .rd_end          (rd_end),
-      .look_slot0      (look_slot),
-      .look_slot1      (look_next_slot),
-      .look_start_line (look_start_line),
-      .look_end0       (look_end),
-      .look_end1       (look_next_end),
       .m_slot_valid    (m_slot_valid),
       .m_slot_idx      (m_slot_idx),
       .m_slot_desc     (m_slot_desc),
@@ -204,24 +184,8 @@ module mkb_pbuf (
   assign free_slots = free_slots_reg;
   assign free_units = free_units_reg;
 
-  // Enable RAM reads while any slot is live
-  // Every read is of a live slot, so the macro enables follow a register and neither the request
-  // nor ready drives them. The data of a cycle without a taken read is never used.
-  reg rd_live_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      rd_live_reg <= 1'b0;
-    end else begin
-      rd_live_reg <= alloc_cnt + {{(SLOT_W - 1) {1'b0}}, alloc_slots} != head_cnt + {{SLOT_W{1'b0}}, free_valid};
-    end
-  end
-
   // Payload ring
-  // The write position on its own is read only by the checker
-  /* verilator lint_off UNUSEDSIGNAL */
   wire [PTR_W+1:0] write_pos;
-  /* verilator lint_on UNUSEDSIGNAL */
   // The merge and queue state is read only by the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
   wire             merge_valid;
@@ -231,14 +195,7 @@ module mkb_pbuf (
   /* verilator lint_on UNUSEDSIGNAL */
   wire             rd_accept;
   wire             rd_bad;
-  wire [LINE_W-1:0] rd_line;
-  wire [PTR_W+1:0] write_pos_after;
-  wire             look_queued;
-  wire             look_next_queued;
-  // The admission rule on the request as it stands is kept for the checker
-  /* verilator lint_off UNUSEDSIGNAL */
   wire             rd_queued;
-  /* verilator lint_on UNUSEDSIGNAL */
   wire             ring_ready;
   wire             ecc_cor;
   wire             ecc_uncor;
@@ -257,17 +214,10 @@ module mkb_pbuf (
       .queue_overflow(queue_overflow),
       .ready         (ring_ready),
       .rd_accept     (rd_accept),
-      .rd_request    (rd_live_reg),
-      .rd_line       (rd_line),
-      .queue_line    (s_rd_line),
+      .rd_line       (s_rd_line),
       .rd_rotate     (s_rd_rotate),
       .rd_bad        (rd_bad),
       .rd_queued     (rd_queued),
-      .look_line0    (look_line),
-      .look_line1    (look_next_line),
-      .look_queued0  (look_queued),
-      .look_queued1  (look_next_queued),
-      .write_pos_after(write_pos_after),
       .m_rd_valid    (m_rd_valid),
       .m_rd_data     (m_rd_data),
       .m_rd_uncor    (m_rd_uncor),
@@ -276,128 +226,24 @@ module mkb_pbuf (
       .ecc_uncor     (ecc_uncor)
   );
 
-  // Readable DWs of the looked-up lines in the next cycle
-  // Lines are counted from the line of the free head, because every live slot lies in the 4096
-  // DWs that follow the head. Only the head line can then hold two laps, once the live units reach
-  // into it again, and its count is left at zero while they do. A line in the tail or spill
-  // register has none. Only the line of the next head is used.
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [UNIT_W+1:0] unit_head_after = unit_head +
-      (free_valid ? {{(UNIT_W + 2 - `MKB_PB_UNITS_W) {1'b0}}, freed_units} : {(UNIT_W + 2) {1'b0}});
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire [UNIT_W+1:0] unit_tail_after = unit_tail + {1'b0, alloc_units};
-  wire [UNIT_W-2:0] head_line = unit_head_after[UNIT_W+1:3];
-  wire [UNIT_W+1:0] live_from_line = unit_tail_after - {head_line, 3'b000};
-  wire             wrap = live_from_line > `MKB_PB_UNITS;
-  wire [PTR_W+1:0] written_from_head = write_pos_after - {head_line, 5'b00000};
-  wire [PTR_W+1:0] written_from_start = write_pos_after - {look_start_line, 5'b00000};
+  // Read admission: the needed DW lies below the write position. Both are
+  // counted from the slot start, and a slot that starts ahead of the write
+  // position gives a negative distance.
+  wire [PTR_W+1:0] start_dw = {rd_start, 2'b00};
+  wire [PTR_W-1:0] need_dw = {s_rd_line, s_rd_last_dw};
+  wire [PTR_W-1:0] need_dist = need_dw - start_dw[PTR_W-1:0];
+  wire [PTR_W+1:0] written_dist = write_pos - start_dw;
+  wire             rd_written = !written_dist[PTR_W+1] && (written_dist > {2'b00, need_dist});
+  wire             rd_end_known = rd_end != `MKB_END_PENDING;
+  wire             rd_end_bad = rd_end == `MKB_END_NULL || rd_end == `MKB_END_MALF;
+  wire             rd_ok = (rd_written && !rd_queued) || rd_end_bad;
 
-  function [5:0] line_room;
-    input [PTR_W+1:0] written;
-    input [LINE_W-1:0] line;
-    input [LINE_W-1:0] first_line;
-    input closed;
-    reg [LINE_W-1:0] distance;
-    reg [PTR_W+1:0] avail;
-    begin
-      distance = line - first_line;
-      avail = written - {2'b00, distance, 5'b00000};
-      if (closed || avail[PTR_W+1]) line_room = 6'd0;
-      else if (avail >= 32) line_room = 6'd32;
-      else line_room = avail[5:0];
-    end
-  endfunction
-
-  wire line_closed = look_queued || (wrap && look_line == head_line[LINE_W-1:0]);
-  wire next_line_closed = look_next_queued || (wrap && look_next_line == head_line[LINE_W-1:0]);
-
-  // Only whole units of a line count for a new read
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [5:0] room = line_room(written_from_head, look_line, head_line[LINE_W-1:0], line_closed);
-  wire [5:0] next_room = line_room(written_from_head, look_next_line, head_line[LINE_W-1:0], next_line_closed);
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire [5:0] slot_room = line_room(written_from_start, look_line, look_start_line[LINE_W-1:0], look_queued);
-
-  wire known = look_end != `MKB_END_PENDING;
-  wire next_known = look_next_end != `MKB_END_PENDING;
-  wire bad = look_end == `MKB_END_NULL || look_end == `MKB_END_MALF;
-  wire next_bad = look_next_end == `MKB_END_NULL || look_next_end == `MKB_END_MALF;
-
-  // Decide a waiting read for the next cycle from its own slot start
-  // The reader keeps a request that is not taken as it is, so the whole admission rule can be
-  // applied a cycle ahead. A bad end admits a line that rx never wrote, whose data the reader drops.
-  wire wait_ok = (!s_rd_hold || known) && (({1'b0, s_rd_last_dw} < slot_room) || bad);
-
-  // Mark the written units of a line
-  // Bit k is set when unit k is written, so the request's unit selects its bit instead of going
-  // through a compare on the path to s_rd_ready.
-  function [7:0] unit_mask;
-    input [3:0] units;
-    integer k;
-    begin
-      unit_mask = 8'd0;
-      for (k = 0; k < 8; k = k + 1) begin
-        unit_mask[k] = k < units;
-      end
-    end
-  endfunction
-
-  reg [LINE_W-1:0] look_next_line_reg;
-  reg [SLOT_W-1:0] look_next_slot_reg;
-  reg [       7:0] room_mask_reg;
-  reg [       7:0] next_room_mask_reg;
-  reg              known_reg;
-  reg              next_known_reg;
-  reg              bad_reg;
-  reg              next_bad_reg;
-  reg              wait_ok_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      look_line_reg      <= {LINE_W{1'b0}};
-      look_next_line_reg <= {{(LINE_W - 1) {1'b0}}, 1'b1};
-      look_slot_reg      <= {SLOT_W{1'b0}};
-      look_next_slot_reg <= {{(SLOT_W - 1) {1'b0}}, 1'b1};
-      room_mask_reg      <= 8'd0;
-      next_room_mask_reg <= 8'd0;
-      known_reg          <= 1'b0;
-      next_known_reg     <= 1'b0;
-      bad_reg            <= 1'b0;
-      next_bad_reg       <= 1'b0;
-      wait_ok_reg        <= 1'b0;
-    end else begin
-      look_line_reg      <= look_line;
-      look_next_line_reg <= look_next_line;
-      look_slot_reg      <= look_slot;
-      look_next_slot_reg <= look_next_slot;
-      room_mask_reg      <= unit_mask(room[5:2]);
-      next_room_mask_reg <= unit_mask(next_room[5:2]);
-      known_reg          <= known;
-      next_known_reg     <= next_known;
-      bad_reg            <= bad;
-      next_bad_reg       <= next_bad;
-      wait_ok_reg        <= s_rd_valid && !s_rd_ready && wait_ok;
-    end
-  end
-
-  // Read admission
-  // A new read is taken in its first cycle when its last unit is written in a looked-up line and,
-  // if it is held, its end is known for a looked-up slot. Any other read waits a cycle and is then
-  // decided in full. Counting whole units keeps the path from the request to ready short.
-  wire rd_end_bad = (s_rd_slot == look_slot_reg && bad_reg) || (s_rd_slot == look_next_slot_reg && next_bad_reg);
-  wire line_hit = s_rd_line == look_line_reg;
-  wire next_line_hit = s_rd_line == look_next_line_reg;
-  wire rd_held_ok = !s_rd_hold || (s_rd_slot == look_slot_reg && known_reg) ||
-      (s_rd_slot == look_next_slot_reg && next_known_reg);
-  wire rd_written = (line_hit && room_mask_reg[s_rd_last_dw[4:2]]) ||
-      (next_line_hit && next_room_mask_reg[s_rd_last_dw[4:2]]);
-
-  assign s_rd_ready = rst_n && s_rd_valid && (wait_ok_reg || (rd_written && rd_held_ok));
-  assign rd_accept = s_rd_ready;
+  // A bad end admits a line rx never wrote, and its data is dropped by the
+  // reader. Ready is qualified by valid because the descriptor of an idle
+  // s_rd_slot may never have been written, and ready must be known from reset.
+  assign s_rd_ready = rst_n && s_rd_valid && (s_rd_hold ? (rd_end_known && rd_ok) : rd_ok);
+  assign rd_accept = s_rd_valid && s_rd_ready;
   assign rd_bad = s_rd_hold && rd_end_bad;
-
-  // Read the looked-up line that the request hit, which keeps the RAM address off the request port
-  assign rd_line = next_line_hit ? look_next_line_reg : look_line_reg;
 
   // Consumption of slots whose end is still pending
   reg [SLOT_W:0] pending_slots_reg;

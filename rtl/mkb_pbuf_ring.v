@@ -16,17 +16,10 @@ module mkb_pbuf_ring (
     output wire                      queue_overflow,
     output wire                      ready,
     input  wire                      rd_accept,
-    input  wire                      rd_request,
     input  wire [`MKB_PB_LINE_W-1:0] rd_line,
-    input  wire [`MKB_PB_LINE_W-1:0] queue_line,
     input  wire [               1:0] rd_rotate,
     input  wire                      rd_bad,
     output wire                      rd_queued,
-    input  wire [`MKB_PB_LINE_W-1:0] look_line0,
-    input  wire [`MKB_PB_LINE_W-1:0] look_line1,
-    output wire                      look_queued0,
-    output wire                      look_queued1,
-    output wire [ `MKB_PB_DWP_W+1:0] write_pos_after,
     output wire                      m_rd_valid,
     output wire [   `MKB_DATA_W-1:0] m_rd_data,
     output wire [              15:0] m_rd_uncor,
@@ -249,26 +242,16 @@ module mkb_pbuf_ring (
       .we   (write_any || sweeping),
       .waddr(sweeping ? sweep_reg[`MKB_PB_LINE_W-1:0] : write_line),
       .wdata(sweeping ? {`MKB_PB_ECC_W{1'b0}} : ram_wdata),
-      .re   (rd_request),
+      .re   (rd_accept),
       .raddr(rd_line),
       .rdata(ram_rdata)
   );
 
-  // Flag a requested line that is not in the RAM yet
+  // Hold off a read of a line that is not in the RAM yet
   // A line being written in this cycle counts as not written, because the RAM returns the old
-  // word then. A payload write is safe, since its new data is not yet below write_pos. The
-  // checker applies this to the request, and the lookups below to the next cycle's reads.
-  assign rd_queued = (tail_pending_reg && tail_line_reg == queue_line) ||
-                     (spill_valid_reg && spill_line_reg == queue_line);
-
-  // Look up lines for the next cycle's reads
-  wire                      tail_pending_after = b_valid_reg ? !write_through :
-                                                 (write_tail && !sweeping) ? 1'b0 : tail_pending_reg;
-  wire [`MKB_PB_LINE_W-1:0] tail_line_after = b_valid_reg ? (span ? line + 1'b1 : line) : tail_line_reg;
-
-  assign look_queued0 = (tail_pending_after && tail_line_after == look_line0) || (spill_load && line == look_line0);
-  assign look_queued1 = (tail_pending_after && tail_line_after == look_line1) || (spill_load && line == look_line1);
-  assign write_pos_after = b_valid_reg ? write_pos_next : write_pos_reg;
+  // word then. A payload write is safe, since its new data is not yet below write_pos.
+  assign rd_queued = (tail_pending_reg && tail_line_reg == rd_line) ||
+                     (spill_valid_reg && spill_line_reg == rd_line);
 
   // Read stage one: RAM access
   reg       r1_valid_reg;

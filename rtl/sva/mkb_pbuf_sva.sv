@@ -60,11 +60,7 @@ module mkb_pbuf_sva (
     input logic [    `MKB_FC_HDR_W-1:0] m_fc_init_ph,
     input logic [   `MKB_FC_DATA_W-1:0] m_fc_init_pd,
     input logic [     `MKB_PB_SLOT_W:0] pending_slots_reg,
-    input logic [     `MKB_PB_UNIT_W:0] pending_units_reg,
-    input logic [   `MKB_PB_UNIT_W+1:0] rd_start,
-    input logic [       `MKB_END_W-1:0] rd_end,
-    input logic                         rd_queued,
-    input logic [    `MKB_PB_DWP_W+1:0] write_pos
+    input logic [     `MKB_PB_UNIT_W:0] pending_units_reg
 );
 
   // Watch only once reset has been seen, because the state before it is random
@@ -284,33 +280,6 @@ module mkb_pbuf_sva (
       s_rd_slot
   ) || (m_slot_valid && s_rd_slot == m_slot_idx && (m_slot_end == `MKB_END_PENDING || m_slot_pop)))
   else $error("read of a slot that is not live");
-
-  // Admission rule on the request as it stands
-  // The needed DW lies below the write position, counted from the slot start, and its line is
-  // not waiting in the tail or spill register, or the end is bad. A held read also needs its end.
-  wire [PTR_W+1:0] rule_start_dw = {rd_start, 2'b00};
-  wire [PTR_W-1:0] rule_need_dist = {s_rd_line, s_rd_last_dw} - rule_start_dw[PTR_W-1:0];
-  wire [PTR_W+1:0] rule_written_dist = write_pos - rule_start_dw;
-  wire rule_written = !rule_written_dist[PTR_W+1] && (rule_written_dist > {2'b00, rule_need_dist});
-  wire rule_bad = rd_end == `MKB_END_NULL || rd_end == `MKB_END_MALF;
-  wire rule_ok = (rule_written && !rd_queued) || rule_bad;
-  wire rule_ready = s_rd_valid && (s_rd_hold ? (rd_end != `MKB_END_PENDING && rule_ok) : rule_ok);
-
-  a_rd_admit :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) s_rd_ready |-> rule_ready)
-  else $error("read admitted against the admission rule");
-
-  // A read that has waited a cycle is decided by the rule alone
-  a_rd_prompt :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-      $past(rst_n) && $past(s_rd_valid && !s_rd_ready) && s_rd_valid |-> s_rd_ready == rule_ready)
-  else $error("waiting read not decided by the admission rule");
-
-  // rx takes nothing in the cycle after down, the last one in which it loads the credit count
-  a_no_alloc_after_down :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-      $past(rst_n) && !down && $past(down) |-> s_pa_valid == 2'b00)
-  else $error("allocation in the cycle after down");
 
   a_rd_latency :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) rd_accept |-> ##2 m_rd_valid)

@@ -297,7 +297,6 @@ module tb_mkb_pbuf;
   bit write_gap = 0;
   bit writes_held = 0;
   bit prompt = 0;
-  bit forced_hold = 0;
   int forced_count[$];
   int forced_fate[$];
   bit inject_write_on = 0;
@@ -745,7 +744,7 @@ module tb_mkb_pbuf;
     want = rnd(0, 99);
     if (forced_fate.size() > 0) begin
       slot_model[s].fate = forced_fate.pop_front();
-      slot_model[s].hold = forced_hold;
+      slot_model[s].hold = 0;
       if (slot_model[s].fate == 0) begin
         read_queue.push_back(s);
       end else begin
@@ -1270,33 +1269,35 @@ module tb_mkb_pbuf;
     $display("tb_mkb_pbuf: link up at cycle %0d with PH %0d PD %0d", cycle, held_ph, held_pd);
   endtask
 
-  // Pulse down for two cycles and allocate old-link writes in the first or the last of them
-  // xlat holds the flush over the cycle of its function reset, so rx sees a hot reset pulse as
-  // two cycles of down at least, and it allocates nothing in the cycle after them.
-  task automatic old_write_at_pulse(input int len0, input int len1, input bit in_last);
+  // Pulse down for one cycle and allocate old-link writes in that cycle or the one after
+  // The cycle after is the last one of the advertisement update, as for a write that rx takes
+  // in the cycle of a hot reset pulse.
+  task automatic old_write_at_pulse(input int len0, input int len1, input bit in_down);
     int adv_ph;
     int adv_pd;
     // The old link's credits go with it
     held_ph = 0;
     held_pd = 0;
     down = 1'b1;
-    oneshot_old[0] = len0;
-    oneshot_old[1] = len1;
-    if (!in_last) do_old_alloc();
-    @(posedge clk);
-    #1;
-    drive_idle();
-    if (in_last) do_old_alloc();
+    if (in_down) begin
+      oneshot_old[0] = len0;
+      oneshot_old[1] = len1;
+      do_old_alloc();
+    end
     @(posedge clk);
     #1;
     down = 1'b0;
-    drive_idle();
+    if (!in_down) begin
+      oneshot_old[0] = len0;
+      oneshot_old[1] = len1;
+    end
     step();
     step();
     adv_ph = clamp(SLOTS - live_slots - PH_RES, PH_MIN, PH_MAX);
     adv_pd = clamp(UNITS - live_units - PD_RES, PD_MIN, PD_MAX);
-    $display("tb_mkb_pbuf: pulse with old writes of %0d and %0d DW in its %0s cycle, advertisement %0d/%0d, free less reserve %0d/%0d",
-             len0, len1, in_last ? "last" : "first", m_fc_init_ph, m_fc_init_pd, adv_ph, adv_pd);
+    $display("tb_mkb_pbuf: pulse with old writes of %0d and %0d DW %s, advertisement %0d/%0d, free less reserve %0d/%0d",
+             len0, len1, in_down ? "while down" : "after down", m_fc_init_ph, m_fc_init_pd, adv_ph,
+             adv_pd);
     check(m_fc_init_ph == 8'(adv_ph), $sformatf(
           "PH advertisement %0d after a pulse with old writes, expected %0d", m_fc_init_ph, adv_ph));
     check(m_fc_init_pd == 12'(adv_pd), $sformatf(
@@ -1553,103 +1554,35 @@ module tb_mkb_pbuf;
 `endif
   endtask
 
-  // Written writes read back to back
-  // Every read of a line that is already in the RAM must be taken in the cycle it is presented,
-  // so that line reads flow every cycle. Only the first read may wait, because the read before it
-  // can be of any slot. The writes fill whole units, because a read that ends in a unit with
-  // unwritten DWs may wait a cycle.
-  task automatic reads_back_to_back(input int writes, input int max_len, input bit held);
-    directed_t item;
-    int waits;
-    int reads_before;
-    int waited;
-    inject_on = 0;
-    inject_write_on = 0;
-    consume_on = 0;
-
-    // Write them all before any is taken
-    directed_queue.delete();
-    forced_fate.delete();
-    for (int k = 0; k < writes; k++) begin
-      item.len = 4 * rnd(1, max_len / 4);
-      item.status = `MKB_END_OK;
-      directed_queue.push_back(item);
-      forced_fate.push_back(0);
-    end
-    directed_on = 1;
-    waited = 0;
-    while ((directed_queue.size() > 0 || write_queue.size() > 0 || write_slot >= 0) && waited < 5000) begin
-      step();
-      waited++;
-    end
-    directed_on = 0;
-    repeat (20) step();
-    check(live_slots == writes, $sformatf("%0d of %0d back-to-back writes in the ring", live_slots,
-                                          writes));
-
-    // Read them with no gap and count the cycles a read waits
-    forced_hold = held;
-    reads_before = n_reads;
-    waits = 0;
-    prompt = 1;
-    consume_on = 1;
-    waited = 0;
-    while ((live_slots > 0 || rd_expect.size() > 0) && waited < 5000) begin
-      step();
-      if (s_rd_valid && !s_rd_ready) waits++;
-      waited++;
-    end
-    prompt = 0;
-    forced_hold = 0;
-    $display("tb_mkb_pbuf: %0d reads of %0d written writes%0s, %0d cycles waited",
-             n_reads - reads_before, writes, held ? " held for their ends" : "", waits);
-    check(n_reads - reads_before >= writes, "every back-to-back write read");
-    check(waits <= 1, $sformatf("reads of written lines waited %0d cycles", waits));
-    check(live_slots == 0, "ring drained after back-to-back reads");
-  endtask
-
   // Credits rx loads while the link is down
-  // rx loads the count in every cycle of down and in the cycle after. Each load shows the value
-  // of the cycle before: until the partner can have taken the advertisement, the free space less
-  // the reserve and that cycle's allocations, clamped, and from then on the advertisement itself.
+  // Until the partner can have taken the advertisement they are the free space less the reserve,
+  // clamped, and from then on the advertisement itself.
   int load_checks = 0;
   bit load_fixed = 0;
   bit load_down_last = 1'b1;
-  bit load_due = 0;
-  int load_want_ph = 0;
-  int load_want_pd = 0;
 
-  always @(posedge clk) begin
+  always @(negedge clk) begin
     if (rst_n) begin
-      int alloc_ph;
-      int alloc_pd;
+      int want_ph;
+      int want_pd;
       bit rise;
-
-      // Check the value wanted in the cycle before
-      if (load_due) begin
-        check(int'(m_fc_load_ph) == load_want_ph && int'(m_fc_load_pd) == load_want_pd, $sformatf(
-              "credit load %0d/%0d exp %0d/%0d", m_fc_load_ph, m_fc_load_pd, load_want_ph,
-              load_want_pd));
-        load_checks++;
-      end
-
-      // Work out the value for the next cycle
-      alloc_ph = int'(s_pa_valid[0]) + int'(s_pa_valid[1]);
-      alloc_pd = (s_pa_valid[0] ? int'(s_pa_units[`MKB_PB_UNITS_W-1:0]) : 0) +
-          (s_pa_valid[1] ? int'(s_pa_units[2*`MKB_PB_UNITS_W-1:`MKB_PB_UNITS_W]) : 0);
       rise = down && !load_down_last;
       if (rise) load_fixed = 0;
-      load_want_ph = clamp(int'(free_slots) - PH_RES - alloc_ph, PH_MIN, PH_MAX);
-      load_want_pd = clamp(int'(free_units) - PD_RES - alloc_pd, PD_MIN, PD_MAX);
+      want_ph = int'(free_slots) - PH_RES;
+      want_pd = int'(free_units) - PD_RES;
+      want_ph = (want_ph > PH_MAX) ? PH_MAX : ((want_ph < PH_MIN) ? PH_MIN : want_ph);
+      want_pd = (want_pd > PD_MAX) ? PD_MAX : ((want_pd < PD_MIN) ? PD_MIN : want_pd);
       if (!rise && (load_fixed || port_init_valid)) begin
-        load_want_ph = int'(m_fc_init_ph);
-        load_want_pd = int'(m_fc_init_pd);
+        want_ph = int'(m_fc_init_ph);
+        want_pd = int'(m_fc_init_pd);
       end
       if (down && port_init_valid && !rise) load_fixed = 1;
-      load_due = down;
       load_down_last = down;
-    end else begin
-      load_due = 0;
+      if (down) begin
+        check(int'(m_fc_load_ph) == want_ph && int'(m_fc_load_pd) == want_pd, $sformatf(
+              "credit load %0d/%0d exp %0d/%0d", m_fc_load_ph, m_fc_load_pd, want_ph, want_pd));
+        load_checks++;
+      end
     end
   end
 
@@ -1811,11 +1744,11 @@ module tb_mkb_pbuf;
             ));
     end
 
-    $display("tb_mkb_pbuf: old-link writes allocated at a two-cycle down pulse");
-    old_write_at_pulse(64, -1, 1'b1);
-    old_write_at_pulse(128, 16, 1'b1);
-    old_write_at_pulse(0, 1, 1'b1);
-    old_write_at_pulse(32, 8, 1'b0);
+    $display("tb_mkb_pbuf: old-link writes allocated at a one-cycle down pulse");
+    old_write_at_pulse(64, -1, 1'b0);
+    old_write_at_pulse(128, 16, 1'b0);
+    old_write_at_pulse(0, 1, 1'b0);
+    old_write_at_pulse(32, 8, 1'b1);
 
     $display("tb_mkb_pbuf: old writes drain after the partner took the advertisement");
     drain_after_advertisement(400);
@@ -1927,10 +1860,6 @@ module tb_mkb_pbuf;
     $display("tb_mkb_pbuf: short writes read while their line is pending in the tail register");
     read_behind_pending_tail(24);
     $display("tb_mkb_pbuf: %0d reads met a pending tail line", pending_reads);
-    $display("tb_mkb_pbuf: written writes read back to back");
-    reads_back_to_back(24, 128, 1'b0);
-    reads_back_to_back(40, 96, 1'b0);
-    reads_back_to_back(30, 96, 1'b1);
 
     $display(
         "tb_mkb_pbuf: %0d TLPs, %0d reads, %0d freed, ECC events %0d corrected %0d uncorrectable",

@@ -207,7 +207,8 @@ so there ``rst_n`` is timed like any other input.
 Results
 -------
 
-Every unit meets its port budgets. The table gives each unit netlist of
+Every unit but ``mkb_pbuf`` meets its port budgets. The table gives each
+unit netlist of
 ``scripts/synth.sh`` timed by the timing step of that script with the
 constraints of this tree, at the slow corner and before placement. Slack
 and TNS are in picoseconds, and the last three columns give the time in
@@ -215,7 +216,9 @@ picoseconds that the worst path of each kind takes (input to register,
 register to output, input to output). The netlists of ``mkb_rx``,
 ``mkb_order``, ``mkb_err`` and ``mkb_db`` were synthesized on ``6142405``,
 whose RTL of those units is that of this tree, and the other netlists on
-the RTL of each unit as it is in this tree, except that of ``mkb_tag``,
+the RTL of each unit as it is in this tree (``mkb_pbuf`` synthesized by
+``scripts/synth.sh build/synth mkb_pbuf`` on this tree), except that of
+``mkb_tag``,
 which was synthesized one change earlier (its ready-tag queue entries were
 then selected by a variable index, since recoded with constant indices).
 Every netlist was then timed again with ``syn/constraint.sdc`` of this
@@ -250,13 +253,13 @@ tree. A full ``make synth`` of this tree has not been run.
      - 297.0
      - 116.9
    * - mkb_pbuf
-     - 58,496
-     - +126.302
-     - 0.000
-     - 0
-     - 706.8
-     - 273.7
-     - 337.3
+     - 57,641
+     - -648.041
+     - -12,103.188
+     - 48
+     - 1,766.8
+     - 839.9
+     - 898.0
    * - mkb_split
      - 12,931
      - +50.212
@@ -330,11 +333,46 @@ tree. A full ``make synth`` of this tree has not been run.
      - 108.6
      - none
 
-The worst through path of ``mkb_pbuf`` runs from the last DW of a read
-request (``s_rd_last_dw``) to ``s_rd_ready``, a forward input to a
-handshake output, and takes 337.3 ps of its 850 ps. Every other through
-path in the table is between ports of one class and within 250 ps. No unit
-has a path from a handshake input to a forward output.
+``mkb_pbuf`` misses at 48 endpoints, all at its ports:
+
+.. list-table:: Paths of ``mkb_pbuf`` that miss their budgets
+   :header-rows: 1
+   :widths: 44 14 42
+
+   * - Path
+     - Slack
+     - Change needed
+   * - ``s_pa_valid`` through the credit computation to ``m_fc_load_pd``
+       and ``m_fc_load_ph`` (through, forward to forward)
+     - -648.041
+     - Drive ``m_fc_load_*`` from ``owed_reg``
+   * - ``free_units_reg`` to ``m_fc_load_pd`` (output)
+     - -439.945
+     - The same register
+   * - ``s_rd_slot`` to ``s_rd_ready`` (through, forward to handshake,
+       850 ps)
+     - -586.654
+     - Admit reads from registered state without letting a transmit port
+       drop valid inside a write that is not cut through (see below)
+   * - ``s_rd_slot`` to the read enable of the ring macros (input)
+     - -116.765
+     - Enable the ring reads from a register
+
+A first change admitted each read from lookups made a cycle ahead (the line
+and slot of the last request and those after them) and met every budget
+(+126.3 ps). With it, ``test_soak``, ``test_posted_random``,
+``test_poisoned_cut_through``, ``test_port_receive_hold`` and
+``test_port_down_in_stall`` stopped at ``a_no_gap_in_tlp`` of ``mkb_tx``: a
+transmit port dropped valid inside a posted write that was not cut through,
+which the transmit stream does not allow. The same tests pass with that
+change taken out and every other unit as it is, so ``mkb_pbuf`` keeps its
+earlier admission, slot offer and credit load, and only its credit return
+is now taken straight from its register.
+
+Every through path of the other units in the table is between ports of one
+class and within 250 ps, or from a forward input to a handshake output and
+within 850 ps. No unit has a path from a handshake input to a forward
+output.
 
 To meet the budgets, the ports below were moved behind registers or
 computed from registered state, each without a cycle more on the posted
@@ -351,12 +389,6 @@ write path (top/latency still measures 16 cycles).
      - ``fcfg`` and ``down`` to ``s_req_ready`` and ``s_tbl_ready``
      - The BAR match uses a copy of ``fcfg`` registered at the input, and
        the last stage retires from its registered old flag
-   * - mkb_pbuf
-     - ``s_rd_slot`` to ``s_rd_ready``, ``free_units_reg`` to
-       ``m_fc_load_*``, the slot offer ``m_slot_*``
-     - The lines and slots that the next read can hit are looked up a cycle
-       ahead, ``m_fc_load_*`` is ``owed_reg``, and the slot offer is built
-       from next-state values
    * - mkb_pbuf
      - The flush from ``mkb_err`` through ``mkb_xlat`` and ``mkb_pbuf`` to
        ``m_rxfc_*_ret`` (``make synth-top``)
@@ -682,6 +714,14 @@ counts), when any endpoint fails, or when the router leaves a violation.
      - +27.898, 0.000
      - +140.445, 0.000
      - +34.707, 0.000
+   * - mkb_rx
+     - 50,314
+     - 43 %
+     - 0
+     - -51.543, -301.706
+     - +31.368, 0.000
+     - +73.452, 0.000
+     - +0.916, 0.000
 
 The ``mkb_err`` layout was made by ``make pnr UNIT=mkb_err`` on ``6142405``,
 whose ``mkb_err`` RTL is that of this tree, with its ports timed from the
@@ -692,6 +732,21 @@ slow corner runs from ``s_reject`` straight to ``m_status_fatal``. An
 earlier run timed from the ``clk`` port missed setup by 45.106 ps at the
 slow corner, from a register to ``m_status_fatal``, because the unit's own
 clock tree was charged to the 400 ps output budget.
+
+The ``mkb_rx`` layout was made by ``make pnr UNIT=mkb_rx`` on ``fc1872e``,
+whose ``mkb_rx`` RTL is that of this tree, with three flow threads on a
+heavily loaded machine, and took 14,346 s. Detailed routing peaked at about
+18 GB. It was read by ``scripts/pnr_report.sh`` of this tree, which
+measured 248.629 ps of clock latency at its reference pin at the slow
+corner. It misses setup at the slow corner by 51.543 ps at 9 endpoints,
+each a path from ``rst_n`` straight to an output that ``rst_n`` gates
+(``m_evt``, ``m_req_valid`` and others). In the layout ``rst_n`` passes
+through its buffer tree (about 160 ps) before the gate, which the 250 ps
+through budget does not leave room for. Before placement these paths are
+not timed (see Constraints). Taking the outputs from registers that reset
+clears, without the gate, would remove them. This is the third layout of
+``mkb_rx``, after two that stopped in detailed routing, so it is its best
+figure.
 
 The layouts below were made with the earlier port budgets of 500 ps at
 every input and output, which do not add up to the period, so none of them

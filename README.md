@@ -190,7 +190,7 @@ The simulation figures below come from the top-level tests on this tree.
 | Timed-out read, 300 reads to a silent peer, from arrival to answer, completer-abort mode | between the timeout and the timeout plus 2 us | at 10 us: 33 cycles after the timeout at the earliest, 500 cycles before the end of the window at the latest; at 20 us: 38 and 495 cycles | `make test` (top/read_waits_for_tags) |
 | Timed-out reads of 256 bytes, 300 to a silent peer, all-ones mode, from arrival to answer | between the timeout and the timeout plus 2 us | at 10 us: 43 cycles after the timeout at the earliest, 107 cycles before the end of the window at the latest | `make test` (top/timeout_window_all_ones) |
 | Cells per unit instance | 60,000 or fewer | within for every unit but `mkb_cplbuf` (77,863, laid out by its parts) and `mkb_tag` (140,219 at 256 tags; 46,915 at the 64 tags of its layout configuration), table in `doc/synthesis.rst` | `make synth` |
-| Worst setup slack per unit, slow corner, 2.5 ns, unplaced netlist, port budgets that add up to the period | 0 ps or more | +15.6 ps (`mkb_cplbuf`) to +291.4 ps (`mkb_db`), no failing endpoint in any unit; unit netlists of `scripts/synth.sh` timed with this tree's constraints, that of `mkb_tag` from the RTL one recoding earlier | `make synth` (timing step) |
+| Worst setup slack per unit, slow corner, 2.5 ns, unplaced netlist, port budgets that add up to the period | 0 ps or more | +15.6 ps (`mkb_cplbuf`) to +291.4 ps (`mkb_db`) for every unit but `mkb_pbuf`, which misses by 648.0 ps at 48 endpoints, all at its ports (a miss); unit netlists of `scripts/synth.sh` timed with this tree's constraints, that of `mkb_tag` from the RTL one recoding earlier | `make synth` (timing step) |
 | Worst setup slack of the whole design, slow corner, 2.5 ns, unplaced netlist | 0 ps or more | -723.6 ps at 240 endpoints, every one at a port of `mkb_top` (a miss); +290.5 ps for the worst path from a register of one unit to a register of another; 1,031,251 cells; on the RTL before review findings R42 to R53 | `make synth-top` |
 | Layout of `mkb_err`, routed, both corners | no violation, no negative slack | 0 DRC violations; setup +858.5 ps (slow), +1,390.7 ps (fast); hold +8.9 ps (slow), +51.5 ps (fast); on the tree before the AER changes; earlier port budgets of 500 ps per port, RTL before review findings R42 to R53 | `make pnr UNIT=mkb_err` |
 | Layout of `mkb_edit`, routed, both corners | no violation, no negative slack | 0 DRC violations; setup +1,156.4 ps (slow), +1,331.3 ps (fast); hold +33.7 ps (slow), +50.8 ps (fast); earlier port budgets of 500 ps per port, RTL before review findings R42 to R53 | `make pnr UNIT=mkb_edit` |
@@ -264,8 +264,7 @@ Design faults and weaknesses found and not fixed yet:
   most every other cycle. Under transmit backpressure `mkb_tx` can close a
   beat at its half when the next slot cannot fill it, and a record waits
   after a full queue, a link-down or a parity error even where it could
-  have gone. A read of `mkb_pbuf` outside the two lines it looked up ahead
-  waits a cycle. An APB access takes at least three wait states, and a
+  have gone. An APB access takes at least three wait states, and a
   local register access from `mkb_xlat` one cycle more. A completion piece
   whose first line finds the dispatch queue of `mkb_tx` empty takes a
   cycle more.
@@ -372,8 +371,15 @@ Budgets and flows not met or not run:
 - Port budgets (`make synth`): every unit port has a budget, and the
   output budget of a unit, the wire allowances, the through budget of the
   port classes and the input budget of the next unit add up to the
-  2,500 ps period (`doc/synthesis.rst`). Every unit meets them with no
-  failing endpoint. The figures come from unit netlists timed again with
+  2,500 ps period (`doc/synthesis.rst`). Every unit but `mkb_pbuf` meets
+  them with no failing endpoint. `mkb_pbuf` misses by 648.0 ps at 48
+  endpoints, from `s_pa_valid` through the credit computation to
+  `m_fc_load_*`, at the `m_fc_load_*` outputs, from `s_rd_slot` to
+  `s_rd_ready` and to its RAM read enables. A change that admitted its
+  reads from lookups made a cycle ahead met the budgets, but let a transmit
+  port drop valid inside a posted write that was not cut through, which
+  five top-level tests caught, so it was taken out and the unit keeps its
+  earlier admission. The figures come from unit netlists timed again with
   this tree's constraints: those of `mkb_rx`, `mkb_order`, `mkb_err` and
   `mkb_db` from `6142405`, that of `mkb_tag` from its RTL one recoding
   before this tree, and the others from this tree's RTL. A full
@@ -391,32 +397,30 @@ Budgets and flows not met or not run:
   unit to a register of another meets the clock, with +290.5 ps at worst.
   That run was made on the RTL before review findings R42 to R53 and has
   not been repeated on this tree.
-- Layout (`make pnr`): every layout result in this file was made with the
-  earlier port budgets of 500 ps in and out on every port, which do not add
-  up to the period, so none of them bounds a path that crosses a unit
-  boundary, and none has been repeated with the new budgets. The RTL of
-  `mkb_rx`, `mkb_xlat`, `mkb_pbuf`, `mkb_split`, `mkb_tag`, `mkb_edit`,
-  `mkb_order`, `mkb_err`, `mkb_db` and `mkb_cfg` changed after its last
-  layout (review findings R42 to R53), so those layouts are of older RTL
-  and each unit needs a new layout. `mkb_tx` and `mkb_cplbuf` did not
-  change. On the earlier trees and budgets, `mkb_err`, `mkb_edit`,
-  `mkb_split`, `mkb_xlat`, `mkb_db`, `mkb_order` and `mkb_cfg` were laid
-  out with no router violation and no negative slack at both corners.
-  `mkb_tag` at 64 tags and `mkb_pbuf` were laid out once up to clock tree
-  synthesis with no violation (+120.1 ps and +74.6 ps), and `mkb_tag` also
-  through global routing (+81.9 ps). `mkb_tx`, which
-  did not change, was laid out on this tree with the earlier budgets. Its
-  global routing ended with an overflow of 9 (0 to 6 per layer) at its
-  first attempt. A second run let the detailed router take the overflow,
-  and the kernel ended it for lack of memory at 40 % of its first pass
-  (3,677 violations open, 22.7 GB), while CI ran beside it. Its best figure
-  is clock tree synthesis with no violation.
-  `mkb_err` was laid out with the new budgets, its ports timed from a
-  register clock pin, and passes at both corners with 0 DRC violations
-  (setup +14.6 ps at the slow corner). Every layout constraint file now
-  times its ports from a clock tree sink of its own unit, and the layout
-  report adds the clock latency measured at that sink to the limit of the
-  through paths, which a path delay limit needs (`doc/synthesis.rst`).
+- Layout (`make pnr`): every layout constraint file times its ports from a
+  clock tree sink of its own unit, and the layout report adds the clock
+  latency measured at that sink to the limit of the through paths, which a
+  path delay limit needs (`doc/synthesis.rst`). With the port budgets that
+  add up, `mkb_err` passes at both corners with 0 DRC violations (setup
+  +14.6 ps at the slow corner). `mkb_rx` is routed with 0 DRC violations
+  and no hold violation, and misses setup at the slow corner by 51.5 ps at
+  9 endpoints, each a path from `rst_n` through its buffer tree to an
+  output that it gates, its best figure after three attempts. The other
+  units have not been laid out with these budgets, and their RTL changed
+  after their last layouts (`mkb_xlat`, `mkb_pbuf`, `mkb_split`, `mkb_tag`,
+  `mkb_edit`, `mkb_cfg`, `mkb_tx` and `mkb_cplbuf` also with the port
+  changes of this tree), so the results below are of older RTL with the
+  earlier budgets of 500 ps in and out on every port, which bound no path
+  that crosses a unit boundary. On those, `mkb_edit`, `mkb_split`,
+  `mkb_xlat`, `mkb_db`, `mkb_order` and `mkb_cfg` were laid out with no
+  router violation and no negative slack at both corners. `mkb_tag` at 64
+  tags and `mkb_pbuf` were laid out once up to clock tree synthesis with
+  no violation (+120.1 ps and +74.6 ps), and `mkb_tag` also through global
+  routing (+81.9 ps). `mkb_tx` was laid out with the earlier budgets on the
+  RTL before its port changes. Its global routing ended with an overflow
+  of 9 at its first attempt, and the kernel ended the second for lack of
+  memory at 40 % of its first detailed routing pass (22.7 GB), so its best
+  figure is clock tree synthesis with no violation.
   `mkb_cplbuf` is laid out by its parts (`make pnr UNIT=mkb_cplbuf_<part>`,
   one configuration and constraint file per part, one layout of the column
   module for its four instances). Its output stage passes. The column is

@@ -184,11 +184,11 @@ The simulation figures below come from the top-level tests on this tree.
 | 64-byte read, first ingress beat to first beat of its sub-request | reported, no target | 16 cycles | `make test` (top/read_latency) |
 | Completion data for 512-byte reads, 128 outstanding, peer answers after 2 us | link rate, about 31.5 GB/s | 32.1 GB/s | `make test` (top/read_throughput) |
 | 64-byte reads back to back (review finding R13) | more than 12.8 GB/s | 20.4 GB/s | `make test` (top/completion_columns) |
-| Peer Bus Master Enable set to first forwarded write | 256 cycles | 34 cycles | `make test` (top/link_down) |
-| Peer link-down with 256 reads outstanding, all completed on the survivor | 2,048 cycles | 294 cycles (completer abort), 294 cycles (all ones) | `make test` (top/read_link_down, top/read_link_down_all_ones) |
-| Peer Bus Master Enable set to first forwarded TLP after a link-down flush | 256 cycles | 33 cycles (write), 35 cycles (read sub-request) | `make test` (top/rearm) |
-| Timed-out read, 300 reads to a silent peer, from arrival to answer, completer-abort mode | between the timeout and the timeout plus 2 us | at 10 us: 33 cycles after the timeout at the earliest, 500 cycles before the end of the window at the latest; at 20 us: 38 and 495 cycles | `make test` (top/read_waits_for_tags) |
-| Timed-out reads of 256 bytes, 300 to a silent peer, all-ones mode, from arrival to answer | between the timeout and the timeout plus 2 us | at 10 us: 43 cycles after the timeout at the earliest, 107 cycles before the end of the window at the latest | `make test` (top/timeout_window_all_ones) |
+| Peer Bus Master Enable set to first forwarded write | 256 cycles | 35 cycles | `make test` (top/link_down) |
+| Peer link-down with 256 reads outstanding, all completed on the survivor | 2,048 cycles | 300 cycles (completer abort), 301 cycles (all ones) | `make test` (top/read_link_down, top/read_link_down_all_ones) |
+| Peer Bus Master Enable set to first forwarded TLP after a link-down flush | 256 cycles | 34 cycles (write), 36 cycles (read sub-request) | `make test` (top/rearm) |
+| Timed-out read, 300 reads to a silent peer, from arrival to answer, completer-abort mode | between the timeout and the timeout plus 2 us | at 10 us: 34 cycles after the timeout at the earliest, 487 cycles before the end of the window at the latest; at 20 us: 42 and 494 cycles | `make test` (top/read_waits_for_tags) |
+| Timed-out reads of 256 bytes, 300 to a silent peer, all-ones mode, from arrival to answer | between the timeout and the timeout plus 2 us | at 10 us: 39 cycles after the timeout at the earliest, 60 cycles before the end of the window at the latest | `make test` (top/timeout_window_all_ones) |
 | Cells per unit instance | 60,000 or fewer | within for every unit but `mkb_cplbuf` (77,863, laid out by its parts) and `mkb_tag` (140,219 at 256 tags; 46,915 at the 64 tags of its layout configuration), table in `doc/synthesis.rst` | `make synth` |
 | Worst setup slack per unit, slow corner, 2.5 ns, unplaced netlist, port budgets that add up to the period | 0 ps or more | +15.6 ps (`mkb_cplbuf`) to +291.4 ps (`mkb_db`) for every unit but `mkb_pbuf`, which misses by 648.0 ps at 48 endpoints, all at its ports (a miss); unit netlists of `scripts/synth.sh` timed with this tree's constraints, that of `mkb_tag` from the RTL one recoding earlier | `make synth` (timing step) |
 | Worst setup slack of the whole design, slow corner, 2.5 ns, unplaced netlist | 0 ps or more | -723.6 ps at 240 endpoints, every one at a port of `mkb_top` (a miss); +290.5 ps for the worst path from a register of one unit to a register of another; 1,031,251 cells; on the RTL before review findings R42 to R53 | `make synth-top` |
@@ -256,7 +256,10 @@ Design faults and weaknesses found and not fixed yet:
   that come due in one 2 us window fit on the requester's link, as the
   specification states. The completion buffer sends all-ones answers
   somewhat slower than the link allows (about 3.4 cycles per 256-byte
-  answer at MPS 128, against 3), which eats into that margin.
+  answer at MPS 128, against 3), which eats into that margin. In
+  `top/timeout_window_all_ones` the last answer leaves 60 cycles before
+  the end of its window, 47 cycles less than before the port registers of
+  this tree.
 - Back-to-back 64-byte reads return 20.4 GB/s of completion data on this
   tree, against 25.6 GB/s before review findings R42 to R53. That is still
   above the 12.8 GB/s of review finding R13. The cause was not looked for.

@@ -714,6 +714,14 @@ counts), when any endpoint fails, or when the router leaves a violation.
      - +27.898, 0.000
      - +140.445, 0.000
      - +34.707, 0.000
+   * - mkb_edit
+     - 6,355
+     - 28 %
+     - 0
+     - +77.949, 0.000
+     - +52.011, 0.000
+     - +165.129, 0.000
+     - +42.618, 0.000
    * - mkb_rx
      - 50,314
      - 43 %
@@ -732,6 +740,11 @@ slow corner runs from ``s_reject`` straight to ``m_status_fatal``. An
 earlier run timed from the ``clk`` port missed setup by 45.106 ps at the
 slow corner, from a register to ``m_status_fatal``, because the unit's own
 clock tree was charged to the 400 ps output budget.
+
+The ``mkb_edit`` layout was made by ``make pnr UNIT=mkb_edit`` on
+``d60f5e0``, whose RTL is that of this tree, with one flow thread, and took
+2,230 s. Its report measured 144.479 ps of clock latency at its reference
+pin at the slow corner.
 
 The ``mkb_rx`` layout was made by ``make pnr UNIT=mkb_rx`` on ``fc1872e``,
 whose ``mkb_rx`` RTL is that of this tree, with three flow threads on a

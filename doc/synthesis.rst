@@ -1813,19 +1813,20 @@ What was not run
 
 The following has not been run, so its results are not known:
 
-* place and route of any unit or part with the port budgets of
-  Constraints. Every layout result above was timed with a 500 ps input and
-  output delay at every port, so it bounds no path that crosses a unit or
-  part boundary
-* ``make synth`` of the completion buffer parts with these budgets, so
-  their port paths are not known
-* place and route (``make pnr``) of ``mkb_rx`` (started, not finished),
-  ``mkb_pbuf``, ``mkb_tx`` and ``mkb_tag`` at 64 tags, so
-  no wire parasitics, clock tree or reset buffering enters their numbers
-  above, and no hold or fast-corner check was made on them
+* place and route with the port budgets of Constraints of every unit but
+  ``mkb_err``, ``mkb_edit`` and ``mkb_rx``, and of the completion buffer
+  parts. The other layout results above were timed with a 500 ps input and
+  output delay at every port, so they bound no path that crosses a unit or
+  part boundary, and they are of older RTL
+* a full ``make synth`` of this tree (the unit figures come from netlists
+  timed again with this tree's constraints, see Results), and ``make synth``
+  of the completion buffer parts with these budgets
+* routing of ``mkb_pbuf``, ``mkb_tx`` and ``mkb_tag`` at 64 tags, so
+  no wire parasitics or reset buffering enters their numbers above
 * place and route of the completion buffer parts that have no result in
   the parts table (see Completion buffer by parts)
 * netlist simulation of the whole design, the top-level smoke test with the
   netlist of ``mkb_tag`` in place, and the unit testbenches of ``mkb_tag``
-  (not started for lack of memory) and ``mkb_tx`` (reads signals inside the
-  unit) on their netlists (see Netlist simulation)
+  (not started for lack of memory) and ``mkb_tx`` on their netlists (see
+  Netlist simulation). The ``mkb_tx`` testbench now reads its ports only,
+  but ``make netlist-check`` has not been run on this tree

@@ -449,9 +449,11 @@ Budgets and flows not met or not run:
   the netlist build only, their reads inside the unit and their RAM bit
   errors (`doc/synthesis.rst` lists what). That of `mkb_tag` elaborates
   against its netlist but its build was not started for lack of free
-  memory, and that of `mkb_tx` still reads signals inside the unit, so the
-  target does not pass for the whole design. A short top-level test passes
-  with the netlist of `mkb_err`, `mkb_edit`, `mkb_split`, `mkb_xlat`,
+  memory, and that of `mkb_tx` now reads its ports only but has not been
+  run on a netlist, so the target has not passed for the whole design.
+  None of these netlist runs was repeated after the port changes of this
+  tree, so they are of older RTL for every unit but `mkb_rx`, `mkb_order`,
+  `mkb_err` and `mkb_db`. A short top-level test passes with the netlist of `mkb_err`, `mkb_edit`, `mkb_split`, `mkb_xlat`,
   `mkb_db`, `mkb_order`, `mkb_cfg`, `mkb_rx`, `mkb_tx`, `mkb_pbuf` or
   `mkb_cplbuf` in place of its RTL (`make netlist-top`), some of them on
   netlists from before the last change of their unit. The run with

@@ -714,6 +714,14 @@ counts), when any endpoint fails, or when the router leaves a violation.
      - +27.898, 0.000
      - +140.445, 0.000
      - +34.707, 0.000
+   * - mkb_db
+     - 25,483
+     - 41 %
+     - 0
+     - +55.023, 0.000
+     - +58.596, 0.000
+     - +310.597, 0.000
+     - +44.251, 0.000
    * - mkb_edit
      - 6,355
      - 28 %
@@ -740,6 +748,17 @@ slow corner runs from ``s_reject`` straight to ``m_status_fatal``. An
 earlier run timed from the ``clk`` port missed setup by 45.106 ps at the
 slow corner, from a register to ``m_status_fatal``, because the unit's own
 clock tree was charged to the 400 ps output budget.
+
+The ``mkb_db`` layout was made on ``63dbd67``, whose ``mkb_db`` RTL is that
+of this tree, by the stages of ``make pnr UNIT=mkb_db`` with two flow
+threads: synthesis to clock tree synthesis in one call, and global routing
+to the final stage in a second call of the flow on the same work area,
+after the first global routing was stopped to free memory for another
+layout. Detailed routing took 5,311 s and peaked at 9.4 GB. Its constraint
+file then gave every through path 250 ps, which is stricter than this
+tree's. It was read by ``scripts/pnr_report.sh`` of this tree, which
+measured 198.609 ps of clock latency at its reference pin at the slow
+corner.
 
 The ``mkb_edit`` layout was made by ``make pnr UNIT=mkb_edit`` on
 ``d60f5e0``, whose RTL is that of this tree, with one flow thread, and took
@@ -1814,7 +1833,7 @@ What was not run
 The following has not been run, so its results are not known:
 
 * place and route with the port budgets of Constraints of every unit but
-  ``mkb_err``, ``mkb_edit`` and ``mkb_rx``, and of the completion buffer
+  ``mkb_err``, ``mkb_edit``, ``mkb_db`` and ``mkb_rx``, and of the completion buffer
   parts. The other layout results above were timed with a 500 ps input and
   output delay at every port, so they bound no path that crosses a unit or
   part boundary, and they are of older RTL

@@ -1269,8 +1269,9 @@ unit and end in a register of another. ``scripts/synth.sh`` prints the worst
 slack of that section as the boundary worst slack and fails when it is
 negative.
 
-The last run was made by ``make synth-top`` on ``b760594``, whose RTL is
-that of ``256061c``. Its synthesis took 2,680 s with three flow threads.
+The last run was made by ``make synth-top`` on ``cf834a2``, whose RTL is
+that of this tree, with the constraints of this tree. Its synthesis took
+3,542 s with two flow threads on a loaded machine.
 
 .. list-table:: Whole design, slow corner, before placement
    :header-rows: 1
@@ -1279,46 +1280,30 @@ that of ``256061c``. Its synthesis took 2,680 s with three flow threads.
    * - Result
      - Value
    * - Cells
-     - 1,031,251
+     - 1,042,715
    * - Worst setup slack
-     - -723.624 ps
+     - +61.567 ps
    * - TNS
-     - -50,319.844 ps
+     - 0.000 ps
    * - Failing endpoints
-     - 240
+     - 0
    * - Worst slack from a register of one unit to a register of another
-     - +290.458 ps
+     - +473.165 ps
 
-Every path from a register of one unit to a register of another meets the
-clock. The worst of them runs from the dispatch queue of ``u_tx_b``
-(``u_disp``) through the read admission of ``u_pbuf_a2b`` into
-``u_ring.r1_valid_reg``. About 615 ps of it is one unsized ``AO221`` gate
-that drives 19 RAM read enables, which placement will buffer.
-
-All 240 failing endpoints are at ports of ``mkb_top``:
-
-* 194 paths from ``m_tx_a_ready`` and ``m_tx_b_ready`` into the transmit
-  packers of ``u_tx_a`` and ``u_tx_b``. The worst takes 1,773.6 ps to
-  ``u_tx_a/u_pack/out_valid_reg`` against the 1,050 ps of a handshake input
-  (-723.624 ps).
-* 28 paths from the packers to the transmit outputs (``m_tx_*_data``,
-  ``_sop``, ``_eop``, ``_last_dw`` and ``_nullify``). The worst takes
-  582.7 ps to ``m_tx_a_data[526]`` against the 400 ps of a forward output
-  (-182.684 ps).
-* 18 paths from the down register of ``u_err_a`` and ``u_err_b`` to the
-  receive credit returns (``m_rxfc_*_pd_ret`` and ``_ph_ret``), worst
-  -45.625 ps. They pass combinationally through ``mkb_xlat`` (as the
-  flush), ``mkb_pbuf`` and ``mkb_xlat`` again, which the budgets do not
-  cover.
-
-The first two groups are the misses of ``mkb_tx`` in the unit table and
-need the same RTL change. The third needs a register on the path, best on
-the credit returns in ``mkb_pbuf`` (``m_fc_ph_ret`` and ``m_fc_pd_ret``).
+The whole design meets the clock. Its worst path runs from the chip port
+``m_tx_a_ready`` into ``u_tx_a`` and takes 988.4 ps of the 1,050 ps of a
+handshake input. The worst output path runs from the down register of
+``u_err_a`` to ``m_tx_a_valid`` (250.7 ps of 400 ps), and no path runs from
+a chip input straight to a chip output. The worst path between units runs
+from the packer of ``u_tx_b`` through its dispatch queue into the output
+stage of ``u_cplbuf_b2a``. Note that the whole design meets the clock while
+``mkb_pbuf`` misses its unit budgets, because the budgets leave each unit
+less than its neighbours actually take.
 
 The cell count is above the architecture's estimate of about 900,000 cells
 for the whole bridge, mainly because each tracker instance grew to about
 150,000 cells with its per-entry step logic. The flow flattens the top
-module of ``mkb_pbuf`` into ``mkb_top``, so that logic is counted as
+module of ``mkb_pbuf`` into ``mkb_top``, so some of its logic is counted as
 top-level glue.
 
 .. list-table:: Cells per instance
@@ -1328,31 +1313,36 @@ top-level glue.
    * - Instance
      - Cells
    * - u_rx_a, u_rx_b
-     - 46,075, 46,138
+     - 47,042, 47,143
    * - u_xlat_a, u_xlat_b
-     - 24,550, 24,509
+     - 24,959, 27,122
    * - u_pbuf_a2b, u_pbuf_b2a
-     - 59,296, 60,085
+     - 59,467, 59,567
    * - u_split_a2b, u_split_b2a
-     - 12,109, 12,154
+     - 13,986, 13,931
    * - u_tag_a2b, u_tag_b2a
-     - 148,622, 150,687
+     - 150,354, 150,386
    * - u_cplbuf_a2b, u_cplbuf_b2a
-     - 81,545, 81,807
+     - 81,406, 82,059
    * - u_edit_a, u_edit_b
-     - 5,954, 5,961
+     - 5,937, 5,921
    * - u_order_a, u_order_b
-     - 30,518, 30,764
+     - 30,591, 30,452
    * - u_tx_a, u_tx_b
-     - 54,841, 56,363
+     - 56,243, 56,260
    * - u_err_a, u_err_b
-     - 2,359, 2,359
+     - 2,336, 2,336
    * - u_db_a, u_db_b
-     - 26,512, 27,073
+     - 26,555, 27,320
    * - u_cfg
-     - 39,290
+     - 39,620
    * - top-level glue
-     - 1,680
+     - 1,722
+
+The run on ``b760594``, with the RTL of ``256061c``, missed by 723.624 ps
+at 240 endpoints, all at ports of ``mkb_top`` (the transmit ready into the
+packers, the transmit outputs, and the flush from ``mkb_err`` through
+``mkb_xlat`` and ``mkb_pbuf`` to the credit returns).
 
 The run before, with every port given a 500 ps input and output delay, met
 the clock with +233.4 ps on a path inside ``u_tag_b2a``.

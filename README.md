@@ -191,7 +191,7 @@ The simulation figures below come from the top-level tests on this tree.
 | Timed-out reads of 256 bytes, 300 to a silent peer, all-ones mode, from arrival to answer | between the timeout and the timeout plus 2 us | at 10 us: 39 cycles after the timeout at the earliest, 60 cycles before the end of the window at the latest | `make test` (top/timeout_window_all_ones) |
 | Cells per unit instance | 60,000 or fewer | within for every unit but `mkb_cplbuf` (77,863, laid out by its parts) and `mkb_tag` (140,219 at 256 tags; 46,915 at the 64 tags of its layout configuration), table in `doc/synthesis.rst` | `make synth` |
 | Worst setup slack per unit, slow corner, 2.5 ns, unplaced netlist, port budgets that add up to the period | 0 ps or more | +15.6 ps (`mkb_cplbuf`) to +291.4 ps (`mkb_db`) for every unit but `mkb_pbuf`, which misses by 648.0 ps at 48 endpoints, all at its ports (a miss); unit netlists of `scripts/synth.sh` timed with this tree's constraints, that of `mkb_tag` from the RTL one recoding earlier | `make synth` (timing step) |
-| Worst setup slack of the whole design, slow corner, 2.5 ns, unplaced netlist | 0 ps or more | -723.6 ps at 240 endpoints, every one at a port of `mkb_top` (a miss); +290.5 ps for the worst path from a register of one unit to a register of another; 1,031,251 cells; on the RTL before review findings R42 to R53 | `make synth-top` |
+| Worst setup slack of the whole design, slow corner, 2.5 ns, unplaced netlist | 0 ps or more | +61.6 ps, 0 failing endpoints (worst from `m_tx_a_ready` into `u_tx_a`); +473.2 ps for the worst path from a register of one unit to a register of another; 1,042,715 cells | `make synth-top` |
 | Layout of `mkb_err`, routed, both corners | no violation, no negative slack | 0 DRC violations; setup +858.5 ps (slow), +1,390.7 ps (fast); hold +8.9 ps (slow), +51.5 ps (fast); on the tree before the AER changes; earlier port budgets of 500 ps per port, RTL before review findings R42 to R53 | `make pnr UNIT=mkb_err` |
 | Layout of `mkb_edit`, routed, both corners | no violation, no negative slack | 0 DRC violations; setup +1,156.4 ps (slow), +1,331.3 ps (fast); hold +33.7 ps (slow), +50.8 ps (fast); earlier port budgets of 500 ps per port, RTL before review findings R42 to R53 | `make pnr UNIT=mkb_edit` |
 | Layout of `mkb_split`, routed, both corners | no violation, no negative slack | 0 DRC violations; setup +612.4 ps (slow), +1,074.3 ps (fast); hold +31.7 ps (slow), +2.4 ps (fast); on the tree before its read queue gained SECDED; earlier port budgets of 500 ps per port, RTL before review findings R42 to R53 | `make pnr UNIT=mkb_split` |
@@ -393,16 +393,9 @@ Budgets and flows not met or not run:
   were not synthesized alone with these budgets, and by their earlier
   figures `mkb_cplbuf_fill`, `mkb_cplbuf_column` and `mkb_cplbuf_emit`
   miss at ports inside `mkb_cplbuf`, each needing a register at that cut.
-- The whole design (`make synth-top`, 1,031,251 cells, above the
-  architecture's estimate of about 900,000) misses the clock by 723.6 ps
-  (TNS -50,319.8 ps, 240 endpoints), every failing endpoint at a port of
-  `mkb_top`: 194 paths from `m_tx_a_ready` and `m_tx_b_ready` into
-  `mkb_tx`, 28 to the `m_tx_*` outputs, and 18 from the down register of
-  `mkb_err` through `mkb_xlat` and `mkb_pbuf` to `m_rxfc_*_ret`. The top
-  ports are timed with the unit budgets. Every path from a register of one
-  unit to a register of another meets the clock, with +290.5 ps at worst.
-  That run was made on the RTL before review findings R42 to R53 and has
-  not been repeated on this tree.
+- The whole design (`make synth-top`, 1,042,715 cells, above the
+  architecture's estimate of about 900,000) meets the clock with +61.6 ps
+  and no failing endpoint, the chip ports timed with the unit budgets.
 - Layout (`make pnr`): every layout constraint file times its ports from a
   clock tree sink of its own unit, and the layout report adds the clock
   latency measured at that sink to the limit of the through paths, which a

@@ -1297,8 +1297,9 @@ handshake input. The worst output path runs from the down register of
 a chip input straight to a chip output. The worst path between units runs
 from the packer of ``u_tx_b`` through its dispatch queue into the output
 stage of ``u_cplbuf_b2a``. Note that the whole design meets the clock while
-``mkb_pbuf`` misses its unit budgets, because the budgets leave each unit
-less than its neighbours actually take.
+``mkb_pbuf`` misses its unit budgets, because those budgets assume the
+slowest neighbour that the port classes allow, and the real neighbours of
+``mkb_pbuf`` take less.
 
 The cell count is above the architecture's estimate of about 900,000 cells
 for the whole bridge, mainly because each tracker instance grew to about

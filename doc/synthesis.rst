@@ -730,6 +730,14 @@ counts), when any endpoint fails, or when the router leaves a violation.
      - +52.011, 0.000
      - +165.129, 0.000
      - +42.618, 0.000
+   * - mkb_split
+     - 14,630
+     - 43 %
+     - 0
+     - +18.858, 0.000
+     - +48.874, 0.000
+     - +196.616, 0.000
+     - +16.676, 0.000
    * - mkb_rx
      - 50,314
      - 43 %
@@ -764,6 +772,11 @@ The ``mkb_edit`` layout was made by ``make pnr UNIT=mkb_edit`` on
 ``d60f5e0``, whose RTL is that of this tree, with one flow thread, and took
 2,230 s. Its report measured 144.479 ps of clock latency at its reference
 pin at the slow corner.
+
+The ``mkb_split`` layout was made by ``make pnr UNIT=mkb_split`` on
+``d60f5e0``, whose RTL is that of this tree, with one flow thread, and took
+2,800 s. Detailed routing peaked at 5.4 GB. Its report measured 212.888 ps
+of clock latency at its reference pin at the slow corner.
 
 The ``mkb_rx`` layout was made by ``make pnr UNIT=mkb_rx`` on ``fc1872e``,
 whose ``mkb_rx`` RTL is that of this tree, with three flow threads on a
@@ -1824,7 +1837,8 @@ What was not run
 The following has not been run, so its results are not known:
 
 * place and route with the port budgets of Constraints of every unit but
-  ``mkb_err``, ``mkb_edit``, ``mkb_db`` and ``mkb_rx``, and of the completion buffer
+  ``mkb_err``, ``mkb_edit``, ``mkb_split``, ``mkb_db`` and ``mkb_rx``, and of the
+  completion buffer
   parts. The other layout results above were timed with a 500 ps input and
   output delay at every port, so they bound no path that crosses a unit or
   part boundary, and they are of older RTL

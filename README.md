@@ -207,6 +207,7 @@ The simulation figures below come from the top-level tests on this tree.
 | Layout of `mkb_err` with the port budgets that add up, routed, both corners | no violation, no negative slack | 2,578 cells, 0 DRC violations; setup +14.6 ps (slow), +140.4 ps (fast); hold +27.9 ps (slow), +34.7 ps (fast); ports timed from a register clock pin | `make pnr UNIT=mkb_err` |
 | Layout of `mkb_rx` with the port budgets that add up, routed, both corners | no violation, no negative slack | 50,314 cells, 0 DRC violations; setup -51.5 ps at 9 endpoints (slow, a miss, each from `rst_n` to an output it gates), +73.5 ps (fast); hold +31.4 ps (slow), +0.9 ps (fast); best of three attempts | `make pnr UNIT=mkb_rx` |
 | Layout of `mkb_edit` with the port budgets that add up, routed, both corners | no violation, no negative slack | 6,355 cells, 0 DRC violations; setup +77.9 ps (slow), +165.1 ps (fast); hold +52.0 ps (slow), +42.6 ps (fast); this tree's RTL | `make pnr UNIT=mkb_edit` |
+| Layout of `mkb_split` with the port budgets that add up, routed, both corners | no violation, no negative slack | 14,630 cells, 0 DRC violations; setup +18.9 ps (slow), +196.6 ps (fast); hold +48.9 ps (slow), +16.7 ps (fast); this tree's RTL | `make pnr UNIT=mkb_split` |
 | Layout of `mkb_db` with the port budgets that add up, routed, both corners | no violation, no negative slack | 25,483 cells, 0 DRC violations; setup +55.0 ps (slow), +310.6 ps (fast); hold +58.6 ps (slow), +44.3 ps (fast); RTL of this tree | stages of `make pnr UNIT=mkb_db`, routing resumed from clock tree synthesis |
 | Tracker proofs at 8 tags | pass | 19 of 19 pass on the final tracker in about 13 minutes (two at a time): reuse by k-induction, exactly-once by k-induction in completer-abort mode (reads of up to 8 sub-requests) and in all-ones mode, the stale abort walk replay (depth 48, which fails on the tracker before its walker fix), race (depth 21), timeout liveness and flush (depth 48), two RAM model checks and nine cover points, each reached | `make prove`, `make prove-ci` |
 | Ordering proof of `mkb_order` | pass | a posted write at the head leaves within four cycles with credits, k-induction at depth 8 | `make prove-ci` |
@@ -406,14 +407,14 @@ Budgets and flows not met or not run:
   9 endpoints, each a path from `rst_n` through its buffer tree to an
   output that it gates, its best figure after three attempts. `mkb_edit`
   passes at both corners with 0 DRC violations (setup +77.9 ps at the slow
-  corner) on the RTL of this tree, and so does `mkb_db` (+55.0 ps). The
-  other units have not been laid out with these budgets, and their RTL changed
-  after their last layouts (`mkb_xlat`, `mkb_split`, `mkb_tag`, `mkb_cfg`,
+  corner) on the RTL of this tree, and so do `mkb_split` (+18.9 ps) and
+  `mkb_db` (+55.0 ps). The other units have not been laid out with these budgets, and their RTL changed
+  after their last layouts (`mkb_xlat`, `mkb_tag`, `mkb_cfg`,
   `mkb_tx` and `mkb_cplbuf` also with the port changes of this tree), so
   the results below are of older RTL with the
   earlier budgets of 500 ps in and out on every port, which bound no path
-  that crosses a unit boundary. On those, `mkb_split`, `mkb_xlat`,
-  `mkb_order` and `mkb_cfg` were laid out with no router violation and no negative slack at both corners. `mkb_tag` at 64
+  that crosses a unit boundary. On those, `mkb_xlat`, `mkb_order` and
+  `mkb_cfg` were laid out with no router violation and no negative slack at both corners. `mkb_tag` at 64
   tags and `mkb_pbuf` were laid out once up to clock tree synthesis with
   no violation (+120.1 ps and +74.6 ps), and `mkb_tag` also through global
   routing (+81.9 ps). `mkb_tx` was laid out with the earlier budgets on the

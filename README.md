@@ -401,22 +401,22 @@ Budgets and flows not met or not run:
   clock tree sink of its own unit, and the layout report adds the clock
   latency measured at that sink to the limit of the through paths, which a
   path delay limit needs (`doc/synthesis.rst`). With the port budgets that
-  add up, `mkb_err` passes at both corners with 0 DRC violations (setup
-  +14.6 ps at the slow corner). `mkb_rx` is routed with 0 DRC violations
-  and no hold violation, and misses setup at the slow corner by 51.5 ps at
-  9 endpoints, each a path from `rst_n` through its buffer tree to an
-  output that it gates, its best figure after three attempts. `mkb_edit`
-  passes at both corners with 0 DRC violations (setup +77.9 ps at the slow
-  corner) on the RTL of this tree, and so do `mkb_split` (+18.9 ps) and
-  `mkb_db` (+55.0 ps). The other units have not been laid out with these budgets, and their RTL changed
-  after their last layouts (`mkb_xlat`, `mkb_tag`, `mkb_cfg`,
-  `mkb_tx` and `mkb_cplbuf` also with the port changes of this tree), so
-  the results below are of older RTL with the
-  earlier budgets of 500 ps in and out on every port, which bound no path
-  that crosses a unit boundary. On those, `mkb_xlat`, `mkb_order` and
-  `mkb_cfg` were laid out with no router violation and no negative slack at both corners. `mkb_tag` at 64
-  tags and `mkb_pbuf` were laid out once up to clock tree synthesis with
-  no violation (+120.1 ps and +74.6 ps), and `mkb_tag` also through global
+  add up, `mkb_err` (+14.6 ps), `mkb_edit` (+77.9 ps), `mkb_split`
+  (+18.9 ps) and `mkb_db` (+55.0 ps) pass at both corners with 0 DRC
+  violations, each on the RTL of this tree (setup slack at the slow corner
+  in parentheses). `mkb_rx` is routed with 0 DRC violations and no hold
+  violation, and misses setup at the slow corner by 51.5 ps at 9
+  endpoints, each a path from `rst_n` through its buffer tree to an output
+  that it gates, its best figure after three attempts. The other units
+  have not been laid out with these budgets, and their RTL changed after
+  their last layouts (`mkb_xlat`, `mkb_tag`, `mkb_cfg`, `mkb_tx` and
+  `mkb_cplbuf` also with the port changes of this tree). Their results
+  below are of older RTL with the earlier budgets of 500 ps in and out on
+  every port, which bound no path that crosses a unit boundary. On those,
+  `mkb_xlat`, `mkb_order` and `mkb_cfg` were laid out with no router
+  violation and no negative slack at both corners. `mkb_tag` at 64 tags
+  and `mkb_pbuf` were laid out once up to clock tree synthesis with no
+  violation (+120.1 ps and +74.6 ps), and `mkb_tag` also through global
   routing (+81.9 ps). `mkb_tx` was laid out with the earlier budgets on the
   RTL before its port changes. Its global routing ended with an overflow
   of 9 at its first attempt, and the kernel ended the second for lack of

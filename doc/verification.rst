@@ -4276,11 +4276,12 @@ that fails does not stop the stages after it, but fails the run.
 
 The requirements allow CI 60 minutes on two cores and aim at 30.
 
-The table below gives one run of ``taskset -c 6,7 bash .ci/run`` on this
-tree in a fresh clone with an empty ``HOME`` and ``CI=true``, so on two
-cores, while layouts and synthesis ran on the machine's other six cores. The
-CPU time of each stage is user and system time. The run meets the 60 minutes
-with under five minutes to spare, and misses the 30 aimed at.
+The table below gives one run of ``taskset -c 4,5 bash .ci/run`` on the RTL
+and tests of this tree (``2e13e2a``, only documents changed after it) in a
+fresh clone with an empty ``HOME`` and ``CI=true``, so on two cores, while
+layouts ran on the machine's other four cores. The CPU time of each stage
+is user and system time. The run meets the 60 minutes with 92 s to spare,
+and misses the 30 aimed at.
 
 .. list-table:: CI stages on two cores, this tree
    :header-rows: 1
@@ -4291,37 +4292,37 @@ with under five minutes to spare, and misses the 30 aimed at.
      - CPU time
      - Result
    * - lint
-     - 202 s
-     - 67 s
+     - 199 s
+     - 71 s
      - pass
    * - test
-     - 3,323 s
-     - 4,366 s
-     - pass, every unit run and top-level test, 107 model checks
+     - 3,504 s
+     - 4,675 s
+     - pass, every unit run and top-level test
    * - coverage
      - 4 s
-     - 3 s
+     - 4 s
      - pass, 31 of 31 functional bins hit
    * - elab
-     - 151 s
-     - 58 s
+     - 148 s
+     - 53 s
      - pass
    * - prove
-     - 859 s
-     - 586 s
+     - 857 s
+     - 575 s
      - pass
    * - mutants
-     - 1,905 s
-     - 1,546 s
+     - 1,959 s
+     - 1,615 s
      - 102 rows: 91 killed, 9 proved equivalent, 2 waived, no survivor and
        no error
    * - whole run
-     - 3,327 s
-     - 6,626 s
-     - pass, 291 checks
+     - 3,508 s
+     - 6,993 s
+     - pass, 294 checks
 
 The test stage runs beside the four check stages, so its wall time is close
-to that of the whole run. Within it the ``mkb_top`` build took 326 s of CPU
+to that of the whole run. Within it the ``mkb_top`` build took 307 s of CPU
 time. The long tests that ``dv/run_top.py`` knows of start first, so that no
 core is left with a long test at the end.
 

@@ -169,8 +169,8 @@ The test command is `bash .ci/run`. It runs `make test` and then
 `make prove-ci` and `make mutants`, so that two cores are kept busy, and it
 prints the wall-clock and CPU time of each stage. On this tree, in a
 fresh clone with an empty `HOME` and `CI=true`, pinned to two cores
-(`taskset -c 6,7`) while layouts and synthesis ran on the other six, it
-passed with 291 checks in 3,327 s and 6,626 s of CPU time.
+(`taskset -c 4,5`) while layouts ran on the other four, it passed with 294
+checks in 3,508 s and 6,993 s of CPU time.
 
 ## Measured results
 
@@ -475,9 +475,10 @@ Budgets and flows not met or not run:
   across its answer (`dv/tests/test_hot_reset_reads.py`) take 2 to 4
   minutes each on this tree, and run in `make regress` only. All six pass
   on the final tree.
-- The two-core CI run above took 3,327 s, within the 60 minutes allowed
-  but with under five minutes to spare, and its test stage alone took
-  3,323 s. The machine's other six cores were busy and shared its memory,
-  so the figure is not that of an idle machine.
+- The two-core CI run above took 3,508 s, within the 60 minutes allowed
+  but with 92 s to spare, and its test stage alone took 3,504 s. The
+  machine's other four cores were busy with layouts and shared its memory,
+  so the figure is not that of an idle machine, and a slower machine can
+  take CI past 60 minutes.
 - The 64 ms timeout setting is checked only in the `mkb_tag` unit testbench,
   with a read whose stamp is ten ticks short of the timeout.

@@ -212,7 +212,7 @@ The simulation figures below come from the top-level tests on this tree.
 | Tracker proofs at 8 tags | pass | 19 of 19 pass on the final tracker in about 13 minutes (two at a time): reuse by k-induction, exactly-once by k-induction in completer-abort mode (reads of up to 8 sub-requests) and in all-ones mode, the stale abort walk replay (depth 48, which fails on the tracker before its walker fix), race (depth 21), timeout liveness and flush (depth 48), two RAM model checks and nine cover points, each reached | `make prove`, `make prove-ci` |
 | Ordering proof of `mkb_order` | pass | a posted write at the head leaves within four cycles with credits, k-induction at depth 8 | `make prove-ci` |
 | Mutants | killed, at most two waived | 102 rows in one pass on this tree: 91 killed, 9 proved equivalent by a tool (eqy, a miter from reset, or induction on a miter), 2 waived with their reasons (M08, M106), 0 survived, 0 errors | `make mutants` (in CI) |
-| Line and branch coverage per unit | 90 % or more each | lines 97.2 % (`mkb_rx`) to 100 %, branches 98.4 % (`mkb_cplbuf`) to 100 %, design 99.3 % of lines and 99.4 % of branches, from every unit testbench on seeds 1 to 3 and every top-level test of CI | `make coverage-report` (in CI) |
+| Line and branch coverage per unit | 90 % or more each | lines 97.2 % (`mkb_rx`) to 100 %, branches 98.8 % (`mkb_tag`) to 100 %, design 99.3 % of lines and 99.5 % of branches, from every unit testbench on seeds 1 to 3 and every top-level test of CI | `make coverage-report` (in CI) |
 | Functional bins | every bin hit | 31 of 31 hit by the top-level tests of CI | `make coverage-report` (in CI) |
 | Murphi completion model | passes in 5 minutes | 2.9 million states, about 1 minute | `make model` |
 | Murphi pipeline model | passes in 5 minutes | 4.5 million states, about 2.5 minutes | `make model` |

@@ -3470,12 +3470,11 @@ of about 30.
 Results
 ~~~~~~~
 
-The figures below come from the coverage stage of one run of ``.ci/run``
-(see `Continuous integration`_) on the tree with the tracker's per-entry
-step logic and the transmit fix of review finding R40, so from ``make test``
-followed by ``make coverage-report``. They merge every unit testbench on
-seeds 1, 2 and 3 (39 runs, all passed) and the 123 top-level tests of CI's
-set on seed 1, which all passed. Every unit and the design meet the target,
+The figures below come from the coverage stage of the two-core run of
+``.ci/run`` on this tree (see `Continuous integration`_), so from
+``make test`` followed by ``make coverage-report``. They merge every unit
+testbench on seeds 1, 2 and 3 (39 runs, all passed) and the 146 top-level
+tests of CI's set on seed 1, which all passed. Every unit and the design meet the target,
 so there is no miss and no exclusion was added.
 
 .. list-table:: Line and branch coverage from ``make coverage-report``
@@ -3486,20 +3485,20 @@ so there is no miss and no exclusion was added.
      - Branches
      - Target
    * - mkb_cfg
-     - 657 of 668, 98.4 %
-     - 225 of 226, 99.6 %
+     - 708 of 719, 98.5 %
+     - 229 of 230, 99.6 %
      - met
    * - mkb_cplbuf
-     - 468 of 471, 99.4 %
-     - 181 of 184, 98.4 %
+     - 513 of 515, 99.6 %
+     - 194 of 196, 99.0 %
      - met
    * - mkb_db
      - 137 of 137, 100 %
      - 68 of 68, 100 %
      - met
    * - mkb_edit
-     - 221 of 221, 100 %
-     - 84 of 84, 100 %
+     - 226 of 226, 100 %
+     - 86 of 86, 100 %
      - met
    * - mkb_err
      - 150 of 150, 100 %
@@ -3510,36 +3509,36 @@ so there is no miss and no exclusion was added.
      - 94 of 94, 100 %
      - met
    * - mkb_pbuf
-     - 239 of 239, 100 %
-     - 118 of 118, 100 %
+     - 250 of 250, 100 %
+     - 120 of 120, 100 %
      - met
    * - mkb_ram
      - 21 of 21, 100 %
      - 20 of 20, 100 %
      - met
    * - mkb_rx
-     - 386 of 397, 97.2 %
-     - 238 of 240, 99.2 %
+     - 388 of 399, 97.2 %
+     - 242 of 244, 99.2 %
      - met
    * - mkb_split
-     - 296 of 296, 100 %
-     - 108 of 108, 100 %
+     - 308 of 308, 100 %
+     - 132 of 132, 100 %
      - met
    * - mkb_tag
-     - 642 of 646, 99.4 %
-     - 307 of 310, 99.0 %
+     - 660 of 665, 99.2 %
+     - 320 of 324, 98.8 %
      - met
    * - mkb_tx
-     - 448 of 448, 100 %
-     - 188 of 188, 100 %
+     - 463 of 463, 100 %
+     - 200 of 200, 100 %
      - met
    * - mkb_xlat
-     - 401 of 402, 99.8 %
+     - 403 of 404, 99.8 %
      - 191 of 192, 99.5 %
      - met
    * - design
-     - 4316 of 4346, 99.3 %
-     - 1874 of 1884, 99.5 %
+     - 4477 of 4507, 99.3 %
+     - 1948 of 1958, 99.5 %
      - met
 
 Few whole lines never ran. In ``mkb_rx`` they are the case of the receive
@@ -3550,10 +3549,10 @@ and the saturation of an event counter. The other misses are single points
 on lines that ran. ``build/coverage/annotated`` marks a line that never ran
 with ``%00`` and a line with a missed point with ``~``.
 
-Every functional bin of ``dv/tb/fcov.py`` was hit (31 of 31, from 123
-``fcov.json`` files). The rarest are ``credit stall: transmit PD`` (1),
-``credit stall: transmit CPLD`` (3) and ``corner: double-bit error after the
-header left`` (4).
+Every functional bin of ``dv/tb/fcov.py`` was hit (31 of 31, from 146
+``fcov.json`` files). The rarest are ``credit stall: transmit PD``,
+``credit stall: transmit CPLD`` and ``corner: double-bit error after the
+header left``, each hit twice.
 
 
 Formal proofs

@@ -738,6 +738,14 @@ counts), when any endpoint fails, or when the router leaves a violation.
      - +48.874, 0.000
      - +196.616, 0.000
      - +16.676, 0.000
+   * - mkb_order
+     - 30,547
+     - 42 %
+     - 0
+     - +10.150, 0.000
+     - +23.192, 0.000
+     - +135.106, 0.000
+     - -4.480, -4.480
    * - mkb_rx
      - 50,314
      - 43 %
@@ -777,6 +785,16 @@ The ``mkb_split`` layout was made by ``make pnr UNIT=mkb_split`` on
 ``d60f5e0``, whose RTL is that of this tree, with one flow thread, and took
 2,800 s. Detailed routing peaked at 5.4 GB. Its report measured 212.888 ps
 of clock latency at its reference pin at the slow corner.
+
+The ``mkb_order`` layout was made by ``make pnr UNIT=mkb_order`` on
+``fc4d49d``, whose RTL is that of this tree, with three flow threads, and
+took 3,076 s. Detailed routing peaked at 11.2 GB. Its report measured
+242.299 ps of clock latency at its reference pin at the slow corner and
+150.318 ps at the fast corner. It misses hold at the fast corner by 4.480 ps
+at one endpoint inside the unit, from ``u_local.ram_wr_reg[1]`` to the write
+address of a local completion queue macro, whose clock pin sits 39.8 ps
+later on the tree than the register's. The flow repairs hold at the slow
+corner only. One hold buffer on that net would close it.
 
 The ``mkb_rx`` layout was made by ``make pnr UNIT=mkb_rx`` on ``fc1872e``,
 whose ``mkb_rx`` RTL is that of this tree, with three flow threads on a
@@ -1837,8 +1855,8 @@ What was not run
 The following has not been run, so its results are not known:
 
 * place and route with the port budgets of Constraints of every unit but
-  ``mkb_err``, ``mkb_edit``, ``mkb_split``, ``mkb_db`` and ``mkb_rx``, and of the
-  completion buffer
+  ``mkb_err``, ``mkb_edit``, ``mkb_split``, ``mkb_db``, ``mkb_order`` and
+  ``mkb_rx``, and of the completion buffer
   parts. The other layout results above were timed with a 500 ps input and
   output delay at every port, so they bound no path that crosses a unit or
   part boundary, and they are of older RTL

@@ -209,6 +209,7 @@ The simulation figures below come from the top-level tests on this tree.
 | Layout of `mkb_edit` with the port budgets that add up, routed, both corners | no violation, no negative slack | 6,355 cells, 0 DRC violations; setup +77.9 ps (slow), +165.1 ps (fast); hold +52.0 ps (slow), +42.6 ps (fast); this tree's RTL | `make pnr UNIT=mkb_edit` |
 | Layout of `mkb_split` with the port budgets that add up, routed, both corners | no violation, no negative slack | 14,630 cells, 0 DRC violations; setup +18.9 ps (slow), +196.6 ps (fast); hold +48.9 ps (slow), +16.7 ps (fast); this tree's RTL | `make pnr UNIT=mkb_split` |
 | Layout of `mkb_db` with the port budgets that add up, routed, both corners | no violation, no negative slack | 25,483 cells, 0 DRC violations; setup +55.0 ps (slow), +310.6 ps (fast); hold +58.6 ps (slow), +44.3 ps (fast); RTL of this tree | stages of `make pnr UNIT=mkb_db`, routing resumed from clock tree synthesis |
+| Layout of `mkb_order` with the port budgets that add up, routed, both corners | no violation, no negative slack | 30,547 cells, 0 DRC violations; setup +10.2 ps (slow), +135.1 ps (fast); hold +23.2 ps (slow), -4.5 ps at one endpoint inside the unit (fast, a miss); this tree's RTL | `make pnr UNIT=mkb_order` |
 | Tracker proofs at 8 tags | pass | 19 of 19 pass on the final tracker in about 13 minutes (two at a time): reuse by k-induction, exactly-once by k-induction in completer-abort mode (reads of up to 8 sub-requests) and in all-ones mode, the stale abort walk replay (depth 48, which fails on the tracker before its walker fix), race (depth 21), timeout liveness and flush (depth 48), two RAM model checks and nine cover points, each reached | `make prove`, `make prove-ci` |
 | Ordering proof of `mkb_order` | pass | a posted write at the head leaves within four cycles with credits, k-induction at depth 8 | `make prove-ci` |
 | Mutants | killed, at most two waived | 102 rows in one pass on this tree: 91 killed, 9 proved equivalent by a tool (eqy, a miter from reset, or induction on a miter), 2 waived with their reasons (M08, M106), 0 survived, 0 errors | `make mutants` (in CI) |
@@ -407,13 +408,17 @@ Budgets and flows not met or not run:
   in parentheses). `mkb_rx` is routed with 0 DRC violations and no hold
   violation, and misses setup at the slow corner by 51.5 ps at 9
   endpoints, each a path from `rst_n` through its buffer tree to an output
-  that it gates, its best figure after three attempts. The other units
+  that it gates, its best figure after three attempts. `mkb_order` is
+  routed with 0 DRC violations and meets setup at both corners (+10.2 ps
+  at the slow corner), and misses hold at the fast corner by 4.5 ps at one
+  endpoint inside the unit (a register to a queue macro's write address),
+  because the flow repairs hold at the slow corner only. The other units
   have not been laid out with these budgets, and their RTL changed after
   their last layouts (`mkb_xlat`, `mkb_tag`, `mkb_cfg`, `mkb_tx` and
   `mkb_cplbuf` also with the port changes of this tree). Their results
   below are of older RTL with the earlier budgets of 500 ps in and out on
   every port, which bound no path that crosses a unit boundary. On those,
-  `mkb_xlat`, `mkb_order` and `mkb_cfg` were laid out with no router
+  `mkb_xlat` and `mkb_cfg` were laid out with no router
   violation and no negative slack at both corners. `mkb_tag` at 64 tags
   and `mkb_pbuf` were laid out once up to clock tree synthesis with no
   violation (+120.1 ps and +74.6 ps), and `mkb_tag` also through global

@@ -746,6 +746,14 @@ counts), when any endpoint fails, or when the router leaves a violation.
      - +23.192, 0.000
      - +135.106, 0.000
      - -4.480, -4.480
+   * - mkb_xlat
+     - 25,046
+     - 42 %
+     - 0
+     - +33.996, 0.000
+     - +24.749, 0.000
+     - +136.383, 0.000
+     - +16.387, 0.000
    * - mkb_rx
      - 50,314
      - 43 %
@@ -795,6 +803,11 @@ at one endpoint inside the unit, from ``u_local.ram_wr_reg[1]`` to the write
 address of a local completion queue macro, whose clock pin sits 39.8 ps
 later on the tree than the register's. The flow repairs hold at the slow
 corner only. One hold buffer on that net would close it.
+
+The ``mkb_xlat`` layout was made by ``make pnr UNIT=mkb_xlat`` on
+``fc4d49d``, whose RTL is that of this tree, with five flow threads, and
+took 1,592 s. Detailed routing peaked at 9.7 GB. Its report measured
+227.112 ps of clock latency at its reference pin at the slow corner.
 
 The ``mkb_rx`` layout was made by ``make pnr UNIT=mkb_rx`` on ``fc1872e``,
 whose ``mkb_rx`` RTL is that of this tree, with three flow threads on a
@@ -1855,8 +1868,8 @@ What was not run
 The following has not been run, so its results are not known:
 
 * place and route with the port budgets of Constraints of every unit but
-  ``mkb_err``, ``mkb_edit``, ``mkb_split``, ``mkb_db``, ``mkb_order`` and
-  ``mkb_rx``, and of the completion buffer
+  ``mkb_err``, ``mkb_edit``, ``mkb_split``, ``mkb_xlat``, ``mkb_db``,
+  ``mkb_order`` and ``mkb_rx``, and of the completion buffer
   parts. The other layout results above were timed with a 500 ps input and
   output delay at every port, so they bound no path that crosses a unit or
   part boundary, and they are of older RTL

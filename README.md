@@ -208,6 +208,7 @@ The simulation figures below come from the top-level tests on this tree.
 | Layout of `mkb_rx` with the port budgets that add up, routed, both corners | no violation, no negative slack | 50,314 cells, 0 DRC violations; setup -51.5 ps at 9 endpoints (slow, a miss, each from `rst_n` to an output it gates), +73.5 ps (fast); hold +31.4 ps (slow), +0.9 ps (fast); best of three attempts | `make pnr UNIT=mkb_rx` |
 | Layout of `mkb_edit` with the port budgets that add up, routed, both corners | no violation, no negative slack | 6,355 cells, 0 DRC violations; setup +77.9 ps (slow), +165.1 ps (fast); hold +52.0 ps (slow), +42.6 ps (fast); this tree's RTL | `make pnr UNIT=mkb_edit` |
 | Layout of `mkb_split` with the port budgets that add up, routed, both corners | no violation, no negative slack | 14,630 cells, 0 DRC violations; setup +18.9 ps (slow), +196.6 ps (fast); hold +48.9 ps (slow), +16.7 ps (fast); this tree's RTL | `make pnr UNIT=mkb_split` |
+| Layout of `mkb_xlat` with the port budgets that add up, routed, both corners | no violation, no negative slack | 25,046 cells, 0 DRC violations; setup +34.0 ps (slow), +136.4 ps (fast); hold +24.7 ps (slow), +16.4 ps (fast); this tree's RTL | `make pnr UNIT=mkb_xlat` |
 | Layout of `mkb_db` with the port budgets that add up, routed, both corners | no violation, no negative slack | 25,483 cells, 0 DRC violations; setup +55.0 ps (slow), +310.6 ps (fast); hold +58.6 ps (slow), +44.3 ps (fast); RTL of this tree | stages of `make pnr UNIT=mkb_db`, routing resumed from clock tree synthesis |
 | Layout of `mkb_order` with the port budgets that add up, routed, both corners | no violation, no negative slack | 30,547 cells, 0 DRC violations; setup +10.2 ps (slow), +135.1 ps (fast); hold +23.2 ps (slow), -4.5 ps at one endpoint inside the unit (fast, a miss); this tree's RTL | `make pnr UNIT=mkb_order` |
 | Tracker proofs at 8 tags | pass | 19 of 19 pass on the final tracker in about 13 minutes (two at a time): reuse by k-induction, exactly-once by k-induction in completer-abort mode (reads of up to 8 sub-requests) and in all-ones mode, the stale abort walk replay (depth 48, which fails on the tracker before its walker fix), race (depth 21), timeout liveness and flush (depth 48), two RAM model checks and nine cover points, each reached | `make prove`, `make prove-ci` |
@@ -403,7 +404,7 @@ Budgets and flows not met or not run:
   latency measured at that sink to the limit of the through paths, which a
   path delay limit needs (`doc/synthesis.rst`). With the port budgets that
   add up, `mkb_err` (+14.6 ps), `mkb_edit` (+77.9 ps), `mkb_split`
-  (+18.9 ps) and `mkb_db` (+55.0 ps) pass at both corners with 0 DRC
+  (+18.9 ps), `mkb_xlat` (+34.0 ps) and `mkb_db` (+55.0 ps) pass at both corners with 0 DRC
   violations, each on the RTL of this tree (setup slack at the slow corner
   in parentheses). `mkb_rx` is routed with 0 DRC violations and no hold
   violation, and misses setup at the slow corner by 51.5 ps at 9
@@ -414,11 +415,11 @@ Budgets and flows not met or not run:
   endpoint inside the unit (a register to a queue macro's write address),
   because the flow repairs hold at the slow corner only. The other units
   have not been laid out with these budgets, and their RTL changed after
-  their last layouts (`mkb_xlat`, `mkb_tag`, `mkb_cfg`, `mkb_tx` and
+  their last layouts (`mkb_tag`, `mkb_cfg`, `mkb_tx` and
   `mkb_cplbuf` also with the port changes of this tree). Their results
   below are of older RTL with the earlier budgets of 500 ps in and out on
   every port, which bound no path that crosses a unit boundary. On those,
-  `mkb_xlat` and `mkb_cfg` were laid out with no router
+  `mkb_cfg` was laid out with no router
   violation and no negative slack at both corners. `mkb_tag` at 64 tags
   and `mkb_pbuf` were laid out once up to clock tree synthesis with no
   violation (+120.1 ps and +74.6 ps), and `mkb_tag` also through global

@@ -3,7 +3,8 @@
 from . import tlp as T
 from .bringup import (attach_memory, bring_up, config_read, config_write, open_windows, read_raw, set_device_control,
                       DEVICE)
-from .readmodel import byte_range, MAX_BYTE_COUNT
+from .model import EVT_CPL_TIMEOUT
+from .readmodel import byte_range, CYCLES_PER_US, MAX_BYTE_COUNT
 
 APB_CPL_TIMEOUT = 0x100
 APB_QUARANTINE = 0x104
@@ -16,6 +17,7 @@ APB_OCC_PBUF = 0x188
 APB_OCC_STRIDE = 0x10
 CMD_MEMORY = 0x2
 CMD_BUS_MASTER = 0x4
+SWEEP_ROUND_CYCLES = 256
 
 
 class Occupancy:
@@ -54,6 +56,17 @@ async def check_idle_occupancy(env, quarantined=(0, 0), what="at quiescence"):
         want = (quarantined[direction], quarantined[direction], 0, 0, 0)
         env.check(seen.fields() == want, "%s occupancy %s: %r, expected tags %d (quarantined %d) and nothing else" % (
             name, what, seen, want[0], want[1]))
+
+
+async def end_after_quarantine(env, peer, quarantine_us, timeouts):
+    """Drop the reads b holds, wait out their quarantine, and check CPL_TIMEOUT of b and the occupancy."""
+    peer.held.clear()
+    await env.cycles(2 * quarantine_us * CYCLES_PER_US + 2 * SWEEP_ROUND_CYCLES)
+    await env.quiesce(max_cycles=20000)
+    seen = await counter_raw(env, 1, EVT_CPL_TIMEOUT)
+    env.check(seen == timeouts, "CPL_TIMEOUT of b reads %d, expected %d" % (seen, timeouts))
+    await check_idle_occupancy(env)
+    peer.stop()
 
 
 async def counter_raw(env, index, event):
@@ -180,12 +193,13 @@ async def set_bus_master(env, index):
 
 
 async def contain_setup(env, mps=256, mrrs=512, timeout_us=None, quarantine_us=None, mode=None):
-    """Both sides up with both direct windows open, the requester MPS and egress MRRS given in bytes."""
-    code = mps.bit_length() - 8
+    """Both sides up with both direct windows open, MPS and MRRS given in bytes for both sides or as (a, b)."""
+    sizes = mps if isinstance(mps, tuple) else (mps, mps)
+    requests = mrrs if isinstance(mrrs, tuple) else (mrrs, mrrs)
     attach_memory(env)
-    await bring_up(env, mps=(code, code))
+    await bring_up(env, mps=tuple(size.bit_length() - 8 for size in sizes))
     for index in range(2):
-        await set_device_control(env, index, mps=mps, mrrs=mrrs)
+        await set_device_control(env, index, mps=sizes[index], mrrs=requests[index])
     await program_timeouts(env, timeout_us, quarantine_us, mode)
     await env.quiesce()
 

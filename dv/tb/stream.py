@@ -224,6 +224,17 @@ class TxCollector:
                 self.limit[i] = (self.limit[i] + self.held[i]) % modulus
                 self.held[i] = 0
 
+    def hold(self, index, count=0):
+        """Offer count more credits of one type, and return none of those consumed from now on."""
+        self.mode[index] = "starve"
+        self.release(index)
+        self.limit[index] = (self.consumed[index] + count) % (HDR_MOD if index % 2 == 0 else DATA_MOD)
+
+    def unhold(self, index):
+        """Return the held credits of one type, and each later one as soon as it is consumed."""
+        self.release(index)
+        self.mode[index] = "free"
+
     def beat(self, data, sop, eop, last, nullify, cycle):
         for half in range(2):
             half_data = (data >> (512 * half)) & ((1 << 512) - 1)

@@ -337,11 +337,15 @@ bridge (forwarded write, read sub-request or MSI-X write). A read sub-request
 that reaches the head of its queue in that time is discarded, its read is
 answered on side X in the completion mode and its tag is freed without
 quarantine. An MSI-X write of function Y that has not been queued yet waits
-until Y is usable again, and one already queued is discarded. An MSI-X write
-can still be queued in the first cycle in which Y is not usable, and it is
-then discarded like one queued earlier. Note that a request selected just
-before Y stops being usable without going down (its host clears Bus Master
-Enable, for example) can still leave on ``m_tx_y``.
+until Y is usable again. One that is already queued, including one queued in
+the first cycle in which Y is not usable, is discarded, and its vector is
+raised again as it leaves the queue (as a doorbell raise if a doorbell raised
+the write). The write is therefore sent once Y is usable again, by the rules
+of `Doorbells, scratchpads and MSI-X`_. A queued MSI-X write that is
+discarded because Y goes down is not raised again, because the down resets
+the MSI-X state of function Y. Note that a request selected just before Y
+stops being usable without going down (its host clears Bus Master Enable,
+for example) can still leave on ``m_tx_y``.
 
 Containment sequence
 ~~~~~~~~~~~~~~~~~~~~

@@ -25,7 +25,11 @@ module mkb_db #(
     output wire [            63:0] m_msi_addr,
     output wire [            31:0] m_msi_data,
     output wire                    m_msi_fenced,
-    output wire [`MKB_FENCE_W-1:0] m_msi_fence
+    output wire [`MKB_FENCE_W-1:0] m_msi_fence,
+    output wire [             4:0] m_msi_vector,
+    input  wire                    s_msi_return_valid,
+    input  wire [             4:0] s_msi_return_vector,
+    input  wire                    s_msi_return_fenced
 );
 
   localparam VECTORS = `MKB_MSIX_N;
@@ -106,6 +110,7 @@ module mkb_db #(
   reg [31:0] msi_data_reg;
   reg msi_fenced_reg;
   reg [`MKB_FENCE_W-1:0] msi_fence_reg;
+  reg [4:0] msi_vector_reg;
 
   // Split the access into its two DW lanes
   wire [10:0] pair = s_acc_addr[11:1];
@@ -300,21 +305,30 @@ module mkb_db #(
   reg [63:0] grant_addr;
   reg [31:0] grant_data;
   reg grant_fenced;
+  reg [4:0] grant_index;
   integer grant_vector;
 
   always @* begin
     grant_addr   = 64'd0;
     grant_data   = 32'd0;
     grant_fenced = 1'b0;
+    grant_index  = 5'd0;
     for (grant_vector = 0; grant_vector < VECTORS; grant_vector = grant_vector + 1) begin
       if (grant[grant_vector]) begin
         grant_addr = grant_addr |
             {table_high_reg[grant_vector], table_low_reg[grant_vector], 2'b00};
         grant_data = grant_data | table_data_reg[grant_vector];
         grant_fenced = grant_fenced | doorbell_reg[grant_vector];
+        grant_index = grant_index | grant_vector[4:0];
       end
     end
   end
+
+  // Take back a write that the posted queue discarded while the side was not usable. It
+  // counts as a raise of its vector, fenced again if it was fenced.
+  wire [VECTORS-1:0] returned = s_msi_return_valid ?
+      ({{(VECTORS - 1) {1'b0}}, 1'b1} << s_msi_return_vector) : {VECTORS{1'b0}};
+  wire [VECTORS-1:0] returned_doorbell = s_msi_return_fenced ? returned : {VECTORS{1'b0}};
 
   // Track raised vectors until their write leaves. A raise in the cycle the
   // vector is granted keeps it pending, so the event is never merged into a
@@ -332,8 +346,8 @@ module mkb_db #(
       peer_event_reg  <= peer_event;
       error_event_reg <= error_event;
       if (fcfg[`MKB_FC_MSIX_EN]) begin
-        pending_reg  <= (pending_reg & ~grant) | raise_any;
-        doorbell_reg <= (doorbell_reg & ~grant) | raise_doorbell;
+        pending_reg  <= (pending_reg & ~grant) | raise_any | returned;
+        doorbell_reg <= (doorbell_reg & ~grant) | raise_doorbell | returned_doorbell;
       end else begin
         pending_reg  <= pending_reg & ~grant;
         doorbell_reg <= doorbell_reg & ~grant;
@@ -371,6 +385,7 @@ module mkb_db #(
       msi_data_reg   <= grant_data;
       msi_fenced_reg <= grant_fenced;
       msi_fence_reg  <= fence_reg;
+      msi_vector_reg <= grant_index;
     end
   end
 
@@ -380,5 +395,6 @@ module mkb_db #(
   assign m_msi_data   = msi_data_reg;
   assign m_msi_fenced = msi_fenced_reg;
   assign m_msi_fence  = msi_fence_reg;
+  assign m_msi_vector = msi_vector_reg;
 
 endmodule

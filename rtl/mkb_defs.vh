@@ -216,6 +216,9 @@
 // Egress tag copy of a read sub-request, in the inline data field it never uses
 `define MKB_Q_ETAG        139:132
 `define MKB_Q_ETPAR       140
+// Vector and fenced flag of an MSI-X write, in the upper inline DW its one-DW payload never uses
+`define MKB_Q_MSI_VECTOR  168:164
+`define MKB_Q_MSI_FENCED  169
 
 // Credit classes
 `define MKB_CLASS_W       2

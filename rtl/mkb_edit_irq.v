@@ -15,6 +15,7 @@ module mkb_edit_irq (
     input wire [31:0] s_msi_data,
     input wire s_msi_fenced,
     input wire [`MKB_FENCE_W-1:0] s_msi_fence,
+    input wire [4:0] s_msi_vector,
     input wire s_msg_valid,
     output wire s_msg_ready,
     input wire [7:0] s_msg_code,
@@ -36,6 +37,8 @@ module mkb_edit_irq (
   reg [61:0] msi_addr_reg;
   reg [31:0] msi_data_reg;
   reg [`MKB_FENCE_W-1:0] msi_fence_reg;
+  reg [4:0] msi_vector_reg;
+  reg msi_fenced_reg;
 
   // Accept one of each kind, and everything while down
   assign s_msg_ready = down || !msg_valid_reg;
@@ -46,7 +49,8 @@ module mkb_edit_irq (
 
   // Register usable where it enters
   // It reaches the posted ready of mkb_edit otherwise. A write taken in the
-  // cycle in which the side stops being usable is discarded by mkb_order.
+  // cycle in which the side stops being usable is discarded by mkb_order,
+  // which hands its vector back to mkb_db.
   reg  usable_reg;
 
   always @(posedge clk) begin
@@ -93,9 +97,11 @@ module mkb_edit_irq (
   always @(posedge clk) begin
     if (msg_fire) msg_code_reg <= s_msg_code;
     if (msi_fire) begin
-      msi_addr_reg  <= s_msi_addr[63:2];
-      msi_data_reg  <= s_msi_data;
-      msi_fence_reg <= s_msi_fence;
+      msi_addr_reg   <= s_msi_addr[63:2];
+      msi_data_reg   <= s_msi_data;
+      msi_fence_reg  <= s_msi_fence;
+      msi_vector_reg <= s_msi_vector;
+      msi_fenced_reg <= s_msi_fenced;
     end
   end
 
@@ -150,10 +156,12 @@ module mkb_edit_irq (
       entry[`MKB_Q_HPAR] = {2'b00, ^msg_dw1, ^msg_dw0};
       entry[`MKB_Q_SRC]  = `MKB_SRC_NONE;
     end else begin
-      entry[`MKB_Q_HDR]  = {msi_dw3, msi_dw2, msi_dw1, msi_dw0};
+      entry[`MKB_Q_HDR] = {msi_dw3, msi_dw2, msi_dw1, msi_dw0};
       entry[`MKB_Q_HPAR] = {^msi_dw3, ^msi_dw2, ^msi_dw1, ^msi_dw0};
       entry[`MKB_Q_DATA] = {32'd0, msi_wire};
-      entry[`MKB_Q_SRC]  = `MKB_SRC_INLINE;
+      entry[`MKB_Q_MSI_VECTOR] = msi_vector_reg;
+      entry[`MKB_Q_MSI_FENCED] = msi_fenced_reg;
+      entry[`MKB_Q_SRC] = `MKB_SRC_INLINE;
     end
   end
 

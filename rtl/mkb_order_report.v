@@ -42,6 +42,9 @@ module mkb_order_report (
     output wire                       m_npdrop_valid,
     output wire [     `MKB_TAG_W-1:0] m_npdrop_tag,
     output wire                       m_skip_valid,
+    output wire                       m_msi_return_valid,
+    output wire [                4:0] m_msi_return_vector,
+    output wire                       m_msi_return_fenced,
     output wire [     `MKB_EVT_N-1:0] m_evt,
     output wire [     `MKB_EVT_N-1:0] m_evt_local,
     output wire                       m_log_valid,
@@ -60,6 +63,9 @@ module mkb_order_report (
   reg npdrop_valid_reg;
   reg [`MKB_TAG_W-1:0] npdrop_tag_reg;
   reg skip_valid_reg;
+  reg msi_return_valid_reg;
+  reg [4:0] msi_return_vector_reg;
+  reg msi_return_fenced_reg;
 
   // Classify a flushed output record
   wire out_drop = flush & out_valid;
@@ -74,6 +80,12 @@ module mkb_order_report (
   wire posted_head_last = posted_head_rec[`MKB_Q_LAST];
   wire [`MKB_HDR_W-1:0] posted_head_hdr = posted_head_rec[`MKB_Q_HDR];
   wire posted_drop_slot = posted_leave & ~posted_send & posted_head_pbuf & posted_head_last;
+
+  // Hand back an MSI-X write discarded toward a side that is up but not usable
+  // The function sets its pending bit again, so the write is sent once the side is usable. A
+  // flush needs no report, because the function's MSI-X state is reset with the link.
+  wire posted_head_msix = posted_head_rec[`MKB_Q_SRC] == `MKB_SRC_INLINE;
+  wire msi_return = posted_force & ~flush & posted_head_msix;
 
   // Count a parity discard on the side that owns the TLP
   // Forwarded writes and read sub-requests belong to the other side.
@@ -95,6 +107,7 @@ module mkb_order_report (
       parity_local_reg <= 1'b0;
       npdrop_valid_reg <= 1'b0;
       skip_valid_reg   <= 1'b0;
+      msi_return_valid_reg <= 1'b0;
     end else begin
       odisc_valid_reg <= out_drop_slot | posted_drop_slot;
       lcpl_done_reg <= local_leave;
@@ -104,7 +117,10 @@ module mkb_order_report (
           | (posted_own_bad & ~posted_head_pbuf);
       npdrop_valid_reg <= out_drop_np | (np_gone & np_tag_known);
       skip_valid_reg <= out_drop_lines | (cpl_force & (cpl_head_src == `MKB_SRC_CPLBUF));
+      msi_return_valid_reg <= msi_return;
     end
+    msi_return_vector_reg <= posted_head_rec[`MKB_Q_MSI_VECTOR];
+    msi_return_fenced_reg <= posted_head_rec[`MKB_Q_MSI_FENCED];
     odisc_slot_reg <= out_drop_slot ? out_rec[`MKB_Q_SLOT] : posted_head_rec[`MKB_Q_SLOT];
     npdrop_tag_reg <= out_drop ? out_tag : np_head_tag;
     if (local_take) begin
@@ -122,6 +138,9 @@ module mkb_order_report (
   assign m_npdrop_valid = npdrop_valid_reg;
   assign m_npdrop_tag = npdrop_tag_reg;
   assign m_skip_valid = skip_valid_reg;
+  assign m_msi_return_valid = msi_return_valid_reg;
+  assign m_msi_return_vector = msi_return_vector_reg;
+  assign m_msi_return_fenced = msi_return_fenced_reg;
 
   // Log parity discards on the side the TLP entered, DW3 zero for a 3-DW header
   assign m_log_valid = parity_evt_reg | parity_local_reg;

@@ -131,12 +131,20 @@ module mkb_top (
   wire [31:0] msi_a_data;
   wire msi_a_fenced;
   wire [`MKB_FENCE_W-1:0] msi_a_fence;
+  wire [4:0] msi_a_vector;
+  wire msi_return_a_valid;
+  wire [4:0] msi_return_a_vector;
+  wire msi_return_a_fenced;
   wire msi_b_valid;
   wire msi_b_ready;
   wire [63:0] msi_b_addr;
   wire [31:0] msi_b_data;
   wire msi_b_fenced;
   wire [`MKB_FENCE_W-1:0] msi_b_fence;
+  wire [4:0] msi_b_vector;
+  wire msi_return_b_valid;
+  wire [4:0] msi_return_b_vector;
+  wire msi_return_b_fenced;
   wire msg_a_valid;
   wire msg_a_ready;
   wire [7:0] msg_a_code;
@@ -1269,6 +1277,7 @@ module mkb_top (
       .s_msi_data(msi_a_data),
       .s_msi_fenced(msi_a_fenced),
       .s_msi_fence(msi_a_fence),
+      .s_msi_vector(msi_a_vector),
       .s_msg_valid(msg_a_valid),
       .s_msg_ready(msg_a_ready),
       .s_msg_code(msg_a_code),
@@ -1319,6 +1328,9 @@ module mkb_top (
       .m_npdrop_valid(npdrop_a_valid),
       .m_npdrop_tag(npdrop_a_tag),
       .m_skip_valid(skip_a_valid),
+      .m_msi_return_valid(msi_return_a_valid),
+      .m_msi_return_vector(msi_return_a_vector),
+      .m_msi_return_fenced(msi_return_a_fenced),
       .m_evt(evt_order_a),
       .m_evt_local(evt_order_a_local),
       .m_log_valid(log_order_a_valid),
@@ -1411,6 +1423,7 @@ module mkb_top (
       .s_msi_data(msi_b_data),
       .s_msi_fenced(msi_b_fenced),
       .s_msi_fence(msi_b_fence),
+      .s_msi_vector(msi_b_vector),
       .s_msg_valid(msg_b_valid),
       .s_msg_ready(msg_b_ready),
       .s_msg_code(msg_b_code),
@@ -1461,6 +1474,9 @@ module mkb_top (
       .m_npdrop_valid(npdrop_b_valid),
       .m_npdrop_tag(npdrop_b_tag),
       .m_skip_valid(skip_b_valid),
+      .m_msi_return_valid(msi_return_b_valid),
+      .m_msi_return_vector(msi_return_b_vector),
+      .m_msi_return_fenced(msi_return_b_fenced),
       .m_evt(evt_order_b),
       .m_evt_local(evt_order_b_local),
       .m_log_valid(log_order_b_valid),
@@ -1823,7 +1839,11 @@ module mkb_top (
       .m_msi_addr(msi_a_addr),
       .m_msi_data(msi_a_data),
       .m_msi_fenced(msi_a_fenced),
-      .m_msi_fence(msi_a_fence)
+      .m_msi_fence(msi_a_fence),
+      .m_msi_vector(msi_a_vector),
+      .s_msi_return_valid(msi_return_a_valid),
+      .s_msi_return_vector(msi_return_a_vector),
+      .s_msi_return_fenced(msi_return_a_fenced)
   );
 
   // Side B errors and containment
@@ -1889,7 +1909,11 @@ module mkb_top (
       .m_msi_addr(msi_b_addr),
       .m_msi_data(msi_b_data),
       .m_msi_fenced(msi_b_fenced),
-      .m_msi_fence(msi_b_fence)
+      .m_msi_fence(msi_b_fence),
+      .m_msi_vector(msi_b_vector),
+      .s_msi_return_valid(msi_return_b_valid),
+      .s_msi_return_vector(msi_return_b_vector),
+      .s_msi_return_fenced(msi_return_b_fenced)
   );
 
 endmodule

@@ -93,13 +93,19 @@ module tb_mkb_db;
   wire    [           31:0] msi_data                        [2];
   wire    [            1:0] msi_fenced;
   fence_t                   msi_fence                       [2];
+  logic   [            4:0] msi_vector                      [2];
+  logic   [            1:0] return_valid = 2'b00;
+  logic   [            4:0] return_vector                   [2];
+  logic   [            1:0] return_fenced = 2'b00;
   wire    [           63:0] bus_rdata = rdata[0] | rdata[1];
 
   always #5 clk = ~clk;
 
   for (genvar side = 0; side < 2; side++) begin : g_side
     wire [`MKB_FENCE_W-1:0] fence_out;
-    assign msi_fence[side] = fence_out;
+    wire [4:0] vector_out;
+    assign msi_fence[side]  = fence_out;
+    assign msi_vector[side] = vector_out;
     mkb_db #(
         .SIDE(side)
     ) u_dut (
@@ -123,7 +129,11 @@ module tb_mkb_db;
         .m_msi_addr(msi_addr[side]),
         .m_msi_data(msi_data[side]),
         .m_msi_fenced(msi_fenced[side]),
-        .m_msi_fence(fence_out)
+        .m_msi_fence(fence_out),
+        .m_msi_vector(vector_out),
+        .s_msi_return_valid(return_valid[side]),
+        .s_msi_return_vector(return_vector[side]),
+        .s_msi_return_fenced(return_fenced[side])
     );
   end
 
@@ -150,6 +160,9 @@ module tb_mkb_db;
   int qw_count;
   int stall_count;
   int down_hold_count;
+  int return_count;
+  int return_held_count;
+  int return_dropped_count;
 
   task automatic check(input bit ok, input string what);
     if (ok) passed++;
@@ -255,8 +268,10 @@ module tb_mkb_db;
     bit [VECTORS-1:0] raised;
     bit [VECTORS-1:0] raised_doorbell;
     bit [VECTORS-1:0] request;
+    bit [VECTORS-1:0] open_now;
     fence_t age;
     next = now;
+    open_now = sendable(side, now);
 
     // Vectors raised by last cycle's doorbells and events
     raised_doorbell = '0;
@@ -293,6 +308,16 @@ module tb_mkb_db;
       next.doorbell |= raised_doorbell;
     end else if (raised != 0) begin
       dropped_count++;
+    end
+
+    // A write handed back by the posted queue is raised again at once
+    if (return_valid[side] && fcfg[side][`MKB_FC_MSIX_EN]) begin
+      next.pending[return_vector[side]] = 1'b1;
+      if (return_fenced[side]) next.doorbell[return_vector[side]] = 1'b1;
+      if (!down[side]) return_count++;
+      if (!down[side] && !open_now[return_vector[side]]) return_held_count++;
+    end else if (return_valid[side] && !down[side]) begin
+      return_dropped_count++;
     end
     next.ring = '0;
     next.peer_raise = peer_event[side];
@@ -365,6 +390,8 @@ module tb_mkb_db;
               now.out_data,
               now.out_fenced
               ));
+          check(msi_vector[side] === 5'(now.out_vector), $sformatf(
+                "side %0d MSI-X vector %0d, expected %0d", side, msi_vector[side], now.out_vector));
           if (now.out_fenced)
             check(msi_fence[side] === now.out_fence, $sformatf(
                   "side %0d fence %h, expected %h", side, msi_fence[side], now.out_fence));
@@ -938,6 +965,81 @@ module tb_mkb_db;
     expect_writes(SIDE_A, expected, "no write from a ring while down");
   endtask
 
+  // Hand back one write as the posted queue does
+  task automatic hand_back(input int side, input int vector, input bit fenced);
+    return_valid[side]  = 1'b1;
+    return_vector[side] = 5'(vector);
+    return_fenced[side] = fenced;
+    @(negedge clk);
+    return_valid[side] = 1'b0;
+  endtask
+
+  task automatic case_return();
+    message_t expected[$];
+    $display("tb_mkb_db: writes handed back by the posted queue");
+    open_both();
+    posted_cnt[0] = 16'h0500;
+    write_dw(1'b0, VECTOR_MAP + 4 * 9, 32'd9);
+    write_dw(1'b1, DB_PEER_SET, 32'h0000_0200);
+    expected = '{message(SIDE_A, 9, 1'b1, 16'h0500)};
+    expect_writes(SIDE_A, expected, "doorbell write before the side stops being usable");
+
+    // Bus Master Enable clear: the write is discarded downstream and waits here
+    set_controls(SIDE_A, 1'b1, 1'b0, 1'b0);
+    posted_cnt[0] = 16'h0520;
+    hand_back(SIDE_A, 9, 1'b1);
+    idle(4);
+    expect_read(1'b0, MSIX_PBA, 32'h0000_0200, "handed-back vector pending while BME is clear");
+    expected = '{};
+    expect_writes(SIDE_A, expected, "nothing while BME is clear");
+    set_controls(SIDE_A, 1'b1, 1'b0, 1'b1);
+    expected = '{message(SIDE_A, 9, 1'b1, 16'h0500)};
+    expect_writes(SIDE_A, expected, "handed-back write sent fenced once BME is set");
+    expect_read(1'b0, MSIX_PBA, 32'd0, "pending bit cleared when sent");
+
+    // D3hot, and an unfenced write merged with a raise of its vector
+    fcfg[SIDE_A][`MKB_FC_D3HOT] = 1'b1;
+    hand_back(SIDE_A, 0, 1'b0);
+    peer_event[0] = 1'b1;
+    @(negedge clk);
+    peer_event[0] = 1'b0;
+    hand_back(SIDE_A, 30, 1'b0);
+    idle(4);
+    expect_read(1'b0, MSIX_PBA, 32'h4000_0001, "handed-back vectors pending in D3hot");
+    expected = '{};
+    expect_writes(SIDE_A, expected, "nothing in D3hot");
+    fcfg[SIDE_A][`MKB_FC_D3HOT] = 1'b0;
+    expected = '{message(SIDE_A, 30, 1'b0), message(SIDE_A, 0, 1'b0)};
+    expect_writes(SIDE_A, expected, "handed-back writes sent on return to D0, after vector 9");
+
+    // Handed back while the function is open: sent again at once
+    hand_back(SIDE_B, 13, 1'b0);
+    expected = '{message(SIDE_B, 13, 1'b0)};
+    expect_writes(SIDE_B, expected, "handed-back write on an open function");
+    expected = '{};
+    expect_writes(SIDE_A, expected, "a hand-back stays on its side");
+
+    // MSI-X Enable clear drops it, as it drops a raise
+    set_controls(SIDE_A, 1'b0, 1'b0, 1'b0);
+    hand_back(SIDE_A, 4, 1'b1);
+    idle(2);
+    set_controls(SIDE_A, 1'b1, 1'b0, 1'b1);
+    expected = '{};
+    expect_writes(SIDE_A, expected, "hand-back dropped while MSI-X is disabled");
+
+    // A down resets the function, so a hand-back during it is lost with the rest
+    set_controls(SIDE_A, 1'b1, 1'b0, 1'b0);
+    hand_back(SIDE_A, 7, 1'b0);
+    down[0] = 1'b1;
+    hand_back(SIDE_A, 8, 1'b1);
+    down[0] = 1'b0;
+    idle(2);
+    expect_read(1'b0, MSIX_PBA, 32'd0, "nothing kept across a down");
+    open_both();
+    expected = '{};
+    expect_writes(SIDE_A, expected, "no hand-back sent after a down");
+  endtask
+
   // Random traffic against the model
   function automatic int random_offset(output bit own);
     int pick = $urandom_range(99);
@@ -987,6 +1089,9 @@ module tb_mkb_db;
       for (int index = 0; index < 2; index++) begin
         peer_event[index]  = ($urandom_range(999) < event_pct);
         error_event[index] = ($urandom_range(999) < event_pct);
+        return_valid[index] = ($urandom_range(999) < event_pct);
+        return_vector[index] = 5'($urandom);
+        return_fenced[index] = 1'($urandom);
         if ($urandom_range(999) < control_pct) begin
           fcfg[index][`MKB_FC_MSIX_EN] = ($urandom_range(7) != 0);
           fcfg[index][`MKB_FC_MSIX_MASK] = ($urandom_range(3) == 0);
@@ -1002,6 +1107,7 @@ module tb_mkb_db;
     end
     peer_event = 2'b00;
     error_event = 2'b00;
+    return_valid = 2'b00;
     down = 2'b00;
     @(negedge clk);
   endtask
@@ -1016,6 +1122,7 @@ module tb_mkb_db;
       fcfg[side][`MKB_FC_BME] = 1'b0;
       fcfg[side][`MKB_FC_D3HOT] = 1'b0;
       posted_cnt[side] = '0;
+      return_vector[side] = '0;
     end
     rst_n = 1'b0;
     idle(4);
@@ -1030,6 +1137,7 @@ module tb_mkb_db;
     case_merge_and_fence();
     case_events();
     case_down();
+    case_return();
 
     // Random rounds with backpressure
     random_ready = 1'b1;
@@ -1079,6 +1187,10 @@ module tb_mkb_db;
     check(unmask_raise_count > 10 && qw_count > 100 && stall_count > 100,
           "unmask raises, QW accesses and stalls seen");
     check(down_hold_count > 0, "down while a write waits");
+    $display("tb_mkb_db: %0d writes handed back, %0d of them held, %0d dropped while disabled",
+             return_count, return_held_count, return_dropped_count);
+    check(return_count > 50 && return_held_count > 20 && return_dropped_count > 5,
+          "handed-back writes sent, held and dropped");
     $display("tb_mkb_db: %0d passed, %0d failed", passed, failed);
     if (failed > 0) $fatal(1, "tb_mkb_db: failures");
     $finish;

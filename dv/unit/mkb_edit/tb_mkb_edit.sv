@@ -42,6 +42,7 @@ module tb_mkb_edit;
   logic [31:0] s_msi_data = '0;
   logic s_msi_fenced = 1'b0;
   logic [`MKB_FENCE_W-1:0] s_msi_fence = '0;
+  logic [4:0] s_msi_vector = '0;
   logic s_msg_valid = 1'b0;
   logic s_msg_ready;
   logic [7:0] s_msg_code = '0;
@@ -89,6 +90,7 @@ module tb_mkb_edit;
       .s_msi_data(s_msi_data),
       .s_msi_fenced(s_msi_fenced),
       .s_msi_fence(s_msi_fence),
+      .s_msi_vector(s_msi_vector),
       .s_msg_valid(s_msg_valid),
       .s_msg_ready(s_msg_ready),
       .s_msg_code(s_msg_code),
@@ -144,6 +146,7 @@ module tb_mkb_edit;
     bit [63:0] addr;
     bit [31:0] data;
     bit fenced;
+    bit [4:0] vector;
     int ahead;
   } msi_stim_t;
   msi_stim_t msi_q[$];
@@ -357,8 +360,10 @@ module tb_mkb_edit;
     return q;
   endfunction
 
-  // Reference MSI-X write, data byte 0 first on the wire
-  function automatic bit [`MKB_Q_W-1:0] expect_msi(input bit [63:0] addr, input bit [31:0] data);
+  // Reference MSI-X write, data byte 0 first on the wire, with its vector and fenced flag in the
+  // upper inline DW
+  function automatic bit [`MKB_Q_W-1:0] expect_msi(input bit [63:0] addr, input bit [31:0] data,
+                                                   input bit [4:0] vector, input bit fenced);
     bit [`MKB_Q_W-1:0] q;
     bit [31:0] dw[4];
     bit wide;
@@ -376,6 +381,8 @@ module tb_mkb_edit;
     q[`MKB_Q_HDR]   = {dw[3], dw[2], dw[1], dw[0]};
     q[`MKB_Q_HPAR]  = dw_parity(q[`MKB_Q_HDR]);
     q[`MKB_Q_DATA]  = {32'd0, data[7:0], data[15:8], data[23:16], data[31:24]};
+    q[`MKB_Q_MSI_VECTOR] = vector;
+    q[`MKB_Q_MSI_FENCED] = fenced;
     q[`MKB_Q_KIND]  = `MKB_KIND_TLP;
     q[`MKB_Q_SRC]   = `MKB_SRC_INLINE;
     q[`MKB_Q_FDONE] = 1'b1;
@@ -428,6 +435,7 @@ module tb_mkb_edit;
     m.addr[1:0] = 2'b00;
     m.data = $urandom;
     m.fenced = $urandom_range(1);
+    m.vector = 5'($urandom);
     m.ahead = ($urandom_range(3) == 0) ? -$urandom_range(500) : $urandom_range(3000);
     return m;
   endfunction
@@ -599,7 +607,7 @@ module tb_mkb_edit;
 
       busy = s_msi_valid;
       if (s_msi_valid && s_msi_ready) begin
-        msi_exp.push_back(expect_msi(s_msi_addr, s_msi_data));
+        msi_exp.push_back(expect_msi(s_msi_addr, s_msi_data, s_msi_vector, s_msi_fenced));
         msi_fence_exp.push_back(s_msi_fence);
         msi_fenced_exp.push_back(s_msi_fenced);
         msi_reached.push_back(!s_msi_fenced);
@@ -615,6 +623,7 @@ module tb_mkb_edit;
           s_msi_data   <= m.data;
           s_msi_fenced <= m.fenced;
           s_msi_fence  <= resolve_fence(m.ahead);
+          s_msi_vector <= m.vector;
         end else s_msi_valid <= 1'b0;
       end
 

@@ -99,6 +99,9 @@ module tb_mkb_order;
   wire                        m_npdrop_valid;
   wire  [     `MKB_TAG_W-1:0] m_npdrop_tag;
   wire                        m_skip_valid;
+  wire                        m_msi_return_valid;
+  wire  [                4:0] m_msi_return_vector;
+  wire                        m_msi_return_fenced;
   logic                       s_unc_valid = 1'b0;
   logic [                1:0] s_unc_cls;
   logic [          HDR_W-1:0] s_unc_hdr;
@@ -144,6 +147,9 @@ module tb_mkb_order;
       .m_npdrop_valid(m_npdrop_valid),
       .m_npdrop_tag(m_npdrop_tag),
       .m_skip_valid(m_skip_valid),
+      .m_msi_return_valid(m_msi_return_valid),
+      .m_msi_return_vector(m_msi_return_vector),
+      .m_msi_return_fenced(m_msi_return_fenced),
       .m_tx_valid(m_tx_valid),
       .m_tx_ready(m_tx_ready),
       .m_tx_rec(m_tx_rec),
@@ -234,6 +240,7 @@ module tb_mkb_order;
   bit fence_from_retired;
   int down_left;
   bit usable_hold;
+  bit usable_off_at_down;
   int quiet_after_down;
   bit link_init_request;
   int next_cap[NUM_TYPES];
@@ -250,6 +257,8 @@ module tb_mkb_order;
   int odisc_count;
   int silent_drops;
   int takebacks;
+  int msi_returns;
+  int msi_return_log[$];
   int local_drops;
   int local_wait;
   int posted_wait;
@@ -490,9 +499,16 @@ module tb_mkb_order;
   endfunction
 
   // Posted resolution helpers
+  // An MSI-X write with a good header that is discarded outside a flush is handed back
+  function automatic bit returnable(posted_item_t item);
+    return !item.retire && item.rec[`MKB_Q_SRC] == `MKB_SRC_INLINE && !item.bad_par
+        && !item.seen_down && !item.flushed;
+  endfunction
+
   // A bad record that mkb_edit already reported is dropped without an event
   function automatic bit silent(posted_item_t item);
-    return !item.retire && (item.drop_ok || item.reported) && !(item.pbuf && item.last);
+    return !item.retire && (item.drop_ok || item.reported) && !(item.pbuf && item.last)
+        && !returnable(item);
   endfunction
 
   // Forwarded pieces and MSI-X writes are discarded toward an unusable side
@@ -684,6 +700,39 @@ module tb_mkb_order;
     retired_prev = retired_cnt;
     check((m_evt & ~((16'd1 << `MKB_EVT_PEER_DROP) | (16'd1 << `MKB_EVT_HDR_PARITY))) == '0,
           "only PEER_DROP and HDR_PARITY are raised");
+
+    // MSI-X write handed back
+    // The write left in the cycle before, so this cycle's down is not yet marked.
+    if (m_msi_return_valid) begin
+      found = 0;
+      while (posted_model.size() > 0) begin
+        free_retires();
+        if (posted_model.size() == 0) break;
+        if (returnable(posted_model[0])) begin
+          found = 1;
+          break;
+        end
+        if (silent(posted_model[0])) drop_silent_head();
+        else break;
+      end
+      check(found, "a handed-back MSI-X write is the next queued one outside a flush");
+      if (found) begin
+        check(posted_model[0].drop_ok, "MSI-X write handed back only toward an unusable side");
+        check(m_msi_return_vector == posted_model[0].rec[`MKB_Q_MSI_VECTOR]
+              && m_msi_return_fenced == posted_model[0].rec[`MKB_Q_MSI_FENCED], $sformatf(
+              "handed-back vector %0d fenced %0d, expected %0d fenced %0d",
+              m_msi_return_vector,
+              m_msi_return_fenced,
+              posted_model[0].rec[`MKB_Q_MSI_VECTOR],
+              posted_model[0].rec[`MKB_Q_MSI_FENCED]
+              ));
+        msi_return_log.push_back(int'({m_msi_return_fenced, m_msi_return_vector}));
+        model_retired += posted_model[0].rcnt;
+        void'(posted_model.pop_front());
+        msi_returns++;
+        posted_wait = 0;
+      end
+    end
 
     // Entries the DUT may drop this cycle, and must drop once down was seen
     foreach (posted_model[index]) begin
@@ -1151,12 +1200,14 @@ module tb_mkb_order;
       down_left = link_init_request ? 3 : $urandom_range(20, 1);
       link_init_request = 0;
       down <= 1'b1;
+      if (usable_off_at_down) usable_hold = 0;
       quiet_after_down = 64;
     end else begin
       down <= 1'b0;
       if (quiet_after_down > 0) quiet_after_down--;
     end
     if (usable_hold) usable <= 1'b1;
+    else if (usable_off_at_down) usable <= 1'b0;
     else if ($urandom_range(9999, 0) < usable_toggle_pct) usable <= !usable;
 
     // Credits: the receiver model, reset while down
@@ -1768,30 +1819,38 @@ module tb_mkb_order;
     begin
       fenced_item_t item;
       posted_item_t msix;
+      posted_item_t msix_other;
       int tags[4];
       int drops_seen[$];
       int reads_before;
       int posted_before;
       int saved_local_pct;
 
-      // Build an MSI-X write
+      // Build two MSI-X writes, one of them fenced
       saved_local_pct = local_posted_pct;
       local_posted_pct = 100;
       do msix = make_posted(); while (msix.rec[`MKB_Q_SRC] != `MKB_SRC_INLINE);
+      do msix_other = make_posted(); while (msix_other.rec[`MKB_Q_SRC] != `MKB_SRC_INLINE);
       local_posted_pct = saved_local_pct;
+      msix.rec[`MKB_Q_MSI_VECTOR] = 5'd21;
+      msix.rec[`MKB_Q_MSI_FENCED] = 1'b1;
+      msix_other.rec[`MKB_Q_MSI_VECTOR] = 5'd6;
+      msix_other.rec[`MKB_Q_MSI_FENCED] = 1'b0;
 
-      // Queue four reads and the write while usable is low
+      // Queue four reads and the writes while usable is low
       usable_hold = 0;
       usable <= 1'b0;
       @(posedge clk);
       reads_before = np_offers;
       posted_before = posted_offers;
+      msi_return_log.delete();
       for (int index = 0; index < 4; index++) begin
         item = make_fenced(1, dut_retired_abs);
         tags[index] = item.tag;
         np_directed.push_back(item);
       end
       posted_directed.push_back(msix);
+      posted_directed.push_back(msix_other);
       for (int step = 0; step < 80; step++) begin
         @(posedge clk);
         if (m_npdrop_valid) drops_seen.push_back(int'(m_npdrop_tag));
@@ -1801,6 +1860,9 @@ module tb_mkb_order;
       check(drops_seen.size() == 4 && drops_seen[0] == tags[0] && drops_seen[3] == tags[3],
             $sformatf("every read toward an unusable side is dropped and reported, %0d reports",
                       drops_seen.size()));
+      check(msi_return_log.size() == 2 && msi_return_log[0] == 'h35 && msi_return_log[1] == 'h06,
+            $sformatf("both discarded MSI-X writes are handed back with vector and fence, %0d",
+                      msi_return_log.size()));
 
       // The side is usable again, so new requests leave
       usable_hold = 1;
@@ -1814,6 +1876,43 @@ module tb_mkb_order;
       check(np_offers == reads_before + 1, "a read leaves once the side is usable again");
       check(posted_offers == posted_before + 1, "an MSI-X write leaves once the side is usable again");
     end
+    parity_mode = 1;
+
+    // MSI-X writes discarded by a flush are not handed back
+    settle(200);
+    $display("tb_mkb_order: phase MSI-X writes flushed");
+    relink(0, 1024, 32, 1024, 0, 0, 0, 0);
+    set_returns(0, 100, 100, 100);
+    parity_mode = 0;
+    begin
+      posted_item_t msix;
+      int saved_local_pct;
+      int posted_before;
+
+      // Hold two writes for posted credits, then take the link down and usable with it
+      saved_local_pct = local_posted_pct;
+      local_posted_pct = 100;
+      posted_before = posted_offers;
+      msi_return_log.delete();
+      repeat (2) begin
+        do msix = make_posted(); while (msix.rec[`MKB_Q_SRC] != `MKB_SRC_INLINE);
+        posted_directed.push_back(msix);
+      end
+      local_posted_pct = saved_local_pct;
+      repeat (20) @(posedge clk);
+      check(posted_model.size() == 2, "MSI-X writes wait for posted credits");
+      usable_off_at_down = 1;
+      link_init_request = 1;
+      repeat (60) @(posedge clk);
+      check(posted_offers == posted_before, "no flushed MSI-X write leaves");
+      check(msi_return_log.size() == 0, "no MSI-X write is handed back from a flush");
+`ifndef MKB_NETLIST
+      check(!u_dut.posted_busy, "flushed MSI-X writes left the queue");
+`endif
+      usable_off_at_down = 0;
+      usable_hold = 1;
+    end
+    relink(32, 1024, 32, 1024, 0, 0, 0, 0);
     parity_mode = 1;
 
     // Drain and final accounting
@@ -1855,6 +1954,8 @@ module tb_mkb_order;
     $display("tb_mkb_order: bad reads dropped %0d, by the tag copy %0d, with both tags bad %0d",
              np_bad_drops, np_copy_drops, np_unknown_drops);
     check(np_copy_drops > 0, "a bad read was reported through its tag copy");
+    $display("tb_mkb_order: MSI-X writes handed back %0d", msi_returns);
+    check(msi_returns > 10, "MSI-X writes handed back under traffic");
     check(np_unknown_drops > 0, "a bad read with both tags bad was dropped");
     $display("tb_mkb_order: forwarded completions dropped %0d, pieces skipped %0d", cpl_drops,
              skips_seen);

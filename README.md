@@ -253,10 +253,7 @@ Design faults and weaknesses found and not fixed yet:
 - When a side stops being usable without going down (its host clears Bus
   Master Enable or puts the function in D3hot), a request that `mkb_order`
   has already selected, or that `mkb_tx` holds, still leaves, a few cycles'
-  worth. An MSI-X write that was already in the posted queue then, or that
-  `mkb_edit` takes in the first cycle in which the side is not usable, is
-  discarded without its pending bit being set again, so that vector is
-  lost. Error messages toward a function in D3hot are not held.
+  worth. Error messages toward a function in D3hot are not held.
 - The completion timeout answers stay within 2 us only while the answers
   that come due in one 2 us window fit on the requester's link, as the
   specification states. The completion buffer sends all-ones answers

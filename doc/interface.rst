@@ -208,9 +208,10 @@ the posted buffer has been cleared. It is registered, so in the cycle in which
 a ``hot_reset_x`` pulse while the link is up, it is low from the first cycle
 of down. It rises again only after the flush of the old link has ended (see
 `Flush of the old link`_). The advertisement is recomputed from the free space
-while it is low. A write of the old link that takes buffer space before the
-advertisement is fixed lowers it, because the next link's partner never
-counted that write.
+in every cycle of the flush until ``m_rxfc_x_init_valid`` has been high, and
+it keeps its last value after the flush. A write of the old link that takes
+buffer space before the advertisement is fixed lowers it, because the next
+link's partner never counted that write.
 
 A ``hot_reset_x`` pulse is one cycle of down. If ``link_up_x`` stays high
 across it, the bridge counts the advertisement as taken in the first cycle in

@@ -116,6 +116,9 @@ module mkb_pbuf (
   wire [                1:0] end_slots;
   wire [           UNIT_W:0] end_units;
   wire [           SLOT_W:0] null_held;
+  wire                       take_valid;
+  wire [         UNIT_W-1:0] take_unit;
+  wire [     `MKB_END_W-1:0] take_end;
   /* verilator lint_on UNUSEDSIGNAL */
 
   mkb_pbuf_slots u_slots (
@@ -148,6 +151,9 @@ module mkb_pbuf (
       .m_slot_desc     (m_slot_desc),
       .m_slot_unit     (m_slot_unit),
       .m_slot_end      (m_slot_end),
+      .take_valid      (take_valid),
+      .take_unit       (take_unit),
+      .take_end        (take_end),
       .alloc_cnt       (alloc_cnt),
       .take_cnt        (take_cnt),
       .head_cnt        (head_cnt),
@@ -185,7 +191,11 @@ module mkb_pbuf (
   assign free_units = free_units_reg;
 
   // Payload ring
+  // The lap bits of the write position are read only by the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [PTR_W+1:0] write_pos;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [PTR_W+1:0] write_pos_after;
   // The merge and queue state is read only by the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
   wire             merge_valid;
@@ -208,6 +218,7 @@ module mkb_pbuf (
       .s_pw_count    (s_pw_count),
       .s_pw_data     (s_pw_data),
       .write_pos     (write_pos),
+      .write_pos_after(write_pos_after),
       .merge_valid   (merge_valid),
       .merge_ptr     (merge_ptr),
       .merge_count   (merge_count),
@@ -226,14 +237,38 @@ module mkb_pbuf (
       .ecc_uncor     (ecc_uncor)
   );
 
-  // Read admission: the needed DW lies below the write position. Both are
-  // counted from the slot start, and a slot that starts ahead of the write
-  // position gives a negative distance.
-  wire [PTR_W+1:0] start_dw = {rd_start, 2'b00};
+  // Classify the written window of the ring
+  // Every live slot lies in the 4096 DWs that follow the free head, so a needed DW is written
+  // when it lies between the head and the write position. The window is classified a cycle
+  // ahead from the next head and write position, which leaves two compares on the request.
+  wire [UNIT_W+1:0] unit_head_after = unit_head +
+      (free_valid ? {{(UNIT_W + 2 - `MKB_PB_UNITS_W) {1'b0}}, freed_units} : {(UNIT_W + 2) {1'b0}});
+  wire [PTR_W+1:0] head_dw_after = {unit_head_after, 2'b00};
+  wire [PTR_W+1:0] window_after = write_pos_after - head_dw_after;
+
+  reg window_empty_reg;
+  reg window_full_reg;
+  reg window_wrap_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      window_empty_reg <= 1'b1;
+      window_full_reg  <= 1'b0;
+      window_wrap_reg  <= 1'b0;
+    end else begin
+      window_empty_reg <= window_after[PTR_W+1] || window_after == {(PTR_W + 2) {1'b0}};
+      window_full_reg  <= !window_after[PTR_W+1] && window_after[PTR_W];
+      window_wrap_reg  <= write_pos_after[PTR_W-1:0] < head_dw_after[PTR_W-1:0];
+    end
+  end
+
+  // Admit a read whose last DW is written
   wire [PTR_W-1:0] need_dw = {s_rd_line, s_rd_last_dw};
-  wire [PTR_W-1:0] need_dist = need_dw - start_dw[PTR_W-1:0];
-  wire [PTR_W+1:0] written_dist = write_pos - start_dw;
-  wire             rd_written = !written_dist[PTR_W+1] && (written_dist > {2'b00, need_dist});
+  wire [PTR_W-1:0] head_dw = {unit_head[UNIT_W-1:0], 2'b00};
+  wire             past_head = need_dw >= head_dw;
+  wire             below_write = need_dw < write_pos[PTR_W-1:0];
+  wire             rd_written = window_full_reg || (!window_empty_reg &&
+      (window_wrap_reg ? (past_head || below_write) : (past_head && below_write)));
   wire             rd_end_known = rd_end != `MKB_END_PENDING;
   wire             rd_end_bad = rd_end == `MKB_END_NULL || rd_end == `MKB_END_MALF;
   wire             rd_ok = (rd_written && !rd_queued) || rd_end_bad;

@@ -80,8 +80,10 @@ module mkb_pbuf_credit #(
   // The data link layer may take the values in any cycle in which init_valid is high, so they
   // stay as they are from the first such cycle until the side goes down again. Space freed after
   // that is returned once the flush has ended, and not while the advertisement is still open.
+  // rx loads owed in every cycle of down and in the cycle after, so the values are recomputed
+  // only while down and owed holds still in that last cycle.
   wire open_next = reopen || (open_reg && !taken);
-  wire refresh = init && open_next;
+  wire refresh = down && open_next;
   wire signed [VALUE_W-1:0] give_now = open_reg ? {VALUE_W{1'b0}} : give;
 
   always @(posedge clk) begin
@@ -123,7 +125,7 @@ module mkb_pbuf_credit #(
   // with down would put the flush on the path to the chip's credit return port.
   assign ret = ret_reg;
   assign adv = adv_reg;
-  assign start = refresh ? clamped[ADV_W-1:0] : owed_reg[ADV_W-1:0];
+  assign start = owed_reg[ADV_W-1:0];
   assign owed = owed_reg;
   assign allowed = capped;
 

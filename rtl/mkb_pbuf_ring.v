@@ -10,6 +10,7 @@ module mkb_pbuf_ring (
     input  wire [               5:0] s_pw_count,
     input  wire [   `MKB_DATA_W-1:0] s_pw_data,
     output wire [ `MKB_PB_DWP_W+1:0] write_pos,
+    output wire [ `MKB_PB_DWP_W+1:0] write_pos_after,
     output wire                      merge_valid,
     output wire [ `MKB_PB_DWP_W-1:0] merge_ptr,
     output wire [               5:0] merge_count,
@@ -234,6 +235,11 @@ module mkb_pbuf_ring (
     end
   endgenerate
 
+  // Gate the read address while sweeping
+  // The gate leaves the request port with one load per bit instead of an address pin on every
+  // macro, which keeps that load off the path from the request to its ready.
+  wire [`MKB_PB_LINE_W-1:0] read_address = sweeping ? {`MKB_PB_LINE_W{1'b0}} : rd_line;
+
   mkb_ram_1r1w #(
       .DEPTH(`MKB_PB_LINES),
       .WIDTH(`MKB_PB_ECC_W)
@@ -243,7 +249,7 @@ module mkb_pbuf_ring (
       .waddr(sweeping ? sweep_reg[`MKB_PB_LINE_W-1:0] : write_line),
       .wdata(sweeping ? {`MKB_PB_ECC_W{1'b0}} : ram_wdata),
       .re   (rd_accept),
-      .raddr(rd_line),
+      .raddr(read_address),
       .rdata(ram_rdata)
   );
 
@@ -328,6 +334,7 @@ module mkb_pbuf_ring (
   end
 
   assign write_pos = write_pos_reg;
+  assign write_pos_after = b_valid_reg ? write_pos_next : write_pos_reg;
   assign ready = !sweeping;
   assign merge_valid = b_valid_reg;
   assign merge_ptr = b_ptr_reg;

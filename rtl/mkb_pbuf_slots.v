@@ -32,6 +32,9 @@ module mkb_pbuf_slots (
     output wire [        `MKB_PD_W-1:0] m_slot_desc,
     output wire [   `MKB_PB_UNIT_W-1:0] m_slot_unit,
     output wire [       `MKB_END_W-1:0] m_slot_end,
+    output wire                         take_valid,
+    output wire [   `MKB_PB_UNIT_W-1:0] take_unit,
+    output wire [       `MKB_END_W-1:0] take_end,
     output wire [     `MKB_PB_SLOT_W:0] alloc_cnt,
     output wire [     `MKB_PB_SLOT_W:0] take_cnt,
     output wire [     `MKB_PB_SLOT_W:0] head_cnt,
@@ -124,15 +127,72 @@ module mkb_pbuf_slots (
 
   assign null_held = null_held_reg;
 
+  // End status as it will be in the next cycle
+  // Later writes win, as in the flag update below.
+  function [END_W-1:0] end_after;
+    input [SLOT_W-1:0] slot;
+    input [END_W-1:0] stored;
+    begin
+      if (end_valid[1] && end_slot1 == slot) end_after = end_status1;
+      else if (end_valid[0] && end_slot0 == slot) end_after = end_status0;
+      else if (free_valid && head_slot == slot) end_after = `MKB_END_PENDING;
+      else end_after = stored;
+    end
+  endfunction
+
+  // Start unit as it will be in the next cycle
+  function [UNIT_W+1:0] start_after;
+    input [SLOT_W-1:0] slot;
+    input [UNIT_W+1:0] stored;
+    begin
+      if (s_pa_valid[1] && pa_slot1 == slot) start_after = start1;
+      else if (s_pa_valid[0] && pa_slot0 == slot) start_after = unit_tail_reg;
+      else start_after = stored;
+    end
+  endfunction
+
   // Slot offered to split
+  // The offer is built a cycle ahead from the next values of the counters and records, so that
+  // every m_slot output leaves a register.
   wire [SLOT_W-1:0] take_slot = take_reg[SLOT_W-1:0];
   wire [SLOT_W-1:0] next_slot = take_slot + 1'b1;
-  wire              offer_live = take_reg != alloc_reg;
+  wire [SLOT_W:0] take_next = take_reg + {{SLOT_W{1'b0}}, m_slot_pop};
+  wire [SLOT_W:0] alloc_next = alloc_reg + {{(SLOT_W - 1) {1'b0}}, alloc_slots};
+  wire [SLOT_W-1:0] offer_slot = take_next[SLOT_W-1:0];
+  wire offer_desc = (s_pd_valid && s_pd_slot == offer_slot) ||
+      (desc_valid_reg[offer_slot] && !(free_valid && head_slot == offer_slot));
+  // The offer leaves out the lap bits
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [UNIT_W+1:0] offer_start = start_after(offer_slot, start_reg[offer_slot]);
+  /* verilator lint_on UNUSEDSIGNAL */
 
-  assign m_slot_valid = offer_live && desc_valid_reg[take_slot];
+  reg              offer_valid_reg;
+  reg [UNIT_W-1:0] offer_unit_reg;
+  reg [ END_W-1:0] offer_end_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      offer_valid_reg <= 1'b0;
+      offer_end_reg   <= `MKB_END_PENDING;
+    end else begin
+      offer_valid_reg <= take_next != alloc_next && offer_desc;
+      offer_end_reg   <= end_after(offer_slot, end_reg[offer_slot]);
+    end
+  end
+
+  always @(posedge clk) begin
+    offer_unit_reg <= offer_start[UNIT_W-1:0];
+  end
+
+  assign m_slot_valid = offer_valid_reg;
   assign m_slot_idx   = take_slot;
-  assign m_slot_unit  = start_reg[take_slot][UNIT_W-1:0];
-  assign m_slot_end   = end_reg[take_slot];
+  assign m_slot_unit  = offer_unit_reg;
+  assign m_slot_end   = offer_end_reg;
+
+  // Look up the offer from the records as they stand, for the checker
+  assign take_valid   = take_reg != alloc_reg && desc_valid_reg[take_slot];
+  assign take_unit    = start_reg[take_slot][UNIT_W-1:0];
+  assign take_end     = end_reg[take_slot];
 
   // Counter updates
   always @(posedge clk) begin

@@ -15,6 +15,10 @@ module mkb_pbuf_sva (
     input logic [   `MKB_PB_SLOT_W-1:0] m_slot_idx,
     input logic [        `MKB_PD_W-1:0] m_slot_desc,
     input logic [       `MKB_END_W-1:0] m_slot_end,
+    input logic [   `MKB_PB_UNIT_W-1:0] m_slot_unit,
+    input logic                         take_valid,
+    input logic [   `MKB_PB_UNIT_W-1:0] take_unit,
+    input logic [       `MKB_END_W-1:0] take_end,
     input logic                         m_slot_pop,
     input logic                         m_popped_old,
     input logic [     `MKB_PB_SLOT_W:0] old_left_reg,
@@ -60,7 +64,10 @@ module mkb_pbuf_sva (
     input logic [    `MKB_FC_HDR_W-1:0] m_fc_init_ph,
     input logic [   `MKB_FC_DATA_W-1:0] m_fc_init_pd,
     input logic [     `MKB_PB_SLOT_W:0] pending_slots_reg,
-    input logic [     `MKB_PB_UNIT_W:0] pending_units_reg
+    input logic [     `MKB_PB_UNIT_W:0] pending_units_reg,
+    input logic [   `MKB_PB_UNIT_W+1:0] rd_start,
+    input logic                         rd_written,
+    input logic [    `MKB_PB_DWP_W+1:0] write_pos
 );
 
   // Watch only once reset has been seen, because the state before it is random
@@ -185,6 +192,13 @@ module mkb_pbuf_sva (
   ))
   else $error("offered slot changed before pop");
 
+  // The registered offer is the record at the take pointer
+  a_offer_lookup :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      m_slot_valid == take_valid && m_slot_end == take_end && (!take_valid || m_slot_unit == take_unit))
+  else $error("offer %0d/%0d/%0d, records %0d/%0d/%0d", m_slot_valid, m_slot_unit, m_slot_end,
+              take_valid, take_unit, take_end);
+
   // Credits: owed never negative, returns within the cap. A nullified end
   // reaches owed a few cycles after the partner may reuse its credits, so
   // owed is allowed below zero by no more than the pending consumption.
@@ -227,6 +241,12 @@ module mkb_pbuf_sva (
       $past(allowed_pd)
   ))
   else $error("PD return above the formula");
+
+  // rx loads owed in the cycle after down without its own allocations, so it allocates none then
+  a_no_alloc_after_down :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      !down && $past(down) |-> s_pa_valid == 2'b00)
+  else $error("allocation in the cycle after down");
 
   // The advertisement stays as the partner may have taken it until the side goes down again
   a_adv_fixed :
@@ -280,6 +300,20 @@ module mkb_pbuf_sva (
       s_rd_slot
   ) || (m_slot_valid && s_rd_slot == m_slot_idx && (m_slot_end == `MKB_END_PENDING || m_slot_pop)))
   else $error("read of a slot that is not live");
+
+  // Written test against the slot start
+  // The request's DW is written when it lies below the write position, both counted from the
+  // start of its own slot. A slot that starts ahead of the write position gives a negative
+  // distance. The unit decides the same from the free head, so both must agree on every request.
+  wire [PTR_W+1:0] rule_start_dw = {rd_start, 2'b00};
+  wire [PTR_W-1:0] rule_need_dist = {s_rd_line, s_rd_last_dw} - rule_start_dw[PTR_W-1:0];
+  wire [PTR_W+1:0] rule_written_dist = write_pos - rule_start_dw;
+  wire rule_written = !rule_written_dist[PTR_W+1] && (rule_written_dist > {2'b00, rule_need_dist});
+
+  a_rd_written :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      s_rd_valid |-> rd_written == rule_written)
+  else $error("written test %0d from the head, %0d from the slot start", rd_written, rule_written);
 
   a_rd_latency :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) rd_accept |-> ##2 m_rd_valid)

@@ -202,6 +202,7 @@ module tb_mkb_pbuf;
 
   slot_t slot_model[SLOTS];
   logic [31:0] payload[SLOTS][128];
+  int dw_write_cycle[SLOTS][128];
 
   // Writer and allocation state
   int alloc_seq = 0;
@@ -447,7 +448,10 @@ module tb_mkb_pbuf;
     slot_model[s].done_sent = 0;
     slot_model[s].hold = 0;
     slot_model[s].old = func_reset;
-    for (int k = 0; k < 128; k++) payload[s][k] = $urandom;
+    for (int k = 0; k < 128; k++) begin
+      payload[s][k] = $urandom;
+      dw_write_cycle[s][k] = NEVER;
+    end
     s_pa_valid[lane] = 1'b1;
     s_pa_slot[6*lane+:6] = 6'(s);
     s_pa_unit[10*lane+:10] = 10'(unit_tail % UNITS);
@@ -594,6 +598,7 @@ module tb_mkb_pbuf;
       s_pw_data  = {32{$urandom}};
       for (int k = 0; k < count; k++) begin
         s_pw_data[32*k+:32] = payload[write_slot][slot_model[write_slot].written+k];
+        dw_write_cycle[write_slot][slot_model[write_slot].written+k] = cycle;
       end
       first_line = ((write_pos + slot_model[write_slot].written) % RING_DW) / 32;
       last_line  = ((write_pos + slot_model[write_slot].written + count - 1) % RING_DW) / 32;
@@ -1194,6 +1199,37 @@ module tb_mkb_pbuf;
     if (cycle % 256 == 0) consume_on = chance(65);
   endtask
 
+  // Check the read on offer against the cycle in which its last DW was written
+  // A DW is readable once it has passed the two rotate stages and the merge stage, which holds
+  // only while no line of the read waits in the tail or spill register.
+  localparam WRITE_STAGES = 3;
+  bit admit_watch = 0;
+  int admit_checks = 0;
+  int admit_waits = 0;
+  int admit_at_write = 0;
+
+  task automatic check_admission();
+    int s;
+    int start_dw;
+    int line_abs;
+    int need;
+    int written_at;
+    bit want;
+    if (!s_rd_valid || s_rd_hold) return;
+    s = s_rd_slot;
+    start_dw = slot_model[s].start * 4;
+    line_abs = start_dw / 32 + ((int'(s_rd_line) - (start_dw / 32) % 128 + 128) % 128);
+    need = line_abs * 32 + int'(s_rd_last_dw) - start_dw;
+    written_at = dw_write_cycle[s][need];
+    want = written_at != NEVER && cycle >= written_at + WRITE_STAGES;
+    check(s_rd_ready == want, $sformatf(
+          "read of slot %0d line %0d DW %0d ready %0d, its DW written in cycle %0d",
+          s, s_rd_line, s_rd_last_dw, s_rd_ready, written_at));
+    admit_checks++;
+    if (!s_rd_ready) admit_waits++;
+    else if (cycle == written_at + WRITE_STAGES) admit_at_write++;
+  endtask
+
   // One clock of the whole environment
   task automatic step();
     @(negedge clk);
@@ -1228,6 +1264,7 @@ module tb_mkb_pbuf;
     do_inject();
     do_inject_write();
     #1;
+    if (admit_watch) check_admission();
     if (s_rd_valid && s_rd_ready) note_read_accept();
   endtask
 
@@ -1269,35 +1306,33 @@ module tb_mkb_pbuf;
     $display("tb_mkb_pbuf: link up at cycle %0d with PH %0d PD %0d", cycle, held_ph, held_pd);
   endtask
 
-  // Pulse down for one cycle and allocate old-link writes in that cycle or the one after
-  // The cycle after is the last one of the advertisement update, as for a write that rx takes
-  // in the cycle of a hot reset pulse.
-  task automatic old_write_at_pulse(input int len0, input int len1, input bit in_down);
+  // Pulse down for two cycles and allocate old-link writes in the first or the last of them
+  // xlat holds the flush over the cycle of its function reset, so pbuf sees a hot reset pulse as
+  // two cycles of down at least, and rx allocates nothing in the cycle after them.
+  task automatic old_write_at_pulse(input int len0, input int len1, input bit in_last);
     int adv_ph;
     int adv_pd;
     // The old link's credits go with it
     held_ph = 0;
     held_pd = 0;
     down = 1'b1;
-    if (in_down) begin
-      oneshot_old[0] = len0;
-      oneshot_old[1] = len1;
-      do_old_alloc();
-    end
+    oneshot_old[0] = len0;
+    oneshot_old[1] = len1;
+    if (!in_last) do_old_alloc();
+    @(posedge clk);
+    #1;
+    drive_idle();
+    if (in_last) do_old_alloc();
     @(posedge clk);
     #1;
     down = 1'b0;
-    if (!in_down) begin
-      oneshot_old[0] = len0;
-      oneshot_old[1] = len1;
-    end
+    drive_idle();
     step();
     step();
     adv_ph = clamp(SLOTS - live_slots - PH_RES, PH_MIN, PH_MAX);
     adv_pd = clamp(UNITS - live_units - PD_RES, PD_MIN, PD_MAX);
-    $display("tb_mkb_pbuf: pulse with old writes of %0d and %0d DW %s, advertisement %0d/%0d, free less reserve %0d/%0d",
-             len0, len1, in_down ? "while down" : "after down", m_fc_init_ph, m_fc_init_pd, adv_ph,
-             adv_pd);
+    $display("tb_mkb_pbuf: pulse with old writes of %0d and %0d DW in its %0s cycle, advertisement %0d/%0d, free less reserve %0d/%0d",
+             len0, len1, in_last ? "last" : "first", m_fc_init_ph, m_fc_init_pd, adv_ph, adv_pd);
     check(m_fc_init_ph == 8'(adv_ph), $sformatf(
           "PH advertisement %0d after a pulse with old writes, expected %0d", m_fc_init_ph, adv_ph));
     check(m_fc_init_pd == 12'(adv_pd), $sformatf(
@@ -1554,35 +1589,126 @@ module tb_mkb_pbuf;
 `endif
   endtask
 
+  // Reads that wait for their payload
+  // Every write is cut at line ends, so no line waits in the tail register, and each read must be
+  // taken in exactly the cycle its last DW has passed the write stages. The release of the first
+  // write of a batch is held back, so the written window grows from a fixed head until it crosses
+  // the end of the ring, and the slots of one batch are reused by the next.
+  task automatic reads_as_written(input int batches);
+    directed_t item;
+    int first_alloc;
+    int head_dw;
+    int tail_dw;
+    int batch_units;
+    int waited;
+    int wraps;
+    inject_on = 0;
+    inject_write_on = 0;
+    consume_on = 1;
+    wraps = 0;
+    first_alloc = alloc_seq;
+    admit_watch = 1;
+    for (int batch = 0; batch < batches; batch++) begin
+      directed_queue.delete();
+      forced_count.delete();
+      forced_fate.delete();
+      directed_sent = 0;
+      stalled_slot = alloc_seq % SLOTS;
+      stalled_read = 0;
+
+      // Queue writes up to nearly the partner's credits, each cut into pieces within lines
+      head_dw = unit_tail * 4;
+      tail_dw = head_dw;
+      batch_units = 0;
+      while (1) begin
+        int at;
+        int room;
+        int piece;
+        item.len = rnd(1, 128);
+        item.status = `MKB_END_OK;
+        if (batch_units + (item.len + 3) / 4 > PD_MAX - 40 || directed_queue.size() >= PH_MAX - 4)
+          break;
+        directed_queue.push_back(item);
+        forced_fate.push_back(0);
+        for (at = 0; at < item.len; at += piece) begin
+          room  = 32 - (tail_dw + at) % 32;
+          piece = rnd(1, (room < item.len - at) ? room : item.len - at);
+          forced_count.push_back(piece);
+        end
+        tail_dw += 4 * ((item.len + 3) / 4);
+        batch_units += (item.len + 3) / 4;
+      end
+      if (head_dw % RING_DW + (tail_dw - head_dw) > RING_DW) wraps++;
+
+      // Write at a random pace while the reader follows closely
+      prompt = 1;
+      directed_on = 1;
+      waited = 0;
+      while ((directed_queue.size() > 0 || write_queue.size() > 0 || write_slot >= 0 ||
+              read_queue.size() > 0 || read_slot >= 0 || rd_expect.size() > 0) && waited < 20000) begin
+        writes_held = chance(40);
+        step();
+        waited++;
+      end
+      writes_held = 0;
+      directed_on = 0;
+      prompt = 0;
+      check(directed_queue.size() == 0 && forced_count.size() == 0 && forced_fate.size() == 0,
+            $sformatf("batch %0d of waiting reads written and read", batch));
+      release_stalled();
+      drain(20000);
+      check(live_slots == 0, $sformatf("ring drained after batch %0d of waiting reads", batch));
+    end
+    admit_watch = 0;
+    $display("tb_mkb_pbuf: %0d reads checked against their write, %0d cycles waited, %0d taken as their DW landed, %0d batches across the ring end, %0d slots used",
+             admit_checks, admit_waits, admit_at_write, wraps, alloc_seq - first_alloc);
+    check(admit_at_write > 20 * batches, "reads taken in the cycle their last DW landed");
+    check(wraps >= batches / 2, "written windows across the end of the ring");
+    check(alloc_seq - first_alloc > 2 * SLOTS, "slots reused across batches");
+  endtask
+
   // Credits rx loads while the link is down
-  // Until the partner can have taken the advertisement they are the free space less the reserve,
-  // clamped, and from then on the advertisement itself.
+  // rx loads the count in every cycle of down and in the cycle after. Each load shows the value
+  // of the cycle before: until the partner can have taken the advertisement, the free space less
+  // the reserve and that cycle's allocations, clamped, and from then on the advertisement itself.
   int load_checks = 0;
   bit load_fixed = 0;
   bit load_down_last = 1'b1;
+  bit load_due = 0;
+  int load_want_ph = 0;
+  int load_want_pd = 0;
 
-  always @(negedge clk) begin
+  always @(posedge clk) begin
     if (rst_n) begin
-      int want_ph;
-      int want_pd;
+      int alloc_ph;
+      int alloc_pd;
       bit rise;
-      rise = down && !load_down_last;
-      if (rise) load_fixed = 0;
-      want_ph = int'(free_slots) - PH_RES;
-      want_pd = int'(free_units) - PD_RES;
-      want_ph = (want_ph > PH_MAX) ? PH_MAX : ((want_ph < PH_MIN) ? PH_MIN : want_ph);
-      want_pd = (want_pd > PD_MAX) ? PD_MAX : ((want_pd < PD_MIN) ? PD_MIN : want_pd);
-      if (!rise && (load_fixed || port_init_valid)) begin
-        want_ph = int'(m_fc_init_ph);
-        want_pd = int'(m_fc_init_pd);
-      end
-      if (down && port_init_valid && !rise) load_fixed = 1;
-      load_down_last = down;
-      if (down) begin
-        check(int'(m_fc_load_ph) == want_ph && int'(m_fc_load_pd) == want_pd, $sformatf(
-              "credit load %0d/%0d exp %0d/%0d", m_fc_load_ph, m_fc_load_pd, want_ph, want_pd));
+
+      // Check the value wanted in the cycle before
+      if (load_due) begin
+        check(int'(m_fc_load_ph) == load_want_ph && int'(m_fc_load_pd) == load_want_pd, $sformatf(
+              "credit load %0d/%0d exp %0d/%0d", m_fc_load_ph, m_fc_load_pd, load_want_ph,
+              load_want_pd));
         load_checks++;
       end
+
+      // Work out the value for the next cycle
+      alloc_ph = int'(s_pa_valid[0]) + int'(s_pa_valid[1]);
+      alloc_pd = (s_pa_valid[0] ? int'(s_pa_units[`MKB_PB_UNITS_W-1:0]) : 0) +
+          (s_pa_valid[1] ? int'(s_pa_units[2*`MKB_PB_UNITS_W-1:`MKB_PB_UNITS_W]) : 0);
+      rise = down && !load_down_last;
+      if (rise) load_fixed = 0;
+      load_want_ph = clamp(int'(free_slots) - PH_RES - alloc_ph, PH_MIN, PH_MAX);
+      load_want_pd = clamp(int'(free_units) - PD_RES - alloc_pd, PD_MIN, PD_MAX);
+      if (!rise && (load_fixed || port_init_valid)) begin
+        load_want_ph = int'(m_fc_init_ph);
+        load_want_pd = int'(m_fc_init_pd);
+      end
+      if (down && port_init_valid && !rise) load_fixed = 1;
+      load_due = down;
+      load_down_last = down;
+    end else begin
+      load_due = 0;
     end
   end
 
@@ -1744,11 +1870,11 @@ module tb_mkb_pbuf;
             ));
     end
 
-    $display("tb_mkb_pbuf: old-link writes allocated at a one-cycle down pulse");
-    old_write_at_pulse(64, -1, 1'b0);
-    old_write_at_pulse(128, 16, 1'b0);
-    old_write_at_pulse(0, 1, 1'b0);
-    old_write_at_pulse(32, 8, 1'b1);
+    $display("tb_mkb_pbuf: old-link writes allocated at a two-cycle down pulse");
+    old_write_at_pulse(64, -1, 1'b1);
+    old_write_at_pulse(128, 16, 1'b1);
+    old_write_at_pulse(0, 1, 1'b1);
+    old_write_at_pulse(32, 8, 1'b0);
 
     $display("tb_mkb_pbuf: old writes drain after the partner took the advertisement");
     drain_after_advertisement(400);
@@ -1860,6 +1986,8 @@ module tb_mkb_pbuf;
     $display("tb_mkb_pbuf: short writes read while their line is pending in the tail register");
     read_behind_pending_tail(24);
     $display("tb_mkb_pbuf: %0d reads met a pending tail line", pending_reads);
+    $display("tb_mkb_pbuf: reads that wait for their payload, the written window across the ring end");
+    reads_as_written(6);
 
     $display(
         "tb_mkb_pbuf: %0d TLPs, %0d reads, %0d freed, ECC events %0d corrected %0d uncorrectable",

@@ -1340,39 +1340,61 @@ Answers to timed-out reads
 
 The tracker compares the stamps with a sweep that visits one tag per cycle
 and steps down through the tags, against the upward order in which idle tags
-are handed out. A tag is handed to the completion buffer at most 261 cycles
-after its read fails (one round of 256 cycles and 5 cycles of pipeline), and
-the first beat of its answer leaves about 21 cycles later when the
-requester's link is free. A read that times out alone is therefore answered
-at most 16 + 261 + 21 = 298 cycles after its timeout, which leaves 502 cycles
-of the 2 us window for waiting behind other answers.
+are handed out. A visit after the timeout fails a tag that still waits for
+data, and marks a tag that already has all its data as late.
 
-Answers that come due together queue for the requester's link. Each piece
-takes one half-beat per 64 bytes of header and data, rounded up, and two
-pieces can start in one beat. In all-ones mode a 256-byte sub-request is
-answered in 5 halves (2.5 cycles) at a requester Max Payload Size of 256
-bytes or more, and in two pieces of 3 halves (3 cycles) at 128 bytes. A
-completer-abort answer takes one half.
+The tracker hands the ready sub-requests to the completion buffer in two
+classes. The urgent class holds the sub-requests failed by a timeout, a flush
+or a drop at the egress queue, those of a requester that went down, and the
+late ones. Urgent sub-requests always go ahead of the others, which are data
+and failures reported by the completer until they become late. After each
+answer the next sub-request of the same read follows at once if it is ready,
+whatever its class. Within a class the lowest tag goes first, except that a
+tag answered in the current round waits for the next one. A round ends when
+every ready tag of the class has been answered in it, so no sub-request waits
+for a second answer of any other tag, however many new reads arrive.
+
+A tag is handed to the completion buffer at most 264 cycles after its read
+fails (one round of 256 cycles and 8 cycles of pipeline), and the first beat
+of its answer leaves about 21 cycles later when the requester's link is free.
+A read that times out alone is therefore answered at most 16 + 264 + 21 = 301
+cycles after its timeout, which leaves 499 cycles of the 2 us window for
+waiting behind other answers.
+
+Answers queue for the requester's link. Each piece takes one half-beat per
+64 bytes of header and data, rounded up, and two pieces can start in one
+beat. A 256-byte answer, with data or all ones, takes 5 halves (2.5 cycles)
+at a requester Max Payload Size of 256 bytes or more, and two pieces of 3
+halves (3 cycles) at 128 bytes. A completer-abort answer takes one half.
+
+When a read fails, a few answers of other reads can still be ahead of it: up
+to 4 records in the tracker, 8 records and 8 pieces in the completion buffer,
+and at most 16 further answers of the read whose sub-requests the tracker is
+following. They take at most 96 cycles of the link, which leaves 403 cycles.
 
 The window is met for every read when the answers of the reads that time out
-within any 2 us need no more than 502 cycles of the requester's link,
-counting the other TLPs that the link sends in that time. That is, for
-example, 200 all-ones answers of 256 bytes at a Max Payload Size of 256 bytes.
-A busy period of the link then ends within 502 cycles, whatever the order in
-which the failed tags are answered.
+within any 2 us need no more than 403 cycles of the requester's link. The
+count includes the posted writes that leave ahead of them and, for each piece,
+one non-posted request and one local completion, which the egress queues of
+that side can send between two pieces. Answers of other reads that are only
+ready do not count, however many there are. For example, 160 all-ones answers
+of 256 bytes at a Max Payload Size of 256 bytes fit when the link carries no
+other requests. The urgent answers then keep the link busy for at most 403
+cycles, whatever the order in which they are taken.
 
 A larger burst also meets the window when its reads arrive back to back.
 They get ascending tags, so the sweep and the expiring tags move toward each
-other, and the sweep meets the burst within about half a round. The bridge
-takes at most one read per cycle, so 256 reads of 256 bytes (every tag)
-arrive over 255 cycles. Their answers take 640 cycles at a Max Payload Size
-of 256 bytes and 768 cycles at 128 bytes, so the last read waits for 382 or
-510 cycles of answers beyond its own arrival. At 128 bytes its answer leaves
-about 16 + 133 + 21 + 510 = 680 cycles after its timeout. The window is
-missed by a burst whose answers exceed its arrival time by more than about
-630 cycles. Sixteen reads of 4 KiB at a Max Payload Size of 128 bytes are
-such a burst, because the last one arrives within 15 cycles of the first and
-waits for 720 cycles of answers.
+other, and the sweep meets the burst within about half a round. Because the
+lowest urgent tag goes first, the reads are also answered in the order in
+which they arrived. The bridge takes at most one read per cycle, so 256 reads
+of 256 bytes (every tag) arrive over 255 cycles. Their answers take 640 cycles
+at a Max Payload Size of 256 bytes and 768 cycles at 128 bytes, so the last
+read waits for 382 or 510 cycles of answers beyond its own arrival. At 128
+bytes its answer leaves about 16 + 136 + 21 + 510 = 683 cycles after its
+timeout. The window is missed by a burst whose answers exceed its arrival
+time by more than about 627 cycles. Sixteen reads of 4 KiB at a Max Payload
+Size of 128 bytes are such a burst, because the last one arrives within 15
+cycles of the first and waits for 720 cycles of answers.
 
 Tracker context errors
 ~~~~~~~~~~~~~~~~~~~~~~

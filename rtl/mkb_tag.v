@@ -89,7 +89,8 @@ module mkb_tag #(
   // Entry control in flops. The context fields sit in the RAM copies of the
   // completion lanes, the emitter and the sweep. src_reg names the copy that
   // holds the newest counts, status and fence, and forced_reg overrides
-  // the status with a synthesized Completer Abort.
+  // the status with a synthesized Completer Abort. late_reg marks an entry
+  // that a sweep visit found past its timeout.
   reg [4*N-1:0] state_reg;
   reg [N-1:0] head_reg;
   reg [N-1:0] queued_reg;
@@ -104,6 +105,7 @@ module mkb_tag #(
   reg [N-1:0] last_reg;
   reg [2*N-1:0] src_reg;
   reg [N-1:0] forced_reg;
+  reg [N-1:0] late_reg;
   reg [N-1:0] live_reg;
 
   // Register the link events
@@ -376,6 +378,7 @@ module mkb_tag #(
       .ent_noted(noted_reg),
       .ent_src(src_reg),
       .ent_forced(forced_reg),
+      .ent_late(late_reg),
       .alloc_fire(alloc_fire),
       .alloc_tag(alloc_tag),
       .link_fire(link_fire),
@@ -454,6 +457,7 @@ module mkb_tag #(
   wire [N-1:0] advance_hit;
   wire [N-1:0] read_hand_hit;
   wire [N-1:0] walk_hand_hit;
+  wire [N-1:0] late_hit;
   wire [N-1:0] free_pick_hit;
 
   mkb_tag_decode #(
@@ -510,6 +514,14 @@ module mkb_tag #(
       .valid(walk_hand),
       .tag  (walk_tag),
       .hit  (walk_hand_hit)
+  );
+
+  mkb_tag_decode #(
+      .TAGS(TAGS)
+  ) u_late_decode (
+      .valid(visit_valid && visit_expired),
+      .tag  (visit_tag),
+      .hit  (late_hit)
   );
 
   mkb_tag_decode #(
@@ -592,6 +604,7 @@ module mkb_tag #(
       last_reg <= {N{1'b0}};
       src_reg <= {2 * N{1'b0}};
       forced_reg <= {N{1'b0}};
+      late_reg <= {N{1'b0}};
     end else begin
       state_reg   <= state_next;
       flushed_reg <= flushed_next;
@@ -615,6 +628,7 @@ module mkb_tag #(
           last_reg[i] <= s_alloc_rec[`MKB_TA_LAST];
           src_reg[2*i+:2] <= SRC_ALLOC;
           forced_reg[i] <= alloc_flush;
+          late_reg[i] <= 1'b0;
         end else begin
           if (advance_hit[i]) head_reg[i] <= 1'b1;
           if (free_pick_hit[i]) queued_reg[i] <= 1'b1;
@@ -634,6 +648,7 @@ module mkb_tag #(
           else if (cm0_hit[i]) src_reg[2*i+:2] <= SRC_LANE0;
           if (forced_vec[i]) forced_reg[i] <= 1'b1;
           else if (cm0_hit[i] || cm1_hit[i]) forced_reg[i] <= 1'b0;
+          if (late_hit[i]) late_reg[i] <= 1'b1;
         end
       end
     end

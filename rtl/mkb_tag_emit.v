@@ -18,6 +18,7 @@ module mkb_tag_emit #(
     input  wire [          TAGS-1:0] ent_noted,
     input  wire [        2*TAGS-1:0] ent_src,
     input  wire [          TAGS-1:0] ent_forced,
+    input  wire [          TAGS-1:0] ent_late,
     input  wire                      alloc_fire,
     input  wire [    `MKB_TAG_W-1:0] alloc_tag,
     input  wire                      link_fire,
@@ -92,12 +93,26 @@ module mkb_tag_emit #(
   wire search_pick_valid;
   wire [7:0] search_pick_tag;
 
+  // Answer the entries failed by a timeout, flush or drop, and those of
+  // reads past their timeout, ahead of data that is merely ready. The class
+  // is chosen from the previous cycle to keep the wide OR off the search path.
+  wire [TAGS-1:0] urgent = ent_ready & (ent_forced | ent_late | ent_drop);
+  reg urgent_class_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) urgent_class_reg <= 1'b0;
+    else urgent_class_reg <= |urgent;
+  end
+
+  wire [TAGS-1:0] class_ready = urgent_class_reg ? urgent : ent_ready;
+
   mkb_tag_search #(
-      .TAGS(TAGS)
+      .TAGS  (TAGS),
+      .ROUNDS(1)
   ) u_search (
       .clk(clk),
       .rst_n(rst_n),
-      .candidates(ent_ready),
+      .candidates(class_ready),
       .enable(room && !follow_ready),
       .pick_valid(search_pick_valid),
       .pick_index(search_pick_tag)

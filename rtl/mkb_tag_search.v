@@ -1,26 +1,68 @@
 // Markab-NTB tracker region-then-block search
 
 module mkb_tag_search #(
-    parameter TAGS = 256
+    parameter TAGS   = 256,
+    parameter ROUNDS = 0
 ) (
-    input  wire         clk,
-    input  wire         rst_n,
+    input  wire            clk,
+    input  wire            rst_n,
     input  wire [TAGS-1:0] candidates,
-    input  wire         enable,
-    output wire         pick_valid,
-    output wire [  7:0] pick_index
+    input  wire            enable,
+    output wire            pick_valid,
+    output wire [     7:0] pick_index
 );
 
   integer i;
 
+  // Hold back the candidates already picked in this round. A round ends when
+  // every candidate left has been picked in it, so no candidate waits for a
+  // second pick of any other tag.
+  wire [TAGS-1:0] eligible;
+  genvar g;
+
+  generate
+    if (ROUNDS != 0) begin : g_rounds
+      reg  [TAGS-1:0] served_reg;
+      reg             round_end_reg;
+      wire [    31:0] pick_block_hit;
+      wire [     7:0] pick_entry_hit;
+      wire [TAGS-1:0] pick_hit;
+
+      assign eligible = candidates & ~served_reg;
+
+      // Decode the pick
+      for (g = 0; g < 32; g = g + 1) begin : g_block_hit
+        assign pick_block_hit[g] = pick_valid && pick_index[7:3] == g;
+      end
+      for (g = 0; g < 8; g = g + 1) begin : g_entry_hit
+        assign pick_entry_hit[g] = pick_index[2:0] == g;
+      end
+      for (g = 0; g < TAGS; g = g + 1) begin : g_pick_hit
+        assign pick_hit[g] = pick_block_hit[g/8] && pick_entry_hit[g%8];
+      end
+
+      // Start a new round one cycle after the eligible set ran empty
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          served_reg    <= {TAGS{1'b0}};
+          round_end_reg <= 1'b0;
+        end else begin
+          served_reg    <= (round_end_reg ? {TAGS{1'b0}} : served_reg) | pick_hit;
+          round_end_reg <= ~|eligible;
+        end
+      end
+    end else begin : g_plain
+      assign eligible = candidates;
+    end
+  endgenerate
+
   // Pad to the full tag space
   wire [255:0] candidates_wide;
-  genvar g;
 
   generate
     for (g = 0; g < 256; g = g + 1) begin : g_pad
       if (g < TAGS) begin : g_used
-        assign candidates_wide[g] = candidates[g];
+        assign candidates_wide[g] = eligible[g];
       end else begin : g_unused
         assign candidates_wide[g] = 1'b0;
       end

@@ -405,6 +405,45 @@ module mkb_tag_port_sva #(
   assert property (@(posedge clk) disable iff (!on) overdue |-> m_em_valid)
   else $error("record of tag %0d overdue and none offered", overdue_tag);
 
+  // An overdue record belongs to a read past its timeout, which the tracker
+  // answers ahead of data that is merely ready. Once the records picked
+  // before it was overdue have been taken, a data record of a read still
+  // inside its timeout may only continue the chain of the record before it.
+  localparam int PICKED_AHEAD = 4;
+  int overdue_takes;
+  logic last_valid;
+  logic [`MKB_TAG_W-1:0] last_slot;
+  logic [`MKB_STAMP_W-1:0] em_age;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      overdue_takes <= 0;
+      last_valid <= 1'b0;
+    end else begin
+      if (!overdue) overdue_takes <= 0;
+      else if (em_tagged && overdue_takes < PICKED_AHEAD) overdue_takes <= overdue_takes + 1;
+      if (em_tagged && em_in) begin
+        last_valid <= 1'b1;
+        last_slot  <= em_slot;
+      end
+    end
+  end
+
+  always_comb em_age = em_in ? now_stamp - stamp[em_slot] : '0;
+  wire em_early_data = em_tagged && em_in && em_kind == `MKB_EMK_DATA &&
+      32'(em_age) <= 32'(timeout_ticks);
+  wire em_follows = last_valid && has_next[last_slot] && next_tag[last_slot] == em_slot;
+
+  a_record_order :
+  assert property (@(posedge clk) disable iff (!on)
+      overdue && overdue_takes >= PICKED_AHEAD && em_early_data |-> em_follows)
+  else
+    $error(
+        "data record of tag %0d inside its timeout taken while tag %0d is overdue",
+        em_slot,
+        overdue_tag
+    );
+
   // No tag handed out while it is live
   a_alloc_range :
   assert property (@(posedge clk) disable iff (!on) tag_fire |-> alloc_in);

@@ -2284,6 +2284,228 @@ module tb_mkb_tag;
     cpl_mode = 1'b0;
   endtask
 
+  // A read in the last two blocks waits while fresh reads keep landing in the
+  // low blocks and the requester's link takes one record every third cycle. Kind
+  // 0 times out. Kind 1 has two steps, the first completes shortly before the
+  // timeout and the second times out. Kind 2 completes once the load has
+  // settled and never times out.
+  localparam int STARVE_FILL = 250;
+  localparam int STARVE_LOAD = 32;
+  localparam int STARVE_TIMEOUT = 2000;
+  localparam int STARVE_RATE = 3;
+
+  // An answer of a read past its timeout waits for one sweep round, eight
+  // cycles of pipeline, the four records picked ahead of it and its own turn
+  // on the link
+  localparam int STARVE_LATE = 256 + 8 + 5 * STARVE_RATE;
+
+  task automatic directed_starved_answer(int kind, bit mode);
+    int targets[2];
+    int target_count;
+    int stamp;
+    int key;
+    int load_open = 0;
+    int load_answers = 0;
+    int skip = 4;
+    int doubles = 0;
+    int dep_q[$];
+    int cpl_q[$];
+    longint cpl_at[$];
+    int free_q[$];
+    longint free_at[$];
+    bit tracking = 1'b0;
+    bit seen_slot[int];
+    bit answered[2];
+    longint answer_at[2];
+    logic [`MKB_EM_W-1:0] answer_rec[2];
+    longint due;
+    longint complete_at;
+    longint ready_at;
+    longint limit;
+    int rid_of[int];
+    directed_start($sformatf("starved answer, kind %0d, %s mode", kind,
+                             mode ? "all-ones" : "completer-abort"));
+    cpl_mode = mode;
+    quarantine_us = 32'd1;
+    timeout_ticks = kind == 2 ? '1 : ticks_of(STARVE_TIMEOUT);
+    target_count = kind == 1 ? 2 : 1;
+
+    // Hold the low tags with reads that the completer answers later
+    for (int k = 0; k < STARVE_FILL; k++) begin
+      int tag;
+      read_one(1000 + k, 64, tag);
+      rid_of[tag] = 1000 + k;
+      dep_q.push_back(tag);
+    end
+    while (dep_q.size() != 0) begin
+      int tag = dep_q.pop_front();
+      pulse_dep(tag);
+      cpl_q.push_back(tag);
+      cpl_at.push_back(cycle + CPL_DELAY);
+    end
+
+    // Send the waiting read out on the next free tags
+    stamp = int'(now_stamp);
+    if (kind == 1) begin
+      give_alloc(sub_record(900, 0, 256, 512, 1'b1, 1'b0, 0, stamp), targets[0]);
+      give_alloc(sub_record(900, 0, 256, 256, 1'b0, 1'b1, targets[0], stamp), targets[1]);
+    end else begin
+      give_alloc(sub_record(900, 0, 64, 64, 1'b1, 1'b1, 0, stamp), targets[0]);
+    end
+    for (int k = 0; k < target_count; k++) begin
+      check(targets[k] >= 240, $sformatf(
+            "starved answer: waiting read got tag %0d, not in the last two blocks", targets[k]));
+      pulse_dep(targets[k]);
+      answered[k] = 1'b0;
+    end
+
+    // Complete the first step shortly before the timeout, and a complete read
+    // once the load has settled
+    complete_at = kind == 1 ? cycle + STARVE_TIMEOUT - 100 : kind == 2 ? cycle + 1500 : -1;
+    ready_at = complete_at + 3;
+    limit = cycle + STARVE_TIMEOUT + 3000;
+
+    // Keep the load going until the waiting read is answered, then drain it
+    key = 2000;
+    while ((!answered[target_count-1] && cycle < limit) || load_open != 0 || cpl_q.size() != 0 ||
+           free_q.size() != 0) begin
+      // Offer a fresh read while the load runs
+      s_alloc_valid = !answered[target_count-1] && cycle < limit && load_open < STARVE_LOAD;
+      s_alloc_rec = sub_record(key, 0, 64, 64, 1'b1, 1'b1, 0, int'(now_stamp));
+
+      // Departures, completions two a beat, one slot free
+      s_dep_valid = '0;
+      for (int lane = 0; lane < 2 && dep_q.size() != 0; lane++) begin
+        int tag = dep_q.pop_front();
+        s_dep_valid[lane] = 1'b1;
+        s_dep_tag[8*lane+:8] = 8'(tag);
+        cpl_q.push_back(tag);
+        cpl_at.push_back(cycle + CPL_DELAY);
+      end
+      s_cs_valid = '0;
+      s_ce_valid = '0;
+      s_ce_ok = '0;
+      if (complete_at >= 0 && cycle == complete_at) begin
+        s_cs_valid[0] = 1'b1;
+        s_ce_valid[0] = 1'b1;
+        s_ce_ok[0] = 1'b1;
+        s_cs_hdr[0+:`MKB_HDR_W] = kind == 1 ? piece_hdr(targets[0], 0, 256, 0, 64) :
+            piece_hdr(targets[0], 0, 64, 0, 16);
+      end
+      for (int half = 0; half < 2 && cpl_q.size() != 0 && cpl_at[0] <= cycle; half++) begin
+        if (s_cs_valid[half]) continue;
+        s_cs_valid[half] = 1'b1;
+        s_ce_valid[half] = 1'b1;
+        s_ce_ok[half] = 1'b1;
+        s_cs_hdr[`MKB_HDR_W*half+:`MKB_HDR_W] = piece_hdr(cpl_q.pop_front(), 0, 64, 0, 16);
+        void'(cpl_at.pop_front());
+      end
+      s_free_valid = free_q.size() != 0 && free_at[0] <= cycle;
+      if (s_free_valid) begin
+        s_free_slot = 8'(free_q.pop_front());
+        void'(free_at.pop_front());
+      end
+      m_em_ready = cycle % STARVE_RATE == 0;
+      #1;
+      if (s_alloc_valid && s_alloc_ready) begin
+        rid_of[int'(s_alloc_tag)] = key;
+        dep_q.push_back(int'(s_alloc_tag));
+        load_open++;
+        key++;
+      end
+      tick();
+      if (!tracking && complete_at >= 0 && cycle >= ready_at) tracking = 1'b1;
+
+      // Take the records
+      while (em_log.size() != 0) begin
+        logic [`MKB_EM_W-1:0] rec = em_log.pop_front();
+        longint at = em_log_cycle.pop_front();
+        int slot = int'(rec[`MKB_EM_SLOT]);
+        bit target = 1'b0;
+        for (int k = 0; k < target_count; k++) begin
+          if (slot == targets[k] && !answered[k]) begin
+            answered[k] = 1'b1;
+            answer_at[k] = at;
+            answer_rec[k] = rec;
+            target = 1'b1;
+          end
+        end
+        if (!target) begin
+          check(int'(rec[`MKB_EM_KIND]) == int'(`MKB_EMK_DATA) && rid_of.exists(slot) &&
+                    int'(rec[`MKB_EM_RID]) == rid_of[slot], $sformatf(
+                "starved answer: record of tag %0d has kind %0d rid %0d", slot, rec[`MKB_EM_KIND],
+                rec[`MKB_EM_RID]));
+          if (int'(rec[`MKB_EM_RID]) >= 2000) begin
+            load_open--;
+            if (!answered[0]) load_answers++;
+          end
+          // Pass over the records picked before the read was ready, then
+          // count the tags answered twice ahead of it
+          if (tracking && !answered[0] && skip > 0) begin
+            skip--;
+          end else if (tracking && !answered[0]) begin
+            if (seen_slot.exists(slot)) doubles++;
+            seen_slot[slot] = 1'b1;
+          end
+        end
+        free_q.push_back(slot);
+        free_at.push_back(at + 2);
+      end
+    end
+    s_alloc_valid = 1'b0;
+    s_dep_valid = '0;
+    s_cs_valid = '0;
+    s_ce_valid = '0;
+    s_ce_ok = '0;
+    s_free_valid = 1'b0;
+    m_em_ready = 1'b1;
+
+    // The load must have kept the link busy while the read waited
+    check(load_answers >= 100, $sformatf(
+          "starved answer: only %0d load answers while the read waited", load_answers));
+    for (int k = 0; k < target_count; k++) begin
+      check(answered[k], $sformatf("starved answer: tag %0d never answered", targets[k]));
+    end
+    due = expiry_cycle(stamp);
+    if (answered[target_count-1] && kind == 2) begin
+      $display("tb_mkb_tag: read in tag %0d answered %0d cycles after it completed, %0d before it",
+               targets[0], answer_at[0] - ready_at, load_answers);
+    end else if (answered[target_count-1]) begin
+      $display("tb_mkb_tag: read in tag %0d answered %0d cycles after its expiry, %0d before it",
+               targets[target_count-1], answer_at[target_count-1] - due, load_answers);
+    end
+
+    // Check each answer and its time
+    if (kind == 2) begin
+      check(answered[0] && int'(answer_rec[0][`MKB_EM_KIND]) == int'(`MKB_EMK_DATA),
+            "starved answer: complete read not answered with data");
+      check(doubles == 0, $sformatf(
+            "starved answer: %0d tags answered twice while a complete read waited", doubles));
+    end else begin
+      for (int k = 0; k < target_count; k++) begin
+        bit timed = k == target_count - 1;
+        int kind_want = timed ? fail_kind() : int'(`MKB_EMK_DATA);
+        int status_want = timed ? fail_status() : int'(`MKB_CPL_SC);
+        if (!answered[k]) continue;
+        check(int'(answer_rec[k][`MKB_EM_KIND]) == kind_want &&
+                  int'(answer_rec[k][`MKB_EM_STATUS]) == status_want,
+              $sformatf("starved answer: tag %0d answered with kind %0d status %0d", targets[k],
+                        answer_rec[k][`MKB_EM_KIND], answer_rec[k][`MKB_EM_STATUS]));
+        check(due > 0 && answer_at[k] >= due && answer_at[k] <= due + STARVE_LATE +
+                  k * STARVE_RATE, $sformatf(
+              "starved answer: tag %0d answered %0d cycles after its expiry, bound %0d",
+              targets[k], answer_at[k] - due, STARVE_LATE + k * STARVE_RATE));
+      end
+    end
+
+    // Wait out the quarantine of a tag that timed out
+    timeout_ticks = '1;
+    tick(8);
+    while (quarantine_count != 0 && cycle < limit + 8000) tick();
+    directed_end("starved answer");
+    cpl_mode = 1'b0;
+  endtask
+
   // Case 5: the peer comes back before the flush has finished
   task automatic directed_fast_rearm();
     longint at;
@@ -3558,6 +3780,10 @@ module tb_mkb_tag;
 `endif
     directed_blocked_answer(1'b0);
     directed_blocked_answer(1'b1);
+    directed_starved_answer(0, 1'b0);
+    directed_starved_answer(1, 1'b0);
+    directed_starved_answer(1, 1'b1);
+    directed_starved_answer(2, 1'b0);
     directed_fast_rearm();
     directed_short_down_busy();
     directed_ready_refill();

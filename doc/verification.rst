@@ -26,7 +26,8 @@ The runner collects the cocotb tests of every ``dv/tests/test_*.py`` module
 ``test_walk_race``, ``test_status_bits``, ``test_tx_framing``,
 ``test_credit_init``, ``test_rx_fields``, ``test_egress_usable``,
 ``test_d3hot``, ``test_timeout_window``, ``test_abort_backpressure``,
-``test_port_stress``, ``test_coverage_bins`` and ``test_regress``)
+``test_port_stress``, ``test_coverage_bins``, ``test_regress``,
+``test_msix_requeue`` and ``test_timeout_load``)
 into one suite, and ``make test-top`` first runs the plain Python checks of
 the read cutting functions (``dv/tests/test_readmodel_unit.py``). It builds
 ``mkb_top`` from ``rtl/mkb.f`` and ``rtl/sva.f`` with
@@ -42,6 +43,30 @@ that makes it fail::
 
 The list names each test with the fault that makes it fail, whether the
 fault lies in the design or in the testbench.
+
+The two modules below have no section of their own under `Tests`_.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 68
+
+   * - Module
+     - What it checks
+   * - ``test_msix_requeue``
+     - MSI-X writes that wait for posted credits while function A is not
+       usable all reach the host once it is usable again. Function A stops
+       being usable by a clear of Bus Master Enable
+       (``test_msix_requeue_bus_master``) or a move to D3hot
+       (``test_msix_requeue_d3hot``), and ``test_msix_requeue_sweep`` stops
+       it at a cycle drawn in each 50-cycle span while the write of vector 8
+       waits
+   * - ``test_timeout_load``
+     - A read that B never answers gets its answer within 2 us of its
+       timeout while A's link is full of completions, as a completer abort
+       (``test_timeout_load_abort``) or as all-ones data
+       (``test_timeout_load_all_ones``). Both are known failures, because
+       the answer leaves 8,918 cycles after the read's first ingress beat,
+       where the window ends at 4,800
 
 ``make test-top`` leaves out the tests listed in ``dv/regress_only.txt``,
 so that CI stays within its time on a 2-core machine, and prints each one
@@ -1118,7 +1143,7 @@ After every trial the bench checks the following:
    * - ``test_walk_link_down``
      - Link-down of one and three cycles, 2, 40, 80, 120 and 160 cycles after
        the first abort, in each of the four states of the later sub-requests
-       (40 trials)
+       (40 trials). It runs in ``make regress`` only
    * - ``test_walk_hot_reset``
      - Hot reset with one cycle of link-down at the same offsets (20 trials)
    * - ``test_walk_sweep``
@@ -1131,7 +1156,7 @@ After every trial the bench checks the following:
        so that their reads sit at the same addresses: the hot reset 128
        cycles after the first abort with the long read's tags reserved, and
        5,200 idle cycles later the link-down 2 cycles after the first
-       timeout answer
+       timeout answer. It runs in ``make regress`` only
 
 ``test_walk_hot_reset`` passes, with all four states in 38 s of wall-clock
 time for about 34,400 cycles. ``test_walk_link_down`` failed in its second
@@ -1292,7 +1317,8 @@ receive credit has returned.
      - The 32 write trials with the other choice of cut-through or held
        credits. It runs in ``make regress`` only
 
-Together the two tests cover all 80 trials.
+Together the two tests cover all 80 trials, and both run in ``make regress``
+only.
 
 On the tree before review finding R41 both tests failed. Each of the 80
 trials was also run as a test of its own with ``--keep-going``, and two
@@ -1818,11 +1844,11 @@ record store, whose words hold two copies of two code words each. The
 soak injects no error into the tracker's context RAMs, which
 ``test_tracker_context_errors`` covers.
 
-The soak runs two rounds in CI, on stimulus seed 1 (``test_soak``) and on
-seed 2 (``test_soak_seed_2``, where a ring error in the first round
-nullifies the first piece of a split write).
-``test_contain_random_seed_10`` runs ``test_contain_random`` on stimulus
-seed 10 in CI. ``make soak`` runs ``test_soak`` with eight rounds and
+The soak runs two rounds on stimulus seed 1 in CI (``test_soak``).
+``make regress`` also runs it on seed 2 (``test_soak_seed_2``, where a ring
+error in the first round nullifies the first piece of a split write), and
+``test_contain_random`` on stimulus seed 10 (``test_contain_random_seed_10``).
+``make soak`` runs ``test_soak`` with eight rounds and
 ``test_contain_random``, which always takes the sides down six times, on
 seeds 1 to 12 (``SOAK_SEEDS`` and ``SOAK_ROUNDS`` override them). It runs
 them without the known-failure list, so that every failure counts, keeps
@@ -4275,8 +4301,8 @@ that fails does not stop the stages after it, but fails the run.
 
 The requirements allow CI 60 minutes on two cores and aim at 30.
 
-The table below gives one run of ``taskset -c 4,5 bash .ci/run`` on the RTL
-and tests of this tree (``2e13e2a``, only documents changed after it) in a
+The table below gives one run of ``taskset -c 4,5 bash .ci/run`` on the
+tree at commit ``2e13e2a``, whose CI set held 146 top-level tests, in a
 fresh clone with an empty ``HOME`` and ``CI=true``, so on two cores, while
 layouts ran on the machine's other four cores. The CPU time of each stage
 is user and system time. The run meets the 60 minutes with 92 s to spare,
@@ -4324,6 +4350,112 @@ The test stage runs beside the four check stages, so its wall time is close
 to that of the whole run. Within it the ``mkb_top`` build took 307 s of CPU
 time. The long tests that ``dv/run_top.py`` knows of start first, so that no
 core is left with a long test at the end.
+
+Regression split
+~~~~~~~~~~~~~~~~
+
+Two cores give CI about 7,200 s of CPU time within its 60 minutes, and at
+least 600 s of that is kept free for the tests and design changes still to
+come. To stay within it, ``make test`` leaves the long replays, the sweeps
+and the second variants of a case (another seed, side, completion mode or
+down event) to ``make regress``. Every line of ``dv/regress_only.txt`` names
+such a test and the CI test that still covers its point. ``make test`` runs
+the other 136 of the 173 top-level tests.
+
+The CPU times below come from counting runs of the unit testbenches and of
+the 136 tests of CI together with the 15 tests of the last table, two jobs
+at a time on the shared 8-core machine::
+
+   COVERAGE=1 MKB_JOBS=2 scripts/run_units.sh build/unit "1 2 3" <every unit>
+   MKB_JOBS=2 build/venv/bin/python dv/run_top.py --build build/top --coverage --jobs 2 <tests>
+
+.. list-table:: CPU time of the test stage with this split
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Part
+     - CPU time
+   * - Unit testbenches, 13 builds and 39 runs on seeds 1 to 3
+     - 1,214 s, of which the builds take 966 s
+   * - Counting build of ``mkb_top``
+     - 312 s
+   * - The 136 top-level tests of CI
+     - 2,440 s
+   * - Sum
+     - 3,966 s
+
+.. list-table:: Longest top-level tests of CI
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Test
+     - CPU time
+   * - ``test_completion_meets_timeout``
+     - 126.7 s
+   * - ``test_read_waits_for_tags``
+     - 117.2 s
+   * - ``test_soak``
+     - 84.8 s
+   * - ``test_contain_random``
+     - 62.6 s
+   * - ``test_walk_hot_reset``
+     - 59.5 s
+   * - ``test_read_random``
+     - 51.2 s
+   * - ``test_hot_reset_pulse_beat``
+     - 43.5 s
+   * - ``test_aer_advisory``
+     - 41.3 s
+
+.. list-table:: Tests of ``make regress`` measured in the same run
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Test
+     - CPU time
+   * - ``test_walk_link_down``
+     - 135.6 s
+   * - ``test_tx_framing``
+     - 120.8 s
+   * - ``test_soak_seed_2``
+     - 79.2 s
+   * - ``test_contain_random_seed_10``
+     - 58.4 s
+   * - ``test_orphan_quarantine``
+     - 44.0 s
+   * - ``test_abort_under_backpressure``
+     - 39.6 s
+   * - ``test_walk_timeout``
+     - 38.7 s
+   * - ``test_timeout_window_abort``
+     - 28.5 s
+   * - ``test_link_down_requests_queued``
+     - 22.7 s
+   * - ``test_link_down_error_commit``
+     - 20.3 s
+   * - ``test_credit_init_second_down_later_cycle``
+     - 16.9 s
+   * - ``test_leak_a2b_all_ones``
+     - 11.0 s
+   * - ``test_leak_b2a_abort``
+     - 10.7 s
+   * - ``test_piece_records_b2a``
+     - 9.1 s
+   * - ``test_credit_init_later_cycle``
+     - 7.5 s
+   * - Sum
+     - 643.0 s
+
+A second run of the 136 tests of CI alone, with ``--skip-list
+dv/regress_only.txt`` in place of the test names, took 2,638.8 s of CPU
+time at a higher load on the machine, so these figures vary by about 8 %
+with the load. ``make coverage-report`` on that run meets the target for
+every unit with the same figures as the first run with the 15 tests above
+added. The lowest are ``mkb_rx`` with 97.2 % of lines and ``mkb_tag`` with
+98.8 % of branches, and the design has 4,491 of 4,521 lines and 1,952 of
+1,962 branches. It hits 31 of 31 functional bins, the rarest (a double-bit
+error after the header left and a transmit CPLD stall) once each. A
+two-core run of ``.ci/run`` with this split has not been made.
 
 Netlist runs
 ------------

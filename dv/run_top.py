@@ -26,8 +26,8 @@ BUILD_ARGS = ["--assert", "-Wno-fatal", "--x-initial", "unique", "--x-assign", "
 COVERAGE_ARGS = ["--coverage-line"]
 # Tests that take minutes of CPU time and start first, so that no core is left idle by a long test
 # that started last
-LONG_TESTS = ("test_completion_meets_timeout", "test_read_waits_for_tags", "test_walk_link_down", "test_soak",
-              "test_soak_seed_2", "test_contain_random_seed_10")
+LONG_TESTS = ("test_completion_meets_timeout", "test_read_waits_for_tags", "test_soak", "test_contain_random",
+              "test_walk_hot_reset", "test_read_random")
 
 
 def read_file_list(path):

@@ -183,12 +183,13 @@ The simulation figures below come from the top-level tests on this tree.
 | 256-byte posted writes both ways at once with one 64-byte read from each side per eight writes of that side alongside | 32 GB/s or more each | 32.8 GB/s each way | `make test` (top/write_throughput_with_reads) |
 | 64-byte read, first ingress beat to first beat of its sub-request | reported, no target | 16 cycles | `make test` (top/read_latency) |
 | Completion data for 512-byte reads, 128 outstanding, peer answers after 2 us | link rate, about 31.5 GB/s | 32.1 GB/s | `make test` (top/read_throughput) |
-| 64-byte reads back to back (review finding R13) | more than 12.8 GB/s | 20.4 GB/s | `make test` (top/completion_columns) |
+| 64-byte reads back to back (review finding R13) | more than 12.8 GB/s | 19.3 GB/s | `make test` (top/completion_columns) |
 | Peer Bus Master Enable set to first forwarded write | 256 cycles | 35 cycles | `make test` (top/link_down) |
 | Peer link-down with 256 reads outstanding, all completed on the survivor | 2,048 cycles | 300 cycles (completer abort), 301 cycles (all ones) | `make test` (top/read_link_down, top/read_link_down_all_ones) |
 | Peer Bus Master Enable set to first forwarded TLP after a link-down flush | 256 cycles | 34 cycles (write), 36 cycles (read sub-request) | `make test` (top/rearm) |
 | Timed-out read, 300 reads to a silent peer, from arrival to answer, completer-abort mode | between the timeout and the timeout plus 2 us | at 10 us: 34 cycles after the timeout at the earliest, 487 cycles before the end of the window at the latest; at 20 us: 42 and 494 cycles | `make test` (top/read_waits_for_tags) |
 | Timed-out reads of 256 bytes, 300 to a silent peer, all-ones mode, from arrival to answer | between the timeout and the timeout plus 2 us | at 10 us: 39 cycles after the timeout at the earliest, 60 cycles before the end of the window at the latest | `make test` (top/timeout_window_all_ones) |
+| Timed-out read under a full completion load (240 reads outstanding and answered, requester MPS 128 bytes), from arrival to answer | between the timeout and the timeout plus 2 us (4,000 to 4,800 cycles at 10 us) | 4,214 cycles in completer-abort and in all-ones mode | `make test` (top/timeout_load_abort, top/timeout_load_all_ones) |
 | Cells per unit instance | 60,000 or fewer | within for every unit but `mkb_cplbuf` (77,863, laid out by its parts) and `mkb_tag` (140,219 at 256 tags; 46,915 at the 64 tags of its layout configuration), table in `doc/synthesis.rst` | `make synth` |
 | Worst setup slack per unit, slow corner, 2.5 ns, unplaced netlist, port budgets that add up to the period | 0 ps or more | +15.6 ps (`mkb_cplbuf`) to +291.4 ps (`mkb_db`) for every unit but `mkb_pbuf`, which misses by 648.0 ps at 48 endpoints, all at its ports (a miss); unit netlists of `scripts/synth.sh` timed with this tree's constraints, that of `mkb_tag` from the RTL one recoding earlier | `make synth` (timing step) |
 | Worst setup slack of the whole design, slow corner, 2.5 ns, unplaced netlist | 0 ps or more | +61.6 ps, 0 failing endpoints (worst from `m_tx_a_ready` into `u_tx_a`); +473.2 ps for the worst path from a register of one unit to a register of another; 1,042,715 cells | `make synth-top` |
@@ -255,16 +256,18 @@ Design faults and weaknesses found and not fixed yet:
   has already selected, or that `mkb_tx` holds, still leaves, a few cycles'
   worth. Error messages toward a function in D3hot are not held.
 - The completion timeout answers stay within 2 us only while the answers
-  that come due in one 2 us window fit on the requester's link, as the
-  specification states. The completion buffer sends all-ones answers
-  somewhat slower than the link allows (about 3.4 cycles per 256-byte
-  answer at MPS 128, against 3), which eats into that margin. In
-  `top/timeout_window_all_ones` the last answer leaves 60 cycles before
-  the end of its window, 47 cycles less than before the port registers of
-  this tree.
-- Back-to-back 64-byte reads return 20.4 GB/s of completion data on this
-  tree, against 25.6 GB/s before review findings R42 to R53. That is still
-  above the 12.8 GB/s of review finding R13. The cause was not looked for.
+  of the reads that time out within any 2 us fit in 403 cycles of the
+  requester's link, with the posted writes that pass them, as the
+  specification states. Answers of other reads do not count: the tracker
+  answers failed and late reads first. The completion buffer sends
+  all-ones answers somewhat slower than the link allows (about 3.4 cycles
+  per 256-byte answer at MPS 128, against 3), which eats into that margin.
+  In `top/timeout_window_all_ones` the last answer leaves 60 cycles before
+  the end of its window.
+- Back-to-back 64-byte reads return 19.3 GB/s of completion data on this
+  tree, against 20.4 GB/s before the tracker's answer order changed and
+  25.6 GB/s before review findings R42 to R53. That is still above the
+  12.8 GB/s of review finding R13. The cause was not looked for.
 - Registering the unit ports cost some cycles that no measured figure
   shows. A head slot of `mkb_split` whose end is still pending pops at
   most every other cycle. Under transmit backpressure `mkb_tx` can close a

@@ -23,10 +23,14 @@ walker test, and R41 by reading the transmit side against a down of one or
 two cycles. R42 to R55 were found by running concrete cases against the
 tree at commit 256061c and by reading its RTL, except R47, which a new case
 of the tracker replay testbench found, and R51, which the random stimulus
-added to the error unit's testbench found.
+added to the error unit's testbench found. R56 and R57 were shown by the
+top-level tests ``test_msix_requeue`` and ``test_timeout_load``.
 Each finding below has its failing
 case, its severity, the fix that is now in the specification, and the test
-or run that covers it. A finding whose test does not exist yet says so.
+or run that covers it. A finding whose test does not exist yet says so. A
+top-level test named in the last column runs in ``make test`` and so in
+CI, unless the row places it in ``make regress``, and then the row also
+names the tests that still cover the point in CI.
 
 .. list-table::
    :header-rows: 1
@@ -106,7 +110,9 @@ or run that covers it. A finding whose test does not exist yet says so.
        tags at once.
      - Completion model (``make model``); unit test of mkb_tag
        (``tag_orphan_timeout``, quarantine length); top-level
-       ``orphan_quarantine`` and ``originator_down_timeout``.
+       ``originator_down_timeout``, ``quarantine_completion_before_end``
+       and ``quarantine_tag_reuse`` in CI, and ``orphan_quarantine`` in
+       ``make regress``.
    * - R8
      - A 512-byte read returns as two 256-byte pieces. The second line of the
        second slot shows a double-bit error after the header left, the piece
@@ -118,8 +124,9 @@ or run that covers it. A finding whose test does not exist yet says so.
      - Unit test of mkb_cplbuf (single- and double-bit injection at write
        and read time); top-level ``completion_ecc``,
        ``completion_ecc_while_leaving`` and ``completion_ecc_corrected``
-       (payload lines), ``piece_records_a2b`` and ``piece_records_b2a``
-       (single- and double-bit errors in the stored piece records).
+       (payload lines), ``piece_records_a2b`` in CI and
+       ``piece_records_b2a`` in ``make regress`` (single- and double-bit
+       errors in the stored piece records).
    * - R9
      - Sub-requests answered as four 64-byte completions cost six tracker
        operations each. One operation per cycle caps reads at about 17 GB/s,
@@ -222,10 +229,10 @@ or run that covers it. A finding whose test does not exist yet says so.
        bit error in the record of a read waiting for tags, corrected),
        ``uncorrectable_queued_read_a2b`` and ``uncorrectable_queued_read_b2a``
        (two bit errors in one code word of that record, discarded and
-       counted), ``leak_a2b_abort``, ``leak_a2b_all_ones``,
-       ``leak_b2a_abort``, ``leak_b2a_all_ones`` and ``leak_double_fault``
-       (read sub-requests in the egress non-posted queue, whose tags must not
-       leak).
+       counted), ``leak_a2b_abort``, ``leak_b2a_all_ones`` and
+       ``leak_double_fault`` in CI and ``leak_a2b_all_ones`` and
+       ``leak_b2a_abort`` in ``make regress`` (read sub-requests in the
+       egress non-posted queue, whose tags must not leak).
    * - R18
      - A host with a 128-byte RCB reads 512 bytes at 40h. Sub-requests cut at
        256-byte steps from 40h end at 140h, so a completion piece that is not
@@ -246,7 +253,9 @@ or run that covers it. A finding whose test does not exist yet says so.
        Entries complete at the reset are freed once their queued output is
        discarded.
      - Completion model (``make model``); unit test of mkb_tag
-       (``tag_originator_down``); top-level ``orphan_completions``.
+       (``tag_originator_down``); top-level ``contain_random`` and
+       ``read_link_down`` in CI, and ``orphan_completions`` in ``make
+       regress``.
    * - R20
      - A posted write arrives nullified after its header. The link partner
        never counted it, so its credits are free again at once, but its slot
@@ -294,8 +303,8 @@ or run that covers it. A finding whose test does not exist yet says so.
        quarantine. The case of both copies bad is specified.
      - Unit test of mkb_order (reads with DW1, the copy or both bad);
        checker ``mkb_order_sva``; top-level ``leak_a2b_abort``,
-       ``leak_a2b_all_ones``, ``leak_b2a_abort``, ``leak_b2a_all_ones`` and
-       ``leak_double_fault``.
+       ``leak_b2a_all_ones`` and ``leak_double_fault`` in CI, and
+       ``leak_a2b_all_ones`` and ``leak_b2a_abort`` in ``make regress``.
    * - R23
      - A completion for a pending sub-request arrives in the cycle in which
        the timeout sweep finds the same entry expired. Applied in either
@@ -391,8 +400,8 @@ or run that covers it. A finding whose test does not exist yet says so.
        requests are discarded, and requests of the next link are taken only
        after the function reset.
      - Unit tests of mkb_rx and mkb_xlat (requests queued at the down event);
-       top-level ``hot_reset_pulse_beat``, ``hot_reset_requests_queued`` and
-       ``link_down_requests_queued``.
+       top-level ``hot_reset_pulse_beat`` and ``hot_reset_requests_queued``
+       in CI, and ``link_down_requests_queued`` in ``make regress``.
    * - R29
      - A write of the old link that rx takes in the cycle of a one-cycle hot
        reset pulse allocates buffer space in the last cycle in which the
@@ -402,9 +411,13 @@ or run that covers it. A finding whose test does not exist yet says so.
      - high
      - The advertisement is computed from the free space less the space
        allocated in the same cycle, and owed is set to the advertisement.
-       The advertisement is recomputed until the flush of the old link ends.
-     - Unit test of mkb_pbuf (old writes allocated in the cycle after a
-       one-cycle down, which fails without the fix); top-level
+       The advertisement is recomputed in every cycle of down until
+       ``init_valid`` has been high. rx loads owed in every cycle of down and
+       in the cycle after, and allocates nothing in that last cycle.
+     - Unit test of mkb_pbuf (old writes allocated in the first or the last
+       cycle of a two-cycle down, the shortest that the posted buffer sees,
+       and the credit load checked a cycle late in every cycle of down and
+       the cycle after); bound check ``a_no_alloc_after_down``; top-level
        ``hot_reset_credit_advertisement``.
    * - R30
      - A posted write of side B's old link that is committed after B's hot
@@ -419,7 +432,8 @@ or run that covers it. A finding whose test does not exist yet says so.
      - Unit test of mkb_err (commits of several lengths after a hot reset
        and a link-down with errors in every cycle, which fails without the
        fix); bound checker ``assert_no_msg_in_commit``; top-level
-       ``hot_reset_error_commit`` and ``link_down_error_commit``.
+       ``hot_reset_error_commit`` in CI and ``link_down_error_commit`` in
+       ``make regress``.
    * - R31
      - The function reset at the end of the old link's commit went from
        ``mkb_xlat`` into ``mkb_cfg`` through logic, a path across units
@@ -443,7 +457,9 @@ or run that covers it. A finding whose test does not exist yet says so.
      - Unit tests of mkb_tag (``tag_down_pulse_alloc`` and
        ``tag_down_pulse_record``, which fail without the fix); top-level
        sweeps of the pulse across sub-request allocation and the start of
-       the answer (``test_hot_reset_reads``, in ``make regress``).
+       the answer (``test_hot_reset_reads``) in ``make regress``, with
+       ``contain_random``, ``walk_hot_reset`` and the shorter reset tests
+       in CI.
    * - R33
      - Side A goes down while a posted write that will be dropped for an
        Unsupported Request waits in the posted buffer behind writes that
@@ -478,7 +494,8 @@ or run that covers it. A finding whose test does not exist yet says so.
      - Unit test of mkb_split (downs of 1 to 2,048 cycles in mid-chain,
        which fails without the fix); bound checker ``a_down_drop``; tracker
        proofs with a harness that may drop an open chain at the down;
-       top-level ``test_hot_reset_reads`` sweeps.
+       top-level ``contain_random`` and ``walk_hot_reset`` in CI, and the
+       ``test_hot_reset_reads`` sweeps in ``make regress``.
    * - R35
      - After a one-cycle peer link-down, ``flush_busy`` was low in the first
        cycle of the flush pass, because the pass counter had already
@@ -505,8 +522,8 @@ or run that covers it. A finding whose test does not exist yet says so.
        before.
      - Unit test of mkb_tx (link down with writes queued between issue and
        the link, and a ``PEER_DROP`` check in every phase, which fails
-       without the fix); top-level ``soak_seed_8_round_8`` (in ``make
-       regress``).
+       without the fix); top-level ``test_soak`` in CI and
+       ``soak_seed_8_round_8`` in ``make regress``.
    * - R37
      - The requester side goes down for one to a few cycles while abort
        walks wait behind the walker, which can lag about 85 cycles behind
@@ -524,11 +541,10 @@ or run that covers it. A finding whose test does not exist yet says so.
      - Unit test of mkb_tag (``tag_walker_down_race``, downs of one to
        three cycles, which fails without the fix); bound checks
        ``a_walk_chain`` and ``a_walk_held``, of which ``a_walk_chain``
-       stops the unit run without the fix; top-level ``test_walk_race``.
-       Of its tests ``test_walk_hot_reset`` passes with the fix, and
-       ``test_walk_link_down`` and ``test_walk_sweep`` stay known failures
-       for another fault, an old answer that leaves on the new link after
-       a link-down of one cycle.
+       stops the unit run without the fix; top-level ``walk_hot_reset`` in
+       CI, and ``walk_link_down`` and ``walk_sweep`` in ``make regress``.
+       None of the top-level tests reaches the fault, which only the unit
+       case shows.
    * - R38
      - A function sends ERR_FATAL or ERR_NONFATAL while SERR# Enable is set,
        and its Status register's Signaled System Error stays 0, where PCIe
@@ -583,10 +599,9 @@ or run that covers it. A finding whose test does not exist yet says so.
      - Unit test of mkb_tx (one- and two-cycle downs with completions on
        offer, which fails without the fix); bound check
        ``a_down_offers_only_end``, replaced by ``a_down_offers_nothing``
-       with R41; top-level ``walk_hot_reset``, and
-       ``walk_link_down`` up to its third trial, which fails on a beat
-       offered in the cycle in which ``link_up_a`` is low (listed in the
-       known failures).
+       with R41; top-level ``walk_hot_reset`` in CI, and
+       ``walk_link_down`` in ``make regress``, whose second trial fails
+       without the fix.
    * - R41
      - Side B's link goes down for one cycle while a cut-through posted
        write of four beats is open on ``m_tx_b``, one beat after its header
@@ -605,14 +620,14 @@ or run that covers it. A finding whose test does not exist yet says so.
        beats open at downs of one, two and three cycles and at a hot reset
        pulse, at six offsets from the first beat, which fails without the
        fix); bound checks ``a_down_offers_nothing``, which replaces
-       ``a_down_offers_only_end``, and ``a_beat_in_tlp``; top-level
-       ``tx_framing`` (downs of one to three cycles and hot reset pulses at
-       every beat offset of an open write or completion, on both sides,
-       which fails without the fix), ``tx_framing_swapped`` and
-       ``pulse_across_answer`` in ``make regress``, and
-       ``contain_random`` and ``contain_random_seed_10``, each of which
-       abandons a posted write at a link-down, and the other link-down,
-       hot reset and re-arm tests.
+       ``a_down_offers_only_end``, and ``a_beat_in_tlp``. In CI, the
+       framing monitor of every top-level test, ``contain_random``, which
+       abandons a posted write at a link-down, and the other link-down, hot
+       reset and re-arm tests. In ``make regress``, ``tx_framing`` (downs
+       of one to three cycles and hot reset pulses at every beat offset of
+       an open write or completion, on both sides, which fails without the
+       fix), ``tx_framing_swapped``, ``pulse_across_answer`` and
+       ``contain_random_seed_10``.
    * - R42
      - Side A goes down while writes toward a stalled B drain from the
        posted buffer. The advertisement moved while ``init_valid`` was high
@@ -629,12 +644,13 @@ or run that covers it. A finding whose test does not exist yet says so.
        and old writes drain after it sampled in the first, which fails
        without the fix) and mkb_xlat (withdrawal at every down); bound
        checks ``a_adv_fixed``, ``a_init_fall`` and ``a_init_steady``;
-       top-level ``credit_init_first_cycle``, ``credit_init_later_cycle``,
-       ``credit_init_last_cycle``, ``credit_init_second_down_first_cycle``
-       and ``credit_init_second_down_later_cycle``, each of which fails
-       without the fix, and ``second_link_down``
-       and ``hot_reset``, which now expect the advertisement fixed from the
-       rise of ``init_valid``.
+       top-level ``credit_init_first_cycle``, ``credit_init_last_cycle``
+       and ``credit_init_second_down_first_cycle`` in CI and
+       ``credit_init_later_cycle`` and
+       ``credit_init_second_down_later_cycle`` in ``make regress``, each
+       of which fails without the fix, and ``second_link_down`` and
+       ``hot_reset``, which expect the advertisement fixed from the rise of
+       ``init_valid``.
    * - R43
      - Side B gets a one-cycle hot reset while split reads from A are queued
        toward it. The splitter kept issuing sub-requests on tags reserved
@@ -644,8 +660,9 @@ or run that covers it. A finding whose test does not exist yet says so.
        during its own flush or when its tag was cancelled.
      - high
      - ``mkb_order`` discards every non-posted head and every queued MSI-X
-       write toward a side that is not usable, and reports the dropped
-       head to the tracker, which fails the tag and answers the read in the
+       write toward a side that is not usable (an MSI-X write is handed back
+       to its function, see R56), and reports the dropped head to the
+       tracker, which fails the tag and answers the read in the
        completion mode. ``mkb_edit`` holds an MSI-X write that is not yet
        queued until its side is usable.
      - Unit tests of mkb_order (reads and an MSI-X write toward a side that
@@ -700,8 +717,9 @@ or run that covers it. A finding whose test does not exist yet says so.
      - Unit test of mkb_tag (``directed_timeout_burst``, 256- and 128-byte
        pieces from four sweep positions, which fails without the fix);
        top-level ``timeout_window_all_ones`` (fails without the fix) and
-       ``timeout_window_abort``, which cannot show the fault, because its
-       answers are one short completion each.
+       ``read_waits_for_tags`` in CI, and ``timeout_window_abort`` in
+       ``make regress``, which cannot show the fault, because its answers
+       are one short completion each.
    * - R47
      - In completer-abort mode with the record queue stalled, the second
        step of a four-step read gets a CA completion. The tracker frees the
@@ -715,8 +733,9 @@ or run that covers it. A finding whose test does not exist yet says so.
        tag of its chain.
      - The mkb_tag replay testbench (an abort record stalled while a freed
        step goes to a new read, which fails without the fix); top-level
-       ``abort_under_backpressure``, which did not reach the fault on the
-       old tree.
+       ``read_errors`` and ``port_ready_patterns`` in CI, and
+       ``abort_under_backpressure`` in ``make regress``, which did not
+       reach the fault on the old tree.
    * - R48
      - ``a_rd_slot_live`` fired on every poisoned write that cut through.
        ``mkb_split`` leaves the slot of such a write unpopped until its
@@ -805,3 +824,52 @@ or run that covers it. A finding whose test does not exist yet says so.
        negative worst slack or TNS, on any violating endpoint and on a
        report line it cannot read.
      - ``make synth``.
+   * - R56
+     - Host B rings ten doorbells of function A while A's partner offers 8
+       posted header credits, so the MSI-X write of vector 8 waits in the
+       posted queue toward A. Host A then clears Bus Master Enable or moves
+       A to D3hot. ``mkb_order`` discards the write at the queue head, as
+       R43 requires, and nothing sets the pending bit again, so only 9 of
+       the 10 writes reach A once it is usable. A write that ``mkb_edit``
+       takes in the first cycle in which A is not usable is lost the same
+       way.
+     - medium
+     - ``mkb_db`` sends the vector with each write, and the vector and the
+       fenced flag travel in the upper inline DW of the queue record.
+       ``mkb_order`` hands a write that it discards outside a flush back to
+       ``mkb_db`` of the same function, which raises the vector again (as a
+       doorbell raise when fenced) under the MSI-X Enable rule of a raise.
+       The write is then sent once the function is usable. A down resets
+       the MSI-X state, so a flush hands nothing back.
+     - Unit tests of mkb_order (two writes handed back with their vector
+       and fenced flag, none handed back from a flush, and hand-backs under
+       random traffic), mkb_db (hand-backs while not usable, on a usable
+       function, with MSI-X Enable clear and during a down) and mkb_edit
+       (the record fields); top-level ``msix_requeue_bus_master`` and
+       ``msix_requeue_d3hot``, which fail without the fix, and
+       ``msix_requeue_sweep``.
+   * - R57
+     - 250 reads of 256 bytes from A, which B answers after 3 us, hold most
+       of the A2B tags, and a read that B never answers gets one of the
+       last free tags. For the next 20 us A keeps 240 reads open that B
+       answers within 60 cycles, so A's link is full of completions. The
+       emitter took the lowest ready tag and allocation hands out the
+       lowest idle tags, so the timed-out read waited as long as fresh
+       reads kept completing in the low blocks. Its answer left 8,918
+       cycles after the read's first ingress beat, where the window ends at
+       4,800.
+     - medium
+     - Reads failed by a timeout, a flush or a drop, reads of a requester
+       that went down and reads that a sweep visit found past their timeout
+       form an urgent class, which is answered ahead of data that is only
+       ready. The next step of the read just answered still follows at
+       once. Within a class the lowest tag goes first, but a tag answered in
+       the current round waits until every other ready tag of the class has
+       had its turn. The specification states the recomputed budget and the
+       load under which the window holds.
+     - Unit test of mkb_tag (``directed_starved_answer`` in four
+       variants), whose first variant stops at the bound check
+       ``a_record_order`` without the fix; top-level
+       ``timeout_load_abort`` and ``timeout_load_all_ones`` (first answer
+       beat 4,214 cycles after the read's first ingress beat in both
+       modes, window 4,000 to 4,800), which fail without the fix.

@@ -44,30 +44,6 @@ that makes it fail::
 The list names each test with the fault that makes it fail, whether the
 fault lies in the design or in the testbench.
 
-The two modules below have no section of their own under `Tests`_.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 32 68
-
-   * - Module
-     - What it checks
-   * - ``test_msix_requeue``
-     - MSI-X writes that wait for posted credits while function A is not
-       usable all reach the host once it is usable again. Function A stops
-       being usable by a clear of Bus Master Enable
-       (``test_msix_requeue_bus_master``) or a move to D3hot
-       (``test_msix_requeue_d3hot``), and ``test_msix_requeue_sweep`` stops
-       it at a cycle drawn in each 50-cycle span while the write of vector 8
-       waits
-   * - ``test_timeout_load``
-     - A read that B never answers gets its answer within 2 us of its
-       timeout while A's link is full of completions, as a completer abort
-       (``test_timeout_load_abort``) or as all-ones data
-       (``test_timeout_load_all_ones``). Both are known failures, because
-       the answer leaves 8,918 cycles after the read's first ingress beat,
-       where the window ends at 4,800
-
 ``make test-top`` leaves out the tests listed in ``dv/regress_only.txt``,
 so that CI stays within its time on a 2-core machine, and prints each one
 with its reason. ``make regress`` runs the unit testbenches and every
@@ -701,6 +677,34 @@ and 992 PD at quiescence.
        prefix or both are malformed. Within 64 cycles A must return 1 PH
        and 3 PD for the write and 1 NPH for the read
 
+Posted buffer checks
+~~~~~~~~~~~~~~~~~~~~
+
+The posted buffer admits a read of a write that is still arriving from the
+free head rather than from the slot start. Every live slot lies in the
+4,096 DWs after the head, so the DW that a read needs is written once it
+lies between the head and the write position. The bound check
+``a_rd_written`` of ``mkb_pbuf_sva`` works the rule out from the slot start
+on every request and requires the same answer, and ``a_offer_lookup``
+compares the registered slot offer (``m_slot_valid``, ``m_slot_unit`` and
+``m_slot_end``) with the records at the take pointer in every cycle. The
+unit case ``reads_as_written`` runs six batches of writes cut at line ends
+with a reader that follows closely, and checks in every cycle that a read
+on offer is taken exactly when its last DW has passed the three write
+stages. The release of the first write of each batch is held, so the
+written window grows from a fixed head. At least three batches must cross
+the end of the ring, and the batches must use more than 128 slots.
+
+The receive side loads the owed credits from ``m_fc_load_ph`` and
+``m_fc_load_pd`` in every cycle of down and in the cycle after. The unit
+testbench checks each load one cycle late, against the free space less the
+reserve and that cycle's allocations, clamped, or against the advertisement
+once the partner may have taken it. It pulses down for two cycles and
+allocates old-link writes in the first or the last of them. Two cycles is
+the shortest down that the posted buffer sees, because ``mkb_xlat`` holds
+the flush over the cycle of the function reset. ``a_no_alloc_after_down``
+asserts that nothing is allocated in the cycle after down.
+
 Port stress tests
 ~~~~~~~~~~~~~~~~~
 
@@ -783,6 +787,16 @@ specification.
        leave between its timeout and its timeout plus 2 us after its first
        ingress beat, ``CPL_TIMEOUT`` of B must count 300 and every tag must
        be free after the quarantine
+   * - ``test_timeout_load_abort``, ``test_timeout_load_all_ones``
+     - 250 reads of 256 bytes that B answers 3 us after they leave take
+       most of the tags. A then sends one read that B never answers and,
+       for the next 20 us, keeps 240 reads open that B answers within 60
+       cycles, so A's link is full of completions and the new reads keep
+       taking the low tags. The first answer beat of the unanswered read
+       must leave between its timeout and its timeout plus 2 us after its
+       first ingress beat, as a completer abort or as all-ones data, every
+       other read must end in one completion set, and every tag and credit
+       must be back after the quarantine
    * - ``test_completion_meets_timeout``
      - 45 completions aimed from 3,873 to 4,401 cycles after their reads, so
        some meet the timeout sweep. Each read ends in exactly one completion
@@ -827,6 +841,37 @@ with none of its tags cancelled (review finding R37). The bound tracker
 checker numbers each read at allocation and asserts that an abort walk
 reaches only entries of the read that queued it (``a_walk_chain``) and never
 an idle entry (``a_walk_held``).
+
+On seed 1 the unanswered read of ``test_timeout_load`` gets its first
+answer beat 4,214 cycles after its first ingress beat in both modes, where
+the window runs from 4,000 to 4,800 cycles
+(``dv/run_top.py top/timeout_load_abort top/timeout_load_all_ones``). On
+the tree at commit ``ee2c0a7``, whose tracker answered the lowest ready tag
+first, it left 8,918 cycles after that beat in both modes.
+
+The tracker answers the reads failed by a timeout, a flush or a drop, those
+of a requester that went down and those that a sweep visit found past their
+timeout ahead of data that is only ready. Within each class it answers no
+tag twice before every other ready tag has had its turn. The mkb_tag unit
+case ``directed_starved_answer`` checks this. Reads that the completer
+answers later hold 250 tags, the read under test gets a tag in the last two
+blocks, and up to 32 fresh reads keep completing in the low blocks while the
+emitter takes one record every third cycle. The case runs four times: a read
+that times out, a two-step read whose first step completes 100 cycles before
+the timeout and whose second step times out (in both completion modes), and
+a read that completes once the load has settled and never times out. A
+timed-out read must be answered with its failure within 279 cycles of its
+expiry (one sweep round, 8 cycles of pipeline and five turns of the
+emitter), 282 cycles for the second step, and the complete read must be
+answered before any other tag is answered twice. The port checker asserts
+the same order at the full size (see `Port checker`_). On seeds 1 to 3 the
+read that times out was answered 211 to 213 cycles after its expiry, behind
+484 or 485 answers of the load, the second step of the two-step read 52 to
+58 cycles after its expiry, and the complete read 67 or 68 cycles after it
+completed (``scripts/run_units.sh build/unit "1 2 3" mkb_tag``). With the
+search that took the lowest ready tag, the first variant stops at
+``a_record_order``.
+
 The mkb_split testbench checks the read-queue timeout at its
 threshold and across the wrap of the 21-bit stamp. It also takes the
 ingress side down for 1 to 2,048 cycles while a 1 KiB read is in mid-chain,
@@ -1742,13 +1787,54 @@ side arrives after it.
    * - ``test_msix_table_qw``
      - QW writes and reads of the table and the PBA, and writes sent from
        QW-written values with 3-DW and 4-DW addresses
+   * - ``test_msix_requeue_bus_master``, ``test_msix_requeue_d3hot``
+     - Host B rings doorbell bits 0 to 9 of function A, 40 cycles apart,
+       while A's partner offers 8 posted header credits, so the writes of
+       vectors 8 and 9 wait. 200 cycles after the last doorbell, A's host
+       clears Bus Master Enable or moves the function to D3hot, and 100
+       cycles later makes it usable again. Vectors 0 to 7 must arrive
+       before the credits return, all ten after, the two that waited only
+       once A is usable again, and A's PBA must read 0 over BAR0 and APB at
+       the end
+   * - ``test_msix_requeue_sweep``
+     - Seven such trials, Bus Master Enable and D3hot in turn, with the stop
+       drawn in each 50-cycle span from 0 to 350 cycles after the doorbell
+       of bit 8 was taken
    * - ``test_lut_rewrite``
      - A lookup-table entry rewritten LO then HI and by an aligned QW from the
        same host while writes hit it (strictly old, then new), and over APB
        during a stream (old before new, never a mix)
 
 ``test_posted_random`` also forwards writes and reads through the
-lookup-table window.
+lookup-table window. The three tests of ``test_msix_requeue`` run the
+usable monitor throughout and pass on seed 1. On the tree at commit
+``ee2c0a7``, before discarded MSI-X writes were handed back,
+``test_msix_requeue_bus_master`` and ``test_msix_requeue_d3hot`` failed
+with 9 of the 10 writes at host A and the write of vector 8 lost.
+
+An MSI-X write that ``mkb_order`` discards at the posted head toward a side
+that is up but not usable is handed back to ``mkb_db`` of that function
+(``m_msi_return_valid``, ``m_msi_return_vector`` and
+``m_msi_return_fenced``), which raises the vector again. The vector and the
+fenced flag travel in the upper inline DW of the queue record
+(``MKB_Q_MSI_VECTOR`` and ``MKB_Q_MSI_FENCED``). The unit testbenches check
+each step:
+
+- ``mkb_edit`` checks the vector and fenced flag of every MSI-X queue
+  record against the values it was given.
+- ``mkb_order`` queues two MSI-X writes while the side is not usable, one
+  for vector 21 fenced and one for vector 6 unfenced, and expects both
+  handed back in order with their fields. In a second phase the side goes
+  down while two MSI-X writes wait for posted credits, and neither may
+  leave or be handed back. Under random traffic each hand-back must be the
+  next queued MSI-X write with a good header, discarded outside a flush
+  toward a side that is not usable, and the run must see more than ten.
+- ``mkb_db`` hands writes back while Bus Master Enable is clear, in D3hot,
+  on a function that can send at once, with MSI-X Enable clear and during a
+  down, and checks the PBA and every MSI-X write against its model. The
+  random phases hand back writes at random, and the run must see more than
+  50 hand-backs, more than 20 of them held and more than 5 dropped while
+  MSI-X is disabled.
 
 Soak test
 ~~~~~~~~~
@@ -2933,11 +3019,13 @@ an idle machine they are shorter. The tracker changed several times during
 the proof work. Its completion lanes first gained a register stage for
 their context copies, then the cycle after an originator link-down was
 treated as down for allocations and records, and last the abort walks were
-cleared at an originator link-down. Every result below is from this tree,
-which has all three changes and the entry update that steps each entry
-from its own state. Earlier trees are named where a figure comes from one:
-1 before the changes, 2 with the register stage only and 3 without the
-walker fix.
+cleared at an originator link-down. The results below are from the tree
+with all three changes and the entry update that steps each entry from its
+own state, before the tracker answered failed and late reads first.
+Earlier trees are named where a figure comes from one: 1 before the
+changes, 2 with the register stage only and 3 without the walker fix. The
+runs of this tree, with the answer order, are given at the end of this
+section.
 
 .. list-table::
    :header-rows: 1
@@ -3070,11 +3158,11 @@ assertion reports the event, one after the event.
      - 36 s
 
 The failure, flush, drop and timeout records are reached 3 steps later on
-this tree than on tree 3 (step 10), and a record after a rejected final
+that tree than on tree 3 (step 10), and a record after a rejected final
 completion one step later (step 15). The harness of tree 3 gives the same
-steps on this tree, so the change comes from the tracker.
+steps on that tree, so the change comes from the tracker.
 
-``make prove`` runs all of the above, and on this tree it passes: all 19
+``make prove`` runs all of the above, and on that tree it passed: all 19
 proofs passed and none failed in 13 minutes of wall time with
 ``PROVE_JOBS=2``. On the tree before the new entry update, with the walker
 fix, all 19 passed as well, in 14 minutes.
@@ -3139,7 +3227,7 @@ without an answer. That run fails at step 14 on ``once_owed`` in
 110 s, and the induction step of ``mkb_tag_once_ones`` fails on
 ``once_inv_none`` in 180 s. The ``mkb_tag_once_ones`` runs were induction
 steps alone, which sby reports as UNKNOWN and ``scripts/prove.sh`` counts as
-a failure. On this tree, a copy of ``mkb_tag_emit.v`` that also queues an
+a failure. On that tree, a copy of ``mkb_tag_emit.v`` that also queues an
 abort walk after a data record makes the induction step of the
 completer-abort ``mkb_tag_once`` fail in 60 s on ``abort_inv_queue`` and
 ``abort_inv_before``, and the walker as it was before its fix fails it on
@@ -3153,6 +3241,15 @@ minutes. On tree 3 the solver time doubled or more with each step from step
 with smtbmc and yices had not reached ``cover_data`` after 22 minutes,
 while ``abc bmc3`` on a negated assertion reaches it in 3 to 6 minutes, so
 every cover point now has a reach run of its own.
+
+On this tree, with the answer order, all 19 proofs pass. ``make
+prove-ci`` passed its nine proofs with two at a time on the shared machine
+at a load of about 10: reuse in 102 s, once in 156 s, once in all-ones
+mode in 121 s, the replay in 19 s, timeout in 96 s, flush in 92 s and the
+other three in 3 s to 5 s. The race proof then passed in 111 s
+(``scripts/prove.sh build/formal`` with its name and those of the cover
+runs), and every cover run reached its point at the step in the table
+above, in 17 s to 69 s.
 
 Faults found by the proofs
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -3271,7 +3368,11 @@ Port checker
 properties of ``mkb_tag_reuse``, ``mkb_tag_once`` and ``mkb_tag_race`` in
 simulation at the full size, from the ports only, with one shadow entry per
 tag. It also checks that the tracker offers a record whenever a non-exempt
-record is overdue. The checker runs in the mkb_tag unit testbench, in the
+record is overdue (``a_record_due``). Beside it, ``a_record_order`` checks
+the answer order. Once a record has been overdue long enough for the four
+records picked before it to be taken, a data record of a read that is
+still inside its timeout may only be the next step of the read whose record
+came before it. The checker runs in the mkb_tag unit testbench, in the
 replay testbench ``dv/unit/mkb_tag_replay`` and in every top-level test.
 
 The checker counts a completion as naming a tag only when its type is Cpl,
@@ -3497,7 +3598,8 @@ Results
 ~~~~~~~
 
 The figures below come from the coverage stage of the two-core run of
-``.ci/run`` on this tree (see `Continuous integration`_), so from
+``.ci/run`` on the tree at commit ``2e13e2a`` (see `Continuous
+integration`_), so from
 ``make test`` followed by ``make coverage-report``. They merge every unit
 testbench on seeds 1, 2 and 3 (39 runs, all passed) and the 146 top-level
 tests of CI's set on seed 1, which all passed. Every unit and the design meet the target,
@@ -3946,12 +4048,14 @@ to the queue RAM of its lane a cycle ahead, and that data gets its default in
 ``mkb_cplbuf_fill`` (``wr_data``). The row puts the same fault on that line.
 
 The verdicts below come from one pass of ``make mutants`` over the whole
-table on this tree, in the run of ``.ci/run`` in a fresh clone on eight
-cores shared with two layouts, where the stage took 855 s. Every row of the
-103 has a verdict from that pass. 92 are killed, 9 survive the testbench and are
-proved equivalent by a tool, 2 are waived with their reasons, and none
-survives unchecked or ends in an error, so ``make mutants`` passes. CI runs
-the same target on two cores (see Run time below).
+table on this tree (``MKB_JOBS=2 make mutants``), which took 1,062 s on the
+shared 8-core machine. Every row of the 102 has a verdict from that pass.
+91 are killed, 9 survive the testbench and are proved equivalent by a
+tool, 2 are waived with their reasons, and none survives unchecked or ends
+in an error, so ``make mutants`` passes. The proofs of M39 and M109 were
+run again on this tree, whose tracker answers failed and late reads first,
+and pass in 62 s and 67 s of wall-clock time. CI runs the same target on
+two cores (see Run time below).
 
 .. list-table:: Mutant verdicts per unit, one pass on this tree
    :header-rows: 1
@@ -4013,8 +4117,8 @@ the same target on two cores (see Run time below).
      - 0
      - 0
    * - ``mkb_rx``
-     - 10
-     - 7
+     - 9
+     - 6
      - 3
      - 0
      - 0
@@ -4048,8 +4152,8 @@ the same target on two cores (see Run time below).
      - 0
      - 0
    * - All
-     - 103
-     - 92
+     - 102
+     - 91
      - 9
      - 2
      - 0
@@ -4224,24 +4328,21 @@ The rows that are not killed are these:
 - M123 (``mkb_tag``) is killed. The sweep drops the visit of every tag whose
   stamp is read in a cycle that allocates another tag, instead of only the
   visit of the tag being allocated. The directed step of the ``mkb_tag``
-  testbench that kills it sends one read out with a timeout of two ticks and
-  never answers it. In every cycle in which the sweep reads that read's
+  testbench that kills it sends one read out with a timeout of 256 cycles
+  and never answers it. In every cycle in which the sweep reads that read's
   stamp, another tag is allocated, sent and completed. The read must be
   answered with CA no earlier than its expiry and at most 272 cycles (one
-  sweep round and the record pipeline) after it. The original answered it
-  137 cycles after its expiry on seeds 1 and 2 and 144 cycles on seed 3.
-  The mutant answered it 905 cycles after its expiry, once the step had
-  stopped allocating, and the check failed. Its run then stopped in the
-  storm at the bound assertion ``a_record_due``.
+  sweep round and the record pipeline) after it. On this tree the original
+  answers it 214 cycles after its expiry on seeds 1 and 2 and 230 cycles on
+  seed 3, and in the pass above the mutant answered it 726 cycles after its
+  expiry, so the check failed.
 - M105 (``mkb_pbuf``) is killed by the testbench step that reads short
   posted writes while their line is still pending in the tail register. A
   longer write that ends with a span three DWs short of its last unit is
   discarded, and the short write behind it jumps away from the pending tail
   and stays pending itself while its read already waits. The payload must
-  arrive intact. In the unit run the mutant returned wrong read data 16
-  times in that step, with SECDED events on the stale words, and it had
-  already failed two read data checks and one ECC event check in the earlier
-  step with cut-short payloads and writes that jump across lines.
+  arrive intact. In the pass above the mutant failed its first check in
+  that step, a read data check of slot 5 in cycle 79,086.
 
 Run time
 ~~~~~~~~
@@ -4364,7 +4465,9 @@ the other 136 of the 173 top-level tests.
 
 The CPU times below come from counting runs of the unit testbenches and of
 the 136 tests of CI together with the 15 tests of the last table, two jobs
-at a time on the shared 8-core machine::
+at a time on the shared 8-core machine. They were made on the tree at
+commit ``6dbf9be``, which has the MSI-X hand-back but not yet the tracker
+answer order or the posted buffer port changes::
 
    COVERAGE=1 MKB_JOBS=2 scripts/run_units.sh build/unit "1 2 3" <every unit>
    MKB_JOBS=2 build/venv/bin/python dv/run_top.py --build build/top --coverage --jobs 2 <tests>
@@ -4467,10 +4570,10 @@ reads of signals inside the unit and their bit errors through the RAM
 wrapper models, so their checks at the ports run on the netlist. Without
 the define each testbench is unchanged, and what each leaves out is listed
 under Netlist simulation in ``doc/synthesis.rst``. The runs below were made
-on seed 1 on the final RTL, on a shared machine with a load average of
-about 20.
+on seed 1, on a shared machine with a load average of about 20, and every
+unit in the table has changed since, so none of them is of this tree.
 
-.. list-table:: Netlist runs of the final RTL
+.. list-table:: Netlist runs of earlier RTL
    :header-rows: 1
    :widths: 14 22 34 30
 

@@ -35,8 +35,14 @@ module mkb_cplbuf (
 
   localparam TW = `MKB_TAG_W;
   localparam HW = `MKB_HALF_W;
+  localparam ECC_W = HW + HW / 8;
 
   wire            unused_fcfg = ^ingress_fcfg;
+
+  // Rows the emitter reads now and may read next
+  wire [TW-1:0] rd_row;
+  wire [TW-1:0] rd_row_next;
+  wire          rd_row_new;
 
   // Granule writes from the lanes
   wire [4*TW-1:0] wr_slot;
@@ -47,9 +53,8 @@ module mkb_cplbuf (
   wire [     3:0] wr_valid;
   wire [     7:0] wr_granule;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [     3:0] ahead_valid;
-  wire [     7:0] ahead_column;
-  wire [4*HW-1:0] ahead_data;
+  wire [4*HW-1:0] wr_data;
+  wire [     3:0] wr_read_match;
   wire [     3:0] wr_poison;
 
   mkb_cplbuf_fill u_fill (
@@ -65,14 +70,15 @@ module mkb_cplbuf (
       .s_cv_slot   (s_cv_slot),
       .s_cv_offset (s_cv_offset),
       .s_cv_poison (s_cv_poison),
+      .rd_row      (rd_row),
+      .rd_row_next (rd_row_next),
       .m_wr_valid  (wr_valid),
       .m_wr_slot   (wr_slot),
       .m_wr_granule(wr_granule),
       .m_wr_hit    (wr_hit),
       .m_wr_count  (wr_count),
-      .m_wr_ahead_valid (ahead_valid),
-      .m_wr_ahead_column(ahead_column),
-      .m_wr_ahead_data  (ahead_data),
+      .m_wr_data   (wr_data),
+      .m_wr_read_match(wr_read_match),
       .m_wr_poison (wr_poison)
   );
 
@@ -93,16 +99,12 @@ module mkb_cplbuf (
   wire [                 3:0] col_busy;
   wire [                 3:0] col_near_full;
   wire [                 3:0] rd_valid;
-  wire [              TW-1:0] rd_row;
-  wire [            4*HW-1:0] col_rd_data;
-  wire [                 3:0] col_rd_cor;
-  wire [                 3:0] col_rd_uncor;
-  wire [                 3:0] col_rd_poison;
+  wire [         4*ECC_W-1:0] col_rd_word;
   // The queue state is read only by the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
   wire [                 3:0] col_rd_valid;
-  wire [                 7:0] col_push_count;
   wire [                 3:0] col_overflow;
+  wire [                 3:0] col_writing;
   wire [   4*QUEUE_DEPTH-1:0] col_queue_valid;
   wire [4*QUEUE_DEPTH*TW-1:0] col_queue_row;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -111,7 +113,6 @@ module mkb_cplbuf (
   generate
     for (c = 0; c < 4; c = c + 1) begin : g_col
       mkb_cplbuf_column #(
-          .COLUMN (c),
           .DEPTH  (QUEUE_DEPTH),
           .HOLD_AT(HOLD_AT)
       ) u_col (
@@ -120,21 +121,18 @@ module mkb_cplbuf (
           .s_wr_hit      ({wr_hit[2*(2+c%2)+c/2], wr_hit[2*(c%2)+c/2]}),
           .s_wr_count    (wr_count[2*c+:2]),
           .s_wr_slot     ({wr_slot[TW*(2+c%2)+:TW], wr_slot[TW*(c%2)+:TW]}),
-          .s_ahead_valid ({ahead_valid[2+c%2], ahead_valid[c%2]}),
-          .s_ahead_column({ahead_column[2*(2+c%2)+:2], ahead_column[2*(c%2)+:2]}),
-          .s_ahead_data  ({ahead_data[HW*(2+c%2)+:HW], ahead_data[HW*(c%2)+:HW]}),
+          .s_wr_data     ({wr_data[HW*(2+c%2)+:HW], wr_data[HW*(c%2)+:HW]}),
           .s_wr_poison   ({wr_poison[2+c%2], wr_poison[c%2]}),
           .rd_valid      (rd_valid[c]),
           .rd_row        (rd_row),
+          .rd_row_next   (rd_row_next),
+          .rd_row_new    (rd_row_new),
           .busy          (col_busy[c]),
           .near_full     (col_near_full[c]),
           .m_rd_valid    (col_rd_valid[c]),
-          .m_rd_data     (col_rd_data[HW*c+:HW]),
-          .m_rd_cor      (col_rd_cor[c]),
-          .m_rd_uncor    (col_rd_uncor[c]),
-          .m_rd_poison   (col_rd_poison[c]),
-          .push_count    (col_push_count[2*c+:2]),
+          .m_rd_word     (col_rd_word[ECC_W*c+:ECC_W]),
           .queue_overflow(col_overflow[c]),
+          .queue_writing (col_writing[c]),
           .queue_valid   (col_queue_valid[QUEUE_DEPTH*c+:QUEUE_DEPTH]),
           .queue_row     (col_queue_row[QUEUE_DEPTH*TW*c+:QUEUE_DEPTH*TW])
       );
@@ -154,7 +152,9 @@ module mkb_cplbuf (
   wire                   ecc_cor;
   wire                   ecc_uncor;
   wire                   push_line_valid;
-  wire [`MKB_DATA_W-1:0] push_line;
+  wire [       4*HW-1:0] push_line_banks;
+  wire [            5:0] push_line_rot;
+  wire                   push_line_ones;
   wire                   push_last;
   wire                   push_valid;
   wire [            1:0] push_lines;
@@ -181,22 +181,29 @@ module mkb_cplbuf (
       .s_em_ready     (s_em_ready),
       .s_em_rec       (s_em_rec),
       .col_busy       (col_busy),
+      .wr_hit         (wr_hit),
+      .wr_read_match  (wr_read_match),
       .rd_valid       (rd_valid),
       .rd_row         (rd_row),
-      .col_rd_data    (col_rd_data),
-      .col_rd_cor     (col_rd_cor),
-      .col_rd_uncor   (col_rd_uncor),
-      .col_rd_poison  (col_rd_poison),
+      .rd_row_next    (rd_row_next),
+      .rd_row_new     (rd_row_new),
+      .col_rd_word    (col_rd_word),
       .m_free_valid   (m_free_valid),
       .m_free_slot    (m_free_slot),
       .pl_count       (pl_count),
       .cp_count       (cp_count),
+      .cp_valid       (m_cp_valid),
+      .cp_ready       (m_cp_ready),
+      .pl_valid       (m_pl_valid),
+      .pl_ready       (m_pl_ready),
       .rec_cor        (rec_cor),
       .rec_uncor      (rec_uncor),
       .ecc_cor        (ecc_cor),
       .ecc_uncor      (ecc_uncor),
       .push_line_valid(push_line_valid),
-      .push_line      (push_line),
+      .push_line_banks(push_line_banks),
+      .push_line_rot  (push_line_rot),
+      .push_line_ones (push_line_ones),
       .push_last      (push_last),
       .push_valid     (push_valid),
       .push_lines     (push_lines),
@@ -212,7 +219,9 @@ module mkb_cplbuf (
       .rst_n       (rst_n),
       .ingress_down(ingress_down),
       .s_line_valid(push_line_valid),
-      .s_line      (push_line),
+      .s_line_banks(push_line_banks),
+      .s_line_rot  (push_line_rot),
+      .s_line_ones (push_line_ones),
       .s_line_last (push_last),
       .s_push_valid(push_valid),
       .s_push_lines(push_lines),

@@ -3,7 +3,6 @@
 `include "mkb_defs.vh"
 
 module mkb_cplbuf_column #(
-    parameter COLUMN  = 0,
     parameter DEPTH   = 10,
     parameter HOLD_AT = 5
 ) (
@@ -12,21 +11,18 @@ module mkb_cplbuf_column #(
     input  wire [                 1:0] s_wr_hit,
     input  wire [                 1:0] s_wr_count,
     input  wire [    2*`MKB_TAG_W-1:0] s_wr_slot,
-    input  wire [                 1:0] s_ahead_valid,
-    input  wire [                 3:0] s_ahead_column,
-    input  wire [   2*`MKB_HALF_W-1:0] s_ahead_data,
+    input  wire [   2*`MKB_HALF_W-1:0] s_wr_data,
     input  wire [                 1:0] s_wr_poison,
     input  wire                        rd_valid,
     input  wire [      `MKB_TAG_W-1:0] rd_row,
+    input  wire [      `MKB_TAG_W-1:0] rd_row_next,
+    input  wire                        rd_row_new,
     output wire                        busy,
     output wire                        near_full,
     output wire                        m_rd_valid,
-    output wire [     `MKB_HALF_W-1:0] m_rd_data,
-    output wire                        m_rd_cor,
-    output wire                        m_rd_uncor,
-    output wire                        m_rd_poison,
-    output wire [                 1:0] push_count,
+    output wire [9*`MKB_HALF_W/8-1:0] m_rd_word,
     output wire                        queue_overflow,
+    output wire                        queue_writing,
     output wire [           DEPTH-1:0] queue_valid,
     output wire [DEPTH*`MKB_TAG_W-1:0] queue_row
 );
@@ -46,16 +42,14 @@ module mkb_cplbuf_column #(
   wire          b_valid = s_wr_hit[B];
   wire [TW-1:0] a_row = s_wr_slot[TW*A+:TW];
   wire [TW-1:0] b_row = s_wr_slot[TW*B+:TW];
-  wire          ahead_a = s_ahead_valid[A] && s_ahead_column[2*A+:2] == COLUMN[1:0];
-  wire          ahead_b = s_ahead_valid[B] && s_ahead_column[2*B+:2] == COLUMN[1:0];
 
   // Write queue
-  // Every write is queued. Its data comes a cycle ahead and goes to the next
-  // free row of the RAM bank of its lane. Row, poison and bank of each write
-  // stay in flops in arrival order, so two writes can be queued in one cycle
-  // and the banks drain in that order. A bank answers one cycle after it is
-  // read, so the head is fetched ahead, and a write queued into an empty queue
-  // reaches the column two cycles later.
+  // Every write is queued, and its data goes to the next free row of the RAM
+  // bank of its lane. Row, poison and bank of each write stay in flops in
+  // arrival order, so two writes can be queued in one cycle and the banks
+  // drain in that order. A bank answers one cycle after it is read, so the
+  // head is fetched ahead, and a write queued into an empty queue reaches the
+  // column two cycles later.
   reg  [DEPTH*TW-1:0] q_row_reg;
   reg  [   DEPTH-1:0] q_valid_reg;
   reg  [   DEPTH-1:0] q_poison_reg;
@@ -65,9 +59,13 @@ module mkb_cplbuf_column #(
   reg  [   CNT_W-1:0] q_count_reg;
   reg                 q_fetched_reg;
   reg                 q_fetch_bank_reg;
+  reg                 q_pop_reg;
 
+  // The column writes the head in every cycle in which it holds one that has
+  // been fetched. The flag is registered from the next count and fetch, so
+  // that busy leaves a flop.
   wire                q_any = q_count_reg != {CNT_W{1'b0}};
-  wire                q_pop = q_any && q_fetched_reg;
+  wire                q_pop = q_pop_reg;
   wire                wr_now = q_pop;
   wire [         1:0] q_pushes = {1'b0, a_valid} + {1'b0, b_valid};
   wire [   CNT_W-1:0] q_total = q_count_reg - {{(CNT_W - 1) {1'b0}}, q_pop} +
@@ -125,6 +123,7 @@ module mkb_cplbuf_column #(
       q_tail_reg    <= {PTR_W{1'b0}};
       q_count_reg   <= {CNT_W{1'b0}};
       q_fetched_reg <= 1'b0;
+      q_pop_reg     <= 1'b0;
       q_valid_reg   <= {DEPTH{1'b0}};
     end else begin
       q_head_reg <= q_pop ? step(q_head_reg) : q_head_reg;
@@ -133,6 +132,7 @@ module mkb_cplbuf_column #(
       ) : q_pushes == 2'd1 ? tail_second : q_tail_reg;
       q_count_reg <= q_next;
       q_fetched_reg <= fetch;
+      q_pop_reg <= q_next != {CNT_W{1'b0}} && fetch;
       for (e = 0; e < DEPTH; e = e + 1) begin
         if ((a_valid && q_tail_reg == e[PTR_W-1:0]) || (b_valid && pos_b == e[PTR_W-1:0])) begin
           q_valid_reg[e] <= 1'b1;
@@ -167,9 +167,9 @@ module mkb_cplbuf_column #(
       .WIDTH(HW)
   ) u_queue_a (
       .clk  (clk),
-      .we   (ahead_a),
-      .waddr(bank_a_tail_next),
-      .wdata(s_ahead_data[HW*A+:HW]),
+      .we   (a_valid),
+      .waddr(bank_a_tail_reg),
+      .wdata(s_wr_data[HW*A+:HW]),
       .re   (fetch && !fetch_bank),
       .raddr(bank_a_head_next),
       .rdata(bank_a_data)
@@ -180,9 +180,9 @@ module mkb_cplbuf_column #(
       .WIDTH(HW)
   ) u_queue_b (
       .clk  (clk),
-      .we   (ahead_b),
-      .waddr(bank_b_tail_next),
-      .wdata(s_ahead_data[HW*B+:HW]),
+      .we   (b_valid),
+      .waddr(bank_b_tail_reg),
+      .wdata(s_wr_data[HW*B+:HW]),
       .re   (fetch && fetch_bank),
       .raddr(bank_b_head_next),
       .rdata(bank_b_data)
@@ -192,20 +192,31 @@ module mkb_cplbuf_column #(
   wire          wr_poison = q_poison_reg[q_head_reg];
   wire [HW-1:0] wr_data = q_fetch_bank_reg ? bank_b_data : bank_a_data;
 
-  // Block a read of a row that still has a write on its way
-  // A read of the row being read must not overtake a write to that row, so
-  // the queued and arriving rows are compared with it. Other rows may be read
-  // in any cycle in which the column does not write.
-  reg row_pending;
+  // Block a read of a row that still has a write queued
+  // A read must not overtake a write to its row. Other rows may be read in
+  // any cycle in which the column does not write. A write queued before the
+  // cycle before has been fetched, so the column writes and is busy anyway,
+  // and only the writes queued in the cycle before are compared. They are
+  // compared as they arrive, with both rows that the emitter can read next,
+  // and rd_row_new picks one. The emitter itself compares the writes that
+  // arrive in the cycle of the read.
+  reg pending_same_reg;
+  reg pending_next_reg;
 
-  always @(*) begin
-    row_pending = (a_valid && a_row == rd_row) || (b_valid && b_row == rd_row);
-    for (e = 0; e < DEPTH; e = e + 1) begin
-      if (q_valid_reg[e] && q_row_reg[TW*e+:TW] == rd_row) begin
-        row_pending = 1'b1;
-      end
+  wire held_same = (a_valid && a_row == rd_row) || (b_valid && b_row == rd_row);
+  wire held_next = (a_valid && a_row == rd_row_next) || (b_valid && b_row == rd_row_next);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      pending_same_reg <= 1'b0;
+      pending_next_reg <= 1'b0;
+    end else begin
+      pending_same_reg <= held_same;
+      pending_next_reg <= held_next;
     end
   end
+
+  wire row_pending = rd_row_new ? pending_next_reg : pending_same_reg;
 
   // Encode the head granule
   // A poisoned granule is stored with every check byte inverted. Its words
@@ -243,6 +254,7 @@ module mkb_cplbuf_column #(
   );
 
   // Read response, one cycle after the read
+  // The word leaves unchecked, and the emitter corrects it.
   reg rd_valid_reg;
 
   always @(posedge clk) begin
@@ -253,34 +265,16 @@ module mkb_cplbuf_column #(
     end
   end
 
-  // Correct each word and recognize the poison pattern
-  // Two words with an all-ones syndrome mark a poisoned granule. One such word
-  // is an ordinary uncorrectable error, and errors in a poisoned granule are
-  // not counted.
-  wire [7:0] single_err;
-  wire [7:0] double_err;
-  wire [7:0] marked;
+  // Flag an overflow a cycle late, because the pushes arrive late
+  reg overflow_reg;
 
-  generate
-    for (w = 0; w < 8; w = w + 1) begin : g_dec
-      wire [7:0] expected;
-
-      mkb_secded_enc u_syn (
-          .data (ram_rdata[64*w+:64]),
-          .check(expected)
-      );
-
-      assign marked[w] = (expected ^ ram_rdata[HW+8*w+:8]) == 8'hFF;
-
-      mkb_secded_dec u_dec (
-          .data      (ram_rdata[64*w+:64]),
-          .check     (ram_rdata[HW+8*w+:8]),
-          .data_out  (m_rd_data[64*w+:64]),
-          .single_err(single_err[w]),
-          .double_err(double_err[w])
-      );
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      overflow_reg <= 1'b0;
+    end else begin
+      overflow_reg <= q_total > DEPTH;
     end
-  endgenerate
+  end
 
   // Hold flags
   // The next count is compared with the levels around HOLD_AT before it is
@@ -308,26 +302,13 @@ module mkb_cplbuf_column #(
   wire grow_one = (any_push && !q_fetched_reg) || both_push;
   wire grow_any = any_push || !q_fetched_reg;
 
-  reg [3:0] marked_count;
-
-  always @(*) begin
-    marked_count = 4'd0;
-    for (e = 0; e < 8; e = e + 1) begin
-      marked_count = marked_count + {3'd0, marked[e]};
-    end
-  end
-
-  wire poisoned = marked_count >= 4'd2;
-
   assign busy = wr_now || row_pending;
   assign m_rd_valid = rd_valid_reg;
-  assign m_rd_cor = |single_err && !poisoned;
-  assign m_rd_uncor = |double_err && !poisoned;
-  assign m_rd_poison = poisoned;
-  assign push_count = q_pushes;
+  assign m_rd_word = ram_rdata;
   assign near_full = level_reg[3] || (level_reg[2] && grow_any) || (level_reg[1] && grow_one) ||
       (level_reg[0] && grow_two);
-  assign queue_overflow = q_total > DEPTH;
+  assign queue_overflow = overflow_reg;
+  assign queue_writing = wr_now;
 
   assign queue_valid = q_valid_reg;
   assign queue_row = q_row_reg;

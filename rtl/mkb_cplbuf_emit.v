@@ -14,22 +14,29 @@ module mkb_cplbuf_emit #(
     output wire                     s_em_ready,
     input  wire [    `MKB_EM_W-1:0] s_em_rec,
     input  wire [              3:0] col_busy,
+    input  wire [              7:0] wr_hit,
+    input  wire [              3:0] wr_read_match,
     output wire [              3:0] rd_valid,
     output wire [   `MKB_TAG_W-1:0] rd_row,
-    input  wire [4*`MKB_HALF_W-1:0] col_rd_data,
-    input  wire [              3:0] col_rd_cor,
-    input  wire [              3:0] col_rd_uncor,
-    input  wire [              3:0] col_rd_poison,
+    output wire [   `MKB_TAG_W-1:0] rd_row_next,
+    output wire                     rd_row_new,
+    input  wire [9*`MKB_HALF_W/2-1:0] col_rd_word,
     output wire                     m_free_valid,
     output wire [   `MKB_TAG_W-1:0] m_free_slot,
     input  wire [              4:0] pl_count,
     input  wire [              4:0] cp_count,
+    input  wire                     cp_valid,
+    input  wire                     cp_ready,
+    input  wire                     pl_valid,
+    input  wire                     pl_ready,
     input  wire                     rec_cor,
     input  wire                     rec_uncor,
     output wire                     ecc_cor,
     output wire                     ecc_uncor,
     output wire                     push_line_valid,
-    output wire [  `MKB_DATA_W-1:0] push_line,
+    output wire [4*`MKB_HALF_W-1:0] push_line_banks,
+    output wire [              5:0] push_line_rot,
+    output wire                     push_line_ones,
     output wire                     push_last,
     output wire                     push_valid,
     output wire [              1:0] push_lines,
@@ -40,8 +47,8 @@ module mkb_cplbuf_emit #(
   localparam HW = `MKB_HALF_W;
   localparam EW = `MKB_EM_W;
   localparam CW = `MKB_CP_W;
-  localparam DW = `MKB_DATA_W;
   localparam SLOT_W = 4 * HW;
+  localparam ECC_W = HW + HW / 8;
 
   // A record waits in the queue until its last completion write is in a
   // column queue. The fill path takes four cycles from the lanes to a column
@@ -178,13 +185,16 @@ module mkb_cplbuf_emit #(
   // The last piece of a slot that is not read names all four columns instead. They are not read,
   // but the slot is freed only after each column has been seen with no write for the slot queued
   // or arriving, so every write accepted for the slot has landed before the tag can be handed out
-  // again.
+  // again. Granule g of the slot is named by the bit of its column, (g + slot) mod 4.
   wire          pg_wait = !pg_noslot && pg_last && (pg_kind != `MKB_EMK_DATA || pg_drop);
+  wire [TW-1:0] pg_slot = pg_rec_reg[`MKB_EM_SLOT];
+  reg  [   1:0] pg_gran;
 
   always @(*) begin
     for (i = 0; i < 4; i = i + 1) begin
+      pg_gran = i[1:0] - pg_slot[1:0];
       pg_need[i] = pg_wait || (pg_kind == `MKB_EMK_DATA && !pg_drop && !pg_noslot &&
-          i[1:0] >= pg_cur_reg[7:6] && {i[1:0], 6'd0} <= pg_end);
+          pg_gran >= pg_cur_reg[7:6] && {pg_gran, 6'd0} <= pg_end);
     end
   end
 
@@ -214,7 +224,7 @@ module mkb_cplbuf_emit #(
     pg_ones,
     pg_lines,
     pg_cur_reg[7:2],
-    pg_rec_reg[`MKB_EM_SLOT],
+    pg_slot,
     pg_cp
   };
 
@@ -222,6 +232,7 @@ module mkb_cplbuf_emit #(
   reg ip_valid_reg;
   reg ip_dead_reg;
   reg ip_admitted_reg;
+  reg ip_new_reg;
   reg [INFO_W-1:0] ip_info_reg;
   reg [3:0] ip_need_reg;
   reg [3:0] ip_issued_reg;
@@ -230,45 +241,73 @@ module mkb_cplbuf_emit #(
   reg [STAGES-1:0] stg_valid_reg;
   reg [SI_W-1:0] stg_tail_reg;
   reg [SI_W-1:0] stg_head_reg;
+  reg stg_tail_free_reg;
   reg [4:0] flight_lines_reg;
   reg [3:0] flight_pieces_reg;
+  reg [2:0] line_room_reg;
+  reg piece_room_reg;
+  reg issue_en_reg;
 
   wire [TW-1:0] ip_slot = ip_info_reg[I_SLOT+:TW];
   wire [1:0] ip_lines = ip_info_reg[I_LINES+:2];
   wire ip_drop = ip_info_reg[I_DROP];
   wire ip_wait = ip_info_reg[I_WAIT];
-  wire [4:0] pl_claim = {3'd0, ip_lines} + pl_count + flight_lines_reg;
-  wire [4:0] cp_claim = cp_count + {1'b0, flight_pieces_reg};
-  wire admit_ok = !stg_valid_reg[stg_tail_reg] &&
-      (ip_drop || (pl_claim <= PL_DEPTH && cp_claim < CP_DEPTH));
+  wire line_room = ip_lines[1] ? line_room_reg[2] : ip_lines[0] ? line_room_reg[1] : line_room_reg[0];
+  wire admit_ok = stg_tail_free_reg && (ip_drop || (line_room && piece_room_reg));
   wire admit = ip_valid_reg && !ip_admitted_reg && admit_ok;
-  wire issue_en = ip_valid_reg && (ip_admitted_reg || admit_ok);
+  wire issue_en = issue_en_reg;
   wire [SI_W-1:0] issue_idx = ip_admitted_reg ? ip_idx_reg : stg_tail_reg;
   wire [3:0] pending = ip_need_reg & ~ip_issued_reg;
-  reg [3:0] col_read;
-  reg [3:0] col_mark;
-  reg [3:0] gran_read;
-  reg [7:0] col_gran;
-  reg [1:0] gran;
 
-  // Read each pending granule whose column has no write this cycle
+  // Hold a read back from a write that arrives at its column for the same row
+  // Bit 2l + k of wr_hit names a write of lane l into column 2k + l mod 2.
+  // Lanes 0 and 1 carry half 0, lanes 2 and 3 half 1, and the fill has
+  // compared the slot of each half with both rows the read stage could hold.
+  wire [1:0] arrive_row = ip_new_reg ? {wr_read_match[3], wr_read_match[1]} :
+      {wr_read_match[2], wr_read_match[0]};
+  reg  [3:0] arriving;
+
   always @(*) begin
-    gran_read = 4'd0;
     for (c = 0; c < 4; c = c + 1) begin
-      gran = c[1:0] - ip_slot[1:0];
-      col_gran[2*c+:2] = gran;
-      col_mark[c] = issue_en && pending[gran] && !col_busy[c];
-      col_read[c] = col_mark[c] && !ip_wait;
-      gran_read[gran] = col_mark[c];
+      arriving[c] = (wr_hit[2*(c%2)+c/2] && arrive_row[0]) ||
+          (wr_hit[2*(2+c%2)+c/2] && arrive_row[1]);
     end
   end
 
-  wire ip_done = issue_en && (pending & ~gran_read) == 4'd0;
+  wire [3:0] col_mark = {4{issue_en}} & pending & ~col_busy & ~arriving;
+  wire [3:0] col_read = ip_wait ? 4'd0 : col_mark;
+
+  wire ip_done = issue_en && (pending & ~col_mark) == 4'd0;
   wire ip_free = !ip_valid_reg || ip_done;
   wire pg_step = pg_valid_reg && ip_free;
   wire pg_load = head_ready && (!pg_valid_reg || (pg_step && pg_last));
 
   assign rq_pop = pg_load;
+
+  // Claim queue space with sums registered a cycle ahead
+  // The claims of the next cycle are the levels of the output queues, with
+  // what edit and tx take from them now, plus the space held in flight and
+  // admitted now. A piece pushed now moves from flight into a level, and a
+  // dropped or skipped piece only makes a claim larger, so the registered
+  // claims are never below the true ones.
+  wire [4:0] line_claim = pl_count + flight_lines_reg + (admit ? {3'd0, ip_lines} : 5'd0) -
+      {4'd0, pl_valid && pl_ready};
+  wire [4:0] piece_claim = cp_count + {1'b0, flight_pieces_reg} + {4'd0, admit && !ip_drop} -
+      {4'd0, cp_valid && cp_ready};
+  wire [2:0] line_room_next = {
+    line_claim + 5'd2 <= PL_DEPTH, line_claim + 5'd1 <= PL_DEPTH, line_claim <= PL_DEPTH
+  };
+  wire piece_room_next = piece_claim < CP_DEPTH;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      line_room_reg  <= 3'd0;
+      piece_room_reg <= 1'b0;
+    end else begin
+      line_room_reg  <= line_room_next;
+      piece_room_reg <= piece_room_next;
+    end
+  end
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -316,6 +355,17 @@ module mkb_cplbuf_emit #(
     end
   end
 
+  // Tell the columns which of the two rows they compared is read now
+  // A free read stage takes the cutter's piece, so its row is then the
+  // cutter's slot of the cycle before, and otherwise it stays.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ip_new_reg <= 1'b1;
+    end else begin
+      ip_new_reg <= ip_free;
+    end
+  end
+
   always @(posedge clk) begin
     if (!rst_n) begin
       ip_dead_reg <= 1'b0;
@@ -332,7 +382,7 @@ module mkb_cplbuf_emit #(
       ip_need_reg   <= pg_need;
       ip_issued_reg <= 4'd0;
     end else if (issue_en) begin
-      ip_issued_reg <= ip_issued_reg | gran_read;
+      ip_issued_reg <= ip_issued_reg | col_mark;
     end
     if (admit) begin
       ip_idx_reg <= stg_tail_reg;
@@ -344,7 +394,6 @@ module mkb_cplbuf_emit #(
   reg [3:0] rr_valid_reg;
   reg [3:0] rr_mark_reg;
   reg [SI_W-1:0] rr_idx_reg;
-  reg [7:0] rr_gran_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -357,38 +406,86 @@ module mkb_cplbuf_emit #(
   end
 
   always @(posedge clk) begin
-    rr_idx_reg  <= issue_idx;
-    rr_gran_reg <= col_gran;
+    rr_idx_reg <= issue_idx;
   end
+
+  // Correct each word and recognize the poison pattern
+  // A poisoned granule was stored with every check byte inverted. Two words
+  // with an all-ones syndrome mark it, one such word is an ordinary
+  // uncorrectable error, and errors in a poisoned granule are not counted.
+  function automatic [3:0] ones;
+    input [7:0] bits;
+    integer k;
+    begin
+      ones = 4'd0;
+      for (k = 0; k < 8; k = k + 1) begin
+        ones = ones + {3'd0, bits[k]};
+      end
+    end
+  endfunction
+
+  wire [SLOT_W-1:0] rd_data;
+  wire [       3:0] rd_cor;
+  wire [       3:0] rd_uncor;
+  wire [       3:0] rd_poison;
+
+  genvar b;
+  genvar w;
+  generate
+    for (b = 0; b < 4; b = b + 1) begin : g_check
+      wire [ECC_W-1:0] word = col_rd_word[ECC_W*b+:ECC_W];
+      wire [      7:0] single_err;
+      wire [      7:0] double_err;
+      wire [      7:0] marked;
+
+      for (w = 0; w < 8; w = w + 1) begin : g_word
+        wire [7:0] expected;
+
+        mkb_secded_enc u_syn (
+            .data (word[64*w+:64]),
+            .check(expected)
+        );
+
+        assign marked[w] = (expected ^ word[HW+8*w+:8]) == 8'hFF;
+
+        mkb_secded_dec u_dec (
+            .data      (word[64*w+:64]),
+            .check     (word[HW+8*w+:8]),
+            .data_out  (rd_data[HW*b+64*w+:64]),
+            .single_err(single_err[w]),
+            .double_err(double_err[w])
+        );
+      end
+
+      assign rd_poison[b] = ones(marked) >= 4'd2;
+      assign rd_cor[b] = |single_err && !rd_poison[b];
+      assign rd_uncor[b] = |double_err && !rd_poison[b];
+    end
+  endgenerate
 
   // Staging entries
   // Granule data goes to one RAM bank per column, at the row of the entry,
   // so a granule is stored where its column delivers it and the rotation to
-  // piece order is left to the output stage.
+  // piece order is left to the line queue. Granules are named by column.
   reg [     STAGES*4-1:0] stg_need_reg;
   reg [     STAGES*4-1:0] stg_got_reg;
   reg [       STAGES-1:0] stg_bad_reg;
   reg [       STAGES-1:0] stg_dead_reg;
 
-  reg [              3:0] rr_got;
   reg                     rr_bad;
   reg [              2:0] cor_inc;
   reg [              2:0] uncor_inc;
 
   // Collect the granules that returned and their errors
   always @(*) begin
-    rr_got    = 4'd0;
     rr_bad    = 1'b0;
     cor_inc   = 3'd0;
     uncor_inc = 3'd0;
     for (c = 0; c < 4; c = c + 1) begin
-      if (rr_mark_reg[c]) begin
-        rr_got[rr_gran_reg[2*c+:2]] = 1'b1;
-      end
       if (rr_valid_reg[c]) begin
-        rr_bad = rr_bad || col_rd_uncor[c] || col_rd_poison[c];
-        cor_inc = cor_inc + {2'd0, col_rd_cor[c]};
-        uncor_inc = uncor_inc + {2'd0, col_rd_uncor[c]};
+        rr_bad = rr_bad || rd_uncor[c] || rd_poison[c];
+        cor_inc = cor_inc + {2'd0, rd_cor[c]};
+        uncor_inc = uncor_inc + {2'd0, rd_uncor[c]};
       end
     end
   end
@@ -423,21 +520,51 @@ module mkb_cplbuf_emit #(
     end
   end
 
+  // Register whether the entry at the next tail is free, so that admission reads a flag
+  reg  [STAGES-1:0] stg_valid_next;
+  wire [  SI_W-1:0] stg_tail_next = stg_tail_reg + admit;
+
+  always @(*) begin
+    for (i = 0; i < STAGES; i = i + 1) begin
+      if (admit && stg_tail_reg == i[SI_W-1:0]) begin
+        stg_valid_next[i] = 1'b1;
+      end else if (stg_load && stg_head_reg == i[SI_W-1:0]) begin
+        stg_valid_next[i] = 1'b0;
+      end else begin
+        stg_valid_next[i] = stg_valid_reg[i];
+      end
+    end
+  end
+
   always @(posedge clk) begin
     if (!rst_n) begin
-      stg_valid_reg <= {STAGES{1'b0}};
-      stg_tail_reg  <= {SI_W{1'b0}};
-      stg_head_reg  <= {SI_W{1'b0}};
+      stg_valid_reg     <= {STAGES{1'b0}};
+      stg_tail_reg      <= {SI_W{1'b0}};
+      stg_head_reg      <= {SI_W{1'b0}};
+      stg_tail_free_reg <= 1'b1;
     end else begin
-      for (i = 0; i < STAGES; i = i + 1) begin
-        if (admit && stg_tail_reg == i[SI_W-1:0]) begin
-          stg_valid_reg[i] <= 1'b1;
-        end else if (stg_load && stg_head_reg == i[SI_W-1:0]) begin
-          stg_valid_reg[i] <= 1'b0;
-        end
-      end
-      stg_tail_reg <= stg_tail_reg + admit;
-      stg_head_reg <= stg_head_reg + stg_load;
+      stg_valid_reg     <= stg_valid_next;
+      stg_tail_reg      <= stg_tail_next;
+      stg_head_reg      <= stg_head_reg + stg_load;
+      stg_tail_free_reg <= !stg_valid_next[stg_tail_next];
+    end
+  end
+
+  // Register the issue enable from the next state, so that rd_valid is a few gates from flops
+  wire [INFO_W-1:0] ip_info_next = ip_free ? pg_info : ip_info_reg;
+  wire [1:0] ip_lines_next = ip_info_next[I_LINES+:2];
+  wire line_room_of_next = ip_lines_next[1] ? line_room_next[2] :
+      ip_lines_next[0] ? line_room_next[1] : line_room_next[0];
+  wire admit_ok_next = !stg_valid_next[stg_tail_next] &&
+      (ip_info_next[I_DROP] || (line_room_of_next && piece_room_next));
+  wire ip_valid_next = ip_free ? pg_step : ip_valid_reg;
+  wire ip_admitted_next = !ip_free && (admit || ip_admitted_reg);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      issue_en_reg <= 1'b0;
+    end else begin
+      issue_en_reg <= ip_valid_next && (ip_admitted_next || admit_ok_next);
     end
   end
 
@@ -448,7 +575,7 @@ module mkb_cplbuf_emit #(
         stg_got_reg[4*i+:4] <= 4'd0;
         stg_bad_reg[i] <= 1'b0;
       end else if (rr_mark_reg != 4'd0 && rr_idx_reg == i[SI_W-1:0]) begin
-        stg_got_reg[4*i+:4] <= stg_got_reg[4*i+:4] | rr_got;
+        stg_got_reg[4*i+:4] <= stg_got_reg[4*i+:4] | rr_mark_reg;
         stg_bad_reg[i] <= stg_bad_reg[i] || rr_bad;
       end
     end
@@ -456,7 +583,6 @@ module mkb_cplbuf_emit #(
 
   wire [SLOT_W-1:0] bank_data;
 
-  genvar b;
   generate
     for (b = 0; b < 4; b = b + 1) begin : g_bank
       mkb_ram_1r1w #(
@@ -466,7 +592,7 @@ module mkb_cplbuf_emit #(
           .clk  (clk),
           .we   (rr_valid_reg[b]),
           .waddr(rr_idx_reg),
-          .wdata(col_rd_data[HW*b+:HW]),
+          .wdata(rd_data[HW*b+:HW]),
           .re   (stg_load),
           .raddr(stg_head_reg),
           .rdata(bank_data[HW*b+:HW])
@@ -515,36 +641,16 @@ module mkb_cplbuf_emit #(
     end
   end
 
-  wire out_ones = out_info[I_ONES];
-
-  // Rotate the banks so that the line starts at bit 0
-  // Three steps of four ways, each narrowed to the DWs that the later steps
-  // can still reach. An all-ones piece sets every bit in the last step.
-  localparam DWORD = 32;
-  localparam A_W = 47 * DWORD;
-  localparam B_W = 35 * DWORD;
+  // Give the line queue the banks and the rotation that starts the line at bit 0
   // Granule g of the slot sits in bank (g + slot) mod 4, so DW x of the slot
   // is DW (x + 16 * slot) mod 64 of the banks.
-  wire [          5:0] rot = out_info[I_D0+:6] +
+  wire [5:0] out_rot = out_info[I_D0+:6] +
       {out_info[I_SLOT+1] ^ line_second_reg, out_info[I_SLOT], 4'd0};
-  wire [95*DWORD-1:0] twice = {bank_data[0+:31*DWORD], bank_data};
-  wire [          3:0] sel_a = 4'b0001 << rot[5:4];
-  wire [          3:0] sel_b = 4'b0001 << rot[3:2];
-  wire [          3:0] sel_c = 4'b0001 << rot[1:0];
-  wire [      A_W-1:0] rot_a = ({A_W{sel_a[0]}} & twice[0+:A_W]) |
-      ({A_W{sel_a[1]}} & twice[16*DWORD+:A_W]) | ({A_W{sel_a[2]}} & twice[32*DWORD+:A_W]) |
-      ({A_W{sel_a[3]}} & twice[48*DWORD+:A_W]);
-  wire [      B_W-1:0] rot_b = ({B_W{sel_b[0]}} & rot_a[0+:B_W]) |
-      ({B_W{sel_b[1]}} & rot_a[4*DWORD+:B_W]) | ({B_W{sel_b[2]}} & rot_a[8*DWORD+:B_W]) |
-      ({B_W{sel_b[3]}} & rot_a[12*DWORD+:B_W]);
-  wire [       DW-1:0] rot_c = ({DW{sel_c[0]}} & rot_b[0+:DW]) |
-      ({DW{sel_c[1]}} & rot_b[DWORD+:DW]) | ({DW{sel_c[2]}} & rot_b[2*DWORD+:DW]) |
-      ({DW{sel_c[3]}} & rot_b[3*DWORD+:DW]) | {DW{out_ones}};
+  wire out_ones = out_info[I_ONES];
 
   // Build the piece
   wire out_live = out_done && !out_drop && !out_dead_reg;
   wire out_line_valid = out_valid_reg && out_lines != 2'd0 && !out_drop && !out_dead_reg;
-  wire [DW-1:0] out_line = rot_c;
   wire out_last = out_lines == 2'd1 || line_second_reg;
   reg [CW-1:0] out_rec;
 
@@ -606,12 +712,16 @@ module mkb_cplbuf_emit #(
   assign s_em_ready = em_ready_reg && rst_n;
   assign rd_valid = col_read;
   assign rd_row = ip_slot;
+  assign rd_row_next = pg_slot;
+  assign rd_row_new = ip_new_reg;
   assign m_free_valid = free_valid_reg && rst_n;
   assign m_free_slot = free_slot_reg;
   assign ecc_cor = cor_pend_reg != 5'd0 && rst_n;
   assign ecc_uncor = uncor_pend_reg != 5'd0 && rst_n;
   assign push_line_valid = out_line_valid;
-  assign push_line = out_line;
+  assign push_line_banks = bank_data;
+  assign push_line_rot = out_rot;
+  assign push_line_ones = out_ones;
   assign push_last = out_last;
   assign push_valid = out_live;
   assign push_lines = out_lines;

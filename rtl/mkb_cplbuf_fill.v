@@ -15,14 +15,15 @@ module mkb_cplbuf_fill (
     input  wire [    2*`MKB_TAG_W-1:0] s_cv_slot,
     input  wire [2*`MKB_SLOT_DW_W-1:0] s_cv_offset,
     input  wire [                 1:0] s_cv_poison,
+    input  wire [      `MKB_TAG_W-1:0] rd_row,
+    input  wire [      `MKB_TAG_W-1:0] rd_row_next,
     output wire [                 3:0] m_wr_valid,
     output wire [    4*`MKB_TAG_W-1:0] m_wr_slot,
     output wire [                 7:0] m_wr_granule,
     output wire [                 7:0] m_wr_hit,
     output wire [                 7:0] m_wr_count,
-    output wire [                 3:0] m_wr_ahead_valid,
-    output wire [                 7:0] m_wr_ahead_column,
-    output wire [   4*`MKB_HALF_W-1:0] m_wr_ahead_data,
+    output wire [   4*`MKB_HALF_W-1:0] m_wr_data,
+    output wire [                 3:0] m_wr_read_match,
     output wire [                 3:0] m_wr_poison
 );
 
@@ -206,8 +207,9 @@ module mkb_cplbuf_fill (
   reg                crossing;
   reg     [     3:0] wr_valid;
   reg     [     7:0] wr_granule;
-  reg     [4*HW-1:0] wr_data;
-  reg     [  HW-1:0] cross_data;
+  reg     [     3:0] wr_cross;
+  reg     [2*HW-1:0] cross_data;
+  reg     [  HW-1:0] first_data;
   reg                end_valid;
   reg                cross_parity;
   reg                take_cross;
@@ -219,7 +221,8 @@ module mkb_cplbuf_fill (
     run_data = open_data_reg;
     wr_valid = 4'b0000;
     wr_granule = 8'd0;
-    wr_data = {(4 * HW) {1'b0}};
+    wr_cross = 4'b0000;
+    first_data = {HW{1'b0}};
     for (h = 0; h < 2; h = h + 1) begin
       // A start drops what an unterminated predecessor left behind
       if (s_cv_valid[h]) begin
@@ -232,13 +235,16 @@ module mkb_cplbuf_fill (
             v_data[HW*h+32*j+:32] : (run_open ? run_data[32*j+:32] : 32'd0);
         spill[32*j+:32] = (j < fill_end[3:0]) ? v_data[HW*h+32*j+:32] : 32'd0;
       end
-      cross_data = merged;
+      cross_data[HW*h+:HW] = merged;
       if (crossing) begin
         run_open = fill_end[3:0] != 4'd0;
         run_data = spill;
       end else begin
         run_open = run_open || h_has[h];
         run_data = merged;
+      end
+      if (h == 0) begin
+        first_data = run_data;
       end
       end_valid = v_ce_valid[h] && run_open;
 
@@ -248,7 +254,7 @@ module mkb_cplbuf_fill (
         take_cross = crossing && cross_parity == p[0];
         wr_valid[2*h+p] = take_cross || (end_valid && (cross_parity ^ crossing) == p[0]);
         wr_granule[4*h+2*p+:2] = h_ptr[PW*h+4+:2] + {1'b0, crossing && !take_cross};
-        wr_data[2*HW*h+HW*p+:HW] = take_cross ? cross_data : run_data;
+        wr_cross[2*h+p] = take_cross;
       end
       if (v_ce_valid[h]) begin
         run_open = 1'b0;
@@ -269,21 +275,26 @@ module mkb_cplbuf_fill (
   end
 
   // Register the granule writes
-  // The data is not registered here. It goes out a cycle ahead of its write,
-  // with the column it is meant for, and the column keeps it in its queue RAM
-  // until the registered write arrives.
+  // A half closes at most the granule it crosses out of and the one it ends
+  // in. The second is the open granule as it stands after the half, which for
+  // half 1 is the next open_data_reg, so only the crossed granules and half
+  // 0's open granule get registers of their own.
   reg [     3:0] w_valid_reg;
   reg [4*TW-1:0] w_slot_reg;
   reg [     7:0] w_granule_reg;
   reg [     3:0] w_poison_reg;
   reg [     7:0] w_hit_reg;
   reg [     7:0] w_count_reg;
+  reg [     3:0] w_cross_reg;
+  reg [2*HW-1:0] w_cross_data_reg;
+  reg [  HW-1:0] w_first_data_reg;
+  reg [     3:0] w_read_match_reg;
   reg [     7:0] hit_next;
-  reg [     7:0] ahead_column;
+  reg [     7:0] column;
 
   always @(*) begin
     for (h = 0; h < 4; h = h + 1) begin
-      ahead_column[2*h+:2] = wr_granule[2*h+:2] + h_slot[TW*(h/2)+:2];
+      column[2*h+:2] = wr_granule[2*h+:2] + h_slot[TW*(h/2)+:2];
     end
   end
 
@@ -295,7 +306,7 @@ module mkb_cplbuf_fill (
   always @(*) begin
     for (h = 0; h < 4; h = h + 1) begin
       for (j = 0; j < 2; j = j + 1) begin
-        hit_next[2*h+j] = wr_valid[h] && ahead_column[2*h+:2] == {j[0], h[0]};
+        hit_next[2*h+j] = wr_valid[h] && column[2*h+:2] == {j[0], h[0]};
       end
     end
   end
@@ -323,6 +334,36 @@ module mkb_cplbuf_fill (
       h_poison[0] & h_accept[0],
       h_poison[0] & h_accept[0]
     };
+    w_cross_reg <= wr_cross;
+    w_cross_data_reg <= cross_data;
+    w_first_data_reg <= first_data;
+  end
+
+  // Compare the slot of each half with both rows that the emitter can read next
+  // The emitter holds a read back from a write arriving at its column for the
+  // same row. Bit 2h is set when half h names the row read now and bit 2h + 1
+  // when it names the row of the piece behind it, and the emitter picks one,
+  // so that no slot compare lies on its read enables.
+  always @(posedge clk) begin
+    w_read_match_reg <= {
+      h_slot[TW+:TW] == rd_row_next, h_slot[TW+:TW] == rd_row,
+      h_slot[0+:TW] == rd_row_next, h_slot[0+:TW] == rd_row
+    };
+  end
+
+  // Pick each lane's granule
+  reg [4*HW-1:0] lane_data;
+
+  always @(*) begin
+    for (h = 0; h < 4; h = h + 1) begin
+      if (w_cross_reg[h]) begin
+        lane_data[HW*h+:HW] = w_cross_data_reg[HW*(h/2)+:HW];
+      end else if (h < 2) begin
+        lane_data[HW*h+:HW] = w_first_data_reg;
+      end else begin
+        lane_data[HW*h+:HW] = open_data_reg;
+      end
+    end
   end
 
   assign m_wr_valid   = w_valid_reg;
@@ -330,9 +371,8 @@ module mkb_cplbuf_fill (
   assign m_wr_granule = w_granule_reg;
   assign m_wr_hit     = w_hit_reg;
   assign m_wr_count   = w_count_reg;
-  assign m_wr_ahead_valid = wr_valid;
-  assign m_wr_ahead_column = ahead_column;
-  assign m_wr_ahead_data = wr_data;
+  assign m_wr_data    = lane_data;
+  assign m_wr_read_match = w_read_match_reg;
   assign m_wr_poison  = w_poison_reg;
 
 endmodule

@@ -10,7 +10,9 @@ module mkb_cplbuf_out #(
     input  wire                   rst_n,
     input  wire                   ingress_down,
     input  wire                   s_line_valid,
-    input  wire [`MKB_DATA_W-1:0] s_line,
+    input  wire [4*`MKB_HALF_W-1:0] s_line_banks,
+    input  wire [            5:0] s_line_rot,
+    input  wire                   s_line_ones,
     input  wire                   s_line_last,
     input  wire                   s_push_valid,
     input  wire [            1:0] s_push_lines,
@@ -40,6 +42,27 @@ module mkb_cplbuf_out #(
   localparam WORD_W = 2 * COPY_W;
   localparam ROWS = 64;
 
+  // Rotate the staged banks so that the line starts at bit 0
+  // Three steps of four ways, each narrowed to the DWs that the later steps
+  // can still reach. An all-ones piece sets every bit in the last step.
+  localparam DWORD = 32;
+  localparam A_W = 47 * DWORD;
+  localparam B_W = 35 * DWORD;
+
+  wire [95*DWORD-1:0] twice = {s_line_banks[0+:31*DWORD], s_line_banks};
+  wire [          3:0] sel_a = 4'b0001 << s_line_rot[5:4];
+  wire [          3:0] sel_b = 4'b0001 << s_line_rot[3:2];
+  wire [          3:0] sel_c = 4'b0001 << s_line_rot[1:0];
+  wire [      A_W-1:0] rot_a = ({A_W{sel_a[0]}} & twice[0+:A_W]) |
+      ({A_W{sel_a[1]}} & twice[16*DWORD+:A_W]) | ({A_W{sel_a[2]}} & twice[32*DWORD+:A_W]) |
+      ({A_W{sel_a[3]}} & twice[48*DWORD+:A_W]);
+  wire [      B_W-1:0] rot_b = ({B_W{sel_b[0]}} & rot_a[0+:B_W]) |
+      ({B_W{sel_b[1]}} & rot_a[4*DWORD+:B_W]) | ({B_W{sel_b[2]}} & rot_a[8*DWORD+:B_W]) |
+      ({B_W{sel_b[3]}} & rot_a[12*DWORD+:B_W]);
+  wire [       DW-1:0] line = ({DW{sel_c[0]}} & rot_b[0+:DW]) |
+      ({DW{sel_c[1]}} & rot_b[DWORD+:DW]) | ({DW{sel_c[2]}} & rot_b[2*DWORD+:DW]) |
+      ({DW{sel_c[3]}} & rot_b[3*DWORD+:DW]) | {DW{s_line_ones}};
+
   // Payload line FIFO
   // Line data sits in a RAM, and the head line is fetched a cycle ahead.
   reg     [ PL_DEPTH-1:0] pl_last_reg;
@@ -53,7 +76,8 @@ module mkb_cplbuf_out #(
   reg                     pl_head_last_reg;
 
   wire                    line_push = s_line_valid && !ingress_down;
-  wire                    head_skip = pl_skip_reg[pl_head_reg];
+  reg                     head_skip_reg;
+  wire                    head_skip = head_skip_reg;
   // Offer only lines whose record has left, so that a discard never withdraws one
   // The released lines are counted in a register of their own, equal to
   // pl_count_reg - pl_unsent_reg, to keep the subtraction off m_pl_valid.
@@ -310,6 +334,19 @@ module mkb_cplbuf_out #(
     end
   end
 
+  // Register the record count from the next counts, so that cp_count leaves a flop
+  wire [4:0] wr_n_next = wr_n_reg[4:0] + {4'd0, rec_push};
+  wire [4:0] left_n_next = ingress_down ? wr_n_reg[4:0] : left_n_reg[4:0] + {4'd0, cp_pop};
+  reg  [4:0] cp_count_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      cp_count_reg <= 5'd0;
+    end else begin
+      cp_count_reg <= wr_n_next - left_n_next;
+    end
+  end
+
   // Lines of a discarded record sit right behind the lines already released
   // The unreleased lines end at the tail, so the record's lines start as many
   // entries before the tail as there are unreleased lines.
@@ -351,7 +388,7 @@ module mkb_cplbuf_out #(
       .clk  (clk),
       .we   (line_push),
       .waddr(pl_tail_reg),
-      .wdata(s_line),
+      .wdata(line),
       .re   (pl_fetch),
       .raddr(pl_fetch_at),
       .rdata(pl_head_data)
@@ -383,20 +420,47 @@ module mkb_cplbuf_out #(
     end
   end
 
-  always @(posedge clk) begin
+  reg [PL_DEPTH-1:0] pl_skip_next;
+
+  always @(*) begin
     for (i = 0; i < PL_DEPTH; i = i + 1) begin
       if (line_push && pl_tail_reg == i[PL_W-1:0]) begin
-        pl_last_reg[i] <= s_line_last;
-        pl_skip_reg[i] <= 1'b0;
+        pl_skip_next[i] = 1'b0;
       end else if (cp_drop && out_lines_reg != 2'd0 && (skip_at == i[PL_W-1:0] ||
                    (out_lines_reg == 2'd2 && skip_next == i[PL_W-1:0]))) begin
-        pl_skip_reg[i] <= 1'b1;
+        pl_skip_next[i] = 1'b1;
+      end else begin
+        pl_skip_next[i] = pl_skip_reg[i];
       end
     end
   end
 
+  always @(posedge clk) begin
+    for (i = 0; i < PL_DEPTH; i = i + 1) begin
+      if (line_push && pl_tail_reg == i[PL_W-1:0]) begin
+        pl_last_reg[i] <= s_line_last;
+      end
+    end
+    pl_skip_reg <= pl_skip_next;
+  end
+
+  // Follow the skip flag of the head line from the next state
+  // Both heads that the pop can leave are looked up, and the pop only picks,
+  // so that m_pl_valid is a few gates from flops. Reset moves the head to
+  // entry 0.
+  wire skip_after_pop = pl_skip_next[step(pl_head_reg)];
+  wire skip_after_stay = pl_skip_next[pl_head_reg];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      head_skip_reg <= pl_skip_next[0];
+    end else begin
+      head_skip_reg <= pl_pop ? skip_after_pop : skip_after_stay;
+    end
+  end
+
   assign pl_count = pl_count_reg;
-  assign cp_count = wr_n_reg[4:0] - left_n_reg[4:0];
+  assign cp_count = cp_count_reg;
   assign m_cp_valid = out_valid_reg && !out_dead_reg && live;
   assign m_cp_rec = out_rec_reg;
   assign m_pl_valid = pl_any && pl_fetched_reg && !head_skip && rst_n;

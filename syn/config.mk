@@ -29,7 +29,7 @@ export VERILOG_FILES        = $(addprefix $(RTL_DIR)/,$(UNIT_FILES))
 # Completion buffer parts
 # A part synthesized or laid out on its own gets the parameters that rtl/mkb_cplbuf.v gives
 # its instance, because its defaults differ. Keep these in step with that file.
-PART_PARAMS_mkb_cplbuf_column = COLUMN 0 DEPTH 10 HOLD_AT 5
+PART_PARAMS_mkb_cplbuf_column = DEPTH 10 HOLD_AT 5
 PART_PARAMS_mkb_cplbuf_emit   = PL_DEPTH 12 CP_DEPTH 8
 PART_PARAMS_mkb_cplbuf_out    = PL_DEPTH 12 CP_DEPTH 8
 ifneq ($(PART_PARAMS_$(DESIGN_NAME)),)

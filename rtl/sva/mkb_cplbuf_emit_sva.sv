@@ -16,12 +16,19 @@ module mkb_cplbuf_emit_sva #(
     input logic       pg_dead_reg,
     input logic       ip_valid_reg,
     input logic       ip_dead_reg,
+    input logic       ip_admitted_reg,
+    input logic       admit_ok,
+    input logic       issue_en,
     input logic [3:0] stg_valid_reg,
+    input logic [1:0] stg_tail_reg,
+    input logic       stg_tail_free_reg,
     input logic [3:0] stg_dead_reg,
     input logic [4:0] pl_count,
     input logic [4:0] cp_count,
     input logic [4:0] flight_lines_reg,
     input logic [3:0] flight_pieces_reg,
+    input logic [2:0] line_room_reg,
+    input logic       piece_room_reg,
     input logic       push_valid,
     input logic       push_line_valid
 );
@@ -56,11 +63,38 @@ module mkb_cplbuf_emit_sva #(
       ingress_down |=> !push_valid && !push_line_valid)
   else $error("piece queued while the ingress side is down");
 
+  // Flags registered from the next state match the state they stand for
+  a_tail_free :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      stg_tail_free_reg == !stg_valid_reg[stg_tail_reg])
+  else $error("registered free flag differs from the staging entry at the tail");
+
+  a_issue_flag :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      issue_en == (ip_valid_reg && (ip_admitted_reg || admit_ok)))
+  else $error("registered issue enable differs from the read stage");
+
   // Queue space held never passes the queue depth
   a_line_claims :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       int'(pl_count) + int'(flight_lines_reg) <= PL_DEPTH)
   else $error("payload lines claimed past the queue");
+
+  // A room flag, registered a cycle ahead, never promises space that is not free
+  genvar k;
+  generate
+    for (k = 0; k < 3; k++) begin : g_room
+      a_line_room :
+      assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+          line_room_reg[k] |-> int'(pl_count) + int'(flight_lines_reg) + k <= PL_DEPTH)
+      else $error("room for %0d lines flagged without the space", k);
+    end
+  endgenerate
+
+  a_piece_room :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      piece_room_reg |-> int'(cp_count) + int'(flight_pieces_reg) < CP_DEPTH)
+  else $error("room for a piece flagged without the space");
 
   a_piece_claims :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)

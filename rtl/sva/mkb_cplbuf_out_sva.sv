@@ -12,12 +12,16 @@ module mkb_cplbuf_out_sva #(
     input logic       s_push_valid,
     input logic       s_line_valid,
     input logic [1:0] s_push_lines,
+    input logic [PL_DEPTH-1:0] pl_skip_reg,
+    input logic [$clog2(PL_DEPTH)-1:0] pl_head_reg,
+    input logic       head_skip_reg,
     input logic [4:0] pl_count_reg,
     input logic [4:0] pl_unsent_reg,
     input logic [4:0] pl_released_reg,
     input logic [4:0] cp_count,
     input logic [1:0] skid_count_reg,
     input logic       inflight_reg,
+    input logic [6:0] wr_n_reg,
     input logic [6:0] issue_n_reg,
     input logic [6:0] pop_n_reg,
     input logic [6:0] left_n_reg,
@@ -38,10 +42,19 @@ module mkb_cplbuf_out_sva #(
       int'(pl_count_reg) <= PL_DEPTH)
   else $error("payload line queue past its depth");
 
+  a_head_skip :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      head_skip_reg == pl_skip_reg[pl_head_reg])
+  else $error("registered skip flag differs from the head line");
+
   a_lines_released :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       pl_released_reg == 5'(pl_count_reg - pl_unsent_reg) && pl_unsent_reg <= pl_count_reg)
   else $error("released line count out of step with the queue");
+
+  a_record_count :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) cp_count == 5'(wr_n_reg - left_n_reg))
+  else $error("registered record count differs from the record counters");
 
   a_records_fit :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) int'(cp_count) <= CP_DEPTH)

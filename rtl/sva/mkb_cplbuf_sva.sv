@@ -30,6 +30,7 @@ module mkb_cplbuf_sva #(
     input logic [              `MKB_TAG_W-1:0] rd_row,
     input logic [                         3:0] col_rd_valid,
     input logic [                         3:0] col_overflow,
+    input logic [                         3:0] col_writing,
     input logic [           4*QUEUE_DEPTH-1:0] col_queue_valid,
     input logic [4*QUEUE_DEPTH*`MKB_TAG_W-1:0] col_queue_row,
     input logic                                push_line_valid,
@@ -70,6 +71,16 @@ module mkb_cplbuf_sva #(
     end
     for (int k = 0; k < 4; k++) begin
       if (wr_valid[k] && column_of(k) == col[1:0] && wr_slot[TW*k+:TW] == row) hit = 1'b1;
+    end
+    return hit;
+  endfunction
+
+  function automatic logic in_queue(input int col, input logic [TW-1:0] row);
+    logic hit;
+    hit = 1'b0;
+    for (int e = 0; e < QUEUE_DEPTH; e++) begin
+      if (col_queue_valid[QUEUE_DEPTH*col+e] && col_queue_row[TW*(QUEUE_DEPTH*col+e)+:TW] == row)
+        hit = 1'b1;
     end
     return hit;
   endfunction
@@ -137,6 +148,13 @@ module mkb_cplbuf_sva #(
       a_read_idle :
       assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) rd_valid[col] |-> !col_busy[col])
       else $error("read of column %0d while it writes", col);
+
+      // The column compares its queue a cycle early, and busy must still name exactly the
+      // cycles in which it writes or holds a write for the row read now
+      a_busy_rows :
+      assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+          col_busy[col] == (col_writing[col] || in_queue(col, rd_row)))
+      else $error("column %0d busy flag differs from its writes queued for slot %0h", col, rd_row);
 
       a_read_after_write :
       assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) rd_valid[col] |-> !queued(

@@ -1501,8 +1501,9 @@ after that. The depths follow from the loops below.
      - Two RAM banks of 10 rows by 512 bits, one per half of the beat. Row,
        poison mark, bank and a valid bit per entry in flops, in arrival order.
      - Every granule write is queued, and the column writes the head when it
-       has been fetched. The granule data leaves the merge stage a cycle
-       ahead of its write and is stored at the next free row of its bank.
+       has been fetched. The granule data leaves the merge stage in a
+       register with its write and is stored at the next free row of its
+       bank.
        Each half of a beat brings a column at most one write, so the queue
        grows by at most one entry per cycle while it writes. The receive stream is held in every cycle in which a queue
        holds 5 entries or more after that cycle's pushes and write. A beat
@@ -1524,8 +1525,8 @@ after that. The depths follow from the loops below.
        is read into the output stage, three cycles when no column is busy
        and one more for each cycle that a column holds a read back. Four
        entries let one piece start its reads every cycle. The output stage
-       rotates the four banks so that the line starts at bit 0 and sends one
-       line per cycle.
+       sends the four banks of one line per cycle, and the line queue
+       rotates them so that the line starts at bit 0 as it stores the line.
    * - Payload lines, 128 bytes each
      - 12
      - One RAM of 1024 bits. Last and discard flags in flops.
@@ -1536,7 +1537,9 @@ after that. The depths follow from the loops below.
        At link rate a 256-byte piece leaves every 3.25 cycles, so about seven
        lines are reserved at a time. Eight lines held the read throughput at 31.2 GB/s
        in ``top/read_throughput``, so twelve are kept, which also covers the
-       cycles in which a column holds a read back.
+       cycles in which a column holds a read back. Admission counts the
+       queue as it was one cycle before, so a line that ``mkb_tx`` takes is
+       free for a new piece one cycle later.
    * - Emitter records from the tracker
      - 8
      - One RAM of 101 bits. Age and link-down mark in flops.

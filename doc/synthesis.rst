@@ -277,13 +277,13 @@ tree. A full ``make synth`` of this tree has not been run.
      - 246.3
      - 161.8
    * - mkb_cplbuf
-     - 77,863
-     - +15.568
+     - 78,863
+     - +66.141
      - 0.000
      - 0
-     - 939.7
-     - 384.4
-     - 178.7
+     - 891.4
+     - 333.9
+     - 121.7
    * - mkb_edit
      - 5,903
      - +27.578
@@ -427,16 +427,15 @@ write path (top/latency still measures 16 cycles).
        only the last select in front of the packer registers
 
 ``mkb_split`` gained about 1,200 cells for its skid register and ``mkb_tx``
-about 2,900, both within the 60,000-cell budget. ``mkb_cplbuf`` (77,863)
+about 2,900, both within the 60,000-cell budget. ``mkb_cplbuf`` (78,863)
 and ``mkb_tag`` (140,219 at 256 tags, 46,915 at the 64 tags of its layout
 configuration) stay above it, as before.
 
-The completion buffer parts were not synthesized on their own with these
-budgets. By the figures of Completion buffer by parts, ``mkb_cplbuf_fill``,
-``mkb_cplbuf_column`` and ``mkb_cplbuf_emit`` miss at ports that are
-internal to ``mkb_cplbuf`` (early granule data, column read data through the
-SECDED decode, and the line rotation into ``push_line``). Each needs a
-register at that cut before the parts can be laid out with these budgets.
+The completion buffer parts meet these budgets on their own since the cuts
+between them were registered (see Completion buffer by parts). The change
+cost the unit 1,000 cells, from 77,863. The fill path holds the merged
+granules in 1,536 new flip-flops, and the columns no longer compare their
+older queued writes with the row being read.
 
 The figures in the rest of this section were measured with the earlier
 constraints, which gave every port a 500 ps input and output delay, and
@@ -1066,7 +1065,7 @@ cells, so only one of them can be routed at a time on these machines.
 Completion buffer by parts
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-``mkb_cplbuf`` has 76,465 cells after two reworks, more than the 60,000
+``mkb_cplbuf`` has 78,863 cells, more than the 60,000
 cells that a layout may take on these machines, so ``make pnr`` lays it out
 by its parts. ``make synth`` still synthesizes and times the unit whole.
 Each part is one submodule of ``rtl/mkb_cplbuf.v`` with its own
@@ -1076,10 +1075,9 @@ of the units, and you lay it out with::
    make pnr UNIT=mkb_cplbuf_column
 
 Every part is well within the budget on its own, so each one is a run of
-its own. The four granule columns are instances of ``mkb_cplbuf_column``
-that differ only in ``COLUMN``, the constant with which the column number
-of each write and read-ahead is compared. One layout of the module at
-``COLUMN`` 0 therefore stands for all four.
+its own. The four granule columns are identical instances of
+``mkb_cplbuf_column``, because the fill path decodes the column of each
+write, so one layout of the module stands for all four.
 
 A part synthesized or laid out alone gets the parameters that
 ``rtl/mkb_cplbuf.v`` sets on its instance. ``syn/config.mk`` passes them
@@ -1090,42 +1088,26 @@ from the unit's (12). These values must be kept in step with
 
 .. list-table:: Completion buffer parts
    :header-rows: 1
-   :widths: 20 32 10 10 28
+   :widths: 22 48 30
 
    * - Part
      - Contents
-     - Cells
-     - Setup slack
      - Ports timed from
    * - mkb_cplbuf_fill
-     - Completion lanes, granule merge and the delay ring
-     - 20,130
-     - +625.9
+     - Completion lanes, granule merge, the delay ring and the registered
+       granule writes
      - ``u_delay.g_rf64.g_tile[0].u_macro/wclk``
    * - mkb_cplbuf_column
-     - One granule column with its write queue, SECDED and RAM
+     - One granule column with its write queue, SECDED encoders and RAM
        macros (four instances)
-     - 7,405
-     - +1029.2
      - ``u_queue_a.g_rf64.g_tile[0].u_macro/wclk``
    * - mkb_cplbuf_emit
-     - Emitter with record queue, staging and slot rotation
-     - 21,941
-     - +250.2
+     - Emitter with record queue, SECDED decoders of the granules read,
+       staging and the read admission
      - ``u_records.g_rf64.g_tile[0].u_macro/wclk``
    * - mkb_cplbuf_out
-     - Payload line queue and completion record store
-     - 5,298
-     - +878.6
+     - Line rotation, payload line queue and completion record store
      - ``u_lines.g_rf64.g_tile[0].u_macro/wclk``
-
-The cell counts and the worst setup slack (in picoseconds, slow corner,
-unplaced netlist) were measured by ``scripts/synth.sh``, the script of
-``make synth``, with the part named (``scripts/synth.sh build/synth
-mkb_cplbuf_fill``) on this tree. Together with four columns the parts have
-76,989 cells, about 500 more than the unit, because the netlists of the
-parts keep logic that the unit's synthesis shares or removes across part
-boundaries.
 
 The constraint files time the ports from the write clock of a queue macro
 of the part, as the ``mkb_order`` layout does. Every port of a part is a
@@ -1133,53 +1115,112 @@ port of ``mkb_cplbuf`` or a net between two parts, and both ends of such a
 net are on the same balanced clock tree. A net between two parts gets the
 same budgets as a net between two units, which add up to the period, so a
 part that meets its own budgets also meets them against its neighbours.
-Inside the unit, ``make synth`` times such a path whole and needs only the
-sum to fit.
 
-No part meets these budgets. The parts were timed as modules of the
-``make synth-top`` netlist on ``b760594`` (for example ``link_design
-mkb_cplbuf_fill$mkb_top.u_cplbuf_a2b.u_fill`` with ``syn/timing.tcl``),
-because ``make synth`` of the parts was not run with the new budgets. Their
-nets were drawn as cuts through one unit and are not registered at the cut,
-so RAM read data and lane decodes cross them combinationally.
+Every part meets its budgets. The table gives each part as
+``scripts/synth.sh build/synth <part>`` synthesizes it, timed at the slow
+corner before placement by ``syn/timing.tcl`` with the part's own
+constraint file (``syn/pnr/<part>/constraint.sdc``, with
+``MKB_BEFORE_PLACEMENT`` set), which is how the layout report applies its
+budgets. Slack and TNS are in picoseconds. The netlists also meet the
+constraints of ``syn/constraint.sdc`` that ``scripts/synth.sh`` applies
+itself.
 
-.. list-table:: Parts against the port budgets, slack in picoseconds
+.. list-table:: Parts against the port budgets, slow corner, unplaced
    :header-rows: 1
-   :widths: 18 10 40 16 16
+   :widths: 18 10 12 10 10 12 28
 
    * - Part
      - Cells
-     - Worst path
-     - Slack
+     - Setup slack
+     - TNS
      - Failing endpoints
+     - Hold slack
+     - Worst path
    * - mkb_cplbuf_fill
-     - 19,622
-     - ``s_cv_valid[0]`` to ``m_wr_ahead_data[1774]``, through
-     - -585.922
-     - 2,060
+     - 22,962
+     - +68.099
+     - 0.000
+     - 0
+     - +25.910
+     - ``w_cross_reg`` to ``m_wr_data``, output
    * - mkb_cplbuf_column
-     - 8,694
-     - RAM read data to ``m_rd_cor``, output
-     - -633.069
-     - 519
+     - 4,786
+     - +102.572
+     - 0.000
+     - 0
+     - +5.131
+     - the write flag of the queue to ``busy``, output
    * - mkb_cplbuf_emit
-     - 21,961
-     - record RAM read data (``u_info``) to ``push_line[186]``, output
-     - -502.128
-     - 1,031
+     - 15,989
+     - +24.863
+     - 0.000
+     - 0
+     - +5.131
+     - record RAM read data (``u_info``) to ``push_line_rot``, output
    * - mkb_cplbuf_out
-     - 5,171
-     - ``skid_head_reg`` to ``m_cp_rec[10]``, output
-     - -771.003
-     - 86
+     - 23,485
+     - +62.843
+     - 0.000
+     - 0
+     - +43.889
+     - ``m_pl_ready`` to ``pl_head_reg``, input
 
-A layout of the parts that meets its budgets therefore needs a register at
-each cut, or budgets of their own for the nets between parts, drawn from
-the whole unit as ``make synth`` times it.
+Together with four columns the parts have 81,580 cells, 2,717 more than the
+unit, because a part keeps its checker ports and the logic that the unit's
+synthesis shares or removes across part boundaries. Before the changes below, the fill, the column and the emitter
+missed by up to 551 ps at 2,060, 517 and 1,028 endpoints, all at ports
+between parts, and the output stage met its budgets by 7.9 ps.
+
+.. list-table:: Cuts between the parts
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Path before
+     - Change
+   * - Merge of the lanes in ``mkb_cplbuf_fill`` to the queue RAM banks of
+       the columns, a cycle ahead of the write
+     - The merged granules are registered with their writes, and a column
+       stores the data in the cycle it queues the write. A half's second
+       granule is its open granule, which half 1 already keeps in
+       ``open_data_reg``, so three granules get new registers. The write
+       reaches the column in the same cycle as before.
+   * - Column RAM read data through the SECDED decoders to ``m_rd_*``
+     - A column returns the raw word, and the emitter corrects it and
+       recognizes the poison pattern on its way into the staging banks.
+   * - ``rd_row`` through the queued and arriving row compares to ``busy``
+     - A write that was queued before the cycle before has been fetched,
+       so the column writes and is busy anyway. A column therefore compares
+       only the writes it queues, as they arrive, with both rows that the
+       emitter can read in the next cycle (``rd_row`` and
+       ``rd_row_next``) and registers both results, and ``rd_row_new``
+       picks one. The writes that arrive in the cycle of the read are
+       compared in the fill, before their register, with the same two
+       rows, and the emitter picks that result too. The write flag of the
+       column is registered from its next count.
+   * - Read admission of the emitter (queue levels, staging tail) to
+       ``rd_valid``
+     - The queue space claims are registered a cycle ahead from the levels
+       of the output queues and the lines and records taken in that cycle,
+       and the staging tail flag and the issue enable are registered from
+       their next state, so ``rd_valid`` is a few gates from flops.
+   * - Staging banks through the line rotation to ``push_line``
+     - The emitter sends the four banks and the rotation, and
+       ``mkb_cplbuf_out`` rotates them as it writes its line queue.
+   * - ``wr_n_reg`` to ``cp_count`` and ``pl_head_reg`` to ``m_pl_valid``
+       in ``mkb_cplbuf_out``
+     - The record count and the skip flag of the head line are registered
+       from their next state.
+
+No cycle was added to the completion path. ``top/read_throughput``,
+``top/completion_columns`` and the timeout window tests give the same
+figures as before the change. Each register loaded from the next state
+has a checker in the bound assertions that compares it with the state it
+stands for.
+
+The layouts below were made on the RTL before these changes.
 
 The fill, column and output stage layouts were started with ``make pnr
-UNIT=<part>`` and two flow threads each, on this tree and at the same
-time, on a heavily loaded machine. They got through synthesis, floorplan,
+UNIT=<part>`` and two flow threads each, at the same time, on a heavily loaded machine. They got through synthesis, floorplan,
 placement, clock tree synthesis and global routing. The macro placement of
 the floorplan stage alone took up to 25 minutes on the shared cores. The
 emitter was started later as the flow's stages from synthesis to placement
@@ -1874,8 +1915,7 @@ The following has not been run, so its results are not known:
   output delay at every port, so they bound no path that crosses a unit or
   part boundary, and they are of older RTL
 * a full ``make synth`` of this tree (the unit figures come from netlists
-  timed again with this tree's constraints, see Results), and ``make synth``
-  of the completion buffer parts with these budgets
+  timed again with this tree's constraints, see Results)
 * routing of ``mkb_pbuf``, ``mkb_tx`` and ``mkb_tag`` at 64 tags, so
   no wire parasitics or reset buffering enters their numbers above
 * place and route of the completion buffer parts that have no result in

@@ -3915,9 +3915,13 @@ that it proposes for rows of other units.
 M43 (``mkb_cplbuf``) left the table with the rework of the completion
 buffer while it was waived, so it is back with its id and its fault. It set
 the default of the second queue entry of a column write to all ones. The
-pointer queues keep no entry value of their own, because a write's data goes
-to the queue RAM of its lane a cycle ahead, and that data gets its default in
-``mkb_cplbuf_fill`` (``wr_data``). The row puts the same fault on that line.
+pointer queues keep no entry value of their own, and the granule data of a
+write gets its default in ``mkb_cplbuf_fill``. Since the cuts between the
+parts were registered, that default is the one of ``first_data``, the open
+granule of half 0, and the row puts the same fault on that line. The same
+change moved M119 from the
+compare of a column's queued rows to the compare of the writes it queues
+(``held_same``), which now does that job, with the same fault.
 
 The verdicts below come from one pass of ``make mutants`` over the whole
 table on this tree, in the run of ``.ci/run`` in a fresh clone on eight

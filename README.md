@@ -189,8 +189,8 @@ The simulation figures below come from the top-level tests on this tree.
 | Peer Bus Master Enable set to first forwarded TLP after a link-down flush | 256 cycles | 34 cycles (write), 36 cycles (read sub-request) | `make test` (top/rearm) |
 | Timed-out read, 300 reads to a silent peer, from arrival to answer, completer-abort mode | between the timeout and the timeout plus 2 us | at 10 us: 34 cycles after the timeout at the earliest, 487 cycles before the end of the window at the latest; at 20 us: 42 and 494 cycles | `make test` (top/read_waits_for_tags) |
 | Timed-out reads of 256 bytes, 300 to a silent peer, all-ones mode, from arrival to answer | between the timeout and the timeout plus 2 us | at 10 us: 39 cycles after the timeout at the earliest, 60 cycles before the end of the window at the latest | `make test` (top/timeout_window_all_ones) |
-| Cells per unit instance | 60,000 or fewer | within for every unit but `mkb_cplbuf` (77,863, laid out by its parts) and `mkb_tag` (140,219 at 256 tags; 46,915 at the 64 tags of its layout configuration), table in `doc/synthesis.rst` | `make synth` |
-| Worst setup slack per unit, slow corner, 2.5 ns, unplaced netlist, port budgets that add up to the period | 0 ps or more | +15.6 ps (`mkb_cplbuf`) to +291.4 ps (`mkb_db`) for every unit but `mkb_pbuf`, which misses by 648.0 ps at 48 endpoints, all at its ports (a miss); unit netlists of `scripts/synth.sh` timed with this tree's constraints, that of `mkb_tag` from the RTL one recoding earlier | `make synth` (timing step) |
+| Cells per unit instance | 60,000 or fewer | within for every unit but `mkb_cplbuf` (78,863, laid out by its parts) and `mkb_tag` (140,219 at 256 tags; 46,915 at the 64 tags of its layout configuration), table in `doc/synthesis.rst` | `make synth` |
+| Worst setup slack per unit, slow corner, 2.5 ns, unplaced netlist, port budgets that add up to the period | 0 ps or more | +27.6 ps (`mkb_edit`) to +291.4 ps (`mkb_db`) for every unit but `mkb_pbuf`, which misses by 648.0 ps at 48 endpoints, all at its ports (a miss); unit netlists of `scripts/synth.sh` timed with this tree's constraints, that of `mkb_tag` from the RTL one recoding earlier | `make synth` (timing step) |
 | Worst setup slack of the whole design, slow corner, 2.5 ns, unplaced netlist | 0 ps or more | +61.6 ps, 0 failing endpoints (worst from `m_tx_a_ready` into `u_tx_a`); +473.2 ps for the worst path from a register of one unit to a register of another; 1,042,715 cells | `make synth-top` |
 | Layout of `mkb_err`, routed, both corners | no violation, no negative slack | 0 DRC violations; setup +858.5 ps (slow), +1,390.7 ps (fast); hold +8.9 ps (slow), +51.5 ps (fast); on the tree before the AER changes; earlier port budgets of 500 ps per port, RTL before review findings R42 to R53 | `make pnr UNIT=mkb_err` |
 | Layout of `mkb_edit`, routed, both corners | no violation, no negative slack | 0 DRC violations; setup +1,156.4 ps (slow), +1,331.3 ps (fast); hold +33.7 ps (slow), +50.8 ps (fast); earlier port budgets of 500 ps per port, RTL before review findings R42 to R53 | `make pnr UNIT=mkb_edit` |
@@ -282,9 +282,10 @@ Design faults and weaknesses found and not fixed yet:
   because no request reaches it in the cycle after a function reset, which
   the checker `a_no_request_after_reset` asserts, but no unit test reaches
   that cycle.
-- Some port paths pass with little slack in `make synth`: `mkb_cplbuf`
-  +15.6 ps (`m_pl_valid`), `mkb_edit` +27.6 ps (`m_nq_ready` to
-  `s_ri_ready`) and `mkb_split` +50.2 ps. Synthesis runs of the same RTL
+- Some port paths pass with little slack in `make synth`: `mkb_edit`
+  +27.6 ps (`m_nq_ready` to `s_ri_ready`), `mkb_split` +50.2 ps and, among
+  the completion buffer parts, `mkb_cplbuf_emit` +24.9 ps (its record RAM
+  to `push_line_rot`). Synthesis runs of the same RTL
   were seen to move slack by about 60 ps.
 - A `hot_reset_x` pulse with `link_up_x` kept high is taken as a new
   flow-control initialization in the first cycle `m_rxfc_x_init_valid` is
@@ -373,9 +374,9 @@ Gaps that the specification states:
 
 Budgets and flows not met or not run:
 
-- Cells per unit (`make synth`): `mkb_cplbuf` has 76,465 cells, above the
-  60,000 budget, after its second rework, and is laid out by its parts (see
-  below). `mkb_tag` has 138,418 cells at 256 tags and 46,532 at the 64 tags
+- Cells per unit (`make synth`): `mkb_cplbuf` has 78,863 cells, above the
+  60,000 budget, after its second rework and the registers at the cuts
+  between its parts, and is laid out by its parts (see below). `mkb_tag` has 138,418 cells at 256 tags and 46,532 at the 64 tags
   of its layout configuration.
 - Port budgets (`make synth`): every unit port has a budget, and the
   output budget of a unit, the wire allowances, the through budget of the
@@ -392,10 +393,9 @@ Budgets and flows not met or not run:
   this tree's constraints: those of `mkb_rx`, `mkb_order`, `mkb_err` and
   `mkb_db` from `6142405`, that of `mkb_tag` from its RTL one recoding
   before this tree, and the others from this tree's RTL. A full
-  `make synth` of this tree has not been run. The completion buffer parts
-  were not synthesized alone with these budgets, and by their earlier
-  figures `mkb_cplbuf_fill`, `mkb_cplbuf_column` and `mkb_cplbuf_emit`
-  miss at ports inside `mkb_cplbuf`, each needing a register at that cut.
+  `make synth` of this tree has not been run. The completion buffer parts,
+  synthesized alone and timed with their own constraint files, meet these
+  budgets (worst +24.9 ps, `mkb_cplbuf_emit`).
 - The whole design (`make synth-top`, 1,042,715 cells, above the
   architecture's estimate of about 900,000) meets the clock with +61.6 ps
   and no failing endpoint, the chip ports timed with the unit budgets.
@@ -435,7 +435,9 @@ Budgets and flows not met or not run:
   short at the fast corner, its best figure after two attempts. The
   emitter's global routing could not remove its overflow around 36 macros,
   so after two attempts its best figure is clock tree synthesis with no
-  violation (+610.1 ps). The fill passes at its third attempt.
+  violation (+610.1 ps). The fill passes at its third attempt. These layouts
+  are of the RTL before the cuts between the parts were registered, and
+  none has been made since.
 - Netlist checks: every unit netlist but that of `mkb_tag` leaves reset
   from X with every control output known (`make netlist-check`). The
   tracker netlist with its per-entry step logic (138,418 cells) has

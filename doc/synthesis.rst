@@ -207,22 +207,23 @@ so there ``rst_n`` is timed like any other input.
 Results
 -------
 
-Every unit but ``mkb_pbuf`` meets its port budgets. The table gives each
-unit netlist of
+Every unit meets its port budgets. The table gives each unit netlist of
 ``scripts/synth.sh`` timed by the timing step of that script with the
 constraints of this tree, at the slow corner and before placement. Slack
 and TNS are in picoseconds, and the last three columns give the time in
 picoseconds that the worst path of each kind takes (input to register,
-register to output, input to output). The netlists of ``mkb_rx``,
-``mkb_order``, ``mkb_err`` and ``mkb_db`` were synthesized on ``6142405``,
-whose RTL of those units is that of this tree, and the other netlists on
-the RTL of each unit as it is in this tree (``mkb_pbuf`` synthesized by
-``scripts/synth.sh build/synth mkb_pbuf`` on this tree), except that of
-``mkb_tag``,
-which was synthesized one change earlier (its ready-tag queue entries were
-then selected by a variable index, since recoded with constant indices).
-Every netlist was then timed again with ``syn/constraint.sdc`` of this
-tree. A full ``make synth`` of this tree has not been run.
+register to output, input to output). The netlists of ``mkb_order``,
+``mkb_db``, ``mkb_edit``, ``mkb_pbuf`` and ``mkb_cplbuf`` were synthesized
+on the RTL of this tree. Those of ``mkb_rx``, ``mkb_err``, ``mkb_xlat``,
+``mkb_split``, ``mkb_tx`` and ``mkb_cfg`` were synthesized on earlier trees
+whose RTL of those units is that of this tree. The 256-tag netlist of
+``mkb_tag`` is of its RTL before the answer order that ``doc/interface.rst`` gives
+under Answers to timed-out reads, and one recoding earlier still. The tracker's answer order was synthesized
+at the 64 tags of its layout configuration
+(``VERILOG_TOP_PARAMS="TAGS 64" scripts/synth.sh build/synth64 mkb_tag``):
+47,683 cells and +158.413 ps, against 47,468 cells and +155.7 ps before it.
+Every netlist was timed with ``syn/constraint.sdc`` of this tree. A full
+``make synth`` of this tree has not been run.
 
 .. list-table:: Units against their port budgets
    :header-rows: 1
@@ -253,13 +254,13 @@ tree. A full ``make synth`` of this tree has not been run.
      - 297.0
      - 116.9
    * - mkb_pbuf
-     - 57,641
-     - -648.041
-     - -12,103.188
-     - 48
-     - 1,766.8
-     - 839.9
-     - 898.0
+     - 55,911
+     - +126.302
+     - 0.000
+     - 0
+     - 714.1
+     - 273.7
+     - 669.1
    * - mkb_split
      - 12,931
      - +50.212
@@ -285,21 +286,21 @@ tree. A full ``make synth`` of this tree has not been run.
      - 333.9
      - 121.7
    * - mkb_edit
-     - 5,903
+     - 5,942
      - +27.578
      - 0.000
      - 0
-     - 390.5
+     - 417.1
      - 197.9
      - 222.4
    * - mkb_order
-     - 29,890
-     - +122.183
+     - 30,321
+     - +68.645
      - 0.000
      - 0
-     - 844.0
-     - 209.9
-     - 127.8
+     - 981.4
+     - 190.9
+     - 107.7
    * - mkb_tx
      - 56,453
      - +83.945
@@ -325,51 +326,29 @@ tree. A full ``make synth`` of this tree has not been run.
      - 303.7
      - 189.3
    * - mkb_db
-     - 27,169
+     - 27,067
      - +291.408
      - 0.000
      - 0
-     - 575.1
+     - 611.4
      - 108.6
      - none
 
-``mkb_pbuf`` misses at 48 endpoints, all at its ports:
+``mkb_pbuf`` admits a read from the free head of its ring instead of the
+slot start. Every live slot lies within the 4,096 DWs after the head, so a DW
+is written when it lies between the head and the write position. Whether
+that window is empty, full or wraps past DW 0 is registered a cycle ahead,
+which leaves two compares between ``s_rd_line`` and ``s_rd_last_dw`` and
+``s_rd_ready``, with no slot multiplexer and no subtraction. A read is
+admitted in the same cycle as before, which the checker ``a_rd_written``
+compares with the slot-start rule on every request. The slot offer
+(``m_slot_*``) is built a cycle ahead and leaves registers, the ring's RAM
+read address is gated by one gate per bit while the ring is cleared after
+reset, and ``m_fc_load_*`` leaves the owed register, whose advertisement is
+recomputed only while the side is down (see Receive credits in
+``doc/interface.rst``).
 
-.. list-table:: Paths of ``mkb_pbuf`` that miss their budgets
-   :header-rows: 1
-   :widths: 44 14 42
-
-   * - Path
-     - Slack
-     - Change needed
-   * - ``s_pa_valid`` through the credit computation to ``m_fc_load_pd``
-       and ``m_fc_load_ph`` (through, forward to forward)
-     - -648.041
-     - Drive ``m_fc_load_*`` from ``owed_reg``
-   * - ``free_units_reg`` to ``m_fc_load_pd`` (output)
-     - -439.945
-     - The same register
-   * - ``s_rd_slot`` to ``s_rd_ready`` (through, forward to handshake,
-       850 ps)
-     - -586.654
-     - Admit reads from registered state without letting a transmit port
-       drop valid inside a write that is not cut through (see below)
-   * - ``s_rd_slot`` to the read enable of the ring macros (input)
-     - -116.765
-     - Enable the ring reads from a register
-
-A first change admitted each read from lookups made a cycle ahead (the line
-and slot of the last request and those after them) and met every budget
-(+126.3 ps). With it, ``test_soak``, ``test_posted_random``,
-``test_poisoned_cut_through``, ``test_port_receive_hold`` and
-``test_port_down_in_stall`` stopped at ``a_no_gap_in_tlp`` of ``mkb_tx``: a
-transmit port dropped valid inside a posted write that was not cut through,
-which the transmit stream does not allow. The same tests pass with that
-change taken out and every other unit as it is, so ``mkb_pbuf`` keeps its
-earlier admission, slot offer and credit load, and only its credit return
-is now taken straight from its register.
-
-Every through path of the other units in the table is between ports of one
+Every through path of the units in the table is between ports of one
 class and within 250 ps, or from a forward input to a handshake output and
 within 850 ps. No unit has a path from a handshake input to a forward
 output.
@@ -393,6 +372,13 @@ write path (top/latency still measures 16 cycles).
      - The flush from ``mkb_err`` through ``mkb_xlat`` and ``mkb_pbuf`` to
        ``m_rxfc_*_ret`` (``make synth-top``)
      - Posted credit returns leave straight from their register
+   * - mkb_pbuf
+     - ``s_rd_slot`` to ``s_rd_ready`` and the ring read enables,
+       ``s_pa_valid`` and ``free_units_reg`` to ``m_fc_load_*``, the slot
+       records to ``m_slot_*``
+     - Reads are admitted against a registered written window from the
+       free head, the credit load leaves the owed register, and the slot
+       offer is built a cycle ahead
    * - mkb_split
      - ``s_slot_desc`` to ``s_slot_pop``
      - A head slot whose end is pending is taken into the piece stage and
@@ -722,13 +708,13 @@ counts), when any endpoint fails, or when the router leaves a violation.
      - +310.597, 0.000
      - +44.251, 0.000
    * - mkb_edit
-     - 6,355
+     - 6,410
      - 28 %
      - 0
-     - +77.949, 0.000
-     - +52.011, 0.000
-     - +165.129, 0.000
-     - +42.618, 0.000
+     - +77.379, 0.000
+     - +84.425, 0.000
+     - +164.857, 0.000
+     - +46.887, 0.000
    * - mkb_split
      - 14,630
      - 43 %
@@ -753,6 +739,30 @@ counts), when any endpoint fails, or when the router leaves a violation.
      - +24.749, 0.000
      - +136.383, 0.000
      - +16.387, 0.000
+   * - mkb_cfg
+     - 41,037
+     - 26 %
+     - 0
+     - +75.351, 0.000
+     - +47.540, 0.000
+     - +142.968, 0.000
+     - +33.952, 0.000
+   * - mkb_pbuf
+     - 58,861
+     - 42 %
+     - 0
+     - -9.170, -9.170
+     - +66.473, 0.000
+     - +150.418, 0.000
+     - -2.562, -2.562
+   * - mkb_tag (64 tags)
+     - 47,366
+     - 41 %
+     - 0
+     - +87.903, 0.000
+     - +18.321, 0.000
+     - +169.899, 0.000
+     - +17.579, 0.000
    * - mkb_rx
      - 50,314
      - 43 %
@@ -783,10 +793,39 @@ tree's. It was read by ``scripts/pnr_report.sh`` of this tree, which
 measured 198.609 ps of clock latency at its reference pin at the slow
 corner.
 
-The ``mkb_edit`` layout was made by ``make pnr UNIT=mkb_edit`` on
-``d60f5e0``, whose RTL is that of this tree, with one flow thread, and took
-2,230 s. Its report measured 144.479 ps of clock latency at its reference
-pin at the slow corner.
+The ``mkb_edit`` layout was made by ``make pnr UNIT=mkb_edit`` on the RTL
+of this tree with two flow threads, and took 1,153 s. Its report measured
+170.729 ps of clock latency at its reference pin at the slow corner.
+
+The ``mkb_cfg`` layout was made by ``make pnr UNIT=mkb_cfg`` on ``d9c9c1e``,
+whose ``mkb_cfg`` RTL is that of this tree, with three flow threads, and
+took 5,656 s. Detailed routing peaked at 17.4 GB. Its report measured
+303.609 ps of clock latency at its reference pin at the slow corner.
+
+The ``mkb_tag`` layout, at the 64 tags of its layout configuration, was
+made on the RTL of this tree by the stages of ``make pnr UNIT=mkb_tag``:
+synthesis to global routing with one flow thread, and detailed routing and
+the final stage with six, which took 3,836 s and peaked at 17.9 GB. Its
+report measured 311.222 ps of clock latency at its reference pin at the
+slow corner.
+
+The ``mkb_pbuf`` layout was made on the RTL of this tree by the stages of
+``make pnr UNIT=mkb_pbuf`` with four flow threads. The kernel ended its
+first detailed routing for lack of memory at 23.0 GB, in the second
+iteration. The second ran from the same global route with a 16 GiB swap
+file added to the machine and took 5,711 s. Its report measured 375.301 ps
+of clock latency at its reference pin at the slow corner. It misses setup
+at the slow corner by 9.170 ps at one output, from
+``u_slots.desc_bypass_valid_reg`` through a buffer tree of about 180 ps to
+the select of ``m_slot_desc[180]``: that register selects between the
+bypass copy and the RAM read data of every bit of the slot record. It
+misses hold at the fast corner by 2.562 ps at one RAM data pin of the ring
+(from ``u_ring.tail_data_reg[47]``), because the flow repairs hold at the
+slow corner only. Copies of the select register per group of output bits,
+kept apart through synthesis, and the hold margin that the ``mkb_order``
+configuration now uses would close them. This is its first routed
+layout, and the one before it stopped at clock tree synthesis, so it is
+listed as a miss with this figure.
 
 The ``mkb_split`` layout was made by ``make pnr UNIT=mkb_split`` on
 ``d60f5e0``, whose RTL is that of this tree, with one flow thread, and took

@@ -190,28 +190,28 @@ The simulation figures below come from the top-level tests on this tree.
 | Timed-out read, 300 reads to a silent peer, from arrival to answer, completer-abort mode | between the timeout and the timeout plus 2 us | at 10 us: 34 cycles after the timeout at the earliest, 487 cycles before the end of the window at the latest; at 20 us: 42 and 494 cycles | `make test` (top/read_waits_for_tags) |
 | Timed-out reads of 256 bytes, 300 to a silent peer, all-ones mode, from arrival to answer | between the timeout and the timeout plus 2 us | at 10 us: 39 cycles after the timeout at the earliest, 60 cycles before the end of the window at the latest | `make test` (top/timeout_window_all_ones) |
 | Timed-out read under a full completion load (240 reads outstanding and answered, requester MPS 128 bytes), from arrival to answer | between the timeout and the timeout plus 2 us (4,000 to 4,800 cycles at 10 us) | 4,214 cycles in completer-abort and in all-ones mode | `make test` (top/timeout_load_abort, top/timeout_load_all_ones) |
-| Cells per unit instance | 60,000 or fewer | within for every unit but `mkb_cplbuf` (78,863, laid out by its parts) and `mkb_tag` (140,219 at 256 tags; 46,915 at the 64 tags of its layout configuration), table in `doc/synthesis.rst` | `make synth` |
-| Worst setup slack per unit, slow corner, 2.5 ns, unplaced netlist, port budgets that add up to the period | 0 ps or more | +27.6 ps (`mkb_edit`) to +291.4 ps (`mkb_db`) for every unit but `mkb_pbuf`, which misses by 648.0 ps at 48 endpoints, all at its ports (a miss); unit netlists of `scripts/synth.sh` timed with this tree's constraints, that of `mkb_tag` from the RTL one recoding earlier | `make synth` (timing step) |
+| Cells per unit instance | 60,000 or fewer | within for every unit but `mkb_cplbuf` (78,863, laid out by its parts) and `mkb_tag` (140,219 at 256 tags on its RTL before the answer order; 47,683 at the 64 tags of its layout configuration on this tree), table in `doc/synthesis.rst` | `make synth` |
+| Worst setup slack per unit, slow corner, 2.5 ns, unplaced netlist, port budgets that add up to the period | 0 ps or more | +27.6 ps (`mkb_edit`) to +291.4 ps (`mkb_db`) for every unit, 0 failing endpoints; `mkb_pbuf` +126.3 ps; the completion buffer parts alone +24.9 ps (`mkb_cplbuf_emit`) or more; unit netlists of `scripts/synth.sh` timed with this tree's constraints, some synthesized on earlier trees with the same unit RTL, that of `mkb_tag` at 256 tags from its RTL before the answer order (+158.4 ps at 64 tags on this tree), table in `doc/synthesis.rst` | `make synth` (timing step) |
 | Worst setup slack of the whole design, slow corner, 2.5 ns, unplaced netlist | 0 ps or more | +61.6 ps, 0 failing endpoints (worst from `m_tx_a_ready` into `u_tx_a`); +473.2 ps for the worst path from a register of one unit to a register of another; 1,042,715 cells | `make synth-top` |
 | Layout of `mkb_err`, routed, both corners | no violation, no negative slack | 0 DRC violations; setup +858.5 ps (slow), +1,390.7 ps (fast); hold +8.9 ps (slow), +51.5 ps (fast); on the tree before the AER changes; earlier port budgets of 500 ps per port, RTL before review findings R42 to R53 | `make pnr UNIT=mkb_err` |
-| Layout of `mkb_edit`, routed, both corners | no violation, no negative slack | 0 DRC violations; setup +1,156.4 ps (slow), +1,331.3 ps (fast); hold +33.7 ps (slow), +50.8 ps (fast); earlier port budgets of 500 ps per port, RTL before review findings R42 to R53 | `make pnr UNIT=mkb_edit` |
 | Layout of `mkb_split`, routed, both corners | no violation, no negative slack | 0 DRC violations; setup +612.4 ps (slow), +1,074.3 ps (fast); hold +31.7 ps (slow), +2.4 ps (fast); on the tree before its read queue gained SECDED; earlier port budgets of 500 ps per port, RTL before review findings R42 to R53 | `make pnr UNIT=mkb_split` |
 | Layout of `mkb_xlat`, routed, both corners | no violation, no negative slack | 0 DRC violations; setup +554.5 ps (slow), +1,063.6 ps (fast); hold +11.7 ps (slow), +33.9 ps (fast); on the tree before its function reset was registered; earlier port budgets of 500 ps per port, RTL before review findings R42 to R53 | `make pnr UNIT=mkb_xlat` |
 | Layout of `mkb_db`, routed, both corners | no violation, no negative slack | 0 DRC violations; setup +688.3 ps (slow), +1,311.0 ps (fast); hold +36.8 ps (slow), +50.9 ps (fast); earlier port budgets of 500 ps per port, RTL before review findings R42 to R53 | `make pnr UNIT=mkb_db` |
 | Layout of `mkb_order`, routed, both corners | no violation, no negative slack | 0 DRC violations; setup +276.0 ps (slow), +1,123.3 ps (fast); hold +43.6 ps (slow), +9.6 ps (fast); ports timed from the unit's own clock tree; earlier port budgets of 500 ps per port, RTL before review findings R42 to R53 | stages of `make pnr UNIT=mkb_order`, run in two parts |
-| Layout of `mkb_cfg`, routed, both corners | no violation, no negative slack | 40,096 cells, 26 % utilization: 0 DRC violations; setup +805.0 ps (slow), +1,172.9 ps (fast); hold +27.3 ps (slow), +22.7 ps (fast); ports timed from the unit's own clock tree; on the tree before Signaled System Error and the named event sources; earlier port budgets of 500 ps per port, RTL before review findings R42 to R53 | stages of `make pnr UNIT=mkb_cfg`, routing resumed from its global route |
-| Layout of the `mkb_cplbuf` output stage, routed, both corners | no violation, no negative slack | `mkb_cplbuf_out`, 7,713 cells: 0 DRC violations; setup +281.0 ps (slow), +1,161.9 ps (fast); hold +40.3 ps (slow), +3.6 ps (fast); the emitter has no routed result; earlier port budgets of 500 ps per port | `make pnr UNIT=mkb_cplbuf_out` |
-| Layout of the `mkb_cplbuf` fill path, routed, both corners | no violation, no negative slack | `mkb_cplbuf_fill`, 20,711 cells: 0 DRC violations; setup +40.6 ps (slow), +733.3 ps (fast); hold +0.3 ps (slow), +4.4 ps (fast); earlier port budgets of 500 ps per port | stages of `make pnr UNIT=mkb_cplbuf_fill`, routing resumed from its global route |
-| Layout of the `mkb_cplbuf` column, routed, both corners | no violation, no negative slack | `mkb_cplbuf_column`, 10,480 cells: 0 DRC violations; setup +486.8 ps (slow), +1,083.3 ps (fast); hold +33.3 ps (slow), -0.033 ps at one endpoint (fast), a miss; earlier port budgets of 500 ps per port | stages of `make pnr UNIT=mkb_cplbuf_column` |
-| Layouts of `mkb_tag` (64 tags) and `mkb_pbuf` | routed, no violation, no negative slack | not routed; after clock tree synthesis no setup or hold violation at the slow corner, setup +120.1 ps and +74.6 ps; `mkb_tag` after global routing +81.9 ps; earlier port budgets, RTL before review findings R42 to R53 | stages of `make pnr UNIT=<unit>` |
-| Layout of `mkb_tx`, routed, both corners | no violation, no negative slack | not routed; on this tree, with the earlier port budgets, clock tree synthesis with no violation, global routing ended with an overflow of 9, and the detailed routing that took the overflow was ended by the kernel for lack of memory | stages of `make pnr UNIT=mkb_tx` |
+| Layout of the `mkb_cplbuf` output stage, routed, both corners | no violation, no negative slack | `mkb_cplbuf_out`, 7,713 cells: 0 DRC violations; setup +281.0 ps (slow), +1,161.9 ps (fast); hold +40.3 ps (slow), +3.6 ps (fast); the emitter has no routed result; earlier port budgets of 500 ps per port, RTL before the cuts between the parts were registered | `make pnr UNIT=mkb_cplbuf_out` |
+| Layout of the `mkb_cplbuf` fill path, routed, both corners | no violation, no negative slack | `mkb_cplbuf_fill`, 20,711 cells: 0 DRC violations; setup +40.6 ps (slow), +733.3 ps (fast); hold +0.3 ps (slow), +4.4 ps (fast); earlier port budgets of 500 ps per port, RTL before the cuts between the parts were registered | stages of `make pnr UNIT=mkb_cplbuf_fill`, routing resumed from its global route |
+| Layout of the `mkb_cplbuf` column, routed, both corners | no violation, no negative slack | `mkb_cplbuf_column`, 10,480 cells: 0 DRC violations; setup +486.8 ps (slow), +1,083.3 ps (fast); hold +33.3 ps (slow), -0.033 ps at one endpoint (fast), a miss; earlier port budgets of 500 ps per port, RTL before the cuts between the parts were registered | stages of `make pnr UNIT=mkb_cplbuf_column` |
+| Layout of `mkb_tx`, routed, both corners | no violation, no negative slack | not routed; on the RTL before its port registers, with the earlier port budgets, clock tree synthesis with no violation, global routing ended with an overflow of 9, and the detailed routing that took the overflow was ended by the kernel for lack of memory | stages of `make pnr UNIT=mkb_tx` |
 | Layout of `mkb_err` with the port budgets that add up, routed, both corners | no violation, no negative slack | 2,578 cells, 0 DRC violations; setup +14.6 ps (slow), +140.4 ps (fast); hold +27.9 ps (slow), +34.7 ps (fast); ports timed from a register clock pin | `make pnr UNIT=mkb_err` |
 | Layout of `mkb_rx` with the port budgets that add up, routed, both corners | no violation, no negative slack | 50,314 cells, 0 DRC violations; setup -51.5 ps at 9 endpoints (slow, a miss, each from `rst_n` to an output it gates), +73.5 ps (fast); hold +31.4 ps (slow), +0.9 ps (fast); best of three attempts | `make pnr UNIT=mkb_rx` |
-| Layout of `mkb_edit` with the port budgets that add up, routed, both corners | no violation, no negative slack | 6,355 cells, 0 DRC violations; setup +77.9 ps (slow), +165.1 ps (fast); hold +52.0 ps (slow), +42.6 ps (fast); this tree's RTL | `make pnr UNIT=mkb_edit` |
+| Layout of `mkb_edit` with the port budgets that add up, routed, both corners | no violation, no negative slack | 6,410 cells, 0 DRC violations; setup +77.4 ps (slow), +164.9 ps (fast); hold +84.4 ps (slow), +46.9 ps (fast); this tree's RTL | `make pnr UNIT=mkb_edit` |
 | Layout of `mkb_split` with the port budgets that add up, routed, both corners | no violation, no negative slack | 14,630 cells, 0 DRC violations; setup +18.9 ps (slow), +196.6 ps (fast); hold +48.9 ps (slow), +16.7 ps (fast); this tree's RTL | `make pnr UNIT=mkb_split` |
 | Layout of `mkb_xlat` with the port budgets that add up, routed, both corners | no violation, no negative slack | 25,046 cells, 0 DRC violations; setup +34.0 ps (slow), +136.4 ps (fast); hold +24.7 ps (slow), +16.4 ps (fast); this tree's RTL | `make pnr UNIT=mkb_xlat` |
 | Layout of `mkb_db` with the port budgets that add up, routed, both corners | no violation, no negative slack | 25,483 cells, 0 DRC violations; setup +55.0 ps (slow), +310.6 ps (fast); hold +58.6 ps (slow), +44.3 ps (fast); RTL of this tree | stages of `make pnr UNIT=mkb_db`, routing resumed from clock tree synthesis |
 | Layout of `mkb_order` with the port budgets that add up, routed, both corners | no violation, no negative slack | 30,547 cells, 0 DRC violations; setup +10.2 ps (slow), +135.1 ps (fast); hold +23.2 ps (slow), -4.5 ps at one endpoint inside the unit (fast, a miss); this tree's RTL | `make pnr UNIT=mkb_order` |
+| Layout of `mkb_cfg` with the port budgets that add up, routed, both corners | no violation, no negative slack | 41,037 cells, 0 DRC violations; setup +75.4 ps (slow), +143.0 ps (fast); hold +47.5 ps (slow), +34.0 ps (fast); this tree's RTL | `make pnr UNIT=mkb_cfg` |
+| Layout of `mkb_tag` at 64 tags with the port budgets that add up, routed, both corners | no violation, no negative slack | 47,366 cells, 0 DRC violations; setup +87.9 ps (slow), +169.9 ps (fast); hold +18.3 ps (slow), +17.6 ps (fast); this tree's RTL | stages of `make pnr UNIT=mkb_tag` |
+| Layout of `mkb_pbuf` with the port budgets that add up, routed, both corners | no violation, no negative slack | 58,861 cells, 0 DRC violations; setup -9.2 ps at one output (slow, a miss), +150.4 ps (fast); hold +66.5 ps (slow), -2.6 ps at one RAM data pin (fast, a miss); this tree's RTL | stages of `make pnr UNIT=mkb_pbuf`, detailed routing run again from its global route |
 | Tracker proofs at 8 tags | pass | 19 of 19 pass on the final tracker in about 13 minutes (two at a time): reuse by k-induction, exactly-once by k-induction in completer-abort mode (reads of up to 8 sub-requests) and in all-ones mode, the stale abort walk replay (depth 48, which fails on the tracker before its walker fix), race (depth 21), timeout liveness and flush (depth 48), two RAM model checks and nine cover points, each reached | `make prove`, `make prove-ci` |
 | Ordering proof of `mkb_order` | pass | a posted write at the head leaves within four cycles with credits, k-induction at depth 8 | `make prove-ci` |
 | Mutants | killed, at most two waived | 102 rows in one pass on this tree: 91 killed, 9 proved equivalent by a tool (eqy, a miter from reset, or induction on a miter), 2 waived with their reasons (M08, M106), 0 survived, 0 errors | `make mutants` (in CI) |
@@ -376,68 +376,63 @@ Budgets and flows not met or not run:
 
 - Cells per unit (`make synth`): `mkb_cplbuf` has 78,863 cells, above the
   60,000 budget, after its second rework and the registers at the cuts
-  between its parts, and is laid out by its parts (see below). `mkb_tag` has 138,418 cells at 256 tags and 46,532 at the 64 tags
-  of its layout configuration.
+  between its parts, and is laid out by its parts (see below). `mkb_tag`
+  has 140,219 cells at 256 tags, synthesized on its RTL before the answer
+  order, and 47,683 at the 64 tags of its layout configuration on this
+  tree.
 - Port budgets (`make synth`): every unit port has a budget, and the
   output budget of a unit, the wire allowances, the through budget of the
   port classes and the input budget of the next unit add up to the
-  2,500 ps period (`doc/synthesis.rst`). Every unit but `mkb_pbuf` meets
-  them with no failing endpoint. `mkb_pbuf` misses by 648.0 ps at 48
-  endpoints, from `s_pa_valid` through the credit computation to
-  `m_fc_load_*`, at the `m_fc_load_*` outputs, from `s_rd_slot` to
-  `s_rd_ready` and to its RAM read enables. A change that admitted its
-  reads from lookups made a cycle ahead met the budgets, but let a transmit
-  port drop valid inside a posted write that was not cut through, which
-  five top-level tests caught, so it was taken out and the unit keeps its
-  earlier admission. The figures come from unit netlists timed again with
-  this tree's constraints: those of `mkb_rx`, `mkb_order`, `mkb_err` and
-  `mkb_db` from `6142405`, that of `mkb_tag` from its RTL one recoding
-  before this tree, and the others from this tree's RTL. A full
-  `make synth` of this tree has not been run. The completion buffer parts,
-  synthesized alone and timed with their own constraint files, meet these
-  budgets (worst +24.9 ps, `mkb_cplbuf_emit`).
+  2,500 ps period (`doc/synthesis.rst`). Every unit meets them with no
+  failing endpoint, and so does every completion buffer part synthesized
+  alone with its own constraint file (worst +24.9 ps, `mkb_cplbuf_emit`).
+  Some unit netlists were synthesized on earlier trees whose RTL of that
+  unit is this tree's, and the 256-tag netlist of `mkb_tag` is of its RTL
+  before the answer order. A full `make synth` of this tree has not been
+  run.
 - The whole design (`make synth-top`, 1,042,715 cells, above the
-  architecture's estimate of about 900,000) meets the clock with +61.6 ps
-  and no failing endpoint, the chip ports timed with the unit budgets.
+  architecture's estimate of about 900,000) met the clock with +61.6 ps
+  and no failing endpoint, the chip ports timed with the unit budgets, on
+  the tree before the changes to `mkb_pbuf`, `mkb_tag`, `mkb_cplbuf`,
+  `mkb_order`, `mkb_db` and `mkb_edit` of this tree. It has not been run
+  since.
 - Layout (`make pnr`): every layout constraint file times its ports from a
   clock tree sink of its own unit, and the layout report adds the clock
   latency measured at that sink to the limit of the through paths, which a
   path delay limit needs (`doc/synthesis.rst`). With the port budgets that
-  add up, `mkb_err` (+14.6 ps), `mkb_edit` (+77.9 ps), `mkb_split`
-  (+18.9 ps), `mkb_xlat` (+34.0 ps) and `mkb_db` (+55.0 ps) pass at both corners with 0 DRC
-  violations, each on the RTL of this tree (setup slack at the slow corner
-  in parentheses). `mkb_rx` is routed with 0 DRC violations and no hold
-  violation, and misses setup at the slow corner by 51.5 ps at 9
-  endpoints, each a path from `rst_n` through its buffer tree to an output
-  that it gates, its best figure after three attempts. `mkb_order` is
-  routed with 0 DRC violations and meets setup at both corners (+10.2 ps
-  at the slow corner), and misses hold at the fast corner by 4.5 ps at one
-  endpoint inside the unit (a register to a queue macro's write address),
-  because the flow repairs hold at the slow corner only. The other units
-  have not been laid out with these budgets, and their RTL changed after
-  their last layouts (`mkb_tag`, `mkb_cfg`, `mkb_tx` and
-  `mkb_cplbuf` also with the port changes of this tree). Their results
-  below are of older RTL with the earlier budgets of 500 ps in and out on
-  every port, which bound no path that crosses a unit boundary. On those,
-  `mkb_cfg` was laid out with no router
-  violation and no negative slack at both corners. `mkb_tag` at 64 tags
-  and `mkb_pbuf` were laid out once up to clock tree synthesis with no
-  violation (+120.1 ps and +74.6 ps), and `mkb_tag` also through global
-  routing (+81.9 ps). `mkb_tx` was laid out with the earlier budgets on the
-  RTL before its port changes. Its global routing ended with an overflow
-  of 9 at its first attempt, and the kernel ended the second for lack of
-  memory at 40 % of its first detailed routing pass (22.7 GB), so its best
-  figure is clock tree synthesis with no violation.
-  `mkb_cplbuf` is laid out by its parts (`make pnr UNIT=mkb_cplbuf_<part>`,
-  one configuration and constraint file per part, one layout of the column
-  module for its four instances). Its output stage passes. The column is
-  routed with 0 DRC violations and misses by one hold endpoint 0.033 ps
-  short at the fast corner, its best figure after two attempts. The
-  emitter's global routing could not remove its overflow around 36 macros,
-  so after two attempts its best figure is clock tree synthesis with no
-  violation (+610.1 ps). The fill passes at its third attempt. These layouts
-  are of the RTL before the cuts between the parts were registered, and
-  none has been made since.
+  add up, `mkb_err` (+14.6 ps), `mkb_edit` (+77.4 ps), `mkb_split`
+  (+18.9 ps), `mkb_xlat` (+34.0 ps), `mkb_cfg` (+75.4 ps) and `mkb_tag` at
+  64 tags (+87.9 ps) pass at both corners with 0 DRC violations, each on
+  the RTL of this tree (setup slack at the slow corner in parentheses).
+  MKB_ORDER_DB_PLACEHOLDER
+  `mkb_pbuf` is routed with 0 DRC violations and misses by one endpoint at
+  each corner: setup by 9.2 ps at the slow corner at `m_slot_desc[180]`,
+  whose select register drives every bit of the slot record through a
+  buffer tree, and hold by 2.6 ps at the fast corner at one RAM data pin of
+  its ring. Its first detailed routing was ended by the kernel for lack of
+  memory at 23.0 GB, and the second, from the same global route, ran with a
+  swap file. Copies of the select register per group of bits and a hold
+  margin in its layout configuration would close them. `mkb_rx` is routed
+  with 0 DRC violations and no hold violation, and misses setup at the slow
+  corner by 51.5 ps at 9 endpoints, each a path from `rst_n` through its
+  buffer tree to an output that it gates, its best figure after three
+  attempts. `mkb_tx` and the completion buffer parts have not been laid out
+  on the RTL of this tree. `mkb_tx` was laid out twice with the earlier
+  budgets of 500 ps in and out on every port, on the RTL before its port
+  changes: its global routing ended with an overflow of 9 at the first
+  attempt, and the kernel ended the second for lack of memory at 40 % of its
+  first detailed routing pass (22.7 GB), so its best figure is clock tree
+  synthesis with no violation. `mkb_cplbuf` is laid out by its parts
+  (`make pnr UNIT=mkb_cplbuf_<part>`, one configuration and constraint file
+  per part, one layout of the column module for its four instances). On the
+  RTL before the cuts between the parts were registered, and with the
+  earlier budgets, its output stage and fill passed, the column missed one
+  hold endpoint by 0.033 ps at the fast corner after two attempts, and the
+  emitter's global routing could not remove its overflow around 36 macros
+  after two attempts (best figure clock tree synthesis, +610.1 ps). A
+  layout of the column on this tree's RTL stopped in detailed placement,
+  because its logic shrank to 4,786 cells around the same macros, and its
+  utilization setting was not changed.
 - Netlist checks: every unit netlist but that of `mkb_tag` leaves reset
   from X with every control output known (`make netlist-check`). The
   tracker netlist with its per-entry step logic (138,418 cells) has

@@ -724,13 +724,13 @@ counts), when any endpoint fails, or when the router leaves a violation.
      - +196.616, 0.000
      - +16.676, 0.000
    * - mkb_order
-     - 30,547
+     - 31,202
      - 42 %
      - 0
-     - +10.150, 0.000
-     - +23.192, 0.000
-     - +135.106, 0.000
-     - -4.480, -4.480
+     - +9.002, 0.000
+     - +46.480, 0.000
+     - +161.625, 0.000
+     - +40.147, 0.000
    * - mkb_xlat
      - 25,046
      - 42 %
@@ -832,15 +832,15 @@ The ``mkb_split`` layout was made by ``make pnr UNIT=mkb_split`` on
 2,800 s. Detailed routing peaked at 5.4 GB. Its report measured 212.888 ps
 of clock latency at its reference pin at the slow corner.
 
-The ``mkb_order`` layout was made by ``make pnr UNIT=mkb_order`` on
-``fc4d49d``, whose RTL is that of this tree, with three flow threads, and
-took 3,076 s. Detailed routing peaked at 11.2 GB. Its report measured
-242.299 ps of clock latency at its reference pin at the slow corner and
-150.318 ps at the fast corner. It misses hold at the fast corner by 4.480 ps
-at one endpoint inside the unit, from ``u_local.ram_wr_reg[1]`` to the write
-address of a local completion queue macro, whose clock pin sits 39.8 ps
-later on the tree than the register's. The flow repairs hold at the slow
-corner only. One hold buffer on that net would close it.
+The ``mkb_order`` layout was made on the RTL of this tree by the stages of
+``make pnr UNIT=mkb_order``: synthesis to global routing with one flow
+thread, and detailed routing and the final stage with three, which took
+4,174 s and peaked at 10.4 GB. Its configuration sets a hold margin of
+40 ps (``HOLD_SLACK_MARGIN``), because the flow repairs hold at the slow
+corner only and the layout before it missed hold at the fast corner by
+4.480 ps at a queue macro's write address, with 23 ps of hold slack at the
+slow corner. Its report measured 259.831 ps of clock latency at its
+reference pin at the slow corner.
 
 The ``mkb_xlat`` layout was made by ``make pnr UNIT=mkb_xlat`` on
 ``fc4d49d``, whose RTL is that of this tree, with five flow threads, and

@@ -208,7 +208,7 @@ The simulation figures below come from the top-level tests on this tree.
 | Layout of `mkb_split` with the port budgets that add up, routed, both corners | no violation, no negative slack | 14,630 cells, 0 DRC violations; setup +18.9 ps (slow), +196.6 ps (fast); hold +48.9 ps (slow), +16.7 ps (fast); this tree's RTL | `make pnr UNIT=mkb_split` |
 | Layout of `mkb_xlat` with the port budgets that add up, routed, both corners | no violation, no negative slack | 25,046 cells, 0 DRC violations; setup +34.0 ps (slow), +136.4 ps (fast); hold +24.7 ps (slow), +16.4 ps (fast); this tree's RTL | `make pnr UNIT=mkb_xlat` |
 | Layout of `mkb_db` with the port budgets that add up, routed, both corners | no violation, no negative slack | 25,483 cells, 0 DRC violations; setup +55.0 ps (slow), +310.6 ps (fast); hold +58.6 ps (slow), +44.3 ps (fast); RTL of this tree | stages of `make pnr UNIT=mkb_db`, routing resumed from clock tree synthesis |
-| Layout of `mkb_order` with the port budgets that add up, routed, both corners | no violation, no negative slack | 30,547 cells, 0 DRC violations; setup +10.2 ps (slow), +135.1 ps (fast); hold +23.2 ps (slow), -4.5 ps at one endpoint inside the unit (fast, a miss); this tree's RTL | `make pnr UNIT=mkb_order` |
+| Layout of `mkb_order` with the port budgets that add up, routed, both corners | no violation, no negative slack | 31,202 cells, 0 DRC violations; setup +9.0 ps (slow), +161.6 ps (fast); hold +46.5 ps (slow), +40.1 ps (fast); this tree's RTL, with a hold margin of 40 ps | stages of `make pnr UNIT=mkb_order` |
 | Layout of `mkb_cfg` with the port budgets that add up, routed, both corners | no violation, no negative slack | 41,037 cells, 0 DRC violations; setup +75.4 ps (slow), +143.0 ps (fast); hold +47.5 ps (slow), +34.0 ps (fast); this tree's RTL | `make pnr UNIT=mkb_cfg` |
 | Layout of `mkb_tag` at 64 tags with the port budgets that add up, routed, both corners | no violation, no negative slack | 47,366 cells, 0 DRC violations; setup +87.9 ps (slow), +169.9 ps (fast); hold +18.3 ps (slow), +17.6 ps (fast); this tree's RTL | stages of `make pnr UNIT=mkb_tag` |
 | Layout of `mkb_pbuf` with the port budgets that add up, routed, both corners | no violation, no negative slack | 58,861 cells, 0 DRC violations; setup -9.2 ps at one output (slow, a miss), +150.4 ps (fast); hold +66.5 ps (slow), -2.6 ps at one RAM data pin (fast, a miss); this tree's RTL | stages of `make pnr UNIT=mkb_pbuf`, detailed routing run again from its global route |

@@ -4351,10 +4351,8 @@ The rows that are not killed are these:
 Run time
 ~~~~~~~~
 
-In CI, ``make mutants`` ran the whole table of 104 rows in 615 s, pinned
-to two otherwise idle cores, after the other stages had taken 1,685 s, so
-the whole of ``.ci/run`` took 2,300 s. A pass with three jobs on three
-shared cores took 708 s. The unit builds take most of the time, led by
+In the CI run of `Continuous integration`_, ``make mutants`` ran the whole
+table of 102 rows in 2,956 s on two loaded cores, beside the test stage. The unit builds take most of the time, led by
 ``mkb_pbuf``, ``mkb_cplbuf`` and ``mkb_split``, and the ``mkb_tag``
 Yosys checks take several minutes. Most killed rows stop within a second
 of their start, and a row that ends at the watchdog takes about 30 s.
@@ -4406,12 +4404,14 @@ that fails does not stop the stages after it, but fails the run.
 
 The requirements allow CI 60 minutes on two cores and aim at 30.
 
-The table below gives one run of ``taskset -c 4,5 bash .ci/run`` on the
-tree at commit ``2e13e2a``, whose CI set held 146 top-level tests, in a
-fresh clone with an empty ``HOME`` and ``CI=true``, so on two cores, while
-layouts ran on the machine's other four cores. The CPU time of each stage
-is user and system time. The run meets the 60 minutes with 92 s to spare,
-and misses the 30 aimed at.
+The table below gives one run of ``taskset -c 6,7 bash .ci/run`` on
+``32ac699``, whose RTL and tests are those of this tree, in a fresh clone
+with an empty ``HOME`` and ``CI=true``, so on two cores. The machine's
+other six cores ran three layouts at the same time, whose memory spilled
+into swap, so both the wall time and the CPU time are above those of an
+idle machine (the same stages took 6,993 s of CPU time on an earlier tree
+with a lighter load). The CPU time of each stage is user and system time.
+The run passed, but took longer than the 60 minutes allowed.
 
 .. list-table:: CI stages on two cores, this tree
    :header-rows: 1
@@ -4422,38 +4422,38 @@ and misses the 30 aimed at.
      - CPU time
      - Result
    * - lint
-     - 199 s
-     - 71 s
+     - 245 s
+     - 81 s
      - pass
    * - test
-     - 3,504 s
-     - 4,675 s
-     - pass, every unit run and top-level test
+     - 4,615 s
+     - 5,789 s
+     - pass, 39 unit runs and 136 top-level tests
    * - coverage
+     - 5 s
      - 4 s
-     - 4 s
-     - pass, 31 of 31 functional bins hit
+     - pass, 31 of 31 functional bins hit, 99.4 % of lines and 99.5 % of
+       branches of the design
    * - elab
-     - 148 s
-     - 53 s
+     - 209 s
+     - 76 s
      - pass
    * - prove
-     - 857 s
-     - 575 s
+     - 1,175 s
+     - 784 s
      - pass
    * - mutants
-     - 1,959 s
-     - 1,615 s
+     - 2,956 s
+     - 2,373 s
      - 102 rows: 91 killed, 9 proved equivalent, 2 waived, no survivor and
        no error
    * - whole run
-     - 3,508 s
-     - 6,993 s
-     - pass, 294 checks
+     - 4,620 s
+     - 9,107 s
+     - pass, 284 checks
 
 The test stage runs beside the four check stages, so its wall time is close
-to that of the whole run. Within it the ``mkb_top`` build took 307 s of CPU
-time. The long tests that ``dv/run_top.py`` knows of start first, so that no
+to that of the whole run. The long tests that ``dv/run_top.py`` knows of start first, so that no
 core is left with a long test at the end.
 
 Regression split

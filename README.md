@@ -167,10 +167,11 @@ the releases named for this project, and they run together on Verilator
 The test command is `bash .ci/run`. It runs `make test` and then
 `make coverage-report`, and beside them `make lint`, `make elab`,
 `make prove-ci` and `make mutants`, so that two cores are kept busy, and it
-prints the wall-clock and CPU time of each stage. On this tree, in a
-fresh clone with an empty `HOME` and `CI=true`, pinned to two cores
-(`taskset -c 4,5`) while layouts ran on the other four, it passed with 294
-checks in 3,508 s and 6,993 s of CPU time.
+prints the wall-clock and CPU time of each stage. On this tree's RTL and
+tests, in a fresh clone with an empty `HOME` and `CI=true`, pinned to two
+cores (`taskset -c 6,7`) while three layouts ran on the other six and
+spilled into swap, it passed with 284 checks in 4,620 s and 9,107 s of CPU
+time. `make regress` runs the tests left out of CI.
 
 ## Measured results
 
@@ -478,10 +479,12 @@ Budgets and flows not met or not run:
   across its answer (`dv/tests/test_hot_reset_reads.py`) take 2 to 4
   minutes each on this tree, and run in `make regress` only. All six pass
   on the final tree.
-- The two-core CI run above took 3,508 s, within the 60 minutes allowed
-  but with 92 s to spare, and its test stage alone took 3,504 s. The
-  machine's other four cores were busy with layouts and shared its memory,
-  so the figure is not that of an idle machine, and a slower machine can
-  take CI past 60 minutes.
+- The two-core CI run above took 4,620 s, past the 60 minutes allowed,
+  on a machine whose other cores ran three layouts that spilled into
+  swap. Its CPU time (9,107 s) is above the 6,993 s that the same stages
+  took on an earlier tree with a lighter load, although about 640 s of
+  CPU time of top-level tests moved to `make regress` since. A run on two
+  idle cores has not been made, so whether CI meets 60 minutes on a
+  2-core machine is not shown.
 - The 64 ms timeout setting is checked only in the `mkb_tag` unit testbench,
   with a read whose stamp is ten ticks short of the timeout.

@@ -1210,6 +1210,12 @@ synthesis shares or removes across part boundaries. Before the changes below, th
 missed by up to 551 ps at 2,060, 517 and 1,028 endpoints, all at ports
 between parts, and the output stage met its budgets by 7.9 ps.
 
+No part has been laid out on this RTL. A layout of ``mkb_cplbuf_column``
+with one flow thread stopped in detailed placement (``DPL-0036``), because
+the column shrank to 4,786 cells around the same queue macros and its 40 %
+utilization leaves no legal rows beside them. Its configuration was not
+changed, and the other parts were not started.
+
 .. list-table:: Cuts between the parts
    :header-rows: 1
    :widths: 30 70
@@ -1947,18 +1953,17 @@ What was not run
 
 The following has not been run, so its results are not known:
 
-* place and route with the port budgets of Constraints of every unit but
-  ``mkb_err``, ``mkb_edit``, ``mkb_split``, ``mkb_xlat``, ``mkb_db``,
-  ``mkb_order`` and ``mkb_rx``, and of the completion buffer
-  parts. The other layout results above were timed with a 500 ps input and
-  output delay at every port, so they bound no path that crosses a unit or
-  part boundary, and they are of older RTL
+* place and route with the port budgets of Constraints, on the RTL of this
+  tree, of ``mkb_tx`` and of the completion buffer parts (a layout of
+  ``mkb_cplbuf_column`` stopped in detailed placement, see Completion
+  buffer by parts). Their layout results above were timed with a 500 ps
+  input and output delay at every port, so they bound no path that crosses
+  a unit or part boundary, and they are of older RTL
 * a full ``make synth`` of this tree (the unit figures come from netlists
-  timed again with this tree's constraints, see Results)
-* routing of ``mkb_pbuf``, ``mkb_tx`` and ``mkb_tag`` at 64 tags, so
-  no wire parasitics or reset buffering enters their numbers above
-* place and route of the completion buffer parts that have no result in
-  the parts table (see Completion buffer by parts)
+  timed again with this tree's constraints, see Results), the 256-tag
+  synthesis of ``mkb_tag`` after its answer order changed, and
+  ``make synth-top`` after the changes of this tree
+* a second layout of ``mkb_pbuf`` with its two misses mended
 * netlist simulation of the whole design, the top-level smoke test with the
   netlist of ``mkb_tag`` in place, and the unit testbenches of ``mkb_tag``
   (not started for lack of memory) and ``mkb_tx`` on their netlists (see

@@ -1211,10 +1211,10 @@ missed by up to 551 ps at 2,060, 517 and 1,028 endpoints, all at ports
 between parts, and the output stage met its budgets by 7.9 ps.
 
 No part has been laid out on this RTL. A layout of ``mkb_cplbuf_column``
-with one flow thread stopped in detailed placement (``DPL-0036``), because
-the column shrank to 4,786 cells around the same queue macros and its 40 %
-utilization leaves no legal rows beside them. Its configuration was not
-changed, and the other parts were not started.
+with one flow thread stopped in detailed placement (``DPL-0036``), which
+could not legalize cells beside the queue macros. The column shrank to
+4,786 cells around the same macros, and its 40 % utilization setting was
+not changed or looked into further. The other parts were not started.
 
 .. list-table:: Cuts between the parts
    :header-rows: 1

@@ -432,8 +432,8 @@ Budgets and flows not met or not run:
   emitter's global routing could not remove its overflow around 36 macros
   after two attempts (best figure clock tree synthesis, +610.1 ps). A
   layout of the column on this tree's RTL stopped in detailed placement,
-  because its logic shrank to 4,786 cells around the same macros, and its
-  utilization setting was not changed.
+  which could not legalize cells beside its queue macros, and the cause
+  was not looked into.
 - Netlist checks: every unit netlist but that of `mkb_tag` leaves reset
   from X with every control output known (`make netlist-check`). The
   tracker netlist with its per-entry step logic (138,418 cells) has

@@ -700,13 +700,13 @@ counts), when any endpoint fails, or when the router leaves a violation.
      - +140.445, 0.000
      - +34.707, 0.000
    * - mkb_db
-     - 25,483
+     - 25,490
      - 41 %
      - 0
-     - +55.023, 0.000
-     - +58.596, 0.000
-     - +310.597, 0.000
-     - +44.251, 0.000
+     - +35.293, 0.000
+     - +53.304, 0.000
+     - +308.516, 0.000
+     - +42.474, 0.000
    * - mkb_edit
      - 6,410
      - 28 %
@@ -782,16 +782,11 @@ earlier run timed from the ``clk`` port missed setup by 45.106 ps at the
 slow corner, from a register to ``m_status_fatal``, because the unit's own
 clock tree was charged to the 400 ps output budget.
 
-The ``mkb_db`` layout was made on ``63dbd67``, whose ``mkb_db`` RTL is that
-of this tree, by the stages of ``make pnr UNIT=mkb_db`` with two flow
-threads: synthesis to clock tree synthesis in one call, and global routing
-to the final stage in a second call of the flow on the same work area,
-after the first global routing was stopped to free memory for another
-layout. Detailed routing took 5,311 s and peaked at 9.4 GB. Its constraint
-file then gave every through path 250 ps, which is stricter than this
-tree's. It was read by ``scripts/pnr_report.sh`` of this tree, which
-measured 198.609 ps of clock latency at its reference pin at the slow
-corner.
+The ``mkb_db`` layout was made on the RTL of this tree by the stages of
+``make pnr UNIT=mkb_db``: synthesis to global routing with one flow thread,
+and detailed routing and the final stage with four, which took 2,592 s and
+peaked at 10.2 GB. Its report measured 206.166 ps of clock latency at its
+reference pin at the slow corner.
 
 The ``mkb_edit`` layout was made by ``make pnr UNIT=mkb_edit`` on the RTL
 of this tree with two flow threads, and took 1,153 s. Its report measured

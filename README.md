@@ -208,7 +208,7 @@ The simulation figures below come from the top-level tests on this tree.
 | Layout of `mkb_edit` with the port budgets that add up, routed, both corners | no violation, no negative slack | 6,410 cells, 0 DRC violations; setup +77.4 ps (slow), +164.9 ps (fast); hold +84.4 ps (slow), +46.9 ps (fast); this tree's RTL | `make pnr UNIT=mkb_edit` |
 | Layout of `mkb_split` with the port budgets that add up, routed, both corners | no violation, no negative slack | 14,630 cells, 0 DRC violations; setup +18.9 ps (slow), +196.6 ps (fast); hold +48.9 ps (slow), +16.7 ps (fast); this tree's RTL | `make pnr UNIT=mkb_split` |
 | Layout of `mkb_xlat` with the port budgets that add up, routed, both corners | no violation, no negative slack | 25,046 cells, 0 DRC violations; setup +34.0 ps (slow), +136.4 ps (fast); hold +24.7 ps (slow), +16.4 ps (fast); this tree's RTL | `make pnr UNIT=mkb_xlat` |
-| Layout of `mkb_db` with the port budgets that add up, routed, both corners | no violation, no negative slack | 25,483 cells, 0 DRC violations; setup +55.0 ps (slow), +310.6 ps (fast); hold +58.6 ps (slow), +44.3 ps (fast); RTL of this tree | stages of `make pnr UNIT=mkb_db`, routing resumed from clock tree synthesis |
+| Layout of `mkb_db` with the port budgets that add up, routed, both corners | no violation, no negative slack | 25,490 cells, 0 DRC violations; setup +35.3 ps (slow), +308.5 ps (fast); hold +53.3 ps (slow), +42.5 ps (fast); this tree's RTL | stages of `make pnr UNIT=mkb_db` |
 | Layout of `mkb_order` with the port budgets that add up, routed, both corners | no violation, no negative slack | 31,202 cells, 0 DRC violations; setup +9.0 ps (slow), +161.6 ps (fast); hold +46.5 ps (slow), +40.1 ps (fast); this tree's RTL, with a hold margin of 40 ps | stages of `make pnr UNIT=mkb_order` |
 | Layout of `mkb_cfg` with the port budgets that add up, routed, both corners | no violation, no negative slack | 41,037 cells, 0 DRC violations; setup +75.4 ps (slow), +143.0 ps (fast); hold +47.5 ps (slow), +34.0 ps (fast); this tree's RTL | `make pnr UNIT=mkb_cfg` |
 | Layout of `mkb_tag` at 64 tags with the port budgets that add up, routed, both corners | no violation, no negative slack | 47,366 cells, 0 DRC violations; setup +87.9 ps (slow), +169.9 ps (fast); hold +18.3 ps (slow), +17.6 ps (fast); this tree's RTL | stages of `make pnr UNIT=mkb_tag` |
@@ -405,7 +405,9 @@ Budgets and flows not met or not run:
   (+18.9 ps), `mkb_xlat` (+34.0 ps), `mkb_cfg` (+75.4 ps) and `mkb_tag` at
   64 tags (+87.9 ps) pass at both corners with 0 DRC violations, each on
   the RTL of this tree (setup slack at the slow corner in parentheses).
-  MKB_ORDER_DB_PLACEHOLDER
+  `mkb_order` (+9.0 ps, with a hold margin of 40 ps in its configuration,
+  which closed its earlier fast-corner hold miss) and `mkb_db` (+35.3 ps)
+  pass as well.
   `mkb_pbuf` is routed with 0 DRC violations and misses by one endpoint at
   each corner: setup by 9.2 ps at the slow corner at `m_slot_desc[180]`,
   whose select register drives every bit of the slot record through a

@@ -194,11 +194,6 @@ The simulation figures below come from the top-level tests on this tree.
 | Cells per unit instance | 60,000 or fewer | within for every unit but `mkb_cplbuf` (78,863, laid out by its parts) and `mkb_tag` (140,219 at 256 tags on its RTL before the answer order; 47,683 at the 64 tags of its layout configuration on this tree), table in `doc/synthesis.rst` | `make synth` |
 | Worst setup slack per unit, slow corner, 2.5 ns, unplaced netlist, port budgets that add up to the period | 0 ps or more | +27.6 ps (`mkb_edit`) to +291.4 ps (`mkb_db`) for every unit, 0 failing endpoints; `mkb_pbuf` +126.3 ps; the completion buffer parts alone +24.9 ps (`mkb_cplbuf_emit`) or more; unit netlists of `scripts/synth.sh` timed with this tree's constraints, some synthesized on earlier trees with the same unit RTL, that of `mkb_tag` at 256 tags from its RTL before the answer order (+158.4 ps at 64 tags on this tree), table in `doc/synthesis.rst` | `make synth` (timing step) |
 | Worst setup slack of the whole design, slow corner, 2.5 ns, unplaced netlist | 0 ps or more | +61.6 ps, 0 failing endpoints (worst from `m_tx_a_ready` into `u_tx_a`); +473.2 ps for the worst path from a register of one unit to a register of another; 1,042,715 cells | `make synth-top` |
-| Layout of `mkb_err`, routed, both corners | no violation, no negative slack | 0 DRC violations; setup +858.5 ps (slow), +1,390.7 ps (fast); hold +8.9 ps (slow), +51.5 ps (fast); on the tree before the AER changes; earlier port budgets of 500 ps per port, RTL before review findings R42 to R53 | `make pnr UNIT=mkb_err` |
-| Layout of `mkb_split`, routed, both corners | no violation, no negative slack | 0 DRC violations; setup +612.4 ps (slow), +1,074.3 ps (fast); hold +31.7 ps (slow), +2.4 ps (fast); on the tree before its read queue gained SECDED; earlier port budgets of 500 ps per port, RTL before review findings R42 to R53 | `make pnr UNIT=mkb_split` |
-| Layout of `mkb_xlat`, routed, both corners | no violation, no negative slack | 0 DRC violations; setup +554.5 ps (slow), +1,063.6 ps (fast); hold +11.7 ps (slow), +33.9 ps (fast); on the tree before its function reset was registered; earlier port budgets of 500 ps per port, RTL before review findings R42 to R53 | `make pnr UNIT=mkb_xlat` |
-| Layout of `mkb_db`, routed, both corners | no violation, no negative slack | 0 DRC violations; setup +688.3 ps (slow), +1,311.0 ps (fast); hold +36.8 ps (slow), +50.9 ps (fast); earlier port budgets of 500 ps per port, RTL before review findings R42 to R53 | `make pnr UNIT=mkb_db` |
-| Layout of `mkb_order`, routed, both corners | no violation, no negative slack | 0 DRC violations; setup +276.0 ps (slow), +1,123.3 ps (fast); hold +43.6 ps (slow), +9.6 ps (fast); ports timed from the unit's own clock tree; earlier port budgets of 500 ps per port, RTL before review findings R42 to R53 | stages of `make pnr UNIT=mkb_order`, run in two parts |
 | Layout of the `mkb_cplbuf` output stage, routed, both corners | no violation, no negative slack | `mkb_cplbuf_out`, 7,713 cells: 0 DRC violations; setup +281.0 ps (slow), +1,161.9 ps (fast); hold +40.3 ps (slow), +3.6 ps (fast); the emitter has no routed result; earlier port budgets of 500 ps per port, RTL before the cuts between the parts were registered | `make pnr UNIT=mkb_cplbuf_out` |
 | Layout of the `mkb_cplbuf` fill path, routed, both corners | no violation, no negative slack | `mkb_cplbuf_fill`, 20,711 cells: 0 DRC violations; setup +40.6 ps (slow), +733.3 ps (fast); hold +0.3 ps (slow), +4.4 ps (fast); earlier port budgets of 500 ps per port, RTL before the cuts between the parts were registered | stages of `make pnr UNIT=mkb_cplbuf_fill`, routing resumed from its global route |
 | Layout of the `mkb_cplbuf` column, routed, both corners | no violation, no negative slack | `mkb_cplbuf_column`, 10,480 cells: 0 DRC violations; setup +486.8 ps (slow), +1,083.3 ps (fast); hold +33.3 ps (slow), -0.033 ps at one endpoint (fast), a miss; earlier port budgets of 500 ps per port, RTL before the cuts between the parts were registered | stages of `make pnr UNIT=mkb_cplbuf_column` |

@@ -1394,8 +1394,10 @@ unit and end in a register of another. ``scripts/synth.sh`` prints the worst
 slack of that section as the boundary worst slack and fails when it is
 negative.
 
-The last run was made by ``make synth-top`` on ``cf834a2``, whose RTL is
-that of this tree, with the constraints of this tree. Its synthesis took
+The last run was made by ``make synth-top`` on ``cf834a2``, with the
+constraints of this tree, on RTL before this tree's changes to
+``mkb_pbuf``, ``mkb_tag``, ``mkb_cplbuf``, ``mkb_order``, ``mkb_db`` and
+``mkb_edit``. It has not been run on this tree. Its synthesis took
 3,542 s with two flow threads on a loaded machine.
 
 .. list-table:: Whole design, slow corner, before placement
@@ -1415,16 +1417,16 @@ that of this tree, with the constraints of this tree. Its synthesis took
    * - Worst slack from a register of one unit to a register of another
      - +473.165 ps
 
-The whole design meets the clock. Its worst path runs from the chip port
+The whole design met the clock in that run. Its worst path runs from the chip port
 ``m_tx_a_ready`` into ``u_tx_a`` and takes 988.4 ps of the 1,050 ps of a
 handshake input. The worst output path runs from the down register of
 ``u_err_a`` to ``m_tx_a_valid`` (250.7 ps of 400 ps), and no path runs from
 a chip input straight to a chip output. The worst path between units runs
 from the packer of ``u_tx_b`` through its dispatch queue into the output
-stage of ``u_cplbuf_b2a``. Note that the whole design meets the clock while
-``mkb_pbuf`` misses its unit budgets, because those budgets assume the
-slowest neighbour that the port classes allow, and the real neighbours of
-``mkb_pbuf`` take less.
+stage of ``u_cplbuf_b2a``. In that run ``mkb_pbuf`` still missed its unit
+budgets while the whole design met the clock, because the budgets assume
+the slowest neighbour that the port classes allow, and the real neighbours
+of ``mkb_pbuf`` take less.
 
 The cell count is above the architecture's estimate of about 900,000 cells
 for the whole bridge, mainly because each tracker instance grew to about

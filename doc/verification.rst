@@ -4411,7 +4411,11 @@ other six cores ran three layouts at the same time, whose memory spilled
 into swap, so both the wall time and the CPU time are above those of an
 idle machine (the same stages took 6,993 s of CPU time on an earlier tree
 with a lighter load). The CPU time of each stage is user and system time.
-The run passed, but took longer than the 60 minutes allowed.
+The run passed, but took longer than the 60 minutes allowed. A second run
+on the final tree, pinned to two cores of an otherwise idle machine, had no
+failure but was still running after 63 minutes, with 89 of 136 top-level
+tests and most of the mutant table done, so CI misses its 60 minutes on two
+cores.
 
 .. list-table:: CI stages on two cores, this tree
    :header-rows: 1

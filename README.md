@@ -480,8 +480,11 @@ Budgets and flows not met or not run:
   on a machine whose other cores ran three layouts that spilled into
   swap. Its CPU time (9,107 s) is above the 6,993 s that the same stages
   took on an earlier tree with a lighter load, although about 640 s of
-  CPU time of top-level tests moved to `make regress` since. A run on two
-  idle cores has not been made, so whether CI meets 60 minutes on a
-  2-core machine is not shown.
+  CPU time of top-level tests moved to `make regress` since. A second
+  run on the final tree, pinned to two cores with the rest of the machine
+  idle, had no failure but was still running after 63 minutes, with 89 of
+  its 136 top-level tests and most of the mutant table done. CI therefore
+  misses the 60 minutes on two cores, and its test set or its stages must
+  shrink further.
 - The 64 ms timeout setting is checked only in the `mkb_tag` unit testbench,
   with a read whose stamp is ten ticks short of the timeout.

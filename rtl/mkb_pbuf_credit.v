@@ -86,13 +86,16 @@ module mkb_pbuf_credit #(
   wire refresh = down && open_next;
   wire signed [VALUE_W-1:0] give_now = open_reg ? {VALUE_W{1'b0}} : give;
 
+  // Reset to the advertisement of an empty buffer. A link that stays up across rst_n keeps the
+  // partner's credits, and the buffer is empty after reset, so the partner holds exactly that.
+  // A link that is down at reset recomputes both from the free space before it comes up.
   always @(posedge clk) begin
     if (!rst_n) begin
       down_prev_reg <= 1'b1;
       open_reg      <= 1'b1;
-      owed_reg      <= {VALUE_W{1'b0}};
+      owed_reg      <= MAX;
       debt_reg      <= {VALUE_W{1'b0}};
-      adv_reg       <= MIN[ADV_W-1:0];
+      adv_reg       <= MAX[ADV_W-1:0];
       ret_reg       <= {RET_W{1'b0}};
     end else begin
       down_prev_reg <= down;

@@ -123,7 +123,7 @@ module mkb_xlat_class (
     end
   end
 
-  // Work out byte count and lower address of a read completion
+  // Work out byte count and lower address of a completion
   wire mrd_rule = ((tlp_type == `MKB_TYPE_MEM) | (tlp_type == `MKB_TYPE_MEMLK)) & ~fmt[1];
   wire [1:0] first = first_byte(fbe);
   // A length of 1024 DW gives 4096 bytes, which the 12-bit field carries as 0.
@@ -131,7 +131,12 @@ module mkb_xlat_class (
   wire [11:0] single_bc = (fbe == 4'd0) ? 12'd1 : {10'd0, last_byte(
       fbe[3:1]
   )} - {10'd0, first} + 12'd1;
-  assign bc  = !mrd_rule ? 12'd4 : (len == 10'd1) ? single_bc : multi_bc;
+  // An AtomicOp completion carries the operand size: the payload of a FetchAdd or Swap, half the
+  // payload of a CAS
+  wire atomic_rule = fmt[1] & ((tlp_type == `MKB_TYPE_FADD) | (tlp_type == `MKB_TYPE_SWAP) |
+      (tlp_type == `MKB_TYPE_CAS));
+  wire [11:0] atomic_bc = (tlp_type == `MKB_TYPE_CAS) ? {1'b0, len, 1'b0} : {len, 2'b00};
+  assign bc  = mrd_rule ? ((len == 10'd1) ? single_bc : multi_bc) : atomic_rule ? atomic_bc : 12'd4;
   assign la  = mrd_rule ? {addr[6:2], first} : 7'd0;
 
   // Count the data credits a non-posted request consumed

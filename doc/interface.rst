@@ -217,7 +217,9 @@ A ``hot_reset_x`` pulse is one cycle of down. If ``link_up_x`` stays high
 across it, the bridge counts the advertisement as taken in the first cycle in
 which ``m_rxfc_x_init_valid`` is high again after the pulse. A data link
 layer that initializes flow control again must take ``link_up_x`` low to do
-so.
+so. If ``link_up_x`` stays high across ``rst_n``, the bridge counts the
+partner as holding 63 PH, 992 PD, 32 NPH and 64 NPD from the first cycle
+after ``rst_n``.
 
 .. list-table:: Receive credit advertisement
    :header-rows: 1
@@ -360,12 +362,15 @@ and B exchanged.
    still handled in full under the old link's configuration, except that
    non-posted requests are dropped because their requester is gone (see
    `Flush of the old link`_). Side B's receive port takes no beat until then.
-#. Every pending read of direction A2B is failed. The requests are answered on
-   side A in the selected mode, and each tag is freed without quarantine as
-   soon as its answer is queued and its queued sub-request, if any, has been
-   discarded, because no completion can follow a link reset. A sub-request
-   whose departure reaches the tracker before B is usable again left on the
-   old link and is freed in the same way.
+#. Every pending read of direction A2B is failed, all of them in the cycle
+   after the down. The requests are answered on side A in the selected mode,
+   and each tag is freed without quarantine as soon as its answer is queued
+   and its queued sub-request, if any, has been discarded, because no
+   completion can follow a link reset. A sub-request whose departure reaches
+   the tracker before B is usable again left on the old link and is freed in
+   the same way. A read whose tags are still being allocated when B goes down
+   is failed as a whole, and the tags it takes after the down are failed as
+   they are allocated, so none of its sub-requests leaves on the next link.
 #. The transmit side B discards its queues. Discarded posted writes are
    counted, and their buffer space and side A credits return. A TLP left
    open on the wire is abandoned without a closing beat, because B's data
@@ -389,11 +394,12 @@ and B exchanged.
 #. When B's link comes up, B serves configuration requests again. When B's
    host sets Bus Master Enable, and once step 2 has finished for every tag and
    every queued sub-request toward B has been discarded, B becomes usable and
-   the peer-link event is raised to A.
+   the peer-link event is raised to A. With no read outstanding toward B, step
+   2 has finished within 8 cycles of the down.
 
 After a peer link-down with 256 reads outstanding, every read is completed on
 the survivor within 2,048 cycles. Traffic flows again within 256 cycles of the
-peer's link up once Bus Master Enable is set.
+peer's link up once Bus Master Enable is set and step 2 has finished.
 
 Flush of the old link
 ~~~~~~~~~~~~~~~~~~~~~

@@ -106,7 +106,6 @@ module mkb_tag #(
   reg [2*N-1:0] src_reg;
   reg [N-1:0] forced_reg;
   reg [N-1:0] late_reg;
-  reg [N-1:0] live_reg;
 
   // Register the link events
   reg ingress_down_reg;
@@ -246,13 +245,10 @@ module mkb_tag #(
   wire [1:0] gen_now;
   wire visit_valid;
   wire [7:0] visit_tag;
-  wire visit_flush;
   wire visit_expired;
   wire visit_over;
   wire visit_cor;
   wire visit_uncor;
-  reg [8:0] flush_visits_reg;
-  wire flush_mode = egress_down_reg || flush_visits_reg != TAG_COUNT;
 
   mkb_tag_sweep #(
       .TAGS(TAGS),
@@ -263,7 +259,6 @@ module mkb_tag #(
       .rst_n(rst_n),
       .timeout_ticks(timeout_ticks),
       .quarantine_us(quarantine_us),
-      .flush_mode(flush_mode),
       .ent_quar(gen_valid_vec),
       .ent_stamped(stamped_vec),
       .ent_gen(gen_reg),
@@ -274,7 +269,6 @@ module mkb_tag #(
       .gen_now(gen_now),
       .visit_valid(visit_valid),
       .visit_tag(visit_tag),
-      .visit_flush(visit_flush),
       .visit_expired(visit_expired),
       .visit_over(visit_over),
       .visit_cor(visit_cor),
@@ -438,15 +432,21 @@ module mkb_tag #(
   // Allocation takes the hand-over left on its predecessor, also in this
   // cycle. Every allocation is cancelled while the originator is down and in
   // the cycle after, because the entries of the old link are only marked
-  // then. An allocation is failed at once while the peer is being flushed.
+  // then. An allocation is failed at once while the peer is down, and so is
+  // every later step of a read whose chain was open when the peer went down,
+  // because its earlier steps belong to the old link.
   wire originator_down = ingress_down || ingress_down_reg;
+  wire flush_mode = egress_down_reg;
+  reg chain_open_reg;
+  reg chain_flush_reg;
+  wire flush_now = flush_mode || (!first && chain_flush_reg);
   wire [IW-1:0] prev_index = prev[IW-1:0];
   wire [1:0] prev_hand = (read_hand && read_tag == prev) ? read_hand_value :
       (walk_hand && walk_tag == prev) ? HAND_ABORT : hand_reg[2*prev_index+:2];
   wire alloc_head = first || prev_hand == HAND_ADVANCE || prev_hand == HAND_ADVANCE_NOTED;
   wire alloc_noted = !first && prev_hand == HAND_ADVANCE_NOTED;
   wire alloc_cancel = (!first && prev_hand == HAND_ABORT) || originator_down;
-  wire alloc_flush = !alloc_cancel && flush_mode;
+  wire alloc_flush = !alloc_cancel && flush_now;
   wire [3:0] alloc_state = alloc_cancel ? ST_CANCELLED : alloc_flush ? ST_FAIL_CANCEL : ST_RESERVED;
 
   // One-hot decodes of the operated tags
@@ -533,17 +533,14 @@ module mkb_tag #(
   );
 
   // Next state of every entry. A departure counts as sent on a live link only
-  // when the egress side was usable in the cycle of its report. One reported
-  // earlier belongs to the link that went down, even after egress_down has
-  // fallen, so the flush frees its tag without a quarantine.
+  // when the egress side was usable in the cycle of its report, and only such
+  // a departure brings back the quarantine of a flushed entry.
   wire dep_live = dep_usable_reg;
   wire pass_start;
-  wire [N-1:0] live_next;
   wire [N-1:0] flushed_next;
   wire [N-1:0] forced_vec;
   wire [N-1:0] timed_vec;
   wire [N-1:0] freed_vec;
-  wire alloc_flushed = alloc_flush || (alloc_cancel && flush_mode);
 
   mkb_tag_state #(
       .TAGS(TAGS)
@@ -557,8 +554,7 @@ module mkb_tag #(
       .walk_valid(walk_valid),
       .walk_tag(walk_tag),
       .ingress_down(ingress_down_reg),
-      .live(live_reg),
-      .pass_start(pass_start),
+      .flush(pass_start),
       .dep_valid(dep_valid_reg),
       .dep_live(dep_live),
       .dep_tag(dep_tag_reg),
@@ -568,7 +564,6 @@ module mkb_tag #(
       .free_tag(free_tag_reg),
       .visit_valid(visit_valid),
       .visit_tag(visit_tag),
-      .visit_flush(visit_flush),
       .visit_expired(visit_expired),
       .visit_over(visit_over),
       .flushing(flush_mode),
@@ -576,12 +571,11 @@ module mkb_tag #(
       .cm1_hit(cm1_hit),
       .alloc_hit(alloc_hit),
       .alloc_state(alloc_state),
-      .alloc_flushed(alloc_flushed),
+      .alloc_flushed(flush_now),
       .state_next(state_next),
       .flushed_next(flushed_next),
       .forced(forced_vec),
       .timed(timed_vec),
-      .live_next(live_next),
       .freed(freed_vec)
   );
 
@@ -589,7 +583,6 @@ module mkb_tag #(
   always @(posedge clk) begin
     if (!rst_n) begin
       state_reg <= {4 * N{1'b0}};
-      live_reg <= {N{1'b0}};
       head_reg <= {N{1'b0}};
       queued_reg <= {N{1'b0}};
       next_valid_reg <= {N{1'b0}};
@@ -608,7 +601,6 @@ module mkb_tag #(
     end else begin
       state_reg   <= state_next;
       flushed_reg <= flushed_next;
-      live_reg    <= live_next;
 
       // Stamp the generation in the cycle after the entry became
       // quarantined, from the registered state, to keep the entry update off
@@ -721,22 +713,14 @@ module mkb_tag #(
       .count(quarantine_count)
   );
 
-  // Track the flush pass. The visits are counted from the rise of
-  // egress_down, and the pass always runs to the end.
+  // Flush every entry in the cycle after egress_down rises
   reg egress_prev_reg;
-  reg [1:0] pass_done_reg;
+  reg [1:0] fail_done_reg;
   reg flush_busy_reg;
-
-  assign pass_start = egress_down_reg && !egress_prev_reg;
   reg [BLOCKS-1:0] flush_block_reg;
   reg [BLOCKS-1:0] flush_block;
-  reg [8:0] flush_visits_next;
 
-  always @(*) begin
-    flush_visits_next = flush_visits_reg;
-    if (pass_start) flush_visits_next = 9'd0;
-    else if (visit_flush && flush_visits_reg != TAG_COUNT) flush_visits_next = flush_visits_reg + 9'd1;
-  end
+  assign pass_start = egress_down_reg && !egress_prev_reg;
 
   always @(*) begin
     for (i = 0; i < BLOCKS; i = i + 1) begin
@@ -744,25 +728,34 @@ module mkb_tag #(
     end
   end
 
+  // Follow the read chain through the splitter's allocations
+  always @(posedge clk) begin
+    if (!rst_n || originator_down) begin
+      chain_open_reg  <= 1'b0;
+      chain_flush_reg <= 1'b0;
+    end else if (alloc_fire) begin
+      chain_open_reg  <= !s_alloc_rec[`MKB_TA_LAST];
+      chain_flush_reg <= !s_alloc_rec[`MKB_TA_LAST] && flush_now;
+    end else if (flush_mode && chain_open_reg) begin
+      chain_flush_reg <= 1'b1;
+    end
+  end
+
+  // Hold flush_busy from the cycle after egress_down rises while allocations
+  // are failed, for two cycles after, in which an entry failed last is not yet
+  // seen by the block flags, and while a flushed entry is left
   always @(posedge clk) begin
     if (!rst_n) begin
       egress_prev_reg <= 1'b0;
-      flush_visits_reg <= TAG_COUNT;
-      pass_done_reg <= 2'b11;
+      fail_done_reg <= 2'b11;
       flush_block_reg <= {BLOCKS{1'b0}};
       flush_busy_reg <= 1'b0;
     end else begin
       egress_prev_reg <= egress_down_reg;
-      flush_visits_reg <= flush_visits_next;
-      pass_done_reg <= {pass_done_reg[0], flush_visits_reg == TAG_COUNT};
+      fail_done_reg <= {fail_done_reg[0], !(egress_down_reg || chain_flush_reg)};
       flush_block_reg <= flush_block;
-
-      // Raise the flag from the first cycle of the pass, in which allocations
-      // are already flushed, and hold it for three cycles after the pass and
-      // while a flushed entry is left. It is built from the next values of
-      // egress_down_reg and the visit count to turn with flush_mode.
-      flush_busy_reg <= egress_down || flush_visits_next != TAG_COUNT || pass_done_reg != 2'b11 ||
-          flush_visits_reg != TAG_COUNT || |flush_block_reg;
+      flush_busy_reg <= egress_down || egress_down_reg || chain_flush_reg || fail_done_reg != 2'b11 ||
+          |flush_block_reg;
     end
   end
 

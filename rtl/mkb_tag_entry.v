@@ -7,11 +7,10 @@ module mkb_tag_entry (
     input  wire       ingress_down,
     input  wire       dep_hit,
     input  wire       dep_live,
-    input  wire       live,
     input  wire       npdrop_hit,
     input  wire       free_hit,
     input  wire       visit_hit,
-    input  wire       visit_flush,
+    input  wire       flush,
     input  wire       visit_expired,
     input  wire       visit_over,
     input  wire       flushing,
@@ -39,7 +38,6 @@ module mkb_tag_entry (
 
   reg  [3:0] st;
   reg        dropped;
-  wire       sent_live = live || (dep_hit && dep_live);
 
   // The state arrives with the completion lanes already applied. The flushed
   // flag is left to the caller, which sees flush_clear before flush_set.
@@ -120,14 +118,9 @@ module mkb_tag_entry (
       endcase
     end
 
-    // Flush or time out the swept entry. The pass still fails an entry sent
-    // while the egress side was usable, but quarantines it like a timeout.
-    if (visit_hit && visit_flush && sent_live) begin
-      if (st == ST_PENDING) begin
-        st = ST_FAILED_QUAR;
-        forced = 1'b1;
-      end
-    end else if (visit_hit && visit_flush) begin
+    // Flush the entry or time out the swept one. No completion can follow the
+    // link reset, so the flush frees a sent entry without its quarantine.
+    if (flush) begin
       case (st)
         ST_RESERVED: begin
           st = ST_FAIL_CANCEL;

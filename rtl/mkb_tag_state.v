@@ -12,8 +12,7 @@ module mkb_tag_state #(
     input  wire              walk_valid,
     input  wire [       7:0] walk_tag,
     input  wire              ingress_down,
-    input  wire [  TAGS-1:0] live,
-    input  wire              pass_start,
+    input  wire              flush,
     input  wire [       1:0] dep_valid,
     input  wire              dep_live,
     input  wire [      15:0] dep_tag,
@@ -23,7 +22,6 @@ module mkb_tag_state #(
     input  wire [       7:0] free_tag,
     input  wire              visit_valid,
     input  wire [       7:0] visit_tag,
-    input  wire              visit_flush,
     input  wire              visit_expired,
     input  wire              visit_over,
     input  wire              flushing,
@@ -36,7 +34,6 @@ module mkb_tag_state #(
     output reg  [  TAGS-1:0] flushed_next,
     output reg  [  TAGS-1:0] forced,
     output reg  [  TAGS-1:0] timed,
-    output reg  [  TAGS-1:0] live_next,
     output reg  [  TAGS-1:0] freed
 );
 
@@ -71,7 +68,6 @@ module mkb_tag_state #(
   genvar g;
   genvar l;
   genvar s;
-  genvar v;
 
   // Tags of the second-port operations, the emitter and the sweep
   wire [PORTS-1:0] port_valid = {
@@ -109,11 +105,10 @@ module mkb_tag_state #(
           .ingress_down(ingress_down),
           .dep_hit(port_hit[DEP0*TAGS+g] || port_hit[DEP1*TAGS+g]),
           .dep_live(dep_live),
-          .live(live[g]),
           .npdrop_hit(port_hit[NPDROP*TAGS+g]),
           .free_hit(port_hit[FREE*TAGS+g]),
           .visit_hit(port_hit[VISIT*TAGS+g]),
-          .visit_flush(visit_flush),
+          .flush(flush),
           .visit_expired(visit_expired),
           .visit_over(visit_over),
           .flushing(flushing),
@@ -126,50 +121,44 @@ module mkb_tag_state #(
     end
   endgenerate
 
-  // Step each completion lane's tag for every state the lane can leave and
-  // for both values of the entry's live flag. The lane state arrives late in
-  // the cycle, so it only selects among the results, and the entry picks its
-  // own live flag below.
-  wire [2*2*WORD_W-1:0] lane_word;
+  // Step each completion lane's tag for every state the lane can leave. The
+  // lane state arrives late in the cycle, so it only selects among the results.
+  wire [2*WORD_W-1:0] lane_word;
 
   generate
     for (l = 0; l < 2; l = l + 1) begin : g_lane
       wire [7:0] tag = cm_tag[8*l+:8];
       wire [PORTS-1:0] same;
+      wire [WORD_W*STATES-1:0] table_word;
 
       for (g = 0; g < PORTS; g = g + 1) begin : g_same
         assign same[g] = port_valid[g] && port_tag[8*g+:8] == tag;
       end
 
-      for (v = 0; v < 2; v = v + 1) begin : g_live
-        wire [WORD_W*STATES-1:0] table_word;
-
-        for (s = 0; s < STATES; s = s + 1) begin : g_state
-          mkb_tag_entry u_step (
-              .state(s[3:0]),
-              .pick_hit(same[PICK]),
-              .abort_hit(same[WALK]),
-              .ingress_down(ingress_down),
-              .dep_hit(same[DEP0] || same[DEP1]),
-              .dep_live(dep_live),
-              .live(v != 0),
-              .npdrop_hit(same[NPDROP]),
-              .free_hit(same[FREE]),
-              .visit_hit(same[VISIT]),
-              .visit_flush(visit_flush),
-              .visit_expired(visit_expired),
-              .visit_over(visit_over),
-              .flushing(flushing),
-              .state_next(table_word[WORD_W*s+:4]),
-              .flush_set(table_word[WORD_W*s+W_SET]),
-              .flush_clear(table_word[WORD_W*s+W_CLEAR]),
-              .forced(table_word[WORD_W*s+W_FORCED]),
-              .timed(table_word[WORD_W*s+W_TIMED])
-          );
-        end
-
-        assign lane_word[WORD_W*(2*l+v)+:WORD_W] = table_word[WORD_W*cm_state[4*l+:4]+:WORD_W];
+      for (s = 0; s < STATES; s = s + 1) begin : g_state
+        mkb_tag_entry u_step (
+            .state(s[3:0]),
+            .pick_hit(same[PICK]),
+            .abort_hit(same[WALK]),
+            .ingress_down(ingress_down),
+            .dep_hit(same[DEP0] || same[DEP1]),
+            .dep_live(dep_live),
+            .npdrop_hit(same[NPDROP]),
+            .free_hit(same[FREE]),
+            .visit_hit(same[VISIT]),
+            .flush(flush),
+            .visit_expired(visit_expired),
+            .visit_over(visit_over),
+            .flushing(flushing),
+            .state_next(table_word[WORD_W*s+:4]),
+            .flush_set(table_word[WORD_W*s+W_SET]),
+            .flush_clear(table_word[WORD_W*s+W_CLEAR]),
+            .forced(table_word[WORD_W*s+W_FORCED]),
+            .timed(table_word[WORD_W*s+W_TIMED])
+        );
       end
+
+      assign lane_word[WORD_W*l+:WORD_W] = table_word[WORD_W*cm_state[4*l+:4]+:WORD_W];
     end
   endgenerate
 
@@ -188,22 +177,22 @@ module mkb_tag_state #(
   endfunction
 
   // Pick each entry's result. Lane 1 wins over lane 0 on one tag, because it
-  // saw lane 0's commit. An entry that no operation names only follows an
-  // originator link-down and keeps its flushed flag as it is.
+  // saw lane 0's commit. An entry that no operation names and no flush meets
+  // only follows an originator link-down and keeps its flushed flag as it is.
   reg [       3:0] st;
   reg              hit;
   reg [WORD_W-1:0] word;
 
   always @(*) begin
     for (i = 0; i < TAGS; i = i + 1) begin
-      hit = cm0_hit[i] || cm1_hit[i];
+      hit = cm0_hit[i] || cm1_hit[i] || flush;
       for (j = 0; j < PORTS; j = j + 1) begin
         hit = hit || port_hit[j*TAGS+i];
       end
       if (cm1_hit[i]) begin
-        word = lane_word[WORD_W*(2+live[i])+:WORD_W];
+        word = lane_word[WORD_W+:WORD_W];
       end else if (cm0_hit[i]) begin
-        word = lane_word[WORD_W*live[i]+:WORD_W];
+        word = lane_word[0+:WORD_W];
       end else begin
         word = own_word[WORD_W*i+:WORD_W];
       end
@@ -217,8 +206,6 @@ module mkb_tag_state #(
         forced[i] = 1'b0;
         timed[i] = 1'b0;
       end
-      live_next[i] = !alloc_hit[i] && !pass_start && (live[i] ||
-          (dep_live && (port_hit[DEP0*TAGS+i] || port_hit[DEP1*TAGS+i])));
       state_next[4*i+:4] = st;
       freed[i] = state[4*i+:4] != ST_IDLE && st == ST_IDLE;
     end

@@ -11,7 +11,6 @@ module mkb_tag_sweep #(
     input  wire                    rst_n,
     input  wire [`MKB_STAMP_W-1:0] timeout_ticks,
     input  wire [            31:0] quarantine_us,
-    input  wire                    flush_mode,
     input  wire [        TAGS-1:0] ent_quar,
     input  wire [        TAGS-1:0] ent_stamped,
     input  wire [      2*TAGS-1:0] ent_gen,
@@ -22,7 +21,6 @@ module mkb_tag_sweep #(
     output wire [             1:0] gen_now,
     output reg                     visit_valid,
     output reg  [  `MKB_TAG_W-1:0] visit_tag,
-    output reg                     visit_flush,
     output reg                     visit_expired,
     output reg                     visit_over,
     output reg                     visit_cor,
@@ -122,7 +120,6 @@ module mkb_tag_sweep #(
   // visit after reset is of a defined, idle entry. A flop that only marks the
   // end of reset would take its input from rst_n alone and have no timed path.
   reg [7:0] read_tag_reg;
-  reg read_flush_reg;
   reg read_quar_reg;
   reg [1:0] read_gen_reg;
   reg read_kill_reg;
@@ -130,7 +127,6 @@ module mkb_tag_sweep #(
 
   always @(posedge clk) begin
     read_tag_reg <= index_reg;
-    read_flush_reg <= flush_mode;
     read_quar_reg <= ent_quar[index_reg[IW-1:0]];
     read_gen_reg <= ent_gen[2*index_reg[IW-1:0]+:2];
     read_kill_reg <= alloc_fire && alloc_tag == index_reg;
@@ -151,7 +147,6 @@ module mkb_tag_sweep #(
       visit_valid <= !read_kill_reg && !(alloc_fire && alloc_tag == read_tag_reg);
     end
     visit_tag <= read_tag_reg;
-    visit_flush <= read_flush_reg;
     visit_expired <= age > timeout_ticks || stamp_uncor;
     visit_over <= read_quar_reg && gen_over;
     visit_cor <= read_stamped_reg && stamp_cor;

@@ -56,7 +56,7 @@ module mkb_tag_sva #(
     input logic [            7:0] cm_state,
     input logic                   visit_valid,
     input logic [            7:0] visit_tag,
-    input logic                   visit_flush,
+    input logic                   pass_start,
     input logic                   visit_expired,
     input logic                   walk_valid,
     input logic [            7:0] walk_tag,
@@ -422,8 +422,8 @@ module mkb_tag_sva #(
   logic [3:0] meet_state;
   logic [7:0] meet_tag;
 
-  assign meet0 = cm_valid[0] && visit_valid && !visit_flush && cm_tag[7:0] == visit_tag;
-  assign meet1 = cm_valid[1] && visit_valid && !visit_flush && cm_tag[15:8] == visit_tag;
+  assign meet0 = cm_valid[0] && visit_valid && !pass_start && cm_tag[7:0] == visit_tag;
+  assign meet1 = cm_valid[1] && visit_valid && !pass_start && cm_tag[15:8] == visit_tag;
   assign meet_state = meet1 ? cm_state[7:4] : cm_state[3:0];
   assign meet_tag = visit_tag;
 

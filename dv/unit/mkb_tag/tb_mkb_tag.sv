@@ -2538,8 +2538,9 @@ module tb_mkb_tag;
     directed_end("tag_fast_rearm");
   endtask
 
-  // A read that starts in the first cycle in which flush_busy is low after a
-  // one-cycle peer link-down must not be failed by the flush pass
+  // A one-cycle peer link-down with nothing outstanding ends the flush within
+  // 7 cycles (8 at the ports, where down is registered once more), and a read
+  // that starts in the first cycle in which flush_busy is low is not failed
   task automatic directed_short_down_busy();
     int tag;
     int busy_cycles;
@@ -2555,8 +2556,8 @@ module tb_mkb_tag;
       #1;
       busy_cycles++;
     end
-    check(busy_cycles >= 256, $sformatf(
-          "flush_busy low %0d cycles after a one-cycle egress_down, before the pass of 256 tags",
+    check(busy_cycles <= 7, $sformatf(
+          "flush_busy still high %0d cycles after a one-cycle egress_down with nothing outstanding",
           busy_cycles));
     read_one(50, 64, tag);
     finish_read(tag, 50);

@@ -362,8 +362,10 @@ and B exchanged.
    still handled in full under the old link's configuration, except that
    non-posted requests are dropped because their requester is gone (see
    `Flush of the old link`_). Side B's receive port takes no beat until then.
-#. Every pending read of direction A2B is failed, all of them in the cycle
-   after the down. The requests are answered on side A in the selected mode,
+#. Every pending read of direction A2B is failed, all of them in one cycle,
+   as soon as the completions among the TLPs that B's receive port took before
+   the down have reached the tracker. Such a completion is therefore still
+   taken. The requests are answered on side A in the selected mode,
    and each tag is freed without quarantine as soon as its answer is queued
    and its queued sub-request, if any, has been discarded, because no
    completion can follow a link reset. A sub-request whose departure reaches
@@ -394,8 +396,9 @@ and B exchanged.
 #. When B's link comes up, B serves configuration requests again. When B's
    host sets Bus Master Enable, and once step 2 has finished for every tag and
    every queued sub-request toward B has been discarded, B becomes usable and
-   the peer-link event is raised to A. With no read outstanding toward B, step
-   2 has finished within 8 cycles of the down.
+   the peer-link event is raised to A. With no read outstanding toward B and no
+   TLP left in B's receive port, step 2 has finished within 8 cycles of the
+   down.
 
 After a peer link-down with 256 reads outstanding, every read is completed on
 the survivor within 2,048 cycles. Traffic flows again within 256 cycles of the

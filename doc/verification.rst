@@ -55,16 +55,7 @@ that makes it fail::
    top/example  the open item that makes it fail
 
 The list names each test with the fault that makes it fail, whether the
-fault lies in the design or in the testbench. On this tree it holds two
-tests, both for faults of the design:
-
-- ``top/rearm_at_link_up``. Side B becomes usable about 257 cycles after
-  its down whatever is outstanding, so when its host sets Bus Master Enable
-  at link up, the first write from A reaches B 270 cycles after link up,
-  against the target of 256 cycles.
-- ``top/atomic_ur_completions``. The UR completion of an AtomicOp carries
-  Byte Count 4, where PCIe gives the operand size (8 or 16 bytes in the
-  test).
+fault lies in the design or in the testbench. On this tree it is empty.
 
 ``make test-top`` leaves out the tests listed in ``dv/regress_only.txt``,
 so that CI stays within its time on a 2-core machine, and prints each one
@@ -977,8 +968,7 @@ specification.
        first configuration write of the new link, and A sends 64-byte
        writes toward B every two cycles behind it until one reaches B. The
        writes before that one are dropped, and it must leave on B within 256
-       cycles of ``link_up_b`` rising. It is listed in
-       ``dv/known_failures.txt`` (see `Running the tests`_).
+       cycles of ``link_up_b`` rising.
        Specification: Containment sequence
    * - ``test_requests_during_containment``
      - The same two downs of B, after each of which B's host sets Memory

@@ -17,6 +17,7 @@ module mkb_tag #(
     input  wire                        ingress_down,
     input  wire                        egress_down,
     input  wire                        egress_usable,
+    input  wire                        egress_rx_busy,
     input  wire [    `MKB_STAMP_W-1:0] timeout_ticks,
     input  wire [                31:0] quarantine_us,
     output wire                        flush_busy,
@@ -436,7 +437,8 @@ module mkb_tag #(
   // every later step of a read whose chain was open when the peer went down,
   // because its earlier steps belong to the old link.
   wire originator_down = ingress_down || ingress_down_reg;
-  wire flush_mode = egress_down_reg;
+  reg flush_wait_reg;
+  wire flush_mode = egress_down_reg || flush_wait_reg;
   reg chain_open_reg;
   reg chain_flush_reg;
   wire flush_now = flush_mode || (!first && chain_flush_reg);
@@ -713,14 +715,31 @@ module mkb_tag #(
       .count(quarantine_count)
   );
 
-  // Flush every entry in the cycle after egress_down rises
-  reg egress_prev_reg;
+  // Flush every entry once the old link's completions are in
+  // The egress side's receive port still hands on the TLPs it took before the
+  // down, and a completion among them must find its entry as it was. The last
+  // one commits two cycles after the first cycle in which egress_rx_busy is
+  // seen low, so the flush waits for that cycle and takes the next one.
+  reg rx_busy_reg;
+  reg drained_reg;
   reg [1:0] fail_done_reg;
   reg flush_busy_reg;
   reg [BLOCKS-1:0] flush_block_reg;
   reg [BLOCKS-1:0] flush_block;
 
-  assign pass_start = egress_down_reg && !egress_prev_reg;
+  assign pass_start = flush_wait_reg && drained_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rx_busy_reg <= 1'b0;
+      flush_wait_reg <= 1'b0;
+      drained_reg <= 1'b0;
+    end else begin
+      rx_busy_reg <= egress_rx_busy;
+      flush_wait_reg <= (egress_down && !egress_down_reg) || (flush_wait_reg && !pass_start);
+      drained_reg <= flush_wait_reg && !pass_start && (drained_reg || !rx_busy_reg);
+    end
+  end
 
   always @(*) begin
     for (i = 0; i < BLOCKS; i = i + 1) begin
@@ -746,15 +765,13 @@ module mkb_tag #(
   // seen by the block flags, and while a flushed entry is left
   always @(posedge clk) begin
     if (!rst_n) begin
-      egress_prev_reg <= 1'b0;
       fail_done_reg <= 2'b11;
       flush_block_reg <= {BLOCKS{1'b0}};
       flush_busy_reg <= 1'b0;
     end else begin
-      egress_prev_reg <= egress_down_reg;
-      fail_done_reg <= {fail_done_reg[0], !(egress_down_reg || chain_flush_reg)};
+      fail_done_reg <= {fail_done_reg[0], !(flush_mode || chain_flush_reg)};
       flush_block_reg <= flush_block;
-      flush_busy_reg <= egress_down || egress_down_reg || chain_flush_reg || fail_done_reg != 2'b11 ||
+      flush_busy_reg <= egress_down || flush_mode || chain_flush_reg || fail_done_reg != 2'b11 ||
           |flush_block_reg;
     end
   end

@@ -110,6 +110,7 @@ module tb_mkb_tag;
   logic                        egress_down = 1'b0;
   logic                        usable_held = 1'b0;
   wire                         egress_usable = !egress_down && !usable_held;
+  logic                        egress_rx_busy = 1'b0;
   logic [    `MKB_STAMP_W-1:0] timeout_ticks = '1;
   logic [                31:0] quarantine_us = 32'd2;
   wire                         flush_busy;
@@ -157,6 +158,7 @@ module tb_mkb_tag;
       .ingress_down(ingress_down),
       .egress_down(egress_down),
       .egress_usable(egress_usable),
+      .egress_rx_busy(egress_rx_busy),
       .timeout_ticks(timeout_ticks),
       .quarantine_us(quarantine_us),
       .flush_busy(flush_busy),

@@ -29,6 +29,7 @@ module tb_mkb_tag_replay;
   logic                        egress_down = 1'b0;
   logic                        usable_held = 1'b0;
   wire                         egress_usable = !egress_down && !usable_held;
+  logic                        egress_rx_busy = 1'b0;
   logic [    `MKB_STAMP_W-1:0] timeout_ticks = `MKB_STAMP_W'd2;
   logic [                31:0] quarantine_us = 32'd0;
   wire                         flush_busy;
@@ -80,6 +81,7 @@ module tb_mkb_tag_replay;
       .ingress_down(ingress_down),
       .egress_down(egress_down),
       .egress_usable(egress_usable),
+      .egress_rx_busy(egress_rx_busy),
       .timeout_ticks(timeout_ticks),
       .quarantine_us(quarantine_us),
       .flush_busy(flush_busy),

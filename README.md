@@ -289,14 +289,6 @@ Design faults and weaknesses found and not fixed yet:
   flow-control initialization in the first cycle `m_rxfc_x_init_valid` is
   high again. A data link layer that keeps its old credit count across
   such a pulse disagrees with the receive side's count.
-- A side becomes usable again about 257 cycles after its down, even with
-  no read outstanding toward it. When its host sets Bus Master Enable in
-  the first cycles of the new link, writes toward it are dropped until
-  then, and the first one is forwarded 270 cycles after link up, against
-  the 256 of the specification (`top/rearm_at_link_up`).
-- The UR completion of an AtomicOp carries Byte Count 4 whatever its
-  operand size, where PCIe gives a completion for an AtomicOp the operand
-  size in bytes (`top/atomic_ur_completions`).
 
 Test faults and weaknesses:
 

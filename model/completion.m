@@ -49,8 +49,19 @@ type
     subs : SubIndex;
     lastLength : SubLength;
     tags : array [SubIndex] of Tag;
+    count : 0 .. SubCount;
     noTags : boolean;
     current : SubIndex;
+    oldLink : boolean;
+  end;
+
+  -- Read whose later tags the split is still allocating
+  Cut : record
+    active : boolean;
+    owner : Req;
+    next : SubIndex;
+    last : SubIndex;
+    aborted : boolean;
   end;
 
   -- Originator expectation
@@ -67,6 +78,7 @@ type
     sub : SubIndex;
     length : SubLength;
     done : StepCount;
+    oldLink : boolean;
   end;
 
   ReturnMsg : record
@@ -102,6 +114,8 @@ var
   records : array [Req] of ReqRecord;
   expect : array [Req] of Expect;
   held : array [Tag] of Held;
+  cut : Cut;
+  chainFlush : boolean;
 
   npFifo : array [0 .. RequestCount - 1] of Req;
   npCount : 0 .. RequestCount;
@@ -168,7 +182,7 @@ begin
   for r : Req do
     if records[r].st = RecordActive & !records[r].noTags then
       for s : SubIndex do
-        if s >= records[r].current & s <= records[r].subs then
+        if s >= records[r].current & s < records[r].count then
           if records[r].tags[s] = t then
             return true;
           end;
@@ -253,8 +267,13 @@ end;
 -- Turn the rest of an aborted chain into orphans
 procedure AbortChain(r : Req; from : SubIndex);
 begin
+  -- Cancel the tags that the split has still to allocate
+  if cut.active & cut.owner = r & !cut.aborted then
+    cut.aborted := true;
+  end;
+
   for s : SubIndex do
-    if s >= from & s <= records[r].subs then
+    if s >= from & s < records[r].count then
       alias t : records[r].tags[s] do
         switch tags[t].st
         case Reserved:
@@ -320,7 +339,7 @@ begin
 end;
 
 rule "split answers head without tags"
-  npCount > 0
+  npCount > 0 & !cut.active
 ==>
 var
   r : Req;
@@ -333,39 +352,73 @@ begin
   PopFifo();
 end;
 
-procedure Reserve(r : Req; s : SubIndex; t : Tag);
+-- Allocate one tag. Every allocation is failed while the peer is down, and so
+-- is every later one of a chain that was open at the down.
+procedure Allocate(r : Req; s : SubIndex; t : Tag; aborted : boolean);
+var
+  flush : boolean;
 begin
   assert tags[t].st = Idle "allocating a busy tag";
   assert !Referenced(t) "allocating a tag that the emitter still reads";
   assert report[t] = NoReport & !OnLink(t) "allocating a tag that is still on the link";
-  records[r].tags[s] := t;
+  flush := peer = PeerDown | (s > 0 & chainFlush);
   tags[t].st := Reserved;
   tags[t].owner := r;
   tags[t].sub := s;
-  tags[t].length := SubLen(r, s);
+  if aborted then
+    FailTag(t);
+    tags[t].resolved := true;
+    tags[t].flushed := flush;
+  else
+    tags[t].length := SubLen(r, s);
+    records[r].tags[s] := t;
+    records[r].count := s + 1;
+    if flush then
+      FailTag(t);
+      tags[t].flushed := true;
+    end;
+  end;
+  chainFlush := flush & s < cut.last;
   orderQueue[orderCount] := t;
   orderCount := orderCount + 1;
 end;
 
-ruleset first : Tag do
-  ruleset second : Tag do
-    rule "split reserves tags and issues sub-requests"
-      npCount > 0 & peer = PeerUsable &
-      tags[first].st = Idle &
-      (records[npFifo[0]].subs = 0 | (first != second & tags[second].st = Idle))
-    ==>
-    var
-      r : Req;
-    begin
-      r := npFifo[0];
-      Reserve(r, 0, first);
-      if records[r].subs = 1 then
-        Reserve(r, 1, second);
-      else
-        undefine records[r].tags[1];
-      end;
-      records[r].st := RecordActive;
-      PopFifo();
+ruleset t : Tag do
+  rule "split starts head and allocates its first tag"
+    npCount > 0 & !cut.active & peer = PeerUsable & tags[t].st = Idle &
+    (records[npFifo[0]].subs = 0 | exists u : Tag do u != t & tags[u].st = Idle end)
+  ==>
+  var
+    r : Req;
+  begin
+    r := npFifo[0];
+    records[r].st := RecordActive;
+    records[r].count := 0;
+    records[r].oldLink := false;
+    cut.owner := r;
+    cut.last := records[r].subs;
+    cut.aborted := false;
+    Allocate(r, 0, t, false);
+    if records[r].subs > 0 then
+      cut.active := true;
+      cut.next := 1;
+    else
+      undefine cut;
+      cut.active := false;
+    end;
+    PopFifo();
+  end;
+
+  rule "split allocates the next tag of its read"
+    cut.active & tags[t].st = Idle
+  ==>
+  begin
+    Allocate(cut.owner, cut.next, t, cut.aborted);
+    if cut.next = cut.last then
+      undefine cut;
+      cut.active := false;
+    else
+      cut.next := cut.next + 1;
     end;
   end;
 end;
@@ -383,8 +436,9 @@ begin
   undefine orderQueue[orderCount];
 end;
 
+-- The head leaves only toward a usable peer and is dropped otherwise
 rule "egress sends or drops queue head"
-  orderCount > 0 & peer != PeerDown
+  orderCount > 0
 ==>
 var
   t : Tag;
@@ -394,6 +448,9 @@ begin
   if tags[t].st = Failed then
     assert !tags[t].left "cancelled sub-request left twice";
     report[t] := Dropped;
+  elsif peer != PeerUsable then
+    assert tags[t].st = Reserved "queued sub-request with a tag that is not reserved";
+    report[t] := Dropped;
   else
     assert tags[t].st = Reserved "queued sub-request with a tag that is not reserved";
     assert !OnLink(t) "two requests with one tag on the link";
@@ -402,6 +459,7 @@ begin
     held[t].sub := tags[t].sub;
     held[t].length := tags[t].length;
     held[t].done := 0;
+    held[t].oldLink := records[tags[t].owner].oldLink;
     report[t] := Departed;
   end;
   PopOrder();
@@ -425,6 +483,9 @@ ruleset t : Tag do
       else
         error "departure report for a tag that was not queued";
       end;
+    elsif tags[t].st = Reserved then
+      FailTag(t);
+      tags[t].left := true;
     else
       assert tags[t].st = Failed & !tags[t].sent "drop report for a tag that was not cancelled";
       tags[t].left := true;
@@ -615,6 +676,7 @@ ruleset r : Req do
 
   rule "emitter sends chain head"
     records[r].st = RecordActive & !records[r].noTags & outputCount < OutputDepth &
+    records[r].current < records[r].count &
     (tags[records[r].tags[records[r].current]].st = Complete |
      (tags[records[r].tags[records[r].current]].st = Failed &
       !tags[records[r].tags[records[r].current]].resolved))
@@ -700,13 +762,11 @@ end;
 
 -- Peer Bus Master Enable and link
 
-procedure CancelQueued();
+-- The flush holds while a chain open at the down still allocates and while a
+-- flushed tag is left
+function FlushBusy() : boolean;
 begin
-  for i : 0 .. TagCount - 1 do
-    if i < orderCount then
-      FailTag(orderQueue[i]);
-    end;
-  end;
+  return chainFlush | exists t : Tag do tags[t].st = Failed & tags[t].flushed end;
 end;
 
 rule "peer clears Bus Master Enable"
@@ -715,11 +775,10 @@ rule "peer clears Bus Master Enable"
 begin
   armed := false;
   peer := PeerNoMaster;
-  CancelQueued();
 end;
 
 rule "peer sets Bus Master Enable"
-  peer = PeerNoMaster
+  peer = PeerNoMaster & !FlushBusy()
 ==>
 begin
   peer := PeerUsable;
@@ -731,6 +790,16 @@ rule "peer link goes down"
 begin
   armed := false;
   peer := PeerDown;
+
+  -- Mark the reads that have tags, and fail the rest of an open chain
+  for r : Req do
+    if records[r].st = RecordActive & !records[r].noTags then
+      records[r].oldLink := true;
+    end;
+  end;
+  if cut.active then
+    chainFlush := true;
+  end;
 
   -- Discard requests and completions on the reset link
   for t : Tag do
@@ -794,9 +863,12 @@ begin
   outputCount := 0;
   undefine output;
 
-  -- Drop requests that have no tags yet
+  -- Drop requests that have no tags yet and the read being cut
   npCount := 0;
   undefine npFifo;
+  undefine cut;
+  cut.active := false;
+  chainFlush := false;
 
   -- Abandon every chain
   for t : Tag do
@@ -867,6 +939,9 @@ ruleset m : Mode; ev : Event do
       ReleaseRecord(r);
       expect[r].active := false;
     end;
+    undefine cut;
+    cut.active := false;
+    chainFlush := false;
     issued := 0;
     npCount := 0;
     orderCount := 0;
@@ -890,13 +965,20 @@ invariant "an idle tag is named by no live chain"
     tags[t].st = Idle -> !Referenced(t)
   end;
 
+-- Only one peer link-down happens in a run, and it retires every request at
+-- the completer, so any request held afterwards left on the next link
+invariant "no sub-request of a read that had tags at the peer link-down leaves on the next link"
+  forall t : Tag do
+    held[t].active -> !held[t].oldLink
+  end;
+
 -- The run ends only here, so a stuck state is a deadlock or a lost tag
 function Quiescent() : boolean;
 begin
   return (forall t : Tag do tags[t].st = Idle end) &
          (forall r : Req do !expect[r].active & records[r].st = RecordFree end) &
          outputCount = 0 & returnCount = 0 & orderCount = 0 & npCount = 0 &
-         issued = IssueLimit;
+         !cut.active & !chainFlush & issued = IssueLimit;
 end;
 
 rule "quiescent"

@@ -16,11 +16,12 @@ type
   Units : 0 .. SubUnits;
 
   TagState : enum { Idle, Reserved, Pending, Complete, Failed, Quarantined };
-  OpKind : enum { NoOp, CplOp, AllocOp, DepartOp, DropOp, ReleaseOp, SweepOp, FlushOp };
+  OpKind : enum { NoOp, CplOp, AllocOp, DepartOp, DropOp, ReleaseOp, SweepOp };
   Report : enum { NoReport, Departed, Dropped };
   ReturnKind : enum { GoodData, ErrorStatus };
   RecordState : enum { RecordFree, RecordWaiting, RecordActive };
-  PortChoice : enum { PortIdle, PortAlloc, PortReport, PortRelease, PortSweep, PortFlush };
+  PortChoice : enum { PortIdle, PortAlloc, PortReport, PortRelease, PortSweep };
+  FlushStage : enum { FlushNone, FlushLookup, FlushCheck, FlushCommit };
 
   -- Dynamic state of one tag, unused fields undefined
   Value : record
@@ -49,6 +50,7 @@ type
     cpl : ReturnMsg;
     owner : Req;
     expire : boolean;
+    failed : boolean;
     frees : boolean;
     value : Value;
     before : Value;
@@ -72,7 +74,6 @@ var
   ready : array [Tag] of boolean;
   report : array [Tag] of Report;
   release : array [Tag] of boolean;
-  flush : array [Tag] of boolean;
 
   -- Atomic reference of the state table
   atomic : array [Tag] of Value;
@@ -81,6 +82,12 @@ var
   lookup : array [Lane] of Op;
   check : array [Lane] of Op;
   commit : array [Lane] of Op;
+
+  -- Flush of every tag, one stage at a time like an operation
+  flushDue : boolean;
+  flushAt : FlushStage;
+  flushValue : array [Tag] of Value;
+  flushBefore : array [Tag] of Value;
 
   -- Surroundings
   records : array [Req] of ReqRecord;
@@ -156,8 +163,12 @@ begin
       end;
     end;
   case AllocOp:
-    undefine n;
-    n.st := Reserved;
+    if op.failed then
+      n := FailedValue(false, false, false, true);
+    else
+      undefine n;
+      n.st := Reserved;
+    end;
   case DepartOp:
     if v.st = Reserved then
       undefine n;
@@ -185,17 +196,24 @@ begin
     elsif v.st = Quarantined & op.expire then
       n := IdleValue();
     end;
-  case FlushOp:
-    if v.st = Reserved then
-      n := FailedValue(false, false, false, true);
-    elsif v.st = Pending then
-      n := FailedValue(true, true, false, true);
-    elsif v.st = Failed then
-      n.flushed := true;
-    elsif v.st = Quarantined then
-      n := IdleValue();
-    end;
   else
+  end;
+  return Settled(n);
+end;
+
+function FlushStep(v : Value) : Value;
+var
+  n : Value;
+begin
+  n := v;
+  if v.st = Reserved then
+    n := FailedValue(false, false, false, true);
+  elsif v.st = Pending then
+    n := FailedValue(true, true, false, true);
+  elsif v.st = Failed then
+    n.flushed := true;
+  elsif v.st = Quarantined then
+    n := IdleValue();
   end;
   return Settled(n);
 end;
@@ -243,6 +261,9 @@ end;
 
 function Busy(t : Tag) : boolean;
 begin
+  if flushAt != FlushNone then
+    return true;
+  end;
   for l : Lane do
     if lookup[l].kind != NoOp & lookup[l].tag = t then
       return true;
@@ -283,22 +304,38 @@ begin
   lookup[l] := op;
 end;
 
+-- Enter the flush after the ops of its cycle, in the atomic order too
+procedure EnterFlush();
+begin
+  assert flushAt = FlushNone "second flush in the pipeline";
+  for t : Tag do
+    flushBefore[t] := atomic[t];
+    atomic[t] := FlushStep(atomic[t]);
+  end;
+  flushAt := FlushLookup;
+  flushDue := false;
+end;
+
+function FailedAlloc(op : Op) : boolean;
+begin
+  return op.kind = AllocOp & op.failed;
+end;
+
 -- Clock
 
 ruleset take : 0 .. 2; choice : PortChoice; pick : Tag do
   rule "clock"
     take <= returnCount &
-    (take > 0 | choice != PortIdle |
+    (take > 0 | choice != PortIdle | flushDue | flushAt != FlushNone |
      exists l : Lane do lookup[l].kind != NoOp | check[l].kind != NoOp | commit[l].kind != NoOp end) &
     (choice = PortIdle |
-     (choice = PortAlloc & ready[pick] & peerUp &
+     (choice = PortAlloc & ready[pick] &
       exists r : Req do records[r].st = RecordWaiting end) |
      (choice = PortReport & report[pick] != NoReport) |
      (choice = PortRelease & release[pick]) |
      (choice = PortSweep &
       (state[pick].st = Reserved | state[pick].st = Pending |
-       (state[pick].st = Quarantined & !InFlight(pick)))) |
-     (choice = PortFlush & flush[pick]))
+       (state[pick].st = Quarantined & !InFlight(pick)))))
   ==>
   var
     v : Value;
@@ -306,6 +343,7 @@ ruleset take : 0 .. 2; choice : PortChoice; pick : Tag do
     m : ReturnMsg;
     chosen : Req;
     found : boolean;
+    flushWritten : boolean;
   begin
     -- Commit stage writes the table, later lanes last
     for l : Lane do
@@ -324,8 +362,23 @@ ruleset take : 0 .. 2; choice : PortChoice; pick : Tag do
         end;
       end;
     end;
+    flushWritten := flushAt = FlushCommit;
+    if flushWritten then
+      for t : Tag do
+        if state[t].st != Idle & flushValue[t].st = Idle then
+          assert !ready[t] "tag freed twice";
+          ready[t] := true;
+          undefine owner[t];
+        end;
+        state[t] := flushValue[t];
+      end;
+      undefine flushValue;
+      undefine flushBefore;
+      flushAt := FlushNone;
+    end;
 
-    -- Check stage takes the commit bypass, then the results of earlier lanes
+    -- Check stage takes the commit bypass, then the results of earlier lanes.
+    -- A flush written in this cycle was last, so the table holds its result.
     for l : Lane do
       if check[l].kind != NoOp then
         alias t : check[l].tag do
@@ -334,6 +387,9 @@ ruleset take : 0 .. 2; choice : PortChoice; pick : Tag do
             if commit[k].kind != NoOp & commit[k].tag = t then
               v := commit[k].value;
             end;
+          end;
+          if flushWritten then
+            v := state[t];
           end;
           for k : Lane do
             if k < l & check[k].kind != NoOp & check[k].tag = t then
@@ -346,6 +402,26 @@ ruleset take : 0 .. 2; choice : PortChoice; pick : Tag do
         end;
       end;
     end;
+
+    -- The flush takes the same bypass and comes after every lane
+    if flushAt = FlushCheck then
+      for t : Tag do
+        v := flushValue[t];
+        for k : Lane do
+          if commit[k].kind != NoOp & commit[k].tag = t then
+            v := commit[k].value;
+          end;
+        end;
+        for k : Lane do
+          if check[k].kind != NoOp & check[k].tag = t then
+            v := check[k].value;
+          end;
+        end;
+        assert v = flushBefore[t] "flush used a stale tag state";
+        flushValue[t] := FlushStep(v);
+      end;
+      flushAt := FlushCommit;
+    end;
     commit := check;
 
     -- Lookup stage reads the table after this cycle's commit
@@ -357,6 +433,12 @@ ruleset take : 0 .. 2; choice : PortChoice; pick : Tag do
     check := lookup;
     for l : Lane do
       ClearOp(lookup[l]);
+    end;
+    if flushAt = FlushLookup then
+      for t : Tag do
+        flushValue[t] := state[t];
+      end;
+      flushAt := FlushCheck;
     end;
 
     -- Completion port takes up to two completions
@@ -385,6 +467,7 @@ ruleset take : 0 .. 2; choice : PortChoice; pick : Tag do
       end;
       op.kind := AllocOp;
       op.owner := chosen;
+      op.failed := !peerUp;
       ready[pick] := false;
       records[chosen].st := RecordActive;
       records[chosen].tag := pick;
@@ -401,14 +484,16 @@ ruleset take : 0 .. 2; choice : PortChoice; pick : Tag do
     case PortSweep:
       op.kind := SweepOp;
       op.expire := !InFlight(pick);
-    case PortFlush:
-      op.kind := FlushOp;
-      flush[pick] := false;
     else
       op.kind := NoOp;
     end;
     if op.kind != NoOp then
       Enter(PortLane, op);
+    end;
+
+    -- Flush every tag in the cycle after the peer link-down
+    if flushDue then
+      EnterFlush();
     end;
   end;
 end;
@@ -521,7 +606,7 @@ ruleset r : Req do
   end;
 end;
 
--- Peer link loss flushes the tracker one tag per cycle
+-- Peer link loss flushes every tag in the next cycle
 
 rule "peer link goes down"
   peerUp & flushArmed
@@ -529,20 +614,21 @@ rule "peer link goes down"
 begin
   peerUp := false;
   flushArmed := false;
+  flushDue := true;
   for t : Tag do
     undefine held[t];
     held[t].active := false;
-    flush[t] := true;
   end;
   returnCount := 0;
   undefine returnFifo;
 end;
 
--- Re-arm waits until the flush has committed and the egress queue is empty
+-- Re-arm waits until the flush has committed, no failed allocation is in
+-- flight, no flushed tag is left and the egress queue is empty
 rule "peer becomes usable again"
-  !peerUp &
-  (forall t : Tag do !flush[t] & !queue[t] end) &
-  (forall l : Lane do lookup[l].kind != FlushOp & check[l].kind != FlushOp & commit[l].kind != FlushOp end)
+  !peerUp & !flushDue & flushAt = FlushNone &
+  (forall l : Lane do !FailedAlloc(lookup[l]) & !FailedAlloc(check[l]) & !FailedAlloc(commit[l]) end) &
+  (forall t : Tag do !queue[t] & !(state[t].st = Failed & state[t].flushed) end)
 ==>
 begin
   peerUp := true;
@@ -560,7 +646,6 @@ ruleset down : boolean do
       ready[t] := true;
       report[t] := NoReport;
       release[t] := false;
-      flush[t] := false;
       queue[t] := false;
       undefine held[t];
       held[t].active := false;
@@ -570,6 +655,10 @@ ruleset down : boolean do
       ClearOp(check[l]);
       ClearOp(commit[l]);
     end;
+    flushDue := false;
+    flushAt := FlushNone;
+    undefine flushValue;
+    undefine flushBefore;
     for r : Req do
       undefine records[r];
       records[r].st := RecordFree;
@@ -590,8 +679,8 @@ begin
          (forall t : Tag do state[t].st = Idle & ready[t] & !queue[t] & !held[t].active end) &
          (forall r : Req do records[r].st = RecordFree & !expecting[r] end) &
          (forall l : Lane do lookup[l].kind = NoOp & check[l].kind = NoOp & commit[l].kind = NoOp end) &
-         returnCount = 0 &
-         (forall t : Tag do !release[t] & report[t] = NoReport & !flush[t] end);
+         returnCount = 0 & !flushDue & flushAt = FlushNone &
+         (forall t : Tag do !release[t] & report[t] = NoReport end);
 end;
 
 rule "quiescent"

@@ -133,8 +133,9 @@ names the tests that still cover the point in CI.
        and a burst of completions delays a timeout past the 2 us bound.
      - high
      - The tracker has a completion port for two completions per cycle and a
-       second port for allocate, departure, free, timeout and flush, with a
-       guaranteed share for the timeout sweep.
+       second port for allocate, departure, free and timeout, with a
+       guaranteed share for the timeout sweep. The link-down flush acts on
+       every entry at once and takes no port.
      - Pipeline model (``make model``); unit test of mkb_tag (two completions
        per cycle with the sweep running); top-level ``read_throughput``
        (32.1 GB/s) and ``read_waits_for_tags``, in which 300 reads time out
@@ -325,15 +326,16 @@ names the tests that still cover the point in CI.
        allocation in all-ones mode, by induction) and
        ``formal/mkb_tag_once.sby`` (both modes, bounded at depth 18).
    * - R24
-     - The peer goes down with 256 reads outstanding. A flush that fails
-       one tag per cycle and an emitter that answers one read per piece must
-       still answer every read on the survivor within 2,048 cycles.
+     - The peer goes down with 256 reads outstanding. With the plan's flush,
+       which fails one tag per cycle, and an emitter that answers one read
+       per piece, every read must still be answered on the survivor within
+       2,048 cycles.
      - high
-     - The flush fails every pending and reserved tag at one per cycle on
-       the second tracker port and frees it without quarantine, and the
+     - The flush fails every pending and reserved tag in the cycle after the
+       down and frees it without quarantine once it is answered, and the
        emitter answers each failed read with one completion in the selected
-       mode. A tag whose sub-request leaves after the link is back keeps its
-       quarantine (R26).
+       mode. A flushed tag whose sub-request leaves while the side is usable
+       again keeps its quarantine (R26).
      - Unit test of mkb_tag (``directed_flush``, 256 reads in both modes);
        top-level ``read_link_down`` and ``read_link_down_all_ones`` (256
        reads answered within the bound, figures in the README); bounded
@@ -357,24 +359,30 @@ names the tests that still cover the point in CI.
        and mkb_cfg (queued configuration and BAR0 bursts at a hot reset
        pulse and a link-down).
    * - R26
-     - The peer link goes down for a few cycles with a read reserved. The
-       link comes back and the sub-request leaves before the flush pass
-       reaches its tag. The pass then fails the pending tag and frees it at
-       once, as sent on the dead link. The tag is handed out again about
-       200 cycles later, and a late completion of the old read on the new
-       link would be taken as data of the new one.
+     - The peer link goes down for a few cycles with a read reserved, while
+       the flush visits one tag per cycle. The link comes back and the
+       sub-request leaves before the flush reaches its tag. The flush then
+       fails the pending tag and frees it at once, as sent on the dead link.
+       The tag is handed out again about 200 cycles later, and a late
+       completion of the old read on the new link would be taken as data of
+       the new one.
      - high
-     - No sub-request leaves toward the peer before it is usable again,
-       which is after the flush pass, and a departure reported before then
-       frees its tag at once as one of the old link. The tracker marks a tag
-       whose sub-request leaves while the egress side is usable, and a pass
-       that still meets it fails its read but quarantines the tag as after
-       a timeout.
-     - Unit test of mkb_tag (``tag_departure_after_rearm``, departures from
-       40 cycles before to 40 cycles after the visit, and the port checker
+     - Every entry is flushed in the cycle after the down, and no
+       sub-request leaves toward the peer before it is usable again. A
+       departure reported while the side is not usable frees a flushed tag
+       at once as one of the old link, and one reported while it is usable
+       gives the tag its quarantine back. The later tags of a read whose
+       chain was open at the down are failed as they are allocated, so none
+       of its sub-requests leaves on the next link, and the side is not
+       usable before the chain has ended.
+     - Unit test of mkb_tag (``tag_departure_after_rearm``, a departure
+       on a usable side at nine times after a four-cycle down, each of
+       which must wait out its quarantine, and the port checker
        ``a_alloc_link`` in the random storm), the mkb_tag replay testbench
        (departures reported before the side is usable) and the mkb_order
-       testbench (reads toward a side that is not usable).
+       testbench (reads toward a side that is not usable). The open chain
+       is covered by the completion model (``make model``) alone and has no
+       directed test yet.
    * - R27
      - One bit flips in the tracker's RAM context of a pending read, in the
        byte count or the requester ID. The next completion is checked
@@ -498,15 +506,20 @@ names the tests that still cover the point in CI.
        ``test_hot_reset_reads`` sweeps in ``make regress``.
    * - R35
      - After a one-cycle peer link-down, ``flush_busy`` was low in the first
-       cycle of the flush pass, because the pass counter had already
-       restarted while its done flags still showed the previous pass. A
+       cycle of the flush, which then visited one tag per cycle, because its
+       visit counter had already restarted while its done flags still showed
+       the previous flush. A
        read started at the tracker's port in that cycle was answered as
        flushed. In the bridge the peer stays unusable until it is enumerated
        again, so only the tracker's own contract was broken.
      - low
-     - ``flush_busy`` includes the running pass itself.
-     - Unit test of mkb_tag (``tag_short_down_busy``, which fails without
-       the fix); tracker proofs.
+     - ``flush_busy`` is high from the cycle after ``egress_down`` rises for
+       as long as allocations are failed as flushed, for two cycles after,
+       and while a flushed entry is left.
+     - Unit test of mkb_tag (``tag_short_down_busy``, which starts a read in
+       the first cycle in which ``flush_busy`` is low after a one-cycle
+       down, expects its data and requires that cycle within 7 cycles of the
+       down); tracker proofs.
    * - R36
      - After eight soak rounds on seed 8, ``PEER_DROP`` of side B read 323
        where the model predicts 328. At a link-down of A, writes from B that
@@ -674,8 +687,7 @@ names the tests that still cover the point in CI.
      - Side B goes down in the cycle after a sub-request's last beat and
        comes up at once. The departure report reached the tracker in the
        cycle after the egress down fell and was taken as one of a live
-       link, so the flush pass made the tag an orphan instead of freeing
-       it. ``OCC_TAGS`` of A2B stayed at 1 until the 50 ms completion
+       link, so the flush made the tag an orphan instead of freeing it. ``OCC_TAGS`` of A2B stayed at 1 until the 50 ms completion
        timeout.
      - medium
      - A departure counts as sent on a live link only when the egress side

@@ -3579,7 +3579,7 @@ quarantine when the emitter picks it, so its read is answered twice.
 The bounded ``mkb_tag_once`` run of tree 3 fails at step 13 on
 ``once_slot`` and ``once_drop`` in
 111 s, and the induction step of ``mkb_tag_once_ones`` fails on
-``inv_read`` in 222 s. In the second, the flush pass frees a pending entry
+``inv_read`` in 222 s. In the second, the flush frees a pending entry
 without an answer. That run fails at step 14 on ``once_owed`` in
 110 s, and the induction step of ``mkb_tag_once_ones`` fails on
 ``once_inv_none`` in 180 s. The ``mkb_tag_once_ones`` runs were induction
@@ -3614,7 +3614,8 @@ Faults found by the proofs
 ``mkb_tag_reuse`` failed on the tracker before its quarantine fix (design
 review R26) at step 14 of a bounded run of depth 30 with ``abc bmc3``, in 28
 seconds. The invariant block was left out of that run, because it reads
-registers that the fix added. The tracker
+registers that the fix added. That tracker flushed one tag per cycle after
+a peer link-down. The tracker
 is in all-ones mode with ``QUARANTINE`` at 0, so one period is 8 cycles, and
 cycle 0 is the reset cycle.
 
@@ -3627,7 +3628,7 @@ cycle 0 is the reset cycle.
    * - 4
      - Read 0, of one sub-request, gets tag 0
    * - 5
-     - ``egress_down`` for one cycle. The flush pass starts
+     - ``egress_down`` for one cycle. The flush starts
    * - 6, 8 to 11
      - ``ingress_down``. Tag 0 is cancelled
    * - 7, 10, 13
@@ -3636,28 +3637,31 @@ cycle 0 is the reset cycle.
      - Tag 0 leaves (it was already leaving when it was cancelled), with the
        peer link up
    * - 11
-     - The flush pass reaches tag 0, now an orphan, and frees it at once
+     - The flush reaches tag 0, now an orphan, and frees it at once
    * - 13
      - Tag 0 is handed out again to read 1
 
 Expected: tag 0 left on a live link and got no completion, so it is
 quarantined and cannot be handed out before cycle 16. Seen: it is handed
 out in cycle 13, 5 cycles after it left. ``unit/mkb_tag_replay`` replays
-these inputs and fails on that tracker in cycle 13. With the fix, tag 0
-stays an orphan, times out, is quarantined and is handed out again in
-cycle 39.
+these inputs and fails on that tracker in cycle 13. The current tracker
+fails tag 0 as flushed in cycle 6, the cycle after the down. The departure
+in cycle 8, on a usable side, gives the tag its quarantine back, so once
+it has been answered and its slot freed it is quarantined from cycle 14
+and handed out again in cycle 31.
 
 Before the departure assumption was widened, the same proof failed at step
 17 on another case of the same fault. After a one-cycle ``egress_down`` in
-cycle 2, ``flush_busy`` is low in cycle 4, the first cycle of the flush
-pass, and a read that starts then is failed at once as flushed. Its tag
+cycle 2, ``flush_busy`` was low in cycle 4, the first cycle of the flush,
+and a read that started then was failed at once as flushed. Its tag
 left in cycle 10 (a cancel racing the departure), was freed without
 quarantine and was handed out again in cycle 16. The fix covers the
-departure. The one cycle in which ``flush_busy`` was low while the pass
-failed every allocation was closed later (review finding R35), because
-``flush_busy`` now includes the running pass. The ``mkb_tag`` unit case
-``tag_short_down_busy`` starts a read in the first cycle in which
-``flush_busy`` is low after a one-cycle ``egress_down`` and expects its data.
+departure. The cycle in which ``flush_busy`` was low while allocations
+were failed was closed later (review finding R35), because ``flush_busy``
+now covers every cycle in which allocations are failed as flushed. The
+``mkb_tag`` unit case ``tag_short_down_busy`` starts a read in the first
+cycle in which ``flush_busy`` is low after a one-cycle ``egress_down``,
+expects its data and requires that cycle within 7 cycles of the down.
 
 Faults in the harness
 ~~~~~~~~~~~~~~~~~~~~~

@@ -14,7 +14,9 @@ Running the models
 You need the Debian package ``rumur``. Run ``make model`` from the top of the
 repository, or ``make -C model``. Each model is translated with
 ``rumur --deadlock-detection stuck``, compiled with ``cc -O2 -mcx16`` into
-``build/model/`` and run under ``timeout 300``. The target fails on an assertion,
+``build/model/`` and run under ``timeout 300``. ``THREADS`` sets the number of
+verifier threads (``make model THREADS=3``), and by default every hardware thread
+is used. The target fails on an assertion,
 an invariant, a read of an undefined value, a deadlock, or a run past five
 minutes. The full verifier output is kept in ``build/model/<model>.log``, which
 also holds the counterexample trace when a check fails.
@@ -40,17 +42,17 @@ unit.
    * - originator
      - Issues reads of one sub-request (2 units) or two (2 and 1 units). A unit is 128 bytes, so a sub-request of 2 units is one 256-byte step. Checks every piece it receives.
    * - split
-     - Non-posted FIFO. Its head either reserves all tags of the chain at once or, when the peer is unusable or the head's stamp expires, is answered without tags.
+     - Non-posted FIFO and the read being cut. A read starts at the head only while the peer is usable and takes its first tag in the same step. The later tags of its chain are taken one per step, so a peer link-down can fall inside the chain. When the peer is unusable or the head's stamp expires, the head is answered without tags.
    * - tracker
-     - Tag states idle, reserved, pending, complete, failed, orphaned and quarantined, with the flags sent, left (departed or dropped), closed (error status received), flushed and resolved (answered by the emitter).
+     - Tag states idle, reserved, pending, complete, failed, orphaned and quarantined, with the flags sent, left (departed or dropped), closed (error status received), flushed and resolved (answered by the emitter). An allocation is failed as flushed while the peer is down and for the rest of a chain that was open at the down, and it is cancelled when its chain has been aborted.
    * - order[B] and tx[B]
-     - FIFO of sub-requests. The head is sent, or dropped when its tag was cancelled, and a departure or drop report is sent to the tracker.
+     - FIFO of sub-requests. The head is sent toward a usable peer, or dropped when its tag was cancelled or the peer is not usable, and a departure or drop report is sent to the tracker. A drop report fails a reserved tag.
    * - completer
      - Returns each request as one completion or split at the RCB, with good or poisoned data, or ends it with an error status, or loses the rest of it. Requests of different tags are answered in any order.
    * - emitter
      - Serves the chain head in completer-abort or all-ones mode and queues one piece per sub-request toward A. A slot is freed when tx[A] has read its piece.
    * - environment
-     - Timeout of any reserved, pending or orphaned tag at any time, quarantine expiry, and at most one of: peer Bus Master Enable cleared and set again, peer link down and up (with Bus Master Enable set again), originator link down and up.
+     - Timeout of any reserved, pending or orphaned tag at any time, quarantine expiry, and at most one of: peer Bus Master Enable cleared and set again, peer link down and up (with Bus Master Enable set again), originator link down and up. The peer link-down flushes every tag in one step. Setting Bus Master Enable makes the peer usable only while the flush is not busy, that is, when no chain open at the down is still allocating and no flushed tag is left.
 
 Its sizes are 2 request slots, 3 tags, chains of at most 2 sub-requests, 2 reads in
 a run, one completion in flight from the completer and one piece queued toward A.
@@ -69,6 +71,12 @@ The checks are:
   now owns the tag ("late completion delivered as data").
 * The emitter reads only entries of its own chain, and no idle tag is named by a
   chain that the emitter has not yet answered.
+* No sub-request of a read that had tags at the peer link-down reaches the
+  completer on the next link. A run has at most one link-down, which retires
+  every request at the completer, so each request held there afterwards left on
+  the next link. Without the rule for an open chain this check fails in a few
+  steps: the rest of the chain is allocated after the link is back, Bus Master
+  Enable is set and the sub-request leaves.
 * Every run ends with every tag idle and every read answered.
 
 The model leaves out byte enables, partial first and last DWs and the zero-length
@@ -79,8 +87,9 @@ data contents and ECC errors (a poisoned completion stands for both), and the
 order of tags within the free-tag search. Quarantine expiry is allowed only when
 no request or completion for the tag is still in flight, which stands for a
 quarantine period longer than any completion can stay on the link. With 3 reads
-in a run the model grows to 13.7 million states, which runs past the limit on a
-loaded machine.
+in a run the model grows to 16.4 million states. That run passed in 165 s with 3
+threads on the loaded machine of the results below, but it took 492 s of CPU time,
+which leaves a 2-core machine too close to the five-minute limit.
 
 Tag-state pipeline model
 ------------------------
@@ -88,8 +97,9 @@ Tag-state pipeline model
 ``model/pipeline.m`` is cycle by cycle. The rule ``clock`` advances every stage
 at once, and its parameters choose how many completions the completion port takes
 (0 to 2) and which operation the second port takes (none, allocate, departure or
-drop report, release, timeout sweep, flush). The originator, order[B], the
-completer and the emitter run as separate rules between clock edges.
+drop report, release, timeout sweep). A peer link-down flushes every tag in the
+next cycle without taking a port. The originator, order[B], the completer and the
+emitter run as separate rules between clock edges.
 
 The tracker pipeline has three stages and three lanes per stage.
 
@@ -102,19 +112,25 @@ The tracker pipeline has three stages and three lanes per stage.
    * - lookup
      - Reads the state table. The value written by commit in the same cycle is bypassed in.
    * - check
-     - Takes the value written by commit in the same cycle for its tag, then the result of an earlier lane of its own stage for the same tag, and computes the next state. Lane 0 and lane 1 are the completion port, lane 2 the second port, so a completion is applied before a second-port operation on the same tag.
+     - Takes the value written by commit in the same cycle for its tag, then the result of an earlier lane of its own stage for the same tag, and computes the next state. Lane 0 and lane 1 are the completion port, lane 2 the second port, so a completion is applied before a second-port operation on the same tag. The flush comes after every lane.
    * - commit
-     - Writes the state table (lane 2 last), records the owner on allocation, queues the sub-request, and puts a tag on the ready list when its state changed into idle.
+     - Writes the state table (lane 2 last, then the flush), records the owner on allocation, queues the sub-request, and puts a tag on the ready list when its state changed into idle.
+
+The flush passes the three stages like an operation that names every tag. It reads
+every tag in lookup, takes the same bypasses in check and writes every tag in
+commit, and an operation one stage behind it takes its result through the commit
+bypass.
 
 The tables are the dynamic state of each tag, the owner (the static copy), the
-ready list of free tags, the pending reports, release requests and flush requests
-of the second port, and the egress queue. The emitter and the egress queue head
+ready list of free tags, the pending reports and release requests of the second
+port, and the egress queue. The emitter and the egress queue head
 read the committed state table and nothing else. No stall is modeled. The second
 port takes any enabled operation in any cycle, which covers every arbitration.
 
 A ghost copy of the state table (``atomic``) is stepped with the same next-state
-function at the moment an operation enters the pipeline, in lane order. The check
-stage asserts that the value it uses equals the ghost value seen at entry, and an
+function at the moment an operation enters the pipeline, in lane order, and the
+flush after them. The check stage asserts that the value it uses equals the ghost
+value seen at entry, for the flush on every tag, and an
 invariant requires the committed table to equal the ghost table for every tag with
 no operation in flight. The model also checks double allocation, double free,
 reports and releases against the wrong state, late completions accepted as data or
@@ -124,10 +140,16 @@ quiescent.
 Its sizes are 2 tags, 2 request slots, 2 reads in a run, sub-requests of 2 units
 returned as one completion or two, and 2 completions in flight, so both completion
 lanes can carry the same tag in one cycle. One start state has a peer link-down,
-which sets a flush request for every tag and empties the return path.
+which empties the return path and flushes every tag in the next cycle. An
+allocation taken while the peer is not usable is failed as flushed. It stands for
+an allocation in the cycle of the flush and for the later steps of a chain that
+was open at the down. The peer becomes usable again once the flush has been
+written, no failed allocation is in flight, no flushed tag is left and the egress
+queue is empty.
 
-The pipeline model leaves out chains (every read is one sub-request, so orphans and
-chain aborts are covered by the completion model only), the all-ones mode, poison,
+The pipeline model leaves out chains (every read is one sub-request, so orphans,
+chain aborts and a chain open at a peer link-down are covered by the completion
+model only), the all-ones mode, poison,
 lost completions, the originator link-down, the latency of the free-tag search
 (a freed tag is ready in the cycle after commit) and the timeout wheel's stamps
 (a sweep may pick any reserved, pending or expirable quarantined tag).
@@ -135,10 +157,11 @@ lost completions, the originator link-down, the latency of the free-tag search
 Results
 -------
 
-These figures were observed with ``make -C model`` on an 8-core machine that was
-running other builds at the same time (two runs each). The state counts do not
-depend on the machine. On an idle machine the runs are shorter, and on a 2-core
-machine you should expect them to take about twice as long.
+These figures were observed with ``make model THREADS=3`` on an 8-core machine
+that was running other builds at the same time, at a load of 6 to 10 (two runs
+each). The state counts do not depend on the machine or the thread count. On an
+idle machine the runs are shorter, and on a 2-core machine you should expect them
+to take about twice as long.
 
 .. list-table::
    :header-rows: 1
@@ -150,15 +173,15 @@ machine you should expect them to take about twice as long.
      - state size
      - time
    * - completion
-     - 2,912,889
-     - 15,397,791
-     - 28 bytes
-     - 42-60 s
+     - 3,606,235
+     - 19,082,742
+     - 31 bytes
+     - 33-62 s
    * - pipeline
-     - 4,545,623
-     - 30,144,877
-     - 79 bytes
-     - 137-149 s
+     - 4,431,413
+     - 27,688,400
+     - 87 bytes
+     - 79-118 s
 
 Both models pass with the decisions below. During development the models found
 five faults in the rules as first written, each listed under "Directed cases for
@@ -182,8 +205,9 @@ Decisions for the specification
    will still arrive. Reserved tags are cancelled, complete tags are freed with
    their queued output, and failed tags are freed or quarantined by the usual rule
    without being answered.
-3. The peer becomes usable again only after the flush has committed for every tag
-   and order[B] has discarded every queued sub-request.
+3. The peer becomes usable again only after the flush has committed for every tag,
+   every flushed tag has been freed, the rest of a chain open at the down has been
+   allocated and failed, and order[B] has discarded every queued sub-request.
 4. A tag that is cancelled while its sub-request is already leaving is treated as
    sent. The departure report sets it sent, and once the emitter has answered it,
    it is quarantined. A cancelled tag is freed only after its drop or departure
@@ -222,8 +246,14 @@ Decisions for the specification
 14. A tag enters the free list only on a committed change of state into idle,
     never on an operation that finds it already idle.
 15. The head of order[B] and the emitter read the committed state table. The head
-    is dropped with a drop report when its tag is failed, and sent with a
-    departure report when it is reserved.
+    is dropped with a drop report when its tag is failed or the peer is not
+    usable, and sent with a departure report when its tag is reserved and the
+    peer is usable.
+16. The peer link-down flushes every tag at once, in the cycle after the down and
+    after every other operation of that cycle. Every allocation is failed as
+    flushed while the peer is down, and so is every later allocation of a read
+    whose chain was open at the down, up to its last sub-request. An allocation
+    of an aborted chain is cancelled instead.
 
 Directed cases for the tracker
 ------------------------------
@@ -250,9 +280,9 @@ mkb_cplbuf.
    Expected: (a) the tag is complete after the second, (b) it stays complete and
    is not failed, (c) the second visit finds it failed and changes nothing. Each
    needs the bypass from commit into check.
-4. Operation on an idle tag while it is allocated. A flush or sweep request for
-   an idle tag is taken on the second port, and the same tag is handed to a new
-   read while that request is still in the pipeline. Expected: the tag stays
+4. Operation on an idle tag while it is allocated. A sweep request for an idle
+   tag is taken on the second port, and the same tag is handed to a new read
+   while that request is still in the pipeline. Expected: the tag stays
    reserved by the new read, appears in the free list once only and is not handed
    out again.
 5. Fast re-arm after a peer link-down. A read has reserved its tag and is queued

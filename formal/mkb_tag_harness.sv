@@ -250,7 +250,12 @@ module mkb_tag_harness #(
   reg chain_abort_reg;
   reg chain_exempt_reg;
   reg [`MKB_OTAG_W-1:0] read_id_reg;
+  reg chain_down_reg;
   wire abort_open = em_abort && chain_open_reg && em_id == chain_id_reg;
+
+  // A chain that is open while the peer is down has its later allocations
+  // failed, also after the peer is back
+  wire chain_down = chain_open_reg && (chain_down_reg || egress_down_reg);
 
   wire alloc_notag = in_alloc_rec[`MKB_TA_NOTAG];
   wire [CHAIN_W-1:0] chain_len = chain_open_reg ? chain_left_reg : in_chain_len;
@@ -311,6 +316,7 @@ module mkb_tag_harness #(
       chain_stamp_reg  <= '0;
       chain_abort_reg  <= 1'b0;
       chain_exempt_reg <= 1'b0;
+      chain_down_reg   <= 1'b0;
       read_id_reg      <= '0;
     end else begin
       if (alloc_fire && (alloc_notag || !chain_open_reg)) begin
@@ -326,8 +332,10 @@ module mkb_tag_harness #(
         if (!chain_open_reg) begin
           chain_abort_reg  <= 1'b0;
           chain_exempt_reg <= 1'b0;
+          chain_down_reg   <= 1'b0;
         end
       end
+      if (chain_down) chain_down_reg <= 1'b1;
       if (abort_open) chain_abort_reg <= 1'b1;
       if (ingress_window && chain_open_reg) chain_exempt_reg <= 1'b1;
 
@@ -582,7 +590,7 @@ module mkb_tag_harness #(
         exempt_reg[alloc_tag[IDX_W-1:0]]   <= ingress_window || chain_exempt_reg ||
             (chain_open_reg && (chain_abort_reg || abort_open));
         touched_reg[alloc_tag[IDX_W-1:0]] <= 1'b0;
-        flushed_reg[alloc_tag[IDX_W-1:0]] <= in_egress_down;
+        flushed_reg[alloc_tag[IDX_W-1:0]] <= in_egress_down || chain_down;
         partial_reg[alloc_tag[IDX_W-1:0]] <= 1'b0;
         won_data_reg[alloc_tag[IDX_W-1:0]] <= 1'b0;
         won_fail_reg[alloc_tag[IDX_W-1:0]] <= 1'b0;
@@ -593,7 +601,7 @@ module mkb_tag_harness #(
         start_reg[alloc_tag[IDX_W-1:0]] <= in_alloc_rec[38:32];
         age_reg[alloc_tag[IDX_W-1:0]] <= '0;
         stamp_reg[alloc_tag[IDX_W-1:0]] <= stamp;
-        flush_due_reg[alloc_tag[IDX_W-1:0]] <= in_egress_down || flush_busy;
+        flush_due_reg[alloc_tag[IDX_W-1:0]] <= in_egress_down || chain_down || flush_busy;
         clear_reg[alloc_tag[IDX_W-1:0]] <= !chain_open_reg ||
             (clear_reg[chain_prev_reg[IDX_W-1:0]] && data_given_reg[chain_prev_reg[IDX_W-1:0]]);
         data_given_reg[alloc_tag[IDX_W-1:0]] <= 1'b0;
@@ -959,11 +967,12 @@ module mkb_tag_harness #(
       !rst_n || (visit_settled || sweep_index == IDX_W'(0) - IDX_W'(settle_reg)) &&
       (!read_settled || sweep_tag < TAGS && sweep_tag[IDX_W-1:0] == sweep_index + 1'b1) &&
       (!visit_settled || visit_tag < TAGS && visit_tag[IDX_W-1:0] == sweep_index + 2'd2));
+  // A flush in the cycle of the read may have freed the entry since
   inv_sweep_read :
   assert property (@(posedge clk)
       !rst_n || !read_settled || !u_tag.u_sweep.read_quar_reg || sweep_tag < TAGS &&
-      sweep_state == ST_QUARANTINED && u_tag.quar_seen_reg[sweep_tag[IDX_W-1:0]] &&
-      sweep_gen == u_tag.u_sweep.read_gen_reg);
+      (sweep_state == ST_QUARANTINED && u_tag.quar_seen_reg[sweep_tag[IDX_W-1:0]] &&
+       sweep_gen == u_tag.u_sweep.read_gen_reg || sweep_state == ST_IDLE && u_tag.egress_prev_reg));
 
   inv_em_count :
   assert property (@(posedge clk)
@@ -1038,8 +1047,10 @@ module mkb_tag_harness #(
       assert property (@(posedge clk)
           !rst_n || !tracker_flushed || !(st == 4'd1 || st == 4'd2 || st == 4'd5 || st == 4'd7 ||
                                           st == 4'd9 || st == 4'd10 || st == 4'd13));
-      inv_sent_live :
-      assert property (@(posedge clk) !rst_n || !(is_post(st) && live) || u_tag.live_reg[tag]);
+      // The flush frees a sent entry without quarantine, so no entry it meets
+      // may still take a completion
+      inv_down_flushed :
+      assert property (@(posedge clk) !rst_n || !u_tag.egress_down_reg || flushed_reg[tag]);
       inv_dep_usable :
       assert property (@(posedge clk) !rst_n || !dep_pending || flushed_reg[tag] == !u_tag.dep_usable_reg);
       inv_visit :
@@ -1325,6 +1336,46 @@ module mkb_tag_harness #(
 `endif
 `endif
 
+`ifdef MKB_PROVE_CHAIN
+  // Find the state that each allocation of a chain open at a peer link-down
+  // got, one cycle later. A chain of an originator that went down is left
+  // out, because its allocations are cancelled by the originator rule.
+  wire chain_kept = chain_down && !chain_exempt_reg && ingress_recent_reg == 2'b00;
+  reg down_alloc_reg;
+  reg [IDX_W-1:0] down_index_reg;
+  always @(posedge clk) begin
+    if (!rst_n) down_alloc_reg <= 1'b0;
+    else down_alloc_reg <= tag_fire && alloc_in && chain_kept;
+    down_index_reg <= alloc_index;
+  end
+  wire [3:0] down_state = u_tag.state_reg[4*down_index_reg+:4];
+
+  // Such an allocation is cancelled, failed unless its read was aborted, and
+  // flush_busy stays high until its chain has ended
+  chain_failed :
+  assert property (@(posedge clk)
+      !rst_n || !down_alloc_reg || cancel_vec[down_index_reg] && (down_state == 4'd11 || down_state == 4'd6));
+  chain_busy :
+  assert property (@(posedge clk) !rst_n || !(egress_down_reg || chain_kept) || flush_busy);
+
+  // Tie the tracker's chain to the splitter's
+  chain_inv_down :
+  assert property (@(posedge clk)
+      !rst_n || u_tag.egress_down_reg == egress_down_reg && u_tag.ingress_down_reg == ingress_recent_reg[0]);
+  chain_inv_window :
+  assert property (@(posedge clk)
+      !rst_n || ingress_recent_reg == 2'b00 || !u_tag.chain_open_reg && !u_tag.chain_flush_reg);
+  chain_inv_open :
+  assert property (@(posedge clk)
+      !rst_n || chain_exempt_reg || ingress_recent_reg != 2'b00 || u_tag.chain_open_reg == chain_open_reg);
+  chain_inv_flush :
+  assert property (@(posedge clk)
+      !rst_n || chain_exempt_reg || ingress_recent_reg != 2'b00 ||
+      u_tag.chain_flush_reg == (chain_open_reg && chain_down_reg));
+  chain_inv_flush_open :
+  assert property (@(posedge clk) !rst_n || !u_tag.chain_flush_reg || u_tag.chain_open_reg);
+`endif
+
 `ifdef MKB_PROVE_RACE
   // Check in the cycle itself rather than at the next edge, so that the last
   // step of the bounded run is checked too
@@ -1394,6 +1445,11 @@ module mkb_tag_harness #(
   reach_timeout :
   assert property (@(posedge clk) !(rst_n && em_tagged && em_slot_in && em_kind == `MKB_EMK_FAIL &&
       !flushed_reg[em_index] && expired[em_index]));
+`endif
+`ifdef MKB_REACH_CHAIN
+  reach_chain :
+  assert property (@(posedge clk) !(rst_n && tag_fire && chain_down && !egress_down_reg && !in_egress_down &&
+      !chain_exempt_reg && !ingress_window));
 `endif
 `ifdef MKB_REACH_CANCEL
   reach_cancel :

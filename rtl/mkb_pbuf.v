@@ -187,9 +187,6 @@ module mkb_pbuf (
     end
   end
 
-  assign free_slots = free_slots_reg;
-  assign free_units = free_units_reg;
-
   // Payload ring
   // The lap bits of the write position are read only by the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
@@ -209,6 +206,11 @@ module mkb_pbuf (
   wire             ring_ready;
   wire             ecc_cor;
   wire             ecc_uncor;
+
+  // Offer rx no room while the ring is cleared after reset. A link that stays up across rst_n
+  // keeps its partner's credits, so a write can arrive before the clear ends and must wait.
+  assign free_slots = ring_ready ? free_slots_reg : {(SLOT_W + 1) {1'b0}};
+  assign free_units = ring_ready ? free_units_reg : {(UNIT_W + 1) {1'b0}};
 
   mkb_pbuf_ring u_ring (
       .clk           (clk),

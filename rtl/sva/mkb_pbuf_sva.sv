@@ -42,6 +42,8 @@ module mkb_pbuf_sva (
     input logic [     `MKB_PB_SLOT_W:0] null_held,
     input logic [     `MKB_PB_SLOT_W:0] free_slots,
     input logic [     `MKB_PB_UNIT_W:0] free_units,
+    input logic [     `MKB_PB_SLOT_W:0] free_slots_reg,
+    input logic [     `MKB_PB_UNIT_W:0] free_units_reg,
     input logic                         merge_valid,
     input logic [    `MKB_PB_DWP_W-1:0] merge_ptr,
     input logic [                  5:0] merge_count,
@@ -107,12 +109,12 @@ module mkb_pbuf_sva (
 
   a_live_units :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-      ({1'b0, free_units} + live_units) == (`MKB_PB_UNITS + 0))
+      ({1'b0, free_units_reg} + live_units) == (`MKB_PB_UNITS + 0))
   else $error("free units disagree with the live window");
 
   a_live_slots :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-      ({1'b0, free_slots} + {1'b0, alloc_cnt - head_cnt}) == (`MKB_PB_SLOTS + 0))
+      ({1'b0, free_slots_reg} + {1'b0, alloc_cnt - head_cnt}) == (`MKB_PB_SLOTS + 0))
   else $error("free slots disagree with the live slots");
 
   // Allocation follows the counters
@@ -264,13 +266,13 @@ module mkb_pbuf_sva (
       ) + $signed(
           14'(`MKB_FC_PH_RES)
       ) > $signed(
-          {7'd0, free_slots}
+          {7'd0, free_slots_reg}
       ) || $signed(
           owed_pd
       ) + $signed(
           14'(`MKB_FC_PD_RES)
       ) > $signed(
-          {3'd0, free_units}
+          {3'd0, free_units_reg}
       ))
   ))
   else $error("m_hold disagrees with owed, free space and nullified slots");

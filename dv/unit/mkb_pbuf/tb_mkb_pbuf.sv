@@ -1673,6 +1673,9 @@ module tb_mkb_pbuf;
   // the reserve and that cycle's allocations, clamped, and from then on the advertisement itself.
   int load_checks = 0;
   bit load_fixed = 0;
+  // The buffer offers no room while its ring is cleared after reset, but its free space is whole
+  bit clear_phase = 1'b0;
+  int clear_cycles = 0;
   bit load_down_last = 1'b1;
   bit load_due = 0;
   int load_want_ph = 0;
@@ -1698,8 +1701,13 @@ module tb_mkb_pbuf;
           (s_pa_valid[1] ? int'(s_pa_units[2*`MKB_PB_UNITS_W-1:`MKB_PB_UNITS_W]) : 0);
       rise = down && !load_down_last;
       if (rise) load_fixed = 0;
-      load_want_ph = clamp(int'(free_slots) - PH_RES - alloc_ph, PH_MIN, PH_MAX);
-      load_want_pd = clamp(int'(free_units) - PD_RES - alloc_pd, PD_MIN, PD_MAX);
+      if (clear_phase && (free_slots != '0 || free_units != '0)) clear_phase = 1'b0;
+      if (clear_phase) begin
+        clear_cycles++;
+        check(!m_fc_init_valid, "init valid high while no room is offered after reset");
+      end
+      load_want_ph = clamp((clear_phase ? SLOTS : int'(free_slots)) - PH_RES - alloc_ph, PH_MIN, PH_MAX);
+      load_want_pd = clamp((clear_phase ? UNITS : int'(free_units)) - PD_RES - alloc_pd, PD_MIN, PD_MAX);
       if (!rise && (load_fixed || port_init_valid)) begin
         load_want_ph = int'(m_fc_init_ph);
         load_want_pd = int'(m_fc_init_pd);
@@ -1822,13 +1830,17 @@ module tb_mkb_pbuf;
     repeat (5) @(negedge clk);
     rst_n = 1'b1;
     $display("tb_mkb_pbuf: reset released");
-    check(free_slots == 7'(SLOTS) && free_units == 11'(UNITS), "free space after reset");
+    check(free_slots == '0 && free_units == '0, "room offered while the ring is cleared after reset");
+    clear_phase = 1'b1;
     check(m_evt == '0, "no event in the first cycle after reset");
     step();
     check(m_evt == '0, "no event in the second cycle after reset");
     check(!m_fc_init_valid, "init valid held low while the RAM is cleared");
 
     link_cycle(140, 1);
+    check(!clear_phase && clear_cycles <= 160 && free_slots == 7'(SLOTS) && free_units == 11'(UNITS),
+          $sformatf("free space %0d/%0d offered %0d cycles after reset", free_slots, free_units,
+                    clear_cycles));
     check(held_ph == PH_MAX && held_pd == PD_MAX, "first advertisement");
 
     $display("tb_mkb_pbuf: random traffic with errors and ingress drops");

@@ -2564,6 +2564,366 @@ module tb_mkb_tag;
     directed_end("tag_short_down_busy");
   endtask
 
+  // Reads whose chain is open across a one-cycle peer link-down. The model
+  // follows each step of the read: whether it was sent, completed or failed,
+  // whether its tag must stay cancelled until its drop report, and which
+  // record the mode gives it. The environment frees a slot only after its
+  // record and never while it is the last step allocated of a read whose
+  // next step is still to come, and drops cancelled steps in chain order. A
+  // cancelled step may leave instead of being dropped.
+  localparam int CHAIN_STEPS = 5;
+  localparam int CHAIN_BYTES = 128;
+  localparam int CHAIN_SETTLE = 8;
+
+  typedef struct {
+    int     tag;
+    bit     allocated;
+    bit     departed;
+    bit     completed;
+    bit     failed;
+    bit     cancelled;
+    bit     leaves;
+    int     kind;
+    int     status;
+    bit     recorded;
+    bit     freed;
+    bit     dropped;
+    longint free_at;
+    longint drop_at;
+  } chain_step_t;
+
+  chain_step_t chain[CHAIN_STEPS];
+  int chain_key;
+  int chain_cases = 0;
+  bit chain_over;
+  longint chain_release_at;
+
+  // Watch flush_busy and the cancel flags in every cycle of these cases
+  bit chain_watch = 1'b0;
+  bit busy_watch = 1'b0;
+  longint busy_low_at = -1;
+  bit cancel_watch[256];
+  longint cancel_lost_at[256];
+  bit clear_watch[256];
+  longint clear_lost_at[256];
+
+  always @(posedge clk) begin
+    if (rst_n && chain_watch) begin
+      if (busy_watch && !flush_busy && busy_low_at < 0) busy_low_at = cycle;
+      for (int k = 0; k < 256; k++) begin
+        if (cancel_watch[k] && !cancel_vec[k] && cancel_lost_at[k] < 0) cancel_lost_at[k] = cycle;
+        if (clear_watch[k] && cancel_vec[k] && clear_lost_at[k] < 0) clear_lost_at[k] = cycle;
+      end
+    end
+  end
+
+  // Give each step its record. A step that completed before the down gets
+  // its data, and a failed step gets the mode's answer. In completer-abort
+  // mode the first failed step ends the read, so the steps after it get none.
+  function automatic void chain_plan();
+    bit ended = 1'b0;
+    for (int k = 0; k < CHAIN_STEPS; k++) begin
+      chain[k].kind = -1;
+      chain[k].status = -1;
+      if (!chain[k].allocated || ended) continue;
+      if (!chain[k].failed) begin
+        chain[k].kind   = int'(`MKB_EMK_DATA);
+        chain[k].status = int'(`MKB_CPL_SC);
+      end else begin
+        chain[k].kind   = fail_kind();
+        chain[k].status = fail_status();
+        ended           = !cpl_mode;
+      end
+    end
+  endfunction
+
+  // Allocate one step, failed by the model when the peer went down earlier
+  task automatic chain_alloc(int k, int stamp, bit after_down);
+    give_alloc(sub_record(chain_key, CHAIN_BYTES * k, CHAIN_BYTES, CHAIN_BYTES * (CHAIN_STEPS - k),
+                          k == 0, k == CHAIN_STEPS - 1, k > 0 ? chain[k-1].tag : 0, stamp),
+               chain[k].tag);
+    chain[k].allocated = 1'b1;
+    chain[k].failed = after_down;
+    chain[k].cancelled = after_down;
+    chain[k].drop_at = -1;
+    if (after_down) chain_plan();
+  endtask
+
+  // Start watching a cancelled step and let it be dropped a few cycles
+  // later. A step that leaves does so at once, ahead of its record.
+  function automatic void chain_watch_cancel(int k);
+    if (!chain[k].cancelled || chain[k].drop_at >= 0) return;
+    cancel_watch[chain[k].tag] = 1'b1;
+    chain[k].drop_at = chain[k].leaves ? cycle : cycle + 4;
+  endfunction
+
+  function automatic bit chain_settled();
+    if (!chain_over) return 1'b0;
+    foreach (chain[k]) begin
+      if (!chain[k].allocated) continue;
+      if (chain[k].kind >= 0 && !chain[k].recorded) return 1'b0;
+      if (chain[k].recorded && !chain[k].freed) return 1'b0;
+      if (chain[k].cancelled && !chain[k].dropped) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  // One cycle of the environment of the open read: check the records in
+  // chain order, free one answered slot and drop one cancelled step
+  task automatic chain_cycle();
+    int freeing = -1;
+    while (em_log.size() > 0) begin
+      logic [`MKB_EM_W-1:0] rec = em_log.pop_front();
+      int slot = int'(rec[`MKB_EM_SLOT]);
+      int want = -1;
+      int seen = -1;
+      void'(em_log_cycle.pop_front());
+      foreach (chain[k]) begin
+        if (want < 0 && chain[k].kind >= 0 && !chain[k].recorded) want = k;
+        if (seen < 0 && chain[k].allocated && !chain[k].recorded && chain[k].tag == slot) seen = k;
+      end
+      check(want >= 0 && seen == want && int'(rec[`MKB_EM_KIND]) == chain[want].kind &&
+                int'(rec[`MKB_EM_STATUS]) == chain[want].status &&
+                int'(rec[`MKB_EM_RID]) == chain_key, $sformatf(
+            "open read %0d: record of step %0d (slot %0d) kind %0d status %0d, expected step %0d %0d %0d",
+            chain_key, seen, slot, rec[`MKB_EM_KIND], rec[`MKB_EM_STATUS], want,
+            want >= 0 ? chain[want].kind : -1, want >= 0 ? chain[want].status : -1));
+      if (seen >= 0) begin
+        chain[seen].recorded = 1'b1;
+        chain[seen].free_at  = cycle + 2;
+      end
+    end
+
+    // Free one slot, not the last step allocated while more are to come
+    foreach (chain[k]) begin
+      if (freeing < 0 && chain[k].recorded && !chain[k].freed && chain[k].free_at <= cycle &&
+          (k == CHAIN_STEPS - 1 || chain[k+1].allocated || chain_over)) begin
+        freeing = k;
+        chain[k].freed = 1'b1;
+        check(clear_lost_at[chain[k].tag] < 0, $sformatf(
+              "open read %0d: sent step %0d (tag %0d) cancelled at cycle %0d", chain_key, k,
+              chain[k].tag, clear_lost_at[chain[k].tag]));
+        clear_watch[chain[k].tag] = 1'b0;
+        clear_lost_at[chain[k].tag] = -1;
+        s_free_valid = 1'b1;
+        s_free_slot = 8'(chain[k].tag);
+        chain_release_at = cycle;
+      end
+    end
+
+    // Drop the first cancelled step still queued, or send it out
+    foreach (chain[k]) begin
+      if (chain[k].allocated && chain[k].cancelled && !chain[k].dropped) begin
+        if (chain[k].drop_at >= 0 && chain[k].drop_at <= cycle && k != freeing) begin
+          chain[k].dropped = 1'b1;
+          check(cancel_vec[chain[k].tag] && cancel_lost_at[chain[k].tag] < 0, $sformatf(
+                "open read %0d: step %0d (tag %0d) not cancelled at cycle %0d, before leaving the queue",
+                chain_key, k, chain[k].tag,
+                cancel_lost_at[chain[k].tag] < 0 ? cycle : cancel_lost_at[chain[k].tag]));
+          cancel_watch[chain[k].tag] = 1'b0;
+          cancel_lost_at[chain[k].tag] = -1;
+          if (chain[k].leaves) begin
+            s_dep_valid = 2'b01;
+            s_dep_tag   = 16'(chain[k].tag);
+          end else begin
+            s_npdrop_valid = 1'b1;
+            s_npdrop_tag   = 8'(chain[k].tag);
+          end
+          chain_release_at = cycle;
+        end
+        break;
+      end
+    end
+
+    // The flush may end once this cycle's release reaches the tracker
+    if (chain_settled()) busy_watch = 1'b0;
+    tick();
+    s_free_valid   = 1'b0;
+    s_npdrop_valid = 1'b0;
+    s_dep_valid    = 2'b00;
+  endtask
+
+  // Hand the steps left to the environment until every one is released
+  task automatic chain_drain(string name);
+    longint limit = cycle + 3000;
+    foreach (chain[k]) chain_watch_cancel(k);
+    while (!chain_settled() && cycle < limit) chain_cycle();
+    check(chain_settled(), $sformatf("%s: the open read did not settle", name));
+    foreach (chain[k]) begin
+      check(!chain[k].allocated || chain[k].kind < 0 || chain[k].recorded, $sformatf(
+            "%s: step %0d (tag %0d) never answered", name, k, chain[k].tag));
+    end
+  endtask
+
+  // A read of five steps of 128 bytes has its first two tags when the peer
+  // goes down for one cycle. Its first step was sent, and it may have
+  // completed before the down. The other three tags come after the gap, the
+  // first of them alone and the last two back to back. Every step that had
+  // not completed and every later one must be failed as it is allocated, and
+  // flush_busy must hold until the last step and every flushed tag are
+  // released. With origin_down the originator goes down in the gap instead,
+  // the read allocates no more tags, and the flush must end. With late_leave
+  // the second step leaves before the egress side is usable again, so it
+  // left on the old link and its tag is freed without quarantine.
+  task automatic directed_chain_across_down(bit mode, int gap, bit blocked, bit complete_first,
+                                            bit origin_down, bit late_leave);
+    string name = "tag_chain_across_down, completer-abort mode";
+    int stamp;
+    int fresh[2];
+    bit answered[2];
+    longint down_at;
+    longint origin_at = -1;
+    longint end_at;
+    longint at;
+    if (mode) name = "tag_chain_across_down, all-ones mode";
+    name = {name, $sformatf(", gap %0d", gap)};
+    if (blocked) name = {name, ", answers held"};
+    if (complete_first) name = {name, ", first step complete"};
+    if (origin_down) name = {name, ", originator down in the gap"};
+    if (late_leave) name = {name, ", second step leaves"};
+    directed_start(name);
+    cpl_mode = mode;
+    chain_key = 'h240 + 2 * chain_cases;
+    chain_cases++;
+    foreach (chain[k]) chain[k] = '{tag: -1, kind: -1, status: -1, free_at: -1, drop_at: -1,
+                                    default: 0};
+    chain_over = 1'b0;
+    chain_release_at = -1;
+    foreach (cancel_watch[k]) begin
+      cancel_watch[k] = 1'b0;
+      cancel_lost_at[k] = -1;
+      clear_watch[k] = 1'b0;
+      clear_lost_at[k] = -1;
+    end
+    busy_watch = 1'b0;
+    busy_low_at = -1;
+    chain_watch = 1'b1;
+
+    // Take the first two tags and send the first step out
+    stamp = int'(now_stamp);
+    chain_alloc(0, stamp, 1'b0);
+    chain_alloc(1, stamp, 1'b0);
+    pulse_dep(chain[0].tag);
+    chain[0].departed = 1'b1;
+    clear_watch[chain[0].tag] = 1'b1;
+    if (complete_first) begin
+      send_cpl(0, chain[0].tag, 0, CHAIN_BYTES, 0, CHAIN_BYTES / 4);
+      chain[0].completed = 1'b1;
+    end
+    tick(10);
+    if (blocked) m_em_ready = 1'b0;
+    usable_held = late_leave;
+
+    // Take the peer down for one cycle and fail what is open
+    egress_down = 1'b1;
+    down_at = cycle;
+    tick();
+    egress_down = 1'b0;
+    check(flush_busy, $sformatf("%s: flush_busy low in the cycle after the down", name));
+    busy_watch = 1'b1;
+    for (int k = 0; k < 2; k++) begin
+      chain[k].failed = !chain[k].completed;
+      chain[k].cancelled = chain[k].failed && !chain[k].departed;
+    end
+    chain[1].leaves = late_leave;
+    chain_plan();
+    chain_cycle();
+    chain_cycle();
+    for (int k = 0; k < 2; k++) chain_watch_cancel(k);
+
+    // Wait out the gap, taking answers and releasing tags as they come
+    repeat (gap) begin
+      chain_cycle();
+      if (chain[1].dropped) usable_held = 1'b0;
+    end
+    check(!usable_held, $sformatf("%s: second step still queued after the gap", name));
+    usable_held = 1'b0;
+
+    if (origin_down) begin
+      // The read is discarded with its originator and takes no more tags.
+      // Its last slot is freed from the second cycle of down, because the
+      // tracker learns of the down a cycle after the splitter.
+      ingress_down = 1'b1;
+      origin_at = cycle;
+      busy_watch = 1'b0;
+      chain_cycle();
+      chain_over = 1'b1;
+      chain_cycle();
+      ingress_down = 1'b0;
+    end else begin
+      // The later steps come one alone, then two back to back
+      chain_alloc(2, stamp, 1'b1);
+      chain_cycle();
+      chain_watch_cancel(2);
+      repeat (3) chain_cycle();
+      chain_alloc(3, stamp, 1'b1);
+      chain_alloc(4, stamp, 1'b1);
+      chain_watch_cancel(3);
+      chain_cycle();
+      chain_watch_cancel(4);
+      chain_over = 1'b1;
+      if (blocked) repeat (20) chain_cycle();
+    end
+    m_em_ready = 1'b1;
+    chain_drain(name);
+
+    // The flush ends within a few cycles of the last release
+    end_at = chain_release_at > origin_at ? chain_release_at : origin_at;
+    while (flush_busy && cycle < end_at + longint'(CHAIN_SETTLE)) tick();
+    busy_watch = 1'b0;
+    check(!flush_busy, $sformatf("%s: flush_busy still high %0d cycles after the last release",
+                                 name, cycle - end_at));
+    while ((flush_busy || (origin_down && cycle < origin_at + 4)) && cycle < end_at + 3000) tick();
+    check(quarantine_count == 9'd0, $sformatf("%s: %0d tags quarantined after the flush", name,
+                                              quarantine_count));
+    check(busy_low_at < 0, $sformatf(
+          "%s: flush_busy low at cycle %0d, %0d cycles after the down, with the read still owed",
+          name, busy_low_at, busy_low_at - down_at));
+    foreach (chain[k]) begin
+      if (!chain[k].allocated) continue;
+      check(clear_lost_at[chain[k].tag] < 0, $sformatf(
+            "%s: sent step %0d (tag %0d) cancelled at cycle %0d", name, k, chain[k].tag,
+            clear_lost_at[chain[k].tag]));
+    end
+    $display("tb_mkb_tag: flush_busy low %0d cycles after the down, %0d after the last release",
+             cycle - down_at, cycle - end_at);
+
+    // A read of two steps that starts as the flush ends, once the originator
+    // is up again, is served in full
+    foreach (clear_watch[k]) clear_watch[k] = 1'b0;
+    give_alloc(sub_record(chain_key + 1, 0, CHAIN_BYTES, 2 * CHAIN_BYTES, 1'b1, 1'b0, 0,
+                          int'(now_stamp)), fresh[0]);
+    clear_watch[fresh[0]] = 1'b1;
+    tick(3);
+    give_alloc(sub_record(chain_key + 1, CHAIN_BYTES, CHAIN_BYTES, CHAIN_BYTES, 1'b0, 1'b1,
+                          fresh[0], int'(now_stamp)), fresh[1]);
+    clear_watch[fresh[1]] = 1'b1;
+    tick(3);
+    for (int k = 0; k < 2; k++) begin
+      pulse_dep(fresh[k]);
+      send_cpl(0, fresh[k], 0, CHAIN_BYTES, 0, CHAIN_BYTES / 4);
+    end
+    expect_record("read after the flush, first step", fresh[0], int'(`MKB_EMK_DATA),
+                  int'(`MKB_CPL_SC), chain_key + 1, at);
+    answered[0] = at >= 0;
+    expect_record("read after the flush, second step", fresh[1], int'(`MKB_EMK_DATA),
+                  int'(`MKB_CPL_SC), chain_key + 1, at);
+    answered[1] = at >= 0;
+    for (int k = 0; k < 2; k++) begin
+      check(clear_lost_at[fresh[k]] < 0, $sformatf(
+            "%s: step %0d (tag %0d) of the read after the flush cancelled at cycle %0d", name, k,
+            fresh[k], clear_lost_at[fresh[k]]));
+      clear_watch[fresh[k]] = 1'b0;
+    end
+    if (answered[0] && answered[1]) begin
+      pulse_free(fresh[0]);
+      pulse_free(fresh[1]);
+    end
+    chain_watch = 1'b0;
+    directed_end(name);
+    cpl_mode = 1'b0;
+  endtask
+
   // A sub-request reserved across a peer link-down that leaves once the link
   // is back, before or after the flush pass reaches its tag. The pass fails
   // the read, and the tag must wait out its quarantine because a completion
@@ -3787,6 +4147,17 @@ module tb_mkb_tag;
     directed_starved_answer(2, 1'b0);
     directed_fast_rearm();
     directed_short_down_busy();
+    directed_chain_across_down(1'b0, 0, 1'b0, 1'b0, 1'b0, 1'b0);
+    directed_chain_across_down(1'b0, 20, 1'b0, 1'b1, 1'b0, 1'b0);
+    directed_chain_across_down(1'b0, 20, 1'b0, 1'b0, 1'b0, 1'b1);
+    directed_chain_across_down(1'b0, 400, 1'b0, 1'b0, 1'b0, 1'b0);
+    directed_chain_across_down(1'b0, 400, 1'b1, 1'b0, 1'b0, 1'b0);
+    directed_chain_across_down(1'b1, 20, 1'b0, 1'b0, 1'b0, 1'b0);
+    directed_chain_across_down(1'b1, 20, 1'b0, 1'b0, 1'b0, 1'b1);
+    directed_chain_across_down(1'b1, 400, 1'b0, 1'b0, 1'b0, 1'b0);
+    directed_chain_across_down(1'b1, 400, 1'b1, 1'b1, 1'b0, 1'b0);
+    directed_chain_across_down(1'b0, 300, 1'b0, 1'b0, 1'b1, 1'b0);
+    directed_chain_across_down(1'b1, 30, 1'b0, 1'b0, 1'b1, 1'b0);
     directed_ready_refill();
 `ifndef MKB_NETLIST
     directed_departure_after_rearm();

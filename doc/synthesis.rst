@@ -508,11 +508,10 @@ tag multiplexer, and each step reads only the state of its own entry.
 
 The completion lanes settle their state late in the cycle, after the
 completion check. Each lane therefore steps its tag in advance for all 16
-state codes and both values of the live flag, together with the other
-operations that name the same tag, and the state that the lane leaves only
-selects one of these results. An entry that a lane names takes the result
-for its own live flag, and every entry settles its own flushed flag from
-the set and clear terms of its step. The order in which the operations of
+state codes, together with the other operations that name the same tag and
+the link-down flush, which steps every entry at once, and the state that
+the lane leaves only selects one of these results. Every entry settles its
+own flushed flag from the set and clear terms of its step. The order in which the operations of
 one cycle are applied is the same as before, so nothing changes at the
 ports.
 

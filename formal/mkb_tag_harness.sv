@@ -123,6 +123,9 @@ module mkb_tag_harness #(
       .ingress_down(in_ingress_down),
       .egress_down(in_egress_down),
       .egress_usable(in_egress_usable),
+      // The egress receive port is taken as empty at every down, so the flush comes in the cycle
+      // after egress_down rises. The wait for the port's old completions is checked in simulation.
+      .egress_rx_busy(1'b0),
       .timeout_ticks(in_timeout_ticks),
       .quarantine_us(in_quarantine_us),
       .flush_busy(flush_busy),
@@ -210,14 +213,17 @@ module mkb_tag_harness #(
 
   reg         egress_down_reg;
   reg  [ 1:0] ingress_recent_reg;
+  reg         flush_busy_prev_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      egress_down_reg    <= 1'b0;
-      ingress_recent_reg <= 2'b00;
+      egress_down_reg     <= 1'b0;
+      ingress_recent_reg  <= 2'b00;
+      flush_busy_prev_reg <= 1'b0;
     end else begin
-      egress_down_reg    <= in_egress_down;
-      ingress_recent_reg <= {ingress_recent_reg[0], in_ingress_down};
+      egress_down_reg     <= in_egress_down;
+      ingress_recent_reg  <= {ingress_recent_reg[0], in_ingress_down};
+      flush_busy_prev_reg <= flush_busy;
     end
   end
 
@@ -435,6 +441,10 @@ module mkb_tag_harness #(
       assume (!in_egress_usable);
     end
     if (in_egress_down && !egress_down_reg) assume (!in_tlp_reg);
+
+    // The side becomes usable again only after the flush and never in the cycle after a down, as
+    // mkb_err makes it (its re-arm flag and its check assert_usable_not_flushing)
+    if (flush_busy_prev_reg || egress_down_reg) assume (!in_egress_usable);
 
     // Departures of queued tags, lane 0 first
     assume (in_dep_valid != 2'b10);
@@ -968,11 +978,13 @@ module mkb_tag_harness #(
       (!read_settled || sweep_tag < TAGS && sweep_tag[IDX_W-1:0] == sweep_index + 1'b1) &&
       (!visit_settled || visit_tag < TAGS && visit_tag[IDX_W-1:0] == sweep_index + 2'd2));
   // A flush in the cycle of the read may have freed the entry since
+  reg flush_prev_reg;
+  always @(posedge clk) flush_prev_reg <= u_tag.pass_start;
   inv_sweep_read :
   assert property (@(posedge clk)
       !rst_n || !read_settled || !u_tag.u_sweep.read_quar_reg || sweep_tag < TAGS &&
       (sweep_state == ST_QUARANTINED && u_tag.quar_seen_reg[sweep_tag[IDX_W-1:0]] &&
-       sweep_gen == u_tag.u_sweep.read_gen_reg || sweep_state == ST_IDLE && u_tag.egress_prev_reg));
+       sweep_gen == u_tag.u_sweep.read_gen_reg || sweep_state == ST_IDLE && flush_prev_reg));
 
   inv_em_count :
   assert property (@(posedge clk)

@@ -41,7 +41,6 @@ module mkb_pbuf_sva (
     input logic                         m_hold,
     input logic [     `MKB_PB_SLOT_W:0] null_held,
     input logic [     `MKB_PB_SLOT_W:0] free_slots,
-    input logic [     `MKB_PB_UNIT_W:0] free_units,
     input logic [     `MKB_PB_SLOT_W:0] free_slots_reg,
     input logic [     `MKB_PB_UNIT_W:0] free_units_reg,
     input logic                         merge_valid,

@@ -61,6 +61,8 @@ module mkb_tag_sva #(
     input logic                   walk_valid,
     input logic [            7:0] walk_tag,
     input logic                   alloc_cancel,
+    input logic                   flush_now,
+    input logic                   chain_flush_reg,
     input logic [       TAGS-1:0] flushed_reg
 );
 
@@ -413,6 +415,25 @@ module mkb_tag_sva #(
   a_alloc_range :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) !alloc_fire || int'(alloc_tag) < N)
   else $error("tag %0d handed out beyond the table", alloc_tag);
+
+  // An allocation while the peer is down, or a later step of a read whose chain was open at the
+  // down, is failed and never left reserved, and flush_busy holds while such a chain is open
+  logic       flushed_alloc_reg;
+  logic [7:0] flushed_tag_reg;
+
+  always_ff @(posedge clk) begin
+    flushed_alloc_reg <= rst_n && alloc_fire && flush_now;
+    flushed_tag_reg   <= alloc_tag;
+  end
+
+  a_flushed_alloc :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      !flushed_alloc_reg || state_reg[4*flushed_tag_reg[$clog2(TAGS)-1:0]+:4] != ST_RESERVED)
+  else $error("tag %0d allocated during a flush left reserved", flushed_tag_reg);
+
+  a_chain_busy :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) !chain_flush_reg || flush_busy)
+  else $error("flush_busy low while a read open at a peer down still allocates");
 
   // A completion and a timeout sweep on one entry in one cycle. The
   // completion is applied first: one that ends the sub-request leaves no

@@ -215,8 +215,8 @@ The simulation figures below come from the top-level tests on this tree.
 | Mutants | killed, at most two waived | 102 rows in one pass on this tree: 91 killed, 9 proved equivalent by a tool (eqy, a miter from reset, or induction on a miter), 2 waived with their reasons (M08, M106), 0 survived, 0 errors | `make mutants` (in CI) |
 | Line and branch coverage per unit | 90 % or more each | lines 97.2 % (`mkb_rx`) to 100 %, branches 98.8 % (`mkb_tag`) to 100 %, design 99.4 % of lines and 99.5 % of branches, from every unit testbench on seeds 1 to 3 and every top-level test of CI | `make coverage-report` (in CI) |
 | Functional bins | every bin hit | 31 of 31 hit by the top-level tests of CI | `make coverage-report` (in CI) |
-| Murphi completion model | passes in 5 minutes | 2.9 million states, about 1 minute | `make model` |
-| Murphi pipeline model | passes in 5 minutes | 4.5 million states, about 2.5 minutes | `make model` |
+| Murphi completion model | passes in 5 minutes | 3.6 million states, about 1 minute (three threads) | `make model` |
+| Murphi pipeline model | passes in 5 minutes | 4.4 million states, about 2 minutes (three threads) | `make model` |
 
 ## Known issues
 

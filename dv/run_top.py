@@ -42,7 +42,8 @@ LONG_TESTS = ("test_read_waits_for_tags", "test_completion_meets_timeout", "test
               "test_timeout_settings_all_ones", "test_error_log_headers", "test_timeout_settings_abort",
               "test_doorbell_race", "test_read_starvation", "test_originator_down_timeout",
               "test_same_register", "test_lut_rewrite", "test_posted_random", "test_write_throughput_with_reads",
-              "test_read_latency", "test_port_ready_patterns", "test_aer_ur_reporting", "test_hot_reset_init_valid")
+              "test_read_latency", "test_port_ready_patterns", "test_aer_ur_reporting", "test_hot_reset_init_valid",
+              "test_rearm_mid_cut", "test_reset_link_up_credits", "test_reset_link_up_one_down")
 
 
 def read_file_list(path):

@@ -123,7 +123,7 @@ module mkb_tag_harness #(
       .ingress_down(in_ingress_down),
       .egress_down(in_egress_down),
       .egress_usable(in_egress_usable),
-      // The egress receive port is taken as empty at every down, so the flush comes in the cycle
+      // The egress receive port is taken as empty at every down, so the flush pass comes two cycles
       // after egress_down rises. The wait for the port's old completions is checked in simulation.
       .egress_rx_busy(1'b0),
       .timeout_ticks(in_timeout_ticks),
@@ -986,6 +986,16 @@ module mkb_tag_harness #(
       (sweep_state == ST_QUARANTINED && u_tag.quar_seen_reg[sweep_tag[IDX_W-1:0]] &&
        sweep_gen == u_tag.u_sweep.read_gen_reg || sweep_state == ST_IDLE && flush_prev_reg));
 
+  // Place the flush pass two cycles after the down, because the receive port is tied idle. No
+  // departure in the wait is usable and no allocation in it can come from a new chain.
+  inv_flush_wait :
+  assert property (@(posedge clk)
+      !rst_n || !u_tag.rx_busy_reg && u_tag.egress_down_reg == egress_down_reg &&
+      (!u_tag.drained_reg || u_tag.flush_wait_reg && flush_busy_prev_reg) &&
+      (!u_tag.flush_wait_reg || u_tag.flush_busy_reg && (u_tag.drained_reg || egress_down_reg)));
+  inv_flush_chain :
+  assert property (@(posedge clk) !rst_n || !u_tag.flush_mode || !chain_open_reg || chain_down);
+
   inv_em_count :
   assert property (@(posedge clk)
       !rst_n || {1'b0, em_count} + {3'd0, u_tag.u_emit.read_valid_reg} <= 4'd4);
@@ -1062,7 +1072,7 @@ module mkb_tag_harness #(
       // The flush frees a sent entry without quarantine, so no entry it meets
       // may still take a completion
       inv_down_flushed :
-      assert property (@(posedge clk) !rst_n || !u_tag.egress_down_reg || flushed_reg[tag]);
+      assert property (@(posedge clk) !rst_n || !u_tag.flush_mode || flushed_reg[tag]);
       inv_dep_usable :
       assert property (@(posedge clk) !rst_n || !dep_pending || flushed_reg[tag] == !u_tag.dep_usable_reg);
       inv_visit :

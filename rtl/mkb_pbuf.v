@@ -25,6 +25,8 @@ module mkb_pbuf (
     input  wire [       2*`MKB_END_W-1:0] s_pe_status,
     output wire [       `MKB_PB_SLOT_W:0] free_slots,
     output wire [       `MKB_PB_UNIT_W:0] free_units,
+    output wire [       `MKB_PB_SLOT_W:0] room_slots,
+    output wire [       `MKB_PB_UNIT_W:0] room_units,
     input  wire [                    1:0] s_drop_valid,
     input  wire [                    1:0] s_drop_posted,
     input  wire [2*`MKB_DROP_UNITS_W-1:0] s_drop_units,
@@ -187,6 +189,9 @@ module mkb_pbuf (
     end
   end
 
+  assign free_slots = free_slots_reg;
+  assign free_units = free_units_reg;
+
   // Payload ring
   // The lap bits of the write position are read only by the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
@@ -209,8 +214,8 @@ module mkb_pbuf (
 
   // Offer rx no room while the ring is cleared after reset. A link that stays up across rst_n
   // keeps its partner's credits, so a write can arrive before the clear ends and must wait.
-  assign free_slots = ring_ready ? free_slots_reg : {(SLOT_W + 1) {1'b0}};
-  assign free_units = ring_ready ? free_units_reg : {(UNIT_W + 1) {1'b0}};
+  assign room_slots = ring_ready ? free_slots_reg : {(SLOT_W + 1) {1'b0}};
+  assign room_units = ring_ready ? free_units_reg : {(UNIT_W + 1) {1'b0}};
 
   mkb_pbuf_ring u_ring (
       .clk           (clk),

@@ -233,6 +233,8 @@ module mkb_top (
   wire [2*`MKB_DROP_UNITS_W-1:0] drop_a_units;
   wire [`MKB_PB_SLOT_W:0] pfree_a2b_slots;
   wire [`MKB_PB_UNIT_W:0] pfree_a2b_units;
+  wire [`MKB_PB_SLOT_W:0] proom_a2b_slots;
+  wire [`MKB_PB_UNIT_W:0] proom_a2b_units;
 
 
   wire pd_a2b_valid;
@@ -367,6 +369,8 @@ module mkb_top (
   wire [2*`MKB_DROP_UNITS_W-1:0] drop_b_units;
   wire [`MKB_PB_SLOT_W:0] pfree_b2a_slots;
   wire [`MKB_PB_UNIT_W:0] pfree_b2a_units;
+  wire [`MKB_PB_SLOT_W:0] proom_b2a_slots;
+  wire [`MKB_PB_UNIT_W:0] proom_b2a_units;
 
 
   wire pd_b2a_valid;
@@ -659,8 +663,8 @@ module mkb_top (
       .m_pe_valid(pe_a2b_valid),
       .m_pe_slot(pe_a2b_slot),
       .m_pe_status(pe_a2b_status),
-      .pfree_slots(pfree_a2b_slots),
-      .pfree_units(pfree_a2b_units),
+      .pfree_slots(proom_a2b_slots),
+      .pfree_units(proom_a2b_units),
       .m_drop_valid(drop_a_valid),
       .m_drop_posted(drop_a_posted),
       .m_drop_units(drop_a_units),
@@ -777,6 +781,8 @@ module mkb_top (
       .s_pe_status(pe_a2b_status),
       .free_slots(pfree_a2b_slots),
       .free_units(pfree_a2b_units),
+      .room_slots(proom_a2b_slots),
+      .room_units(proom_a2b_units),
       .s_drop_valid(drop_a_valid),
       .s_drop_posted(drop_a_posted),
       .s_drop_units(drop_a_units),
@@ -886,8 +892,8 @@ module mkb_top (
       .m_pe_valid(pe_b2a_valid),
       .m_pe_slot(pe_b2a_slot),
       .m_pe_status(pe_b2a_status),
-      .pfree_slots(pfree_b2a_slots),
-      .pfree_units(pfree_b2a_units),
+      .pfree_slots(proom_b2a_slots),
+      .pfree_units(proom_b2a_units),
       .m_drop_valid(drop_b_valid),
       .m_drop_posted(drop_b_posted),
       .m_drop_units(drop_b_units),
@@ -1004,6 +1010,8 @@ module mkb_top (
       .s_pe_status(pe_b2a_status),
       .free_slots(pfree_b2a_slots),
       .free_units(pfree_b2a_units),
+      .room_slots(proom_b2a_slots),
+      .room_units(proom_b2a_units),
       .s_drop_valid(drop_b_valid),
       .s_drop_posted(drop_b_posted),
       .s_drop_units(drop_b_units),

@@ -40,7 +40,7 @@ module mkb_pbuf_sva (
     input logic [   `MKB_FC_DRET_W-1:0] m_fc_pd_ret,
     input logic                         m_hold,
     input logic [     `MKB_PB_SLOT_W:0] null_held,
-    input logic [     `MKB_PB_SLOT_W:0] free_slots,
+    input logic [     `MKB_PB_SLOT_W:0] room_slots,
     input logic [     `MKB_PB_SLOT_W:0] free_slots_reg,
     input logic [     `MKB_PB_UNIT_W:0] free_units_reg,
     input logic                         merge_valid,
@@ -140,7 +140,7 @@ module mkb_pbuf_sva (
   else $error("lane 1 start unit is not the ring tail");
 
   a_alloc_space :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) s_pa_valid[0] |-> free_slots != 0)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) s_pa_valid[0] |-> room_slots != 0)
   else $error("allocation with no free slot");
 
   // Slots are taken and freed in order, each done once

@@ -46,6 +46,8 @@ module pbuf_rx_pair (
   wire [2*`MKB_END_W-1:0] pe_status;
   wire [`MKB_PB_SLOT_W:0] free_slots;
   wire [`MKB_PB_UNIT_W:0] free_units;
+  wire [`MKB_PB_SLOT_W:0] room_slots;
+  wire [`MKB_PB_UNIT_W:0] room_units;
   wire [1:0] drop_valid;
   wire [1:0] drop_posted;
   wire [2*`MKB_DROP_UNITS_W-1:0] drop_units;
@@ -102,8 +104,8 @@ module pbuf_rx_pair (
       .m_pe_valid(pe_valid),
       .m_pe_slot(pe_slot),
       .m_pe_status(pe_status),
-      .pfree_slots(free_slots),
-      .pfree_units(free_units),
+      .pfree_slots(room_slots),
+      .pfree_units(room_units),
       .pfc_ph_ret(ph_ret),
       .pfc_pd_ret(pd_ret),
       .pfc_load_ph(load_ph),
@@ -148,6 +150,8 @@ module pbuf_rx_pair (
       .s_pe_status    (pe_status),
       .free_slots     (free_slots),
       .free_units     (free_units),
+      .room_slots     (room_slots),
+      .room_units     (room_units),
       .s_drop_valid   (drop_valid),
       .s_drop_posted  (drop_posted),
       .s_drop_units   (drop_units),

@@ -39,6 +39,8 @@ module tb_mkb_pbuf;
   logic [       2*`MKB_END_W-1:0] s_pe_status;
   logic [       `MKB_PB_SLOT_W:0] free_slots;
   logic [       `MKB_PB_UNIT_W:0] free_units;
+  logic [       `MKB_PB_SLOT_W:0] room_slots;
+  logic [       `MKB_PB_UNIT_W:0] room_units;
   logic [                    1:0] s_drop_valid;
   logic [                    1:0] s_drop_posted;
   logic [2*`MKB_DROP_UNITS_W-1:0] s_drop_units;
@@ -109,6 +111,8 @@ module tb_mkb_pbuf;
       .s_pe_status    (s_pe_status),
       .free_slots     (free_slots),
       .free_units     (free_units),
+      .room_slots     (room_slots),
+      .room_units     (room_units),
       .s_drop_valid   (s_drop_valid),
       .s_drop_posted  (s_drop_posted),
       .s_drop_units   (s_drop_units),
@@ -467,7 +471,7 @@ module tb_mkb_pbuf;
 
   // Check the room rx would find for a write the partner may send
   function automatic bit room_for(input int lanes, input int lane_units, input int unit_count);
-    return int'(free_slots) >= lanes + 1 && int'(free_units) >= lane_units + unit_count;
+    return int'(room_slots) >= lanes + 1 && int'(room_units) >= lane_units + unit_count;
   endfunction
 
   // Send the next directed write
@@ -1673,7 +1677,7 @@ module tb_mkb_pbuf;
   // the reserve and that cycle's allocations, clamped, and from then on the advertisement itself.
   int load_checks = 0;
   bit load_fixed = 0;
-  // The buffer offers no room while its ring is cleared after reset, but its free space is whole
+  // The buffer offers rx no room while its ring is cleared after reset
   bit clear_phase = 1'b0;
   int clear_cycles = 0;
   bit load_down_last = 1'b1;
@@ -1701,13 +1705,13 @@ module tb_mkb_pbuf;
           (s_pa_valid[1] ? int'(s_pa_units[2*`MKB_PB_UNITS_W-1:`MKB_PB_UNITS_W]) : 0);
       rise = down && !load_down_last;
       if (rise) load_fixed = 0;
-      if (clear_phase && (free_slots != '0 || free_units != '0)) clear_phase = 1'b0;
+      if (clear_phase && (room_slots != '0 || room_units != '0)) clear_phase = 1'b0;
       if (clear_phase) begin
         clear_cycles++;
         check(!m_fc_init_valid, "init valid high while no room is offered after reset");
       end
-      load_want_ph = clamp((clear_phase ? SLOTS : int'(free_slots)) - PH_RES - alloc_ph, PH_MIN, PH_MAX);
-      load_want_pd = clamp((clear_phase ? UNITS : int'(free_units)) - PD_RES - alloc_pd, PD_MIN, PD_MAX);
+      load_want_ph = clamp(int'(free_slots) - PH_RES - alloc_ph, PH_MIN, PH_MAX);
+      load_want_pd = clamp(int'(free_units) - PD_RES - alloc_pd, PD_MIN, PD_MAX);
       if (!rise && (load_fixed || port_init_valid)) begin
         load_want_ph = int'(m_fc_init_ph);
         load_want_pd = int'(m_fc_init_pd);
@@ -1830,7 +1834,8 @@ module tb_mkb_pbuf;
     repeat (5) @(negedge clk);
     rst_n = 1'b1;
     $display("tb_mkb_pbuf: reset released");
-    check(free_slots == '0 && free_units == '0, "room offered while the ring is cleared after reset");
+    check(free_slots == 7'(SLOTS) && free_units == 11'(UNITS), "free space after reset");
+    check(room_slots == '0 && room_units == '0, "room offered while the ring is cleared after reset");
     clear_phase = 1'b1;
     check(m_evt == '0, "no event in the first cycle after reset");
     step();
@@ -1838,8 +1843,8 @@ module tb_mkb_pbuf;
     check(!m_fc_init_valid, "init valid held low while the RAM is cleared");
 
     link_cycle(140, 1);
-    check(!clear_phase && clear_cycles <= 160 && free_slots == 7'(SLOTS) && free_units == 11'(UNITS),
-          $sformatf("free space %0d/%0d offered %0d cycles after reset", free_slots, free_units,
+    check(!clear_phase && clear_cycles <= 160 && room_slots == 7'(SLOTS) && room_units == 11'(UNITS),
+          $sformatf("room %0d/%0d offered %0d cycles after reset", room_slots, room_units,
                     clear_cycles));
     check(held_ph == PH_MAX && held_pd == PD_MAX, "first advertisement");
 

@@ -2543,6 +2543,50 @@ module tb_mkb_tag;
   // A one-cycle peer link-down with nothing outstanding ends the flush within
   // 7 cycles (8 at the ports, where down is registered once more), and a read
   // that starts in the first cycle in which flush_busy is low is not failed
+  // A completion that the egress receive port took before a one-cycle down
+  // reaches the tracker after it, in the first cycle the port shows empty.
+  // The flush must wait for it, so that read gets its data, and a read still
+  // pending then is failed only once the port is empty.
+  task automatic directed_old_completion();
+    longint at;
+    int tag_done;
+    int tag_open;
+    int waited;
+    bit early = 1'b0;
+    directed_start("tag_old_completion");
+    cpl_mode = 1'b0;
+    read_one(60, 64, tag_done);
+    read_one(61, 64, tag_open);
+    pulse_dep(tag_done);
+    pulse_dep(tag_open);
+    tick(4);
+    egress_rx_busy = 1'b1;
+    egress_down = 1'b1;
+    tick();
+    egress_down = 1'b0;
+    repeat (30) begin
+      tick();
+      if (em_log.size() != 0 || cancel_vec != '0 || !flush_busy) early = 1'b1;
+    end
+    check(!early, "tracker flushed or answered while the egress receive port still held old TLPs");
+    egress_rx_busy = 1'b0;
+    send_cpl(0, tag_done, 0, 64, 0, 16);
+    expect_record("completion taken before the down", tag_done, int'(`MKB_EMK_DATA),
+                  int'(`MKB_CPL_SC), 60, at);
+    expect_record("read pending at the down", tag_open, fail_kind(), fail_status(), 61, at);
+    pulse_free(tag_done);
+    pulse_free(tag_open);
+    waited = 0;
+    while (flush_busy && waited < 20) begin
+      tick();
+      waited++;
+    end
+    check(!flush_busy && quarantine_count == 9'd0, $sformatf(
+          "flush_busy %0d and %0d quarantined %0d cycles after the flushed slots were freed",
+          flush_busy, quarantine_count, waited));
+    directed_end("tag_old_completion");
+  endtask
+
   task automatic directed_short_down_busy();
     int tag;
     int busy_cycles;
@@ -4149,6 +4193,7 @@ module tb_mkb_tag;
     directed_starved_answer(2, 1'b0);
     directed_fast_rearm();
     directed_short_down_busy();
+    directed_old_completion();
     directed_chain_across_down(1'b0, 0, 1'b0, 1'b0, 1'b0, 1'b0);
     directed_chain_across_down(1'b0, 20, 1'b0, 1'b1, 1'b0, 1'b0);
     directed_chain_across_down(1'b0, 20, 1'b0, 1'b0, 1'b0, 1'b1);

@@ -27,8 +27,8 @@ The runner collects the cocotb tests of every ``dv/tests/test_*.py`` module
 ``test_credit_init``, ``test_rx_fields``, ``test_egress_usable``,
 ``test_d3hot``, ``test_timeout_window``, ``test_abort_backpressure``,
 ``test_port_stress``, ``test_coverage_bins``, ``test_regress``,
-``test_msix_requeue``, ``test_timeout_load``, ``test_peer_return`` and
-``test_error_paths``)
+``test_msix_requeue``, ``test_timeout_load``, ``test_peer_return``,
+``test_error_paths``, ``test_reset_link_up`` and ``test_rearm_flush``)
 into one suite, and ``make test-top`` first runs the plain Python checks of
 the read cutting functions (``dv/tests/test_readmodel_unit.py``). It builds
 ``mkb_top`` from ``rtl/mkb.f`` and ``rtl/sva.f`` with
@@ -733,6 +733,27 @@ must have recorded nothing.
        the held writes. The second down finds the free space below the
        minimum. The partner samples in the first cycle ``init_valid`` is
        high or 3 to 40 cycles after it rises
+   * - ``test_reset_link_up_credits``, ``test_reset_link_up_one_down``
+     - ``rst_n`` is held low for 1 to 5 cycles while ``link_up_a`` and
+       ``link_up_b`` stay high, or while one of them stays high and the other
+       link goes down with ``rst_n`` and initializes flow control as usual.
+       A configuration read is offered in the first cycle after ``rst_n``
+       on every side whose link stayed up and must be answered with reset
+       values. The testbench adds every credit return to what the partner
+       already holds and fails if the partner would hold more than 63 PH,
+       992 PD, 32 NPH or 64 NPD. It watches until 600 cycles after
+       ``m_rxfc_x_init_valid`` rises, and at quiescence the partner must
+       hold exactly those values. After the functions are enumerated again,
+       each partner spends exactly 63 PH and 992 PD through the windows
+       while posted transmit credits are withheld on both sides. Every write
+       must be taken with no posted return and no ``RX_OVERFLOW``, and
+       forwarded once the credits are released. Specification: Receive
+       credits, Resets
+   * - ``test_reset_link_up_early_writes``
+     - As above, and 63 posted writes of up to 128 bytes that hit no BAR are
+       offered from the first cycle after ``rst_n`` on a side whose link
+       stayed up, while the posted buffer is still being cleared. Each must
+       wait or be taken and end as UR, with no ``RX_OVERFLOW``
    * - ``test_hot_reset_init_valid``
      - ``hot_reset_b`` is pulsed 2 to 8 cycles after the beat of a 64-byte
        read from B, around the cycle in which the read enters the read
@@ -970,6 +991,37 @@ specification.
        writes before that one are dropped, and it must leave on B within 256
        cycles of ``link_up_b`` rising.
        Specification: Containment sequence
+   * - ``test_rearm_after_flush_link_down``
+     - Reads of assorted sizes toward B are held unanswered by B's host, 6
+       per trial or 40, the larger set at MRRS 128 outrunning the 256 tags
+       so that reads wait in the read queue. B then drops its link for four
+       or five cycles. Every read must be answered on A in the selected
+       completion mode within 2,048 cycles of the down, every A2B tag must
+       be free with none in quarantine, and no sub-request of the old reads
+       may leave on ``m_tx_b`` afterwards. Once B's host sets Bus Master
+       Enable, the first 64-byte write from A must leave on B within 256
+       cycles of the Command write, and new reads must be answered with data
+   * - ``test_rearm_after_flush_pulse``
+     - The same sequence with a single ``hot_reset_b`` pulse while
+       ``link_up_b`` stays high
+   * - ``test_rearm_mid_cut``
+     - A 4 KiB read cut at MRRS 128 into 32 sub-requests meets a hot reset
+       pulse or the shortest link-down of B, at 13 cycle offsets from before
+       the first sub-request to after the last, and B's host sets Bus Master
+       Enable in the first configuration write of the new link. None of the
+       read's sub-requests may leave on B's next link, the read must be
+       answered on A as failed within 2,048 cycles, writes must flow within
+       256 cycles of the later of the Command write and the read's answer,
+       and a new read must be answered with data. Specification:
+       Containment sequence
+   * - ``test_rearm_first_config_write``
+     - With nothing outstanding, B takes a one-cycle hot reset with
+       ``link_up_b`` high, a pulse with the shortest link-down, or the
+       shortest link-down alone, and its host writes Command = 0006h as the
+       first configuration write of the new link. The 64-byte write stream
+       from A starts with the Command write or at the down. The first
+       forwarded write must leave on ``m_tx_b`` within 256 cycles of the
+       Command write
    * - ``test_requests_during_containment``
      - The same two downs of B, after each of which B's host sets Memory
        Space and Bus Master Enable at once. A then sends 120 writes of 64

@@ -212,14 +212,17 @@ Every unit meets its port budgets. The table gives each unit netlist of
 constraints of this tree, at the slow corner and before placement. Slack
 and TNS are in picoseconds, and the last three columns give the time in
 picoseconds that the worst path of each kind takes (input to register,
-register to output, input to output). Every row but that of ``mkb_pbuf``
-comes from one ``make synth`` of this tree's RTL before the copies of the
-slot record select in ``mkb_pbuf``, and ``mkb_tag`` is synthesized at its
-full 256 tags. The ``mkb_pbuf`` row comes from
-``scripts/synth.sh build/synth mkb_pbuf`` on this tree. At the 64 tags of
-its layout configuration
-(``VERILOG_TOP_PARAMS="TAGS 64" scripts/synth.sh build/synth64 mkb_tag``)
-the tracker has 47,683 cells and +158.413 ps.
+register to output, input to output). The rows of ``mkb_tag``,
+``mkb_xlat`` and ``mkb_pbuf`` come from ``scripts/synth.sh OUT mkb_tag
+mkb_xlat mkb_pbuf`` on the RTL of this tree (``mkb_pbuf`` on ``ea2c6d7``,
+before its free counts for rx became separate outputs), and every other
+row from one ``make synth`` of an earlier tree whose RTL of that unit is
+the same. ``mkb_tag`` is synthesized at its full 256 tags. At the 64 tags
+of its layout configuration the layout's own synthesis gave the tracker
+44,568 cells after routing; the figure of
+``VERILOG_TOP_PARAMS="TAGS 64" scripts/synth.sh build/synth64 mkb_tag``
+(47,683 cells and +158.413 ps) is of the tracker before this tree's flush
+change.
 
 .. list-table:: Units against their port budgets
    :header-rows: 1
@@ -242,21 +245,21 @@ the tracker has 47,683 cells and +158.413 ps.
      - 266.1
      - 131.2
    * - mkb_xlat
-     - 25,076
-     - +103.049
+     - 23,582
+     - +103.445
      - 0.000
      - 0
-     - 444.0
-     - 297.0
-     - 116.9
+     - 432.9
+     - 296.6
+     - 120.1
    * - mkb_pbuf
-     - 55,469
+     - 55,572
      - +133.414
      - 0.000
      - 0
-     - 702.9
+     - 707.8
      - 266.6
-     - 699.9
+     - 700.0
    * - mkb_split
      - 12,931
      - +50.212
@@ -266,12 +269,12 @@ the tracker has 47,683 cells and +158.413 ps.
      - 327.9
      - 148.3
    * - mkb_tag
-     - 142,683
-     - +155.685
+     - 133,458
+     - +153.683
      - 0.000
      - 0
-     - 1,183.9
-     - 244.3
+     - 1,133.2
+     - 246.3
      - 161.8
    * - mkb_cplbuf
      - 78,863
@@ -732,13 +735,13 @@ counts), when any endpoint fails, or when the router leaves a violation.
      - +161.625, 0.000
      - +40.147, 0.000
    * - mkb_xlat
-     - 25,046
+     - 23,889
      - 42 %
      - 0
-     - +33.996, 0.000
-     - +24.749, 0.000
-     - +136.383, 0.000
-     - +16.387, 0.000
+     - +11.117, 0.000
+     - +30.461, 0.000
+     - +110.987, 0.000
+     - +18.120, 0.000
    * - mkb_cfg
      - 41,037
      - 26 %
@@ -748,21 +751,21 @@ counts), when any endpoint fails, or when the router leaves a violation.
      - +142.968, 0.000
      - +33.952, 0.000
    * - mkb_pbuf
-     - 58,907
-     - 42 %
+     - 61,178
+     - 43 %
      - 0
-     - +23.064, 0.000
-     - +27.081, 0.000
-     - +102.176, 0.000
-     - +36.047, 0.000
+     - -36.432, -170.873
+     - +15.466, 0.000
+     - +79.038, 0.000
+     - +29.581, 0.000
    * - mkb_tag (64 tags)
-     - 47,366
+     - 44,568
      - 41 %
      - 0
-     - +87.903, 0.000
-     - +18.321, 0.000
-     - +169.899, 0.000
-     - +17.579, 0.000
+     - +38.649, 0.000
+     - +25.079, 0.000
+     - +137.178, 0.000
+     - +21.151, 0.000
    * - mkb_tx
      - 70,608
      - 44 %
@@ -806,23 +809,28 @@ took 5,656 s. Detailed routing peaked at 17.4 GB. Its report measured
 303.609 ps of clock latency at its reference pin at the slow corner.
 
 The ``mkb_tag`` layout, at the 64 tags of its layout configuration, was
-made on the RTL of this tree by the stages of ``make pnr UNIT=mkb_tag``:
-synthesis to global routing with one flow thread, and detailed routing and
-the final stage with six, which took 3,836 s and peaked at 17.9 GB. Its
-report measured 311.222 ps of clock latency at its reference pin at the
-slow corner.
+made on the RTL of this tree (commit ``4cf0ad4``, whose tracker is that of
+this tree) by the stages of ``make pnr UNIT=mkb_tag``: synthesis to global
+routing with two flow threads, and detailed routing and the final stage
+with six, which took 4,087 s.
 
-The ``mkb_pbuf`` layout was made on the RTL of this tree by the stages of
+The ``mkb_pbuf`` layout was made on commit ``ea2c6d7`` by the stages of
 ``make pnr UNIT=mkb_pbuf``: synthesis to global routing with two flow
-threads, and detailed routing and the final stage with five, which took
-3,768 s and peaked at 22.2 GB with a swap file. Its report measured
-302.455 ps of clock latency at its reference pin at the slow corner. The
-slot record select is copied once per 32 output bits, and the
-configuration sets the 40 ps hold margin of ``mkb_order``. The layout
-before these two changes missed setup at the slow corner by 9.170 ps at
-``m_slot_desc[180]``, behind the buffer tree of the single select
-register, and hold at the fast corner by 2.562 ps at one RAM data pin of
-the ring.
+threads, and detailed routing and the final stage with five. Its
+``mkb_pbuf`` differs from this tree's only in that the free counts gated
+for rx became the separate outputs ``room_slots`` and ``room_units``. Its
+report measured 329.729 ps of clock latency at its reference pin at the
+slow corner. The slot record select is copied once per 32 output bits,
+and the configuration sets the 40 ps hold margin of ``mkb_order``. It
+misses setup at the slow corner by 36.432 ps at 12 bits of
+``m_slot_desc``. The worst path starts at a copy of the select register
+(``u_slots.g_bypass[3].desc_bypass_valid_reg``), whose clock arrives
+360 ps after the edge, and runs through its fanout of 32 selects to the
+output. An earlier attempt on the same RTL, with four flow threads and
+again with two, stopped in clock tree synthesis when detailed placement
+could not legalize three clock buffers in the channels between the ring's
+RAM tiles at the lower edge of the die. The layout before the changes of
+this tree passed with +23.064 ps.
 
 The ``mkb_split`` layout was made by ``make pnr UNIT=mkb_split`` on
 ``d60f5e0``, whose RTL is that of this tree, with one flow thread, and took
@@ -840,9 +848,8 @@ slow corner. Its report measured 259.831 ps of clock latency at its
 reference pin at the slow corner.
 
 The ``mkb_xlat`` layout was made by ``make pnr UNIT=mkb_xlat`` on
-``fc4d49d``, whose RTL is that of this tree, with five flow threads, and
-took 1,592 s. Detailed routing peaked at 9.7 GB. Its report measured
-227.112 ps of clock latency at its reference pin at the slow corner.
+``c34d9b0``, whose ``mkb_xlat`` RTL is that of this tree, with three flow
+threads, and took 3,156 s on a loaded machine.
 
 The ``mkb_rx`` layout was made by ``make pnr UNIT=mkb_rx`` on ``fc1872e``,
 whose ``mkb_rx`` RTL is that of this tree, with three flow threads on a

@@ -190,12 +190,13 @@ The simulation figures below come from the top-level tests on this tree.
 | Peer Bus Master Enable set to first forwarded write | 256 cycles | 35 cycles | `make test` (top/link_down) |
 | Peer link-down with 256 reads outstanding, all completed on the survivor | 2,048 cycles | 300 cycles (completer abort), 301 cycles (all ones) | `make test` (top/read_link_down, top/read_link_down_all_ones) |
 | Peer Bus Master Enable set to first forwarded TLP after a link-down flush | 256 cycles | 34 cycles (write), 36 cycles (read sub-request) | `make test` (top/rearm) |
+| Command write of Bus Master Enable in the first configuration write after a short down or a hot reset, to the first forwarded write | 256 cycles | 20 cycles | `make test` (top/rearm_at_link_up) |
 | Timed-out read, 300 reads to a silent peer, from arrival to answer, completer-abort mode | between the timeout and the timeout plus 2 us | at 10 us: 34 cycles after the timeout at the earliest, 487 cycles before the end of the window at the latest; at 20 us: 42 and 494 cycles | `make test` (top/read_waits_for_tags) |
 | Timed-out reads of 256 bytes, 300 to a silent peer, all-ones mode, from arrival to answer | between the timeout and the timeout plus 2 us | at 10 us: 39 cycles after the timeout at the earliest, 60 cycles before the end of the window at the latest | `make test` (top/timeout_window_all_ones) |
 | Timed-out read under a full completion load (240 reads outstanding and answered, requester MPS 128 bytes), from arrival to answer | between the timeout and the timeout plus 2 us (4,000 to 4,800 cycles at 10 us) | 4,214 cycles in completer-abort and in all-ones mode | `make test` (top/timeout_load_abort, top/timeout_load_all_ones) |
-| Cells per unit instance | 60,000 or fewer | within for every unit but `mkb_cplbuf` (78,863, laid out by its parts) and `mkb_tag` (142,683 at 256 tags, laid out at the 64 tags of its layout configuration with 47,683 cells), table in `doc/synthesis.rst` | `make synth` |
-| Worst setup slack per unit, slow corner, 2.5 ns, unplaced netlist, port budgets that add up to the period | 0 ps or more | +27.6 ps (`mkb_edit`) to +291.4 ps (`mkb_db`) for every unit, 0 failing endpoints; `mkb_tag` at 256 tags +155.7 ps; the completion buffer parts alone +24.9 ps (`mkb_cplbuf_emit`) or more; `make synth` of this tree before the slot record select copies of `mkb_pbuf`, which `scripts/synth.sh` then gave +133.4 ps, table in `doc/synthesis.rst` | `make synth` (timing step) |
-| Worst setup slack of the whole design, slow corner, 2.5 ns, unplaced netlist | 0 ps or more | +70.7 ps, 0 failing endpoints (worst from `m_tx_a_ready` into `u_tx_a`); +461.6 ps for the worst path from a register of one unit to a register of another; 1,061,955 cells; this tree's RTL | `make synth-top` |
+| Cells per unit instance | 60,000 or fewer | within for every unit but `mkb_cplbuf` (78,863, laid out by its parts) and `mkb_tag` (133,458 at 256 tags, laid out at the 64 tags of its layout configuration with 44,568 cells), table in `doc/synthesis.rst` | `make synth` |
+| Worst setup slack per unit, slow corner, 2.5 ns, unplaced netlist, port budgets that add up to the period | 0 ps or more | +27.6 ps (`mkb_edit`) to +291.4 ps (`mkb_db`) for every unit, 0 failing endpoints; `mkb_tag` at 256 tags +153.7 ps (`scripts/synth.sh` on this tree's tracker); the completion buffer parts alone +24.9 ps (`mkb_cplbuf_emit`) or more; `make synth` of this tree before the slot record select copies of `mkb_pbuf`, which `scripts/synth.sh` then gave +133.4 ps, table in `doc/synthesis.rst` | `make synth` (timing step) |
+| Worst setup slack of the whole design, slow corner, 2.5 ns, unplaced netlist | 0 ps or more | +70.7 ps, 0 failing endpoints (worst from `m_tx_a_ready` into `u_tx_a`); +461.6 ps for the worst path from a register of one unit to a register of another; 1,061,955 cells; RTL of commit `6ebbcfe`, not repeated after the tracker, posted buffer and translation changes of this tree | `make synth-top` |
 | Layout of the `mkb_cplbuf` output stage with the port budgets that add up, routed, both corners | no violation, no negative slack | `mkb_cplbuf_out`, 26,312 cells, 0 DRC violations; setup +44.6 ps (slow), +98.2 ps (fast); hold +77.4 ps (slow), +19.0 ps (fast); this tree's RTL | `make pnr UNIT=mkb_cplbuf_out` |
 | Layout of the `mkb_cplbuf` fill path with the port budgets that add up, routed, both corners | no violation, no negative slack | `mkb_cplbuf_fill`, 25,429 cells, 0 DRC violations; setup -107.3 ps at 2,043 endpoints (slow, a miss), +114.0 ps (fast); hold +5.6 ps (slow), +22.5 ps (fast); this tree's RTL | stages of `make pnr UNIT=mkb_cplbuf_fill` |
 | Layout of the `mkb_cplbuf` column with the port budgets that add up, routed, both corners | no violation, no negative slack | `mkb_cplbuf_column`, 8,880 cells, 0 DRC violations; setup -254.7 ps at 28 endpoints (slow, a miss), -228.9 ps at 25 endpoints (fast, a miss); hold +38.3 ps (slow), -58.2 ps at 2 endpoints (fast, a miss); this tree's RTL, second attempt | stages of `make pnr UNIT=mkb_cplbuf_column` |
@@ -204,13 +205,13 @@ The simulation figures below come from the top-level tests on this tree.
 | Layout of `mkb_rx` with the port budgets that add up, routed, both corners | no violation, no negative slack | 50,314 cells, 0 DRC violations; setup -51.5 ps at 9 endpoints (slow, a miss, each from `rst_n` to an output it gates), +73.5 ps (fast); hold +31.4 ps (slow), +0.9 ps (fast); best of three attempts | `make pnr UNIT=mkb_rx` |
 | Layout of `mkb_edit` with the port budgets that add up, routed, both corners | no violation, no negative slack | 6,410 cells, 0 DRC violations; setup +77.4 ps (slow), +164.9 ps (fast); hold +84.4 ps (slow), +46.9 ps (fast); this tree's RTL | `make pnr UNIT=mkb_edit` |
 | Layout of `mkb_split` with the port budgets that add up, routed, both corners | no violation, no negative slack | 14,630 cells, 0 DRC violations; setup +18.9 ps (slow), +196.6 ps (fast); hold +48.9 ps (slow), +16.7 ps (fast); this tree's RTL | `make pnr UNIT=mkb_split` |
-| Layout of `mkb_xlat` with the port budgets that add up, routed, both corners | no violation, no negative slack | 25,046 cells, 0 DRC violations; setup +34.0 ps (slow), +136.4 ps (fast); hold +24.7 ps (slow), +16.4 ps (fast); this tree's RTL | `make pnr UNIT=mkb_xlat` |
+| Layout of `mkb_xlat` with the port budgets that add up, routed, both corners | no violation, no negative slack | 23,889 cells, 0 DRC violations; setup +11.1 ps (slow), +111.0 ps (fast); hold +30.5 ps (slow), +18.1 ps (fast); this tree's RTL | `make pnr UNIT=mkb_xlat` |
 | Layout of `mkb_db` with the port budgets that add up, routed, both corners | no violation, no negative slack | 25,490 cells, 0 DRC violations; setup +35.3 ps (slow), +308.5 ps (fast); hold +53.3 ps (slow), +42.5 ps (fast); this tree's RTL | stages of `make pnr UNIT=mkb_db` |
 | Layout of `mkb_order` with the port budgets that add up, routed, both corners | no violation, no negative slack | 31,202 cells, 0 DRC violations; setup +9.0 ps (slow), +161.6 ps (fast); hold +46.5 ps (slow), +40.1 ps (fast); this tree's RTL, with a hold margin of 40 ps | stages of `make pnr UNIT=mkb_order` |
 | Layout of `mkb_cfg` with the port budgets that add up, routed, both corners | no violation, no negative slack | 41,037 cells, 0 DRC violations; setup +75.4 ps (slow), +143.0 ps (fast); hold +47.5 ps (slow), +34.0 ps (fast); this tree's RTL | `make pnr UNIT=mkb_cfg` |
-| Layout of `mkb_tag` at 64 tags with the port budgets that add up, routed, both corners | no violation, no negative slack | 47,366 cells, 0 DRC violations; setup +87.9 ps (slow), +169.9 ps (fast); hold +18.3 ps (slow), +17.6 ps (fast); this tree's RTL | stages of `make pnr UNIT=mkb_tag` |
-| Layout of `mkb_pbuf` with the port budgets that add up, routed, both corners | no violation, no negative slack | 58,907 cells, 0 DRC violations; setup +23.1 ps (slow), +102.2 ps (fast); hold +27.1 ps (slow), +36.0 ps (fast); this tree's RTL | stages of `make pnr UNIT=mkb_pbuf` |
-| Tracker proofs at 8 tags | pass | 19 of 19 pass on the final tracker in about 13 minutes (two at a time): reuse by k-induction, exactly-once by k-induction in completer-abort mode (reads of up to 8 sub-requests) and in all-ones mode, the stale abort walk replay (depth 48, which fails on the tracker before its walker fix), race (depth 21), timeout liveness and flush (depth 48), two RAM model checks and nine cover points, each reached | `make prove`, `make prove-ci` |
+| Layout of `mkb_tag` at 64 tags with the port budgets that add up, routed, both corners | no violation, no negative slack | 44,568 cells, 0 DRC violations; setup +38.6 ps (slow), +137.2 ps (fast); hold +25.1 ps (slow), +21.2 ps (fast); this tree's RTL | stages of `make pnr UNIT=mkb_tag` |
+| Layout of `mkb_pbuf` with the port budgets that add up, routed, both corners | no violation, no negative slack | 61,178 cells, 0 DRC violations; setup -36.4 ps at 12 endpoints (slow, a miss, `m_slot_desc` behind the slot record select copies), +79.0 ps (fast); hold +15.5 ps (slow), +29.6 ps (fast); RTL of commit `ea2c6d7`, whose `mkb_pbuf` differs from this tree's only in that the gated free counts for rx became separate outputs (`room_slots`, `room_units`) | stages of `make pnr UNIT=mkb_pbuf` |
+| Tracker proofs at 8 tags | pass | 21 of 21 pass on this tree's tracker in about 13 minutes (two at a time): reuse by k-induction, exactly-once by k-induction in completer-abort mode (reads of up to 8 sub-requests) and in all-ones mode, the chain rule of a peer link-down by k-induction, the stale abort walk replay (depth 48, which fails on the tracker before its walker fix), race (depth 21), timeout liveness and flush (depth 48), two RAM model checks and ten cover points, each reached; the harness ties the egress receive busy flag low | `make prove`, `make prove-ci` |
 | Ordering proof of `mkb_order` | pass | a posted write at the head leaves within four cycles with credits, k-induction at depth 8 | `make prove-ci` |
 | Mutants | killed, at most two waived | 102 rows in one pass on this tree: 91 killed, 9 proved equivalent by a tool (eqy, a miter from reset, or induction on a miter), 2 waived with their reasons (M08, M106), 0 survived, 0 errors | `make mutants` (in CI) |
 | Line and branch coverage per unit | 90 % or more each | lines 97.2 % (`mkb_rx`) to 100 %, branches 98.8 % (`mkb_tag`) to 100 %, design 99.4 % of lines and 99.5 % of branches, from every unit testbench on seeds 1 to 3 and every top-level test of CI | `make coverage-report` (in CI) |
@@ -290,7 +291,31 @@ Design faults and weaknesses found and not fixed yet:
   high again. A data link layer that keeps its old credit count across
   such a pulse disagrees with the receive side's count.
 
+- The `mkb_pbuf` layout of this tree misses setup at the slow corner by
+  36.4 ps at 12 bits of `m_slot_desc`, from a copy of the slot record
+  select register whose clock arrives 30 ps after the reference pin,
+  through its fanout of 32 selects. The layout before the reset value and
+  room changes of this tree passed with +23.1 ps. A first layout attempt
+  of this tree stopped when detailed placement could not legalize three
+  clock buffers between RAM tiles, so this is the second. More copies of
+  the select register, or a register stage on `m_slot_desc`, would remove
+  the miss.
+- The tracker flush waits for the completions that the egress side's
+  receive port took before the down, by way of that side's busy flag
+  (`req_busy` of `mkb_rx`). The proofs tie that flag low, so the wait is
+  checked only in simulation (`tag_old_completion`, `top/contain_random`).
+  The new unit case was not run against the tracker before the wait.
+- `mkb_rx` does not refuse an AtomicOp of a Length that PCIe makes
+  malformed (a FetchAdd or Swap other than 1 or 2 DW, a CAS other than 2,
+  4 or 8 DW). Such a request is answered with UR and the Byte Count of its
+  Length.
+
 Test faults and weaknesses:
+
+- `Side.link_up()` of `dv/tb/shim.py` called within two cycles of
+  `link_down()` lets the partner complete flow-control initialization with
+  the `init_valid` of the last down, so tests wait until the shim has seen
+  two cycles of down before they raise the link.
 
 - The read model (`dv/tb/reads.py`) fails the later sub-requests of a read
   that times out in completer-abort mode at once, where the specification
@@ -366,6 +391,17 @@ Test faults and weaknesses:
   writes by an MPS not yet in force). Their replays pass in `make regress`,
   and `doc/verification.rst` describes them.
 
+- The specification does not say whether the bridge restarts
+  CREDITS_CONSUMED of its transmit side when `link_up_x` stays high across
+  `rst_n` or across a `hot_reset_x` pulse. `test_reset_link_up` rebases the
+  partner's limits at `rst_n`, and the pulse variants of
+  `test_rearm_flush` grant infinite transmit credits.
+- The bound check `a_free_linked` of the tracker fires when the last
+  allocated, already answered slot of a read is freed in the same cycle as
+  its originator's down, and passes from the next cycle on. The interface
+  does not say which is allowed, and the unit testbench frees from the
+  second cycle.
+
 Gaps that the specification states:
 
 - A read waiting in the read queue is lost only after two bit errors in one
@@ -392,7 +428,7 @@ Budgets and flows not met or not run:
 - Cells per unit (`make synth`): `mkb_cplbuf` has 78,863 cells, above the
   60,000 budget, after its second rework and the registers at the cuts
   between its parts, and is laid out by its parts (see below). `mkb_tag`
-  has 142,683 cells at 256 tags and 47,683 at the 64 tags of its layout
+  has 133,458 cells at 256 tags and 44,568 at the 64 tags of its layout
   configuration.
 - Port budgets (`make synth`): every unit port has a budget, and the
   output budget of a unit, the wire allowances, the through budget of the
@@ -400,25 +436,28 @@ Budgets and flows not met or not run:
   2,500 ps period (`doc/synthesis.rst`). Every unit meets them with no
   failing endpoint, and so does every completion buffer part synthesized
   alone with its own constraint file (worst +24.9 ps, `mkb_cplbuf_emit`).
-  The figures come from one `make synth` of this tree before the copies
-  of the slot record select in `mkb_pbuf`, which was synthesized alone
-  again after them (+133.4 ps, 55,469 cells).
+  The figures come from one `make synth` of an earlier tree. `mkb_tag`
+  (+153.7 ps, 133,458 cells), `mkb_xlat` (+103.4 ps, 23,582 cells) and
+  `mkb_pbuf` (+133.4 ps, 55,572 cells, RTL of `ea2c6d7`) were synthesized
+  again alone after their changes of this tree.
 - The whole design (`make synth-top`, 1,061,955 cells) is above the
   architecture's estimate of about 900,000. It meets the clock with
   +70.7 ps and no failing endpoint, the chip ports timed with the unit
-  budgets, on the RTL of this tree.
+  budgets, on the RTL of commit `6ebbcfe`. It was not repeated after the
+  changes of this tree to `mkb_tag`, `mkb_pbuf`, `mkb_xlat` and
+  `mkb_top`.
 - Layout (`make pnr`): every layout constraint file times its ports from a
   clock tree sink of its own unit, and the layout report adds the clock
   latency measured at that sink to the limit of the through paths, which a
   path delay limit needs (`doc/synthesis.rst`). With the port budgets that
   add up, `mkb_err` (+14.6 ps), `mkb_edit` (+77.4 ps), `mkb_split`
-  (+18.9 ps), `mkb_xlat` (+34.0 ps), `mkb_cfg` (+75.4 ps) and `mkb_tag` at
-  64 tags (+87.9 ps) pass at both corners with 0 DRC violations, each on
+  (+18.9 ps), `mkb_xlat` (+11.1 ps), `mkb_cfg` (+75.4 ps) and `mkb_tag` at
+  64 tags (+38.6 ps) pass at both corners with 0 DRC violations, each on
   the RTL of this tree (setup slack at the slow corner in parentheses).
   `mkb_order` (+9.0 ps, with a hold margin of 40 ps in its configuration,
-  which closed its earlier fast-corner hold miss), `mkb_db` (+35.3 ps) and
-  `mkb_pbuf` (+23.1 ps, with copies of its slot record select and the same
-  hold margin) pass as well.
+  which closed its earlier fast-corner hold miss) and `mkb_db` (+35.3 ps)
+  pass as well. `mkb_pbuf` is routed with 0 DRC violations and misses setup
+  at the slow corner by 36.4 ps (see Known issues).
   `mkb_rx` is routed with 0 DRC violations and no hold violation, and
   misses setup at the slow corner by 51.5 ps at 9 endpoints, each a path
   from `rst_n` through its buffer tree to an output that it gates, its best

@@ -3094,8 +3094,14 @@ registered state and is proved with the properties.
        in the registered port. A tag that holds its slot is answered.
        Complete, failed and answered tags are not in their quarantine time,
        and neither is a flushed tag that has left. A flushed entry is never
-       in a quarantine, pending or orphan state. A tag in its quarantine time
-       that has left is marked as sent on a live link.
+       in a quarantine, pending or orphan state. While the tracker fails
+       allocations for a peer down, every tag is flushed in the harness.
+   * - Flush wait
+     - The receive busy flag register is 0, the tracker's registered down
+       equals the harness copy, ``drained_reg`` implies ``flush_wait_reg``,
+       ``flush_wait_reg`` implies ``flush_busy``, and ``flush_wait_reg``
+       without ``drained_reg`` implies the registered down. A chain open in
+       flush mode is marked as open at the down.
    * - Quarantine age
      - A quarantined tag in its quarantine time has a stamped generation at
        most one behind the current one, and if it is one behind, more cycles
@@ -3229,6 +3235,10 @@ Assumptions
   wait for the allocation handshake.
   Each sub-request fits its 256-byte slot, and every sub-request after the
   first starts on a 128-byte boundary.
+- The egress side's receive busy flag is tied low, so the flush comes two
+  cycles after ``egress_down`` rises. The egress side is not usable in the
+  cycle after ``flush_busy`` is high or after a down, as ``mkb_err`` makes
+  it (its re-arm flag and its check ``assert_usable_not_flushing``).
 - The queue head sends up to two queued tags per cycle (lane 0 first) and
   drops one cancelled queued tag per cycle. A tag may leave after it was
   cancelled. Nothing leaves while the peer link is down, but a tag that was

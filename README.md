@@ -167,13 +167,14 @@ the releases named for this project, and they run together on Verilator
 The test command is `bash .ci/run`. It installs ccache from Debian and runs
 `make test` and then `make coverage-report`, and beside them `make lint`,
 `make elab`, `make prove-ci` and `make mutants`, so that two cores are kept
-busy, and it prints the wall-clock and CPU time of each stage. On this tree,
-in a fresh clone with an empty `HOME` and `CI=true`, pinned to two cores
-(`taskset -c 6,7`) while layouts on the other six held most of the
-machine's memory and up to 19 GB of swap (load average about 11), it passed
-with 306 checks in 3,015 s and 6,001 s of CPU time. Of that CPU time the
-test stage took 3,566 s, mutants 1,448 s, prove 801 s, lint 96 s, elab 84 s
-and coverage 6 s. `make regress` runs the tests left out of CI.
+busy, and it prints the wall-clock and CPU time of each stage. On commit
+`0a675a9` of this tree (later commits change only documents), in a fresh
+clone with an empty `HOME` and `CI=true` on an 8-core machine with no
+other load, it passed with 316 checks in 1,250 s and 5,104 s of CPU time.
+Of that CPU time the test stage took 2,910 s, mutants 1,320 s, prove
+755 s, lint 63 s, elab 52 s and coverage 4 s. It was not run pinned to two
+cores on this tree; the two-core run of the tree before took 3,015 s with
+6,001 s of CPU time. `make regress` runs the tests left out of CI.
 
 ## Measured results
 
@@ -213,7 +214,7 @@ The simulation figures below come from the top-level tests on this tree.
 | Layout of `mkb_pbuf` with the port budgets that add up, routed, both corners | no violation, no negative slack | 61,178 cells, 0 DRC violations; setup -36.4 ps at 12 endpoints (slow, a miss, `m_slot_desc` behind the slot record select copies), +79.0 ps (fast); hold +15.5 ps (slow), +29.6 ps (fast); RTL of commit `ea2c6d7`, whose `mkb_pbuf` differs from this tree's only in that the gated free counts for rx became separate outputs (`room_slots`, `room_units`) | stages of `make pnr UNIT=mkb_pbuf` |
 | Tracker proofs at 8 tags | pass | 21 of 21 pass on this tree's tracker in about 13 minutes (two at a time): reuse by k-induction, exactly-once by k-induction in completer-abort mode (reads of up to 8 sub-requests) and in all-ones mode, the chain rule of a peer link-down by k-induction, the stale abort walk replay (depth 48, which fails on the tracker before its walker fix), race (depth 21), timeout liveness and flush (depth 48), two RAM model checks and ten cover points, each reached; the harness ties the egress receive busy flag low | `make prove`, `make prove-ci` |
 | Ordering proof of `mkb_order` | pass | a posted write at the head leaves within four cycles with credits, k-induction at depth 8 | `make prove-ci` |
-| Mutants | killed, at most two waived | 102 rows in one pass on this tree: 91 killed, 9 proved equivalent by a tool (eqy, a miter from reset, or induction on a miter), 2 waived with their reasons (M08, M106), 0 survived, 0 errors | `make mutants` (in CI) |
+| Mutants | killed, at most two waived | 102 rows in one pass on this tree (`.ci/run`): 91 killed, 9 proved equivalent by a tool (eqy, a miter from reset, or induction on a miter), 2 waived with their reasons (M08, M106), 0 survived, 0 errors | `make mutants` (in CI) |
 | Line and branch coverage per unit | 90 % or more each | lines 97.2 % (`mkb_rx`) to 100 %, branches 98.8 % (`mkb_tag`) to 100 %, design 99.4 % of lines and 99.5 % of branches, from every unit testbench on seeds 1 to 3 and every top-level test of CI | `make coverage-report` (in CI) |
 | Functional bins | every bin hit | 31 of 31 hit by the top-level tests of CI | `make coverage-report` (in CI) |
 | Murphi completion model | passes in 5 minutes | 3.6 million states, about 1 minute (three threads) | `make model` |
@@ -528,7 +529,7 @@ Budgets and flows not met or not run:
   across its answer (`dv/tests/test_hot_reset_reads.py`) take 2 to 4
   minutes each on this tree, and run in `make regress` only. All six pass
   on the final tree.
-- The two-core CI run above took 3,015 s, within the 60 minutes allowed but
+- The two-core CI run of the tree before this one took 3,015 s, within the 60 minutes allowed but
   above the half hour that the requirements aim at. Its machine was short of
   memory throughout, and an earlier run measured the top-level tests at
   about 1.5 times the CPU time they took at a load average of about 7.

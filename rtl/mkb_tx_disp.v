@@ -305,8 +305,8 @@ module mkb_tx_disp (
     else if (dispatch) read_fields_reg <= disp_read_reg[!disp_head_reg];
   end
 
-  // Apply down last, because it arrives late
-  assign m_rd_valid = !down && head_kept && head_pbuf;
+  // Apply down last, because it arrives late. Offer no read while rst_n is low.
+  assign m_rd_valid = !down && rst_n && head_kept && head_pbuf;
   assign {m_rd_line, m_rd_last_dw, m_rd_slot, m_rd_hold, m_rd_rotate} = read_fields_reg;
   wire line_wanted = (head_kept && head_stream) || (disp_empty && held_line);
   assign line_ready = !down && line_wanted;

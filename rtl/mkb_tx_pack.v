@@ -165,8 +165,10 @@ module mkb_tx_pack #(
   // Place the current slot
   // Offer nothing while down. Down rises a cycle after link_up falls, so after a one-cycle
   // link-down its first cycle already belongs to the next link, and a beat placed before the down
-  // was seen must not leave in it.
-  wire emit = out_valid_reg && m_tx_ready && !down;
+  // was seen must not leave in it. Offer nothing while rst_n is low either: the registers clear
+  // only at the first edge with rst_n low, and the stream must be idle in that cycle too.
+  wire offer = out_valid_reg && !down && rst_n;
+  wire emit = offer && m_tx_ready;
   wire [6:0] base_beat = emitted_reg + {6'd0, emit};
 
   // Lay out the lanes and the header without down
@@ -595,7 +597,7 @@ module mkb_tx_pack #(
   // Report progress in issue positions, rounding the half offset up
   assign emitted_beat = emitted_reg - offset_reg[7:1] - {6'd0, offset_reg[0]};
   assign m_tx_data = out_data_reg;
-  assign m_tx_valid = out_valid_reg && !down;
+  assign m_tx_valid = offer;
   assign m_tx_sop = out_sop_reg;
   assign m_tx_eop = out_eop_reg;
   assign m_tx_last_dw = out_last_dw_reg;

@@ -784,8 +784,9 @@ must have recorded nothing.
    * - ``test_reset_transmit_idle``
      - ``rst_n`` falls in the cycle a forwarded write, a completion or an
        MSI-X write would leave, with the data link layer ready. No beat may
-       be offered while ``rst_n`` is low. It fails and is listed in
-       ``dv/known_failures.txt``. Specification: Resets
+       be offered while ``rst_n`` is low. It found the beat that ``mkb_tx``
+       still offered in the first cycle with ``rst_n`` low. Specification:
+       Resets
    * - ``test_hot_reset_init_valid``
      - ``hot_reset_b`` is pulsed 2 to 8 cycles after the beat of a 64-byte
        read from B, around the cycle in which the read enters the read
@@ -883,9 +884,7 @@ must have recorded nothing.
        code UR in both APB logs and leaves the AER header log and pointer
        unchanged, and the scoreboard expects its UR completion with the
        operand size as Byte Count (4, 8 or 16 bytes) and Lower Address 0.
-       It is listed in ``dv/known_failures.txt`` (see `Running the
-       tests`_). Specification: Requests, Unsupported requests and
-       completer aborts
+       Specification: Requests, Unsupported requests and completer aborts
    * - ``test_error_log_order_and_poison``
      - On both sides, two errors in one beat: two malformed reads, a write
        that misses every BAR followed by a malformed read, and a malformed

@@ -293,16 +293,6 @@ Design faults and weaknesses found and not fixed yet:
   high again. A data link layer that keeps its old credit count across
   such a pulse disagrees with the receive side's count.
 
-- In the first cycle with `rst_n` low, `mkb_tx` still offers the beat it
-  registered before, and a data link layer that holds ready high takes it
-  (`top/reset_transmit_idle`, listed in `dv/known_failures.txt`), although
-  the interface description gives an idle transmit stream for every reset
-  cycle. It can be a middle beat of a TLP. The TLP is cut at the reset
-  either way, but the partner sees one beat more. Gating the valid with
-  `rst_n` would mend it, but that puts `rst_n` on a path to an output,
-  which the layout must then time (see the `mkb_rx` layout above). In the
-  same cycle `mkb_tx` also offers its head read to `mkb_pbuf`, which
-  refuses it.
 - With `link_up_x` held high across a reset in mid-traffic, the receive
   side shows credit returns in the first cycle of `rst_n`. The
   specification does not say what a partner that keeps its link does with

@@ -338,9 +338,10 @@ changed later were synthesized again on this tree's RTL by
 ``NUM_CORES=2 scripts/synth.sh <out> mkb_rx mkb_pbuf mkb_tx mkb_cplbuf``,
 which is the flow of ``make synth``, and each meets its budgets with no
 failing endpoint: ``mkb_rx`` 48,247 cells at +71.072 ps, ``mkb_pbuf``
-56,917 at +104.800 ps, ``mkb_tx`` 53,489 at +72.042 ps and ``mkb_cplbuf``
-79,125 at +100.231 ps. ``mkb_tag`` at 256 tags gave +153.683 ps again after
-its last change.
+56,917 at +104.800 ps and ``mkb_cplbuf`` 79,125 at +100.231 ps. ``mkb_tx``,
+which gates its transmit valid and its head read with ``rst_n``, gave
+56,399 cells at +95.457 ps, with 154.5 ps of the through budget used.
+``mkb_tag`` at 256 tags gave +153.683 ps again after its last change.
 
 ``mkb_pbuf`` admits a read from the free head of its ring instead of the
 slot start. Every live slot lies within the 4,096 DWs after the head, so a

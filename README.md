@@ -196,7 +196,7 @@ The simulation figures below come from the top-level tests on this tree.
 | Timed-out reads of 256 bytes, 300 to a silent peer, all-ones mode, from arrival to answer | between the timeout and the timeout plus 2 us | at 10 us: 39 cycles after the timeout at the earliest, 60 cycles before the end of the window at the latest | `make test` (top/timeout_window_all_ones) |
 | Timed-out read under a full completion load (240 reads outstanding and answered, requester MPS 128 bytes), from arrival to answer | between the timeout and the timeout plus 2 us (4,000 to 4,800 cycles at 10 us) | 4,214 cycles in completer-abort and in all-ones mode | `make test` (top/timeout_load_abort, top/timeout_load_all_ones) |
 | Cells per unit instance | 60,000 or fewer | within for every unit but `mkb_cplbuf` (79,125, laid out by its parts) and `mkb_tag` (133,458 at 256 tags, laid out at the 64 tags of its layout configuration with 44,568 cells), table in `doc/synthesis.rst` | `make synth` |
-| Worst setup slack per unit, slow corner, 2.5 ns, unplaced netlist, port budgets that add up to the period | 0 ps or more | +27.6 ps (`mkb_edit`) to +291.4 ps (`mkb_db`) for every unit, 0 failing endpoints, from `make synth` of an earlier tree; the units changed in this tree again with `scripts/synth.sh` on its RTL: `mkb_rx` +71.1 ps (48,247 cells), `mkb_tx` +72.0 ps (53,489), `mkb_pbuf` +104.8 ps (56,917), `mkb_cplbuf` +100.2 ps (79,125), `mkb_tag` at 256 tags +153.7 ps; table in `doc/synthesis.rst` | `make synth` (timing step) |
+| Worst setup slack per unit, slow corner, 2.5 ns, unplaced netlist, port budgets that add up to the period | 0 ps or more | +27.6 ps (`mkb_edit`) to +291.4 ps (`mkb_db`) for every unit, 0 failing endpoints, from `make synth` of an earlier tree; the units changed in this tree again with `scripts/synth.sh` on its RTL: `mkb_rx` +71.1 ps (48,247 cells), `mkb_tx` +95.5 ps (56,399), `mkb_pbuf` +104.8 ps (56,917), `mkb_cplbuf` +100.2 ps (79,125), `mkb_tag` at 256 tags +153.7 ps; table in `doc/synthesis.rst` | `make synth` (timing step) |
 | Worst setup slack of the whole design, slow corner, 2.5 ns, unplaced netlist | 0 ps or more | +70.7 ps, 0 failing endpoints (worst from `m_tx_a_ready` into `u_tx_a`); +461.6 ps for the worst path from a register of one unit to a register of another; 1,061,955 cells; RTL of commit `6ebbcfe`, not repeated after the tracker, posted buffer and translation changes of this tree | `make synth-top` |
 | Layout of the `mkb_cplbuf` output stage with the port budgets that add up, routed, both corners | no violation, no negative slack | `mkb_cplbuf_out`, 26,312 cells, 0 DRC violations; setup +44.6 ps (slow), +98.2 ps (fast); hold +77.4 ps (slow), +19.0 ps (fast); this tree's RTL | `make pnr UNIT=mkb_cplbuf_out` |
 | Layout of the `mkb_cplbuf` fill path with the port budgets that add up, routed, both corners | no violation, no negative slack | 25,628 cells, 1 DRC violation (M3 spacing); setup -25.0 ps at 81 endpoints (slow, a miss), +177.6 ps (fast); hold +48.8 ps (slow), +4.9 ps (fast); RTL of this tree (cross select copied per 32 bits) | stages of `make pnr UNIT=mkb_cplbuf_fill` |
@@ -437,7 +437,7 @@ Budgets and flows not met or not run:
   The figures come from one `make synth` of an earlier tree. The units
   changed since then were synthesized again alone on this tree's RTL
   (`scripts/synth.sh`, the same flow as `make synth`): `mkb_rx`
-  (+71.1 ps, 48,247 cells), `mkb_tx` (+72.0 ps, 53,489 cells), `mkb_pbuf`
+  (+71.1 ps, 48,247 cells), `mkb_tx` (+95.5 ps, 56,399 cells), `mkb_pbuf`
   (+104.8 ps, 56,917 cells), `mkb_cplbuf` (+100.2 ps, 79,125 cells),
   `mkb_tag` (+153.7 ps at 256 tags) and `mkb_xlat` (+103.4 ps, 23,582
   cells), each with no failing endpoint.
@@ -445,7 +445,7 @@ Budgets and flows not met or not run:
   architecture's estimate of about 900,000. It meets the clock with
   +70.7 ps and no failing endpoint, the chip ports timed with the unit
   budgets, on the RTL of commit `6ebbcfe`. It was not repeated after the
-  changes of this tree to `mkb_tag`, `mkb_pbuf`, `mkb_xlat` and
+  changes of this tree to `mkb_tag`, `mkb_pbuf`, `mkb_xlat`, `mkb_tx` and
   `mkb_top`.
 - Layout (`make pnr`): plain `make pnr` lays out every block in turn,
   each unit whole except `mkb_tag`, which is laid out at the 64 tags of its

@@ -787,6 +787,15 @@ must have recorded nothing.
        be offered while ``rst_n`` is low. It found the beat that ``mkb_tx``
        still offered in the first cycle with ``rst_n`` low. Specification:
        Resets
+   * - ``test_reset_idle_backpressure``, ``test_reset_idle_random``
+     - A 4- or 5-beat write is held on ``m_tx_b`` after one to three beats,
+       and ``rst_n`` falls one to three cycles later for 1 to 4 cycles with
+       ready high again. In the random test, writes and reads run both ways
+       under random ready patterns, and ``rst_n`` falls for 1 to 8 cycles
+       after a beat is offered or stalled on either side. In every reset
+       cycle both transmit valids, both receive readies and both ``pready``
+       outputs must be low and no beat may be taken, and fresh traffic must
+       then be forwarded as the model predicts. Specification: Resets
    * - ``test_hot_reset_init_valid``
      - ``hot_reset_b`` is pulsed 2 to 8 cycles after the beat of a 64-byte
        read from B, around the cycle in which the read enters the read

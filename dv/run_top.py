@@ -47,7 +47,7 @@ LONG_TESTS = ("test_reset_doorbell_sweep", "test_reset_one_cycle_doorbell", "tes
               "test_rearm_mid_cut", "test_reset_link_up_credits", "test_reset_link_up_one_down",
               "test_reset_error_edge", "test_reset_doorbell_in_flight", "test_reset_reads_in_flight",
               "test_reset_write_mid_packet", "test_reset_one_cycle_errors", "test_reset_one_cycle_reads",
-              "test_reset_transmit_idle")
+              "test_reset_idle_random", "test_reset_idle_backpressure", "test_reset_transmit_idle")
 
 
 def read_file_list(path):

@@ -171,6 +171,14 @@ module mkb_tx_sva #(
   a_down_offers_nothing :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) down |-> !m_tx_valid);
 
+  // Nothing is offered in reset
+  // The registers behind both offers clear only at the first edge with rst_n low, so these two are
+  // not disabled by rst_n and cover the first cycle of a reset.
+  a_reset_offers_no_beat :
+  assert property (@(posedge clk) !rst_n |-> !m_tx_valid);
+  a_reset_offers_no_read :
+  assert property (@(posedge clk) !rst_n |-> !m_rd_valid);
+
   // A beat with no TLP open starts one in its first half
   a_beat_in_tlp :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)

@@ -212,6 +212,15 @@ module tb_mkb_tx;
   int offered_at_down = 0;
   int abandoned_seen = 0;
 
+  // Readies held around a reset in mid-traffic, -1 leaving them to the models
+  int tx_ready_force = -1;
+  int rd_ready_force = -1;
+  bit offer_at_release = 1'b0;
+  int resets_with_beat = 0;
+  int resets_with_read = 0;
+  int reset_cycles_seen = 0;
+  int first_cycle_takes = 0;
+
   task automatic check(input bit ok, input string what);
     if (ok) passed++;
     else begin
@@ -455,7 +464,16 @@ module tb_mkb_tx;
     if (!rst_n) begin
       pipe0 <= nr;
       pipe1 <= nr;
-      m_rd_ready <= 1'b0;
+      m_rd_ready <= rd_ready_force == 1;
+
+      // Drop the record on offer, or offer the first new one in the cycle rst_n rises
+      s_skip_valid <= 1'b0;
+      s_tx_valid <= offer_at_release && send_q.size() > 0;
+      if (offer_at_release && send_q.size() > 0) s_tx_rec <= pack_rec(recs[send_q[0]]);
+
+      // Offer and take no read in reset, its first cycle included
+      check(!m_rd_valid, "read offered while rst_n is low");
+      check(!(m_rd_valid && m_rd_ready), "read taken while rst_n is low");
     end else begin
       if (m_rd_valid && !m_rd_ready) last_nogrant = cycle;
       if (down) rd_q.delete();
@@ -509,6 +527,7 @@ module tb_mkb_tx;
       end
       if (m_rd_valid && m_rd_hold && !(m_rd_valid && m_rd_ready) && $urandom_range(1))
         m_rd_ready <= 1'b0;
+      if (rd_ready_force >= 0) m_rd_ready <= rd_ready_force[0];
     end
   end
 
@@ -546,7 +565,8 @@ module tb_mkb_tx;
 
   // Sink the stream
   always @(posedge clk) begin
-    if (rst_n) m_tx_ready <= ($urandom_range(99) < ready_pct);
+    if (tx_ready_force >= 0) m_tx_ready <= tx_ready_force[0];
+    else if (rst_n) m_tx_ready <= ($urandom_range(99) < ready_pct);
   end
 
   task automatic finish_tlp();
@@ -710,6 +730,13 @@ module tb_mkb_tx;
     if (rst_n && down) begin
       check(!m_tx_valid, "beat offered in a cycle of link down");
       if (valid_seen_reg && m_tx_sop != 2'b00) offered_at_down++;
+    end
+
+    // Offer and take no beat in reset, its first cycle included
+    if (!rst_n) begin
+      reset_cycles_seen++;
+      check(!m_tx_valid, "beat offered while rst_n is low");
+      check(!(m_tx_valid && m_tx_ready), "beat taken while rst_n is low");
     end
 
     // Count a start at the head as on offer when the stream was flowing in the cycle before
@@ -906,6 +933,30 @@ module tb_mkb_tx;
     r.reported = $urandom_range(2) == 0;
   endfunction
 
+  // Forget the traffic in flight, as a reset of the whole bridge does
+  task automatic forget_traffic();
+    send_q.delete();
+    tlp_q.delete();
+    rd_q.delete();
+    rel_q.delete();
+    pl_q.delete();
+    parity_q.delete();
+    dep_hold_q.delete();
+    reads_owed.delete();
+    refund_expected.delete();
+    refund_seen.delete();
+    parity_evts = 0;
+    parity_exp = 0;
+    null_evts = 0;
+    null_exp = 0;
+    drop_evts = 0;
+    drops_owed = 0;
+    in_tlp = 1'b0;
+    cur_dw.delete();
+    cur_id = -1;
+    late_rest_id = -1;
+  endtask
+
   // Random record mix with the ring written sequentially
   int ring_ptr = 0;
   task automatic random_recs(input int n);
@@ -1040,6 +1091,76 @@ module tb_mkb_tx;
     wait_drain(20000);
     check_takebacks("skipped pieces", 1'b1);
     line_gap_pct = 0;
+
+    // Reset in mid-traffic for 1 to 8 cycles with a beat on offer and the link ready throughout
+    // The readies are held low until a beat, and where one comes a read, waits, so that both are
+    // still on offer as rst_n falls. Both readies are then held high through the reset. The forces
+    // are set with nonblocking assignments, so the models see them from the next edge on.
+    quiet_errors = 1'b0;
+    for (int round = 0; round < 8; round++) begin
+      int   waited;
+      bit   read_held;
+      rec_t r;
+      grant_pct = 60 + $urandom_range(40);
+      ready_pct = 50 + $urandom_range(50);
+      $display("tb_mkb_tx: %0d-cycle reset in mid-traffic", round + 1);
+      random_recs(16);
+      repeat ($urandom_range(25, 5)) @(posedge clk);
+
+      // Stall both ports until a beat and a read wait, or else a beat alone
+      tx_ready_force <= 0;
+      rd_ready_force <= 0;
+      waited = 0;
+      do begin
+        @(posedge clk);
+        waited++;
+        read_held = m_rd_valid && !m_rd_ready && rd_ready_force == 0;
+      end while (!(m_tx_valid && !m_tx_ready && read_held) && waited < 32);
+      if (!read_held) begin
+        rd_ready_force <= -1;
+        while (!(m_tx_valid && !m_tx_ready) && waited < 400) begin
+          @(posedge clk);
+          waited++;
+        end
+      end
+      check(m_tx_valid && !m_tx_ready, "a beat waits on the link as rst_n falls");
+      if (m_tx_valid) resets_with_beat++;
+      if (read_held) resets_with_read++;
+
+      // Drop rst_n with both readies high
+      tx_ready_force <= 1;
+      rd_ready_force <= 1;
+      @(posedge clk);
+      rst_n <= 1'b0;
+
+      // Forget the old traffic half a cycle later, once the last cycle before the reset is checked
+      #1;
+      forget_traffic();
+
+      // Queue new traffic, the first record offered in the first cycle after the reset
+      r = make_rec(`MKB_SRC_PBUF, $urandom_range(40, 1), ring_ptr % 4096, $urandom_range(1));
+      ring_ptr = ring_ptr + r.len;
+      add_rec(r);
+      random_recs(24);
+      repeat (round) @(posedge clk);
+      offer_at_release <= 1'b1;
+      @(posedge clk);
+      rst_n <= 1'b1;
+      offer_at_release <= 1'b0;
+      tx_ready_force <= -1;
+      rd_ready_force <= -1;
+      @(posedge clk);
+      if (s_tx_valid && s_tx_ready) first_cycle_takes++;
+
+      // Check the new traffic from a clean state
+      wait_drain(20000);
+      check_takebacks("reset in mid-traffic", 1'b1);
+    end
+    $display("tb_mkb_tx: %0d resets with a beat and %0d with a read on offer, %0d cycles in reset",
+             resets_with_beat, resets_with_read, reset_cycles_seen);
+    $display("tb_mkb_tx: %0d of 8 records offered in the first cycle after a reset taken in it",
+             first_cycle_takes);
+    check(resets_with_read >= 2, "a read was on offer at two resets or more");
 
     // Random traffic with errors and backpressure
     quiet_errors = 1'b0;

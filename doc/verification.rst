@@ -4223,7 +4223,9 @@ commit with the table as it was before the draw and give ``--seed``.
 After a unit is rebuilt, ``--since <commit>`` limits the draw to the lines
 added or changed since that commit, and the record keeps that commit too.
 The rows of ``mkb_tx``, ``mkb_pbuf``, ``mkb_tag`` and ``mkb_cplbuf`` from
-M97 on were drawn this way from the lines of their rebuilds.
+M97 on were drawn this way from the lines of their rebuilds. M125 and M126
+were not drawn. They drop ``rst_n`` from the gates that keep ``m_tx_valid``
+and ``m_rd_valid`` of ``mkb_tx`` low in reset.
 
 .. list-table:: Operators, tried in this order
    :header-rows: 1

@@ -701,8 +701,8 @@ counts), when any endpoint fails, when the router leaves a violation, or
 when a signal net with two or more pins has no routed wire.
 
 The table below gives the last routed layout of each unit. Those of
-``mkb_rx``, ``mkb_tx`` and ``mkb_pbuf`` were made on RTL before the changes
-that address their misses, and ``mkb_tag`` before its verdict accept
+``mkb_rx`` and ``mkb_tx`` were made on RTL before the changes that address
+their misses, and ``mkb_tag`` before its verdict accept
 register was cleared with reset. The layouts of those changes are
 described after the table.
 
@@ -775,13 +775,13 @@ described after the table.
      - +142.968, 0.000
      - +33.952, 0.000
    * - mkb_pbuf
-     - 61,178
+     - 61,520
      - 43 %
      - 0
-     - -36.432, -170.873
-     - +15.466, 0.000
-     - +79.038, 0.000
-     - +29.581, 0.000
+     - +61.458, 0.000
+     - +11.818, 0.000
+     - +218.172, 0.000
+     - +17.598, 0.000
    * - mkb_tag (64 tags)
      - 44,568
      - 41 %
@@ -838,23 +838,15 @@ this tree) by the stages of ``make pnr UNIT=mkb_tag``: synthesis to global
 routing with two flow threads, and detailed routing and the final stage
 with six, which took 4,087 s.
 
-The ``mkb_pbuf`` layout was made on commit ``ea2c6d7`` by the stages of
-``make pnr UNIT=mkb_pbuf``: synthesis to global routing with two flow
-threads, and detailed routing and the final stage with five. Its
-``mkb_pbuf`` differs from this tree's only in that the free counts gated
-for rx became the separate outputs ``room_slots`` and ``room_units``. Its
-report measured 329.729 ps of clock latency at its reference pin at the
-slow corner. The slot record select is copied once per 32 output bits,
-and the configuration sets the 40 ps hold margin of ``mkb_order``. It
-misses setup at the slow corner by 36.432 ps at 12 bits of
-``m_slot_desc``. The worst path starts at a copy of the select register
-(``u_slots.g_bypass[3].desc_bypass_valid_reg``), whose clock arrives
-360 ps after the edge, and runs through its fanout of 32 selects to the
-output. An earlier attempt on the same RTL, with four flow threads and
-again with two, stopped in clock tree synthesis when detailed placement
-could not legalize three clock buffers in the channels between the ring's
-RAM tiles at the lower edge of the die. The layout before the changes of
-this tree passed with +23.064 ps.
+The ``mkb_pbuf`` layout was made on the RTL and configuration of this tree
+by the stages of ``make pnr UNIT=mkb_pbuf``: synthesis to global routing
+with four flow threads, and detailed routing and the final stage with six.
+Global routing ended with no overflow, and detailed routing took 5,088 s
+and peaked at 23.9 GB, all but the whole memory of a 24 GiB machine. Its
+report measured 446.558 ps of clock latency at its reference pin at the
+slow corner and 271.694 ps at the fast one. Its worst setup paths at the
+slow corner end at the outputs ``room_units`` and ``free_units``, and its
+worst hold path at a ring pointer register.
 
 The ``mkb_split`` layout was made by ``make pnr UNIT=mkb_split`` on
 ``d60f5e0``, whose RTL is that of this tree, with one flow thread, and took
@@ -937,14 +929,6 @@ overflowed gcells on M6, where ``m_tx_data``, ``s_rd_data`` and
 placer puts along the die edges, so the layout was not routed. A macro
 placement that keeps the tiles off the edges that carry the buses is the
 next step.
-
-``mkb_pbuf`` loads the offered slot record into a register, so
-``m_slot_desc`` leaves a flop rather than a select behind the descriptor
-RAM, and its configuration buffers the long clock branches between the
-ring's RAM tiles. Its layout of commit ``345e293`` ended global routing
-with a setup estimate of -362.4 ps at the slow corner at the output
-``s_rd_ready``, timed with the reference latency of the configuration, and
-was not routed.
 
 ``mkb_cplbuf_fill`` copies its cross select register per 32 output bits.
 Its layout of commit ``4172bf5`` is routed with 25,628 cells and 1 DRC

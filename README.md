@@ -212,7 +212,7 @@ The simulation figures below come from the top-level tests on this tree.
 | Layout of `mkb_order` with the port budgets that add up, routed, both corners | no violation, no negative slack | 31,202 cells, 0 DRC violations; setup +9.0 ps (slow), +161.6 ps (fast); hold +46.5 ps (slow), +40.1 ps (fast); this tree's RTL, with a hold margin of 40 ps | stages of `make pnr UNIT=mkb_order` |
 | Layout of `mkb_cfg` with the port budgets that add up, routed, both corners | no violation, no negative slack | 41,037 cells, 0 DRC violations; setup +75.4 ps (slow), +143.0 ps (fast); hold +47.5 ps (slow), +34.0 ps (fast); this tree's RTL | `make pnr UNIT=mkb_cfg` |
 | Layout of `mkb_tag` at 64 tags with the port budgets that add up, routed, both corners | no violation, no negative slack | 44,568 cells, 0 DRC violations; setup +38.6 ps (slow), +137.2 ps (fast); hold +25.1 ps (slow), +21.2 ps (fast); RTL before the reset of the verdict accept register (`m_cv_accept`) of this tree | stages of `make pnr UNIT=mkb_tag` |
-| Layout of `mkb_pbuf` with the port budgets that add up, routed, both corners | no violation, no negative slack | not routed on this tree's RTL (offered slot record registered): global routing ended with a setup estimate of -362.4 ps at the slow corner at the output `s_rd_ready`, timed with the reference latency of its configuration; the earlier layout missed by 36.4 ps | stages of `make pnr UNIT=mkb_pbuf` |
+| Layout of `mkb_pbuf` with the port budgets that add up, routed, both corners | no violation, no negative slack | 61,520 cells, 0 DRC violations, 0 unrouted nets; setup +61.5 ps (slow), +218.2 ps (fast); hold +11.8 ps (slow), +17.6 ps (fast); this tree's RTL | stages of `make pnr UNIT=mkb_pbuf` |
 | Tracker proofs at 8 tags | pass | 21 of 21 pass on this tree's tracker in about 13 minutes (two at a time): reuse by k-induction, exactly-once by k-induction in completer-abort mode (reads of up to 8 sub-requests) and in all-ones mode, the chain rule of a peer link-down by k-induction, the stale abort walk replay (depth 48, which fails on the tracker before its walker fix), race (depth 21), timeout liveness and flush (depth 48), two RAM model checks and ten cover points, each reached; the harness ties the egress receive busy flag low | `make prove`, `make prove-ci` |
 | Ordering proof of `mkb_order` | pass | a posted write at the head leaves within four cycles with credits, k-induction at depth 8 | `make prove-ci` |
 | Mutants | killed, at most two waived | 102 rows in one pass on this tree (`.ci/run`): 91 killed, 9 proved equivalent by a tool (eqy, a miter from reset, or induction on a miter), 2 waived with their reasons (M08, M106), 0 survived, 0 errors | `make mutants` (in CI) |
@@ -459,8 +459,8 @@ Budgets and flows not met or not run:
   report adds the clock latency measured at that sink to the limit of the
   through paths (`doc/synthesis.rst`). With the port budgets that add up,
   `mkb_err`, `mkb_edit`, `mkb_split`, `mkb_xlat`, `mkb_db`, `mkb_order`
-  (with a hold margin of 40 ps), `mkb_cfg`, `mkb_cplbuf_out` and
-  `mkb_cplbuf_column` pass at both corners with 0 DRC violations on the RTL
+  (with a hold margin of 40 ps), `mkb_cfg`, `mkb_pbuf`, `mkb_cplbuf_out`
+  and `mkb_cplbuf_column` pass at both corners with 0 DRC violations on the RTL
   of this tree. `mkb_tag` at 64 tags passed on the RTL before this tree
   cleared its verdict accept register with reset, and was not laid out
   again after that one-register change. The misses, each its best figure
@@ -478,20 +478,15 @@ Budgets and flows not met or not run:
     M6, where port buses pass between RAM tiles that the macro placer put
     at the die edges. Its last routed layout, on the RTL before, missed
     setup by 46.0 ps and hold by 9.1 ps at the slow corner.
-  - `mkb_pbuf` has no routed result on this tree's RTL, which registers
-    the offered slot record. Global routing ended with a setup estimate
-    of -362.4 ps at the slow corner at the output `s_rd_ready`, timed
-    with the reference latency of the configuration, and detailed routing
-    was not run. Its last routed layout missed setup by 36.4 ps.
   - `mkb_rx` takes its forward valids straight from registers, so `rst_n`
     no longer reaches an output through its buffer tree (the cause of the
     51.5 ps miss of its last routed layout). Its layout on this tree met
     hold after global routing with no overflow, and its detailed routing
     had not ended when this was written.
-  The detailed router needs about 0.3 GB per 1,000 cells (about 18 GB for
-  `mkb_rx` and more for `mkb_tx` and `mkb_pbuf`), so on a 24 GiB machine
-  only one of the large units can be routed at a time, and each takes one
-  to three hours.
+  The detailed router needs about 0.3 GB per 1,000 cells or more (about
+  18 GB for `mkb_rx`, and 23.9 GB for `mkb_pbuf` with six router threads),
+  so on a 24 GiB machine only one of the large units can be routed at a
+  time, and each takes one to three hours.
 - Netlist checks: every unit netlist but that of `mkb_tag` leaves reset
   from X with every control output known (`make netlist-check`). The
   tracker netlist with its per-entry step logic (138,418 cells) has

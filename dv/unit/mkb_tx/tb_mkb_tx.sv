@@ -1116,8 +1116,10 @@ module tb_mkb_tx;
         waited++;
         read_held = m_rd_valid && !m_rd_ready && rd_ready_force == 0;
       end while (!(m_tx_valid && !m_tx_ready && read_held) && waited < 32);
-      if (!read_held) begin
+      // Release the read port where no beat came, because a held read can keep the next beat back
+      if (!(m_tx_valid && !m_tx_ready)) begin
         rd_ready_force <= -1;
+        read_held = 1'b0;
         while (!(m_tx_valid && !m_tx_ready) && waited < 400) begin
           @(posedge clk);
           waited++;

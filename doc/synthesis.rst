@@ -921,14 +921,31 @@ no longer reaches the write data of a packer RAM tile, and its
 configuration sets the 40 ps hold margin. Its layout of commit ``825110b``
 had 68,959 instances at 43 % utilization after clock tree synthesis, which
 repaired 3,399 hold endpoints with 6,741 buffers and left +36.4 ps of hold
-slack at the slow corner. The only setup violations then were its two
-paths from ``down`` to ``m_tx_valid`` under the 100 ps reference latency of
-the configuration. Global routing ended after 30 extra iterations with 3
-overflowed gcells on M6, where ``m_tx_data``, ``s_rd_data`` and
+slack at the slow corner. Global routing ended after 30 extra iterations
+with 3 overflowed gcells on M6, where ``m_tx_data``, ``s_rd_data`` and
 ``s_pl_data`` pass through the 4 um gaps between RAM tiles that the macro
-placer puts along the die edges, so the layout was not routed. A macro
-placement that keeps the tiles off the edges that carry the buses is the
-next step.
+placer puts along the die edges, so the layout was not routed.
+
+``mkb_tx`` now gates ``m_tx_valid`` and ``m_rd_valid`` with ``rst_n``, so
+``rst_n`` and ``down`` each reach both outputs through one gate, within the
+250 ps through budget. Its RTL of this tree was laid out with a trial
+floorplan that is not kept in the tree: the packer banks placed by hand in
+the middle of the die as four groups of facing tile columns, the payload
+bus pins on the top and bottom edges, the ``rst_n``, ``down`` and valid
+pins side by side, small macro clock clusters and a reference latency of
+450 ps. After clock tree synthesis it had 74,530 instances and, timed with
+the 477.1 ps measured at its reference pin at the slow corner, every path
+from ``rst_n`` and ``down`` met (+44.1 ps to ``m_tx_valid`` and +15.9 ps to
+``m_rd_valid``), hold met with +42.6 ps, and one path missed setup by
+16.1 ps, from the dispatch head register (``u_disp.disp_head_reg``), whose
+clock arrives 152 ps after the reference pin's, to ``m_rd_valid``. At the
+fast corner (326.7 ps measured) setup met with +136.2 ps, and hold missed
+by 22.4 ps at 2 endpoints inside the dispatch stage
+(``u_disp.slot_payload_high``), which the flow does not repair at that
+corner. Global
+routing with eight threads then ended with 682 overflowed gcells spread
+over M2 to M7, so the layout was not routed. These are the best figures of
+``mkb_tx`` on this tree's RTL.
 
 ``mkb_cplbuf_fill`` copies its cross select register per 32 output bits.
 Its layout of commit ``4172bf5`` is routed with 25,628 cells and 1 DRC

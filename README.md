@@ -168,13 +168,12 @@ The test command is `bash .ci/run`. It installs ccache from Debian and runs
 `make test` and then `make coverage-report`, and beside them `make lint`,
 `make elab`, `make prove-ci` and `make mutants`, so that two cores are kept
 busy, and it prints the wall-clock and CPU time of each stage. On commit
-`611dfd6` of this tree (later commits change only documents), in a fresh
-clone with an empty `HOME` and `CI=true` on an 8-core machine that was
-also running a layout, it passed with 324 checks in 1,998 s and 7,227 s of
-CPU time. Of that CPU time the test stage took 4,404 s, mutants 1,708 s,
-prove 936 s, lint 90 s, elab 81 s and coverage 8 s. It was not run pinned
-to two cores on this tree; the two-core run of an earlier tree took
-3,015 s with 6,001 s of CPU time. `make regress` runs the tests left out of CI.
+`32d6c9d` of this tree (later commits change only documents), in a fresh
+clone with an empty `HOME` and `CI=true` on an 8-core machine, it passed
+with 329 checks in 1,691 s and 7,509 s of CPU time. Of that CPU time the
+test stage took 4,565 s, mutants 1,840 s, prove 930 s, lint 84 s, elab
+82 s and coverage 8 s. It was not run pinned to two cores on this tree;
+the two-core run of an earlier tree took 3,015 s with 6,001 s of CPU time. `make regress` runs the tests left out of CI.
 
 ## Measured results
 
@@ -202,7 +201,7 @@ The simulation figures below come from the top-level tests on this tree.
 | Layout of the `mkb_cplbuf` fill path with the port budgets that add up, routed, both corners | no violation, no negative slack | 25,628 cells, 1 DRC violation (M3 spacing); setup -25.0 ps at 81 endpoints (slow, a miss), +177.6 ps (fast); hold +48.8 ps (slow), +4.9 ps (fast); RTL of this tree (cross select copied per 32 bits) | stages of `make pnr UNIT=mkb_cplbuf_fill` |
 | Layout of the `mkb_cplbuf` column with the port budgets that add up, routed, both corners | no violation, no negative slack | `mkb_cplbuf_column`, 7,379 cells, 0 DRC violations; setup +82.3 ps (slow), +170.2 ps (fast); hold +38.6 ps (slow), +20.5 ps (fast); this tree's RTL and hand-placed floorplan | stages of `make pnr UNIT=mkb_cplbuf_column` |
 | Layout of the `mkb_cplbuf` emitter with the port budgets that add up, routed, both corners | no violation, no negative slack | not routed: clock tree synthesis of this tree's RTL stopped when hold repair reached the flow's buffer limit (`RSZ-0060`) | stages of `make pnr UNIT=mkb_cplbuf_emit` |
-| Layout of `mkb_tx` with the port budgets that add up, routed, both corners | no violation, no negative slack | not routed on this tree's RTL: global routing ended with 3 overflowed gcells on M6 between RAM tiles at the die edge; after clock tree synthesis no hold violation (+36.4 ps, slow) | stages of `make pnr UNIT=mkb_tx` |
+| Layout of `mkb_tx` with the port budgets that add up, routed, both corners | no violation, no negative slack | not routed on this tree's RTL (valids gated with `rst_n`): after clock tree synthesis, with a trial floorplan that placed the packer banks in the middle of the die, every path from `rst_n` and `down` met at the slow corner (worst +15.9 ps, to `m_rd_valid`), one register path to `m_rd_valid` missed by 16.1 ps, hold missed by 22.4 ps at 2 endpoints at the fast corner, and global routing ended with 682 overflowed gcells; the configuration of this tree left 3 overflowed gcells on M6 on the RTL before the gates | stages of `make pnr UNIT=mkb_tx` |
 | Layout of `mkb_err` with the port budgets that add up, routed, both corners | no violation, no negative slack | 2,584 cells, 0 DRC violations, 0 unrouted nets; setup +11.3 ps (slow), +138.2 ps (fast); hold +15.1 ps (slow), +18.5 ps (fast); this tree's RTL | `make pnr UNIT=mkb_err` |
 | Layout of `mkb_rx` with the port budgets that add up, routed, both corners | no violation, no negative slack | not finished on this tree's RTL: global routing ended with no overflow and hold met with its 40 ps margin (+40.2 ps, slow), and detailed routing had not ended when this was written | stages of `make pnr UNIT=mkb_rx` |
 | Layout of `mkb_edit` with the port budgets that add up, routed, both corners | no violation, no negative slack | 6,410 cells, 0 DRC violations; setup +77.4 ps (slow), +164.9 ps (fast); hold +84.4 ps (slow), +46.9 ps (fast); this tree's RTL | `make pnr UNIT=mkb_edit` |
@@ -215,7 +214,7 @@ The simulation figures below come from the top-level tests on this tree.
 | Layout of `mkb_pbuf` with the port budgets that add up, routed, both corners | no violation, no negative slack | 61,520 cells, 0 DRC violations, 0 unrouted nets; setup +61.5 ps (slow), +218.2 ps (fast); hold +11.8 ps (slow), +17.6 ps (fast); this tree's RTL | stages of `make pnr UNIT=mkb_pbuf` |
 | Tracker proofs at 8 tags | pass | 21 of 21 pass on this tree's tracker in about 13 minutes (two at a time): reuse by k-induction, exactly-once by k-induction in completer-abort mode (reads of up to 8 sub-requests) and in all-ones mode, the chain rule of a peer link-down by k-induction, the stale abort walk replay (depth 48, which fails on the tracker before its walker fix), race (depth 21), timeout liveness and flush (depth 48), two RAM model checks and ten cover points, each reached; the harness ties the egress receive busy flag low | `make prove`, `make prove-ci` |
 | Ordering proof of `mkb_order` | pass | a posted write at the head leaves within four cycles with credits, k-induction at depth 8 | `make prove-ci` |
-| Mutants | killed, at most two waived | 102 rows in one pass on this tree (`.ci/run`): 91 killed, 9 proved equivalent by a tool (eqy, a miter from reset, or induction on a miter), 2 waived with their reasons (M08, M106), 0 survived, 0 errors | `make mutants` (in CI) |
+| Mutants | killed, at most two waived | 104 rows in one pass on this tree (`.ci/run`): 93 killed, 9 proved equivalent by a tool (eqy, a miter from reset, or induction on a miter), 2 waived with their reasons (M08, M106), 0 survived, 0 errors | `make mutants` (in CI) |
 | Line and branch coverage per unit | 90 % or more each | lines 97.2 % (`mkb_rx`) to 100 %, branches 98.8 % (`mkb_tag`) to 100 %, design 99.4 % of lines and 99.5 % of branches, from every unit testbench on seeds 1 to 3 and every top-level test of CI | `make coverage-report` (in CI) |
 | Functional bins | every bin hit | 31 of 31 hit by the top-level tests of CI | `make coverage-report` (in CI) |
 | Murphi completion model | passes in 5 minutes | 3.6 million states, about 1 minute (three threads) | `make model` |
@@ -453,7 +452,7 @@ Budgets and flows not met or not run:
   parts (`mkb_cplbuf_out`, `mkb_cplbuf_fill`, `mkb_cplbuf_column` and
   `mkb_cplbuf_emit`). It fails if any block has a router DRC violation, an
   unrouted net or negative slack at either corner. It does not pass on
-  this tree, because five blocks still miss or have no routed result.
+  this tree, because four blocks still miss or have no routed result.
   Every layout constraint file
   times its ports from a clock tree sink of its own unit, and the layout
   report adds the clock latency measured at that sink to the limit of the
@@ -472,12 +471,17 @@ Budgets and flows not met or not run:
   - `mkb_cplbuf_emit` has no routed result. Its floorplan now places the
     macros by hand and its read requests leave flops, and clock tree
     synthesis stopped when hold repair reached the flow's buffer limit.
-  - `mkb_tx` has no routed result on this tree's RTL, which keeps `down`
-    out of the packer RAM write data. After clock tree synthesis it had no
-    hold violation, and global routing ended with 3 overflowed gcells on
+  - `mkb_tx` has no routed result on this tree's RTL, which gates
+    `m_tx_valid` and `m_rd_valid` with `rst_n`. Its configuration, on the
+    RTL before the gates, ended global routing with 3 overflowed gcells on
     M6, where port buses pass between RAM tiles that the macro placer put
-    at the die edges. Its last routed layout, on the RTL before, missed
-    setup by 46.0 ps and hold by 9.1 ps at the slow corner.
+    at the die edges. A trial floorplan with the packer banks in the
+    middle of the die and the `rst_n`, `down` and valid pins together (not
+    kept in the tree) met every path from `rst_n` and `down` after clock
+    tree synthesis, missed by 16.1 ps from the dispatch head register to
+    `m_rd_valid`, and ended global routing with 682 overflowed gcells.
+    Its last routed layout, on older RTL, missed setup by 46.0 ps and hold
+    by 9.1 ps at the slow corner.
   - `mkb_rx` takes its forward valids straight from registers, so `rst_n`
     no longer reaches an output through its buffer tree (the cause of the
     51.5 ps miss of its last routed layout). Its layout on this tree met
